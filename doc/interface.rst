@@ -1,0 +1,651 @@
+================================
+Lunette-PRACH Interface
+================================
+
+Lunette-PRACH is a PRACH receiver with interference rejection combining. It
+takes the frequency-domain samples of one PRACH occasion on AXI4-Stream,
+estimates the spatial disturbance covariance, whitens every subcarrier vector
+with its Cholesky factor, correlates the result against host-programmed
+Zadoff-Chu roots through an inverse FFT and writes one report per occasion into
+a ring in system memory over AXI4. The host queues occasion descriptors and
+reads status over APB4. This document specifies everything that is seen at the
+ports and registers, including the exact arithmetic, so that the block can be
+verified without its RTL.
+
+1 Ports
+=======
+
+The block has one clock and one reset. The top-level parameters are given in
+the following table.
+
+============== ========= ==================================================
+Parameter      Default   Meaning
+============== ========= ==================================================
+NUM_STREAMS    16        Receive streams of the build, 16 (large) or 4 (small)
+AXI_ADDR_W     40        AXI4 address width
+============== ========= ==================================================
+
+The ports are listed in the following table. All signals are synchronous to
+``clk_i`` and active high unless their name ends in ``_n`` or ``_ni``.
+
+================== ====== ========= ===========================================
+Port               Dir    Width     Description
+================== ====== ========= ===========================================
+clk_i              in     1         Clock, 425 MHz in the reference flow
+rst_ni             in     1         Asynchronous reset, active low
+test_en_i          in     1         Test mode: clock gates open, reset synchronizer bypassed
+s_axis_tvalid_i    in     1         Sample stream valid
+s_axis_tready_o    out    1         Sample stream ready
+s_axis_tdata_i     in     128       Four IQ samples
+s_axis_tuser_i     in     20        Stream, symbol, occasion tag and exponent
+s_axis_tlast_i     in     1         Last beat of an occasion
+psel_i             in     1         APB4 select
+penable_i          in     1         APB4 enable
+pwrite_i           in     1         APB4 write
+paddr_i            in     12        APB4 byte address
+pwdata_i           in     32        APB4 write data
+pstrb_i            in     4         APB4 write strobes
+pprot_i            in     3         APB4 protection, ignored
+prdata_o           out    32        APB4 read data
+pready_o           out    1         APB4 ready
+pslverr_o          out    1         APB4 error
+m_axi_awid_o       out    4         Write address ID, always 0
+m_axi_awaddr_o     out    AXI_ADDR_W Write address
+m_axi_awlen_o      out    8         Burst length minus one
+m_axi_awsize_o     out    3         Always 4 (16 bytes)
+m_axi_awburst_o    out    2         Always INCR
+m_axi_awcache_o    out    4         Always 0011
+m_axi_awprot_o     out    3         Always 000
+m_axi_awvalid_o    out    1         Write address valid
+m_axi_awready_i    in     1         Write address ready
+m_axi_wdata_o      out    128       Write data, one record per beat
+m_axi_wstrb_o      out    16        Always all ones
+m_axi_wlast_o      out    1         Last beat of a burst
+m_axi_wvalid_o     out    1         Write data valid
+m_axi_wready_i     in     1         Write data ready
+m_axi_bid_i        in     4         Write response ID
+m_axi_bresp_i      in     2         Write response
+m_axi_bvalid_i     in     1         Write response valid
+m_axi_bready_o     out    1         Write response ready
+irq_o              out    1         Level interrupt
+================== ====== ========= ===========================================
+
+The block has no read channels on its manager port. The AXI4 interconnect and
+the memory behind it must be reset together with the block.
+
+2 Sample Stream
+===============
+
+2.1 Beats and Rows
+------------------
+
+Every beat carries four consecutive subcarriers of one stream in one symbol.
+Sample ``j`` (0 to 3) occupies ``s_axis_tdata_i[32j+31:32j]``, with the
+in-phase part in the lower 16 bits and the quadrature part in the upper 16 bits,
+both two's complement. The sideband fields are given in the following table.
+
+============ ======== ==========================================================
+TUSER bits   Field    Meaning
+============ ======== ==========================================================
+[3:0]        stream   Stream index
+[7:4]        symbol   PRACH symbol index
+[15:8]       tag      Occasion tag
+[19:16]      exponent Unsigned block exponent of the resource block, value = m x 2^e
+============ ======== ==========================================================
+
+A row holds the samples of one stream in one symbol over the whole PRACH
+allocation, aligned to resource blocks. A row is 36 beats (144 subcarriers)
+for LRA 139 and 216 beats (864 subcarriers) for LRA 839, so every beat lies in
+one resource block and carries that block's exponent. The beats of a row are
+contiguous and in subcarrier order. Rows may arrive in any order. The
+Zadoff-Chu sequence occupies subcarriers ``kbar`` to ``kbar + LRA - 1`` of the
+row, where ``kbar`` is a descriptor field. All other subcarriers are guard
+subcarriers: their values are accepted and stored but never used, and every
+result is independent of them.
+
+An occasion is one packet: all its rows, with the same tag on every beat, ending
+with TLAST on the last beat. The source must send occasions whole and in the
+order in which their descriptors were pushed.
+
+2.2 Storage Format
+------------------
+
+Every beat is stored as one 128-bit buffer word holding four 15-bit I and Q
+mantissas and one 5-bit word exponent. If every mantissa of the beat lies in
+[-16384, 16383], the mantissas are kept and the word exponent equals the TUSER
+exponent. Otherwise each part ``v`` becomes ``sat15(rnd(v, 1))`` and the word
+exponent is the TUSER exponent plus one. The operators are defined in
+section 7.1.
+
+The stream exponent of stream ``a`` is the largest word exponent over all words
+of that stream in the occasion. The aligned value of a mantissa ``m`` in a word
+with exponent ``e`` of stream ``a`` is ``rnd(m, E_a - e)``. Every unit works on
+aligned values.
+
+A beat is counted as saturated when its TUSER exponent is 15 and one of its
+eight mantissas is -32768 or 32767. Saturated beats are processed normally, and
+the count is reported.
+
+2.3 Occasion Matching and Malformed Streams
+-------------------------------------------
+
+The first beat of a packet is matched against the descriptors waiting for data,
+that is, accepted descriptors whose packet has not yet started. The packet
+belongs to the oldest waiting descriptor with the same tag. Every waiting
+descriptor older than that one is completed with status ``MISSING_DATA``. If no
+waiting descriptor has the tag, the packet is discarded, the discard counter is
+incremented and ``IRQ_STATUS.DISCARD`` is set. The descriptors stay waiting in
+that case, so a corrupted tag costs only its own occasion. The host can remove
+a descriptor whose data will never arrive with an abort.
+
+A packet that is discarded, or whose occasion is dropped, is discarded up to
+and including the first beat with TLAST, or up to the first beat whose tag
+differs from the packet's tag, whichever comes first. A beat with a different
+tag is treated as the first beat of a new packet.
+
+The ingress checks every packet as listed in the following table. The checks
+are made beat by beat, and the first that fails sets the status.
+
+================= =============================================================
+Status            Condition
+================= =============================================================
+ROW_RANGE         stream index at or above the descriptor's stream count, or symbol index at or above its symbol count
+ROW_LENGTH        stream or symbol changes before the row is complete, or TLAST inside a row
+ROW_DUP           a row starts that was already received in this packet
+OVERRUN           a beat arrives after every row was received and TLAST was not seen
+ROWS_MISSING      TLAST at the end of a row while rows are missing
+TRUNCATED         a beat with another tag arrives inside an open packet without error
+TIMEOUT           no beat is accepted for TIMEOUT cycles inside an open packet
+================= =============================================================
+
+A dropped occasion releases its buffer half and receives an error report in
+its place in the report order. After TRUNCATED the beat with the new tag starts
+the next packet. After TIMEOUT the rest of the packet is discarded as above.
+A timeout of zero disables the check.
+
+The ingress takes the free buffer half with the lower index when a matched
+packet starts. While no half is free, TREADY is low on the first beat of the
+packet. TREADY is also low for one cycle when the ingress wakes from clock
+gating, and always low in reset.
+
+3 Descriptors
+=============
+
+3.1 Fields
+----------
+
+The host writes the descriptor fields into the staging registers and the root
+list into the staging root slot, then writes ``CMD.PUSH``. The fields are given
+in the following table.
+
+============ ====== =============================================================
+Field        Bits   Meaning
+============ ====== =============================================================
+TAG          8      Occasion tag matched against TUSER
+LRA          1      0 for LRA 139 (256-point transform), 1 for LRA 839 (1024-point)
+KBAR         5      First sequence subcarrier in the row
+STREAMS_LOG2 3      Stream count 2^n, streams 0 to 2^n-1 are sent
+SYMBOLS      4      Symbol count
+NCOH         4      Symbols per coherent group
+GROUPS       4      Group count, SYMBOLS = NCOH x GROUPS
+ROOTS        7      Number of roots in the root list
+NCS          10     Cyclic shift step, 0 means LRA (one shift per root)
+SHIFTS       7      Cyclic shifts per root
+PREAMBLES    7      Number of preambles searched
+THRESHOLD    16     Detection threshold relative to the noise floor, unsigned Q8.8
+WINDOW       4      Half width of the peak window in bins
+LOAD         15     Diagonal loading, unsigned Q1.15 of the normalized covariance
+RETRY_LOAD   15     Loading added on the retry, unsigned Q1.15
+ROOT[i]      10     Physical root index u of list entry i
+============ ====== =============================================================
+
+The global configuration registers ``CFG`` and ``TIMEOUT`` are sampled at the
+push and travel with the descriptor. A later write to them never affects an
+accepted descriptor.
+
+3.2 Push Checks
+---------------
+
+A push is rejected, with no report, when one of the conditions in the following
+table holds. The first matching reason in table order is stored in
+``PUSH_RESULT`` and ``IRQ_STATUS.PUSH_REJECT`` is set. An accepted push sets
+``PUSH_RESULT.ACCEPTED`` and takes the staging root slot.
+
+====== ============ ===============================================================
+Reason Name         Condition
+====== ============ ===============================================================
+1      QUEUE_FULL   16 descriptors are accepted and not yet reported
+2      DISABLED     ``CTRL.ENABLE`` is 0
+3      KBAR         KBAR above 5 for LRA 139 or above 25 for LRA 839
+4      STREAMS      2^STREAMS_LOG2 above NUM_STREAMS
+5      SYMBOLS      SYMBOLS is 0 or above 12, NCOH is 0, or NCOH x GROUPS differs from SYMBOLS
+6      FIT          ceil(SYMBOLS x 2^STREAMS_LOG2 / NUM_STREAMS) x row beats above 432
+7      ROOTS        ROOTS is 0 or above 64, or an entry below ROOTS was not written since the last accepted push, or holds u of LRA or more
+8      SHIFTS       SHIFTS is 0, NCS above LRA, or SHIFTS x NCS' above LRA, where NCS' is LRA when NCS is 0
+9      PREAMBLES    PREAMBLES is 0 or above ROOTS x SHIFTS or above 64
+10     LOAD         LOAD above 16384 or LOAD + RETRY_LOAD above 16384
+====== ============ ===============================================================
+
+The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
+build, 2 symbols of LRA 839 at full stream count, and 4 symbols of LRA 839 on
+up to half of the streams.
+
+4 Registers
+===========
+
+4.1 Access
+----------
+
+Registers are 32 bits wide at word-aligned byte addresses. The completer has no
+wait states. A transfer to an unmapped or unaligned address, or a write to a
+read-only register, completes with PSLVERR and has no effect. Writes honor
+PSTRB byte by byte. Reserved bits read as zero. W1C bits are cleared by writing
+one. WO registers read as zero.
+
+4.2 Map
+-------
+
+The register map is given in the following table.
+
+======= ============== ====== ============ ==========================================================
+Offset  Name           Access Reset        Fields
+======= ============== ====== ============ ==========================================================
+0x000   ID             RO     0x4C4E5450   Block identifier
+0x004   CAPS           RO     see fields   [7:0] version 1, [12:8] NUM_STREAMS, [20:16] queue depth 16
+0x008   CTRL           RW     0            [0] ENABLE, [1] RING_ENABLE
+0x00C   CMD            WO     0            [0] PUSH, [1] ABORT, [2] RESUME, [15:8] ABORT_TAG
+0x010   STATUS         RO     0x1          [0] IDLE, [1] RING_FULL, [2] HALTED, [3] QUEUE_FULL, [8:4] QUEUE_COUNT, [9] WRITER_BUSY
+0x014   IRQ_STATUS     W1C    0            [0] REPORT, [1] PUSH_REJECT, [2] OCC_ERROR, [3] DISCARD, [4] ABORT_MISS, [5] BUS_ERROR, [6] RING_FULL, [7] RING_CFG
+0x018   IRQ_ENABLE     RW     0            Same bits as IRQ_STATUS
+0x01C   PUSH_RESULT    RO     0            [0] ACCEPTED, [7:4] reject reason, [15:8] TAG of the last push
+0x020   DESC0          RW     0            [7:0] TAG, [8] LRA, [13:9] KBAR, [16:14] STREAMS_LOG2, [20:17] SYMBOLS, [24:21] NCOH, [28:25] GROUPS
+0x024   DESC1          RW     0            [6:0] ROOTS, [16:7] NCS, [23:17] SHIFTS, [30:24] PREAMBLES
+0x028   DESC2          RW     0            [15:0] THRESHOLD, [19:16] WINDOW
+0x02C   DESC3          RW     0            [14:0] LOAD, [30:16] RETRY_LOAD
+0x030   CFG            RW     0            [0] IRC_BYPASS, sampled at push
+0x034   TIMEOUT        RW     0            [19:0] cycles without a beat inside a packet, sampled at push
+0x040   RING_BASE_LO   RW     0            [31:4] ring base address bits 31:4, bits 3:0 read as zero
+0x044   RING_BASE_HI   RW     0            [AXI_ADDR_W-33:0] ring base address bits above 31
+0x048   RING_SIZE      RW     0            [19:0] ring size in records
+0x04C   RING_PROD      RO     0            [19:0] producer index
+0x050   RING_CONS      RW     0            [19:0] consumer index
+0x060   DISCARDS       RO     0            [15:0] packets discarded without a descriptor, saturating
+0x080   GATED[0..10]   RO     0            Gated cycles of power domain n at 0x080 + 4n
+0x100   ROOT[0..63]    WO     0            [9:0] root u of staging list entry n at 0x100 + 4n
+======= ============== ====== ============ ==========================================================
+
+``STATUS.IDLE`` is 1 when no descriptor is queued, no packet is open, no
+occasion is in processing and the report writer holds no report.
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while
+``CTRL.RING_ENABLE`` is 0 or ``STATUS.HALTED`` is 1. A write at any other time
+completes with PSLVERR and has no effect. Setting ``CTRL.RING_ENABLE`` while
+``RING_SIZE`` is below 66 or the ring would cross the top of the address
+space leaves the bit at 0 and sets ``IRQ_STATUS.RING_CFG``. Clearing
+``CTRL.RING_ENABLE`` is honored only while the writer holds no report.
+``RING_CONS`` must hold a value below ``RING_SIZE``. Enabling the ring resets
+``RING_PROD`` to zero and loads the writer's consumer copy.
+
+A ROOT write with u of 0 or above 838 completes with PSLVERR and is not stored.
+
+5 Operation
+===========
+
+5.1 Occasion Flow
+-----------------
+
+An accepted descriptor waits for its packet, is stored in a free half of the
+occasion buffer, is processed and is reported. Two occasions can be in
+processing at once, one per buffer half. Each accepted descriptor yields
+exactly one report, and reports are committed in the order of acceptance.
+A descriptor leaves the queue when its report is committed.
+
+5.2 Abort
+---------
+
+Writing ``CMD.ABORT`` with ``ABORT_TAG`` aborts the oldest accepted descriptor
+whose report has not started, but only if its tag equals ``ABORT_TAG``. If the
+tags differ, or no such descriptor exists, the request is ignored and
+``IRQ_STATUS.ABORT_MISS`` is set. A report has started once its header record
+has left the detector.
+
+An aborted occasion receives a report with status ``ABORTED`` in its place in
+the report order and no detection records. Its buffer half is released within
+64 cycles. The work of every other occasion is unchanged. If its packet is open
+at the ingress, the rest of the packet is discarded by the rule of section 2.3.
+If no beat of it has arrived, the descriptor is removed from the waiting list,
+and a later packet with its tag falls under the matching rule.
+
+5.3 Report Ring
+---------------
+
+The ring is ``RING_SIZE`` records of 16 bytes at ``RING_BASE``. The writer
+owns the producer index and the host owns the consumer index. The ring is
+empty when the two are equal, and one slot is always kept empty, so a report
+of ``n`` records is written only when ``(CONS - PROD - 1) mod SIZE`` is ``n``
+or more. While a report waits for room, ``STATUS.RING_FULL`` is 1 and
+``IRQ_STATUS.RING_FULL`` is set once. The minimum size of 66 records holds the
+longest report of 65 records.
+
+A report is written in INCR bursts of at most 16 beats that never cross a
+4 KB boundary or the end of the ring. The writer keeps up to four bursts
+outstanding. The producer index is advanced by the report length, modulo the
+ring size, only after every write response of the report has returned OKAY.
+``IRQ_STATUS.REPORT`` is then set, and also ``IRQ_STATUS.OCC_ERROR`` when the
+report status is not OK.
+
+A consumer index written in the same cycle in which the writer checks the room
+is used from the next check. The host sees the new producer index and the
+interrupt bit in the same cycle.
+
+5.4 Write Errors
+----------------
+
+On a SLVERR or DECERR response the writer issues no further address or data
+beats beyond the burst in progress, collects every outstanding response, sets
+``STATUS.HALTED`` and ``IRQ_STATUS.BUS_ERROR`` and keeps the report. The
+producer index is not advanced. While halted, the ring base and size may be
+rewritten. Writing ``CMD.RESUME`` clears ``HALTED``, resets ``RING_PROD`` to
+zero if the base or size was rewritten, and writes the whole report again from
+its first record.
+
+5.5 Interrupt
+-------------
+
+``irq_o`` is high while any bit of ``IRQ_STATUS`` is set together with the
+same bit of ``IRQ_ENABLE``.
+
+5.6 Collisions
+--------------
+
+Where two requests can meet on one register or resource, the outcome is
+defined in the following table.
+
+=================================================== ====================================================
+Case                                                Outcome
+=================================================== ====================================================
+Push while 16 descriptors are queued                Rejected with QUEUE_FULL, staging slot unchanged
+Push in the cycle a report is committed             The commit frees its entry first, so the push is accepted
+Root write while the running occasion uses a slot   Never the same slot, because the staging slot is free
+Abort racing the start of the target's report       The report start is decided first, so the abort misses and sets ABORT_MISS
+Abort racing a phase end of the target              The occasion is aborted, its later phases never start
+Consumer write while the writer checks room         The check uses the value before the write
+Register write during an occasion start             Sampled values belong to the next push, never to a started occasion
+IRQ_STATUS write-one-to-clear with a new event      The event wins, the bit stays set
+Ring registers written while the writer is active   PSLVERR, no effect
+=================================================== ====================================================
+
+5.7 Reset
+---------
+
+``rst_ni`` clears every register to the reset value of section 4.2, empties
+the descriptor queue without reports, releases both buffer halves and
+abandons any write burst. While ``rst_ni`` is low, TREADY, PREADY, AWVALID,
+WVALID and BREADY are low and ``irq_o`` is low, so no port accepts a transfer.
+An APB transfer whose setup phase is in the first cycle after reset completes
+normally. The block has one clock domain, so there is no partial reset.
+
+5.8 Power
+---------
+
+Every unit has its clock behind a clock gate. The block gates a unit's clock
+whenever it has no work. The ``GATED[n]`` registers count the cycles in which
+domain ``n`` was gated, in the order of the following table.
+
+= ================================ = ================================
+n Domain                           n Domain
+= ================================ = ================================
+0 register bank                    6 combiner and whitener
+1 descriptor store                 7 generator and correlator
+2 ingress datapath                 8 inverse FFT
+3 occasion buffer                  9 detector
+4 covariance accumulator           10 report writer
+5 Cholesky engine
+= ================================ = ================================
+
+6 Reports
+=========
+
+Every report starts with a header record, followed by one detection record per
+detected preamble in increasing preamble order. Records are 128 bits, written
+little-endian. The header fields are given in the following table.
+
+========== ===================================================================
+Bits       Field
+========== ===================================================================
+[3:0]      kind, 1
+[7:4]      status, see the following table
+[15:8]     TAG
+[31:16]    sequence number of the push, counting accepted pushes from 0 after reset
+[38:32]    number of detection records
+[45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] profile saturation, [5] whitener saturation
+[63:48]    saturated beat count, saturating
+[71:64]    covariance exponent s (signed)
+[76:72]    largest whitened word exponent
+========== ===================================================================
+
+The status codes are given in the following table. Reports with a status other
+than OK carry no detection records and only the TAG, sequence number and status
+fields (the saturated beat count is kept for the dropped packet).
+
+==== ================ ===========================================
+Code Name             Meaning
+==== ================ ===========================================
+0    OK               Processed
+1    MISSING_DATA     A later tag arrived before this occasion's packet
+2    ROW_LENGTH       Section 2.3
+3    ROW_RANGE        Section 2.3
+4    ROW_DUP          Section 2.3
+5    ROWS_MISSING     Section 2.3
+6    OVERRUN          Section 2.3
+7    TRUNCATED        Section 2.3
+8    TIMEOUT          Section 2.3
+9    ABORTED          Section 5.2
+==== ================ ===========================================
+
+The detection record fields are given in the following table.
+
+========== ===================================================================
+Bits       Field
+========== ===================================================================
+[3:0]      kind, 2
+[15:8]     preamble index p = r x SHIFTS + v
+[22:16]    root list entry r
+[30:24]    cyclic shift v
+[51:32]    timing w in units of 1/N sample
+[62:52]    noise bin count n_out
+[87:64]    peak power mantissa
+[93:88]    peak power exponent
+[119:96]   noise sum mantissa
+[125:120]  noise sum exponent
+========== ===================================================================
+
+All other bits are zero.
+
+7 Arithmetic
+============
+
+7.1 Operators
+-------------
+
+Integers are unbounded unless a width is stated. The following operators are
+used throughout.
+
+* ``rnd(v, n)`` is ``floor((v + 2^(n-1)) / 2^n)`` for ``n >= 1`` and ``v`` for
+  ``n = 0``. It rounds half up.
+* ``fl(v, n)`` is ``floor(v / 2^n)``, an arithmetic right shift.
+* ``satw(v)`` limits ``v`` to [-2^(w-1), 2^(w-1)-1], for example ``sat15``.
+* ``bl(v)`` for ``v > 0`` is the bit length, ``floor(log2 v) + 1``.
+* ``sbl(v)`` is the smallest ``n`` with -2^(n-1) <= v < 2^(n-1).
+* Complex values are pairs of integers and each part is treated separately
+  unless a product is written.
+
+7.2 Covariance
+--------------
+
+Let ``y_a(s, k)`` be the aligned value of stream ``a``, symbol ``s`` and
+sequence subcarrier ``k`` (0 to LRA-1, stored at row subcarrier ``kbar + k``).
+With ``n`` streams, the accumulated lower triangle is
+
+    A(i, j) = sum over s and k of y_i(s, k) x conj(y_j(s, k)),   i >= j,
+
+taken exactly over every sequence subcarrier of every symbol. The diagonal is
+real. Let ``D`` be the largest ``A(i, i)``. The covariance exponent is
+``s = bl(D) - 14`` when ``D > 0`` and 0 otherwise (``s`` may be negative).
+Each part of every entry becomes
+
+    R(i, j) = clamp(rnd(A(i, j), s), -16383, 16383)   for s >= 0,
+    R(i, j) = A(i, j) x 2^(-s)                         for s < 0,
+
+so the largest diagonal lies in [8192, 16383]. The loaded matrix is
+``R'(i, j) = R(i, j) + LOAD`` on the diagonal and ``R(i, j)`` elsewhere. The
+normalization scale drops out of every later result except the covariance
+exponent reported in the header.
+
+7.3 Cholesky Factor
+-------------------
+
+The factor of ``R'`` is computed column by column, ``k = 0 .. n-1``, with
+working values in units of 2^-24 (``W`` below) and accumulations in units of
+2^-48, all exact until the rounding stated.
+
+1. Pivot: ``p = R'(k, k) x 2^33 - sum over m < k of |W(k, m)|^2``.
+2. If ``p <= 0`` or ``p < 2^16`` the attempt fails.
+3. Normalization: ``b = bl(p)``, ``q = ceil(b / 2)``,
+   ``M = fl(p x 2^24, 2q)``, so that 2^22 <= M < 2^24.
+4. Reciprocal square root seed: ``t = fl(M, 18)`` (16 to 63) and
+   ``f = M - t x 2^18``. With ``C(t) = rnd_real(2^22 / sqrt(t / 64))`` for
+   ``t = 16 .. 64``, where ``rnd_real`` rounds half up,
+   ``y0 = C(t) - fl((C(t) - C(t + 1)) x f, 18)``.
+5. One Newton-Raphson step:
+   ``u = fl(y0 x y0, 22)``, ``v = fl(M x u, 24)``,
+   ``y1 = fl(y0 x (3 x 2^22 - v), 23)``.
+   ``y1`` approximates 2^22 / sqrt(M / 2^24).
+6. Off-diagonal terms for ``i > k``:
+   ``g = R'(i, k) x 2^33 - sum over m < k of W(i, m) x conj(W(k, m))``,
+   ``h = fl(g x 4, q)`` per part, ``W(i, k) = sat26(rnd(h x y1, 24))`` per part.
+7. Handed-over factor: ``L(i, k) = sat16(rnd(W(i, k), 9))`` per part (Q1.15).
+   The reciprocal of the diagonal is the pair (``rm``, ``re``) with
+   ``re = 24 - q`` and ``rm = rnd(y1, 7)``; if ``rm`` is 65536 it becomes
+   32768 and ``re`` is incremented. Its value is ``rm x 2^(re - 15)``.
+   The diagonal itself is the pair (``dm``, ``de``) with
+   ``dm = min(rnd(M x y1, 31), 32767)`` and ``de = -re`` before the
+   increment, value ``dm x 2^(de - 15)``. The attempt also fails if ``re``
+   exceeds 15 after the increment.
+
+The sums run over ``m`` in increasing order, but they are exact, so the order
+has no effect. The first attempt uses ``R'``. If it fails, the retry uses
+``R'`` with ``RETRY_LOAD`` added to every diagonal entry and sets the retry
+flag. If the retry fails too, the fallback flag is set and the whitener uses
+the identity factor (``L = 0`` below the diagonal, ``rm = 32768``, ``re = 0``).
+With ``CFG.IRC_BYPASS`` set at push, the factorization is not attempted, the
+identity factor is used and the bypass flag is set.
+
+7.4 Coherent Combining
+----------------------
+
+Group ``g`` holds symbols ``g x NCOH`` to ``g x NCOH + NCOH - 1``. With
+``c = ceil(log2(NCOH))`` (0, 1, 2, 2, 3, 3, 3, 3, 4, 4, 4, 4 for NCOH of 1 to
+12), the combined value is
+
+    z_a(g, k) = sat15(rnd(sum over the group's symbols of y_a(s, k), c)).
+
+7.5 Whitening
+-------------
+
+Forward substitution runs for every group and sequence subcarrier, for rows
+``i = 0 .. n-1`` in order. The row scale ``G_i`` is the largest ``re_j`` for
+``j <= i``, so it never decreases along the vector. Then
+
+    acc_i = z_i x 2^8 - sum over j < i of fl(L(i, j) x X_j, 15 - G_j)
+    X_i   = sat30(rnd(acc_i x rm_i, 15 + G_i - re_i))
+
+The product ``L(i, j) x X_j`` is a full complex product, and ``fl`` applies to
+each part. ``X_i`` represents ``X_i x 2^(G_i - 8)`` in the units of the aligned
+samples. Any saturation of ``X_i`` sets the whitener saturation flag. The row
+scale follows the largest reciprocal so far because a large earlier term
+``L(i, j) x_j`` can make ``x_i`` large even where ``l_ii`` is large.
+
+Each output word holds the four subcarriers of one row. Guard subcarriers have
+``X = 0``. With ``h = max(0, max over the word's eight parts of sbl(X) - 15)``,
+the stored mantissas are ``sat15(rnd(X, h))`` and the word exponent is
+``G_i + h``. In fallback or bypass the word exponent is ``E_i + h``, where
+``E_i`` is the stream exponent, so that the relative stream scales are kept.
+The whitened words replace the row of the group's first symbol. The row
+exponent ``F(g, a)`` is the largest word exponent of that whitened row, and the
+occasion's largest whitened word exponent ``F_max`` is the largest row
+exponent.
+
+7.6 Zadoff-Chu Reference
+------------------------
+
+For root ``u`` and length ``L``, let ``v`` be the inverse of ``u`` modulo ``L``.
+For ``k = 0 .. L-1``, ``m = (v x k) mod L`` and
+``phi = (u x m (m + 1) / 2) mod L``. The reference sample is
+
+    G(k) = (round(32767 cos(2 pi phi / L)), round(32767 sin(2 pi phi / L))),
+
+rounded half away from zero. ``G`` is the DFT of the sequence
+``x_u(n) = exp(-j pi u n (n + 1) / L)`` divided by its value at ``k = 0``.
+
+7.7 Correlation and Inverse FFT
+-------------------------------
+
+For group ``g``, whitened row ``a`` and root ``u``, the transform input of size
+``N`` (256 for LRA 139, 1024 for LRA 839) is
+
+    w(k) = rnd(mant(k), F(g, a) - e(k))      aligned to the row exponent
+    Z(k) = sat18(rnd(w(k) x conj(G(k)), 13))  for k < L, 0 otherwise,
+
+where ``mant(k)`` and ``e(k)`` are the whitened mantissa and word exponent of
+sequence subcarrier ``k``. The inverse transform is radix-2 decimation in
+frequency with ``log2 N`` stages. Stage ``t`` (0 first) works on spans of
+``h = N / 2^(t+1)``. For every pair ``(x[b + i], x[b + i + h])`` with ``b`` a
+multiple of ``2h`` and ``0 <= i < h``:
+
+    x'[b + i]     = fl(x[b + i] + x[b + i + h] + 1, 1)
+    d             = fl(x[b + i] - x[b + i + h] + 1, 1)
+    x'[b + i + h] = sat18(rnd(d x T(i x 2^t), 16))
+
+with the twiddle ``T(m) = (round(65536 cos(2 pi m / N)), round(65536 sin(2 pi m / N)))``
+rounded half away from zero and a full complex product. After the last stage
+bin ``n`` of the output is ``x[bitrev(n)]``. The transform is therefore
+``X(n) = (1/N) sum Z(k) exp(+j 2 pi k n / N)`` up to rounding, with the block
+exponent ``F(g, a)``.
+
+7.8 Power Delay Profile
+-----------------------
+
+For each root, the profile sums every transform of every group and whitened row:
+
+    P(n) = sum of rnd(re(X)^2 + im(X)^2, 2 (F_max - F(g, a)))
+
+in an accumulator of 48 bits that saturates at 2^48 - 1 and then sets the
+profile saturation flag. The profile is in units of 2^(2 F_max) squared
+transform units.
+
+7.9 Zones, Peaks and Threshold
+------------------------------
+
+With ``NCS' = LRA`` when ``NCS = 0``, shift ``v`` (0 to SHIFTS-1) has
+``C_v = v x NCS'``. For bin ``n`` let ``w_v(n) = (n x L + C_v x N) mod (L x N)``.
+Bin ``n`` belongs to zone ``v`` when ``w_v(n) < NCS' x N``. A preamble with
+shift ``C_v`` and delay ``tau`` samples peaks near ``w = tau x N``.
+
+The peak of zone ``v`` is its bin with the largest ``P``; among equal values
+the bin with the smallest ``w_v`` wins. Its timing is ``w_v`` of that bin. The
+window set holds every bin within ``WINDOW`` bins (circularly) of any zone's
+peak, for every zone of the root. The noise sum ``S`` is the sum of ``P`` over
+the bins outside the window set and ``n_out`` is their count. Zone ``v`` of root
+``r`` is detected when ``p = r x SHIFTS + v`` is below PREAMBLES and
+
+    P(peak) x n_out x 256 > THRESHOLD x S.
+
+Reported powers use ``mant = fl(x, e)`` and ``e = max(0, bl(x) - 24)``, with
+``e = 0`` for ``x = 0``.
+
+8 Processing Time
+=================
+
+The processing time of a descriptor is a formula in its fields and is filled
+in with the measured unit throughputs.

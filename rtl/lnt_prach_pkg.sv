@@ -1,0 +1,328 @@
+// ============================================================================
+// lnt_prach_pkg.sv : shared types and constants
+// ============================================================================
+
+package lnt_prach_pkg;
+
+  // --------------------------------------------------------------------------
+  // Build limits
+  // --------------------------------------------------------------------------
+  localparam int unsigned MaxStreams = 16;
+  localparam int unsigned StreamW = 4;
+  localparam int unsigned MaxSymbols = 12;
+  localparam int unsigned SymbolW = 4;
+  localparam int unsigned MaxGroups = 12;
+  localparam int unsigned MaxRows = MaxStreams * MaxSymbols;
+  localparam int unsigned RowW = 8;
+  localparam int unsigned TagW = 8;
+  localparam int unsigned SeqW = 16;
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueueIdxW = 4;
+  localparam int unsigned RootSlots = 17;
+  localparam int unsigned RootSlotW = 5;
+  localparam int unsigned MaxRoots = 64;
+  localparam int unsigned RootCountW = 7;
+  localparam int unsigned RootW = 10;
+  localparam int unsigned MaxPreambles = 64;
+  localparam int unsigned PreambleW = 7;
+
+  // --------------------------------------------------------------------------
+  // Sequence and transform sizes
+  // --------------------------------------------------------------------------
+  localparam int unsigned LraShort = 139;
+  localparam int unsigned LraLong = 839;
+  localparam int unsigned LraW = 10;
+  localparam int unsigned RowBeatsShort = 36;
+  localparam int unsigned RowBeatsLong = 216;
+  localparam int unsigned BeatW = 8;
+  localparam int unsigned NfftShort = 256;
+  localparam int unsigned NfftLong = 1024;
+  localparam int unsigned BinW = 10;
+  localparam int unsigned PdpWordW = 8;
+  localparam int unsigned KbarW = 5;
+  localparam int unsigned KbarMaxShort = 5;
+  localparam int unsigned KbarMaxLong = 25;
+  localparam int unsigned SamplesPerBeat = 4;
+
+  // --------------------------------------------------------------------------
+  // Occasion buffer
+  // --------------------------------------------------------------------------
+  localparam int unsigned BankDepth = 432;
+  localparam int unsigned BankAddrW = 9;
+  localparam int unsigned WordW = 128;
+  localparam int unsigned InSampleW = 16;
+  localparam int unsigned MantW = 15;
+  localparam int unsigned WordExpW = 5;
+  localparam int unsigned InExpW = 4;
+
+  // --------------------------------------------------------------------------
+  // Arithmetic widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned RddW = 16;
+  localparam int unsigned RddExpW = 8;
+  localparam int unsigned LoadW = 15;
+  localparam int unsigned FactorW = 16;
+  localparam int unsigned FactorExpW = 5;
+  localparam int unsigned XfW = 18;
+  localparam int unsigned PdpW = 48;
+  localparam int unsigned ThresholdW = 16;
+  localparam int unsigned WindowW = 4;
+  localparam int unsigned TimingW = 20;
+  localparam int unsigned PowerMantW = 24;
+  localparam int unsigned PowerExpW = 6;
+  localparam int unsigned CountW = 11;
+  localparam int unsigned TimeoutW = 20;
+
+  // --------------------------------------------------------------------------
+  // Host interfaces
+  // --------------------------------------------------------------------------
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned AxiDataW = 128;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxisDataW = 128;
+  localparam int unsigned RecordW = 128;
+  localparam int unsigned RingIdxW = 20;
+  localparam int unsigned MinRingRecords = 66;
+  localparam int unsigned MaxReportRecords = MaxPreambles + 1;
+
+  // --------------------------------------------------------------------------
+  // Stream sideband
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [InExpW-1:0]  exponent;
+    logic [TagW-1:0]    tag;
+    logic [SymbolW-1:0] symbol;
+    logic [StreamW-1:0] stream;
+  } axis_user_t;
+
+  localparam int unsigned AxisUserW = $bits(axis_user_t);
+
+  typedef struct packed {
+    logic signed [InSampleW-1:0] q;
+    logic signed [InSampleW-1:0] i;
+  } iq16_t;
+
+  // --------------------------------------------------------------------------
+  // Buffer word and bank access
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [MantW-1:0] q;
+    logic signed [MantW-1:0] i;
+  } iq15_t;
+
+  typedef struct packed {
+    logic [2:0]                         pad;
+    logic [WordExpW-1:0]                exponent;
+    iq15_t [SamplesPerBeat-1:0] sample;
+  } buf_word_t;
+
+  typedef struct packed {
+    logic                 en;
+    logic                 we;
+    logic [BankAddrW-1:0] addr;
+    buf_word_t            wdata;
+  } buf_req_t;
+
+  typedef logic [WordExpW-1:0] wexp_t;
+
+  // Row exponent side table, written by the whitener and read by the correlator
+  typedef struct packed {
+    logic            we;
+    logic [RowW-1:0] row;
+    wexp_t           exponent;
+  } rexp_wr_t;
+
+  // --------------------------------------------------------------------------
+  // Occasion configuration
+  // --------------------------------------------------------------------------
+  typedef enum logic [0:0] {
+    LRA_139 = 1'b0,
+    LRA_839 = 1'b1
+  } lra_e;
+
+  typedef struct packed {
+    logic [SeqW-1:0]       seq;
+    logic [TagW-1:0]       tag;
+    lra_e                  lra;
+    logic [KbarW-1:0]      kbar;
+    logic [2:0]            streams_log2;
+    logic [SymbolW-1:0]    symbols;
+    logic [SymbolW-1:0]    ncoh;
+    logic [SymbolW-1:0]    groups;
+    logic [RootCountW-1:0] roots;
+    logic [RootSlotW-1:0]  root_slot;
+    logic [LraW-1:0]       ncs;
+    logic [RootCountW-1:0] shifts;
+    logic [PreambleW-1:0]  preambles;
+    logic [ThresholdW-1:0] threshold;
+    logic [LoadW-1:0]      load;
+    logic [LoadW-1:0]      retry_load;
+    logic [WindowW-1:0]    window;
+    logic                  irc_bypass;
+    logic [TimeoutW-1:0]   timeout;
+  } occ_cfg_t;
+
+  // --------------------------------------------------------------------------
+  // Occasion status and flags
+  // --------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    ST_OK           = 4'd0,
+    ST_MISSING_DATA = 4'd1,
+    ST_ROW_LENGTH   = 4'd2,
+    ST_ROW_RANGE    = 4'd3,
+    ST_ROW_DUP      = 4'd4,
+    ST_ROWS_MISSING = 4'd5,
+    ST_OVERRUN      = 4'd6,
+    ST_TRUNCATED    = 4'd7,
+    ST_TIMEOUT      = 4'd8,
+    ST_ABORTED      = 4'd9
+  } occ_status_e;
+
+  typedef struct packed {
+    logic white_sat;
+    logic pdp_sat;
+    logic fallback;
+    logic retry;
+    logic irc_bypass;
+    logic input_sat;
+  } occ_flags_t;
+
+  typedef logic [MaxStreams-1:0][WordExpW-1:0] stream_exp_t;
+
+  // Result of one occasion at the ingress
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic            half;
+    occ_status_e     status;
+    logic [15:0]     sat_count;
+    stream_exp_t     stream_exp;
+  } ingress_done_t;
+
+  // Context handed to a processing unit at its start
+  typedef struct packed {
+    occ_cfg_t    cfg;
+    logic        half;
+    stream_exp_t stream_exp;
+    wexp_t       white_exp_max;
+    logic        fallback;
+  } occ_ctx_t;
+
+  // --------------------------------------------------------------------------
+  // Matrix path streams
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [RddW-1:0] re;
+    logic signed [RddW-1:0] im;
+  } cplx16_t;
+
+  // Normalized covariance, lower triangle in column order
+  typedef struct packed {
+    logic [StreamW-1:0]        row;
+    logic [StreamW-1:0]        col;
+    logic                      last;
+    logic signed [RddExpW-1:0] exponent;
+    cplx16_t                   value;
+  } rdd_entry_t;
+
+  // Factor entry: off-diagonal value is Q1.15 complex; on the diagonal
+  // value.re holds the reciprocal mantissa and value.im the diagonal mantissa
+  typedef struct packed {
+    logic                  diag;
+    logic [StreamW-1:0]    row;
+    logic [StreamW-1:0]    col;
+    logic                  last;
+    logic [FactorExpW-1:0] exponent;
+    cplx16_t               value;
+  } factor_entry_t;
+
+  typedef struct packed {
+    logic retry;
+    logic fallback;
+    logic signed [RddExpW-1:0] rdd_exp;
+  } factor_status_t;
+
+  // One combined beat: four aligned subcarriers of every stream
+  typedef struct packed {
+    logic [SymbolW-1:0]        group;
+    logic [BeatW-1:0]          beat;
+    logic                      last;
+    logic [SamplesPerBeat-1:0] in_sequence;
+  } comb_meta_t;
+
+  // --------------------------------------------------------------------------
+  // Detection path streams
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [XfW-1:0] re;
+    logic signed [XfW-1:0] im;
+  } cplx18_t;
+
+  typedef struct packed {
+    logic [TagW-1:0]       tag;
+    logic [RootCountW-1:0] root;
+    logic [SymbolW-1:0]    group;
+    logic [StreamW-1:0]    stream;
+    logic                  lane1_valid;
+    wexp_t                 exp_lane0;
+    wexp_t                 exp_lane1;
+    logic                  last_of_root;
+    logic                  last_of_occasion;
+  } xf_meta_t;
+
+  // --------------------------------------------------------------------------
+  // Detector jobs and report records
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    occ_cfg_t                  cfg;
+    occ_status_e               status;
+    occ_flags_t                flags;
+    logic [15:0]               sat_count;
+    logic signed [RddExpW-1:0] rdd_exp;
+    wexp_t                     white_exp_max;
+  } det_job_t;
+
+  typedef enum logic [3:0] {
+    REC_HEADER    = 4'h1,
+    REC_DETECTION = 4'h2
+  } record_kind_e;
+
+  typedef struct packed {
+    logic [RecordW-1:0] data;
+    logic               last;
+  } record_t;
+
+  // --------------------------------------------------------------------------
+  // Power domains
+  // --------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    DOM_REGS    = 4'd0,
+    DOM_DESC    = 4'd1,
+    DOM_INGRESS = 4'd2,
+    DOM_BUFFER  = 4'd3,
+    DOM_COV     = 4'd4,
+    DOM_CHOL    = 4'd5,
+    DOM_WHITE   = 4'd6,
+    DOM_CORR    = 4'd7,
+    DOM_IFFT    = 4'd8,
+    DOM_DET     = 4'd9,
+    DOM_RPT     = 4'd10
+  } domain_e;
+
+  localparam int unsigned NumDomains = 11;
+
+  typedef logic [NumDomains-1:0] domain_mask_t;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic logic [BeatW-1:0] row_beats(lra_e lra);
+    return (lra == LRA_839) ? BeatW'(RowBeatsLong) : BeatW'(RowBeatsShort);
+  endfunction
+
+  function automatic logic [LraW-1:0] lra_length(lra_e lra);
+    return (lra == LRA_839) ? LraW'(LraLong) : LraW'(LraShort);
+  endfunction
+
+endpackage
