@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : build and run the tests of dv/tests.list
+# ============================================================================
+"""Build and run the tests of dv/tests.list in parallel."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TEST_LIST = ROOT / "dv" / "tests.list"
+BUILD_ROOT = ROOT / "build" / "test"
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-initial", "unique", "--x-assign", "unique", "-j", "0", "-Irtl",
+]
+BUILD_PLUSARGS = ("+incdir+", "+define+", "+libext+")
+BUILD_TIMEOUT = 1800
+RUN_TIMEOUT = 600
+KINDS = ("sv", "cmd")
+OPTION = re.compile(r"(?<!\S)(known_fail|timeout=\d+|seed=\d+)(?!\S)")
+NAME = re.compile(r"[A-Za-z0-9_.-]+")
+
+
+class Test:
+    def __init__(self, raw, number):
+        self.name, self.kind, rest = (raw.split(None, 2) + ["", ""])[:3]
+        if not NAME.fullmatch(self.name) or self.kind not in KINDS or not rest.strip():
+            raise ValueError(f"{TEST_LIST.name}:{number}: expected 'name kind arguments'")
+        self.known_fail = False
+        self.timeout = RUN_TIMEOUT
+        self.seed = zlib.crc32(self.name.encode()) % 999_999_937 + 1
+        for option in OPTION.findall(rest):
+            if option == "known_fail":
+                self.known_fail = True
+            elif option.startswith("timeout="):
+                self.timeout = int(option.split("=", 1)[1])
+            else:
+                self.seed = int(option.split("=", 1)[1])
+        rest = OPTION.sub("", rest).strip()
+        self.command = rest
+        self.args = shlex.split(rest, comments=True) if self.kind == "sv" else []
+        self.directory = BUILD_ROOT / self.name
+        self.result = "FAIL"
+        self.seconds = 0.0
+        self.note = ""
+        self.log = self.directory / "run.log"
+
+    def build_key(self):
+        return tuple(a for a in self.args if not is_run_plusarg(a))
+
+
+def is_run_plusarg(token):
+    return token.startswith("+") and not token.startswith(BUILD_PLUSARGS)
+
+
+def parse_list(path):
+    tests = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if raw.strip() and not raw.lstrip().startswith("#"):
+            tests.append(Test(raw, number))
+    names = [t.name for t in tests]
+    duplicates = sorted({n for n in names if names.count(n) > 1})
+    if duplicates:
+        raise ValueError(f"{path.name}: duplicate names {', '.join(duplicates)}")
+    return tests
+
+
+def execute(command, log, timeout, env=None, shell=False):
+    """Run a command into a log file, return (status, output)."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=ROOT, env=env, shell=shell,
+                                   stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            handle.write(f"\nrun_tests: timed out after {timeout} s\n")
+            status = "timeout"
+    return status, Path(log).read_text(errors="replace")
+
+
+class Builder:
+    """Builds each distinct Verilator configuration once."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.entries = {}
+
+    def get(self, test):
+        with self.lock:
+            entry = self.entries.setdefault(test.build_key(), {
+                "lock": threading.Lock(), "done": False, "ok": False,
+                "directory": test.directory / "obj", "log": test.directory / "build.log"})
+        with entry["lock"]:
+            if not entry["done"]:
+                entry["ok"] = self.build(test, entry)
+                entry["done"] = True
+        return entry
+
+    @staticmethod
+    def build(test, entry):
+        testbench = test.args[0]
+        sources = [a for a in test.args if not is_run_plusarg(a)]
+        command = (["verilator"] + VERILATOR_FLAGS
+                   + ["--top-module", Path(testbench).stem, "-Mdir", str(entry["directory"]),
+                      "-o", "sim"] + sources)
+        status, _ = execute(command, entry["log"], BUILD_TIMEOUT)
+        return status == 0
+
+
+def run_test(test, builder):
+    start = time.monotonic()
+    test.directory.mkdir(parents=True, exist_ok=True)
+    run_flags = ["+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
+                 f"+test_name={test.name}", f"+test_dir={test.directory.relative_to(ROOT)}"]
+    log = test.log
+    if test.kind == "sv":
+        entry = builder.get(test)
+        if not entry["ok"]:
+            test.log = entry["log"]
+            test.note = f"build failed, see {test.log.relative_to(ROOT)}"
+            test.seconds = time.monotonic() - start
+            return test
+        command = ([str(entry["directory"] / "sim")] + run_flags
+                   + [a for a in test.args if is_run_plusarg(a)])
+        status, output = execute(command, log, test.timeout)
+    else:
+        env = dict(os.environ, TEST_NAME=test.name, TEST_SEED=str(test.seed),
+                   TEST_DIR=str(test.directory.relative_to(ROOT)),
+                   VERILATOR_BUILD_FLAGS=shlex.join(VERILATOR_FLAGS),
+                   VERILATOR_RUN_FLAGS=shlex.join(run_flags))
+        status, output = execute(test.command, log, test.timeout, env=env, shell=True)
+    passed_line = re.search(rf"^PASS {re.escape(test.name)}\s*$", output, re.MULTILINE)
+    error_line = re.search(r"^(\[\d+\] )?%(Error|Fatal)", output, re.MULTILINE)
+    if status == 0 and passed_line and not error_line:
+        test.result = "PASS"
+    else:
+        test.note = f"status {status}, see {log.relative_to(ROOT)}"
+    test.seconds = time.monotonic() - start
+    return test
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-f", "--filter", default="*", help="glob on test names")
+    parser.add_argument("--list", action="store_true", help="list the tests and exit")
+    options = parser.parse_args()
+
+    try:
+        tests = parse_list(TEST_LIST)
+    except ValueError as error:
+        print(f"run_tests: {error}")
+        return 1
+    tests = [t for t in tests if fnmatch.fnmatch(t.name, options.filter)]
+    if options.list:
+        for test in tests:
+            print(f"{test.name:32} {test.kind:4} {'known_fail' if test.known_fail else ''}")
+        return 0
+    if not tests:
+        print(f"run_tests: no test matches '{options.filter}'")
+        return 1
+
+    builder = Builder()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        list(pool.map(lambda t: run_test(t, builder), tests))
+
+    # Summary
+    width = max(len(t.name) for t in tests)
+    print(f"\n{'test':{width}}  {'result':10}  {'seconds':>8}")
+    print(f"{'-' * width}  {'-' * 10}  {'-' * 8}")
+    for test in tests:
+        result = test.result
+        if test.known_fail:
+            result = "XPASS" if test.result == "PASS" else "KNOWN_FAIL"
+        print(f"{test.name:{width}}  {result:10}  {test.seconds:8.1f}  {test.note}")
+
+    failures = [t for t in tests if t.result != "PASS"]
+    for test in failures:
+        print(f"\n--- {test.name}: {test.note}")
+        if test.log.exists():
+            print("\n".join(test.log.read_text(errors="replace").splitlines()[-15:]))
+
+    passed = sum(t.result == "PASS" for t in tests)
+    known = sum(t.known_fail and t.result != "PASS" for t in tests)
+    failed = len(failures) - known
+    if known:
+        print(f"\nknown failures: {known}")
+    print(f"\ntests: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
