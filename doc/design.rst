@@ -1,0 +1,154 @@
+=========================
+Lunette-PRACH Design
+=========================
+
+1 Overview
+==========
+
+Lunette-PRACH stores each PRACH occasion whole in one half of a ping-pong
+occasion buffer and then runs a fixed sequence of phases on it: covariance,
+Cholesky factorization, coherent combining with whitening, and, for every
+root, correlation, inverse FFT and detection. The algorithm is the one of the
+IRC accelerator thesis, sections 3.1.1 to 3.1.3, with two departures that are
+described in section 5. One report per occasion leaves through the report
+writer into a ring in system memory. Between occasions every processing unit
+has its clock gated.
+
+The block runs on one clock of 425 MHz in the reference flow. The large build
+has 16 receive streams and the small build 4. Both builds come from the same
+RTL through the top-level parameter ``NUM_STREAMS``.
+
+.. code-block:: text
+
+     AXI4-Stream                                           APB4
+         |                                                   |
+   +-----v------+   +------------------+   +-------------+  +v-----------+
+   | lnt_ingress|-->| lnt_occ_buf      |<--| lnt_seq     |<-| lnt_regs   |
+   +------------+   | 2 halves x banks |   | phases, mux |  | lnt_desc_q |
+                    +--+-----+-----+---+   +------+------+  +-----+------+
+                       |     |     |              |               |
+                 +-----v-+ +-v-----+--+  +--------v--+            |
+                 |lnt_cov| |lnt_comb  |  | lnt_corr  |<- roots ---+
+                 +---+---+ |lnt_white |  | lnt_zc    |
+                     |     +----^-----+  +-----+-----+
+                 +---v----+     |              |
+                 |lnt_chol|-----+        +-----v-----+    +---------+   AXI4
+                 +--------+  factor      | lnt_ifft  |--->| lnt_det |--> lnt_rpt -->
+                                         +-----------+    +---------+
+
+2 Units
+=======
+
+The units and their functions are listed in the following table. Every unit
+outside the always-on set has its own gated clock.
+
+==================== ====================================================================
+Module               Function
+==================== ====================================================================
+lnt_ingress          AXI4-Stream sink, storage format, row and packet checks, tag matching
+lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner records, row exponents
+lnt_regs             APB4 completer, register map, interrupt status
+lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
+lnt_seq              Phase state per half, unit assignment, buffer access mux, report order, abort
+lnt_cov              Lower triangle of the covariance, normalization and loading
+lnt_chol             Column Cholesky with one pipelined complex MAC, retry and fallback
+lnt_comb             Coherent combining of ``NCOH`` symbols per group
+lnt_white            Forward substitution of every combined vector, written back in place
+lnt_zc               Frequency-domain Zadoff-Chu reference from u and LRA
+lnt_corr             Conjugate multiply, zero padding, one or two lanes
+lnt_ifft             Radix-2 inverse FFT of 256 or 1024 points, four samples per cycle per lane
+lnt_det              Power delay profile, zone peaks, noise floor, threshold, report records
+lnt_rpt              AXI4 write manager into the report ring
+lnt_pwr              Clock enables, clock gates and gated-cycle counters
+==================== ====================================================================
+
+The common wrappers are ``lnt_ram_sp``, ``lnt_ram_1r1w``, ``lnt_clk_gate``,
+``lnt_rst_sync`` and ``lnt_fifo``, with the assertion macros in
+``lnt_assert.svh``. Under ``LNT_ASAP7`` the RAM wrappers map arrays over
+4,096 bits to the ASAP7 ``fakeram`` and ``fakeregfile`` macros and the clock
+gate to ``ICGx1_ASAP7_75t_R``.
+
+3 Dataflow
+==========
+
+3.1 Occasion Buffer
+-------------------
+
+A row is the samples of one stream in one symbol, 36 beats for LRA 139 and
+216 beats for LRA 839. Row ``r = symbol x streams + stream`` is stored in bank
+``r mod NUM_STREAMS`` at address ``(r div NUM_STREAMS) x row_beats + beat``.
+All streams of one subcarrier in one symbol therefore lie in different banks,
+and one read of every bank returns four subcarrier vectors. Each bank holds
+432 words, so a half holds 12 symbols of LRA 139 or 2 symbols of LRA 839 at
+the full stream count.
+
+Each half has one owner record with the owner (free, ingress or processing)
+and the occasion. A half is released only by its current owner for that
+occasion. In processing, exactly one of the covariance reader, the combiner
+with the whitener's write-back, or the correlator drives the half's bank ports
+through the sequencer's mux.
+
+3.2 Two Occasions in Flight
+---------------------------
+
+Every unit serves occasions in acceptance order. Two occasions can be in
+processing at once, one per half, so the covariance and factorization of the
+second occasion run while the first is whitened or correlated. The ingress
+takes whichever half is free and holds TREADY low while neither is.
+
+The configuration of an occasion is sampled when its descriptor is pushed and
+travels with it through every unit. A unit takes its copy at its start, so the
+start of a second occasion never changes the work of the first.
+
+3.3 Detection Path
+------------------
+
+The correlator reads one whitened row per lane at four samples per cycle,
+multiplies it by the conjugate root sequence and pads it to the transform size.
+In the large build two lock-stepped lanes take streams ``s`` and ``s + 1`` of
+the same group and root and share the Zadoff-Chu generator. The inverse FFT
+emits each transform as words of four bins in an order of its own, and the
+detector accumulates each word at its address in the power delay profile, so
+no reorder buffer is needed after the transform. The profile is double
+buffered, so the scan of one root overlaps the accumulation of the next.
+
+4 Processing Budget
+===================
+
+The budget case is a pair of back-to-back B4 occasions (LRA 139, 12 symbols,
+``NCOH`` = 1, 4 roots, 16 streams), repeated every 212,500 cycles. Each must
+be reported within 106,000 cycles of its own last sample. The phase budgets of
+one occasion in the large build are given in the following table.
+
+========================================== ================================================ ========
+Phase                                      Rate                                             Cycles
+========================================== ================================================ ========
+End of occasion checks                                                                      20
+Covariance over 12 x 139 vectors           16 complex MACs per cycle, 136 products a vector  14,400
+Normalization and loading of 136 entries                                                    200
+Cholesky, one attempt                      one pipelined complex MAC                        1,500
+Combining and whitening of 12 x 139 vectors 16 lanes, two vectors interleaved per lane      16,200
+Correlation, 4 roots x 16 streams x 12     two lanes, one 256-point transform per 64 cycles 24,600
+Last scan and report                                                                        600
+========================================== ================================================ ========
+
+The first occasion of a pair is reported about 57,500 cycles after its last
+sample. The second arrives about 6,700 cycles later, runs its covariance once
+the first's covariance is done, is whitened after the first's whitening and is
+correlated after the first's correlation. It is reported about 75,400 cycles
+after its own last sample. A Cholesky retry adds 1,500 cycles. The measured
+figures are given in the README with the make target that produced them.
+
+5 Departures from the Thesis
+============================
+
+The covariance is taken over every sequence subcarrier rather than the even
+ones only. A comb-2 interferer on the odd subcarriers is otherwise absent from
+the estimate and passes the whitening at full strength. The cost is about
+7,200 cycles per occasion, which the budget holds.
+
+The whitened values are scaled by the largest reciprocal diagonal exponent
+seen so far along the vector, and the working Cholesky factor keeps 24
+fractional bits, with Q1.15 only in the copy handed to the whitener. Both are
+needed to stay below -45 dB error vector magnitude at loaded condition
+numbers of 10^4.
