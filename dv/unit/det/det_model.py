@@ -1,0 +1,404 @@
+#!/usr/bin/env python3
+# ============================================================================
+# det_model.py : detector reference model and stimulus generator
+# ============================================================================
+"""Bit-exact model of the power delay profile, zone scan and report records.
+
+Writes a stimulus file (jobs, transform beats, flush events) and the expected
+record stream for the detector testbench.
+"""
+
+import argparse
+import random
+
+import numpy as np
+
+# ----------------------------------------------------------------------------
+# Constants
+# ----------------------------------------------------------------------------
+LRA = {0: 139, 1: 839}
+NFFT = {0: 256, 1: 1024}
+PDP_MAX = (1 << 48) - 1
+XF_MIN = -(1 << 17)
+XF_MAX = (1 << 17) - 1
+ST_OK = 0
+ST_ROW_DUP = 4
+ST_TIMEOUT = 8
+ST_ABORTED = 9
+
+
+# ----------------------------------------------------------------------------
+# Arithmetic
+# ----------------------------------------------------------------------------
+def rnd(value, shift):
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def bit_length(value):
+    return int(value).bit_length()
+
+
+def power_fields(value):
+    exp = max(0, bit_length(value) - 24) if value > 0 else 0
+    return value >> exp, exp
+
+
+def transform_power(data, exp, exp_max):
+    """data: complex int array as (re, im) int64 arrays."""
+    re, im = data
+    square = re * re + im * im
+    shift = 2 * (exp_max - exp)
+    if shift == 0:
+        return square
+    return (square + (1 << (shift - 1))) >> shift
+
+
+def zone_members(n_fft, length, ncs_prime, shift):
+    span = ncs_prime * n_fft
+    period = length * n_fft
+    members = []
+    for n in range(n_fft):
+        timing = (n * length + shift * span) % period
+        if timing < span:
+            members.append((n, timing))
+    return members
+
+
+def scan_root(profile, job, root_index):
+    """Returns the detection records of one root, each as a dict."""
+    lra = job["lra"]
+    length, n_fft = LRA[lra], NFFT[lra]
+    ncs_prime = length if job["ncs"] == 0 else job["ncs"]
+    peaks = []
+    for shift in range(job["shifts"]):
+        best = None
+        for n, timing in zone_members(n_fft, length, ncs_prime, shift):
+            key = (int(profile[n]), -timing)
+            if best is None or key > best[0]:
+                best = (key, n, timing)
+        peaks.append((best[1], best[2], int(profile[best[1]])))
+    window = set()
+    for n, _, _ in peaks:
+        for d in range(-job["window"], job["window"] + 1):
+            window.add((n + d) % n_fft)
+    noise = sum(int(profile[n]) for n in range(n_fft) if n not in window)
+    count = n_fft - len(window)
+    records = []
+    for shift, (_, timing, power) in enumerate(peaks):
+        preamble = root_index * job["shifts"] + shift
+        if preamble >= job["preambles"]:
+            continue
+        detected = power * count * 256 > job["threshold"] * noise
+        records.append({
+            "preamble": preamble,
+            "root": root_index,
+            "shift": shift,
+            "timing": timing,
+            "count": count,
+            "power": power,
+            "noise": noise,
+            "detected": detected,
+        })
+    return records
+
+
+# ----------------------------------------------------------------------------
+# Record formats
+# ----------------------------------------------------------------------------
+def header_record(job, count, pdp_sat):
+    status = job["status"]
+    word = 1 | (status << 4) | (job["tag"] << 8) | (job["seq"] << 16)
+    word |= job["sat_count"] << 48
+    if status == ST_OK:
+        flags = job["flags"] | (pdp_sat << 4)
+        word |= count << 32
+        word |= flags << 40
+        word |= (job["rdd_exp"] & 0xFF) << 64
+        word |= job["wmax"] << 72
+    return word
+
+
+def detection_record(rec):
+    pm, pe = power_fields(rec["power"])
+    sm, se = power_fields(rec["noise"])
+    word = 2 | (rec["preamble"] << 8) | (rec["root"] << 16) | (rec["shift"] << 24)
+    word |= rec["timing"] << 32
+    word |= rec["count"] << 52
+    word |= pm << 64
+    word |= pe << 88
+    word |= sm << 96
+    word |= se << 120
+    return word
+
+
+# ----------------------------------------------------------------------------
+# Stimulus
+# ----------------------------------------------------------------------------
+class Builder:
+    def __init__(self, seed, lanes):
+        self.rng = random.Random(seed)
+        self.nrng = np.random.default_rng(seed)
+        self.lanes = lanes
+        self.jobs = []
+
+    def job(self, **kw):
+        job = {
+            "tag": len(self.jobs) * 7 + 3,
+            "seq": len(self.jobs) + 100,
+            "lra": 0,
+            "ncs": 13,
+            "shifts": 8,
+            "preambles": 64,
+            "threshold": None,
+            "window": 2,
+            "status": ST_OK,
+            "flags": self.rng.randrange(64) & 0x2F,
+            "sat_count": self.rng.randrange(1 << 16),
+            "rdd_exp": self.rng.randrange(-20, 20),
+            "wmax": self.rng.randrange(4, 28),
+            "roots": [],
+            "flush": None,
+            "hold": 0,
+        }
+        job.update(kw)
+        self.jobs.append(job)
+        return job
+
+    def root(self, job, pairs=2, peaks=(), noise=300, deltas=(0, 0, 1, 2)):
+        """peaks: list of (bin, re, im) added to every transform."""
+        n_fft = NFFT[job["lra"]]
+        transforms = []
+        for _ in range(pairs):
+            lanes = []
+            lane_count = self.lanes
+            lane1_valid = 1
+            if self.lanes == 2 and job.get("single_stream"):
+                lane1_valid = 0
+            for lane in range(lane_count):
+                re = self.nrng.integers(-noise, noise + 1, n_fft).astype(np.int64)
+                im = self.nrng.integers(-noise, noise + 1, n_fft).astype(np.int64)
+                for n, pr, pi in peaks:
+                    re[n] = pr
+                    im[n] = pi
+                exp = max(0, job["wmax"] - self.rng.choice(deltas))
+                lanes.append(((re, im), exp))
+            transforms.append((lanes, lane1_valid))
+        job["roots"].append(transforms)
+
+    # ------------------------------------------------------------------------
+    # Model
+    # ------------------------------------------------------------------------
+    def profile(self, job, transforms):
+        n_fft = NFFT[job["lra"]]
+        acc = np.zeros(n_fft, dtype=object)
+        for lanes, lane1_valid in transforms:
+            for index, (data, exp) in enumerate(lanes):
+                if index == 1 and not lane1_valid:
+                    continue
+                acc = acc + transform_power(data, exp, job["wmax"]).astype(object)
+        sat = any(int(v) > PDP_MAX for v in acc)
+        return np.array([min(int(v), PDP_MAX) for v in acc], dtype=object), sat
+
+    def auto_threshold(self, job):
+        ratios = []
+        for root_index, transforms in enumerate(job["roots"]):
+            profile, _ = self.profile(job, transforms)
+            probe = dict(job, threshold=0)
+            for rec in scan_root(profile, probe, root_index):
+                if rec["noise"] > 0:
+                    ratios.append(rec["power"] * rec["count"] * 256 // rec["noise"])
+        if not ratios:
+            return 256
+        ratios.sort()
+        pick = ratios[self.rng.randrange(len(ratios))]
+        return max(0, min(0xFFFF, pick + self.rng.choice((0, 0, 1))))
+
+    def expected(self):
+        records = []
+        for job in self.jobs:
+            if job["status"] != ST_OK or job["flush"] is not None:
+                hdr_job = dict(job)
+                if job["flush"] is not None:
+                    hdr_job["status"] = ST_ABORTED
+                records.append((1, header_record(hdr_job, 0, 0)))
+                continue
+            if job["threshold"] is None:
+                job["threshold"] = self.auto_threshold(job)
+            detections = []
+            pdp_sat = 0
+            for root_index, transforms in enumerate(job["roots"]):
+                profile, sat = self.profile(job, transforms)
+                pdp_sat |= int(sat)
+                detections += [r for r in scan_root(profile, job, root_index) if r["detected"]]
+            records.append((int(not detections), header_record(job, len(detections), pdp_sat)))
+            for index, rec in enumerate(detections):
+                records.append((int(index == len(detections) - 1), detection_record(rec)))
+        return records
+
+    # ------------------------------------------------------------------------
+    # Files
+    # ------------------------------------------------------------------------
+    def write(self, stim_path, exp_path):
+        expected = self.expected()
+        lines = []
+        for job in self.jobs:
+            if job["threshold"] is None:
+                job["threshold"] = 0
+            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+                job["tag"], job["seq"], job["lra"], job["ncs"], job["shifts"],
+                job["preambles"], job["threshold"], job["window"], job["status"],
+                job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"]))
+        beats = []
+        for job_index, job in enumerate(self.jobs):
+            if job["status"] != ST_OK:
+                continue
+            n_words = NFFT[job["lra"]] // 4
+            job_beats = []
+            root_count = len(job["roots"])
+            for root_index, transforms in enumerate(job["roots"]):
+                for pair_index, (lanes, lane1_valid) in enumerate(transforms):
+                    last_root = pair_index == len(transforms) - 1
+                    last_occ = last_root and root_index == root_count - 1
+                    order = list(range(n_words))
+                    self.rng.shuffle(order)
+                    exps = [lanes[i][1] if i < len(lanes) else 0 for i in range(2)]
+                    for beat_index, word in enumerate(order):
+                        fields = [job["tag"], root_index, pair_index % 12, (2 * pair_index) % 16,
+                                  lane1_valid, exps[0], exps[1], int(last_root), int(last_occ),
+                                  word, int(beat_index == 0), int(beat_index == n_words - 1),
+                                  job["lra"]]
+                        data = []
+                        for (re, im), _ in lanes:
+                            for p in range(4):
+                                data += [int(re[4 * word + p]), int(im[4 * word + p])]
+                        job_beats.append("B " + " ".join(str(v) for v in fields + data))
+            if job["flush"] is not None:
+                cut, leftover = job["flush"]
+                job_beats = job_beats[:cut] + ["F %d %d" % (job["tag"], job_index)] + \
+                    job_beats[cut:cut + leftover]
+            beats += job_beats
+        with open(stim_path, "w") as f:
+            f.write("\n".join(lines + beats + ["E"]) + "\n")
+        with open(exp_path, "w") as f:
+            for last, word in expected:
+                f.write("R %d %032x\n" % (last, word))
+        return expected
+
+
+# ----------------------------------------------------------------------------
+# Scenarios
+# ----------------------------------------------------------------------------
+def place(builder, job, zone, where, power=20000):
+    """Bin of zone `zone` at the low or high timing edge, or a random member."""
+    length, n_fft = LRA[job["lra"]], NFFT[job["lra"]]
+    ncs_prime = length if job["ncs"] == 0 else job["ncs"]
+    members = sorted(zone_members(n_fft, length, ncs_prime, zone), key=lambda m: m[1])
+    if where == "low":
+        n = members[0][0]
+    elif where == "high":
+        n = members[-1][0]
+    else:
+        n = builder.rng.choice(members)[0]
+    return (n, power, -power // 3)
+
+
+def random_jobs(builder, count, lra, roots, pairs):
+    for _ in range(count):
+        length = LRA[lra]
+        ncs = builder.rng.choice((0, 2, 5, 13, 23, 46)) if lra == 0 else \
+            builder.rng.choice((0, 13, 26, 59, 119))
+        ncs_prime = length if ncs == 0 else ncs
+        shifts = builder.rng.randint(1, min(127, length // ncs_prime))
+        preambles = builder.rng.randint(1, min(64, roots * shifts))
+        job = builder.job(lra=lra, ncs=ncs, shifts=shifts, preambles=preambles,
+                          window=builder.rng.randrange(16))
+        for _ in range(roots):
+            peaks = []
+            for _ in range(builder.rng.randint(0, 4)):
+                zone = builder.rng.randrange(shifts)
+                peaks.append(place(builder, job, zone, builder.rng.choice(("low", "high", "any")),
+                                   builder.rng.choice((3000, 20000, XF_MAX))))
+            builder.root(job, pairs=pairs, peaks=peaks,
+                         noise=builder.rng.choice((50, 300, 3000)),
+                         deltas=builder.rng.choice(((0,), (0, 1, 2), (0, 3, 9), (0, 20, 40))))
+
+
+def scenario(name, seed, lanes):
+    b = Builder(seed, lanes)
+    if name == "random_short":
+        random_jobs(b, 4, 0, 3, 2)
+    elif name == "random_long":
+        random_jobs(b, 2, 1, 2, 2)
+    elif name == "single_stream":
+        job = b.job(lra=1, ncs=0, shifts=1, preambles=2, window=3, single_stream=True)
+        for _ in range(2):
+            b.root(job, pairs=2, peaks=[place(b, job, 0, "any")])
+    elif name == "corner":
+        # Peaks at zone edges, straddling a zone boundary, equal peaks and
+        # windows that overlap and wrap around bin 0
+        job = b.job(lra=0, ncs=17, shifts=8, preambles=13, window=9)
+        edge = [place(b, job, 1, "low"), place(b, job, 2, "high"), place(b, job, 3, "low", 30000),
+                place(b, job, 2, "low", 30000)]
+        b.root(job, pairs=2, peaks=edge)
+        tie_a = place(b, job, 5, "low", 25000)
+        tie_b = place(b, job, 5, "high", 25000)
+        b.root(job, pairs=2, peaks=[tie_a, (tie_b[0], tie_a[1], tie_a[2]),
+                                    (0, 30000, 100), (255, 30000, 100), (1, 100, 30000)])
+        b.root(job, pairs=1, peaks=[(n, 9000, 9000) for n in range(0, 256, 5)])
+        # One zone per root with NCS = 0
+        job = b.job(lra=0, ncs=0, shifts=1, preambles=2, window=15)
+        b.root(job, pairs=2, peaks=[(3, 40000, 0)])
+        b.root(job, pairs=2, peaks=[(250, XF_MIN, XF_MIN), (4, XF_MIN, XF_MIN)])
+        b.root(job, pairs=1, peaks=[(7, 40000, 0)])
+        job = b.job(lra=1, ncs=119, shifts=7, preambles=5, window=0)
+        b.root(job, pairs=1, peaks=[place(b, job, 4, "high"), place(b, job, 6, "low")])
+    elif name == "error_job":
+        random_jobs(b, 1, 0, 2, 2)
+        b.job(status=ST_ROW_DUP)
+        b.job(status=ST_TIMEOUT)
+        random_jobs(b, 1, 0, 2, 2)
+    elif name == "flush":
+        random_jobs(b, 1, 0, 2, 2)
+        random_jobs(b, 1, 0, 3, 2)
+        b.jobs[-1]["flush"] = (64 * 2 * 2 + 37, 40)
+        random_jobs(b, 1, 0, 2, 2)
+        random_jobs(b, 1, 1, 2, 1)
+        b.jobs[-1]["flush"] = (100, 0)
+        random_jobs(b, 1, 0, 1, 1)
+    elif name == "flush_early":
+        # The flush arrives before its job, which is then pushed already aborted
+        random_jobs(b, 1, 0, 2, 2)
+        random_jobs(b, 1, 0, 2, 1)
+        b.jobs[-1]["flush"] = (0, 30)
+        b.jobs[-1]["hold"] = 1
+        random_jobs(b, 1, 0, 2, 2)
+    elif name == "budget":
+        for _ in range(2):
+            job = b.job(lra=0, ncs=8, shifts=16, preambles=64, window=4)
+            for _ in range(4):
+                peaks = [place(b, job, b.rng.randrange(16), "any") for _ in range(3)]
+                b.root(job, pairs=96, peaks=peaks, deltas=(0, 1))
+    else:
+        raise SystemExit("unknown scenario " + name)
+    return b
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("scenario")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, default=2)
+    parser.add_argument("--stim", required=True)
+    parser.add_argument("--expect", required=True)
+    args = parser.parse_args()
+    builder = scenario(args.scenario, args.seed, args.lanes)
+    expected = builder.write(args.stim, args.expect)
+    detections = sum(1 for _, word in expected if word & 0xF == 2)
+    print("%s: %d jobs, %d records, %d detections" % (
+        args.scenario, len(builder.jobs), len(expected), detections))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,340 @@
+// ============================================================================
+// tb_lnt_det.sv : detector unit testbench
+// ============================================================================
+
+module tb_lnt_det #(
+    parameter int unsigned Lanes = 2
+);
+
+  import lnt_prach_pkg::*;
+
+  localparam time ClockPeriod = 10ns;
+  localparam int unsigned Samples = SamplesPerBeat;
+
+  typedef struct {
+    det_job_t job;
+    int       hold;
+  } job_item_t;
+
+  typedef struct {
+    bit                  flush;
+    int                  wait_reports;
+    logic [TagW-1:0]     tag;
+    xf_meta_t            meta;
+    logic [PdpWordW-1:0] word;
+    logic                first;
+    logic                last;
+    logic                long_xf;
+    cplx18_t             data[Lanes][Samples];
+  } beat_item_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic busy;
+  logic job_valid = 1'b0;
+  logic job_ready;
+  det_job_t job;
+  logic flush = 1'b0;
+  logic [TagW-1:0] flush_tag = '0;
+  logic in_valid = 1'b0;
+  logic in_ready;
+  cplx18_t in_data[Lanes][Samples];
+  logic [PdpWordW-1:0] in_word = '0;
+  xf_meta_t in_meta;
+  logic in_long = 1'b0;
+  logic in_first = 1'b0;
+  logic in_last = 1'b0;
+  logic rec_valid;
+  logic rec_ready = 1'b0;
+  record_t rec;
+  logic report_start;
+  logic [TagW-1:0] report_tag;
+
+  job_item_t jobs[$];
+  beat_item_t beats[$];
+  logic [128:0] expected[$];
+  string test_name;
+  string stim_path;
+  string expect_path;
+  int unsigned backpressure;
+  int unsigned gaps;
+  int unsigned seed;
+  int unsigned max_latency;
+  int unsigned max_stalls;
+  bit beats_done = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned reports_started = 0;
+  int unsigned flushes_issued = 0;
+  int unsigned records_seen = 0;
+  int unsigned stalls = 0;
+  bit stream_started = 1'b0;
+  longint unsigned occasion_end_cycle = 0;
+  int unsigned latency_max = 0;
+  int unsigned scan_cycles = 0;
+  int unsigned scan_max = 0;
+  int unsigned scans = 0;
+  longint unsigned scan_total = 0;
+
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  lnt_det #(
+      .Lanes(Lanes)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .busy_o        (busy),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .flush_i       (flush),
+      .flush_tag_i   (flush_tag),
+      .in_valid_i    (in_valid),
+      .in_ready_o    (in_ready),
+      .in_data_i     (in_data),
+      .in_word_i     (in_word),
+      .in_meta_i     (in_meta),
+      .in_long_i     (in_long),
+      .in_first_i    (in_first),
+      .in_last_i     (in_last),
+      .rec_valid_o   (rec_valid),
+      .rec_ready_i   (rec_ready),
+      .rec_o         (rec),
+      .report_start_o(report_start),
+      .report_tag_o  (report_tag)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stimulus file
+  // --------------------------------------------------------------------------
+  task automatic load_files();
+    int fd;
+    string kind;
+    int values[14];
+    int code;
+
+    fd = $fopen(stim_path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", stim_path);
+    forever begin
+      code = $fscanf(fd, "%s", kind);
+      if (code != 1 || kind == "E") break;
+      if (kind == "J") begin
+        job_item_t item;
+        for (int i = 0; i < 14; i++) code = $fscanf(fd, "%d", values[i]);
+        item.job = '0;
+        item.job.cfg.tag = TagW'(values[0]);
+        item.job.cfg.seq = SeqW'(values[1]);
+        item.job.cfg.lra = lra_e'(values[2]);
+        item.job.cfg.ncs = LraW'(values[3]);
+        item.job.cfg.shifts = RootCountW'(values[4]);
+        item.job.cfg.preambles = PreambleW'(values[5]);
+        item.job.cfg.threshold = ThresholdW'(values[6]);
+        item.job.cfg.window = WindowW'(values[7]);
+        item.job.status = occ_status_e'(values[8]);
+        item.job.flags = occ_flags_t'(values[9]);
+        item.job.sat_count = 16'(values[10]);
+        item.job.rdd_exp = RddExpW'(values[11]);
+        item.job.white_exp_max = wexp_t'(values[12]);
+        item.job.cfg.roots = RootCountW'($urandom_range(1, 64));
+        item.hold = values[13];
+        jobs.push_back(item);
+      end else if (kind == "F") begin
+        beat_item_t item;
+        code = $fscanf(fd, "%d %d", values[0], values[1]);
+        item.flush = 1'b1;
+        item.tag = TagW'(values[0]);
+        item.wait_reports = values[1];
+        beats.push_back(item);
+      end else if (kind == "B") begin
+        beat_item_t item;
+        int re;
+        int im;
+        for (int i = 0; i < 13; i++) code = $fscanf(fd, "%d", values[i]);
+        item.flush = 1'b0;
+        item.meta = '0;
+        item.meta.tag = TagW'(values[0]);
+        item.meta.root = RootCountW'(values[1]);
+        item.meta.group = SymbolW'(values[2]);
+        item.meta.stream = StreamW'(values[3]);
+        item.meta.lane1_valid = (Lanes > 1) ? values[4][0] : 1'b0;
+        item.meta.exp_lane0 = wexp_t'(values[5]);
+        item.meta.exp_lane1 = wexp_t'(values[6]);
+        item.meta.last_of_root = values[7][0];
+        item.meta.last_of_occasion = values[8][0];
+        item.word = PdpWordW'(values[9]);
+        item.first = values[10][0];
+        item.last = values[11][0];
+        item.long_xf = values[12][0];
+        for (int l = 0; l < Lanes; l++) begin
+          for (int p = 0; p < Samples; p++) begin
+            code = $fscanf(fd, "%d %d", re, im);
+            item.data[l][p].re = XfW'(re);
+            item.data[l][p].im = XfW'(im);
+          end
+        end
+        beats.push_back(item);
+      end else begin
+        $fatal(1, "bad stimulus token %s", kind);
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen(expect_path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", expect_path);
+    forever begin
+      logic [127:0] word;
+      int last;
+      code = $fscanf(fd, "%s %d %h", kind, last, word);
+      if (code != 3) break;
+      expected.push_back({word, last[0]});
+    end
+    $fclose(fd);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Drivers
+  // --------------------------------------------------------------------------
+  // Valid stays high between back-to-back items, so a signal is never given
+  // two values in one time step
+  task automatic drive_jobs();
+    foreach (jobs[i]) begin
+      while ($urandom_range(
+          99
+      ) < gaps) begin
+        job_valid <= 1'b0;
+        @(posedge clk);
+      end
+      while (flushes_issued < jobs[i].hold) begin
+        job_valid <= 1'b0;
+        @(posedge clk);
+      end
+      job_valid <= 1'b1;
+      job <= jobs[i].job;
+      do @(posedge clk); while (!job_ready);
+    end
+    job_valid <= 1'b0;
+  endtask
+
+  task automatic drive_beats();
+    foreach (beats[i]) begin
+      if (beats[i].flush) begin
+        in_valid <= 1'b0;
+        while (reports_started < beats[i].wait_reports) @(posedge clk);
+        flush <= 1'b1;
+        flush_tag <= beats[i].tag;
+        @(posedge clk);
+        flush <= 1'b0;
+        flushes_issued++;
+        continue;
+      end
+      while ($urandom_range(
+          99
+      ) < gaps) begin
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      in_valid <= 1'b1;
+      in_data  <= beats[i].data;
+      in_word  <= beats[i].word;
+      in_meta  <= beats[i].meta;
+      in_long  <= beats[i].long_xf;
+      in_first <= beats[i].first;
+      in_last  <= beats[i].last;
+      do @(posedge clk); while (!in_ready);
+      if (beats[i].last && beats[i].meta.last_of_occasion) occasion_end_cycle = cycle;
+    end
+    in_valid <= 1'b0;
+    beats_done = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Monitors
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      rec_ready <= ($urandom_range(99) >= backpressure);
+      if (in_valid && in_ready) stream_started = 1'b1;
+      if (in_valid && !in_ready && stream_started && !flush) stalls++;
+      if (u_dut.u_scan.busy_o) begin
+        scan_cycles++;
+      end else if (scan_cycles != 0) begin
+        scans++;
+        scan_total += scan_cycles;
+        if (scan_cycles > scan_max) scan_max = scan_cycles;
+        scan_cycles = 0;
+      end
+      if (report_start) begin
+        reports_started++;
+        if (report_tag != rec.data[15:8])
+          $fatal(1, "report tag %0d differs from header", report_tag);
+      end
+      if (rec_valid && rec_ready) begin
+        logic [128:0] want;
+        if (expected.size() == 0) $fatal(1, "unexpected record %h", rec.data);
+        want = expected.pop_front();
+        if ({rec.data, rec.last} !== want) begin
+          $display("record %0d: got  last=%0d %h", records_seen, rec.last, rec.data);
+          $display("record %0d: want last=%0d %h", records_seen, want[0], want[128:1]);
+          $fatal(1, "record mismatch");
+        end
+        records_seen++;
+        if (rec.last && occasion_end_cycle != 0) begin
+          if (cycle - occasion_end_cycle > latency_max)
+            latency_max = int'(cycle - occasion_end_cycle);
+          occasion_end_cycle = 0;
+        end
+      end
+    end
+  end
+
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("name=%s", test_name)) test_name = "det";
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "missing +stim");
+    if (!$value$plusargs("expect=%s", expect_path)) $fatal(1, "missing +expect");
+    if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
+    if (!$value$plusargs("gaps=%d", gaps)) gaps = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_latency=%d", max_latency)) max_latency = 0;
+    if (!$value$plusargs("max_stalls=%d", max_stalls)) max_stalls = 32'hFFFF_FFFF;
+    void'($urandom(seed));
+    load_files();
+    limit = 64'(beats.size()) * 4 + 200_000;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    fork
+      drive_jobs();
+      drive_beats();
+      begin
+        wait (beats_done && expected.size() == 0);
+      end
+      begin
+        while (cycle < limit) @(posedge clk);
+        $fatal(1, "watchdog: %0d records outstanding after %0d cycles", expected.size(), cycle);
+      end
+    join_any
+
+    wait (beats_done && expected.size() == 0);
+    repeat (200) @(posedge clk);
+    if (rec_valid) $fatal(1, "extra record %h", rec.data);
+    if (busy) $fatal(1, "detector still busy");
+    if (max_latency != 0 && latency_max > max_latency) begin
+      $fatal(1, "report latency %0d above %0d", latency_max, max_latency);
+    end
+    if (stalls > max_stalls) $fatal(1, "input stalled %0d cycles", stalls);
+    $display(
+        "%s: %0d records, %0d scans, scan cycles max %0d mean %0d, input stalls %0d, last report %0d cycles after the occasion",
+        test_name, records_seen, scans, scan_max, scans != 0 ? int'(scan_total / scans) : 0,
+        stalls, latency_max);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

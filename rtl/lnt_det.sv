@@ -1,0 +1,585 @@
+// ============================================================================
+// lnt_det.sv : preamble detector
+// ============================================================================
+
+`include "lnt_assert.svh"
+
+module lnt_det #(
+    parameter int unsigned Lanes = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    output logic busy_o,
+    input logic job_valid_i,
+    output logic job_ready_o,
+    input lnt_prach_pkg::det_job_t job_i,
+    input logic flush_i,
+    input logic [lnt_prach_pkg::TagW-1:0] flush_tag_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input lnt_prach_pkg::cplx18_t in_data_i[Lanes][lnt_prach_pkg::SamplesPerBeat],
+    input logic [lnt_prach_pkg::PdpWordW-1:0] in_word_i,
+    input lnt_prach_pkg::xf_meta_t in_meta_i,
+    input logic in_long_i,
+    input logic in_first_i,
+    input logic in_last_i,
+    output logic rec_valid_o,
+    input logic rec_ready_i,
+    output lnt_prach_pkg::record_t rec_o,
+    output logic report_start_o,
+    output logic [lnt_prach_pkg::TagW-1:0] report_tag_o
+);
+
+  import lnt_prach_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Widths and types
+  // --------------------------------------------------------------------------
+  localparam int unsigned JobSlots = 4;
+  localparam int unsigned SlotW = $clog2(JobSlots);
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BankDepthWords = NfftLong / SamplesPerBeat;
+  localparam int unsigned BankWordW = SamplesPerBeat * (PdpW + 1);
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned ReportDepth = MaxPreambles;
+  localparam int unsigned ReportIdxW = $clog2(ReportDepth);
+  localparam int unsigned ReportCountW = ReportIdxW + 1;
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  typedef enum logic [1:0] {
+    BankFree,
+    BankAcc,
+    BankFull,
+    BankScan
+  } bank_state_e;
+
+  typedef enum logic [1:0] {
+    RptIdle,
+    RptHeader,
+    RptBody
+  } rpt_state_e;
+
+  typedef struct packed {
+    logic [SlotW-1:0]      slot;
+    logic [RootCountW-1:0] root;
+    logic                  last;
+  } bank_info_t;
+
+  // Job queue
+  det_job_t job_q[JobSlots];
+  logic [JobSlots-1:0] aborted_q;
+  logic [SlotW-1:0] head_q;
+  logic [SlotW-1:0] tail_q;
+  logic [SlotW-1:0] acc_q;
+  logic [SlotW:0] count_q;
+  logic [SlotW:0] acc_count_q;
+  logic job_push;
+  logic job_pop;
+  logic pending_flush_q;
+  logic [TagW-1:0] pending_tag_q;
+
+  // Abort
+  logic started_now;
+  logic target_exists;
+  logic [SlotW-1:0] target_slot;
+  logic abort_now;
+  logic flush_waits;
+  logic push_aborted;
+
+  // Input
+  logic [TagW-1:0] acc_tag;
+  wexp_t acc_exp_max;
+  lra_e acc_lra;
+  logic acc_valid;
+  logic acc_ok;
+  logic acc_advance;
+  logic tag_match;
+  logic bank_ok;
+  logic take_ready;
+  logic drop_ready;
+  logic take;
+  logic acc_open_q;
+  logic acc_bank_q;
+  logic first_xf_q;
+  logic drop_valid_q;
+  logic [TagW-1:0] drop_tag_q;
+  logic [ShiftW-1:0] lane_shift[Lanes];
+  logic root_close;
+
+  // Profile banks
+  bank_state_e bank_state_q[Banks];
+  bank_info_t bank_info_q[Banks];
+  logic older_q;
+  logic acc_re;
+  logic acc_rbank;
+  logic [PdpWordW-1:0] acc_raddr;
+  logic acc_we;
+  logic acc_wbank;
+  logic [PdpWordW-1:0] acc_waddr;
+  logic [BankWordW-1:0] acc_wdata;
+  logic [Banks-1:0] inflight;
+  logic [BankWordW-1:0] bank_rdata[Banks];
+  logic [Banks-1:0] bank_re;
+  logic [PdpWordW-1:0] bank_raddr[Banks];
+  logic [Banks-1:0] bank_we;
+
+  // Scan
+  logic scan_sel;
+  logic scan_start;
+  logic scan_kill;
+  logic scan_busy;
+  logic scan_done;
+  logic scan_bank_q;
+  logic scan_re;
+  logic [PdpWordW-1:0] scan_raddr;
+  logic scan_sat;
+  logic scan_rec_valid;
+  logic [RecordW-1:0] scan_rec;
+  logic head_complete_q;
+  logic pdp_sat_q;
+  logic [ReportCountW-1:0] det_count_q;
+
+  // Report
+  rpt_state_e rpt_state_q;
+  det_job_t head_job;
+  occ_status_e head_status;
+  logic head_passed;
+  logic report_ready;
+  logic header_last;
+  logic header_accept;
+  logic [RecordW-1:0] header;
+  occ_flags_t header_flags;
+  logic [ReportCountW-1:0] read_idx_q;
+  logic read_valid_q;
+  logic read_last_q;
+  logic read_issue;
+  logic [RecordW-1:0] report_rdata;
+  logic out_in_ready;
+  logic out_valid;
+  logic out_ready;
+  record_t out_data;
+  logic [OutCountW-1:0] out_count;
+  logic body_accept;
+  logic busy_q;
+
+  // --------------------------------------------------------------------------
+  // Job queue
+  // --------------------------------------------------------------------------
+  assign job_ready_o = (count_q != (SlotW + 1)'(JobSlots));
+  assign job_push    = job_valid_i && job_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (job_push) begin
+      job_q[tail_q] <= job_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      tail_q      <= '0;
+      acc_q       <= '0;
+      count_q     <= '0;
+      acc_count_q <= '0;
+      aborted_q   <= '0;
+    end else begin
+      if (job_push) begin
+        tail_q            <= tail_q + SlotW'(1);
+        aborted_q[tail_q] <= push_aborted;
+      end
+      if (abort_now) begin
+        aborted_q[target_slot] <= 1'b1;
+      end
+      if (job_pop) begin
+        head_q <= head_q + SlotW'(1);
+      end
+      if (acc_advance) begin
+        acc_q <= acc_q + SlotW'(1);
+      end
+      count_q     <= count_q + (SlotW + 1)'(job_push) - (SlotW + 1)'(job_pop);
+      acc_count_q <= acc_count_q + (SlotW + 1)'(job_push) - (SlotW + 1)'(acc_advance);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Abort
+  // --------------------------------------------------------------------------
+
+  // The target is the oldest job whose header has not been accepted. A header
+  // accepted in the flush cycle wins, so the flush moves on to the next job.
+  assign started_now = (rpt_state_q == RptBody) || header_accept;
+  assign target_exists = started_now ? (count_q >= (SlotW + 1)'(2)) : (count_q != '0);
+  assign target_slot = started_now ? head_q + SlotW'(1) : head_q;
+  assign abort_now = flush_i && target_exists && (job_q[target_slot].cfg.tag == flush_tag_i);
+  assign flush_waits = flush_i && !target_exists;
+  assign push_aborted  = (pending_flush_q && (job_i.cfg.tag == pending_tag_q)) ||
+      (flush_waits && (job_i.cfg.tag == flush_tag_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_flush_q <= 1'b0;
+      pending_tag_q   <= '0;
+      drop_valid_q    <= 1'b0;
+      drop_tag_q      <= '0;
+    end else begin
+      if (job_push) begin
+        pending_flush_q <= 1'b0;
+      end else if (flush_waits) begin
+        pending_flush_q <= 1'b1;
+        pending_tag_q   <= flush_tag_i;
+      end
+      if (abort_now) begin
+        drop_valid_q <= 1'b1;
+        drop_tag_q   <= flush_tag_i;
+      end else if (job_push && push_aborted) begin
+        drop_valid_q <= 1'b1;
+        drop_tag_q   <= job_i.cfg.tag;
+      end else if (take) begin
+        drop_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Input classification
+  // --------------------------------------------------------------------------
+
+  // Beats of the accumulating job are taken. Beats with another tag while a
+  // job is accumulating are leftovers of an aborted occasion and are dropped,
+  // as are beats of the last aborted tag while no job waits. Anything else
+  // waits for its job. Every beat stalls in a flush cycle.
+  assign acc_valid = (acc_count_q != '0);
+  assign acc_tag = job_q[acc_q].cfg.tag;
+  assign acc_exp_max = job_q[acc_q].white_exp_max;
+  assign acc_lra = job_q[acc_q].cfg.lra;
+  assign acc_ok = acc_valid && (job_q[acc_q].status == ST_OK) && !aborted_q[acc_q];
+  assign tag_match = (in_meta_i.tag == acc_tag);
+  assign bank_ok = acc_open_q || (bank_state_q[acc_bank_q] == BankFree);
+  assign take_ready = acc_ok && tag_match && bank_ok && !flush_i;
+  assign drop_ready  = !flush_i && ((acc_ok && !tag_match) ||
+      (!acc_valid && drop_valid_q && (in_meta_i.tag == drop_tag_q)));
+  assign in_ready_o = take_ready || drop_ready;
+  assign take = in_valid_i && take_ready;
+  assign root_close = take && in_last_i && in_meta_i.last_of_root;
+  assign acc_advance = acc_valid && (!acc_ok || (root_close && in_meta_i.last_of_occasion));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_open_q <= 1'b0;
+      acc_bank_q <= 1'b0;
+      first_xf_q <= 1'b0;
+    end else begin
+      if (take && !acc_open_q) begin
+        acc_open_q <= 1'b1;
+        first_xf_q <= 1'b1;
+      end
+      if (take && in_last_i) begin
+        first_xf_q <= 1'b0;
+      end
+      if (root_close) begin
+        acc_open_q <= 1'b0;
+        acc_bank_q <= !acc_bank_q;
+      end
+      if (abort_now && acc_open_q && bank_info_q[acc_bank_q].slot == target_slot) begin
+        acc_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Squares are scaled to the largest whitened exponent of the occasion
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      wexp_t lane_exp;
+      lane_exp = (l == 0) ? in_meta_i.exp_lane0 : in_meta_i.exp_lane1;
+      if (lane_exp > acc_exp_max) begin
+        lane_shift[l] = '0;
+      end else begin
+        lane_shift[l] = ShiftW'(acc_exp_max - lane_exp) << 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Accumulator
+  // --------------------------------------------------------------------------
+  lnt_det_acc #(
+      .Lanes(Lanes)
+  ) u_acc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(take),
+      .beat_data_i (in_data_i),
+      .beat_lane1_i(in_meta_i.lane1_valid),
+      .beat_shift_i(lane_shift),
+      .beat_word_i (in_word_i),
+      .beat_bank_i (acc_bank_q),
+      .beat_first_i(!acc_open_q || first_xf_q),
+      .ram_re_o    (acc_re),
+      .ram_rbank_o (acc_rbank),
+      .ram_raddr_o (acc_raddr),
+      .ram_rdata_i (bank_rdata),
+      .ram_we_o    (acc_we),
+      .ram_wbank_o (acc_wbank),
+      .ram_waddr_o (acc_waddr),
+      .ram_wdata_o (acc_wdata),
+      .inflight_o  (inflight)
+  );
+
+  // --------------------------------------------------------------------------
+  // Profile banks
+  // --------------------------------------------------------------------------
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
+    logic scan_reads;
+
+    assign scan_reads    = scan_re && (scan_bank_q == 1'(b));
+    assign bank_re[b]    = scan_reads || (acc_re && (acc_rbank == 1'(b)));
+    assign bank_raddr[b] = scan_reads ? scan_raddr : acc_raddr;
+    assign bank_we[b]    = acc_we && (acc_wbank == 1'(b));
+
+    lnt_ram_1r1w #(
+        .Depth(BankDepthWords),
+        .Width(BankWordW)
+    ) u_profile (
+        .clk_i  (clk_i),
+        .we_i   (bank_we[b]),
+        .waddr_i(acc_waddr),
+        .wdata_i(acc_wdata),
+        .re_i   (bank_re[b]),
+        .raddr_i(bank_raddr[b]),
+        .rdata_o(bank_rdata[b])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_state_q[b] <= BankFree;
+        bank_info_q[b]  <= '0;
+      end else if (abort_now && bank_state_q[b] != BankFree &&
+                   bank_info_q[b].slot == target_slot) begin
+        bank_state_q[b] <= BankFree;
+      end else if (take && !acc_open_q && acc_bank_q == 1'(b)) begin
+        bank_state_q[b] <= BankAcc;
+        bank_info_q[b]  <= '{slot: acc_q, root: in_meta_i.root, last: 1'b0};
+      end else if (root_close && acc_bank_q == 1'(b)) begin
+        bank_state_q[b]     <= BankFull;
+        bank_info_q[b].last <= in_meta_i.last_of_occasion;
+      end else if (scan_start && scan_sel == 1'(b)) begin
+        bank_state_q[b] <= BankScan;
+      end else if (scan_done && scan_bank_q == 1'(b)) begin
+        bank_state_q[b] <= BankFree;
+      end
+    end
+
+    `LNT_ASSERT(OneReader_A, !(scan_reads && acc_re && acc_rbank == 1'(b)))
+  end
+
+  // Profiles are scanned in the order in which they were closed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= 1'b0;
+    end else if (root_close && bank_state_q[!acc_bank_q] != BankFull) begin
+      older_q <= acc_bank_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scan
+  // --------------------------------------------------------------------------
+  assign scan_sel = (bank_state_q[older_q] == BankFull) ? older_q : !older_q;
+  assign scan_start = !scan_busy && (bank_state_q[scan_sel] == BankFull) &&
+      (count_q != '0) && (bank_info_q[scan_sel].slot == head_q) && !inflight[scan_sel] &&
+      (rpt_state_q == RptIdle) && !head_complete_q && !flush_i;
+  assign scan_kill  = abort_now && (bank_state_q[scan_bank_q] == BankScan) &&
+      (bank_info_q[scan_bank_q].slot == target_slot);
+  assign head_job = job_q[head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_bank_q <= 1'b0;
+    end else if (scan_start) begin
+      scan_bank_q <= scan_sel;
+    end
+  end
+
+  lnt_det_scan u_scan (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (scan_start),
+      .kill_i     (scan_kill),
+      .lra_i      (head_job.cfg.lra),
+      .ncs_i      (head_job.cfg.ncs),
+      .shifts_i   (head_job.cfg.shifts),
+      .preambles_i(head_job.cfg.preambles),
+      .threshold_i(head_job.cfg.threshold),
+      .window_i   (head_job.cfg.window),
+      .root_i     (bank_info_q[scan_sel].root),
+      .busy_o     (scan_busy),
+      .done_o     (scan_done),
+      .ram_re_o   (scan_re),
+      .ram_raddr_o(scan_raddr),
+      .ram_rdata_i(bank_rdata[scan_bank_q]),
+      .sat_o      (scan_sat),
+      .rec_valid_o(scan_rec_valid),
+      .rec_o      (scan_rec)
+  );
+
+  // Results of the head job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_complete_q <= 1'b0;
+      pdp_sat_q       <= 1'b0;
+      det_count_q     <= '0;
+    end else if (job_pop || (abort_now && target_slot == head_q)) begin
+      head_complete_q <= 1'b0;
+      pdp_sat_q       <= 1'b0;
+      det_count_q     <= '0;
+    end else begin
+      if (scan_done && bank_info_q[scan_bank_q].last) begin
+        head_complete_q <= 1'b1;
+      end
+      if (scan_sat) begin
+        pdp_sat_q <= 1'b1;
+      end
+      if (scan_rec_valid) begin
+        det_count_q <= det_count_q + ReportCountW'(1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Report buffer
+  // --------------------------------------------------------------------------
+  lnt_ram_1r1w #(
+      .Depth(ReportDepth),
+      .Width(RecordW)
+  ) u_report (
+      .clk_i  (clk_i),
+      .we_i   (scan_rec_valid && !scan_kill),
+      .waddr_i(det_count_q[ReportIdxW-1:0]),
+      .wdata_i(scan_rec),
+      .re_i   (read_issue),
+      .raddr_i(read_idx_q[ReportIdxW-1:0]),
+      .rdata_o(report_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Report sequencing
+  // --------------------------------------------------------------------------
+  assign head_status = aborted_q[head_q] ? ST_ABORTED : head_job.status;
+  assign head_passed = !(acc_valid && (acc_q == head_q));
+  assign report_ready = (count_q != '0) && head_passed &&
+      ((head_status != ST_OK) || head_complete_q);
+  assign header_last = (head_status != ST_OK) || (det_count_q == '0);
+  assign header_accept = (rpt_state_q == RptHeader) && rec_ready_i;
+  assign body_accept = (rpt_state_q == RptBody) && out_valid && rec_ready_i;
+  assign job_pop = (header_accept && header_last) || (body_accept && out_data.last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_state_q <= RptIdle;
+    end else begin
+      unique case (rpt_state_q)
+        RptIdle:   if (report_ready) rpt_state_q <= RptHeader;
+        RptHeader: if (header_accept) rpt_state_q <= header_last ? RptIdle : RptBody;
+        RptBody:   if (body_accept && out_data.last) rpt_state_q <= RptIdle;
+        default:   rpt_state_q <= RptIdle;
+      endcase
+    end
+  end
+
+  // Header fields
+  always_comb begin
+    header_flags         = head_job.flags;
+    header_flags.pdp_sat = head_job.flags.pdp_sat || pdp_sat_q;
+    header               = '0;
+    header[3:0]          = REC_HEADER;
+    header[7:4]          = head_status;
+    header[15:8]         = head_job.cfg.tag;
+    header[31:16]        = head_job.cfg.seq;
+    header[63:48]        = head_job.sat_count;
+    if (head_status == ST_OK) begin
+      header[38:32] = 7'(det_count_q);
+      header[45:40] = header_flags;
+      header[71:64] = head_job.rdd_exp;
+      header[76:72] = head_job.white_exp_max;
+    end
+  end
+
+  // Body reads run ahead of the output FIFO by at most its free space
+  assign read_issue = (rpt_state_q == RptBody) && (read_idx_q != det_count_q) &&
+      ((OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_valid_q) -
+       (OutCountW + 1)'(body_accept) < (OutCountW + 1)'(OutDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_idx_q   <= '0;
+      read_valid_q <= 1'b0;
+      read_last_q  <= 1'b0;
+    end else begin
+      if (rpt_state_q != RptBody) begin
+        read_idx_q <= '0;
+      end else if (read_issue) begin
+        read_idx_q <= read_idx_q + ReportCountW'(1);
+      end
+      read_valid_q <= read_issue;
+      read_last_q  <= (read_idx_q + ReportCountW'(1) == det_count_q);
+    end
+  end
+
+  lnt_fifo #(
+      .Width($bits(record_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (read_valid_q),
+      .in_ready_o (out_in_ready),
+      .in_data_i  ({report_rdata, read_last_q}),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_data),
+      .count_o    (out_count)
+  );
+
+  assign out_ready = (rpt_state_q == RptBody) && rec_ready_i;
+  assign rec_valid_o = (rpt_state_q == RptHeader) || ((rpt_state_q == RptBody) && out_valid);
+  assign rec_o = (rpt_state_q == RptHeader) ? '{data: header, last: header_last} : out_data;
+  assign report_start_o = header_accept;
+  assign report_tag_o = head_job.cfg.tag;
+
+  // --------------------------------------------------------------------------
+  // Activity
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= (count_q != '0) || (inflight != '0) || scan_busy ||
+          (bank_state_q[0] != BankFree) || (bank_state_q[1] != BankFree) ||
+          (rpt_state_q != RptIdle) || (out_count != '0) || job_valid_i || in_valid_i;
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `LNT_ASSERT_KNOWN(ControlKnown_A, {job_valid_i, in_valid_i, rec_ready_i, flush_i})
+  `LNT_ASSERT(RecordStable_A, rec_valid_o && !rec_ready_i && !flush_i |=> rec_valid_o && $stable
+                              (rec_o))
+  `LNT_ASSERT(JobStable_A, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
+  `LNT_ASSERT(BeatStable_A, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_word_i)
+                            && $stable(in_meta_i) && $stable(in_last_i))
+  `LNT_ASSERT(OutputFifoRoom_A, read_valid_q |-> out_in_ready)
+  `LNT_ASSERT(ReportRoom_A, scan_rec_valid |-> det_count_q < ReportCountW'(ReportDepth))
+  `LNT_ASSERT(QueueBounds_A, acc_count_q <= count_q)
+  `LNT_ASSERT(ExponentOrder_A, take |-> in_meta_i.exp_lane0 <= acc_exp_max)
+  `LNT_ASSERT(LongMatchesJob_A, take |-> in_long_i == (acc_lra == LRA_839))
+  `LNT_ASSERT(RootStartsTransform_A, take && !acc_open_q |-> in_first_i)
+  `LNT_COVER(FlushWhileScanning_C, scan_kill)
+  `LNT_COVER(FlushPending_C, job_push && push_aborted)
+  `LNT_COVER(LeftoverDropped_C, in_valid_i && drop_ready)
+
+endmodule

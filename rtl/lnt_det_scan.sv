@@ -1,0 +1,580 @@
+// ============================================================================
+// lnt_det_scan.sv : profile scan, zone peaks and noise floor
+// ============================================================================
+
+`include "lnt_assert.svh"
+
+module lnt_det_scan
+  import lnt_prach_pkg::*;
+#(
+    localparam int unsigned BankWordW = SamplesPerBeat * (PdpW + 1)
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  start_i,
+    input  logic                  kill_i,
+    input  lra_e                  lra_i,
+    input  logic [      LraW-1:0] ncs_i,
+    input  logic [RootCountW-1:0] shifts_i,
+    input  logic [ PreambleW-1:0] preambles_i,
+    input  logic [ThresholdW-1:0] threshold_i,
+    input  logic [   WindowW-1:0] window_i,
+    input  logic [RootCountW-1:0] root_i,
+    output logic                  busy_o,
+    output logic                  done_o,
+    output logic                  ram_re_o,
+    output logic [  PdpWordW-1:0] ram_raddr_o,
+    input  logic [ BankWordW-1:0] ram_rdata_i,
+    output logic                  sat_o,
+    output logic                  rec_valid_o,
+    output logic [   RecordW-1:0] rec_o
+);
+
+  // --------------------------------------------------------------------------
+  // Widths and constants
+  // --------------------------------------------------------------------------
+  localparam int unsigned MaxBins = NfftLong;
+  localparam int unsigned BinStoreW = PdpW + 1;
+  localparam int unsigned SpanW = TimingW;
+  localparam int unsigned ZoneIdxW = LraW;
+  localparam int unsigned StepW = BinW + 1;
+  localparam int unsigned CoverW = WindowW + 1;
+  localparam int unsigned NoiseW = PdpW + BinW;
+  localparam int unsigned NoiseLowW = NoiseW / 2;
+  localparam int unsigned NoiseHighW = NoiseW - NoiseLowW;
+  localparam int unsigned TableDepth = MaxPreambles;
+  localparam int unsigned TableIdxW = $clog2(TableDepth);
+  localparam int unsigned BaseW = 2 * RootCountW;
+  localparam logic [SpanW-1:0] PeriodShort = SpanW'(LraShort * NfftShort);
+  localparam logic [SpanW-1:0] PeriodLong = SpanW'(LraLong * NfftLong);
+
+  typedef enum logic [3:0] {
+    ScanIdle,
+    ScanSetup,
+    ScanLimit,
+    ScanPeak,
+    ScanPeakEnd,
+    ScanNoise,
+    ScanNoiseEnd,
+    ScanRight,
+    ScanTest,
+    ScanTestEnd
+  } scan_state_e;
+
+  typedef struct packed {
+    logic                valid;
+    logic                member;
+    logic [ZoneIdxW-1:0] zone;
+    logic [SpanW-1:0]    timing;
+    logic [BinW-1:0]     bin;
+  } peak_tag_t;
+
+  typedef struct packed {
+    logic [PdpW-1:0]  power;
+    logic [SpanW-1:0] timing;
+  } table_entry_t;
+
+  typedef struct packed {
+    table_entry_t    entry;
+    logic [BinW-1:0] bin;
+  } peak_t;
+
+  // Control
+  scan_state_e state_q;
+  scan_state_e state_d;
+  logic [StepW-1:0] step_q;
+  logic [1:0] tail_q;
+
+  // Root settings
+  lra_e lra_q;
+  logic [LraW-1:0] ncs_q;
+  logic [RootCountW-1:0] shifts_q;
+  logic [PreambleW-1:0] preambles_q;
+  logic [ThresholdW-1:0] threshold_q;
+  logic [WindowW-1:0] window_q;
+  logic [RootCountW-1:0] root_q;
+  logic [LraW-1:0] length_q;
+  logic [BinW-1:0] bin_mask_q;
+  logic [SpanW-1:0] period_q;
+  logic [SpanW-1:0] span_q;
+  logic [SpanW-1:0] span_step_q;
+  logic [BaseW-1:0] base_q;
+  logic [RootCountW-1:0] limit_q;
+  logic last_issue;
+
+  // Peak pass
+  logic [BinW-1:0] bin_q;
+  logic [SpanW-1:0] remain_q;
+  logic [ZoneIdxW-1:0] zone_q;
+  logic [SpanW-1:0] timing0_q;
+  logic signed [SpanW:0] remain_next;
+  logic upper_member;
+  logic zero_member;
+  peak_tag_t peak_issue;
+  peak_tag_t peak_read_q;
+  peak_tag_t peak_cmp_q;
+  logic [BinStoreW-1:0] peak_bin_word;
+  logic [PdpW-1:0] peak_power_q;
+  logic sat_q;
+  logic current_valid_q;
+  logic [ZoneIdxW-1:0] current_zone_q;
+  peak_t current_q;
+  peak_t zero_q;
+  peak_t candidate;
+  logic commit_valid;
+  logic [ZoneIdxW-1:0] commit_zone;
+  peak_t commit_peak;
+  logic [MaxBins-1:0] peak_map_q;
+
+  // Noise pass
+  logic signed [StepW-1:0] word_q;
+  logic [PdpWordW-1:0] nibble_index;
+  logic [PdpWordW-1:0] nibble_next;
+  logic noise_read_valid_q;
+  logic noise_read_sum_q;
+  logic [2*SamplesPerBeat-1:0] noise_read_map_q;
+  logic [SamplesPerBeat-1:0] ahead;
+  logic [CoverW-1:0] cover_q;
+  logic [CoverW-1:0] cover_d;
+  logic [SamplesPerBeat-1:0] covered;
+  logic [PdpW-1:0] outside[SamplesPerBeat];
+  logic [2:0] outside_count;
+  logic noise_mask_valid_q;
+  logic [PdpW-1:0] noise_mask_q[SamplesPerBeat];
+  logic noise_pair_valid_q;
+  logic [PdpW:0] noise_pair_q[2];
+  logic noise_word_valid_q;
+  logic [PdpW+1:0] noise_word_q;
+  logic [NoiseLowW:0] noise_low_sum;
+  logic [NoiseLowW-1:0] noise_low_q;
+  logic [NoiseHighW-1:0] noise_high_q;
+  logic noise_carry_q;
+  logic [CountW-1:0] count_q;
+
+  // Threshold pass
+  logic table_we;
+  logic [TableIdxW-1:0] table_waddr;
+  table_entry_t table_wdata;
+  logic table_re;
+  logic [TableIdxW-1:0] table_raddr;
+  table_entry_t table_rdata;
+  logic [RootCountW-1:0] test_zone_q;
+  logic test_valid_q;
+  logic [RootCountW-1:0] test_read_zone_q;
+  logic right_start;
+  logic right_ready;
+  logic thresh_busy;
+  logic [PreambleW:0] test_preamble;
+
+  function automatic logic better(table_entry_t candidate_peak, table_entry_t best);
+    return (candidate_peak.power > best.power) ||
+        ((candidate_peak.power == best.power) && (candidate_peak.timing < best.timing));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Sequencing
+  // --------------------------------------------------------------------------
+  assign last_issue = (state_q == ScanPeak) ? (step_q == StepW'(bin_mask_q)) :
+      (word_q == StepW'(bin_mask_q >> 2));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ScanIdle:     if (start_i) state_d = ScanSetup;
+      ScanSetup:    state_d = ScanLimit;
+      ScanLimit:    state_d = ScanPeak;
+      ScanPeak:     if (last_issue) state_d = ScanPeakEnd;
+      ScanPeakEnd:  if (tail_q == 2'd2) state_d = ScanNoise;
+      ScanNoise:    if (last_issue) state_d = ScanNoiseEnd;
+      ScanNoiseEnd: if (tail_q == 2'd1) state_d = ScanRight;
+      ScanRight:    if (right_ready) state_d = (limit_q == '0) ? ScanTestEnd : ScanTest;
+      ScanTest:     if (test_zone_q == limit_q - RootCountW'(1)) state_d = ScanTestEnd;
+      ScanTestEnd:  if (!test_valid_q && !thresh_busy) state_d = ScanIdle;
+      default:      state_d = ScanIdle;
+    endcase
+    if (kill_i) begin
+      state_d = ScanIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ScanIdle;
+      step_q  <= '0;
+      tail_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      if (state_q != state_d) begin
+        step_q <= '0;
+      end else if (state_q == ScanPeak) begin
+        step_q <= step_q + StepW'(1);
+      end
+      if (state_q != state_d) begin
+        tail_q <= '0;
+      end else if ((state_q == ScanPeakEnd && !peak_read_q.valid && !peak_cmp_q.valid) ||
+                   (state_q == ScanNoiseEnd && !noise_read_valid_q && !noise_mask_valid_q &&
+                    !noise_pair_valid_q && !noise_word_valid_q)) begin
+        tail_q <= tail_q + 2'd1;
+      end
+    end
+  end
+
+  assign busy_o = (state_q != ScanIdle);
+  assign done_o = (state_q == ScanTestEnd) && (state_d == ScanIdle) && !kill_i;
+
+  // --------------------------------------------------------------------------
+  // Root settings
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (start_i && state_q == ScanIdle) begin
+      lra_q       <= lra_i;
+      ncs_q       <= ncs_i;
+      shifts_q    <= shifts_i;
+      preambles_q <= preambles_i;
+      threshold_q <= threshold_i;
+      window_q    <= window_i;
+      root_q      <= root_i;
+    end
+    if (state_q == ScanSetup) begin
+      length_q <= lra_length(lra_q);
+      bin_mask_q <= (lra_q == LRA_839) ? BinW'(NfftLong - 1) : BinW'(NfftShort - 1);
+      period_q <= (lra_q == LRA_839) ? PeriodLong : PeriodShort;
+      span_q      <= (lra_q == LRA_839) ?
+          SpanW'((ncs_q == '0) ? LraW'(LraLong) : ncs_q) << 10 :
+          SpanW'((ncs_q == '0) ? LraW'(LraShort) : ncs_q) << 8;
+      base_q <= BaseW'(root_q) * BaseW'(shifts_q);
+    end
+    if (state_q == ScanLimit) begin
+      span_step_q <= span_q - SpanW'(length_q);
+      if (base_q >= BaseW'(preambles_q)) begin
+        limit_q <= '0;
+      end else if (BaseW'(preambles_q) - base_q < BaseW'(shifts_q)) begin
+        limit_q <= RootCountW'(BaseW'(preambles_q) - base_q);
+      end else begin
+        limit_q <= shifts_q;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Peak pass issue
+  // --------------------------------------------------------------------------
+
+  // Bins are visited as n = 0, N-1, N-2, ..., 1. The lag d = (N - n) x L then
+  // grows by L per bin, and zone v >= 1 holds the bins with d in
+  // ((v-1) x NCS' x N, v x NCS' x N] at timing v x NCS' x N - d. Zone 0 holds
+  // the bins with n x L below NCS' x N, tracked by its own timing counter.
+  assign remain_next  = {1'b0, remain_q} - (SpanW + 1)'(length_q);
+  assign upper_member = (zone_q != '0) && (zone_q < ZoneIdxW'(shifts_q));
+  assign zero_member  = (timing0_q < span_q);
+
+  always_comb begin
+    peak_issue = '{
+        valid: (state_q == ScanPeak),
+        member: upper_member || zero_member,
+        zone: upper_member ? zone_q : '0,
+        timing: upper_member ? remain_q : timing0_q,
+        bin: bin_q
+    };
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ScanLimit) begin
+      bin_q     <= '0;
+      remain_q  <= '0;
+      zone_q    <= '0;
+      timing0_q <= '0;
+    end else if (state_q == ScanPeak) begin
+      bin_q <= (bin_q - BinW'(1)) & bin_mask_q;
+      if (remain_next < 0) begin
+        remain_q <= remain_q + span_step_q;
+        zone_q   <= zone_q + ZoneIdxW'(1);
+      end else begin
+        remain_q <= remain_next[SpanW-1:0];
+      end
+      timing0_q <= ((step_q == '0) ? period_q : timing0_q) - SpanW'(length_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Peak pass compare
+  // --------------------------------------------------------------------------
+  assign peak_bin_word = ram_rdata_i[peak_read_q.bin[1:0]*BinStoreW+:BinStoreW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_read_q <= '0;
+      peak_cmp_q  <= '0;
+      sat_q       <= 1'b0;
+    end else if (kill_i) begin
+      peak_read_q <= '0;
+      peak_cmp_q  <= '0;
+      sat_q       <= 1'b0;
+    end else begin
+      peak_read_q <= peak_issue;
+      peak_cmp_q  <= peak_read_q;
+      sat_q       <= peak_read_q.valid && peak_bin_word[PdpW];
+    end
+  end
+
+  // A set sticky bit means the sum passed 2^48 - 1
+  always_ff @(posedge clk_i) begin
+    peak_power_q <= peak_bin_word[PdpW] ? '1 : peak_bin_word[PdpW-1:0];
+  end
+
+  assign sat_o = sat_q;
+  assign candidate = '{
+          entry: '{power: peak_power_q, timing: peak_cmp_q.timing},
+          bin: peak_cmp_q.bin
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_valid_q <= 1'b0;
+    end else if (state_q == ScanLimit || kill_i) begin
+      current_valid_q <= 1'b0;
+    end else if (peak_cmp_q.valid && peak_cmp_q.member && peak_cmp_q.zone != '0) begin
+      current_valid_q <= 1'b1;
+    end
+  end
+
+  // Zones 1 and up are visited in order, so only the open zone is kept.
+  // Zone 0 is split between the first and the last bins of the pass.
+  always_ff @(posedge clk_i) begin
+    if (peak_cmp_q.valid && peak_cmp_q.member) begin
+      if (peak_cmp_q.zone == '0) begin
+        if (peak_cmp_q.bin == '0 || better(candidate.entry, zero_q.entry)) begin
+          zero_q <= candidate;
+        end
+      end else if (!current_valid_q || peak_cmp_q.zone != current_zone_q || better(
+              candidate.entry, current_q.entry
+          )) begin
+        current_q      <= candidate;
+        current_zone_q <= peak_cmp_q.zone;
+      end
+    end
+  end
+
+  always_comb begin
+    commit_valid = 1'b0;
+    commit_zone  = current_zone_q;
+    commit_peak  = current_q;
+    if (peak_cmp_q.valid && peak_cmp_q.member && peak_cmp_q.zone != '0 && current_valid_q &&
+        peak_cmp_q.zone != current_zone_q) begin
+      commit_valid = 1'b1;
+    end
+    if (state_q == ScanPeakEnd && tail_q == 2'd0 && !peak_read_q.valid && !peak_cmp_q.valid) begin
+      commit_valid = current_valid_q;
+    end
+    if (state_q == ScanPeakEnd && tail_q == 2'd1) begin
+      commit_valid = 1'b1;
+      commit_zone  = '0;
+      commit_peak  = zero_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_map_q <= '0;
+    end else if (state_q == ScanSetup) begin
+      peak_map_q <= '0;
+    end else if (commit_valid) begin
+      peak_map_q[commit_peak.bin] <= 1'b1;
+    end
+  end
+
+  assign table_we = commit_valid && (commit_zone < ZoneIdxW'(limit_q));
+  assign table_waddr = TableIdxW'(commit_zone);
+  assign table_wdata = commit_peak.entry;
+
+  // --------------------------------------------------------------------------
+  // Noise pass issue
+  // --------------------------------------------------------------------------
+
+  // A bin is inside the window set when a peak lies within WINDOW bins. The
+  // peak map is read WINDOW bins ahead and a counter holds the window open,
+  // starting far enough before bin 0 to catch windows that wrap.
+  assign nibble_index = (PdpWordW'(word_q) + PdpWordW'(window_q >> 2)) & PdpWordW'(bin_mask_q >> 2);
+  assign nibble_next = (nibble_index + PdpWordW'(1)) & PdpWordW'(bin_mask_q >> 2);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ScanPeakEnd) begin
+      word_q <= -StepW'((2 * window_q + 3) >> 2);
+    end else if (state_q == ScanNoise) begin
+      word_q <= word_q + StepW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_read_valid_q <= 1'b0;
+      noise_mask_valid_q <= 1'b0;
+      noise_pair_valid_q <= 1'b0;
+      noise_word_valid_q <= 1'b0;
+    end else if (kill_i) begin
+      noise_read_valid_q <= 1'b0;
+      noise_mask_valid_q <= 1'b0;
+      noise_pair_valid_q <= 1'b0;
+      noise_word_valid_q <= 1'b0;
+    end else begin
+      noise_read_valid_q <= (state_q == ScanNoise);
+      noise_mask_valid_q <= noise_read_valid_q && noise_read_sum_q;
+      noise_pair_valid_q <= noise_mask_valid_q;
+      noise_word_valid_q <= noise_pair_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    noise_read_sum_q <= !word_q[StepW-1];
+    noise_read_map_q <= {
+      peak_map_q[nibble_next*SamplesPerBeat+:SamplesPerBeat],
+      peak_map_q[nibble_index*SamplesPerBeat+:SamplesPerBeat]
+    };
+  end
+
+  // --------------------------------------------------------------------------
+  // Window mask
+  // --------------------------------------------------------------------------
+  assign ahead = SamplesPerBeat'(noise_read_map_q >> window_q[1:0]);
+
+  always_comb begin
+    logic [CoverW-1:0] open;
+    open = cover_q;
+    outside_count = '0;
+    for (int p = 0; p < SamplesPerBeat; p++) begin
+      covered[p] = ahead[p] || (open != '0);
+      if (ahead[p]) begin
+        open = CoverW'(2 * window_q);
+      end else if (open != '0) begin
+        open = open - CoverW'(1);
+      end
+      if (ram_rdata_i[p*BinStoreW+PdpW]) begin
+        outside[p] = covered[p] ? '0 : '1;
+      end else begin
+        outside[p] = covered[p] ? '0 : ram_rdata_i[p*BinStoreW+:PdpW];
+      end
+      outside_count = outside_count + 3'(!covered[p]);
+    end
+    cover_d = open;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ScanPeakEnd) begin
+      cover_q <= '0;
+    end else if (noise_read_valid_q) begin
+      cover_q <= cover_d;
+    end
+    noise_mask_q <= outside;
+  end
+
+  // --------------------------------------------------------------------------
+  // Noise sum
+  // --------------------------------------------------------------------------
+
+  // The 58-bit sum keeps its carry between halves in a flop, folded in at the end
+  assign noise_low_sum = {1'b0, noise_low_q} + (NoiseLowW + 1)'(noise_word_q[NoiseLowW-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    noise_pair_q[0] <= (PdpW + 1)'(noise_mask_q[0]) + (PdpW + 1)'(noise_mask_q[1]);
+    noise_pair_q[1] <= (PdpW + 1)'(noise_mask_q[2]) + (PdpW + 1)'(noise_mask_q[3]);
+    noise_word_q    <= (PdpW + 2)'(noise_pair_q[0]) + (PdpW + 2)'(noise_pair_q[1]);
+    if (state_q == ScanPeakEnd) begin
+      noise_low_q   <= '0;
+      noise_high_q  <= '0;
+      noise_carry_q <= 1'b0;
+      count_q       <= '0;
+    end else begin
+      if (noise_word_valid_q) begin
+        noise_low_q <= noise_low_sum[NoiseLowW-1:0];
+        noise_high_q  <= noise_high_q + NoiseHighW'(noise_word_q[PdpW+1:NoiseLowW]) +
+            NoiseHighW'(noise_carry_q);
+        noise_carry_q <= noise_low_sum[NoiseLowW];
+      end else if (state_q == ScanNoiseEnd && tail_q == 2'd0 && !noise_pair_valid_q) begin
+        noise_high_q  <= noise_high_q + NoiseHighW'(noise_carry_q);
+        noise_carry_q <= 1'b0;
+      end
+      if (noise_read_valid_q && noise_read_sum_q) begin
+        count_q <= count_q + CountW'(outside_count);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Threshold pass
+  // --------------------------------------------------------------------------
+  lnt_ram_1r1w #(
+      .Depth(TableDepth),
+      .Width($bits(table_entry_t))
+  ) u_zone_table (
+      .clk_i  (clk_i),
+      .we_i   (table_we),
+      .waddr_i(table_waddr),
+      .wdata_i(table_wdata),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
+      .rdata_o(table_rdata)
+  );
+
+  assign table_re    = (state_q == ScanTest);
+  assign table_raddr = TableIdxW'(test_zone_q);
+  assign right_start = (state_q == ScanNoiseEnd) && (state_d == ScanRight);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q != ScanTest) begin
+      test_zone_q <= '0;
+    end else begin
+      test_zone_q <= test_zone_q + RootCountW'(1);
+    end
+    test_read_zone_q <= test_zone_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_valid_q <= 1'b0;
+    end else begin
+      test_valid_q <= table_re && !kill_i;
+    end
+  end
+
+  assign test_preamble = (PreambleW + 1)'(base_q) + (PreambleW + 1)'(test_read_zone_q);
+
+  lnt_det_thresh u_thresh (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_i         (kill_i),
+      .root_valid_i   (right_start),
+      .noise_i        ({noise_high_q, noise_low_q}),
+      .count_i        (count_q),
+      .threshold_i    (threshold_q),
+      .root_i         (root_q),
+      .ready_o        (right_ready),
+      .zone_valid_i   (test_valid_q),
+      .zone_shift_i   (test_read_zone_q),
+      .zone_preamble_i(test_preamble),
+      .zone_power_i   (table_rdata.power),
+      .zone_timing_i  (table_rdata.timing),
+      .busy_o         (thresh_busy),
+      .rec_valid_o    (rec_valid_o),
+      .rec_o          (rec_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Profile read port
+  // --------------------------------------------------------------------------
+  assign ram_re_o = (state_q == ScanPeak) || (state_q == ScanNoise);
+  assign ram_raddr_o = (state_q == ScanPeak) ? bin_q[BinW-1:2] :
+      PdpWordW'(word_q) & PdpWordW'(bin_mask_q >> 2);
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `LNT_ASSERT(StartWhenIdle_A, start_i |-> state_q == ScanIdle)
+  `LNT_ASSERT(OneWrapPerBin_A, state_q == ScanPeak |-> span_step_q < span_q)
+  `LNT_ASSERT(TableIndexInRange_A, table_we |-> commit_zone < ZoneIdxW'(TableDepth))
+  `LNT_ASSERT(CountInRange_A, state_q == ScanRight |-> count_q <= CountW'(MaxBins))
+  `LNT_COVER(
+      TieInZone_C,
+      peak_cmp_q.valid && current_valid_q && peak_cmp_q.zone == current_zone_q && candidate.entry.power == current_q.entry.power)
+  `LNT_COVER(WindowWraps_C, noise_read_valid_q && !noise_read_sum_q && covered != '0)
+
+endmodule
