@@ -111,14 +111,16 @@ order in which their descriptors were pushed.
 ------------------
 
 Every beat is stored as one 128-bit buffer word holding four 15-bit I and Q
-mantissas and one 5-bit word exponent. If every mantissa of the beat lies in
-[-16384, 16383], the mantissas are kept and the word exponent equals the TUSER
-exponent. Otherwise each part ``v`` becomes ``sat15(rnd(v, 1))`` and the word
-exponent is the TUSER exponent plus one. The operators are defined in
-section 7.1.
+mantissas and one 5-bit word exponent. If every mantissa of the beat's sequence
+subcarriers lies in [-16384, 16383], each part ``v`` is stored as ``sat15(v)``
+and the word exponent equals the TUSER exponent. Otherwise each part becomes
+``sat15(rnd(v, 1))`` and the word exponent is the TUSER exponent plus one.
+Guard subcarriers take part in neither decision, so their stored values are
+meaningless and every later unit reads them as zero. The operators are defined
+in section 7.1.
 
 The stream exponent of stream ``a`` is the largest word exponent over all words
-of that stream in the occasion. The aligned value of a mantissa ``m`` in a word
+of that stream in the occasion that hold at least one sequence subcarrier. The aligned value of a mantissa ``m`` in a word
 with exponent ``e`` of stream ``a`` is ``rnd(m, E_a - e)``. Every unit works on
 aligned values.
 
@@ -136,7 +138,9 @@ descriptor older than that one is completed with status ``MISSING_DATA``. If no
 waiting descriptor has the tag, the packet is discarded, the discard counter is
 incremented and ``IRQ_STATUS.DISCARD`` is set. The descriptors stay waiting in
 that case, so a corrupted tag costs only its own occasion. The host can remove
-a descriptor whose data will never arrive with an abort.
+a descriptor whose data will never arrive with an abort. The host must give the
+descriptors that are queued at the same time distinct tags, because the tag
+identifies an occasion's work in every unit.
 
 A packet that is discarded, or whose occasion is dropped, is discarded up to
 and including the first beat with TLAST, or up to the first beat whose tag
@@ -144,7 +148,10 @@ differs from the packet's tag, whichever comes first. A beat with a different
 tag is treated as the first beat of a new packet.
 
 The ingress checks every packet as listed in the following table. The checks
-are made beat by beat, and the first that fails sets the status.
+are made beat by beat, and the first that fails, in table order, sets the
+status, except that a beat with the packet's tag after every row was received
+is always OVERRUN. A beat with another tag is never part of the open packet, so
+it gives TRUNCATED even when every row was received.
 
 ================= =============================================================
 Status            Condition
@@ -159,7 +166,8 @@ TIMEOUT           no beat is accepted for TIMEOUT cycles inside an open packet
 ================= =============================================================
 
 A dropped occasion releases its buffer half and receives an error report in
-its place in the report order. After TRUNCATED the beat with the new tag starts
+its place in the report order, with the saturated beats counted up to and
+including the failing beat. After TRUNCATED the beat with the new tag starts
 the next packet. After TIMEOUT the rest of the packet is discarded as above.
 A timeout of zero disables the check.
 
@@ -307,7 +315,8 @@ Writing ``CMD.ABORT`` with ``ABORT_TAG`` aborts the oldest accepted descriptor
 whose report has not started, but only if its tag equals ``ABORT_TAG``. If the
 tags differ, or no such descriptor exists, the request is ignored and
 ``IRQ_STATUS.ABORT_MISS`` is set. A report has started once its header record
-has left the detector.
+has left the detector. The target can be an occasion that the ingress already
+dropped, whose error report then becomes an ABORTED report.
 
 An aborted occasion receives a report with status ``ABORTED`` in its place in
 the report order and no detection records. Its buffer half is released within
@@ -621,7 +630,8 @@ For each root, the profile sums every transform of every group and whitened row:
     P(n) = sum of rnd(re(X)^2 + im(X)^2, 2 (F_max - F(g, a)))
 
 in an accumulator of 48 bits that saturates at 2^48 - 1 and then sets the
-profile saturation flag. The profile is in units of 2^(2 F_max) squared
+profile saturation flag. With legal inputs the sum stays below 2^44, so the
+saturation is a guard only. The profile is in units of 2^(2 F_max) squared
 transform units.
 
 7.9 Zones, Peaks and Threshold
@@ -636,7 +646,8 @@ The peak of zone ``v`` is its bin with the largest ``P``; among equal values
 the bin with the smallest ``w_v`` wins. Its timing is ``w_v`` of that bin. The
 window set holds every bin within ``WINDOW`` bins (circularly) of any zone's
 peak, for every zone of the root. The noise sum ``S`` is the sum of ``P`` over
-the bins outside the window set and ``n_out`` is their count. Zone ``v`` of root
+the bins outside the window set, whether or not they belong to a zone, and
+``n_out`` is their count. Zone ``v`` of root
 ``r`` is detected when ``p = r x SHIFTS + v`` is below PREAMBLES and
 
     P(peak) x n_out x 256 > THRESHOLD x S.
