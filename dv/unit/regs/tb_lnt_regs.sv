@@ -1,0 +1,995 @@
+// ============================================================================
+// tb_lnt_regs.sv : register file, descriptor queue and power testbench
+// ============================================================================
+
+module tb_lnt_regs #(
+    parameter int unsigned NumStreams = 16
+);
+
+  import lnt_prach_pkg::*;
+
+  localparam int unsigned StreamsLog2 = $clog2(NumStreams);
+  localparam int unsigned AddrW = 40;
+  localparam int unsigned WatchdogCycles = 400_000;
+
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_CAPS = 12'h004;
+  localparam logic [11:0] A_CTRL = 12'h008;
+  localparam logic [11:0] A_CMD = 12'h00C;
+  localparam logic [11:0] A_STATUS = 12'h010;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h014;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h018;
+  localparam logic [11:0] A_PUSH_RESULT = 12'h01C;
+  localparam logic [11:0] A_DESC0 = 12'h020;
+  localparam logic [11:0] A_DESC1 = 12'h024;
+  localparam logic [11:0] A_DESC2 = 12'h028;
+  localparam logic [11:0] A_DESC3 = 12'h02C;
+  localparam logic [11:0] A_CFG = 12'h030;
+  localparam logic [11:0] A_TIMEOUT = 12'h034;
+  localparam logic [11:0] A_RING_BASE_LO = 12'h040;
+  localparam logic [11:0] A_RING_BASE_HI = 12'h044;
+  localparam logic [11:0] A_RING_SIZE = 12'h048;
+  localparam logic [11:0] A_RING_PROD = 12'h04C;
+  localparam logic [11:0] A_RING_CONS = 12'h050;
+  localparam logic [11:0] A_DISCARDS = 12'h060;
+  localparam logic [11:0] A_GATED = 12'h080;
+  localparam logic [11:0] A_ROOT = 12'h100;
+
+  localparam int unsigned IrqReport = 0;
+  localparam int unsigned IrqPushReject = 1;
+  localparam int unsigned IrqOccError = 2;
+  localparam int unsigned IrqDiscard = 3;
+  localparam int unsigned IrqAbortMiss = 4;
+  localparam int unsigned IrqBusError = 5;
+  localparam int unsigned IrqRingFull = 6;
+  localparam int unsigned IrqRingCfg = 7;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic bank_wake;
+  logic push;
+  occ_cfg_t stage_cfg;
+  logic root_we;
+  logic [5:0] root_index;
+  logic [RootW-1:0] root_value;
+  logic push_done;
+  logic [3:0] push_reason;
+  logic [4:0] queue_count;
+  logic enable;
+  logic abort;
+  logic [TagW-1:0] abort_tag;
+  logic abort_miss;
+  logic discard;
+  logic idle;
+  logic ring_enable;
+  logic [AddrW-1:0] ring_base;
+  logic [RingIdxW-1:0] ring_size;
+  logic [RingIdxW-1:0] ring_cons;
+  logic ring_reload;
+  logic resume;
+  logic [RingIdxW-1:0] ring_prod;
+  logic ring_full;
+  logic halted;
+  logic bus_error;
+  logic report_done;
+  occ_status_e report_status;
+  logic writer_busy;
+  logic [3:0] gated_sel;
+  logic [31:0] gated_count;
+  logic irq;
+
+  logic store_wake;
+  occ_cfg_t entry_cfg[QueueDepth];
+  logic [QueueIdxW:0] wr_ptr;
+  logic [QueueIdxW:0] data_ptr;
+  logic [QueueIdxW:0] rd_ptr;
+  logic data_adv;
+  logic free;
+  logic root_re;
+  logic [RootSlotW-1:0] root_slot;
+  logic [5:0] root_rindex;
+  logic [RootW-1:0] root_rdata;
+
+  domain_mask_t domain_req;
+  domain_mask_t domain_en;
+  domain_mask_t unit_req;
+  logic store_hold;
+  logic domain_clk[NumDomains];
+
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = !clk;
+  end
+
+  always_comb begin
+    domain_req = unit_req;
+    domain_req[DOM_REGS] = bank_wake;
+    domain_req[DOM_DESC] = store_wake || store_hold;
+  end
+
+  lnt_pwr u_pwr (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .test_en_i    (1'b0),
+      .req_i        (domain_req),
+      .clk_o        (domain_clk),
+      .en_o         (domain_en),
+      .gated_sel_i  (gated_sel),
+      .gated_count_o(gated_count)
+  );
+
+  lnt_regs #(
+      .NumStreams(NumStreams),
+      .AxiAddrW  (AddrW)
+  ) u_regs (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clk_bank_i     (domain_clk[DOM_REGS]),
+      .bank_wake_o    (bank_wake),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (3'b000),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .push_o         (push),
+      .stage_cfg_o    (stage_cfg),
+      .root_we_o      (root_we),
+      .root_index_o   (root_index),
+      .root_value_o   (root_value),
+      .push_done_i    (push_done),
+      .push_reason_i  (push_reason),
+      .queue_count_i  (queue_count),
+      .enable_o       (enable),
+      .abort_o        (abort),
+      .abort_tag_o    (abort_tag),
+      .abort_miss_i   (abort_miss),
+      .discard_i      (discard),
+      .idle_i         (idle),
+      .ring_enable_o  (ring_enable),
+      .ring_base_o    (ring_base),
+      .ring_size_o    (ring_size),
+      .ring_cons_o    (ring_cons),
+      .ring_reload_o  (ring_reload),
+      .resume_o       (resume),
+      .ring_prod_i    (ring_prod),
+      .ring_full_i    (ring_full),
+      .halted_i       (halted),
+      .bus_error_i    (bus_error),
+      .report_done_i  (report_done),
+      .report_status_i(report_status),
+      .writer_busy_i  (writer_busy),
+      .gated_sel_o    (gated_sel),
+      .gated_count_i  (gated_count),
+      .irq_o          (irq)
+  );
+
+  lnt_desc_q #(
+      .NumStreams(NumStreams)
+  ) u_desc_q (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .clk_store_i  (domain_clk[DOM_DESC]),
+      .store_wake_o (store_wake),
+      .enable_i     (enable),
+      .push_i       (push),
+      .push_cfg_i   (stage_cfg),
+      .root_we_i    (root_we),
+      .root_windex_i(root_index),
+      .root_wvalue_i(root_value),
+      .push_done_o  (push_done),
+      .push_reason_o(push_reason),
+      .count_o      (queue_count),
+      .entry_cfg_o  (entry_cfg),
+      .wr_ptr_o     (wr_ptr),
+      .data_ptr_o   (data_ptr),
+      .rd_ptr_o     (rd_ptr),
+      .data_adv_i   (data_adv),
+      .free_i       (free),
+      .root_re_i    (root_re),
+      .root_slot_i  (root_slot),
+      .root_rindex_i(root_rindex),
+      .root_o       (root_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Monitors
+  // --------------------------------------------------------------------------
+
+  int unsigned cycle;
+  int unsigned gated_model[NumDomains];
+  int unsigned gated_snap[NumDomains];
+  int unsigned push_pulses;
+  int unsigned abort_pulses;
+  int unsigned resume_pulses;
+  int unsigned reload_pulses;
+  bit random_domains;
+  logic [RootW-1:0] roots_of_slot[RootSlots][MaxRoots];
+
+  task automatic fail(string msg);
+    $display("[%0d] ERROR %s", cycle, msg);
+    $fatal(1, "tb_lnt_regs failed");
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= cycle;
+      for (int d = 0; d < NumDomains; d++) gated_model[d] = 0;
+      unit_req <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle > WatchdogCycles) fail("watchdog expired");
+      if (psel && !penable) gated_snap = gated_model;
+      for (int d = 0; d < NumDomains; d++) begin
+        if (!domain_en[d]) gated_model[d]++;
+      end
+      if (push) push_pulses++;
+      if (abort) abort_pulses++;
+      if (resume) resume_pulses++;
+      if (ring_reload) reload_pulses++;
+      if (random_domains) begin
+        for (int d = DOM_INGRESS; d < NumDomains; d++) begin
+          if ($urandom_range(9) == 0) unit_req[d] <= !unit_req[d];
+        end
+      end
+    end
+  end
+
+  // Every control output is low while in reset
+  logic rst_seen_n;
+
+  always @(negedge clk) begin
+    rst_seen_n <= rst_n;
+    if (!rst_n && !rst_seen_n && (pready || irq || push || abort || resume || root_we || push_done)) begin
+      fail("output active in reset");
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // APB4 host
+  // --------------------------------------------------------------------------
+
+  logic [31:0] last_rdata;
+  logic last_err;
+
+  time apb_end = -1;
+
+  // Stimulus changes at falling edges. A transfer that follows another one
+  // directly starts its setup phase without an idle cycle.
+  task automatic apb(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    if ($time != apb_end) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : $urandom;
+    pstrb = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    if (!pready) fail("PREADY low in the access phase");
+    last_rdata = prdata;
+    last_err   = pslverr;
+    if ($test$plusargs("debug")) $display("[%0d] apb w%0d %h err %0d", cycle, write, addr, pslverr);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    apb_end = $time;
+  endtask
+
+  task automatic wr(logic [11:0] addr, logic [31:0] data, bit expect_err = 0,
+                    logic [3:0] strb = 4'hF);
+    apb(1'b1, addr, data, strb);
+    if (last_err != expect_err) begin
+      fail($sformatf("write %h: PSLVERR %0d, expected %0d", addr, last_err, expect_err));
+    end
+  endtask
+
+  task automatic rd(logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
+    apb(1'b0, addr, '0, '0);
+    if (last_err != expect_err) begin
+      fail($sformatf("read %h: PSLVERR %0d, expected %0d", addr, last_err, expect_err));
+    end
+    data = last_rdata;
+  endtask
+
+  task automatic check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
+    logic [31:0] data;
+    rd(addr, data);
+    if ((data & mask) != (expected & mask)) begin
+      fail($sformatf("read %h = %h, expected %h", addr, data, expected));
+    end
+  endtask
+
+  task automatic idle_cycles(int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Descriptors
+  // --------------------------------------------------------------------------
+
+  function automatic occ_cfg_t base_cfg(logic [7:0] tag);
+    occ_cfg_t cfg = '0;
+    cfg.tag = tag;
+    cfg.lra = LRA_139;
+    cfg.kbar = 5'd2;
+    cfg.streams_log2 = 3'(StreamsLog2);
+    cfg.symbols = 4'd12;
+    cfg.ncoh = 4'd3;
+    cfg.groups = 4'd4;
+    cfg.roots = 7'd4;
+    cfg.ncs = 10'd13;
+    cfg.shifts = 7'd10;
+    cfg.preambles = 7'd40;
+    cfg.threshold = 16'h0A00;
+    cfg.window = 4'd3;
+    cfg.load = 15'd100;
+    cfg.retry_load = 15'd2000;
+    return cfg;
+  endfunction
+
+  task automatic write_desc(occ_cfg_t cfg);
+    wr(A_DESC0, {
+       3'd0, cfg.groups, cfg.ncoh, cfg.symbols, cfg.streams_log2, cfg.kbar, cfg.lra, cfg.tag});
+    wr(A_DESC1, {1'b0, cfg.preambles, cfg.shifts, cfg.ncs, cfg.roots});
+    wr(A_DESC2, {12'd0, cfg.window, cfg.threshold});
+    wr(A_DESC3, {1'b0, cfg.retry_load, 1'b0, cfg.load});
+  endtask
+
+  task automatic write_roots(int unsigned count, int unsigned first);
+    for (int unsigned i = 0; i < count; i++) begin
+      wr(A_ROOT + 12'(4 * i), 32'(first + i));
+    end
+  endtask
+
+  // Push and check the result; returns the staging slot that was used
+  task automatic do_push(occ_cfg_t cfg, int unsigned reason, int unsigned root_base = 0);
+    logic [31:0] data;
+    int unsigned slot = u_desc_q.staging_q;
+    int unsigned wr_before = wr_ptr;
+    write_desc(cfg);
+    wr(A_CMD, 32'h1);
+    // The result is readable with one idle cycle after the push
+    @(negedge clk);
+    apb_end = $time;
+    check(A_PUSH_RESULT, {16'd0, cfg.tag, 4'(reason), 3'd0, reason == 0});
+    rd(A_IRQ_STATUS, data);
+    if (data[IrqPushReject] != (reason != 0)) fail("PUSH_REJECT status");
+    if (reason != 0) begin
+      wr(A_IRQ_STATUS, 32'(1 << IrqPushReject));
+      if (wr_ptr != 5'(wr_before)) fail("rejected push moved the queue");
+    end else begin
+      occ_cfg_t entry = entry_cfg[wr_before%16];
+      occ_cfg_t expect_cfg = cfg;
+      expect_cfg.seq = entry.seq;
+      expect_cfg.root_slot = 5'(slot);
+      expect_cfg.irc_bypass = entry.irc_bypass;
+      expect_cfg.timeout = entry.timeout;
+      if (entry != expect_cfg) fail("entry fields");
+      if (wr_ptr != 5'(wr_before + 1)) fail("accepted push did not move the queue");
+      for (int unsigned i = 0; i < cfg.roots && i < MaxRoots; i++) begin
+        roots_of_slot[slot][i] = RootW'(root_base + i);
+      end
+    end
+  endtask
+
+  task automatic push_reason_case(occ_cfg_t cfg, int unsigned reason, string name);
+    do_push(cfg, reason);
+    $display("  reject %-10s reason %0d", name, reason);
+  endtask
+
+  // Reads the roots of every queued entry through the read port
+  task automatic check_entry_roots();
+    store_hold = 1'b1;
+    idle_cycles(2);
+    for (int e = 0; e < int'(queue_count); e++) begin
+      occ_cfg_t entry = entry_cfg[(int'(rd_ptr)+e)%16];
+      for (int i = 0; i < int'(entry.roots); i++) begin
+        root_re = 1'b1;
+        root_slot = entry.root_slot;
+        root_rindex = 6'(i);
+        @(negedge clk);
+        root_re = 1'b0;
+        @(negedge clk);
+        if (root_rdata != roots_of_slot[entry.root_slot][i]) begin
+          fail($sformatf(
+               "slot %0d root %0d is %0d, expected %0d",
+               entry.root_slot,
+               i,
+               root_rdata,
+               roots_of_slot[entry.root_slot][i]
+               ));
+        end
+        @(negedge clk);
+      end
+    end
+    store_hold = 1'b0;
+  endtask
+
+  task automatic retire(int unsigned n);
+    for (int unsigned k = 0; k < n; k++) begin
+      if (data_ptr == wr_ptr) fail("retire without entries");
+      data_adv = 1'b1;
+      @(negedge clk);
+      data_adv = 1'b0;
+      free = 1'b1;
+      @(negedge clk);
+      free = 1'b0;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+
+  task automatic test_reset_values();
+    check(A_ID, 32'h4C4E_5450);
+    check(A_CAPS, {11'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd1});
+    check(A_CTRL, 0);
+    check(A_CMD, 0);
+    check(A_STATUS, 32'h1);
+    check(A_IRQ_STATUS, 0);
+    check(A_IRQ_ENABLE, 0);
+    check(A_PUSH_RESULT, 0);
+    check(A_DESC0, 0);
+    check(A_DESC1, 0);
+    check(A_DESC2, 0);
+    check(A_DESC3, 0);
+    check(A_CFG, 0);
+    check(A_TIMEOUT, 0);
+    check(A_RING_BASE_LO, 0);
+    check(A_RING_BASE_HI, 0);
+    check(A_RING_SIZE, 0);
+    check(A_RING_PROD, 0);
+    check(A_RING_CONS, 0);
+    check(A_DISCARDS, 0);
+    for (int n = 0; n < 64; n++) check(A_ROOT + 12'(4 * n), 0);
+    $display("PASS reset_values");
+  endtask
+
+  task automatic test_slverr();
+    logic [31:0] data;
+    logic [11:0] unmapped[$] = '{
+        12'h038,
+        12'h03C,
+        12'h054,
+        12'h05C,
+        12'h064,
+        12'h07C,
+        12'h0AC,
+        12'h0FC,
+        12'h200,
+        12'h400,
+        12'hFFC
+    };
+    logic [11:0] read_only[$] = '{
+        A_ID,
+        A_CAPS,
+        A_STATUS,
+        A_PUSH_RESULT,
+        A_RING_PROD,
+        A_DISCARDS,
+        A_GATED + 12'd12
+    };
+    foreach (unmapped[i]) begin
+      rd(unmapped[i], data, 1);
+      if (data != 0) fail("error read returned data");
+      wr(unmapped[i], '1, 1);
+    end
+    rd(12'h001, data, 1);
+    rd(12'h10A, data, 1);
+    wr(12'h009, 32'h3, 1);
+    wr(12'h022, 32'hFFFF_FFFF, 1);
+    foreach (read_only[i]) wr(read_only[i], '1, 1);
+    check(A_ID, 32'h4C4E_5450);
+    check(A_CTRL, 0);
+    check(A_DESC0, 0);
+    // Illegal roots are refused and not stored
+    wr(A_ROOT, 0, 1);
+    wr(A_ROOT + 12'd4, 839, 1);
+    wr(A_ROOT + 12'd8, 1023, 1);
+    wr(A_ROOT + 12'd12, 32'h0001_0000, 1);
+    wr(A_ROOT + 12'd12, 838, 1, 4'b0000);
+    wr(A_ROOT + 12'd16, 838);
+    wr(A_ROOT + 12'd20, 1);
+    wr(A_ROOT + 12'd24, 32'h0000_0346, 0, 4'b0010);
+    idle_cycles(2);
+    if (u_desc_q.written_q != 64'h70) begin
+      fail($sformatf("root written mask %h after refused roots", u_desc_q.written_q));
+    end
+    $display("PASS pslverr");
+  endtask
+
+  task automatic test_pstrb();
+    wr(A_DESC0, 32'h1234_5678);
+    wr(A_DESC0, 32'hAABB_CCDD, 0, 4'b0101);
+    check(A_DESC0, 32'h12BB_56DD & 32'h1FFF_FFFF);
+    wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b0000);
+    check(A_DESC0, 32'h12BB_56DD & 32'h1FFF_FFFF);
+    wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b1000);
+    check(A_DESC0, 32'h1FBB_56DD);
+    wr(A_TIMEOUT, 32'hFFFF_FFFF, 0, 4'b0100);
+    check(A_TIMEOUT, 32'h000F_0000);
+    wr(A_DESC3, 32'hFFFF_FFFF);
+    check(A_DESC3, 32'h7FFF_7FFF);
+    wr(A_IRQ_ENABLE, 32'hFFFF_FFFF, 0, 4'b0010);
+    check(A_IRQ_ENABLE, 0);
+    wr(A_CMD, 32'h7, 0, 4'b0000);
+    idle_cycles(3);
+    if (push_pulses != 0 || abort_pulses != 0 || resume_pulses != 0)
+      fail("strobed-off command ran");
+    wr(A_DESC0, 0);
+    wr(A_DESC3, 0);
+    wr(A_TIMEOUT, 0);
+    $display("PASS pstrb");
+  endtask
+
+  task automatic test_push_checks();
+    occ_cfg_t cfg;
+    wr(A_CFG, 1);
+    wr(A_TIMEOUT, 32'd1234);
+    write_roots(4, 100);
+    cfg = base_cfg(8'h11);
+    push_reason_case(cfg, 2, "DISABLED");
+    wr(A_CTRL, 32'h1);
+    cfg.kbar = 6;
+    push_reason_case(cfg, 3, "KBAR");
+    cfg = base_cfg(8'h12);
+    cfg.streams_log2 = 3'(StreamsLog2 + 1);
+    push_reason_case(cfg, 4, "STREAMS");
+    cfg = base_cfg(8'h13);
+    cfg.symbols = 0;
+    push_reason_case(cfg, 5, "SYMBOLS");
+    cfg = base_cfg(8'h14);
+    cfg.symbols = 13;
+    cfg.ncoh = 13;
+    cfg.groups = 1;
+    push_reason_case(cfg, 5, "SYMBOLS");
+    cfg = base_cfg(8'h15);
+    cfg.ncoh = 0;
+    push_reason_case(cfg, 5, "SYMBOLS");
+    cfg = base_cfg(8'h16);
+    cfg.groups = 3;
+    push_reason_case(cfg, 5, "SYMBOLS");
+    cfg = base_cfg(8'h17);
+    cfg.lra = LRA_839;
+    cfg.kbar = 25;
+    cfg.symbols = 4;
+    cfg.ncoh = 2;
+    cfg.groups = 2;
+    cfg.ncs = 0;
+    cfg.shifts = 1;
+    cfg.preambles = 4;
+    push_reason_case(cfg, 6, "FIT");
+    cfg.kbar = 26;
+    push_reason_case(cfg, 3, "KBAR");
+    cfg = base_cfg(8'h18);
+    cfg.roots = 0;
+    push_reason_case(cfg, 7, "ROOTS");
+    cfg.roots = 65;
+    push_reason_case(cfg, 7, "ROOTS");
+    cfg.roots = 5;
+    push_reason_case(cfg, 7, "ROOTS");
+    cfg = base_cfg(8'h19);
+    cfg.shifts = 0;
+    push_reason_case(cfg, 8, "SHIFTS");
+    cfg.shifts = 1;
+    cfg.ncs = 140;
+    push_reason_case(cfg, 8, "SHIFTS");
+    cfg.shifts = 11;
+    cfg.ncs = 13;
+    push_reason_case(cfg, 8, "SHIFTS");
+    cfg = base_cfg(8'h1A);
+    cfg.preambles = 0;
+    push_reason_case(cfg, 9, "PREAMBLES");
+    cfg.preambles = 41;
+    push_reason_case(cfg, 9, "PREAMBLES");
+    cfg = base_cfg(8'h1B);
+    cfg.load = 16385;
+    push_reason_case(cfg, 10, "LOAD");
+    cfg.load = 8000;
+    cfg.retry_load = 8385;
+    push_reason_case(cfg, 10, "LOAD");
+    // First reason in table order wins
+    cfg = base_cfg(8'h1C);
+    cfg.kbar = 31;
+    cfg.load = 20000;
+    cfg.preambles = 0;
+    push_reason_case(cfg, 3, "ORDER");
+    cfg.streams_log2 = 7;
+    cfg.kbar = 2;
+    push_reason_case(cfg, 4, "ORDER");
+    // Accepted with the roots written before the rejects
+    cfg = base_cfg(8'h20);
+    cfg.retry_load = 16284;
+    cfg.irc_bypass = 1'b1;
+    cfg.timeout = 20'd1234;
+    do_push(cfg, 0, 100);
+    if (entry_cfg[0].seq != 0 || entry_cfg[0].root_slot != 0) fail("first entry");
+    // The accepted push cleared the written mask
+    do_push(base_cfg(8'h21), 7);
+    write_roots(4, 20);
+    do_push(base_cfg(8'h21), 0, 20);
+    if (entry_cfg[1].seq != 1 || entry_cfg[1].root_slot != 1) fail("second entry");
+    // Long roots are refused for LRA 139 and accepted for LRA 839
+    wr(A_ROOT, 32'd139);
+    write_roots(1, 139);
+    wr(A_ROOT + 12'd4, 32'd5);
+    roots_of_slot[u_desc_q.staging_q][1] = 5;
+    cfg = base_cfg(8'h22);
+    cfg.roots = 2;
+    cfg.preambles = 20;
+    do_push(cfg, 7);
+    wr(A_ROOT, 32'd138);
+    do_push(cfg, 0, 138);
+    roots_of_slot[entry_cfg[2].root_slot][1] = 5;
+    wr(A_ROOT, 32'd838);
+    wr(A_ROOT + 12'd4, 32'd139);
+    cfg = base_cfg(8'h23);
+    cfg.lra = LRA_839;
+    cfg.kbar = 25;
+    cfg.streams_log2 = 3'(StreamsLog2 - 1);
+    cfg.symbols = 4;
+    cfg.ncoh = 4;
+    cfg.groups = 1;
+    cfg.roots = 2;
+    cfg.ncs = 0;
+    cfg.shifts = 1;
+    cfg.preambles = 2;
+    do_push(cfg, 0, 0);
+    roots_of_slot[entry_cfg[3].root_slot][0] = 838;
+    roots_of_slot[entry_cfg[3].root_slot][1] = 139;
+    // A full list of 64 roots written in reverse order
+    for (int i = 63; i >= 0; i--) wr(A_ROOT + 12'(4 * i), 32'(1 + (37 * i) % 130));
+    cfg = base_cfg(8'h24);
+    cfg.roots = 64;
+    cfg.shifts = 2;
+    cfg.preambles = 64;
+    do_push(cfg, 0, 0);
+    for (int i = 0; i < 64; i++)
+      roots_of_slot[entry_cfg[4].root_slot][i] = RootW'(1 + (37 * i) % 130);
+    check_entry_roots();
+    $display("PASS push_checks");
+  endtask
+
+  task automatic test_queue_full();
+    occ_cfg_t cfg;
+    int unsigned freed_slot;
+    int unsigned staging_before;
+    logic [31:0] data;
+    // Fill up to 16 entries, each with its own root list
+    while (queue_count < 16) begin
+      int unsigned base = 1 + (7 * int'(wr_ptr)) % 130;
+      write_roots(4, base);
+      do_push(base_cfg(8'(8'h40 + wr_ptr)), 0, base);
+    end
+    check(A_STATUS, {22'd0, 1'b0, 5'd16, 1'b1, 3'b001});
+    // A seventeenth root list goes into the staging slot
+    staging_before = u_desc_q.staging_q;
+    write_roots(4, 70);
+    do_push(base_cfg(8'h77), 1);
+    if (u_desc_q.staging_q != 5'(staging_before)) fail("staging slot moved on a full queue");
+    check_entry_roots();
+    // Free and push in the same cycle: the free is applied first
+    data_adv = 1'b1;
+    @(negedge clk);
+    data_adv   = 1'b0;
+    freed_slot = entry_cfg[rd_ptr%16].root_slot;
+    wr(A_CMD, 32'h1);
+    // push_o is high now, the decision is in the next cycle
+    if (!push) fail("push pulse timing");
+    @(negedge clk);
+    free = 1'b1;
+    @(negedge clk);
+    free = 1'b0;
+    idle_cycles(2);
+    check(A_PUSH_RESULT, {16'd0, 8'h77, 4'd0, 3'd0, 1'b1});
+    if (queue_count != 16) fail("count after free and push");
+    if (entry_cfg[(wr_ptr-1)%16].root_slot != 5'(staging_before)) fail("slot handover");
+    if (u_desc_q.staging_q != 5'(freed_slot)) fail("freed slot did not become staging");
+    for (int i = 0; i < 4; i++) roots_of_slot[staging_before][i] = RootW'(70 + i);
+    check_entry_roots();
+    // Drain the queue
+    while (data_ptr != wr_ptr) retire(1);
+    check(A_STATUS, 32'h1);
+    wr(A_IRQ_STATUS, '1);
+    $display("PASS queue_full");
+  endtask
+
+  task automatic test_commands();
+    int unsigned push_before = push_pulses;
+    logic [31:0] data;
+    wr(A_CMD, 32'h0000_A502);
+    idle_cycles(1);
+    if (abort_pulses != 1 || abort_tag != 8'hA5) fail("abort pulse");
+    wr(A_CMD, 32'h4);
+    idle_cycles(1);
+    if (resume_pulses != 1) fail("resume pulse");
+    write_roots(4, 30);
+    wr(A_CMD, 32'h1);
+    idle_cycles(4);
+    if (push_pulses != push_before + 1) fail("push pulse count");
+    check(A_CMD, 0);
+    retire(1);
+    // Each pulse lasts one cycle
+    wr(A_CMD, 32'h0000_3C06);
+    if (!abort || !resume || abort_tag != 8'h3C) fail("command pulses");
+    @(negedge clk);
+    if (abort || resume) fail("command pulse longer than one cycle");
+    $display("PASS commands");
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    wr(A_IRQ_STATUS, '1);
+    check(A_IRQ_STATUS, 0);
+    if (irq) fail("irq with no status");
+    // Events
+    discard = 1'b1;
+    abort_miss = 1'b1;
+    bus_error = 1'b1;
+    report_done = 1'b1;
+    report_status = ST_TIMEOUT;
+    @(negedge clk);
+    discard = 1'b0;
+    abort_miss = 1'b0;
+    bus_error = 1'b0;
+    report_done = 1'b0;
+    report_status = ST_OK;
+    check(A_IRQ_STATUS, 32'h3D);
+    check(A_DISCARDS, 1);
+    if (irq) fail("irq while disabled");
+    wr(A_IRQ_ENABLE, 32'h08);
+    if (!irq) fail("irq level");
+    wr(A_IRQ_ENABLE, 32'h02);
+    if (irq) fail("irq with unrelated enable");
+    wr(A_IRQ_ENABLE, 32'h08);
+    // Write-one-to-clear with a new event in the access phase: the event wins
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_IRQ_STATUS;
+    pwdata = 32'h0000_0009;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    discard = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    discard = 1'b0;
+    check(A_IRQ_STATUS, 32'h3C);
+    if (!irq) fail("irq dropped although the event won");
+    wr(A_IRQ_STATUS, 32'h08);
+    check(A_IRQ_STATUS, 32'h34);
+    if (irq) fail("irq after clear");
+    // Ring full is raised once per wait
+    ring_full = 1'b1;
+    idle_cycles(3);
+    wr(A_IRQ_STATUS, 32'h40);
+    idle_cycles(3);
+    check(A_IRQ_STATUS, 32'h34);
+    ring_full = 1'b0;
+    @(negedge clk);
+    ring_full = 1'b1;
+    @(negedge clk);
+    check(A_IRQ_STATUS, 32'h74);
+    check(A_STATUS, 32'h3, 32'h3);
+    ring_full = 1'b0;
+    wr(A_IRQ_STATUS, '1);
+    // A report with status OK sets only REPORT
+    report_done = 1'b1;
+    @(negedge clk);
+    report_done = 1'b0;
+    check(A_IRQ_STATUS, 32'h01);
+    wr(A_IRQ_STATUS, '1);
+    // Saturating discard counter
+    discard = 1'b1;
+    idle_cycles(65_600);
+    discard = 1'b0;
+    check(A_DISCARDS, 32'hFFFF);
+    wr(A_IRQ_STATUS, '1);
+    wr(A_IRQ_ENABLE, 0);
+    $display("PASS irq");
+  endtask
+
+  task automatic test_ring();
+    int unsigned reloads;
+    // Configuration check on enable
+    wr(A_RING_SIZE, 65);
+    wr(A_CTRL, 32'h3);
+    check(A_CTRL, 32'h1);
+    check(A_IRQ_STATUS, 32'h80);
+    wr(A_IRQ_STATUS, 32'h80);
+    wr(A_RING_SIZE, 66);
+    wr(A_RING_BASE_HI, 32'hFF);
+    wr(A_RING_BASE_LO, 32'hFFFF_FBF0);
+    wr(A_CTRL, 32'h3);
+    check(A_CTRL, 32'h1);
+    check(A_IRQ_STATUS, 32'h80);
+    wr(A_IRQ_STATUS, 32'h80);
+    reloads = reload_pulses;
+    wr(A_RING_BASE_LO, 32'hFFFF_FBE7);
+    check(A_RING_BASE_LO, 32'hFFFF_FBE0);
+    wr(A_CTRL, 32'h3);
+    check(A_CTRL, 32'h3);
+    check(A_IRQ_STATUS, 0);
+    if (reload_pulses != reloads + 1) fail("reload on enable");
+    if (ring_base != 40'hFF_FFFF_FBE0 || ring_size != 66) fail("ring outputs");
+    // Protected while enabled and not halted
+    wr(A_RING_BASE_LO, 32'h1000, 1);
+    wr(A_RING_BASE_HI, 32'h1, 1);
+    wr(A_RING_SIZE, 32'd500, 1);
+    check(A_RING_BASE_LO, 32'hFFFF_FBE0);
+    check(A_RING_BASE_HI, 32'hFF);
+    check(A_RING_SIZE, 66);
+    wr(A_RING_CONS, 32'd12);
+    check(A_RING_CONS, 12);
+    if (ring_cons != 12) fail("consumer output");
+    ring_prod = 20'd34;
+    @(negedge clk);
+    check(A_RING_PROD, 34);
+    // Writable while halted, each write reloads the writer
+    halted = 1'b1;
+    @(negedge clk);
+    check(A_STATUS, 32'h5, 32'h5);
+    reloads = reload_pulses;
+    wr(A_RING_BASE_HI, 32'h12);
+    wr(A_RING_BASE_LO, 32'h3456_7800);
+    wr(A_RING_SIZE, 32'd1000);
+    idle_cycles(1);
+    if (reload_pulses != reloads + 3) fail("reload while halted");
+    if (ring_base != 40'h12_3456_7800 || ring_size != 1000) fail("relocated ring");
+    halted = 1'b0;
+    @(negedge clk);
+    wr(A_RING_SIZE, 32'd66, 1);
+    // Disable is refused while the writer holds a report
+    writer_busy = 1'b1;
+    @(negedge clk);
+    check(A_STATUS, 32'h200, 32'h200);
+    wr(A_CTRL, 32'h1);
+    check(A_CTRL, 32'h3);
+    writer_busy = 1'b0;
+    @(negedge clk);
+    wr(A_CTRL, 32'h1);
+    check(A_CTRL, 32'h1);
+    wr(A_RING_SIZE, 32'd66);
+    $display("PASS ring");
+  endtask
+
+  task automatic test_gated();
+    logic [31:0] data;
+    random_domains = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      idle_cycles($urandom_range(300, 50));
+      for (int d = 0; d < NumDomains; d++) begin
+        rd(A_GATED + 12'(4 * d), data);
+        if (data != gated_snap[d]) begin
+          fail($sformatf("GATED[%0d] = %0d, expected %0d", d, data, gated_snap[d]));
+        end
+      end
+    end
+    random_domains = 1'b0;
+    if (gated_snap[DOM_REGS] == 0 || gated_snap[DOM_IFFT] == 0) fail("counters did not move");
+    $display("PASS gated_counters");
+  endtask
+
+  task automatic test_reset_traffic();
+    occ_cfg_t cfg = base_cfg(8'h55);
+    fork
+      begin
+        for (int n = 0; n < 3; n++) begin
+          write_roots(4, 40);
+          do_push(cfg, 0, 40);
+          cfg.tag++;
+        end
+      end
+      begin
+        idle_cycles(40 + $urandom_range(20));
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    psel = 1'b0;
+    penable = 1'b0;
+    discard = 1'b1;
+    report_done = 1'b1;
+    idle_cycles(3);
+    if (pready || irq || queue_count != 0) fail("state in reset");
+    discard = 1'b0;
+    report_done = 1'b0;
+    // Release at a falling edge and start a transfer whose setup phase is
+    // the first cycle after reset
+    @(negedge clk);
+    rst_n   = 1'b1;
+    apb_end = $time;
+    wr(A_DESC0, 32'h0000_1234);
+    check(A_DESC0, 32'h0000_1234);
+    check(A_CTRL, 0);
+    check(A_IRQ_STATUS, 0);
+    check(A_PUSH_RESULT, 0);
+    check(A_DISCARDS, 0);
+    if (queue_count != 0 || u_desc_q.staging_q != 0 || u_desc_q.seq_q != 0)
+      fail("queue after reset");
+    wr(A_CTRL, 1);
+    write_roots(4, 50);
+    do_push(base_cfg(8'h66), 0, 50);
+    if (entry_cfg[0].seq != 0) fail("sequence after reset");
+    $display("PASS reset_traffic");
+  endtask
+
+  string test_name;
+
+  // Reset is asserted with an edge before the first clock edge, because the
+  // gated domains have no clock edge in reset that would apply it
+  initial begin
+    cycle = 0;
+    rst_n = 1'b1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    abort_miss = 1'b0;
+    discard = 1'b0;
+    idle = 1'b1;
+    ring_prod = '0;
+    ring_full = 1'b0;
+    halted = 1'b0;
+    bus_error = 1'b0;
+    report_done = 1'b0;
+    report_status = ST_OK;
+    writer_busy = 1'b0;
+    data_adv = 1'b0;
+    free = 1'b0;
+    root_re = 1'b0;
+    root_slot = '0;
+    root_rindex = '0;
+    store_hold = 1'b0;
+    random_domains = 1'b0;
+    #2;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_reset_values();
+    test_slverr();
+    test_pstrb();
+    test_push_checks();
+    test_queue_full();
+    test_commands();
+    test_irq();
+    test_ring();
+    test_gated();
+    test_reset_traffic();
+
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_regs";
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

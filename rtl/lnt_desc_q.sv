@@ -1,0 +1,461 @@
+// ============================================================================
+// lnt_desc_q.sv : descriptor queue, push checks and root lists
+// ============================================================================
+
+`include "lnt_assert.svh"
+
+module lnt_desc_q #(
+    parameter int unsigned NumStreams = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_store_i,
+    output logic store_wake_o,
+    input logic enable_i,
+    input logic push_i,
+    input lnt_prach_pkg::occ_cfg_t push_cfg_i,
+    input logic root_we_i,
+    input logic [5:0] root_windex_i,
+    input logic [lnt_prach_pkg::RootW-1:0] root_wvalue_i,
+    output logic push_done_o,
+    output logic [3:0] push_reason_o,
+    output logic [4:0] count_o,
+    // queue state for the ingress and sequencer
+    output lnt_prach_pkg::occ_cfg_t entry_cfg_o[lnt_prach_pkg::QueueDepth],
+    output logic [lnt_prach_pkg::QueueIdxW:0] wr_ptr_o,
+    output logic [lnt_prach_pkg::QueueIdxW:0] data_ptr_o,
+    output logic [lnt_prach_pkg::QueueIdxW:0] rd_ptr_o,
+    input logic data_adv_i,
+    input logic free_i,
+    // root list read port (correlator)
+    input logic root_re_i,
+    input logic [lnt_prach_pkg::RootSlotW-1:0] root_slot_i,
+    input logic [5:0] root_rindex_i,
+    output logic [lnt_prach_pkg::RootW-1:0] root_o
+);
+
+  import lnt_prach_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned PtrW = QueueIdxW + 1;
+  localparam int unsigned StreamsLog2 = $clog2(NumStreams);
+  localparam int unsigned RootIndexW = 6;
+  localparam int unsigned RootsPerWord = 6;
+  localparam int unsigned WordsPerSlot = (MaxRoots + RootsPerWord - 1) / RootsPerWord;
+  localparam int unsigned RootWordW = RootsPerWord * RootW;
+  localparam int unsigned RootDepth = RootSlots * WordsPerSlot;
+  localparam int unsigned RootAddrW = $clog2(RootDepth);
+  localparam int unsigned RootWordIdxW = $clog2(WordsPerSlot);
+  localparam int unsigned LaneW = $clog2(RootsPerWord);
+  localparam int unsigned ReasonW = 4;
+  localparam int unsigned RowCountW = SymbolW + 7;
+  localparam int unsigned ShiftSpanW = RootCountW + LraW;
+  localparam int unsigned SearchW = 2 * RootCountW;
+
+  localparam logic [PtrW-1:0] FullCount = PtrW'(QueueDepth);
+  localparam logic [RowCountW-1:0] RowsShortMax = RowCountW'(BankDepth / RowBeatsShort);
+  localparam logic [RowCountW-1:0] RowsLongMax = RowCountW'(BankDepth / RowBeatsLong);
+  localparam logic [LoadW:0] LoadMax = 16'd16384;
+  localparam logic [RootW-1:0] RootShortMax = RootW'(LraShort - 1);
+
+  typedef enum logic [ReasonW-1:0] {
+    PUSH_ACCEPTED   = 4'd0,
+    PUSH_QUEUE_FULL = 4'd1,
+    PUSH_DISABLED   = 4'd2,
+    PUSH_KBAR       = 4'd3,
+    PUSH_STREAMS    = 4'd4,
+    PUSH_SYMBOLS    = 4'd5,
+    PUSH_FIT        = 4'd6,
+    PUSH_ROOTS      = 4'd7,
+    PUSH_SHIFTS     = 4'd8,
+    PUSH_PREAMBLES  = 4'd9,
+    PUSH_LOAD       = 4'd10
+  } push_reason_e;
+
+  // Field checks, one flag per reason from KBAR to LOAD
+  typedef struct packed {
+    logic load;
+    logic preambles;
+    logic shifts;
+    logic roots;
+    logic fit;
+    logic symbols;
+    logic streams;
+    logic kbar;
+  } field_fail_t;
+
+  // Six roots share one RAM word. The word index is the list index divided
+  // by six, done as a multiply by 43 and a shift, exact for indices below 128.
+  function automatic logic [RootWordIdxW-1:0] root_word(logic [RootIndexW-1:0] index);
+    logic [RootIndexW+6-1:0] scaled;
+    scaled = (RootIndexW + 6)'(index) * (RootIndexW + 6)'(43);
+    return RootWordIdxW'(scaled >> 8);
+  endfunction
+
+  function automatic logic [LaneW-1:0] root_lane(logic [RootIndexW-1:0] index);
+    return LaneW'(index - RootIndexW'(root_word(index)) * RootIndexW'(RootsPerWord));
+  endfunction
+
+  function automatic logic [RootAddrW-1:0] root_addr(logic [RootSlotW-1:0] slot,
+                                                     logic [RootIndexW-1:0] index);
+    return RootAddrW'(slot) * RootAddrW'(WordsPerSlot) + RootAddrW'(root_word(index));
+  endfunction
+
+  function automatic bit root_map_exact();
+    for (int index = 0; index < MaxRoots; index++) begin
+      if (int'(root_word(
+              RootIndexW'(index)
+          )) != index / RootsPerWord || int'(root_lane(
+              RootIndexW'(index)
+          )) != index % RootsPerWord) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] data_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] count;
+
+  occ_cfg_t entry_q[QueueDepth];
+  logic [SeqW-1:0] seq_q;
+
+  field_fail_t field_fail;
+  field_fail_t field_fail_q;
+  logic check_q;
+  push_reason_e reason;
+  logic accept;
+
+  logic [RootSlots-1:0] free_mask_q;
+  logic [RootSlots-1:0] free_mask_d;
+  logic [RootSlots-1:0] freed_onehot;
+  logic [RootSlots-1:0] available;
+  logic [RootSlotW-1:0] staging_q;
+  logic [RootSlotW-1:0] staging_d;
+
+  logic [MaxRoots-1:0] written_q;
+  logic [MaxRoots-1:0] long_q;
+  logic root_wr_q;
+  logic [RootIndexW-1:0] root_windex_q;
+  logic [RootW-1:0] root_wvalue_q;
+  logic [RootW-1:0] shadow_q[MaxRoots];
+  logic [RootWordW-1:0] root_wword;
+  logic [RootWordW-1:0] root_rword;
+  logic [LaneW-1:0] read_lane_q;
+
+  // --------------------------------------------------------------------------
+  // Field checks
+  // --------------------------------------------------------------------------
+
+  // The staging registers stay stable from the push until the entry is
+  // written one cycle later, so the first stage only keeps the flags.
+  always_comb begin
+    logic [LraW-1:0] lra_len;
+    logic [LraW-1:0] ncs_eff;
+    logic [RowCountW-1:0] rows;
+    logic [RowCountW-1:0] rows_per_bank;
+    logic [2*SymbolW-1:0] symbol_product;
+    logic [MaxRoots-1:0] listed;
+    logic [ShiftSpanW-1:0] shift_span;
+    logic [SearchW-1:0] search_size;
+    logic [LoadW:0] load_sum;
+
+    lra_len = lra_length(push_cfg_i.lra);
+    ncs_eff = (push_cfg_i.ncs == '0) ? lra_len : push_cfg_i.ncs;
+    rows = RowCountW'(push_cfg_i.symbols) << push_cfg_i.streams_log2;
+    rows_per_bank = (rows + RowCountW'(NumStreams - 1)) >> StreamsLog2;
+    symbol_product = push_cfg_i.ncoh * push_cfg_i.groups;
+    listed = (push_cfg_i.roots >= RootCountW'(MaxRoots)) ? '1 :
+        ((MaxRoots'(1) << push_cfg_i.roots) - MaxRoots'(1));
+    shift_span = push_cfg_i.shifts * ncs_eff;
+    search_size = push_cfg_i.roots * push_cfg_i.shifts;
+    load_sum = {1'b0, push_cfg_i.load} + {1'b0, push_cfg_i.retry_load};
+
+    field_fail.kbar = (push_cfg_i.lra == LRA_839) ? (push_cfg_i.kbar > KbarW'(KbarMaxLong)) :
+        (push_cfg_i.kbar > KbarW'(KbarMaxShort));
+    field_fail.streams = 32'(push_cfg_i.streams_log2) > StreamsLog2;
+    field_fail.symbols = (push_cfg_i.symbols == '0) ||
+        (push_cfg_i.symbols > SymbolW'(MaxSymbols)) || (push_cfg_i.ncoh == '0) ||
+        (symbol_product != 8'(push_cfg_i.symbols));
+    field_fail.fit = rows_per_bank > ((push_cfg_i.lra == LRA_839) ? RowsLongMax : RowsShortMax);
+    field_fail.roots = (push_cfg_i.roots == '0) ||
+        (push_cfg_i.roots > RootCountW'(MaxRoots)) || ((listed & ~written_q) != '0) ||
+        (push_cfg_i.lra == LRA_139 && (listed & long_q) != '0);
+    field_fail.shifts = (push_cfg_i.shifts == '0) || (push_cfg_i.ncs > lra_len) ||
+        (shift_span > ShiftSpanW'(lra_len));
+    field_fail.preambles = (push_cfg_i.preambles == '0) ||
+        (SearchW'(push_cfg_i.preambles) > search_size) ||
+        (push_cfg_i.preambles > PreambleW'(MaxPreambles));
+    field_fail.load = ({1'b0, push_cfg_i.load} > LoadMax) || (load_sum > LoadMax);
+  end
+
+  // --------------------------------------------------------------------------
+  // Decision
+  // --------------------------------------------------------------------------
+
+  assign count = wr_ptr_q - rd_ptr_q;
+
+  // A free in the decision cycle is applied first
+  always_comb begin
+    reason = PUSH_ACCEPTED;
+    if (count == FullCount && !free_i) begin
+      reason = PUSH_QUEUE_FULL;
+    end else if (!enable_i) begin
+      reason = PUSH_DISABLED;
+    end else if (field_fail_q.kbar) begin
+      reason = PUSH_KBAR;
+    end else if (field_fail_q.streams) begin
+      reason = PUSH_STREAMS;
+    end else if (field_fail_q.symbols) begin
+      reason = PUSH_SYMBOLS;
+    end else if (field_fail_q.fit) begin
+      reason = PUSH_FIT;
+    end else if (field_fail_q.roots) begin
+      reason = PUSH_ROOTS;
+    end else if (field_fail_q.shifts) begin
+      reason = PUSH_SHIFTS;
+    end else if (field_fail_q.preambles) begin
+      reason = PUSH_PREAMBLES;
+    end else if (field_fail_q.load) begin
+      reason = PUSH_LOAD;
+    end
+  end
+
+  assign accept = check_q && reason == PUSH_ACCEPTED;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q      <= 1'b0;
+      field_fail_q <= '0;
+    end else begin
+      check_q <= push_i;
+      if (push_i) begin
+        field_fail_q <= field_fail;
+      end
+    end
+  end
+
+  // The result leaves in the decision cycle so that the host sees it early
+  assign push_done_o   = check_q;
+  assign push_reason_o = check_q ? reason : PUSH_ACCEPTED;
+
+  // --------------------------------------------------------------------------
+  // Pointers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= '0;
+      data_ptr_q <= '0;
+      rd_ptr_q   <= '0;
+    end else begin
+      if (accept) begin
+        wr_ptr_q <= wr_ptr_q + PtrW'(1);
+      end
+      if (data_adv_i) begin
+        data_ptr_q <= data_ptr_q + PtrW'(1);
+      end
+      if (free_i) begin
+        rd_ptr_q <= rd_ptr_q + PtrW'(1);
+      end
+    end
+  end
+
+  assign wr_ptr_o = wr_ptr_q;
+  assign data_ptr_o = data_ptr_q;
+  assign rd_ptr_o = rd_ptr_q;
+  assign count_o = count;
+
+  // --------------------------------------------------------------------------
+  // Root slot ownership
+  // --------------------------------------------------------------------------
+
+  assign freed_onehot = free_i ? (RootSlots'(1) << entry_q[rd_ptr_q[QueueIdxW-1:0]].root_slot) : '0;
+  assign available = free_mask_q | freed_onehot;
+
+  // Lowest free slot becomes the next staging slot
+  always_comb begin
+    staging_d = staging_q;
+    for (int s = RootSlots - 1; s >= 0; s--) begin
+      if (available[s]) begin
+        staging_d = RootSlotW'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    free_mask_d = available;
+    if (accept) begin
+      free_mask_d[staging_d] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_mask_q <= {{(RootSlots - 1) {1'b1}}, 1'b0};
+      staging_q   <= '0;
+    end else begin
+      free_mask_q <= free_mask_d;
+      if (accept) begin
+        staging_q <= staging_d;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry store
+  // --------------------------------------------------------------------------
+
+  // Requests lead the store clock by one cycle: the entry is written in the
+  // cycle after the push and root writes are delayed by one cycle.
+  assign store_wake_o = push_i || root_we_i;
+
+  always_ff @(posedge clk_store_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        entry_q[e] <= '0;
+      end
+      seq_q <= '0;
+    end else if (accept) begin
+      entry_q[wr_ptr_q[QueueIdxW-1:0]]           <= push_cfg_i;
+      entry_q[wr_ptr_q[QueueIdxW-1:0]].seq       <= seq_q;
+      entry_q[wr_ptr_q[QueueIdxW-1:0]].root_slot <= staging_q;
+      seq_q                                      <= seq_q + SeqW'(1);
+    end
+  end
+
+  assign entry_cfg_o = entry_q;
+
+  // --------------------------------------------------------------------------
+  // Root lists
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_wr_q     <= 1'b0;
+      root_windex_q <= '0;
+      root_wvalue_q <= '0;
+    end else begin
+      root_wr_q <= root_we_i;
+      if (root_we_i) begin
+        root_windex_q <= root_windex_i;
+        root_wvalue_q <= root_wvalue_i;
+      end
+    end
+  end
+
+  // Written and long-root marks of the staging list
+  always_ff @(posedge clk_store_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      long_q    <= '0;
+    end else if (accept) begin
+      written_q <= '0;
+      long_q    <= '0;
+    end else if (root_wr_q) begin
+      written_q[root_windex_q] <= 1'b1;
+      long_q[root_windex_q]    <= root_wvalue_q > RootShortMax;
+    end
+  end
+
+  // Copy of the staging list, so that a root write can store its whole RAM
+  // word without reading it back. Lanes not written since the last push hold
+  // stale roots, which the written mask keeps out of every accepted list.
+  always_ff @(posedge clk_store_i) begin
+    if (root_wr_q) begin
+      shadow_q[root_windex_q] <= root_wvalue_q;
+    end
+  end
+
+  always_comb begin
+    logic [RootWordIdxW-1:0] word;
+    word = root_word(root_windex_q);
+    for (int lane = 0; lane < RootsPerWord; lane++) begin
+      int index;
+      index = int'(word) * RootsPerWord + lane;
+      root_wword[lane*RootW+:RootW] = '0;
+      if (index < MaxRoots) begin
+        root_wword[lane*RootW+:RootW] = (index == int'(root_windex_q)) ? root_wvalue_q :
+            shadow_q[index];
+      end
+    end
+  end
+
+  lnt_ram_1r1w #(
+      .Depth(RootDepth),
+      .Width(RootWordW)
+  ) u_roots (
+      .clk_i  (clk_store_i),
+      .we_i   (root_wr_q),
+      .waddr_i(root_addr(staging_q, root_windex_q)),
+      .wdata_i(root_wword),
+      .re_i   (root_re_i),
+      .raddr_i(root_addr(root_slot_i, root_rindex_i)),
+      .rdata_o(root_rword)
+  );
+
+  // Lane select follows the RAM output, which holds until the next read
+  always_ff @(posedge clk_store_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_lane_q <= '0;
+    end else if (root_re_i) begin
+      read_lane_q <= root_lane(root_rindex_i);
+    end
+  end
+
+  assign root_o = root_rword[read_lane_q*RootW+:RootW];
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `LNT_ASSERT_INIT(RootWordMap_A, root_map_exact())
+  `LNT_ASSERT(RootReadSlot_A, root_re_i |-> 32'(root_slot_i) < RootSlots)
+  `LNT_ASSERT(
+      PointerOrder_A,
+      (data_ptr_q - rd_ptr_q) <= (wr_ptr_q - rd_ptr_q) && (wr_ptr_q - rd_ptr_q) <= FullCount)
+  `LNT_ASSERT(FreeOnlyPastIngress_A, free_i |-> rd_ptr_q != data_ptr_q)
+  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_i |-> data_ptr_q != wr_ptr_q)
+  `LNT_ASSERT(SinglePush_A, push_i |-> !check_q)
+  `LNT_ASSERT(StagingStable_A, check_q |-> $stable(push_cfg_i))
+  `LNT_ASSERT(RootWriteApart_A, !(root_wr_q && accept))
+  `LNT_ASSERT(RootValueLegal_A,
+              root_we_i |-> root_wvalue_i != '0 && root_wvalue_i < RootW'(LraLong))
+  `LNT_ASSERT(SlotForStaging_A, accept |-> available != '0)
+  `LNT_ASSERT(StagingNotFree_A, !free_mask_q[staging_q])
+  `LNT_COVER(PushWithFree_C, accept && free_i && count == FullCount)
+
+`ifndef SYNTHESIS
+  logic [RootSlots-1:0] owned_mask;
+  logic owned_twice;
+
+  always_comb begin
+    owned_mask  = '0;
+    owned_twice = 1'b0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (QueueIdxW'(e - int'(rd_ptr_q[QueueIdxW-1:0])) < count[QueueIdxW-1:0] ||
+          count == FullCount) begin
+        if (owned_mask[entry_q[e].root_slot]) begin
+          owned_twice = 1'b1;
+        end
+        owned_mask[entry_q[e].root_slot] = 1'b1;
+      end
+    end
+  end
+
+  `LNT_ASSERT(SlotOwnedOnce_A, !owned_twice)
+  `LNT_ASSERT(StagingNotOwned_A, !owned_mask[staging_q])
+  `LNT_ASSERT(SlotsDisjoint_A, (owned_mask & free_mask_q) == '0)
+  `LNT_ASSERT(SlotsCovered_A, (owned_mask | free_mask_q | (RootSlots'(1) << staging_q)) == '1)
+`endif
+
+endmodule
