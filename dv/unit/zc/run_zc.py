@@ -1,0 +1,55 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_zc.py : build and run the Zadoff-Chu generator unit test
+# ============================================================================
+"""Checks the specification formula against the DFT of the sequence for every
+root, then runs the generator testbench over every root of both lengths."""
+
+import argparse
+import os
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+
+RTL = ["rtl/lnt_prach_pkg.sv", "rtl/lnt_zc_pkg.sv", "rtl/lnt_zc_table.sv", "rtl/lnt_zc.sv"]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "xform", "zc"))
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
+    parser.add_argument("--name", default="zc")
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+
+    dft = subprocess.run([sys.executable, os.path.join(HERE, "check_zc_dft.py")],
+                         capture_output=True, text=True)
+    print(dft.stdout.strip())
+    obj = os.path.join(args.build, "obj")
+    build = subprocess.run(
+        ["verilator", "--binary", "--timing", "--assert", "-j", "8", "-Wno-fatal",
+         "--x-initial", "unique", "--x-assign", "unique", "--top-module", "tb_lnt_zc",
+         "-I" + os.path.join(ROOT, "rtl"), "--Mdir", obj, "-o", "sim"]
+        + [os.path.join(ROOT, f) for f in RTL] + [os.path.join(HERE, "tb_lnt_zc.sv")],
+        capture_output=True, text=True,
+    )
+    if build.returncode != 0:
+        print(build.stderr)
+        print(f"FAIL {args.name}")
+        sys.exit(1)
+    run = subprocess.run([os.path.join(obj, "sim"), f"+verilator+seed+{args.seed}",
+                          "+verilator+rand+reset+2"], capture_output=True, text=True)
+    print(run.stdout.strip())
+    ok = (dft.returncode == 0 and "PASS check_zc_dft" in dft.stdout and run.returncode == 0
+          and "PASS tb_lnt_zc" in run.stdout)
+    if not ok:
+        print(run.stderr.strip())
+        print(f"FAIL {args.name}")
+        sys.exit(1)
+    print(f"PASS {args.name}")
+
+
+if __name__ == "__main__":
+    main()
