@@ -1,0 +1,626 @@
+// ============================================================================
+// lnt_corr.sv : root correlator feeding the inverse FFT
+// ============================================================================
+
+`include "lnt_assert.svh"
+
+module lnt_corr #(
+    parameter int unsigned NumStreams = 16,
+    parameter int unsigned Lanes = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the configuration fields are needed
+    input lnt_prach_pkg::occ_ctx_t ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic flush_i,
+    output logic busy_o,
+    output logic done_o,
+    output lnt_prach_pkg::buf_req_t buf_req_o[NumStreams],
+    input lnt_prach_pkg::buf_word_t buf_rdata_i[NumStreams],
+    output logic [lnt_prach_pkg::RowW-1:0] rexp_row_o[Lanes],
+    input lnt_prach_pkg::wexp_t rexp_i[Lanes],
+    output logic root_re_o,
+    output logic [lnt_prach_pkg::RootSlotW-1:0] root_slot_o,
+    output logic [5:0] root_index_o,
+    input logic [lnt_prach_pkg::RootW-1:0] root_i,
+    output logic xf_valid_o,
+    input logic xf_ready_i,
+    output lnt_prach_pkg::cplx18_t xf_data_o[Lanes][lnt_prach_pkg::SamplesPerBeat],
+    output lnt_prach_pkg::xf_meta_t xf_meta_o,
+    output logic xf_long_o,
+    output logic xf_first_o,
+    output logic xf_last_o
+);
+
+  import lnt_prach_pkg::*;
+  import lnt_zc_pkg::slot_t;
+  import lnt_zc_pkg::slot_info_t;
+  import lnt_zc_pkg::corr_state_e;
+  import lnt_zc_pkg::CORR_IDLE;
+  import lnt_zc_pkg::CORR_WAIT;
+  import lnt_zc_pkg::CORR_PRIME;
+  import lnt_zc_pkg::CORR_RUN;
+  import lnt_zc_pkg::CORR_DRAIN;
+
+  localparam int unsigned Samples = SamplesPerBeat;
+  localparam int unsigned BankW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
+  localparam int unsigned AlignW = 16;
+  localparam int unsigned ProductW = 31;
+  localparam int unsigned SumW = ProductW + 1;
+  localparam int unsigned CorrFracW = 13;
+  localparam int unsigned TailSamples = LraShort % Samples;
+  localparam logic [WordExpW-1:0] MaxShift = WordExpW'(MantW);
+  localparam logic [BeatW-1:0] LastBeatShort = BeatW'(NfftShort / Samples - 1);
+  localparam logic [BeatW-1:0] LastBeatLong = BeatW'(NfftLong / Samples - 1);
+
+  typedef iq15_t [Lanes-1:0][Samples-1:0] mant_beat_t;
+  typedef wexp_t [Lanes-1:0][Samples-1:0] exp_beat_t;
+  typedef cplx18_t [Lanes-1:0][Samples-1:0] xf_beat_t;
+
+  typedef struct packed {
+    logic signed [ProductW-1:0] rr;
+    logic signed [ProductW-1:0] ii;
+    logic signed [ProductW-1:0] ir;
+    logic signed [ProductW-1:0] ri;
+  } products_t;
+
+  // Per-beat control carried beside the data
+  typedef struct packed {
+    logic     valid;
+    logic     first;
+    logic     last;
+    xf_meta_t meta;
+  } beat_ctl_t;
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  // Occasion configuration
+  logic                         long_q;
+  logic        [     KbarW-1:0] kbar_q;
+  logic        [           2:0] streams_log2_q;
+  logic        [   SymbolW-1:0] ncoh_q;
+  logic        [   SymbolW-1:0] groups_q;
+  logic        [RootCountW-1:0] roots_q;
+  logic        [ RootSlotW-1:0] root_slot_q;
+  logic        [      TagW-1:0] tag_q;
+  logic        [     BeatW-1:0] last_beat;
+  logic        [     BeatW-1:0] last_read;
+  logic        [     BeatW-1:0] full_beats;
+  logic        [           1:0] offset;
+
+  // Sequencer
+  corr_state_e                  state_d;
+  corr_state_e                  state_q;
+  logic                         busy_q;
+  logic                         done_q;
+  logic                         en;
+  logic        [     BeatW-1:0] beat_q;
+  slot_t                        cur_slot_q;
+  slot_info_t                   cur_info_q;
+  slot_t                        next_slot_q;
+  slot_info_t                   next_info_q;
+  slot_t                        successor;
+  logic                         beat_valid;
+  logic                         slot_end;
+  logic                         advance;
+  logic                         read_cur;
+  logic                         read_next;
+  logic                         read_issue;
+  logic        [ BankAddrW-1:0] read_addr;
+  logic        [   StreamW-1:0] read_bank;
+  logic                         read_lane1;
+  logic        [   StreamW-1:0] read_bank_upper;
+  logic                         more_words;
+  logic                         tail_beat;
+  logic        [     BankW-1:0] data_bank_q      [Lanes];
+  logic                         final_accept;
+
+  // Root fetch and generator
+  logic        [RootCountW-1:0] fetch_index_q;
+  logic                         fetch_wait_q;
+  logic                         gen_root_ready;
+  logic                         gen_prepared;
+  logic                         gen_restart;
+  cplx16_t     [   Samples-1:0] gen_sample;
+
+  // Datapath
+  buf_word_t                    word_cur         [Lanes];
+  buf_word_t                    word_prev_q      [Lanes];
+  beat_ctl_t                    s0_ctl;
+  logic        [   Samples-1:0] s0_in_sequence;
+  logic        [   Samples-1:0] s1_in_sequence_q;
+  beat_ctl_t                    s1_ctl_q;
+  beat_ctl_t                    s2_ctl_q;
+  beat_ctl_t                    s3_ctl_q;
+  beat_ctl_t                    s4_ctl_q;
+  logic                         out_ready;
+  mant_beat_t                   pick_mant;
+  exp_beat_t                    pick_exp;
+  mant_beat_t                   s2_mant_q;
+  exp_beat_t                    s2_exp_q;
+  mant_beat_t                   aligned;
+  mant_beat_t                   s3_aligned_q;
+  cplx16_t     [   Samples-1:0] reference;
+  products_t                    s4_prod_q        [Lanes] [Samples];
+  xf_beat_t                     result;
+  xf_beat_t                     out_data;
+
+  // --------------------------------------------------------------------------
+  // Occasion configuration
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_q         <= 1'b0;
+      kbar_q         <= '0;
+      streams_log2_q <= '0;
+      ncoh_q         <= '0;
+      groups_q       <= '0;
+      roots_q        <= '0;
+      root_slot_q    <= '0;
+      tag_q          <= '0;
+    end else if (start_i) begin
+      long_q         <= (ctx_i.cfg.lra == LRA_839);
+      kbar_q         <= ctx_i.cfg.kbar;
+      streams_log2_q <= ctx_i.cfg.streams_log2;
+      ncoh_q         <= ctx_i.cfg.ncoh;
+      groups_q       <= ctx_i.cfg.groups;
+      roots_q        <= ctx_i.cfg.roots;
+      root_slot_q    <= ctx_i.cfg.root_slot;
+      tag_q          <= ctx_i.cfg.tag;
+    end
+  end
+
+  // Sequence subcarrier k sits in word (kbar + k) / 4 of the row
+  assign offset     = kbar_q[1:0];
+  assign last_beat  = long_q ? LastBeatLong : LastBeatShort;
+  assign full_beats = long_q ? BeatW'(LraLong >> 2) : BeatW'(LraShort >> 2);
+  assign last_read  = BeatW'((32'(offset) + 32'(lra_length(long_q ? LRA_839 : LRA_139)) - 1) >> 2);
+
+  // --------------------------------------------------------------------------
+  // Transform slots
+  // --------------------------------------------------------------------------
+
+  // Order is root, then group, then stream pair
+  always_comb begin
+    successor = cur_slot_q;
+    if ((32'(cur_slot_q.stream) + Lanes) < (32'(1) << streams_log2_q)) begin
+      successor.stream = cur_slot_q.stream + StreamW'(Lanes);
+    end else begin
+      successor.stream = '0;
+      if (cur_slot_q.group + SymbolW'(1) < groups_q) begin
+        successor.group  = cur_slot_q.group + SymbolW'(1);
+        successor.symbol = cur_slot_q.symbol + ncoh_q;
+      end else begin
+        successor.group  = '0;
+        successor.symbol = '0;
+        successor.root   = cur_slot_q.root + RootCountW'(1);
+      end
+    end
+  end
+
+  function automatic slot_info_t slot_info(slot_t slot);
+    slot_info_t info;
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] word;
+    logic last_pair;
+    row  = RowW'((32'(slot.symbol) << streams_log2_q) + 32'(slot.stream));
+    word = RowW'(row >> BankW);
+    // Row length 36 or 216 as shifts and adds
+    if (long_q) begin
+      info.base = BankAddrW'((32'(word) << 7) + (32'(word) << 6) + (32'(word) << 4) +
+                             (32'(word) << 3) + 32'(kbar_q >> 2));
+    end else begin
+      info.base = BankAddrW'((32'(word) << 5) + (32'(word) << 2) + 32'(kbar_q >> 2));
+    end
+    info.bank             = StreamW'(row) & StreamW'(NumStreams - 1);
+    info.exp_row          = RowW'((32'(slot.group) << streams_log2_q) + 32'(slot.stream));
+    info.lane1_valid      = (Lanes > 1) && (streams_log2_q != '0);
+    last_pair             = (32'(slot.stream) + Lanes) >= (32'(1) << streams_log2_q);
+    info.new_root         = (slot.stream == '0) && (slot.group == '0);
+    info.last_of_root     = last_pair && (slot.group + SymbolW'(1) == groups_q);
+    info.last_of_occasion = info.last_of_root && (slot.root + RootCountW'(1) == roots_q);
+    return info;
+  endfunction
+
+  // The next slot and its addresses settle a few cycles after a slot starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_slot_q  <= '0;
+      cur_info_q  <= '0;
+      next_slot_q <= '0;
+      next_info_q <= '0;
+    end else begin
+      if (start_i) begin
+        cur_slot_q <= '0;
+      end else if (advance) begin
+        cur_slot_q <= next_slot_q;
+      end
+      cur_info_q  <= advance ? next_info_q : slot_info(cur_slot_q);
+      next_slot_q <= successor;
+      next_info_q <= slot_info(next_slot_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+
+  assign en         = busy_q && out_ready;
+  assign slot_end   = (state_q == CORR_RUN) && (beat_q == last_beat);
+  assign beat_valid = (state_q == CORR_RUN);
+
+  // At the end of a slot the next one follows directly unless it needs a
+  // root that is not prepared yet
+  always_comb begin
+    state_d = state_q;
+    advance = 1'b0;
+    unique case (state_q)
+      CORR_IDLE: begin
+        if (start_i) state_d = CORR_WAIT;
+      end
+      CORR_WAIT: begin
+        if (en && gen_prepared) state_d = CORR_PRIME;
+      end
+      CORR_PRIME: begin
+        if (en) state_d = CORR_RUN;
+      end
+      CORR_RUN: begin
+        if (en && slot_end) begin
+          if (cur_info_q.last_of_occasion) begin
+            state_d = CORR_DRAIN;
+          end else begin
+            advance = 1'b1;
+            if (next_info_q.new_root && !gen_prepared) begin
+              state_d = CORR_WAIT;
+            end
+          end
+        end
+      end
+      CORR_DRAIN: begin
+        if (final_accept) state_d = CORR_IDLE;
+      end
+      default: state_d = CORR_IDLE;
+    endcase
+    if (flush_i) begin
+      state_d = CORR_IDLE;
+      advance = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CORR_IDLE;
+      beat_q  <= '0;
+      busy_q  <= 1'b0;
+      done_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      done_q  <= final_accept && !flush_i;
+      if (start_i) begin
+        busy_q <= 1'b1;
+      end else if (flush_i || done_q) begin
+        busy_q <= 1'b0;
+      end
+      if (flush_i || state_q != CORR_RUN) begin
+        beat_q <= '0;
+      end else if (en) begin
+        beat_q <= slot_end ? '0 : beat_q + BeatW'(1);
+      end
+    end
+  end
+
+  assign final_accept = xf_valid_o && xf_ready_i && xf_last_o && xf_meta_o.last_of_occasion;
+  assign busy_o = busy_q;
+  assign done_o = done_q;
+
+  // --------------------------------------------------------------------------
+  // Buffer reads
+  // --------------------------------------------------------------------------
+
+  // Word q + 1 is read while beat q is formed, and the first word of the next
+  // slot in the last beat of the current one
+  assign more_words = (beat_q + BeatW'(1) <= last_read);
+  assign read_cur = en &&
+      (((state_q == CORR_RUN) && !slot_end && more_words) || (state_q == CORR_PRIME));
+  assign read_next = en && advance && (state_d == CORR_RUN);
+  assign read_issue = read_cur || read_next;
+  assign read_addr  = read_next ? next_info_q.base :
+      (state_q == CORR_PRIME) ? cur_info_q.base : cur_info_q.base + BankAddrW'(beat_q + BeatW'(1));
+  assign read_bank = read_next ? next_info_q.bank : cur_info_q.bank;
+  assign read_lane1 = read_next ? next_info_q.lane1_valid : cur_info_q.lane1_valid;
+  assign read_bank_upper = read_bank + StreamW'(1);
+
+  always_comb begin
+    for (int bank = 0; bank < NumStreams; bank++) begin
+      buf_req_o[bank].en = read_issue &&
+          ((StreamW'(bank) == read_bank) || (read_lane1 && (StreamW'(bank) == read_bank_upper)));
+      buf_req_o[bank].we = 1'b0;
+      buf_req_o[bank].addr = read_addr;
+      buf_req_o[bank].wdata = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        data_bank_q[lane] <= '0;
+      end
+    end else if (read_issue) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        data_bank_q[lane] <= BankW'(read_bank + StreamW'(lane));
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_rexp
+    assign rexp_row_o[lane] = cur_info_q.exp_row + RowW'(lane);
+  end
+
+  // --------------------------------------------------------------------------
+  // Root fetch and generator
+  // --------------------------------------------------------------------------
+
+  // Root r + 1 is fetched as soon as root r was taken, so its inverse search
+  // runs under the transforms of root r
+  assign root_re_o    = busy_q && !flush_i && gen_root_ready && !fetch_wait_q &&
+      (fetch_index_q < roots_q) && (state_q != CORR_IDLE);
+  assign root_slot_o = root_slot_q;
+  assign root_index_o = fetch_index_q[5:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_index_q <= '0;
+      fetch_wait_q  <= 1'b0;
+    end else if (start_i || flush_i) begin
+      fetch_index_q <= '0;
+      fetch_wait_q  <= 1'b0;
+    end else begin
+      fetch_wait_q <= root_re_o;
+      if (root_re_o) begin
+        fetch_index_q <= fetch_index_q + RootCountW'(1);
+      end
+    end
+  end
+
+  assign gen_restart = beat_valid && (beat_q == '0);
+
+  lnt_zc u_zc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (flush_i || start_i),
+      .root_valid_i(fetch_wait_q),
+      .root_ready_o(gen_root_ready),
+      .root_i      (root_i),
+      .long_i      (long_q),
+      .prepared_o  (gen_prepared),
+      .step_i      (en),
+      .restart_i   (gen_restart),
+      .take_i      (cur_info_q.new_root),
+      .sample_o    (gen_sample)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 0: beat control
+  // --------------------------------------------------------------------------
+
+  assign tail_beat = (beat_q == full_beats);
+
+  always_comb begin
+    s0_ctl       = '0;
+    s0_ctl.valid = beat_valid;
+    s0_ctl.first = (beat_q == '0);
+    s0_ctl.last  = slot_end;
+    for (int pos = 0; pos < Samples; pos++) begin
+      s0_in_sequence[pos] = (beat_q < full_beats) || (tail_beat && (pos < TailSamples));
+    end
+    s0_ctl.meta.tag              = tag_q;
+    s0_ctl.meta.root             = cur_slot_q.root;
+    s0_ctl.meta.group            = cur_slot_q.group;
+    s0_ctl.meta.stream           = cur_slot_q.stream;
+    s0_ctl.meta.lane1_valid      = cur_info_q.lane1_valid;
+    s0_ctl.meta.exp_lane0        = rexp_i[0];
+    s0_ctl.meta.exp_lane1        = (Lanes > 1 && cur_info_q.lane1_valid) ? rexp_i[Lanes-1] : '0;
+    s0_ctl.meta.last_of_root     = cur_info_q.last_of_root;
+    s0_ctl.meta.last_of_occasion = cur_info_q.last_of_occasion;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: subcarrier selection
+  // --------------------------------------------------------------------------
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_word
+    assign word_cur[lane] = buf_rdata_i[data_bank_q[lane]];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      word_prev_q      <= word_cur;
+      s1_in_sequence_q <= s0_in_sequence;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int pos = 0; pos < Samples; pos++) begin
+        logic [2:0] source;
+        logic lane_on;
+        source = 3'(offset) + 3'(pos);
+        lane_on = s1_ctl_q.valid && s1_in_sequence_q[pos] &&
+            ((lane == 0) || s1_ctl_q.meta.lane1_valid);
+        pick_mant[lane][pos] = '0;
+        pick_exp[lane][pos] = '0;
+        if (lane_on) begin
+          if (source[2]) begin
+            pick_mant[lane][pos] = word_cur[lane].sample[source[1:0]];
+            pick_exp[lane][pos]  = word_cur[lane].exponent;
+          end else begin
+            pick_mant[lane][pos] = word_prev_q[lane].sample[source[1:0]];
+            pick_exp[lane][pos]  = word_prev_q[lane].exponent;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: alignment to the row exponent
+  // --------------------------------------------------------------------------
+
+  function automatic logic signed [MantW-1:0] align(logic signed [MantW-1:0] value,
+                                                    logic [WordExpW-1:0] shift);
+    logic signed [AlignW-1:0] total;
+    if (shift == '0) begin
+      return value;
+    end
+    total = AlignW'(value) + (AlignW'(1) <<< (shift - WordExpW'(1)));
+    total = total >>> shift;
+    return total[MantW-1:0];
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int pos = 0; pos < Samples; pos++) begin
+        wexp_t row_exp;
+        logic [WordExpW-1:0] shift;
+        row_exp = (lane == 0) ? s2_ctl_q.meta.exp_lane0 : s2_ctl_q.meta.exp_lane1;
+        // Shifts of 15 and more give zero
+        if (s2_exp_q[lane][pos] >= row_exp) begin
+          shift = '0;
+        end else if (row_exp - s2_exp_q[lane][pos] > MaxShift) begin
+          shift = MaxShift;
+        end else begin
+          shift = row_exp - s2_exp_q[lane][pos];
+        end
+        aligned[lane][pos].i = align(s2_mant_q[lane][pos].i, shift);
+        aligned[lane][pos].q = align(s2_mant_q[lane][pos].q, shift);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3 and 4: product with the conjugate reference
+  // --------------------------------------------------------------------------
+
+  // Reference operands are held at zero on empty beats
+  always_comb begin
+    for (int pos = 0; pos < Samples; pos++) begin
+      reference[pos] = s3_ctl_q.valid ? gen_sample[pos] : '0;
+    end
+  end
+
+  function automatic logic signed [XfW-1:0] round_sat(logic signed [SumW-1:0] value);
+    logic signed [SumW-1:0] rounded;
+    rounded = (value + (SumW'(1) <<< (CorrFracW - 1))) >>> CorrFracW;
+    if (rounded > SumW'((1 << (XfW - 1)) - 1)) begin
+      return XfW'((1 << (XfW - 1)) - 1);
+    end
+    if (rounded < -SumW'(1 << (XfW - 1))) begin
+      return XfW'(-(1 << (XfW - 1)));
+    end
+    return rounded[XfW-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      s2_mant_q    <= pick_mant;
+      s2_exp_q     <= pick_exp;
+      s3_aligned_q <= aligned;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        for (int pos = 0; pos < Samples; pos++) begin
+          s4_prod_q[lane][pos].rr <= s3_aligned_q[lane][pos].i * reference[pos].re;
+          s4_prod_q[lane][pos].ii <= s3_aligned_q[lane][pos].q * reference[pos].im;
+          s4_prod_q[lane][pos].ir <= s3_aligned_q[lane][pos].q * reference[pos].re;
+          s4_prod_q[lane][pos].ri <= s3_aligned_q[lane][pos].i * reference[pos].im;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int pos = 0; pos < Samples; pos++) begin
+        result[lane][pos].re =
+            round_sat(SumW'(s4_prod_q[lane][pos].rr) + SumW'(s4_prod_q[lane][pos].ii));
+        result[lane][pos].im =
+            round_sat(SumW'(s4_prod_q[lane][pos].ir) - SumW'(s4_prod_q[lane][pos].ri));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Control pipeline
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_ctl_q <= '0;
+      s2_ctl_q <= '0;
+      s3_ctl_q <= '0;
+      s4_ctl_q <= '0;
+    end else if (flush_i) begin
+      s1_ctl_q.valid <= 1'b0;
+      s2_ctl_q.valid <= 1'b0;
+      s3_ctl_q.valid <= 1'b0;
+      s4_ctl_q.valid <= 1'b0;
+    end else if (en) begin
+      s1_ctl_q <= s0_ctl;
+      s2_ctl_q <= s1_ctl_q;
+      s3_ctl_q <= s2_ctl_q;
+      s4_ctl_q <= s3_ctl_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+
+  // The output buffer takes the last pipeline register, so that the pipeline
+  // enable comes from a flop and not from the ready of the inverse FFT
+  lnt_fifo #(
+      .Width($bits(xf_beat_t) + $bits(xf_meta_t) + 2),
+      .Depth(2)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (en && s4_ctl_q.valid),
+      .in_ready_o (out_ready),
+      .in_data_i  ({result, s4_ctl_q.meta, s4_ctl_q.first, s4_ctl_q.last}),
+      .out_valid_o(xf_valid_o),
+      .out_ready_i(xf_ready_i),
+      .out_data_o ({out_data, xf_meta_o, xf_first_o, xf_last_o}),
+      .count_o    ()
+  );
+
+  assign xf_long_o = long_q;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int pos = 0; pos < Samples; pos++) begin
+        xf_data_o[lane][pos] = out_data[lane][pos];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `LNT_ASSERT_INIT(LanesMatchBuild_A, Lanes == ((NumStreams == 16) ? 2 : 1))
+  `LNT_ASSERT(StartWhenIdle_A, start_i |-> !busy_q)
+  `LNT_ASSERT(OutputStable_A, xf_valid_o && !xf_ready_i && !flush_i |=> xf_valid_o && $stable
+                              (out_data) && $stable(xf_meta_o) && $stable(xf_first_o) && $stable
+                              (xf_last_o))
+  `LNT_ASSERT(FlushStopsOutput_A, flush_i |=> !xf_valid_o)
+  `LNT_ASSERT_INIT(SameTail_A, LraLong % Samples == TailSamples)
+  `LNT_ASSERT(RowExponentCovers_A, s2_ctl_q.valid |-> s2_exp_q[0][0] <= s2_ctl_q.meta.exp_lane0)
+  `LNT_ASSERT(TakePrepared_A, en && gen_restart && cur_info_q.new_root |-> gen_prepared)
+  `LNT_ASSERT(ReadInRange_A, read_issue |-> 32'(read_addr) < BankDepth)
+  `LNT_COVER(RootWait_C, state_q == CORR_WAIT && cur_slot_q.root != '0)
+
+endmodule
