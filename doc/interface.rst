@@ -217,7 +217,10 @@ accepted descriptor.
 A push is rejected, with no report, when one of the conditions in the following
 table holds. The first matching reason in table order is stored in
 ``PUSH_RESULT`` and ``IRQ_STATUS.PUSH_REJECT`` is set. An accepted push sets
-``PUSH_RESULT.ACCEPTED`` and takes the staging root slot.
+``PUSH_RESULT.ACCEPTED`` and takes the staging root slot. The result is
+visible two cycles after the access phase of the push write, so an APB transfer
+that follows the push write without an idle cycle can still read the previous
+result.
 
 ====== ============ ===============================================================
 Reason Name         Condition
@@ -519,7 +522,9 @@ working values in units of 2^-24 (``W`` below) and accumulations in units of
 2^-48, all exact until the rounding stated.
 
 1. Pivot: ``p = R'(k, k) x 2^33 - sum over m < k of |W(k, m)|^2``.
-2. If ``p <= 0`` or ``p < 2^16`` the attempt fails.
+2. If ``p < 2^30`` the attempt fails. The limit lies above the rounding
+   residue of an exactly singular matrix and below the smallest pivot of a
+   loaded matrix with a condition number of 10^4.
 3. Normalization: ``b = bl(p)``, ``q = ceil(b / 2)``,
    ``M = fl(p x 2^24, 2q)``, so that 2^22 <= M < 2^24.
 4. Reciprocal square root seed: ``t = fl(M, 18)`` (16 to 63) and
@@ -539,7 +544,8 @@ working values in units of 2^-24 (``W`` below) and accumulations in units of
    32768 and ``re`` is incremented. Its value is ``rm x 2^(re - 15)``.
    The diagonal itself is the pair (``dm``, ``de``) with
    ``dm = min(rnd(M x y1, 31), 32767)`` and ``de = -re`` before the
-   increment, value ``dm x 2^(de - 15)``. The attempt also fails if ``re``
+   increment, value ``dm x 2^(de - 15)``. The identity factor has ``dm = 32767``
+   and ``de = 0``. The attempt also fails if ``re``
    exceeds 15 after the increment.
 
 The sums run over ``m`` in increasing order, but they are exact, so the order

@@ -32,7 +32,7 @@ module lnt_chol_rsqrt #(
   localparam int unsigned HighW = OperandW - LowW;
   localparam int unsigned ProductW = 2 * OperandW;
   localparam int unsigned StepW = 5;
-  localparam int unsigned MinPivotLog2 = 16;
+  localparam int unsigned MinPivotLog2 = 30;
   localparam int unsigned ThreeHalves = 3 * (1 << 22);
 
   // One multiply takes three cycles from operand load to product register

@@ -131,7 +131,7 @@ def factor_attempt(rdd, n, extra_load=0):
             wr, wi = w[(k, m)]
             p -= wr * wr + wi * wi
         att.pivots.append(p)
-        if p <= 0 or p < (1 << 16):
+        if p <= 0 or p < (1 << 30):
             att.ok = False
             att.fail_column = k
             return att
