@@ -155,6 +155,9 @@ module lnt_regs #(
   // --------------------------------------------------------------------------
 
   logic                setup;
+  logic                late_setup;
+  logic                decode;
+  logic                decoded_q;
   logic                access;
   reg_e                setup_sel;
   logic                setup_err;
@@ -222,9 +225,14 @@ module lnt_regs #(
   // Every transfer is decoded in its setup phase and the result is held in
   // flops for the access phase, which keeps the address decode and read
   // mux off the output path.
+  // An access phase whose setup phase fell into the internal reset is
+  // decoded late, with one wait state, so that a transfer started in the
+  // first cycle after the external reset still completes.
   assign setup       = psel_i && !penable_i;
   assign access      = psel_i && penable_i;
-  assign bank_wake_o = setup && pwrite_i;
+  assign late_setup  = access && !decoded_q;
+  assign decode      = setup || late_setup;
+  assign bank_wake_o = decode && pwrite_i;
   assign ring_locked = ring_enable_q && !halted_i;
   assign gated_sel_o = paddr_i[5:2];
 
@@ -336,6 +344,7 @@ module lnt_regs #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q       <= 1'b0;
+      decoded_q      <= 1'b0;
       access_sel_q   <= REG_NONE;
       access_write_q <= 1'b0;
       pslverr_q      <= 1'b0;
@@ -343,17 +352,18 @@ module lnt_regs #(
       access_root_q  <= '0;
     end else begin
       pready_q       <= 1'b1;
-      access_sel_q   <= setup ? setup_sel : REG_NONE;
-      access_write_q <= setup && pwrite_i && !setup_err;
-      pslverr_q      <= setup && setup_err;
-      prdata_q       <= (setup && !pwrite_i && !setup_err) ? setup_rdata : '0;
-      if (setup) begin
+      decoded_q      <= decode || (decoded_q && !access);
+      access_sel_q   <= decode ? setup_sel : REG_NONE;
+      access_write_q <= decode && pwrite_i && !setup_err;
+      pslverr_q      <= decode && setup_err;
+      prdata_q       <= (decode && !pwrite_i && !setup_err) ? setup_rdata : '0;
+      if (decode) begin
         access_root_q <= paddr_i[7:2];
       end
     end
   end
 
-  assign pready_o = pready_q;
+  assign pready_o = pready_q && !late_setup;
   assign pslverr_o = pslverr_q;
   assign prdata_o = prdata_q;
 
@@ -582,7 +592,7 @@ module lnt_regs #(
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT_INIT(AddrWidthRange_A, AxiAddrW > 32 && AxiAddrW <= 64)
-  `LNT_ASSERT(AccessAfterSetup_A, access |-> $past(setup))
+  `LNT_ASSERT(AccessAfterSetup_A, access && !$past(access) |-> $past(setup))
   `LNT_ASSERT(PaddrStable_A, access |-> $stable({paddr_i, pwrite_i}))
   `LNT_ASSERT(WriteDataStable_A, access && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
   `LNT_ASSERT(BankClockRequested_A, bank_write |-> $past(bank_wake_o))
