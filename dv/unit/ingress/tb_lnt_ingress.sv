@@ -1,0 +1,1018 @@
+// ============================================================================
+// tb_lnt_ingress.sv : ingress and occasion buffer testbench
+// ============================================================================
+
+module tb_lnt_ingress
+  import lnt_prach_pkg::*;
+#(
+    parameter int unsigned NumStreams = 16,
+    parameter int unsigned Cycles     = 400_000
+);
+
+  localparam time ClockPeriod = 10ns;
+  localparam int unsigned BankSelW = $clog2(NumStreams);
+  localparam int unsigned NumHalves = 2;
+
+  // --------------------------------------------------------------------------
+  // Testbench types
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AxisDataW-1:0] data;
+    logic [StreamW-1:0]   stream;
+    logic [SymbolW-1:0]   symbol;
+    logic [InExpW-1:0]    exponent;
+    logic [TagW-1:0]      tag;
+    bit                   last;
+    int unsigned          gap;
+  } beat_t;
+
+  typedef struct {
+    logic [TagW-1:0] tag;
+    occ_status_e     status;
+    bit              detail;
+    stream_exp_t     stream_exp;
+    logic [15:0]     sat_count;
+  } result_t;
+
+  typedef struct {
+    logic [BankSelW-1:0]  bank;
+    logic [BankAddrW-1:0] addr;
+    buf_word_t            word;
+  } write_t;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and gated domain
+  // --------------------------------------------------------------------------
+
+  // Reset starts high so that its falling edge resets the gated domain,
+  // whose clock does not run in reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic domain_en_q;
+  logic gated_clk;
+  logic wake;
+  logic active;
+
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  // Same request-to-enable timing as the power controller
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      domain_en_q <= 1'b0;
+    end else begin
+      domain_en_q <= wake;
+    end
+  end
+
+  lnt_clk_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (domain_en_q),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
+
+  // --------------------------------------------------------------------------
+  // Design under test
+  // --------------------------------------------------------------------------
+
+  logic                           tvalid;
+  logic                           tready;
+  logic          [ AxisDataW-1:0] tdata;
+  axis_user_t                     tuser;
+  logic                           tlast;
+  occ_cfg_t                       entry_cfg         [QueueDepth];
+  logic          [   QueueIdxW:0] wr_ptr;
+  logic          [   QueueIdxW:0] data_ptr;
+  logic          [   QueueIdxW:0] rd_ptr;
+  logic                           data_adv;
+  logic          [QueueDepth-1:0] aborted;
+  logic                           discard;
+  logic          [           1:0] half_free;
+  logic                           claim;
+  logic                           claim_half;
+  logic          [      TagW-1:0] claim_tag;
+  logic          [ QueueIdxW-1:0] claim_index;
+  logic                           handover;
+  logic                           in_release;
+  logic                           own_half;
+  logic          [      TagW-1:0] own_tag;
+  logic          [ QueueIdxW-1:0] own_index;
+  buf_req_t                       buf_req;
+  logic                           buf_half;
+  logic          [  BankSelW-1:0] buf_bank;
+  logic                           done_valid;
+  logic                           done_ready;
+  ingress_done_t                  done;
+  logic          [           1:0] proc_release;
+  logic          [      TagW-1:0] proc_release_tag  [         2];
+  logic          [ QueueIdxW-1:0] proc_release_index[         2];
+  buf_req_t                       proc_req          [         2] [NumStreams];
+  buf_word_t                      proc_rdata        [         2] [NumStreams];
+  rexp_wr_t                       rexp_wr;
+  logic          [      RowW-1:0] rexp_row          [         1];
+  wexp_t                          rexp              [         1];
+
+  lnt_ingress #(
+      .NumStreams(NumStreams)
+  ) u_dut (
+      .clk_i          (gated_clk),
+      .rst_ni         (rst_n),
+      .domain_en_i    (domain_en_q),
+      .wake_o         (wake),
+      .active_o       (active),
+      .s_axis_tvalid_i(tvalid),
+      .s_axis_tready_o(tready),
+      .s_axis_tdata_i (tdata),
+      .s_axis_tuser_i (tuser),
+      .s_axis_tlast_i (tlast),
+      .entry_cfg_i    (entry_cfg),
+      .wr_ptr_i       (wr_ptr),
+      .data_ptr_i     (data_ptr),
+      .data_adv_o     (data_adv),
+      .aborted_i      (aborted),
+      .discard_o      (discard),
+      .half_free_i    (half_free),
+      .claim_o        (claim),
+      .claim_half_o   (claim_half),
+      .claim_tag_o    (claim_tag),
+      .claim_index_o  (claim_index),
+      .handover_o     (handover),
+      .release_o      (in_release),
+      .own_half_o     (own_half),
+      .own_tag_o      (own_tag),
+      .own_index_o    (own_index),
+      .buf_req_o      (buf_req),
+      .buf_half_o     (buf_half),
+      .buf_bank_o     (buf_bank),
+      .done_valid_o   (done_valid),
+      .done_ready_i   (done_ready),
+      .done_o         (done)
+  );
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NumStreams; b++) begin
+        proc_req[h][b] = '0;
+      end
+    end
+  end
+
+  assign rexp_wr = '0;
+  assign rexp_row[0] = '0;
+
+  lnt_occ_buf #(
+      .NumStreams(NumStreams),
+      .Lanes     (1)
+  ) u_buf (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .clk_mem_i           (clk),
+      .in_req_i            (buf_req),
+      .in_half_i           (buf_half),
+      .in_bank_i           (buf_bank),
+      .proc_req_i          (proc_req),
+      .proc_rdata_o        (proc_rdata),
+      .rexp_wr_i           (rexp_wr),
+      .rexp_wr_half_i      (1'b0),
+      .rexp_rd_half_i      (1'b0),
+      .rexp_rd_row_i       (rexp_row),
+      .rexp_rd_o           (rexp),
+      .claim_i             (claim),
+      .claim_half_i        (claim_half),
+      .claim_tag_i         (claim_tag),
+      .claim_index_i       (claim_index),
+      .in_handover_i       (handover),
+      .in_release_i        (in_release),
+      .in_half_sel_i       (own_half),
+      .in_tag_i            (own_tag),
+      .in_index_i          (own_index),
+      .proc_release_i      (proc_release),
+      .proc_release_tag_i  (proc_release_tag),
+      .proc_release_index_i(proc_release_index),
+      .half_free_o         (half_free)
+  );
+
+  // --------------------------------------------------------------------------
+  // Testbench state
+  // --------------------------------------------------------------------------
+
+  string                       test_name;
+  int unsigned                 cycle;
+  beat_t                       stream_q          [$];
+  result_t                     expect_q          [$];
+  write_t                      write_q           [$];
+  int unsigned                 discards;
+  int unsigned                 expect_discards;
+  int unsigned                 results_seen;
+  int unsigned                 writes_seen;
+  int unsigned                 ignore_writes;
+  bit                          hold_halves;
+  bit                          random_ready;
+  int unsigned                 gap_percent;
+  int unsigned                 first_beat_stalls;
+  int unsigned                 beats_sent;
+  logic        [  QueueIdxW:0] res_ptr;
+  int unsigned                 release_timer     [2];
+  logic        [     TagW-1:0] release_tag_q     [2];
+  logic        [QueueIdxW-1:0] release_idx_q     [2];
+  bit                          release_pending   [2];
+  int unsigned                 saturated_seen;
+  int unsigned                 renorm_seen;
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+
+  initial begin
+    repeat (Cycles) @(posedge clk);
+    $fatal(1, "watchdog expired at cycle %0d, %0d beats left, %0d results expected", cycle,
+           stream_q.size(), expect_q.size());
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Stream source with random gaps
+  // --------------------------------------------------------------------------
+
+  initial begin
+    tvalid = 1'b0;
+    tdata  = '0;
+    tuser  = '0;
+    tlast  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        tvalid <= 1'b0;
+        continue;
+      end
+      if (tvalid && !tready) begin
+        continue;
+      end
+      if (tvalid && tready) begin
+        void'(stream_q.pop_front());
+        beats_sent++;
+      end
+      if (stream_q.size() == 0) begin
+        tvalid <= 1'b0;
+        continue;
+      end
+      if (stream_q[0].gap > 0) begin
+        stream_q[0].gap--;
+        tvalid <= 1'b0;
+        continue;
+      end
+      if (($urandom_range(99) < gap_percent)) begin
+        tvalid <= 1'b0;
+        continue;
+      end
+      tvalid         <= 1'b1;
+      tdata          <= stream_q[0].data;
+      tuser.stream   <= stream_q[0].stream;
+      tuser.symbol   <= stream_q[0].symbol;
+      tuser.exponent <= stream_q[0].exponent;
+      tuser.tag      <= stream_q[0].tag;
+      tlast          <= stream_q[0].last;
+    end
+  end
+
+  // AXI4-Stream rules at the sink
+  always @(posedge clk) begin
+    if (!rst_n && tready) begin
+      $fatal(1, "cycle %0d: TREADY high in reset", cycle);
+    end
+    if (tready && !domain_en_q) begin
+      $fatal(1, "cycle %0d: TREADY high while the ingress clock is gated", cycle);
+    end
+    if (rst_n && tvalid && !tready && half_free == 2'b00 && u_dut.state_q == 3'd1) begin
+      first_beat_stalls++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor queue model
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_ptr <= '0;
+    end else if (data_adv) begin
+      if (data_ptr == wr_ptr) begin
+        $fatal(1, "cycle %0d: data_adv with no waiting descriptor", cycle);
+      end
+      data_ptr <= data_ptr + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && discard) begin
+      discards++;
+    end
+  end
+
+  task automatic push_desc(input logic [TagW-1:0] tag, input lra_e lra, input int kbar,
+                           input int streams_log2, input int symbols, input int timeout);
+    occ_cfg_t cfg;
+    if ((QueueIdxW + 1)'(wr_ptr - rd_ptr) >= QueueDepth) begin
+      $fatal(1, "testbench pushed into a full queue");
+    end
+    cfg = '0;
+    cfg.tag = tag;
+    cfg.lra = lra;
+    cfg.kbar = KbarW'(kbar);
+    cfg.streams_log2 = 3'(streams_log2);
+    cfg.symbols = SymbolW'(symbols);
+    cfg.ncoh = 1;
+    cfg.groups = SymbolW'(symbols);
+    cfg.timeout = TimeoutW'(timeout);
+    entry_cfg[wr_ptr[QueueIdxW-1:0]] = cfg;
+    aborted[wr_ptr[QueueIdxW-1:0]] = 1'b0;
+    wr_ptr = wr_ptr + 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequencer model: results and half release
+  // --------------------------------------------------------------------------
+
+  logic ready_draw;
+
+  always @(posedge clk) ready_draw <= ($urandom_range(3) != 0);
+
+  assign done_ready = rst_n && (!random_ready || ready_draw);
+
+  always @(posedge clk) begin
+    if (rst_n && done_valid && done_ready) begin
+      result_t exp;
+      results_seen++;
+      if (expect_q.size() == 0) begin
+        $fatal(1, "cycle %0d: unexpected result tag %0d status %0d", cycle, done.tag, done.status);
+      end
+      exp = expect_q.pop_front();
+      if (done.tag !== exp.tag || done.status !== exp.status) begin
+        $fatal(1, "cycle %0d: result tag %0d status %s, expected tag %0d status %s", cycle,
+               done.tag, done.status.name(), exp.tag, exp.status.name());
+      end
+      if (exp.detail && (done.stream_exp !== exp.stream_exp)) begin
+        $fatal(1, "cycle %0d: stream exponents %h, expected %h", cycle, done.stream_exp,
+               exp.stream_exp);
+      end
+      if (exp.detail && (done.sat_count !== exp.sat_count)) begin
+        $fatal(1, "cycle %0d: saturated beats %0d, expected %0d", cycle, done.sat_count,
+               exp.sat_count);
+      end
+      if (done.status == ST_OK) begin
+        release_pending[done.half] <= 1'b1;
+        release_timer[done.half]   <= $urandom_range(40);
+        release_tag_q[done.half]   <= done.tag;
+        release_idx_q[done.half]   <= res_ptr[QueueIdxW-1:0];
+      end
+      res_ptr <= res_ptr + 1'b1;
+      rd_ptr <= rd_ptr + 1'b1;
+      aborted[res_ptr[QueueIdxW-1:0]] <= 1'b0;
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : gen_release
+    assign proc_release[h] = rst_n && release_pending[h] && (release_timer[h] == 0) && !hold_halves;
+    assign proc_release_tag[h] = release_tag_q[h];
+    assign proc_release_index[h] = release_idx_q[h];
+
+    always @(posedge clk) begin
+      if (proc_release[h]) begin
+        release_pending[h] <= 1'b0;
+      end else if (release_pending[h] && release_timer[h] != 0) begin
+        release_timer[h] <= release_timer[h] - 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Buffer write checker
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && buf_req.en) begin
+      write_t exp;
+      writes_seen++;
+      if (ignore_writes == 0) begin
+        if (write_q.size() == 0) begin
+          $fatal(1, "cycle %0d: unexpected write bank %0d addr %0d", cycle, buf_bank, buf_req.addr);
+        end
+        exp = write_q.pop_front();
+        if (buf_bank !== exp.bank || buf_req.addr !== exp.addr || buf_req.wdata !== exp.word) begin
+          $fatal(1,
+                 "cycle %0d: write bank %0d addr %0d word %h, expected bank %0d addr %0d word %h",
+                 cycle, buf_bank, buf_req.addr, buf_req.wdata, exp.bank, exp.addr, exp.word);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+
+  function automatic int row_beats_of(lra_e lra);
+    return (lra == LRA_839) ? 216 : 36;
+  endfunction
+
+  // Storage format of section 2.2 from integers
+  function automatic buf_word_t model_word(beat_t beat, output bit renorm, output bit sat);
+    buf_word_t word;
+    int value[8];
+    bit fits;
+    fits = 1'b1;
+    sat  = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      value[k] = $signed(beat.data[16*k+:16]);
+      if (value[k] < -16384 || value[k] > 16383) fits = 1'b0;
+      if (value[k] == 32767 || value[k] == -32768) sat = 1'b1;
+    end
+    sat = sat && (beat.exponent == 15);
+    renorm = !fits;
+    word = '0;
+    word.exponent = WordExpW'(beat.exponent) + (fits ? 0 : 1);
+    for (int k = 0; k < 8; k++) begin
+      int m;
+      if (fits) begin
+        m = value[k];
+      end else begin
+        m = (value[k] + 1) >>> 1;
+        if (m > 16383) m = 16383;
+        if (m < -16384) m = -16384;
+      end
+      if (k % 2 == 0) word.sample[k/2].i = MantW'(m);
+      else word.sample[k/2].q = MantW'(m);
+    end
+    return word;
+  endfunction
+
+  // Checks of section 2.3 over the beats of one matched packet. Returns the
+  // status of the first failing beat and its index, or OK and the count.
+  function automatic occ_status_e model_checks(occ_cfg_t cfg, beat_t beats[$], output int fail_at);
+    int streams = 1 << cfg.streams_log2;
+    int total = streams * cfg.symbols;
+    int rb = row_beats_of(cfg.lra);
+    bit seen[256];
+    bit in_row = 0;
+    int beat = 0;
+    int rows = 0;
+    int cur_stream = 0;
+    int cur_symbol = 0;
+    foreach (seen[i]) seen[i] = 0;
+    for (int k = 0; k < beats.size(); k++) begin
+      beat_t b = beats[k];
+      bit start = !in_row;
+      int t = start ? 0 : beat;
+      bit row_end = (t == rb - 1);
+      int row = b.symbol * streams + b.stream;
+      occ_status_e status = ST_OK;
+      if (b.stream >= streams || b.symbol >= cfg.symbols) status = ST_ROW_RANGE;
+      else if (!start && (b.stream != cur_stream || b.symbol != cur_symbol)) status = ST_ROW_LENGTH;
+      else if (b.last && !row_end) status = ST_ROW_LENGTH;
+      else if (start && rows == total) status = ST_OVERRUN;
+      else if (start && seen[row]) status = ST_ROW_DUP;
+      else if (b.last && rows + 1 != total) status = ST_ROWS_MISSING;
+      if (status != ST_OK) begin
+        fail_at = k;
+        return status;
+      end
+      if (start) begin
+        seen[row]  = 1;
+        cur_stream = b.stream;
+        cur_symbol = b.symbol;
+      end
+      if (row_end) begin
+        in_row = 0;
+        rows++;
+      end else begin
+        in_row = 1;
+        beat   = t + 1;
+      end
+    end
+    fail_at = beats.size();
+    return ST_OK;
+  endfunction
+
+  // Expected writes of the beats before fail_at, plus exponents and count
+  task automatic model_writes(occ_cfg_t cfg, beat_t beats[$], int upto,
+                              output stream_exp_t stream_exp, output logic [15:0] sat_count);
+    int streams = 1 << cfg.streams_log2;
+    int rb = row_beats_of(cfg.lra);
+    int t = 0;
+    int prev_row = -1;
+    stream_exp = '0;
+    sat_count  = 0;
+    for (int k = 0; k < upto; k++) begin
+      write_t w;
+      bit renorm;
+      bit sat;
+      int row = beats[k].symbol * streams + beats[k].stream;
+      if (row != prev_row || t == rb) t = 0;
+      w.word = model_word(beats[k], renorm, sat);
+      w.bank = BankSelW'(row % NumStreams);
+      w.addr = BankAddrW'((row / NumStreams) * rb + t);
+      write_q.push_back(w);
+      if (w.word.exponent > stream_exp[beats[k].stream]) begin
+        stream_exp[beats[k].stream] = w.word.exponent;
+      end
+      if (sat) sat_count++;
+      if (renorm) renorm_seen++;
+      if (sat) saturated_seen++;
+      prev_row = row;
+      t++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus builders
+  // --------------------------------------------------------------------------
+
+  // One sample part: mostly small, sometimes above 15 bits or at full scale
+  function automatic logic [15:0] sample_value(int mode);
+    case (mode)
+      0: return 16'($signed($urandom_range(32767)) - 16384);
+      1: return 16'($urandom);
+      default: return ($urandom_range(1) != 0) ? 16'h7fff : 16'h8000;
+    endcase
+  endfunction
+
+  // One row: every resource block of three beats has its own exponent
+  task automatic make_row(ref beat_t beats[$], input logic [TagW-1:0] tag, input lra_e lra,
+                          input int stream, input int symbol, input int length);
+    int rb = row_beats_of(lra);
+    int block_exp[72];
+    foreach (block_exp[i]) begin
+      block_exp[i] = ($urandom_range(9) == 0) ? 15 : $urandom_range(14);
+    end
+    for (int t = 0; t < length; t++) begin
+      beat_t b;
+      int mode = $urandom_range(9);
+      mode = (mode < 6) ? 0 : (mode < 9) ? 1 : 2;
+      for (int k = 0; k < 8; k++) begin
+        b.data[16*k+:16] = sample_value((k == 0) ? mode : ((mode == 2) ? 1 : mode));
+      end
+      b.stream = StreamW'(stream);
+      b.symbol = SymbolW'(symbol);
+      b.exponent = InExpW'(block_exp[t/3]);
+      b.tag = tag;
+      b.last = 0;
+      b.gap = 0;
+      beats.push_back(b);
+    end
+    if (rb == 0) $fatal(1, "bad row length");
+  endtask
+
+  // Every row of an occasion in shuffled order, TLAST on the last beat
+  task automatic make_packet(ref beat_t beats[$], input occ_cfg_t cfg);
+    int streams = 1 << cfg.streams_log2;
+    int order[$];
+    for (int r = 0; r < streams * cfg.symbols; r++) order.push_back(r);
+    order.shuffle();
+    foreach (order[i]) begin
+      make_row(beats, cfg.tag, cfg.lra, order[i] % streams, order[i] / streams, row_beats_of(cfg.lra
+               ));
+    end
+    beats[beats.size()-1].last = 1;
+  endtask
+
+  function automatic occ_cfg_t cfg_of(logic [TagW-1:0] tag, lra_e lra, int kbar, int streams_log2,
+                                      int symbols, int timeout);
+    occ_cfg_t cfg = '0;
+    cfg.tag = tag;
+    cfg.lra = lra;
+    cfg.kbar = KbarW'(kbar);
+    cfg.streams_log2 = 3'(streams_log2);
+    cfg.symbols = SymbolW'(symbols);
+    cfg.timeout = TimeoutW'(timeout);
+    return cfg;
+  endfunction
+
+  // Queue a matched packet and its expected result
+  task automatic send_matched(occ_cfg_t cfg, beat_t beats[$], occ_status_e end_status);
+    int fail_at;
+    occ_status_e status;
+    result_t r;
+    stream_exp_t stream_exp;
+    logic [15:0] sat_count;
+    status = model_checks(cfg, beats, fail_at);
+    if (status == ST_OK) status = end_status;
+    model_writes(cfg, beats, fail_at, stream_exp, sat_count);
+    r.tag = cfg.tag;
+    r.status = status;
+    r.detail = (status == ST_OK);
+    r.stream_exp = stream_exp;
+    r.sat_count = sat_count;
+    expect_q.push_back(r);
+    foreach (beats[i]) stream_q.push_back(beats[i]);
+  endtask
+
+  task automatic expect_only(logic [TagW-1:0] tag, occ_status_e status);
+    result_t r;
+    r.tag = tag;
+    r.status = status;
+    r.detail = 0;
+    r.stream_exp = '0;
+    r.sat_count = '0;
+    expect_q.push_back(r);
+  endtask
+
+  task automatic send_raw(beat_t beats[$]);
+    foreach (beats[i]) stream_q.push_back(beats[i]);
+  endtask
+
+  // Push, send and check one good occasion
+  task automatic good_occasion(logic [TagW-1:0] tag, lra_e lra, int kbar, int streams_log2,
+                               int symbols);
+    occ_cfg_t cfg = cfg_of(tag, lra, kbar, streams_log2, symbols, 400);
+    beat_t beats[$];
+    push_desc(tag, lra, kbar, streams_log2, symbols, 400);
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+  endtask
+
+  task automatic drain(string label);
+    int unsigned limit = cycle + 50_000;
+    while ((stream_q.size() != 0 || expect_q.size() != 0 || tvalid || release_pending[0]
+            || release_pending[1]) && cycle < limit) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (expect_q.size() != 0 || stream_q.size() != 0) begin
+      $fatal(1, "%s: hung with %0d beats and %0d results left", label, stream_q.size(),
+             expect_q.size());
+    end
+    if (write_q.size() != 0 && ignore_writes == 0) begin
+      $fatal(1, "%s: %0d expected writes missing", label, write_q.size());
+    end
+    if (discards != expect_discards) begin
+      $fatal(1, "%s: %0d packets discarded, expected %0d", label, discards, expect_discards);
+    end
+    if (active) begin
+      $fatal(1, "%s: ingress still active after the stream drained", label);
+    end
+    $display("%0d: %s done", cycle, label);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenarios
+  // --------------------------------------------------------------------------
+
+  task automatic reset_all();
+    #1ns;
+    rst_n = 1'b0;
+    stream_q.delete();
+    expect_q.delete();
+    write_q.delete();
+    wr_ptr = '0;
+    rd_ptr = '0;
+    res_ptr = '0;
+    aborted = '0;
+    discards = 0;
+    expect_discards = 0;
+    release_pending[0] = 0;
+    release_pending[1] = 0;
+    release_timer[0] = 0;
+    release_timer[1] = 0;
+    foreach (entry_cfg[i]) entry_cfg[i] = '0;
+  endtask
+
+  task automatic scenario_formats();
+    // Exponent in every resource block and full-scale renormalization
+    good_occasion(8'h10, LRA_139, 2, 2, 3);
+    good_occasion(8'h11, LRA_139, 5, 1, 2);
+    good_occasion(8'h12, LRA_839, 2, 1, 2);
+    good_occasion(8'h13, LRA_839, 7, 0, 2);
+    good_occasion(8'h14, LRA_139, 0, BankSelW, 2);
+    drain("formats");
+  endtask
+
+  task automatic scenario_malformed();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int streams;
+
+    // ROW_RANGE on the stream index
+    cfg = cfg_of(8'h20, LRA_139, 2, 1, 2, 400);
+    push_desc(8'h20, LRA_139, 2, 1, 2, 400);
+    beats.delete();
+    make_row(beats, 8'h20, LRA_139, 0, 0, 36);
+    make_row(beats, 8'h20, LRA_139, 2, 0, 36);
+    make_row(beats, 8'h20, LRA_139, 1, 0, 36);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    good_occasion(8'h21, LRA_139, 2, 1, 1);
+
+    // ROW_RANGE on the symbol index
+    cfg = cfg_of(8'h22, LRA_139, 2, 0, 2, 400);
+    push_desc(8'h22, LRA_139, 2, 0, 2, 400);
+    beats.delete();
+    make_row(beats, 8'h22, LRA_139, 0, 2, 36);
+    make_row(beats, 8'h22, LRA_139, 0, 0, 36);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    good_occasion(8'h23, LRA_139, 5, 0, 1);
+
+    // ROW_LENGTH: stream changes inside a row
+    cfg = cfg_of(8'h24, LRA_139, 2, 1, 1, 400);
+    push_desc(8'h24, LRA_139, 2, 1, 1, 400);
+    beats.delete();
+    make_row(beats, 8'h24, LRA_139, 0, 0, 20);
+    make_row(beats, 8'h24, LRA_139, 1, 0, 36);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    good_occasion(8'h25, LRA_139, 2, 1, 1);
+
+    // ROW_LENGTH: TLAST inside a row
+    cfg = cfg_of(8'h26, LRA_839, 2, 0, 1, 400);
+    push_desc(8'h26, LRA_839, 2, 0, 1, 400);
+    beats.delete();
+    make_row(beats, 8'h26, LRA_839, 0, 0, 100);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    good_occasion(8'h27, LRA_839, 7, 0, 1);
+
+    // ROW_DUP
+    cfg = cfg_of(8'h28, LRA_139, 2, 1, 2, 400);
+    push_desc(8'h28, LRA_139, 2, 1, 2, 400);
+    beats.delete();
+    make_row(beats, 8'h28, LRA_139, 1, 1, 36);
+    make_row(beats, 8'h28, LRA_139, 0, 1, 36);
+    make_row(beats, 8'h28, LRA_139, 1, 1, 36);
+    make_row(beats, 8'h28, LRA_139, 0, 0, 36);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    good_occasion(8'h29, LRA_139, 2, 1, 2);
+
+    // OVERRUN: every row received, TLAST lost, more beats of the same tag
+    cfg = cfg_of(8'h2a, LRA_139, 2, 0, 2, 400);
+    push_desc(8'h2a, LRA_139, 2, 0, 2, 400);
+    beats.delete();
+    make_row(beats, 8'h2a, LRA_139, 0, 0, 36);
+    make_row(beats, 8'h2a, LRA_139, 0, 1, 36);
+    make_row(beats, 8'h2a, LRA_139, 0, 1, 36);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    good_occasion(8'h2b, LRA_139, 2, 0, 2);
+
+    // ROWS_MISSING
+    cfg = cfg_of(8'h2c, LRA_139, 2, 1, 2, 400);
+    push_desc(8'h2c, LRA_139, 2, 1, 2, 400);
+    beats.delete();
+    make_row(beats, 8'h2c, LRA_139, 0, 0, 36);
+    make_row(beats, 8'h2c, LRA_139, 1, 1, 36);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    good_occasion(8'h2d, LRA_139, 2, 1, 2);
+    drain("malformed");
+
+    // TRUNCATED: lost TLAST, then a good packet with the next tag
+    cfg = cfg_of(8'h30, LRA_139, 2, 1, 1, 400);
+    push_desc(8'h30, LRA_139, 2, 1, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    beats[beats.size()-1].last = 0;
+    send_matched(cfg, beats, ST_TRUNCATED);
+    good_occasion(8'h31, LRA_139, 2, 1, 1);
+
+    // TRUNCATED inside a row, the new tag starts the next packet
+    cfg = cfg_of(8'h32, LRA_839, 2, 1, 1, 400);
+    push_desc(8'h32, LRA_839, 2, 1, 1, 400);
+    beats.delete();
+    make_row(beats, 8'h32, LRA_839, 1, 0, 50);
+    send_matched(cfg, beats, ST_TRUNCATED);
+    good_occasion(8'h33, LRA_839, 2, 1, 1);
+    drain("truncated");
+  endtask
+
+  task automatic scenario_timeout();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    beat_t rest[$];
+
+    // Stall past the timeout, the rest of the packet is discarded
+    cfg = cfg_of(8'h40, LRA_139, 2, 1, 1, 30);
+    push_desc(8'h40, LRA_139, 2, 1, 1, 30);
+    beats.delete();
+    make_packet(beats, cfg);
+    for (int i = 40; i < beats.size(); i++) rest.push_back(beats[i]);
+    beats = beats[0:39];
+    send_matched(cfg, beats, ST_TIMEOUT);
+    rest[0].gap   = 60;
+    ignore_writes = 0;
+    send_raw(rest);
+    good_occasion(8'h41, LRA_139, 2, 1, 1);
+
+    // A gap just below the timeout is harmless
+    cfg = cfg_of(8'h42, LRA_139, 2, 0, 1, 30);
+    push_desc(8'h42, LRA_139, 2, 0, 1, 30);
+    beats.delete();
+    make_packet(beats, cfg);
+    beats[10].gap = 20;
+    send_matched(cfg, beats, ST_OK);
+    drain("timeout");
+  endtask
+
+  task automatic scenario_tags();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    beat_t extra[$];
+
+    // Unmatched tag with nothing waiting
+    cfg = cfg_of(8'h50, LRA_139, 2, 0, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_raw(beats);
+    expect_discards++;
+    good_occasion(8'h51, LRA_139, 2, 0, 1);
+
+    // Corrupted tag while a descriptor waits: it stays waiting
+    push_desc(8'h52, LRA_139, 2, 1, 1, 400);
+    cfg = cfg_of(8'hd2, LRA_139, 2, 1, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_raw(beats);
+    expect_discards++;
+    cfg = cfg_of(8'h52, LRA_139, 2, 1, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+
+    // One corrupted beat inside a packet: truncated, then two discards
+    cfg = cfg_of(8'h53, LRA_139, 2, 1, 1, 400);
+    push_desc(8'h53, LRA_139, 2, 1, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    for (int i = 41; i < beats.size(); i++) extra.push_back(beats[i]);
+    extra[0].tag = 8'h99;
+    beats = beats[0:40];
+    send_matched(cfg, beats, ST_TRUNCATED);
+    send_raw(extra);
+    expect_discards += 2;
+    good_occasion(8'h54, LRA_139, 2, 1, 1);
+    drain("tags");
+
+    // Swapped order: the first descriptor misses its data, its late packet
+    // is discarded, and the flow continues
+    push_desc(8'h60, LRA_139, 2, 0, 1, 400);
+    cfg = cfg_of(8'h61, LRA_139, 2, 0, 1, 400);
+    push_desc(8'h61, LRA_139, 2, 0, 1, 400);
+    expect_only(8'h60, ST_MISSING_DATA);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    cfg = cfg_of(8'h60, LRA_139, 2, 0, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_raw(beats);
+    expect_discards++;
+    good_occasion(8'h62, LRA_139, 2, 0, 1);
+    drain("swapped order");
+
+    // Several missing descriptors completed one per cycle
+    push_desc(8'h70, LRA_139, 2, 0, 1, 400);
+    push_desc(8'h71, LRA_139, 2, 0, 1, 400);
+    expect_only(8'h70, ST_MISSING_DATA);
+    expect_only(8'h71, ST_MISSING_DATA);
+    good_occasion(8'h72, LRA_139, 2, 0, 1);
+    drain("missing burst");
+  endtask
+
+  task automatic scenario_abort();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+
+    // Abort of a waiting descriptor before any beat
+    push_desc(8'h80, LRA_139, 2, 0, 1, 400);
+    push_desc(8'h81, LRA_139, 2, 0, 1, 400);
+    repeat (5) @(posedge clk);
+    aborted[data_ptr[QueueIdxW-1:0]] = 1'b1;
+    expect_only(8'h80, ST_ABORTED);
+    repeat (10) @(posedge clk);
+    cfg = cfg_of(8'h80, LRA_139, 2, 0, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_raw(beats);
+    expect_discards++;
+    cfg = cfg_of(8'h81, LRA_139, 2, 0, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    drain("abort waiting");
+
+    // Abort of an open packet: the rest is dropped without a discard count
+    push_desc(8'h82, LRA_139, 2, 1, 2, 400);
+    cfg = cfg_of(8'h82, LRA_139, 2, 1, 2, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    beats[60].gap = 30;
+    expect_only(8'h82, ST_ABORTED);
+    ignore_writes = 1;
+    send_raw(beats);
+    wait (stream_q.size() < beats.size() - 55);
+    aborted[(wr_ptr-1'b1)&4'hf] = 1'b1;
+    wait (stream_q.size() == 0);
+    repeat (10) @(posedge clk);
+    ignore_writes = 0;
+    write_q.delete();
+    good_occasion(8'h83, LRA_139, 2, 1, 2);
+    drain("abort open");
+  endtask
+
+  task automatic scenario_halves();
+    // Both halves held: the third packet waits with TREADY low on its first beat
+    int stalls_before = first_beat_stalls;
+    hold_halves = 1;
+    good_occasion(8'h90, LRA_139, 2, 0, 1);
+    good_occasion(8'h91, LRA_139, 2, 0, 1);
+    good_occasion(8'h92, LRA_139, 2, 0, 1);
+    wait (expect_q.size() == 1);
+    repeat (300) @(posedge clk);
+    if (expect_q.size() != 1 || first_beat_stalls - stalls_before < 250) begin
+      $fatal(1, "third packet did not wait for a free half (%0d stalls)",
+             first_beat_stalls - stalls_before);
+    end
+    hold_halves = 0;
+    drain("halves");
+  endtask
+
+  task automatic scenario_reset();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+
+    // Reset in mid-packet
+    good_occasion(8'ha0, LRA_839, 2, 1, 2);
+    wait (stream_q.size() < 400);
+    @(negedge clk);
+    reset_all();
+    ignore_writes = 1;
+    repeat (3) @(posedge clk);
+
+    // A beat is offered in the first cycle after reset
+    push_desc(8'ha1, LRA_139, 2, 1, 1, 400);
+    cfg = cfg_of(8'ha1, LRA_139, 2, 1, 1, 400);
+    make_packet(beats, cfg);
+    @(negedge clk);
+    rst_n = 1'b1;
+    ignore_writes = 0;
+    send_matched(cfg, beats, ST_OK);
+    tvalid = 1'b1;
+    tdata = beats[0].data;
+    tuser.stream = beats[0].stream;
+    tuser.symbol = beats[0].symbol;
+    tuser.exponent = beats[0].exponent;
+    tuser.tag = beats[0].tag;
+    tlast = beats[0].last;
+    drain("reset");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) begin
+      test_name = "tb_lnt_ingress";
+    end
+    cycle = 0;
+    beats_sent = 0;
+    results_seen = 0;
+    writes_seen = 0;
+    ignore_writes = 0;
+    hold_halves = 0;
+    random_ready = 1;
+    gap_percent = 20;
+    first_beat_stalls = 0;
+    saturated_seen = 0;
+    renorm_seen = 0;
+    reset_all();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    scenario_formats();
+    gap_percent = 0;
+    scenario_formats();
+    gap_percent = 30;
+    scenario_malformed();
+    scenario_timeout();
+    scenario_tags();
+    scenario_abort();
+    scenario_halves();
+    scenario_reset();
+    gap_percent = 5;
+    scenario_malformed();
+
+    if (saturated_seen < 10 || renorm_seen < 100) begin
+      $fatal(1, "weak coverage: %0d saturated and %0d renormalized beats", saturated_seen,
+             renorm_seen);
+    end
+    $display("beats %0d writes %0d results %0d discards checked", beats_sent, writes_seen,
+             results_seen);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,961 @@
+// ============================================================================
+// tb_lnt_seq.sv : occasion sequencer testbench with unit models
+// ============================================================================
+
+module tb_lnt_seq
+  import lnt_prach_pkg::*;
+#(
+    parameter int unsigned NumStreams = 4,
+    parameter int unsigned Lanes      = 1,
+    parameter int unsigned Occasions  = 150,
+    parameter int unsigned Cycles     = 600_000
+);
+
+  localparam time ClockPeriod = 10ns;
+  localparam int unsigned MaxOcc = 4096;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and power model
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  int unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  domain_mask_t                    wake;
+  domain_mask_t                    req;
+  domain_mask_t                    en;
+
+  // --------------------------------------------------------------------------
+  // Sequencer ports
+  // --------------------------------------------------------------------------
+
+  logic                            idle;
+  logic                            result_valid;
+  logic                            result_ready;
+  ingress_done_t                   result;
+  occ_cfg_t                        entry_cfg          [QueueDepth];
+  logic           [   QueueIdxW:0] wr_ptr;
+  logic           [   QueueIdxW:0] rd_ptr;
+  logic           [           4:0] queue_count;
+  logic           [QueueDepth-1:0] aborted;
+  logic                            abort;
+  logic           [      TagW-1:0] abort_tag;
+  logic                            abort_miss;
+  logic                            report_start;
+  logic                            report_done;
+  logic           [           1:0] release_half;
+  logic           [      TagW-1:0] release_tag        [         2];
+  logic           [ QueueIdxW-1:0] release_index      [         2];
+  buf_req_t                        buf_req            [         2] [    NumStreams];
+  buf_word_t                       buf_rdata          [         2] [    NumStreams];
+  logic                            white_half;
+  logic                            corr_half;
+  logic                            cov_start;
+  logic                            cov_flush;
+  occ_ctx_t                        cov_ctx;
+  logic                            cov_busy;
+  logic                            cov_done;
+  buf_req_t                        cov_req            [NumStreams];
+  buf_word_t                       cov_rdata          [NumStreams];
+  logic                            chol_start;
+  logic                            chol_flush;
+  logic                            chol_busy;
+  logic                            chol_done;
+  logic                            chol_factor_valid;
+  logic                            chol_factor_ready;
+  logic                            chol_factor_last;
+  factor_status_t                  chol_status;
+  logic                            comb_start;
+  logic                            comb_flush;
+  occ_ctx_t                        white_ctx;
+  logic                            comb_busy;
+  logic                            comb_done;
+  buf_req_t                        comb_req           [NumStreams];
+  buf_word_t                       comb_rdata         [NumStreams];
+  logic                            white_start;
+  logic                            white_flush;
+  logic                            white_busy;
+  logic                            white_done;
+  logic                            white_factor_valid;
+  logic                            white_factor_ready;
+  wexp_t                           white_exp_max;
+  logic                            white_sat;
+  logic                            corr_start;
+  logic                            corr_flush;
+  occ_ctx_t                        corr_ctx;
+  logic                            corr_busy;
+  logic                            corr_done;
+  buf_req_t                        corr_req           [NumStreams];
+  buf_word_t                       corr_rdata         [NumStreams];
+  logic                            xf_valid;
+  logic                            xf_ready;
+  cplx18_t                         xf_data            [     Lanes] [SamplesPerBeat];
+  xf_meta_t                        xf_meta;
+  logic                            xf_long;
+  logic                            xf_first;
+  logic                            xf_last;
+  logic                            ifft_valid;
+  logic                            ifft_ready;
+  cplx18_t                         ifft_data          [     Lanes] [SamplesPerBeat];
+  xf_meta_t                        ifft_meta;
+  logic                            ifft_long;
+  logic                            ifft_first;
+  logic                            ifft_last;
+  logic                            pdp_fire;
+  logic                            pdp_last;
+  logic                            pdp_long;
+  logic                            job_valid;
+  logic                            job_ready;
+  det_job_t                        job;
+  logic                            det_flush;
+  logic           [      TagW-1:0] det_flush_tag;
+
+  lnt_seq #(
+      .NumStreams(NumStreams),
+      .Lanes     (Lanes)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .domain_en_i         (en),
+      .wake_o              (wake),
+      .idle_o              (idle),
+      .result_valid_i      (result_valid),
+      .result_ready_o      (result_ready),
+      .result_i            (result),
+      .ingress_active_i    (result_valid),
+      .entry_cfg_i         (entry_cfg),
+      .wr_ptr_i            (wr_ptr),
+      .rd_index_i          (rd_ptr[QueueIdxW-1:0]),
+      .queue_count_i       (queue_count),
+      .aborted_o           (aborted),
+      .abort_i             (abort),
+      .abort_tag_i         (abort_tag),
+      .abort_miss_o        (abort_miss),
+      .report_start_i      (report_start),
+      .report_done_i       (report_done),
+      .writer_busy_i       (1'b0),
+      .release_o           (release_half),
+      .release_tag_o       (release_tag),
+      .release_index_o     (release_index),
+      .buf_req_o           (buf_req),
+      .buf_rdata_i         (buf_rdata),
+      .white_half_o        (white_half),
+      .corr_half_o         (corr_half),
+      .cov_start_o         (cov_start),
+      .cov_flush_o         (cov_flush),
+      .cov_ctx_o           (cov_ctx),
+      .cov_busy_i          (cov_busy),
+      .cov_done_i          (cov_done),
+      .cov_buf_req_i       (cov_req),
+      .cov_buf_rdata_o     (cov_rdata),
+      .chol_start_o        (chol_start),
+      .chol_flush_o        (chol_flush),
+      .chol_busy_i         (chol_busy),
+      .chol_done_i         (chol_done),
+      .chol_factor_valid_i (chol_factor_valid),
+      .chol_factor_ready_o (chol_factor_ready),
+      .chol_factor_last_i  (chol_factor_last),
+      .chol_status_i       (chol_status),
+      .comb_start_o        (comb_start),
+      .comb_flush_o        (comb_flush),
+      .white_ctx_o         (white_ctx),
+      .comb_busy_i         (comb_busy),
+      .comb_done_i         (comb_done),
+      .comb_buf_req_i      (comb_req),
+      .comb_buf_rdata_o    (comb_rdata),
+      .white_start_o       (white_start),
+      .white_flush_o       (white_flush),
+      .white_busy_i        (white_busy),
+      .white_done_i        (white_done),
+      .white_factor_valid_o(white_factor_valid),
+      .white_factor_ready_i(white_factor_ready),
+      .white_exp_max_i     (white_exp_max),
+      .white_sat_i         (white_sat),
+      .corr_start_o        (corr_start),
+      .corr_flush_o        (corr_flush),
+      .corr_ctx_o          (corr_ctx),
+      .corr_busy_i         (corr_busy),
+      .corr_done_i         (corr_done),
+      .corr_buf_req_i      (corr_req),
+      .corr_buf_rdata_o    (corr_rdata),
+      .xf_valid_i          (xf_valid),
+      .xf_ready_o          (xf_ready),
+      .xf_data_i           (xf_data),
+      .xf_meta_i           (xf_meta),
+      .xf_long_i           (xf_long),
+      .xf_first_i          (xf_first),
+      .xf_last_i           (xf_last),
+      .ifft_valid_o        (ifft_valid),
+      .ifft_ready_i        (ifft_ready),
+      .ifft_data_o         (ifft_data),
+      .ifft_meta_o         (ifft_meta),
+      .ifft_long_o         (ifft_long),
+      .ifft_first_o        (ifft_first),
+      .ifft_last_o         (ifft_last),
+      .pdp_fire_i          (pdp_fire),
+      .pdp_last_i          (pdp_last),
+      .pdp_long_o          (pdp_long),
+      .job_valid_o         (job_valid),
+      .job_ready_i         (job_ready),
+      .job_o               (job),
+      .det_flush_o         (det_flush),
+      .det_flush_tag_o     (det_flush_tag)
+  );
+
+  // --------------------------------------------------------------------------
+  // Occasion records
+  // --------------------------------------------------------------------------
+
+  logic           [TagW-1:0] occ_tag           [MaxOcc];
+  lra_e                      occ_lra           [MaxOcc];
+  occ_status_e               occ_ingress       [MaxOcc];
+  bit                        occ_aborted       [MaxOcc];
+  int                        occ_half          [MaxOcc];
+  stream_exp_t               occ_exp           [MaxOcc];
+  logic           [    15:0] occ_sat           [MaxOcc];
+  factor_status_t            occ_factor        [MaxOcc];
+  wexp_t                     occ_wexp          [MaxOcc];
+  bit                        occ_wsat          [MaxOcc];
+  int                        occ_xf            [MaxOcc];
+  bit                        occ_want_ok       [MaxOcc];
+  bit                        occ_cov_done      [MaxOcc];
+  bit                        occ_white_done    [MaxOcc];
+  bit                        occ_comb_done     [MaxOcc];
+  bit                        occ_corr_done     [MaxOcc];
+  bit                        occ_popped        [MaxOcc];
+  int                        occ_xf_seen       [MaxOcc];
+  int                        release_deadline  [MaxOcc];
+
+  int                        n_pushed = 0;
+  int                        n_results = 0;
+  int                        n_starts = 0;
+  int                        n_reported = 0;
+  int                        half_owner        [     2] = '{-1, -1};
+  int                        last_cov = -1;
+  int                        last_white = -1;
+  int                        last_corr = -1;
+  int                        aborts_hit = 0;
+  int                        aborts_missed = 0;
+  int                        flushes_seen = 0;
+  int                        pads_seen = 0;
+  int                        ok_reports = 0;
+  int                        status_count      [    16];
+  string                     test_name;
+
+  function automatic int occ_of_seq(logic [SeqW-1:0] seq);
+    return int'(seq);
+  endfunction
+
+  function automatic int xf_beats(bit long_xf);
+    return long_xf ? NfftLong / SamplesPerBeat : NfftShort / SamplesPerBeat;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Watchdog and power model
+  // --------------------------------------------------------------------------
+
+  initial begin
+    repeat (Cycles) @(posedge clk);
+    $fatal(1, "watchdog expired: %0d pushed, %0d results, %0d reported", n_pushed, n_results,
+           n_reported);
+  end
+
+  logic ifft_model_busy;
+  logic det_model_busy;
+
+  always_comb begin
+    req = wake;
+    req[DOM_COV] = wake[DOM_COV] || cov_busy;
+    req[DOM_CHOL] = wake[DOM_CHOL] || chol_busy;
+    req[DOM_WHITE] = wake[DOM_WHITE] || comb_busy || white_busy;
+    req[DOM_CORR] = wake[DOM_CORR] || corr_busy;
+    req[DOM_DESC] = wake[DOM_DESC] || corr_busy;
+    req[DOM_IFFT] = wake[DOM_IFFT] || xf_valid || ifft_model_busy;
+    req[DOM_DET] = wake[DOM_DET] || det_model_busy || ifft_model_busy;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) en <= '0;
+    else en <= req;
+  end
+
+  // --------------------------------------------------------------------------
+  // Host and descriptor queue model
+  // --------------------------------------------------------------------------
+
+  assign queue_count = 5'(wr_ptr - rd_ptr);
+
+  initial begin
+    wr_ptr = '0;
+    foreach (entry_cfg[i]) entry_cfg[i] = '0;
+    wait (rst_n);
+    while (n_pushed < Occasions) begin
+      @(posedge clk);
+      if (queue_count < QueueDepth && $urandom_range(9) == 0) begin
+        occ_cfg_t cfg;
+        int n;
+        cfg = '0;
+        n = n_pushed;
+        cfg.seq = SeqW'(n);
+        cfg.tag = TagW'(n * 37 + 5);
+        cfg.lra = ($urandom_range(3) == 0) ? LRA_839 : LRA_139;
+        cfg.irc_bypass = ($urandom_range(7) == 0);
+        cfg.streams_log2 = 3'($clog2(NumStreams));
+        cfg.symbols = 2;
+        occ_tag[n] = cfg.tag;
+        occ_lra[n] = cfg.lra;
+        occ_aborted[n] = 0;
+        occ_half[n] = -1;
+        occ_xf[n] = $urandom_range(1, 3);
+        occ_want_ok[n] = ($urandom_range(9) < 7);
+        occ_xf_seen[n] = 0;
+        occ_popped[n] = 0;
+        occ_cov_done[n] = 0;
+        occ_white_done[n] = 0;
+        occ_comb_done[n] = 0;
+        occ_corr_done[n] = 0;
+        release_deadline[n] = 0;
+        entry_cfg[wr_ptr[QueueIdxW-1:0]] <= cfg;
+        wr_ptr <= wr_ptr + 1'b1;
+        n_pushed++;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ingress model: one result per entry in queue order
+  // --------------------------------------------------------------------------
+
+  initial begin
+    result_valid = 1'b0;
+    result = '0;
+    wait (rst_n);
+    forever begin
+      int n;
+      @(posedge clk);
+      if (result_valid) begin
+        if (!result_ready) continue;
+        occ_popped[n_results] = 1;
+        n_results++;
+        result_valid <= 1'b0;
+        continue;
+      end
+      n = n_results;
+      if (n >= n_pushed || $urandom_range(3) != 0) continue;
+      if (aborted[n%QueueDepth]) begin
+        occ_ingress[n] = ST_ABORTED;
+      end else if (occ_want_ok[n]) begin
+        int h;
+        h = (half_owner[0] < 0) ? 0 : (half_owner[1] < 0) ? 1 : -1;
+        if (h < 0) continue;
+        half_owner[h] = n;
+        occ_half[n] = h;
+        occ_ingress[n] = ST_OK;
+      end else begin
+        occ_ingress[n] = occ_status_e'($urandom_range(1, 8));
+      end
+      occ_exp[n] = '0;
+      for (int s = 0; s < NumStreams; s++) occ_exp[n][s] = WordExpW'($urandom_range(16));
+      occ_sat[n] = ($urandom_range(3) == 0) ? 16'($urandom_range(1, 500)) : 16'd0;
+      result_valid <= 1'b1;
+      result.tag <= occ_tag[n];
+      result.half <= (occ_half[n] == 1);
+      result.status <= occ_ingress[n];
+      result.sat_count <= occ_sat[n];
+      result.stream_exp <= occ_exp[n];
+    end
+  end
+
+  // Half release by the current owner only, within 64 cycles of an abort
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < 2; h++) begin
+        if (release_half[h]) begin
+          int n;
+          n = half_owner[h];
+          if (n < 0 || release_tag[h] != occ_tag[n] || release_index[h] != 4'(n % QueueDepth)) begin
+            $fatal(1, "cycle %0d: release of half %0d by tag %0d, owner %0d", cycle, h,
+                   release_tag[h], n);
+          end
+          if (!occ_aborted[n] && !occ_corr_done[n] && !corr_done) begin
+            $fatal(1, "cycle %0d: half %0d released before the last correlator read", cycle, h);
+          end
+          half_owner[h] = -1;
+        end
+        if (half_owner[h] >= 0 && release_deadline[half_owner[h]] != 0
+            && cycle > release_deadline[half_owner[h]]) begin
+          $fatal(1, "cycle %0d: aborted occasion %0d kept half %0d", cycle, half_owner[h], h);
+        end
+      end
+    end
+  end
+
+  // Buffer words carry the half index so that routing can be checked
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NumStreams; b++) begin
+        buf_rdata[h][b] = '0;
+        buf_rdata[h][b].exponent = WordExpW'(h + 1);
+        buf_rdata[h][b].sample[0].i = MantW'(b);
+      end
+    end
+  end
+
+  task automatic check_port(string unit, int n, buf_req_t req_in[NumStreams],
+                            buf_word_t rdata[NumStreams]);
+    int h = occ_half[n];
+    for (int b = 0; b < NumStreams; b++) begin
+      if (buf_req[h][b] !== req_in[b] || buf_req[1-h][b].addr === req_in[b].addr
+          && buf_req[1-h][b].en) begin
+        $fatal(1, "cycle %0d: %s request of occasion %0d not routed to half %0d", cycle, unit, n,
+               h);
+      end
+      if (rdata[b].exponent != WordExpW'(h + 1)) begin
+        $fatal(1, "cycle %0d: %s read data not from half %0d", cycle, unit, h);
+      end
+    end
+  endtask
+
+  function automatic buf_req_t signature(int n, int unit);
+    buf_req_t r = '0;
+    r.en   = 1'b1;
+    r.addr = BankAddrW'((n * 3 + unit) % BankDepth);
+    return r;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Covariance and Cholesky models
+  // --------------------------------------------------------------------------
+
+  int cov_occ = -1;
+  int cov_left = 0;
+  int cov_drain = 0;
+  int chol_occ = -1;
+  int chol_started = -1;
+  int chol_wait = 0;
+  int chol_sent = 0;
+  int chol_drain = 0;
+
+  always_comb begin
+    for (int b = 0; b < NumStreams; b++) begin
+      cov_req[b] = (cov_occ >= 0) ? signature(cov_occ, 1) : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    cov_done  <= 1'b0;
+    chol_done <= 1'b0;
+    if (!rst_n) begin
+      cov_busy <= 1'b0;
+      chol_busy <= 1'b0;
+      chol_factor_valid <= 1'b0;
+      cov_occ  = -1;
+      chol_occ = -1;
+    end else begin
+      if (cov_start != chol_start) $fatal(1, "cycle %0d: cov and chol started apart", cycle);
+      if (cov_start) begin
+        int n;
+        n = occ_of_seq(cov_ctx.cfg.seq);
+        if (!en[DOM_COV] || !en[DOM_CHOL] || cov_busy || chol_busy) begin
+          $fatal(1, "cycle %0d: cov start while gated or busy", cycle);
+        end
+        if (n <= last_cov || occ_ingress[n] != ST_OK || !occ_popped[n]) begin
+          $fatal(1, "cycle %0d: cov started occasion %0d out of order", cycle, n);
+        end
+        if (cov_ctx.half != (occ_half[n] == 1) || cov_ctx.stream_exp != occ_exp[n]
+            || cov_ctx.cfg.tag != occ_tag[n]) begin
+          $fatal(1, "cycle %0d: cov context of occasion %0d wrong", cycle, n);
+        end
+        last_cov = n;
+        cov_occ  = n;
+        cov_left = $urandom_range(10, 60);
+        cov_busy <= 1'b1;
+        chol_occ = n;
+        chol_started = n;
+        chol_wait = $urandom_range(5, 80);
+        chol_sent = 0;
+        chol_busy <= 1'b1;
+        occ_factor[n].retry = $urandom_range(1);
+        occ_factor[n].fallback = ($urandom_range(3) == 0);
+        occ_factor[n].rdd_exp = RddExpW'($urandom_range(255));
+        chol_status <= occ_factor[n];
+      end else begin
+        if (en[DOM_COV]) begin
+          if (cov_flush) begin
+            cov_occ   = -1;
+            cov_drain = $urandom_range(1, 20);
+            flushes_seen++;
+          end else if (cov_occ >= 0) begin
+            check_port("cov", cov_occ, cov_req, cov_rdata);
+            if (--cov_left == 0) begin
+              cov_done <= 1'b1;
+              occ_cov_done[cov_occ] = 1;
+              cov_occ = -1;
+              cov_drain = 1;
+            end
+          end else if (cov_drain > 0) begin
+            if (--cov_drain == 0) cov_busy <= 1'b0;
+          end
+        end
+        if (en[DOM_CHOL]) begin
+          if (chol_flush) begin
+            chol_occ = -1;
+            chol_factor_valid <= 1'b0;
+            chol_drain = $urandom_range(1, 20);
+          end else if (chol_occ >= 0) begin
+            if (chol_factor_valid && chol_factor_ready) begin
+              chol_sent++;
+              if (chol_factor_last) begin
+                chol_factor_valid <= 1'b0;
+                chol_done <= 1'b1;
+                chol_occ   = -1;
+                chol_drain = 1;
+              end
+            end
+            if (chol_occ >= 0) begin
+              if (chol_wait > 0) chol_wait--;
+              else begin
+                chol_factor_valid <= 1'b1;
+                chol_factor_last  <= (chol_sent == 2);
+              end
+            end
+          end else if (chol_drain > 0) begin
+            if (--chol_drain == 0) chol_busy <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Combiner and whitener models
+  // --------------------------------------------------------------------------
+
+  int white_occ = -1;
+  int white_left = 0;
+  int white_factors = 0;
+  int white_drain = 0;
+  int comb_occ = -1;
+  int comb_left = 0;
+  int comb_drain = 0;
+
+  always_comb begin
+    for (int b = 0; b < NumStreams; b++) begin
+      comb_req[b] = (comb_occ >= 0) ? signature(comb_occ, 2) : '0;
+    end
+  end
+
+  assign white_factor_ready = (white_occ >= 0) && (white_factors < 3);
+
+  always @(posedge clk) begin
+    white_done <= 1'b0;
+    comb_done  <= 1'b0;
+    if (!rst_n) begin
+      white_busy <= 1'b0;
+      comb_busy  <= 1'b0;
+      white_occ = -1;
+      comb_occ  = -1;
+    end else begin
+      if (white_start != comb_start) $fatal(1, "cycle %0d: comb and white started apart", cycle);
+      if (white_start) begin
+        int n;
+        n = occ_of_seq(white_ctx.cfg.seq);
+        if (!en[DOM_WHITE] || white_busy || comb_busy) begin
+          $fatal(1, "cycle %0d: white start while gated or busy", cycle);
+        end
+        if (n <= last_white || !occ_cov_done[n] || occ_aborted[n]) begin
+          $fatal(1, "cycle %0d: white started occasion %0d early or out of order", cycle, n);
+        end
+        if (white_ctx.half != (occ_half[n] == 1) || white_ctx.cfg.tag != occ_tag[n]) begin
+          $fatal(1, "cycle %0d: white context of occasion %0d wrong", cycle, n);
+        end
+        last_white = n;
+        white_occ = n;
+        white_factors = 0;
+        white_left = $urandom_range(10, 80);
+        white_busy <= 1'b1;
+        comb_occ  = n;
+        comb_left = $urandom_range(10, 80);
+        comb_busy <= 1'b1;
+      end else if (en[DOM_WHITE]) begin
+        if (white_flush) begin
+          white_occ   = -1;
+          white_drain = $urandom_range(1, 30);
+        end
+        if (comb_flush) begin
+          comb_occ   = -1;
+          comb_drain = $urandom_range(1, 30);
+        end
+        begin
+          if (white_occ >= 0) begin
+            if (white_factor_valid && white_factor_ready) begin
+              if (chol_started != white_occ) begin
+                $fatal(1, "cycle %0d: factor of occasion %0d reached whitener of %0d", cycle,
+                       chol_started, white_occ);
+              end
+              white_factors++;
+            end else if (white_factors == 3 && --white_left == 0) begin
+              occ_wexp[white_occ] = WordExpW'($urandom_range(31));
+              occ_wsat[white_occ] = $urandom_range(1);
+              white_exp_max <= occ_wexp[white_occ];
+              white_sat <= occ_wsat[white_occ];
+              white_done <= 1'b1;
+              occ_white_done[white_occ] = 1;
+              white_occ = -1;
+              white_drain = 1;
+            end
+          end else if (white_drain > 0) begin
+            if (--white_drain == 0) white_busy <= 1'b0;
+          end
+          if (comb_occ >= 0) begin
+            check_port("comb", comb_occ, comb_req, comb_rdata);
+            if (--comb_left == 0) begin
+              comb_done <= 1'b1;
+              occ_comb_done[comb_occ] = 1;
+              comb_occ = -1;
+              comb_drain = 1;
+            end
+          end else if (comb_drain > 0) begin
+            if (--comb_drain == 0) comb_busy <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Correlator model
+  // --------------------------------------------------------------------------
+
+  int corr_occ = -1;
+  int corr_xf = 0;
+  int corr_beat = 0;
+  int corr_drain = 0;
+
+  always_comb begin
+    for (int b = 0; b < NumStreams; b++) begin
+      corr_req[b] = (corr_occ >= 0) ? signature(corr_occ, 3) : '0;
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      for (int p = 0; p < SamplesPerBeat; p++) begin
+        xf_data[l][p].re = XfW'(corr_beat + 1);
+        xf_data[l][p].im = XfW'(p);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_done <= 1'b0;
+    if (!rst_n) begin
+      corr_busy <= 1'b0;
+      xf_valid  <= 1'b0;
+      corr_occ = -1;
+    end else if (corr_start) begin
+      int n;
+      n = occ_of_seq(corr_ctx.cfg.seq);
+      if (!en[DOM_CORR] || !en[DOM_DESC] || corr_busy) begin
+        $fatal(1, "cycle %0d: corr start while gated or busy", cycle);
+      end
+      if (n <= last_corr || !occ_white_done[n] || !occ_comb_done[n] || occ_aborted[n]) begin
+        $fatal(1, "cycle %0d: corr started occasion %0d early or out of order", cycle, n);
+      end
+      if (corr_ctx.white_exp_max != occ_wexp[n] || corr_ctx.fallback != occ_factor[n].fallback
+          || corr_ctx.half != (occ_half[n] == 1)) begin
+        $fatal(1, "cycle %0d: corr context of occasion %0d wrong", cycle, n);
+      end
+      last_corr = n;
+      corr_occ  = n;
+      corr_xf   = 0;
+      corr_beat = 0;
+      corr_busy <= 1'b1;
+      xf_valid  <= 1'b0;
+    end else if (en[DOM_CORR]) begin
+      if (corr_flush) begin
+        corr_occ = -1;
+        xf_valid <= 1'b0;
+        corr_drain = $urandom_range(1, 40);
+      end else if (corr_occ >= 0) begin
+        check_port("corr", corr_occ, corr_req, corr_rdata);
+        if (xf_valid && xf_ready) begin
+          corr_beat++;
+          if (corr_beat == xf_beats(occ_lra[corr_occ] == LRA_839)) begin
+            corr_beat = 0;
+            corr_xf++;
+          end
+        end
+        if (corr_xf == occ_xf[corr_occ]) begin
+          xf_valid  <= 1'b0;
+          corr_done <= 1'b1;
+          occ_corr_done[corr_occ] = 1;
+          corr_occ = -1;
+          corr_drain = 1;
+        end else if (!(xf_valid && !xf_ready)) begin
+          xf_valid <= ($urandom_range(4) != 0);
+          xf_meta <= '0;
+          xf_meta.tag <= occ_tag[corr_occ];
+          xf_meta.root <= RootCountW'(corr_xf);
+          xf_long <= (occ_lra[corr_occ] == LRA_839);
+          xf_first <= (corr_beat == 0);
+          xf_last <= (corr_beat == xf_beats(occ_lra[corr_occ] == LRA_839) - 1);
+        end
+      end else if (corr_drain > 0) begin
+        if (--corr_drain == 0) corr_busy <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Inverse FFT model: whole transforms only, size carried to the detector
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    logic [TagW-1:0] tag;
+    bit              long_xf;
+    int              due;
+  } xf_t;
+
+  xf_t xf_q[$];
+  int ifft_beats = 0;
+  bit ifft_open = 0;
+  xf_meta_t ifft_meta_q;
+  logic ready_draw;
+
+  always @(posedge clk) ready_draw <= ($urandom_range(9) < 7);
+  assign ifft_ready = ready_draw && en[DOM_IFFT];
+  assign ifft_model_busy = ifft_open || (xf_q.size() != 0);
+  assign pdp_fire = rst_n && (xf_q.size() != 0) && (xf_q[0].due <= cycle) && en[DOM_DET];
+  assign pdp_last = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ifft_open = 0;
+      xf_q.delete();
+    end else begin
+      if (pdp_fire) begin
+        int n;
+        n = -1;
+        if (pdp_long !== xf_q[0].long_xf) begin
+          $fatal(1, "cycle %0d: transform size lost on the way to the detector", cycle);
+        end
+        for (int k = 0; k < n_pushed; k++) if (occ_tag[k] == xf_q[0].tag) n = k;
+        occ_xf_seen[n]++;
+        void'(xf_q.pop_front());
+      end
+      if (ifft_valid && ifft_ready) begin
+        if (ifft_first == ifft_open) begin
+          $fatal(1, "cycle %0d: transform framing broken (first %b, open %b)", cycle, ifft_first,
+                 ifft_open);
+        end
+        if (ifft_first) begin
+          ifft_beats  = 0;
+          ifft_meta_q = ifft_meta;
+        end else if (ifft_meta != ifft_meta_q) begin
+          $fatal(1, "cycle %0d: transform meta changed inside a transform", cycle);
+        end
+        if (ifft_data[0][0].re == 0) pads_seen++;
+        ifft_beats++;
+        ifft_open = !ifft_last;
+        if (ifft_last) begin
+          xf_t t;
+          if (ifft_beats != xf_beats(ifft_long)) begin
+            $fatal(1, "cycle %0d: transform of %0d beats", cycle, ifft_beats);
+          end
+          t.tag = ifft_meta.tag;
+          t.long_xf = ifft_long;
+          t.due = cycle + $urandom_range(5, 200);
+          xf_q.push_back(t);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Detector and report writer model
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    det_job_t job;
+    int       occ;
+    bit       flushed;
+  } det_entry_t;
+
+  det_entry_t det_q[$];
+  bit flush_pending = 0;
+  logic [TagW-1:0] flush_pending_tag;
+  int report_timer = 0;
+  bit report_open = 0;
+  logic job_draw;
+
+  always @(posedge clk) job_draw <= ($urandom_range(2) != 0);
+  assign job_ready = job_draw && (det_q.size() < 2);
+  assign det_model_busy = (det_q.size() != 0) || report_open || flush_pending;
+
+  function automatic occ_status_e expected_status(int n);
+    return occ_aborted[n] ? ST_ABORTED : occ_ingress[n];
+  endfunction
+
+  always @(posedge clk) begin
+    report_start <= 1'b0;
+    report_done  <= 1'b0;
+    if (!rst_n) begin
+      det_q.delete();
+      rd_ptr <= '0;
+    end else begin
+      // The queue entry is freed when the sequencer sees the commit
+      if (report_done) rd_ptr <= rd_ptr + 1'b1;
+      if (job_valid && !en[DOM_DET]) $fatal(1, "cycle %0d: job offered while gated", cycle);
+      if (det_flush) begin
+        bit applied;
+        applied = 0;
+        flushes_seen++;
+        if (!en[DOM_DET]) $fatal(1, "cycle %0d: detector flush while gated", cycle);
+        foreach (det_q[i]) begin
+          if (!applied && det_q[i].job.cfg.tag == det_flush_tag && !(i == 0 && report_open)) begin
+            det_q[i].flushed = 1;
+            applied = 1;
+          end
+        end
+        if ($test$plusargs("trace")) begin
+          $display("%0d: det flush tag %0d applied %b queue %0d front %0d open %b", cycle,
+                   det_flush_tag, applied, det_q.size(), det_q.size() ? det_q[0].occ : -1,
+                   report_open);
+        end
+        if (!applied) begin
+          flush_pending = 1;
+          flush_pending_tag = det_flush_tag;
+        end
+      end
+      if (job_valid && job_ready) begin
+        det_entry_t e;
+        int n;
+        n = occ_of_seq(job.cfg.seq);
+        e.job = job;
+        e.occ = n;
+        e.flushed = flush_pending && (flush_pending_tag == job.cfg.tag);
+        if (e.flushed) flush_pending = 0;
+        if (n != n_reported + det_q.size() + (report_open ? 0 : 0)) begin
+          $fatal(1, "cycle %0d: job of occasion %0d out of order", cycle, n);
+        end
+        if (job.cfg.tag != occ_tag[n] || job.cfg.lra != occ_lra[n]) begin
+          $fatal(1, "cycle %0d: job configuration of occasion %0d wrong", cycle, n);
+        end
+        if (job.status == ST_OK) begin
+          if (job.flags.retry != occ_factor[n].retry || job.flags.fallback != occ_factor[n].fallback
+              || job.rdd_exp != occ_factor[n].rdd_exp || job.white_exp_max != occ_wexp[n]
+              || job.flags.white_sat != occ_wsat[n] || job.sat_count != occ_sat[n]
+              || job.flags.input_sat != (occ_sat[n] != 0)
+              || job.flags.irc_bypass != entry_cfg[n % QueueDepth].irc_bypass) begin
+            $fatal(1, "cycle %0d: job flags of occasion %0d wrong", cycle, n);
+          end
+        end
+        det_q.push_back(e);
+      end
+
+      // One report at a time, in job order
+      if (!report_open && det_q.size() != 0) begin
+        det_entry_t e;
+        bit ready;
+        e = det_q[0];
+        ready = (e.job.status != ST_OK) || e.flushed || (occ_xf_seen[e.occ] == occ_xf[e.occ]);
+        if (ready && $urandom_range(3) == 0) begin
+          report_start <= 1'b1;
+          report_open  = 1;
+          report_timer = $urandom_range(2, 60);
+          n_starts++;
+        end
+      end else if (report_open) begin
+        if (--report_timer == 0) begin
+          det_entry_t  e;
+          occ_status_e final_status;
+          e = det_q.pop_front();
+          final_status = e.flushed ? ST_ABORTED : e.job.status;
+          if (final_status != expected_status(e.occ)) begin
+            $fatal(1, "cycle %0d: occasion %0d reported %s, expected %s", cycle, e.occ,
+                   final_status.name(), expected_status(e.occ).name());
+          end
+          if (final_status == ST_OK) ok_reports++;
+          status_count[final_status]++;
+          report_done <= 1'b1;
+          report_open = 0;
+          n_reported++;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Abort host
+  // --------------------------------------------------------------------------
+
+  initial begin
+    abort = 1'b0;
+    abort_tag = '0;
+    wait (rst_n);
+    forever begin
+      int target;
+      bit hit;
+      repeat ($urandom_range(300, 1500)) @(posedge clk);
+      @(negedge clk);
+      abort  = 1'b1;
+      target = n_starts;
+      if ($urandom_range(9) < 6 && target < n_pushed) abort_tag = occ_tag[target];
+      else abort_tag = TagW'($urandom);
+      hit = (target < n_pushed) && (abort_tag == occ_tag[target]);
+      @(posedge clk);
+      #1ns;
+      abort = 1'b0;
+      if ($test$plusargs("trace")) begin
+        $display(
+            "%0d: abort tag %0d target %0d hit %b popped %b results %0d jobptr %0d startptr %0d flushset %b jobbed %b",
+            cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.job_ptr_q,
+            u_dut.start_ptr_q, u_dut.det_flush_set, u_dut.abort_jobbed);
+      end
+      if (hit) begin
+        occ_aborted[target] = 1;
+        aborts_hit++;
+        if (occ_popped[target] && occ_half[target] >= 0 && !occ_corr_done[target]) begin
+          release_deadline[target] = cycle + 64;
+        end
+      end else begin
+        aborts_missed++;
+      end
+      @(posedge clk);
+      if (abort_miss != !hit) begin
+        $fatal(1, "cycle %0d: abort_miss %b, expected %b", cycle, abort_miss, !hit);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_seq";
+    #(ClockPeriod * 2 + 1ns);
+    rst_n = 1'b0;
+    #(ClockPeriod * 4);
+    rst_n = 1'b1;
+    wait (n_reported == Occasions);
+    repeat (20) @(posedge clk);
+    if (!idle) $fatal(1, "idle low after every report");
+    if (half_owner[0] >= 0 || half_owner[1] >= 0) $fatal(1, "a half is still owned at the end");
+    foreach (status_count[i])
+    if (status_count[i] != 0) $display("status %0d: %0d", i, status_count[i]);
+    if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3) begin
+      $fatal(1, "weak coverage: %0d aborts hit, %0d missed, %0d good reports", aborts_hit,
+             aborts_missed, ok_reports);
+    end
+    $display("occasions %0d good %0d aborts hit %0d missed %0d flushes %0d padded beats %0d",
+             n_reported, ok_reports, aborts_hit, aborts_missed, flushes_seen, pads_seen);
+    foreach (status_count[i])
+    if (status_count[i] != 0) $display("status %0d: %0d", i, status_count[i]);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
