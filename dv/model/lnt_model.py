@@ -1,0 +1,848 @@
+# ============================================================================
+# lnt_model.py : bit-accurate transaction-level model of the receiver
+# ============================================================================
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+LRA_LENGTH = (139, 839)
+FFT_SIZE = (256, 1024)
+ROW_BEATS = (36, 216)
+QUEUE_DEPTH = 16
+BANK_WORDS = 432
+
+STATUS_OK = 0
+STATUS_MISSING_DATA = 1
+STATUS_ROW_LENGTH = 2
+STATUS_ROW_RANGE = 3
+STATUS_ROW_DUP = 4
+STATUS_ROWS_MISSING = 5
+STATUS_OVERRUN = 6
+STATUS_TRUNCATED = 7
+STATUS_TIMEOUT = 8
+STATUS_ABORTED = 9
+
+STATUS_NAMES = ("OK", "MISSING_DATA", "ROW_LENGTH", "ROW_RANGE", "ROW_DUP",
+                "ROWS_MISSING", "OVERRUN", "TRUNCATED", "TIMEOUT", "ABORTED")
+
+REJECT_NAMES = ("ACCEPTED", "QUEUE_FULL", "DISABLED", "KBAR", "STREAMS",
+                "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD")
+
+FLAG_INPUT_SAT = 1 << 0
+FLAG_BYPASS = 1 << 1
+FLAG_RETRY = 1 << 2
+FLAG_FALLBACK = 1 << 3
+FLAG_PROFILE_SAT = 1 << 4
+FLAG_WHITEN_SAT = 1 << 5
+
+# ----------------------------------------------------------------------------
+# Operators
+# ----------------------------------------------------------------------------
+
+
+def rnd(v, n):
+    if n == 0:
+        return v
+    return (v + (1 << (n - 1))) >> n
+
+
+def fl(v, n):
+    return v >> n
+
+
+def sat(v, w):
+    lo = -(1 << (w - 1))
+    hi = (1 << (w - 1)) - 1
+    return lo if v < lo else hi if v > hi else v
+
+
+def bl(v):
+    return v.bit_length()
+
+
+def sbl(v):
+    return (v.bit_length() if v >= 0 else (-v - 1).bit_length()) + 1
+
+
+def rnd_np(v, n):
+    n = np.asarray(n, dtype=np.int64)
+    half = np.left_shift(np.int64(1), n) >> 1
+    return np.right_shift(v + half, n)
+
+
+def sat_np(v, w):
+    return np.clip(v, -(1 << (w - 1)), (1 << (w - 1)) - 1)
+
+
+def sbl_np(v):
+    mag = np.where(v >= 0, v, -v - 1).astype(np.int64)
+    bits = np.zeros(mag.shape, dtype=np.int64)
+    work = mag.copy()
+    for shift in (32, 16, 8, 4, 2, 1):
+        big = work >= (np.int64(1) << shift)
+        bits = bits + np.where(big, shift, 0)
+        work = np.where(big, work >> shift, work)
+    bits = bits + (work > 0)
+    return bits + 1
+
+
+def round_half_away(x):
+    return int(math.floor(abs(x) + 0.5)) * (1 if x >= 0 else -1)
+
+
+# ----------------------------------------------------------------------------
+# Descriptor
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Descriptor:
+    tag: int = 0
+    lra: int = 0
+    kbar: int = 0
+    streams_log2: int = 0
+    symbols: int = 1
+    ncoh: int = 1
+    groups: int = 1
+    roots: list = field(default_factory=lambda: [1])
+    ncs: int = 0
+    shifts: int = 1
+    preambles: int = 1
+    threshold: int = 0
+    window: int = 0
+    load: int = 0
+    retry_load: int = 0
+    bypass: int = 0
+    timeout: int = 0
+
+    @property
+    def length(self):
+        return LRA_LENGTH[self.lra]
+
+    @property
+    def nfft(self):
+        return FFT_SIZE[self.lra]
+
+    @property
+    def row_beats(self):
+        return ROW_BEATS[self.lra]
+
+    @property
+    def streams(self):
+        return 1 << self.streams_log2
+
+    @property
+    def ncs_eff(self):
+        return self.length if self.ncs == 0 else self.ncs
+
+    def registers(self):
+        desc0 = (self.tag & 0xFF) | (self.lra << 8) | (self.kbar << 9) \
+            | (self.streams_log2 << 14) | (self.symbols << 17) \
+            | (self.ncoh << 21) | (self.groups << 25)
+        desc1 = (len(self.roots) & 0x7F) | (self.ncs << 7) \
+            | (self.shifts << 17) | (self.preambles << 24)
+        desc2 = self.threshold | (self.window << 16)
+        desc3 = self.load | (self.retry_load << 16)
+        return desc0, desc1, desc2, desc3
+
+
+def push_check(desc, num_streams, queued, enable, root_written=None,
+               roots_field=None):
+    """Return the reject reason of a push, 0 when it is accepted."""
+    nroots = len(desc.roots) if roots_field is None else roots_field
+    length = LRA_LENGTH[desc.lra]
+    if queued >= QUEUE_DEPTH:
+        return 1
+    if not enable:
+        return 2
+    if desc.kbar > (5 if desc.lra == 0 else 25):
+        return 3
+    if (1 << desc.streams_log2) > num_streams:
+        return 4
+    if desc.symbols == 0 or desc.symbols > 12 or desc.ncoh == 0 \
+            or desc.ncoh * desc.groups != desc.symbols:
+        return 5
+    rows = desc.symbols * (1 << desc.streams_log2)
+    if -(-rows // num_streams) * ROW_BEATS[desc.lra] > BANK_WORDS:
+        return 6
+    if nroots == 0 or nroots > 64:
+        return 7
+    for i in range(nroots):
+        if root_written is not None and not root_written[i]:
+            return 7
+        if i < len(desc.roots) and desc.roots[i] >= length:
+            return 7
+    ncs_eff = length if desc.ncs == 0 else desc.ncs
+    if desc.shifts == 0 or desc.ncs > length or desc.shifts * ncs_eff > length:
+        return 8
+    if desc.preambles == 0 or desc.preambles > nroots * desc.shifts \
+            or desc.preambles > 64:
+        return 9
+    if desc.load > 16384 or desc.load + desc.retry_load > 16384:
+        return 10
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Storage format
+# ----------------------------------------------------------------------------
+
+
+def beat_samples(data):
+    """Eight signed 16-bit parts of a beat, I0 Q0 I1 Q1 ..."""
+    parts = []
+    for j in range(8):
+        v = (data >> (16 * j)) & 0xFFFF
+        parts.append(v - 0x10000 if v & 0x8000 else v)
+    return parts
+
+
+def store_beat(data, exponent):
+    parts = beat_samples(data)
+    saturated = exponent == 15 and any(p in (-32768, 32767) for p in parts)
+    if all(-16384 <= p <= 16383 for p in parts):
+        return parts, exponent, saturated
+    return [sat(rnd(p, 1), 15) for p in parts], exponent + 1, saturated
+
+
+# ----------------------------------------------------------------------------
+# Zadoff-Chu reference and twiddles
+# ----------------------------------------------------------------------------
+
+_zc_cache = {}
+_twiddle_cache = {}
+
+
+def zc_reference(u, length):
+    key = (u, length)
+    if key not in _zc_cache:
+        inv = pow(u, -1, length)
+        re = np.zeros(length, dtype=np.int64)
+        im = np.zeros(length, dtype=np.int64)
+        for k in range(length):
+            m = (inv * k) % length
+            phi = (u * (m * (m + 1) // 2)) % length
+            angle = 2.0 * math.pi * phi / length
+            re[k] = round_half_away(32767.0 * math.cos(angle))
+            im[k] = round_half_away(32767.0 * math.sin(angle))
+        _zc_cache[key] = (re, im)
+    return _zc_cache[key]
+
+
+def twiddle(nfft):
+    if nfft not in _twiddle_cache:
+        re = np.array([round_half_away(65536.0 * math.cos(2 * math.pi * m / nfft))
+                       for m in range(nfft)], dtype=np.int64)
+        im = np.array([round_half_away(65536.0 * math.sin(2 * math.pi * m / nfft))
+                       for m in range(nfft)], dtype=np.int64)
+        _twiddle_cache[nfft] = (re, im)
+    return _twiddle_cache[nfft]
+
+
+def bitrev(n, bits):
+    r = 0
+    for _ in range(bits):
+        r = (r << 1) | (n & 1)
+        n >>= 1
+    return r
+
+
+# ----------------------------------------------------------------------------
+# Covariance
+# ----------------------------------------------------------------------------
+
+
+def covariance(yr, yi):
+    """Exact lower triangle from aligned samples of shape (streams, vectors)."""
+    ar = yr.astype(np.int64)
+    ai = yi.astype(np.int64)
+    n = yr.shape[0]
+    acc_re = [[0] * n for _ in range(n)]
+    acc_im = [[0] * n for _ in range(n)]
+    for i in range(n):
+        for j in range(i + 1):
+            acc_re[i][j] = int(np.dot(ar[i], ar[j]) + np.dot(ai[i], ai[j]))
+            acc_im[i][j] = int(np.dot(ai[i], ar[j]) - np.dot(ar[i], ai[j]))
+    return acc_re, acc_im
+
+
+def normalize(acc_re, acc_im):
+    n = len(acc_re)
+    diag_max = max(acc_re[i][i] for i in range(n))
+    s = bl(diag_max) - 14 if diag_max > 0 else 0
+
+    def one(v):
+        if s >= 0:
+            return max(-16383, min(16383, rnd(v, s)))
+        return v << (-s)
+
+    r_re = [[one(acc_re[i][j]) if j <= i else 0 for j in range(n)] for i in range(n)]
+    r_im = [[one(acc_im[i][j]) if j <= i else 0 for j in range(n)] for i in range(n)]
+    return s, r_re, r_im
+
+
+# ----------------------------------------------------------------------------
+# Cholesky factor
+# ----------------------------------------------------------------------------
+
+
+def _seed_table():
+    table = {}
+    for t in range(16, 65):
+        c = int(math.floor((1 << 25) / math.sqrt(t) + 0.5))
+        while (2 * c - 1) ** 2 * t > (1 << 52):
+            c -= 1
+        while (2 * c + 1) ** 2 * t <= (1 << 52):
+            c += 1
+        table[t] = c
+    return table
+
+
+SEED = _seed_table()
+
+
+def rsqrt(m):
+    t = fl(m, 18)
+    f = m - (t << 18)
+    y0 = SEED[t] - fl((SEED[t] - SEED[t + 1]) * f, 18)
+    u = fl(y0 * y0, 22)
+    v = fl(m * u, 24)
+    return fl(y0 * (3 * (1 << 22) - v), 23)
+
+
+@dataclass
+class Factor:
+    l_re: list
+    l_im: list
+    rm: list
+    re: list
+    dm: list
+    de: list
+    w_re: list = None
+    w_im: list = None
+    pivots: list = None
+
+
+def identity_factor(n):
+    zero = [[0] * n for _ in range(n)]
+    return Factor([row[:] for row in zero], [row[:] for row in zero],
+                  [32768] * n, [0] * n, [32767] * n, [0] * n)
+
+
+def cholesky(r_re, r_im, loading):
+    """One attempt on R + loading on the diagonal; None when it fails."""
+    n = len(r_re)
+    w_re = [[0] * n for _ in range(n)]
+    w_im = [[0] * n for _ in range(n)]
+    fac = Factor([[0] * n for _ in range(n)], [[0] * n for _ in range(n)],
+                 [0] * n, [0] * n, [0] * n, [0] * n, w_re, w_im, [0] * n)
+    for k in range(n):
+        p = (r_re[k][k] + loading) << 33
+        for m in range(k):
+            p -= w_re[k][m] ** 2 + w_im[k][m] ** 2
+        fac.pivots[k] = p
+        if p <= 0 or p < (1 << 30):
+            return None
+        b = bl(p)
+        q = (b + 1) // 2
+        mant = fl(p << 24, 2 * q)
+        y1 = rsqrt(mant)
+        for i in range(k + 1, n):
+            g_re = r_re[i][k] << 33
+            g_im = r_im[i][k] << 33
+            for m in range(k):
+                # W(i,m) x conj(W(k,m))
+                g_re -= w_re[i][m] * w_re[k][m] + w_im[i][m] * w_im[k][m]
+                g_im -= w_im[i][m] * w_re[k][m] - w_re[i][m] * w_im[k][m]
+            h_re = fl(g_re * 4, q)
+            h_im = fl(g_im * 4, q)
+            w_re[i][k] = sat(rnd(h_re * y1, 24), 26)
+            w_im[i][k] = sat(rnd(h_im * y1, 24), 26)
+            fac.l_re[i][k] = sat(rnd(w_re[i][k], 9), 16)
+            fac.l_im[i][k] = sat(rnd(w_im[i][k], 9), 16)
+        re = 24 - q
+        rm = rnd(y1, 7)
+        fac.dm[k] = min(rnd(mant * y1, 31), 32767)
+        fac.de[k] = -re
+        if rm == 65536:
+            rm = 32768
+            re += 1
+        if re > 15:
+            return None
+        fac.rm[k] = rm
+        fac.re[k] = re
+    return fac
+
+
+def factorize(r_re, r_im, load, retry_load, bypass):
+    """Return (factor, flags, identity) after retry and fallback."""
+    n = len(r_re)
+    if bypass:
+        return identity_factor(n), FLAG_BYPASS, True
+    fac = cholesky(r_re, r_im, load)
+    if fac is not None:
+        return fac, 0, False
+    fac = cholesky(r_re, r_im, load + retry_load)
+    if fac is not None:
+        return fac, FLAG_RETRY, False
+    return identity_factor(n), FLAG_RETRY | FLAG_FALLBACK, True
+
+
+# ----------------------------------------------------------------------------
+# Whitening
+# ----------------------------------------------------------------------------
+
+
+def whiten(fac, z_re, z_im):
+    """Forward substitution of int64 arrays of shape (streams, ...)."""
+    n = z_re.shape[0]
+    x_re = np.zeros(z_re.shape, dtype=np.int64)
+    x_im = np.zeros(z_im.shape, dtype=np.int64)
+    saturated = False
+    for i in range(n):
+        acc_re = z_re[i] * 256
+        acc_im = z_im[i] * 256
+        for j in range(i):
+            lr = fac.l_re[i][j]
+            li = fac.l_im[i][j]
+            if lr == 0 and li == 0:
+                continue
+            shift = 15 - fac.re[j]
+            acc_re = acc_re - ((lr * x_re[j] - li * x_im[j]) >> shift)
+            acc_im = acc_im - ((lr * x_im[j] + li * x_re[j]) >> shift)
+        assert np.all(np.abs(acc_re) < (1 << 46)) and np.all(np.abs(acc_im) < (1 << 46))
+        vr = rnd_np(acc_re * fac.rm[i], 15)
+        vi = rnd_np(acc_im * fac.rm[i], 15)
+        x_re[i] = sat_np(vr, 26)
+        x_im[i] = sat_np(vi, 26)
+        if np.any(x_re[i] != vr) or np.any(x_im[i] != vi):
+            saturated = True
+    return x_re, x_im, saturated
+
+
+# ----------------------------------------------------------------------------
+# Inverse FFT
+# ----------------------------------------------------------------------------
+
+
+def ifft_dif(x_re, x_im):
+    """Radix-2 DIF inverse transform over the last axis, bins in natural order."""
+    nfft = x_re.shape[-1]
+    stages = nfft.bit_length() - 1
+    tw_re, tw_im = twiddle(nfft)
+    batch = x_re.shape[:-1]
+    xr = x_re.copy()
+    xi = x_im.copy()
+    for t in range(stages):
+        h = nfft >> (t + 1)
+        xr = xr.reshape(batch + (nfft // (2 * h), 2, h))
+        xi = xi.reshape(batch + (nfft // (2 * h), 2, h))
+        ar, br = xr[..., 0, :], xr[..., 1, :]
+        ai, bi = xi[..., 0, :], xi[..., 1, :]
+        sr = (ar + br + 1) >> 1
+        si = (ai + bi + 1) >> 1
+        dr = (ar - br + 1) >> 1
+        di = (ai - bi + 1) >> 1
+        index = np.arange(h) << t
+        trr = tw_re[index]
+        tii = tw_im[index]
+        pr = sat_np(rnd_np(dr * trr - di * tii, 16), 18)
+        pi = sat_np(rnd_np(dr * tii + di * trr, 16), 18)
+        xr = np.stack([sr, pr], axis=-2).reshape(batch + (nfft,))
+        xi = np.stack([si, pi], axis=-2).reshape(batch + (nfft,))
+    order = np.array([bitrev(n, stages) for n in range(nfft)])
+    return xr[..., order], xi[..., order]
+
+
+# ----------------------------------------------------------------------------
+# Occasion processing
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Detection:
+    preamble: int
+    root_entry: int
+    shift: int
+    timing: int
+    n_out: int
+    peak: int
+    noise: int
+
+
+@dataclass
+class Result:
+    status: int = STATUS_OK
+    flags: int = 0
+    sat_beats: int = 0
+    cov_exp: int = 0
+    f_max: int = 0
+    detections: list = field(default_factory=list)
+    profiles: list = field(default_factory=list)
+    debug: dict = field(default_factory=dict)
+
+
+def power_fields(x):
+    e = max(0, bl(x) - 24) if x > 0 else 0
+    return fl(x, e), e
+
+
+def detect(desc, profile, root_entry):
+    """Zones, peaks, noise floor and threshold of one root."""
+    length = desc.length
+    nfft = desc.nfft
+    ncs = desc.ncs_eff
+    bins = np.arange(nfft, dtype=np.int64)
+    peaks = []
+    for v in range(desc.shifts):
+        cv = v * ncs
+        wv = (bins * length + cv * nfft) % (length * nfft)
+        members = np.nonzero(wv < ncs * nfft)[0]
+        best = None
+        for n in members:
+            key = (int(profile[n]), -int(wv[n]))
+            if best is None or key > best[0]:
+                best = (key, int(n), int(wv[n]))
+        peaks.append(best)
+    window = np.zeros(nfft, dtype=bool)
+    for _, n, _ in peaks:
+        for d in range(-desc.window, desc.window + 1):
+            window[(n + d) % nfft] = True
+    outside = ~window
+    n_out = int(np.count_nonzero(outside))
+    noise = int(sum(int(p) for p in profile[outside]))
+    found = []
+    for v, (key, n, wv) in enumerate(peaks):
+        p = root_entry * desc.shifts + v
+        if p >= desc.preambles:
+            continue
+        peak = key[0]
+        if peak * n_out * 256 > desc.threshold * noise:
+            found.append(Detection(p, root_entry, v, wv, n_out, peak, noise))
+    return found
+
+
+def process_occasion(desc, rows, keep_profiles=False):
+    """rows[(stream, symbol)] = list of (parts, word exponent) per beat."""
+    n = desc.streams
+    length = desc.length
+    nfft = desc.nfft
+    row_sc = desc.row_beats * 4
+    kbar = desc.kbar
+    res = Result()
+
+    # stored words
+    mant_re = np.zeros((n, desc.symbols, row_sc), dtype=np.int64)
+    mant_im = np.zeros((n, desc.symbols, row_sc), dtype=np.int64)
+    wexp = np.zeros((n, desc.symbols, row_sc), dtype=np.int64)
+    for (a, s), words in rows.items():
+        for b, (parts, e) in enumerate(words):
+            for j in range(4):
+                mant_re[a, s, 4 * b + j] = parts[2 * j]
+                mant_im[a, s, 4 * b + j] = parts[2 * j + 1]
+                wexp[a, s, 4 * b + j] = e
+
+    # alignment
+    stream_exp = wexp.reshape(n, -1).max(axis=1)
+    shift = stream_exp[:, None, None] - wexp
+    seq = slice(kbar, kbar + length)
+    y_re = rnd_np(mant_re, shift)[:, :, seq]
+    y_im = rnd_np(mant_im, shift)[:, :, seq]
+
+    # covariance
+    acc_re, acc_im = covariance(y_re.reshape(n, -1), y_im.reshape(n, -1))
+    s, r_re, r_im = normalize(acc_re, acc_im)
+    res.cov_exp = s
+    fac, flags, identity = factorize(r_re, r_im, desc.load, desc.retry_load, desc.bypass)
+    res.flags |= flags
+    res.debug.update(dict(stream_exp=stream_exp, acc_re=acc_re, acc_im=acc_im,
+                          r_re=r_re, r_im=r_im, factor=fac))
+
+    # combining
+    c = (desc.ncoh - 1).bit_length()
+    z_re = np.zeros((n, desc.groups, length), dtype=np.int64)
+    z_im = np.zeros((n, desc.groups, length), dtype=np.int64)
+    for g in range(desc.groups):
+        group = slice(g * desc.ncoh, (g + 1) * desc.ncoh)
+        z_re[:, g] = sat_np(rnd_np(y_re[:, group].sum(axis=1), c), 15)
+        z_im[:, g] = sat_np(rnd_np(y_im[:, group].sum(axis=1), c), 15)
+
+    # whitening
+    x_re, x_im, wsat = whiten(fac, z_re, z_im)
+    if wsat:
+        res.flags |= FLAG_WHITEN_SAT
+    full_re = np.zeros((n, desc.groups, row_sc), dtype=np.int64)
+    full_im = np.zeros((n, desc.groups, row_sc), dtype=np.int64)
+    full_re[:, :, seq] = x_re
+    full_im[:, :, seq] = x_im
+    words_re = full_re.reshape(n, desc.groups, desc.row_beats, 4)
+    words_im = full_im.reshape(n, desc.groups, desc.row_beats, 4)
+    bits = np.maximum(sbl_np(words_re).max(axis=-1), sbl_np(words_im).max(axis=-1))
+    h = np.maximum(0, bits - 15)
+    out_re = sat_np(rnd_np(words_re, h[..., None]), 15)
+    out_im = sat_np(rnd_np(words_im, h[..., None]), 15)
+    base = stream_exp if identity else np.array(fac.re, dtype=np.int64)
+    out_exp = base[:, None, None] + h
+    row_exp = out_exp.max(axis=-1)
+    f_max = int(row_exp.max())
+    res.f_max = f_max
+    res.debug.update(dict(x_re=x_re, x_im=x_im, row_exp=row_exp, z_re=z_re, z_im=z_im))
+
+    # correlator input aligned to the row exponent
+    word_shift = (row_exp[:, :, None] - out_exp)
+    w_re = rnd_np(out_re, word_shift[..., None]).reshape(n, desc.groups, row_sc)[:, :, seq]
+    w_im = rnd_np(out_im, word_shift[..., None]).reshape(n, desc.groups, row_sc)[:, :, seq]
+    prof_shift = 2 * (f_max - row_exp)
+
+    # roots
+    for r, u in enumerate(desc.roots):
+        g_re, g_im = zc_reference(u, length)
+        zr = np.zeros((n, desc.groups, nfft), dtype=np.int64)
+        zi = np.zeros((n, desc.groups, nfft), dtype=np.int64)
+        zr[:, :, :length] = sat_np(rnd_np(w_re * g_re + w_im * g_im, 13), 18)
+        zi[:, :, :length] = sat_np(rnd_np(w_im * g_re - w_re * g_im, 13), 18)
+        xr, xi = ifft_dif(zr, zi)
+        power = rnd_np(xr * xr + xi * xi, prof_shift[:, :, None])
+        total = power.sum(axis=(0, 1))
+        limit = (1 << 48) - 1
+        if np.any(total > limit):
+            res.flags |= FLAG_PROFILE_SAT
+        profile = np.minimum(total, limit)
+        if keep_profiles:
+            res.profiles.append(profile)
+        res.detections.extend(detect(desc, profile, r))
+    res.detections.sort(key=lambda d: d.preamble)
+    return res
+
+
+def process_packet(desc, beats):
+    """Process raw rows {(stream, symbol): [(data, tuser exponent), ...]}."""
+    rows = {}
+    saturated = 0
+    for key, words in beats.items():
+        stored = []
+        for data, exponent in words:
+            parts, wexp, sat_beat = store_beat(data, exponent)
+            stored.append((parts, wexp))
+            saturated += sat_beat
+        rows[key] = stored
+    res = process_occasion(desc, rows)
+    res.sat_beats = saturated
+    if saturated:
+        res.flags |= FLAG_INPUT_SAT
+    return res
+
+
+# ----------------------------------------------------------------------------
+# Report records
+# ----------------------------------------------------------------------------
+
+
+def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_max=0):
+    rec = 1 | (status << 4) | ((tag & 0xFF) << 8) | ((seq & 0xFFFF) << 16)
+    rec |= (ndet & 0x7F) << 32
+    rec |= (flags & 0x3F) << 40
+    rec |= min(sat_beats, 0xFFFF) << 48
+    rec |= (cov_exp & 0xFF) << 64
+    rec |= (f_max & 0x1F) << 72
+    return rec
+
+
+def detection_record(d):
+    pm, pe = power_fields(d.peak)
+    nm, ne = power_fields(d.noise)
+    rec = 2 | (d.preamble << 8) | (d.root_entry << 16) | (d.shift << 24)
+    rec |= d.timing << 32
+    rec |= d.n_out << 52
+    rec |= pm << 64
+    rec |= pe << 88
+    rec |= nm << 96
+    rec |= ne << 120
+    return rec
+
+
+def report_records(result, tag, seq):
+    if result.status != STATUS_OK:
+        return [header_record(result.status, tag, seq, sat_beats=result.sat_beats)]
+    recs = [header_record(STATUS_OK, tag, seq, len(result.detections), result.flags,
+                          result.sat_beats, result.cov_exp, result.f_max)]
+    recs.extend(detection_record(d) for d in result.detections)
+    return recs
+
+
+# ----------------------------------------------------------------------------
+# Block: push, ingress matching, abort and report order
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Entry:
+    desc: Descriptor
+    seq: int
+    state: str = "waiting"
+    result: Result = None
+    rows: dict = None
+    sat_beats: int = 0
+    last_packet: int = -1
+    reported: bool = False
+
+
+class Block:
+    def __init__(self, num_streams):
+        self.num_streams = num_streams
+        self.enable = 1
+        self.seq = 0
+        self.entries = []
+        self.discards = 0
+        self.packet = None
+        self.packet_index = -1
+        self.tlast_count = 0
+
+    # host side
+
+    def queued(self):
+        return sum(1 for e in self.entries if not e.reported)
+
+    def push(self, desc, root_written=None, roots_field=None):
+        reason = push_check(desc, self.num_streams, self.queued(), self.enable,
+                            root_written, roots_field)
+        if reason:
+            return reason, None
+        entry = Entry(desc, self.seq)
+        self.seq = (self.seq + 1) & 0xFFFF
+        self.entries.append(entry)
+        return 0, entry
+
+    def abort(self, tag):
+        target = next((e for e in self.entries if not e.reported and e.state != "started"), None)
+        if target is None or target.desc.tag != tag:
+            return None
+        if target.state == "open":
+            self.packet["dropped"] = True
+        target.state = "done"
+        target.result = Result(status=STATUS_ABORTED)
+        return target
+
+    def mark_started(self, count):
+        """Reports of the first count entries have started."""
+        for e in self.entries[:count]:
+            if e.state in ("done", "complete"):
+                e.state = "started"
+
+    def mark_reported(self, count):
+        for e in self.entries[:count]:
+            e.reported = True
+
+    # stream side
+
+    def _start_packet(self, tag):
+        self.packet_index += 1
+        waiting = [e for e in self.entries if e.state == "waiting"]
+        match = next((e for e in waiting if e.desc.tag == tag), None)
+        if match is None:
+            self.discards = min(self.discards + 1, 0xFFFF)
+            self.packet = dict(tag=tag, entry=None, dropped=True)
+            return
+        for e in waiting:
+            if e is match:
+                break
+            e.state = "done"
+            e.result = Result(status=STATUS_MISSING_DATA)
+        match.state = "open"
+        match.rows = {}
+        match.sat_beats = 0
+        self.packet = dict(tag=tag, entry=match, dropped=False, row=None, count=0)
+
+    def _drop(self, status):
+        entry = self.packet["entry"]
+        entry.state = "done"
+        entry.result = Result(status=status, sat_beats=entry.sat_beats)
+        self.packet["dropped"] = True
+
+    def gap(self, cycles):
+        pkt = self.packet
+        if pkt is None or pkt["dropped"]:
+            return
+        timeout = pkt["entry"].desc.timeout
+        if timeout and cycles >= timeout:
+            self._drop(STATUS_TIMEOUT)
+
+    def beat(self, data, tuser, tlast):
+        """One accepted beat; the source numbers packets by their TLAST beats."""
+        self._beat(data, tuser, tlast)
+        if tlast:
+            self.tlast_count += 1
+
+    def _beat(self, data, tuser, tlast):
+        stream = tuser & 0xF
+        symbol = (tuser >> 4) & 0xF
+        tag = (tuser >> 8) & 0xFF
+        exponent = (tuser >> 16) & 0xF
+        pkt = self.packet
+        if pkt is not None and tag != pkt["tag"]:
+            if not pkt["dropped"]:
+                self._drop(STATUS_TRUNCATED)
+            pkt = None
+        if pkt is None:
+            self._start_packet(tag)
+            pkt = self.packet
+        if pkt["dropped"]:
+            if tlast:
+                self.packet = None
+            return
+        entry = pkt["entry"]
+        desc = entry.desc
+        parts, wexp, saturated = store_beat(data, exponent)
+        if saturated:
+            entry.sat_beats += 1
+        total_rows = desc.streams * desc.symbols
+        row = pkt["row"]
+        status = 0
+        # A beat after the last row is an overrun whatever its row, because
+        # every row in range would otherwise be a duplicate.
+        if row is None and len(entry.rows) == total_rows:
+            status = STATUS_OVERRUN
+        elif stream >= desc.streams or symbol >= desc.symbols:
+            status = STATUS_ROW_RANGE
+        elif row is not None and (row[0], row[1]) != (stream, symbol):
+            status = STATUS_ROW_LENGTH
+        elif row is None and (stream, symbol) in entry.rows:
+            status = STATUS_ROW_DUP
+        if status == 0:
+            if row is None:
+                row = [stream, symbol]
+                entry.rows[(stream, symbol)] = []
+            words = entry.rows[(stream, symbol)]
+            words.append((parts, wexp))
+            done = len(words) == desc.row_beats
+            if tlast and not done:
+                status = STATUS_ROW_LENGTH
+            elif tlast and len(entry.rows) < total_rows:
+                status = STATUS_ROWS_MISSING
+            pkt["row"] = None if done else row
+        if status:
+            self._drop(status)
+            if tlast:
+                self.packet = None
+            return
+        if tlast:
+            entry.state = "complete"
+            entry.last_packet = self.tlast_count
+            entry.result = process_occasion(desc, entry.rows)
+            entry.result.sat_beats = entry.sat_beats
+            if entry.sat_beats:
+                entry.result.flags |= FLAG_INPUT_SAT
+            entry.rows = None
+            self.packet = None
+
+    def reports(self):
+        """Records of every entry in acceptance order; None while pending."""
+        out = []
+        for e in self.entries:
+            if e.result is None:
+                out.append((e, None))
+            else:
+                out.append((e, report_records(e.result, e.desc.tag, e.seq)))
+        return out

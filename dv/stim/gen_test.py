@@ -1,0 +1,62 @@
+# ============================================================================
+# gen_test.py : write the vectors of one top-level test
+# ============================================================================
+
+import argparse
+import json
+import os
+import pickle
+import sys
+
+from dv.stim import scenarios
+from dv.stim.lnt_stim import Scenario
+
+SCENARIOS = {
+    "occasions": scenarios.scenario_occasions,
+    "pairs": scenarios.scenario_pairs,
+    "ring": scenarios.scenario_ring,
+    "errors": scenarios.scenario_errors,
+    "reset": scenarios.scenario_reset,
+    "corner": scenarios.scenario_corner,
+    "bus_error": scenarios.scenario_bus_error,
+    "regs": scenarios.scenario_regs,
+    "abort": scenarios.scenario_abort,
+    "mixed": scenarios.scenario_mixed,
+}
+
+
+def generate(case_path, streams, outdir, shard=None, per_shard=None):
+    with open(case_path) as f:
+        case = json.load(f)
+    name = os.path.splitext(os.path.basename(case_path))[0]
+    seed = case.get("seed", 1) * 100 + streams + (shard or 0) * 7919
+    sc = Scenario(name, streams, seed)
+    limit = 0
+    if case["scenario"] == "detection":
+        if per_shard:
+            case["per_shard"] = per_shard
+        plans = scenarios.scenario_detection(sc, case, shard or 0)
+        os.makedirs(outdir, exist_ok=True)
+        with open(os.path.join(outdir, "plans.pkl"), "wb") as f:
+            pickle.dump([(o.desc, o.rows) for o in plans], f)
+    else:
+        limit = SCENARIOS[case["scenario"]](sc, case)
+    count = sc.finish(outdir, limit or 0)
+    return count
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("--streams", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--shard", type=int, default=None)
+    parser.add_argument("--per-shard", type=int, default=None)
+    args = parser.parse_args()
+    count = generate(args.case, args.streams, args.out, args.shard, args.per_shard)
+    print(f"{args.case}: {count} reports expected, vectors in {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

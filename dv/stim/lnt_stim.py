@@ -1,0 +1,401 @@
+# ============================================================================
+# lnt_stim.py : radio-unit signals, beats and test scenarios
+# ============================================================================
+
+import math
+import os
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from dv.model import lnt_model as lm
+
+# ----------------------------------------------------------------------------
+# Register map
+# ----------------------------------------------------------------------------
+
+REG_ID = 0x000
+REG_CAPS = 0x004
+REG_CTRL = 0x008
+REG_CMD = 0x00C
+REG_STATUS = 0x010
+REG_IRQ_STATUS = 0x014
+REG_IRQ_ENABLE = 0x018
+REG_PUSH_RESULT = 0x01C
+REG_DESC0 = 0x020
+REG_CFG = 0x030
+REG_TIMEOUT = 0x034
+REG_RING_BASE_LO = 0x040
+REG_RING_BASE_HI = 0x044
+REG_RING_SIZE = 0x048
+REG_RING_PROD = 0x04C
+REG_RING_CONS = 0x050
+REG_DISCARDS = 0x060
+REG_GATED = 0x080
+REG_ROOT = 0x100
+
+IRQ_REPORT = 1 << 0
+IRQ_PUSH_REJECT = 1 << 1
+IRQ_OCC_ERROR = 1 << 2
+IRQ_DISCARD = 1 << 3
+IRQ_ABORT_MISS = 1 << 4
+IRQ_BUS_ERROR = 1 << 5
+IRQ_RING_FULL = 1 << 6
+IRQ_RING_CFG = 1 << 7
+
+STATUS_IDLE = 1 << 0
+STATUS_RING_FULL = 1 << 1
+STATUS_HALTED = 1 << 2
+
+ID_VALUE = 0x4C4E5450
+
+# ----------------------------------------------------------------------------
+# Signal synthesis
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Ue:
+    root_entry: int = 0
+    shift: int = 0
+    delay: float = 0.0
+    snr_db: float = 0.0
+    taps: int = 1
+
+
+@dataclass
+class Interferer:
+    inr_db: float = 20.0
+    comb: bool = False
+
+
+@dataclass
+class Signal:
+    ues: list = field(default_factory=list)
+    interferers: list = field(default_factory=list)
+    noise_rms: float = 2.0 ** 12
+    mantissa_bits: int = 16
+    guard: str = "random"
+    copy_stream: int = -1
+    raw_override: dict = None
+
+
+def ue_signal(rng, desc, ue):
+    """Received preamble on every stream, shape (streams, symbols, length)."""
+    length = desc.length
+    k = np.arange(length)
+    u = desc.roots[ue.root_entry]
+    gr, gi = lm.zc_reference(u, length)
+    ref = (gr + 1j * gi) / 32767.0
+    cv = ue.shift * desc.ncs_eff
+    phase = np.exp(2j * np.pi * k * (cv - ue.delay) / length)
+    gains = np.zeros((desc.streams, length), dtype=complex)
+    for tap in range(ue.taps):
+        spread = rng.uniform(0.0, 0.4) if tap else 0.0
+        weight = (rng.normal(size=desc.streams) + 1j * rng.normal(size=desc.streams))
+        weight *= math.sqrt(0.5 / ue.taps)
+        gains += weight[:, None] * np.exp(-2j * np.pi * k * spread / length)[None, :]
+    base = ref * phase
+    return gains[:, None, :] * base[None, None, :]
+
+
+def synthesize(rng, desc, sig):
+    """True-scale complex samples of every row, shape (streams, symbols, row)."""
+    n = desc.streams
+    length = desc.length
+    row = desc.row_beats * 4
+    shape = (n, desc.symbols, length)
+    noise = sig.noise_rms * (rng.normal(size=shape) + 1j * rng.normal(size=shape)) / math.sqrt(2)
+    total = noise
+    for ue in sig.ues:
+        amp = sig.noise_rms * 10.0 ** (ue.snr_db / 20.0)
+        total = total + amp * ue_signal(rng, desc, ue)
+    ref_power = max([10.0 ** (ue.snr_db / 10.0) for ue in sig.ues] or [1.0])
+    for intf in sig.interferers:
+        amp = sig.noise_rms * math.sqrt(ref_power) * 10.0 ** (intf.inr_db / 20.0)
+        steer = (rng.normal(size=n) + 1j * rng.normal(size=n)) / math.sqrt(2)
+        wave = (rng.normal(size=shape[1:]) + 1j * rng.normal(size=shape[1:])) / math.sqrt(2)
+        if intf.comb:
+            odd = ((np.arange(length) + desc.kbar) % 2) == 1
+            wave = wave * odd[None, :] * math.sqrt(2)
+        total = total + amp * steer[:, None, None] * wave[None, :, :]
+    if sig.copy_stream >= 0:
+        total[sig.copy_stream + 1] = total[sig.copy_stream]
+    full = np.zeros((n, desc.symbols, row), dtype=complex)
+    full[:, :, desc.kbar:desc.kbar + length] = total
+    guard = np.ones(row, dtype=bool)
+    guard[desc.kbar:desc.kbar + length] = False
+    if sig.guard == "random":
+        g = sig.noise_rms * 4 * (rng.normal(size=(n, desc.symbols, row)) + 1j * rng.normal(size=(n, desc.symbols, row)))
+        full[:, :, guard] = g[:, :, guard]
+    return full, guard
+
+
+def quantize(rng, desc, full, guard, sig):
+    """Block floating point per resource block, as a fronthaul decompressor emits."""
+    n, symbols, row = full.shape
+    bits = sig.mantissa_bits
+    top = (1 << (bits - 1)) - 1
+    mant = np.zeros((n, symbols, row, 2), dtype=np.int64)
+    exps = np.zeros((n, symbols, row // 12), dtype=np.int64)
+    parts = np.stack([full.real, full.imag], axis=-1)
+    for rb in range(row // 12):
+        block = parts[:, :, 12 * rb:12 * rb + 12, :]
+        peak = np.abs(block).max(axis=(2, 3))
+        e = np.zeros((n, symbols), dtype=np.int64)
+        for level in range(15, -1, -1):
+            fits = np.round(peak / 2.0 ** level) <= top
+            e = np.where(fits, level, e)
+        e = np.where(np.round(peak / 2.0 ** 15) > top, 15, e)
+        exps[:, :, rb] = e
+        scaled = np.round(block / (2.0 ** e)[:, :, None, None])
+        mant[:, :, 12 * rb:12 * rb + 12, :] = np.clip(scaled, -top - 1, top).astype(np.int64)
+    if sig.guard in ("full", "full15"):
+        value = 32767 if sig.guard == "full" else 16383
+        low = -32768 if sig.guard == "full" else -16384
+        pattern = rng.integers(0, 2, size=(n, symbols, row, 2))
+        fullscale = np.where(pattern == 1, value, low)
+        mant[:, :, guard, :] = fullscale[:, :, guard, :]
+    return mant, exps
+
+
+def make_rows(rng, desc, sig):
+    """Beats of every row: rows[(stream, symbol)] = [(data, exponent), ...]."""
+    full, guard = synthesize(rng, desc, sig)
+    mant, exps = quantize(rng, desc, full, guard, sig)
+    rows = {}
+    for a in range(desc.streams):
+        for s in range(desc.symbols):
+            beats = []
+            for b in range(desc.row_beats):
+                data = 0
+                for j in range(4):
+                    i_part = int(mant[a, s, 4 * b + j, 0]) & 0xFFFF
+                    q_part = int(mant[a, s, 4 * b + j, 1]) & 0xFFFF
+                    data |= (i_part | (q_part << 16)) << (32 * j)
+                beats.append((data, int(exps[a, s, b // 3])))
+            rows[(a, s)] = beats
+    return rows
+
+
+# ----------------------------------------------------------------------------
+# Scenario: host script, source script, model and expected reports
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Occasion:
+    name: str
+    desc: lm.Descriptor
+    rows: dict
+    entry: object = None
+    signal: Signal = None
+
+
+class Scenario:
+    def __init__(self, name, num_streams, seed):
+        self.name = name
+        self.num_streams = num_streams
+        self.rng = np.random.default_rng(seed)
+        self.seed = seed
+        self.host = []
+        self.source = []
+        self.block = lm.Block(num_streams)
+        self.sections = [[]]
+        self.root_written = [False] * 64
+        self.keys = 0
+        self.ring_base = 0x8000_0000
+        self.ring_size = 1024
+        self.alternatives = {}
+        self.enable = 0
+
+    # host helpers
+
+    def write(self, addr, data, error=False):
+        self.host.append(f"{'WE' if error else 'W'} {addr:03x} {data & 0xFFFFFFFF:08x}")
+
+    def read(self, addr, data, mask=0xFFFFFFFF):
+        self.host.append(f"R {addr:03x} {data & mask:08x} {mask:08x}")
+
+    def read_error(self, addr):
+        self.host.append(f"RE {addr:03x}")
+
+    def poll(self, addr, data, mask):
+        self.host.append(f"POLL {addr:03x} {data:08x} {mask:08x}")
+
+    def wait(self, cycles):
+        self.host.append(f"WAIT {cycles}")
+
+    def comment(self, text):
+        self.host.append(f"# {text}")
+
+    def setup(self, ring_base=0x8000_0000, ring_size=1024, irq_enable=0xFF):
+        self.ring_base = ring_base
+        self.ring_size = ring_size
+        self.read(REG_ID, ID_VALUE)
+        self.read(REG_CAPS, 1 | (self.num_streams << 8) | (16 << 16))
+        self.host.append(f"RING {ring_base:010x} {ring_size}")
+        self.write(REG_RING_BASE_LO, ring_base & 0xFFFFFFF0)
+        self.write(REG_RING_BASE_HI, ring_base >> 32)
+        self.write(REG_RING_SIZE, ring_size)
+        self.write(REG_RING_CONS, 0)
+        self.write(REG_IRQ_ENABLE, irq_enable)
+        self.write(REG_CTRL, 3)
+        self.read(REG_CTRL, 3)
+        self.read(REG_RING_PROD, 0)
+        self.host.append("RINGGO")
+        self.enable = 1
+        self.block.enable = 1
+
+    # descriptors
+
+    def descriptor(self, **kw):
+        if kw.pop("full_streams", False):
+            kw["streams_log2"] = self.num_streams.bit_length() - 1
+        desc = lm.Descriptor(**kw)
+        return desc
+
+    def push(self, name, desc, signal=None, rows=None, expect_reason=None,
+             roots_field=None, write_roots=True):
+        d0, d1, d2, d3 = desc.registers()
+        if roots_field is not None:
+            d1 = (d1 & ~0x7F) | roots_field
+        self.write(REG_DESC0, d0)
+        self.write(REG_DESC0 + 4, d1)
+        self.write(REG_DESC0 + 8, d2)
+        self.write(REG_DESC0 + 12, d3)
+        self.write(REG_CFG, desc.bypass)
+        self.write(REG_TIMEOUT, desc.timeout)
+        if write_roots:
+            for i, u in enumerate(desc.roots):
+                bad = u == 0 or u > 838
+                self.write(REG_ROOT + 4 * i, u, error=bad)
+                if not bad:
+                    self.root_written[i] = True
+        self.write(REG_CMD, 1)
+        reason, entry = self.block.push(desc, self.root_written, roots_field)
+        if expect_reason is not None:
+            assert reason == expect_reason, (name, reason, expect_reason)
+        result = (1 if reason == 0 else 0) | (reason << 4) | ((desc.tag & 0xFF) << 8)
+        self.read(REG_PUSH_RESULT, result, 0xFFFF)
+        if reason == 0:
+            self.root_written = [False] * 64
+            if rows is None:
+                rows = make_rows(self.rng, desc, signal or Signal())
+            self.sync()
+        return Occasion(name, desc, rows, entry, signal)
+
+    def sync(self):
+        """Hold the source at this point until the host has reached it."""
+        key = self.keys
+        self.keys += 1
+        self.host.append(f"SIGNAL {key}")
+        self.source.append(f"H {key}")
+
+    # stream
+
+    def beats_of(self, occ, order="natural"):
+        desc = occ.desc
+        keys = [(a, s) for s in range(desc.symbols) for a in range(desc.streams)]
+        if order == "random":
+            keys = [keys[i] for i in self.rng.permutation(len(keys))]
+        out = []
+        for a, s in keys:
+            for data, e in occ.rows[(a, s)]:
+                tuser = a | (s << 4) | ((desc.tag & 0xFF) << 8) | (e << 16)
+                out.append([data, tuser, 0])
+        out[-1][2] = 1
+        return out
+
+    def send(self, beats, gap_max=3, mark=None):
+        """Queue beats on the source and feed them to the model."""
+        for data, tuser, last in beats:
+            gap = int(self.rng.integers(0, gap_max + 1)) if gap_max and self.rng.random() < 0.3 else 0
+            self.source.append(f"B {gap} {tuser:05x} {last} {data:032x}")
+            self.block.beat(data, tuser, last)
+        if mark is not None:
+            self.source.append(f"M {mark}")
+
+    def send_occasion(self, occ, order="random", gap_max=3):
+        self.send(self.beats_of(occ, order), gap_max)
+
+    def source_gap(self, cycles):
+        self.source.append(f"G {cycles}")
+        self.block.gap(cycles)
+
+    def source_mark(self, key):
+        self.source.append(f"M {key}")
+
+    def wait_source(self, key):
+        self.host.append(f"WAITSRC {key}")
+
+    def wait_reports(self, count):
+        self.host.append(f"WAITREP {count}")
+        self.block.mark_reported(count)
+
+    def abort(self, tag, expect_hit=True):
+        self.write(REG_CMD, 2 | ((tag & 0xFF) << 8))
+        target = self.block.abort(tag)
+        assert (target is not None) == expect_hit, (tag, expect_hit)
+        self.sync()
+        return target
+
+    # expected reports
+
+    def expected_lines(self):
+        lines = []
+        count = 0
+        for section, (block, alternatives) in enumerate(self.sections_done()):
+            lines.append(f"S {section}")
+            for entry, records in block.reports():
+                assert records is not None, f"entry {entry.seq} has no result"
+                packet = entry.last_packet if entry.result.status == lm.STATUS_OK else -1
+                alt = alternatives.get(id(entry))
+                if alt is None:
+                    lines.append(f"E {len(records)} {packet}")
+                    lines.extend(f"{r:032x}" for r in records)
+                else:
+                    lines.append(f"A {len(records)} {len(alt)} {packet}")
+                    lines.extend(f"{r:032x}" for r in records)
+                    lines.extend(f"{r:032x}" for r in alt)
+                count += 1
+        return lines, count
+
+    def sections_done(self):
+        return self.sections[:-1] + [(self.block, self.alternatives)]
+
+    def abort_either(self, occ, tag):
+        """Abort racing the report start: the report is aborted or processed."""
+        processed = lm.report_records(occ.entry.result, occ.desc.tag, occ.entry.seq)
+        self.write(REG_CMD, 2 | ((tag & 0xFF) << 8))
+        self.block.abort(tag)
+        self.alternatives[id(occ.entry)] = processed
+        self.sync()
+
+    def reset(self, keep, cycles=20):
+        """Reset after the first keep reports of this section were read."""
+        del self.block.entries[keep:]
+        self.sections[-1] = (self.block, self.alternatives)
+        self.sections.append(None)
+        self.host.append(f"RESET {cycles}")
+        self.source.append("S")
+        self.block = lm.Block(self.num_streams)
+        self.alternatives = {}
+        self.root_written = [False] * 64
+
+    # output
+
+    def finish(self, outdir, latency_limit=0):
+        lines, count = self.expected_lines()
+        self.wait_reports(len(self.block.entries))
+        self.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE)
+        self.read(REG_IRQ_STATUS, 0, 0)
+        self.host.append(f"END {count} {latency_limit}")
+        os.makedirs(outdir, exist_ok=True)
+        with open(os.path.join(outdir, "host.txt"), "w") as f:
+            f.write("\n".join(self.host) + "\n")
+        with open(os.path.join(outdir, "beats.txt"), "w") as f:
+            f.write("\n".join(self.source + ["X"]) + "\n")
+        with open(os.path.join(outdir, "expect.txt"), "w") as f:
+            f.write("\n".join(lines + ["X"]) + "\n")
+        return count

@@ -1,0 +1,833 @@
+# ============================================================================
+# scenarios.py : top-level test scenarios from case descriptions
+# ============================================================================
+
+import math
+
+import numpy as np
+
+from dv.model import lnt_model as lm
+from dv.stim import lnt_stim as st
+from dv.stim.lnt_stim import Interferer, Signal, Ue
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+
+
+def threshold_for(desc):
+    """Q8.8 threshold a little above the noise-only peak ratio."""
+    terms = max(1, desc.streams * desc.groups)
+    ratio = 1.0 + 3.5 / math.sqrt(terms) + 4.0 / terms
+    return min(0xFFFF, int(round(ratio * 256)))
+
+
+def build_desc(sc, spec, tag):
+    """Descriptor from a case entry; streams "full" uses every stream of the build."""
+    spec = dict(spec)
+    streams = spec.pop("streams", "full")
+    log2 = sc.num_streams.bit_length() - 1 if streams == "full" else int(streams).bit_length() - 1
+    symbols = spec.pop("symbols", 4)
+    ncoh = spec.pop("ncoh", 1)
+    groups = spec.pop("groups", symbols // ncoh if ncoh else symbols)
+    roots = spec.pop("roots", [1])
+    ncs = spec.pop("ncs", 13)
+    shifts = spec.pop("shifts", 8)
+    desc = lm.Descriptor(tag=tag, lra=spec.pop("lra", 0), kbar=spec.pop("kbar", 2),
+                         streams_log2=log2, symbols=symbols, ncoh=ncoh,
+                         groups=groups, roots=list(roots), ncs=ncs, shifts=shifts,
+                         preambles=spec.pop("preambles", min(64, len(roots) * shifts)),
+                         window=spec.pop("window", 2), load=spec.pop("load", 64),
+                         retry_load=spec.pop("retry_load", 2048),
+                         bypass=spec.pop("bypass", 0), timeout=spec.pop("timeout", 4096))
+    desc.threshold = spec.pop("threshold", threshold_for(desc))
+    assert not spec, f"unknown descriptor fields {sorted(spec)}"
+    return desc
+
+
+def build_signal(spec):
+    spec = dict(spec or {})
+    ues = [Ue(**u) for u in spec.pop("ues", [])]
+    intfs = [Interferer(**i) for i in spec.pop("interferers", [])]
+    sig = Signal(ues=ues, interferers=intfs, **spec)
+    return sig
+
+
+def random_signal(rng, desc, interferer_db=None, ues=None, comb=False):
+    count = int(rng.integers(0, 4)) if ues is None else ues
+    out = []
+    for _ in range(count):
+        out.append(Ue(root_entry=int(rng.integers(0, len(desc.roots))),
+                      shift=int(rng.integers(0, desc.shifts)),
+                      delay=float(rng.uniform(0, max(1.0, desc.ncs_eff - 1.0))),
+                      snr_db=float(rng.uniform(-22.0, -6.0)),
+                      taps=int(rng.integers(1, 3))))
+    intfs = []
+    if interferer_db is not None:
+        intfs.append(Interferer(inr_db=interferer_db, comb=comb))
+    return Signal(ues=out, interferers=intfs, noise_rms=2.0 ** float(rng.uniform(9, 14)),
+                  mantissa_bits=int(rng.choice([9, 12, 14, 16])))
+
+
+class Tags:
+    def __init__(self, start=1):
+        self.value = start
+
+    def next(self):
+        tag = self.value
+        self.value = (self.value + 1) & 0xFF or 1
+        return tag
+
+
+# ----------------------------------------------------------------------------
+# Functional tests
+# ----------------------------------------------------------------------------
+
+
+def scenario_occasions(sc, case):
+    """Push and send a list of described occasions, optionally in waves."""
+    sc.setup(ring_size=case.get("ring_size", 1024))
+    tags = Tags(case.get("first_tag", 1))
+    for item in case["occasions"]:
+        repeat = item.get("repeat", 1)
+        for _ in range(repeat):
+            desc = build_desc(sc, item["desc"], tags.next())
+            if sc.num_streams < desc.streams:
+                continue
+            occ = sc.push(item.get("name", "occasion"), desc, build_signal(item.get("signal")),
+                          expect_reason=0)
+            sc.send_occasion(occ, order=item.get("order", "random"))
+            if item.get("drain", False):
+                sc.wait_reports(len(sc.block.entries))
+    return 0
+
+
+def scenario_pairs(sc, case):
+    """Back-to-back B4 pairs at a fixed period."""
+    sc.setup(ring_size=1024)
+    tags = Tags(1)
+    period = case["period"]
+    for pair in range(case["pairs"]):
+        sc.host.append(f"AT {pair * period + 1000}")
+        occs = []
+        for _ in range(2):
+            desc = build_desc(sc, case["desc"], tags.next())
+            occs.append(sc.push("pair", desc, random_signal(sc.rng, desc, 20.0, ues=2),
+                                expect_reason=0))
+        for occ in occs:
+            sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+    return case["latency_limit"]
+
+
+def scenario_ring(sc, case):
+    size = 66
+    sc.setup(ring_size=size)
+    tags = Tags(1)
+    big = dict(streams=1, symbols=1, roots=[5], ncs=2, shifts=64, preambles=64, threshold=0,
+               window=0)
+    small = dict(streams=1, symbols=1, roots=[7], ncs=17, shifts=8, threshold=0, window=1)
+
+    # Reports of 65 records in a ring of 66: each needs an empty ring.
+    for _ in range(2):
+        occ = sc.push("full_report", build_desc(sc, big, tags.next()),
+                      Signal(ues=[Ue(0, 3, 1.0, -3.0)]), expect_reason=0)
+        sc.send_occasion(occ)
+    sc.wait_reports(2)
+
+    # Abort of an occasion held behind a full ring, later ones queued. Its report
+    # may already have started, so either outcome is accepted.
+    sc.host.append("STALL 1")
+    occ = sc.push("fills_ring", build_desc(sc, big, tags.next()),
+                  Signal(ues=[Ue(0, 9, 0.5, -3.0)]), expect_reason=0)
+    sc.send_occasion(occ)
+    held = sc.push("held", build_desc(sc, small, tags.next()),
+                   Signal(ues=[Ue(0, 1, 2.0, 0.0)]), expect_reason=0)
+    sc.send_occasion(held)
+    for _ in range(2):
+        desc = build_desc(sc, dict(streams=2, symbols=2, roots=[9]), tags.next())
+        later = sc.push("later", desc, random_signal(sc.rng, desc, 10.0, ues=1),
+                        expect_reason=0)
+        sc.send_occasion(later)
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_FULL, st.IRQ_RING_FULL)
+    sc.block.mark_reported(3)
+    sc.wait(3000)
+    sc.abort_either(held, held.desc.tag)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+    sc.host.append("STALL 0")
+    sc.wait_reports(len(sc.block.entries))
+
+    # Fill with the consumer stalled, then drain.
+    sc.host.append("STALL 1")
+    occs = []
+    for _ in range(case.get("fill", 10)):
+        desc = build_desc(sc, small, tags.next())
+        occs.append(sc.push("fill", desc, Signal(ues=[Ue(0, 1, 2.0, 0.0)]), expect_reason=0))
+    for occ in occs:
+        sc.send_occasion(occ)
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_FULL, st.IRQ_RING_FULL)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_RING_FULL)
+    sc.host.append("STALL 0")
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_STATUS, 0, st.STATUS_RING_FULL)
+    return 0
+
+
+def small_desc(sc, tag, **kw):
+    spec = dict(streams=2, symbols=2, roots=[11], ncs=17, shifts=8)
+    spec.update(kw)
+    return build_desc(sc, spec, tag)
+
+
+def scenario_errors(sc, case):
+    sc.setup(ring_size=512)
+    sc.write(st.REG_RING_SIZE, 600, error=True)
+    sc.read(st.REG_RING_SIZE, 512)
+    tags = Tags(0x10)
+
+    def good(name="good", **kw):
+        desc = small_desc(sc, tags.next(), **kw)
+        occ = sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+        return occ
+
+    def checked_pair(corrupt):
+        """A malformed packet followed by an intact occasion."""
+        sc.wait_reports(len(sc.block.entries))
+        bad = good("bad")
+        nxt = good("next")
+        beats = sc.beats_of(bad, "natural")
+        corrupt(bad, beats)
+        sc.send(beats)
+        sc.send_occasion(nxt)
+        return bad, nxt
+
+    row = 36
+
+    # row length: stream changes before the row is complete
+    checked_pair(lambda o, b: b.__delitem__(slice(20, row)))
+    # row length: TLAST inside a row
+    def tlast_inside(o, b):
+        del b[50:]
+        b[-1][2] = 1
+    checked_pair(tlast_inside)
+    # row range: stream index beyond the stream count
+    def out_of_range(o, b):
+        for beat in b[row:2 * row]:
+            beat[1] = (beat[1] & ~0xF) | 2
+    checked_pair(out_of_range)
+    # duplicate row
+    def duplicate(o, b):
+        b[row:row] = [list(x) for x in b[:row]]
+    checked_pair(duplicate)
+    # rows missing at TLAST
+    def missing(o, b):
+        del b[row:2 * row]
+    checked_pair(missing)
+    # overrun: every row, no TLAST, one more row
+    def overrun(o, b):
+        b[-1][2] = 0
+        extra = [list(x) for x in b[:row]]
+        extra[-1][2] = 1
+        b.extend(extra)
+    checked_pair(overrun)
+    # truncated: a new tag inside an open packet
+    sc.wait_reports(len(sc.block.entries))
+    bad = good("truncated")
+    nxt = good("after_truncated")
+    sc.send(sc.beats_of(bad, "natural")[:70])
+    sc.send_occasion(nxt)
+    # lost TLAST followed by a good packet
+    bad = good("lost_tlast")
+    nxt = good("after_lost_tlast")
+    beats = sc.beats_of(bad, "natural")
+    beats[-1][2] = 0
+    sc.send(beats)
+    sc.send_occasion(nxt)
+    # timeout inside a packet, rest of the packet discarded
+    sc.wait_reports(len(sc.block.entries))
+    bad = good("timeout", timeout=300)
+    nxt = good("after_timeout")
+    beats = sc.beats_of(bad, "natural")
+    sc.send(beats[:40], gap_max=0)
+    sc.source_gap(1200)
+    sc.send(beats[40:], gap_max=0)
+    sc.send_occasion(nxt)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_OCC_ERROR | st.IRQ_REPORT, st.IRQ_OCC_ERROR | st.IRQ_REPORT)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # unmatched tag: discarded and counted, the waiting descriptor keeps its place
+    nxt = good("after_unmatched")
+    stray_desc = lm.Descriptor(**{**nxt.desc.__dict__, "tag": 0xEE})
+    stray_occ = st.Occasion("stray", stray_desc, nxt.rows)
+    sc.send(sc.beats_of(stray_occ, "natural"))
+    sc.send_occasion(nxt)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_DISCARDS, 1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_DISCARD, st.IRQ_DISCARD)
+
+    # swapped occasion order
+    first = good("swap_first")
+    second = good("swap_second")
+    sc.send_occasion(second)
+    sc.send_occasion(first)
+    third = good("after_swap")
+    sc.send_occasion(third)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_DISCARDS, 2)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # abort while waiting with no beat
+    target = good("abort_waiting")
+    nxt = good("after_abort_waiting")
+    sc.abort(target.desc.tag)
+    sc.send_occasion(nxt)
+    # abort with a wrong tag
+    target = good("abort_miss")
+    sc.abort(0xEF, expect_hit=False)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_ABORT_MISS, st.IRQ_ABORT_MISS)
+    sc.send_occasion(target)
+    sc.wait_reports(len(sc.block.entries))
+    # abort with the packet open
+    target = good("abort_open", timeout=0)
+    nxt = good("after_abort_open")
+    beats = sc.beats_of(target, "natural")
+    key = 10
+    sc.send(beats[:50])
+    sc.source_mark(key)
+    hold = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {hold}")
+    sc.wait_source(key)
+    sc.wait(50)
+    sc.abort(target.desc.tag)
+    sc.host.append(f"SIGNAL {hold}")
+    sc.send(beats[50:])
+    sc.send_occasion(nxt)
+    # abort in processing, the next occasion queued behind it
+    desc = build_desc(sc, dict(streams="full", symbols=12, roots=[1, 2, 3, 4, 5, 6, 7, 8],
+                               ncs=17, shifts=8), tags.next())
+    target = sc.push("abort_processing", desc, random_signal(sc.rng, desc, 10.0, ues=1),
+                     expect_reason=0)
+    nxt = good("after_abort_processing")
+    sc.wait_reports(len(sc.block.entries) - 2)
+    sc.send_occasion(target)
+    sc.source_mark(key + 1)
+    sc.send_occasion(nxt)
+    sc.wait_source(key + 1)
+    sc.wait(200)
+    sc.abort(target.desc.tag)
+    sc.wait_reports(len(sc.block.entries))
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # push rejects, one per reason in table order
+    scenario_push_rejects(sc, tags)
+
+    # bus error, relocation and resume
+    sc.wait_reports(len(sc.block.entries))
+    sc.host.append("POLL 010 00000001 00000001")
+    sc.write(st.REG_CTRL, 1)
+    bus_error_case(sc, good)
+
+    # SLVERR on the relocated ring, relocated again while halted
+    sc.wait_reports(len(sc.block.entries))
+    sc.host.append("MEMERR 1 90000000 1000 2")
+    occ = good("slave_error", roots=[13], threshold=0)
+    sc.send_occasion(occ)
+    sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_BUS_ERROR, st.IRQ_BUS_ERROR)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+    third = 0x1_2345_6000
+    sc.host.append(f"RING {third:010x} 66")
+    sc.write(st.REG_RING_BASE_LO, third & 0xFFFFFFFF)
+    sc.write(st.REG_RING_BASE_HI, third >> 32)
+    sc.write(st.REG_RING_SIZE, 66)
+    sc.write(st.REG_RING_CONS, 0)
+    sc.write(st.REG_CMD, 4)
+    sc.host.append("RINGGO")
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_STATUS, 0, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, 0, st.IRQ_BUS_ERROR)
+    return 0
+
+
+def bus_error_case(sc, good):
+    """Ring in a DECERR region, relocated while halted, report written again."""
+    bad_base = 0x40_0000_0000 - 0x10_0000
+    good_base = 0x9000_0000
+    sc.host.append(f"MEMERR 0 {bad_base:x} 100000 3")
+    sc.host.append(f"RING {bad_base:010x} 128")
+    sc.write(st.REG_RING_BASE_LO, bad_base & 0xFFFFFFFF)
+    sc.write(st.REG_RING_BASE_HI, bad_base >> 32)
+    sc.write(st.REG_RING_SIZE, 128)
+    sc.write(st.REG_RING_CONS, 0)
+    sc.write(st.REG_CTRL, 3)
+    sc.read(st.REG_CTRL, 3)
+    sc.read(st.REG_RING_PROD, 0)
+    sc.host.append("RINGGO")
+    occ = good("bus_error", roots=[11, 12], ncs=13, shifts=10, preambles=20, threshold=0)
+    sc.send_occasion(occ)
+    sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_BUS_ERROR, st.IRQ_BUS_ERROR)
+    sc.read(st.REG_RING_PROD, 0)
+    sc.host.append(f"RING {good_base:010x} 200")
+    sc.write(st.REG_RING_BASE_LO, good_base & 0xFFFFFFFF)
+    sc.write(st.REG_RING_BASE_HI, good_base >> 32)
+    sc.write(st.REG_RING_SIZE, 200)
+    sc.write(st.REG_CMD, 4)
+    sc.host.append("RINGGO")
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_STATUS, 0, st.STATUS_HALTED)
+
+    # the next occasion goes to the relocated ring
+    occ = good("after_resume")
+    sc.send_occasion(occ)
+
+
+def scenario_bus_error(sc, case):
+    sc.read(st.REG_ID, st.ID_VALUE)
+    sc.write(st.REG_IRQ_ENABLE, 0xFF)
+    sc.enable = 1
+    tags = Tags(0x60)
+
+    def good(name="good", **kw):
+        desc = small_desc(sc, tags.next(), **kw)
+        return sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+
+    sc.write(st.REG_CTRL, 1)
+    bus_error_case(sc, good)
+
+    # SLVERR on the relocated ring, relocated again while halted
+    sc.wait_reports(len(sc.block.entries))
+    sc.host.append("MEMERR 1 90000000 1000 2")
+    occ = good("slave_error", roots=[13], threshold=0)
+    sc.send_occasion(occ)
+    sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_BUS_ERROR, st.IRQ_BUS_ERROR)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+    third = 0x1_2345_6000
+    sc.host.append(f"RING {third:010x} 66")
+    sc.write(st.REG_RING_BASE_LO, third & 0xFFFFFFFF)
+    sc.write(st.REG_RING_BASE_HI, third >> 32)
+    sc.write(st.REG_RING_SIZE, 66)
+    sc.write(st.REG_RING_CONS, 0)
+    sc.write(st.REG_CMD, 4)
+    sc.host.append("RINGGO")
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_STATUS, 0, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, 0, st.IRQ_BUS_ERROR)
+    return 0
+
+
+def scenario_push_rejects(sc, tags):
+    base = dict(streams=2, symbols=2, roots=[11], ncs=17, shifts=8)
+
+    def reject(reason, roots_field=None, write_roots=True, **kw):
+        spec = dict(base)
+        spec.update(kw)
+        desc = build_desc(sc, spec, tags.next())
+        sc.push(f"reject_{lm.REJECT_NAMES[reason]}", desc, expect_reason=reason,
+                roots_field=roots_field, write_roots=write_roots)
+
+    # queue full: one occasion in processing, fifteen waiting, a seventeenth root list
+    desc = build_desc(sc, dict(streams="full", symbols=12, roots=[21, 22, 23, 24], ncs=17,
+                               shifts=8), tags.next())
+    running = sc.push("running", desc, random_signal(sc.rng, desc, 10.0, ues=2),
+                      expect_reason=0)
+    sc.send_occasion(running)
+    waiting = []
+    for _ in range(15):
+        d = build_desc(sc, dict(streams=1, symbols=1, roots=[31], ncs=17, shifts=8), tags.next())
+        waiting.append(sc.push("queued", d, random_signal(sc.rng, d, None, ues=1),
+                               expect_reason=0))
+    sc.read(st.REG_STATUS, (16 << 4) | (1 << 3), 0x1F8)
+    reject(1, roots=[100, 101, 102, 103, 104, 105, 106, 107, 108, 109, 110, 111, 112, 113, 114, 115, 116])
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT, st.IRQ_PUSH_REJECT)
+    for occ in waiting:
+        sc.send_occasion(occ)
+    sc.wait_reports(len(sc.block.entries))
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # disabled
+    sc.write(st.REG_CTRL, 2)
+    sc.block.enable = 0
+    reject(2)
+    sc.write(st.REG_CTRL, 3)
+    sc.block.enable = 1
+
+    reject(3, kbar=6)
+    reject(4, streams=2 * sc.num_streams)
+    reject(5, symbols=0, ncoh=1)
+    reject(5, symbols=13, ncoh=1)
+    reject(5, symbols=4, ncoh=2, groups=3)
+    reject(5, symbols=4, ncoh=0, groups=4)
+    fit_desc = dict(lra=1, kbar=0, symbols=4, ncs=26, shifts=8, roots=[11], streams="full")
+    reject(6, **fit_desc)
+
+    # roots: zero roots, an entry not written since the last accepted push, u of LRA
+    occ = sc.push("accepted_before_roots", build_desc(sc, dict(base), tags.next()),
+                  Signal(ues=[Ue(0, 4, 2.0, -3.0)]), expect_reason=0)
+    sc.send_occasion(occ)
+    desc = build_desc(sc, dict(base), tags.next())
+    sc.push("reject_ROOTS_zero", desc, expect_reason=7, roots_field=0)
+    desc = build_desc(sc, dict(base, roots=[11, 12]), tags.next())
+    sc.write(st.REG_ROOT, 11)
+    sc.root_written[0] = True
+    sc.push("reject_ROOTS_unwritten", desc, expect_reason=7, write_roots=False)
+    reject(7, roots=[11, 139])
+    sc.write(st.REG_ROOT + 8, 0, error=True)
+    sc.write(st.REG_ROOT + 8, 839, error=True)
+
+    reject(8, shifts=0)
+    reject(8, ncs=140, shifts=1)
+    reject(8, ncs=20, shifts=7)
+    reject(9, preambles=0)
+    reject(9, preambles=9)
+    reject(10, load=16385)
+    reject(10, load=16000, retry_load=385)
+
+    # the same fields accepted
+    desc = build_desc(sc, dict(base, load=16000, retry_load=384), tags.next())
+    occ = sc.push("accepted_after_rejects", desc, random_signal(sc.rng, desc, 5.0, ues=1),
+                  expect_reason=0)
+    sc.send_occasion(occ)
+
+
+def scenario_reset(sc, case):
+    sc.setup(ring_size=256)
+    tags = Tags(1)
+    occs = []
+    for i in range(3):
+        desc = build_desc(sc, dict(streams="full", symbols=4, roots=[3, 4], ncs=17, shifts=8),
+                          tags.next())
+        occs.append(sc.push("before_reset", desc, random_signal(sc.rng, desc, 15.0, ues=2),
+                            expect_reason=0))
+    sc.send_occasion(occs[0])
+    sc.send_occasion(occs[1])
+    beats = sc.beats_of(occs[2], "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.source_mark(1)
+    sc.send(beats[len(beats) // 2:])
+    sc.wait_reports(1)
+    sc.wait_source(1)
+    sc.reset(keep=1)
+
+    sc.setup(ring_size=128, ring_base=0x8000_4000)
+    desc = build_desc(sc, dict(streams="full", symbols=4, roots=[3, 4], ncs=17, shifts=8),
+                      tags.next())
+    occ = sc.push("after_reset", desc, random_signal(sc.rng, desc, 15.0, ues=2), expect_reason=0)
+    sc.send_occasion(occ)
+    return 0
+
+
+def scenario_corner(sc, case):
+    sc.setup(ring_size=1024)
+    tags = Tags(0x40)
+    full = "full"
+
+    # rank-deficient covariance from two identical streams
+    for want in ("retry", "fallback"):
+        for attempt in range(200):
+            load, retry = (0, 4096) if want == "retry" else (0, 0)
+            desc = build_desc(sc, dict(streams=full, symbols=2, roots=[29], ncs=17, shifts=8,
+                                       load=load, retry_load=retry), tags.value)
+            sig = Signal(ues=[Ue(0, 2, 3.0, -6.0)], interferers=[Interferer(10.0)],
+                         noise_rms=2.0 ** 11, copy_stream=0)
+            rows = st.make_rows(sc.rng, desc, sig)
+            res = lm.process_packet(desc, rows)
+            flags = res.flags & (lm.FLAG_RETRY | lm.FLAG_FALLBACK)
+            if (want == "retry" and flags == lm.FLAG_RETRY) or \
+                    (want == "fallback" and flags == (lm.FLAG_RETRY | lm.FLAG_FALLBACK)):
+                break
+        else:
+            raise RuntimeError(f"no stimulus gives a Cholesky {want}")
+        tags.next()
+        occ = sc.push(f"rank_deficient_{want}", desc, rows=rows, expect_reason=0)
+        sc.send_occasion(occ)
+
+    # near-far interferer 40 dB up, saturating block exponents
+    desc = build_desc(sc, dict(streams=full, symbols=4, roots=[37, 38], ncs=17, shifts=8),
+                      tags.next())
+    sig = Signal(ues=[Ue(0, 5, 4.2, 0.0), Ue(1, 2, 9.0, -3.0)],
+                 interferers=[Interferer(40.0)], noise_rms=2.0 ** 24, mantissa_bits=16)
+    occ = sc.push("near_far", desc, sig, expect_reason=0)
+    sc.send_occasion(occ)
+
+    # preambles at the edges of their zones
+    for delay in (0.05, 12.9, 16.6):
+        desc = build_desc(sc, dict(streams=full, symbols=2, roots=[41], ncs=17, shifts=8),
+                          tags.next())
+        sig = Signal(ues=[Ue(0, 3, delay, -3.0)])
+        occ = sc.push("zone_edge", desc, sig, expect_reason=0)
+        sc.send_occasion(occ)
+
+    # full-scale guard subcarriers: 15-bit full scale leaves the report unchanged
+    desc = build_desc(sc, dict(streams=full, symbols=2, roots=[43], ncs=17, shifts=8, kbar=0),
+                      tags.value)
+    sig = Signal(ues=[Ue(0, 1, 3.0, -4.0)], guard="zero", noise_rms=2.0 ** 10,
+                 mantissa_bits=14)
+    state = np.random.default_rng(99)
+    rows_zero = st.make_rows(state, desc, sig)
+    state = np.random.default_rng(99)
+    sig_full = Signal(**{**sig.__dict__, "guard": "full15"})
+    rows_full = st.make_rows(state, desc, sig_full)
+    a = lm.report_records(lm.process_packet(desc, rows_zero), 0, 0)
+    b = lm.report_records(lm.process_packet(desc, rows_full), 0, 0)
+    assert a == b, "model report depends on guard subcarriers"
+    for rows in (rows_zero, rows_full):
+        d = build_desc(sc, dict(streams=full, symbols=2, roots=[43], ncs=17, shifts=8, kbar=0),
+                       tags.next())
+        occ = sc.push("guard", d, rows=rows, expect_reason=0)
+        sc.send_occasion(occ)
+    # 16-bit full-scale guards, kbar 2: stored as the specification writes
+    desc = build_desc(sc, dict(streams=full, symbols=2, roots=[43], ncs=17, shifts=8, kbar=2),
+                      tags.next())
+    sig = Signal(ues=[Ue(0, 1, 3.0, -4.0)], guard="full", noise_rms=2.0 ** 10, mantissa_bits=16)
+    occ = sc.push("guard_16bit", desc, sig, expect_reason=0)
+    sc.send_occasion(occ)
+
+    # IRC bypass
+    desc = build_desc(sc, dict(streams=full, symbols=4, roots=[47], ncs=17, shifts=8, bypass=1),
+                      tags.next())
+    occ = sc.push("bypass", desc, random_signal(sc.rng, desc, 10.0, ues=2), expect_reason=0)
+    sc.send_occasion(occ)
+    return 0
+
+
+def scenario_abort(sc, case):
+    """Abort at staggered delays after the last beat, the next occasion queued."""
+    sc.setup(ring_size=256)
+    tags = Tags(0x70)
+    big = dict(streams="full", symbols=12, roots=[1, 2, 3, 4, 5, 6, 7, 8], ncs=17, shifts=8)
+    for mark, delay in enumerate(case["delays"]):
+        sc.wait_reports(len(sc.block.entries))
+        desc = build_desc(sc, big, tags.next())
+        target = sc.push("abort_target", desc, random_signal(sc.rng, desc, 15.0, ues=2),
+                         expect_reason=0)
+        desc = small_desc(sc, tags.next())
+        nxt = sc.push("queued", desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+        sc.send_occasion(target)
+        sc.source_mark(mark)
+        sc.send_occasion(nxt)
+        sc.wait_source(mark)
+        sc.wait(delay)
+        sc.abort(target.desc.tag)
+    return 0
+
+
+def corrupt(sc, kind, beats, row_beats):
+    """Apply one malformed-stream case to the beats of a packet."""
+    row = row_beats
+    if kind == "row_length":
+        del beats[row // 2:row]
+    elif kind == "tlast_inside":
+        del beats[row + row // 2:]
+        beats[-1][2] = 1
+    elif kind == "range":
+        for beat in beats[row:2 * row]:
+            beat[1] = (beat[1] & ~0xF0) | (0xF << 4)
+    elif kind == "duplicate":
+        beats[row:row] = [list(x) for x in beats[:row]]
+    elif kind == "missing":
+        del beats[row:2 * row]
+    elif kind == "overrun":
+        beats[-1][2] = 0
+        extra = [list(x) for x in beats[:row]]
+        extra[-1][2] = 1
+        beats.extend(extra)
+    elif kind == "truncated":
+        del beats[len(beats) // 2:]
+        beats[-1][2] = 0
+    return beats
+
+
+def scenario_mixed(sc, case):
+    """Good and malformed occasions back to back, reports checked in order."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0x80)
+    rng = sc.rng
+    kinds = case["kinds"]
+    for i in range(case["occasions"]):
+        if i >= 12:
+            sc.wait_reports(len(sc.block.entries) - 12)
+        spec = dict(streams=int(rng.choice([1, 2, 4])), symbols=int(rng.choice([2, 4])),
+                    roots=[int(rng.integers(1, 139))], ncs=17, shifts=8)
+        if rng.random() < 0.2:
+            spec.update(streams="full", symbols=12, roots=[int(u) for u in rng.integers(1, 139, 4)])
+        if rng.random() < 0.2:
+            spec["timeout"] = 400
+        desc = build_desc(sc, spec, tags.next())
+        if sc.num_streams < desc.streams:
+            desc.streams_log2 = sc.num_streams.bit_length() - 1
+        occ = sc.push("mixed", desc, random_signal(rng, desc, 10.0), expect_reason=0)
+        kind = str(rng.choice(kinds))
+        if kind == "stray":
+            stray = lm.Descriptor(**{**desc.__dict__, "tag": 0xFE})
+            sc.send(sc.beats_of(st.Occasion("stray", stray, occ.rows), "natural"))
+            kind = "good"
+        if kind == "timeout" and desc.timeout:
+            beats = sc.beats_of(occ, "random")
+            sc.send(beats[:len(beats) // 3], gap_max=0)
+            sc.source_gap(3 * desc.timeout)
+            sc.send(beats[len(beats) // 3:], gap_max=0)
+        elif kind in ("good", "timeout"):
+            sc.send_occasion(occ)
+        else:
+            beats = corrupt(sc, kind, sc.beats_of(occ, "random"), desc.row_beats)
+            sc.send(beats)
+    return 0
+
+
+def scenario_regs(sc, case):
+    """Register map, access rules and reset values."""
+    reset_values = [(st.REG_ID, st.ID_VALUE), (st.REG_CAPS, 1 | (sc.num_streams << 8) | (16 << 16)),
+                    (st.REG_CTRL, 0), (st.REG_STATUS, 1), (st.REG_IRQ_STATUS, 0),
+                    (st.REG_IRQ_ENABLE, 0), (st.REG_PUSH_RESULT, 0), (st.REG_DESC0, 0),
+                    (st.REG_DESC0 + 4, 0), (st.REG_DESC0 + 8, 0), (st.REG_DESC0 + 12, 0),
+                    (st.REG_CFG, 0), (st.REG_TIMEOUT, 0), (st.REG_RING_BASE_LO, 0),
+                    (st.REG_RING_BASE_HI, 0), (st.REG_RING_SIZE, 0), (st.REG_RING_PROD, 0),
+                    (st.REG_RING_CONS, 0), (st.REG_DISCARDS, 0)]
+    for addr, value in reset_values:
+        sc.read(addr, value)
+
+    # unmapped, unaligned and read-only
+    for addr in (0x038, 0x054, 0x05C, 0x064, 0x0AC, 0x0FC, 0x200, 0xFFC):
+        sc.read_error(addr)
+        sc.write(addr, 0xFFFFFFFF, error=True)
+    for addr in (0x001, 0x002, 0x023, 0x101):
+        sc.read_error(addr)
+        sc.write(addr, 0, error=True)
+    for addr in (st.REG_ID, st.REG_CAPS, st.REG_STATUS, st.REG_PUSH_RESULT, st.REG_RING_PROD,
+                 st.REG_DISCARDS, st.REG_GATED, st.REG_GATED + 40):
+        sc.write(addr, 0xFFFFFFFF, error=True)
+    sc.read(st.REG_ID, st.ID_VALUE)
+    sc.read(st.REG_RING_PROD, 0)
+
+    # writable fields and reserved bits
+    top_bits = (1 << (40 - 32)) - 1
+    fields = [(st.REG_DESC0, 0x1FFFFFFF), (st.REG_DESC0 + 4, 0x7FFFFFFF),
+              (st.REG_DESC0 + 8, 0x000FFFFF), (st.REG_DESC0 + 12, 0x7FFF7FFF),
+              (st.REG_CFG, 0x1), (st.REG_TIMEOUT, 0xFFFFF), (st.REG_RING_BASE_LO, 0xFFFFFFF0),
+              (st.REG_RING_BASE_HI, top_bits), (st.REG_RING_SIZE, 0xFFFFF),
+              (st.REG_IRQ_ENABLE, 0xFF)]
+    for addr, mask in fields:
+        sc.write(addr, 0xFFFFFFFF)
+        sc.read(addr, mask)
+        sc.write(addr, 0)
+        sc.read(addr, 0)
+
+    # byte strobes
+    sc.write(st.REG_DESC0 + 4, 0x12345678)
+    sc.host.append(f"WS {st.REG_DESC0 + 4:03x} aabbccdd 5")
+    sc.read(st.REG_DESC0 + 4, 0x12bb56dd & 0x7FFFFFFF)
+    sc.host.append(f"WS {st.REG_DESC0 + 4:03x} 00000000 0")
+    sc.read(st.REG_DESC0 + 4, 0x12bb56dd & 0x7FFFFFFF)
+
+    # write-only registers read zero
+    sc.write(st.REG_ROOT, 5)
+    sc.read(st.REG_ROOT, 0)
+    sc.read(st.REG_CMD, 0)
+
+    # ring enable checks: size below 66, ring across the top of the address space
+    sc.write(st.REG_RING_SIZE, 65)
+    sc.write(st.REG_CTRL, 3)
+    sc.read(st.REG_CTRL, 1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    top = (1 << 40) - 66 * 16 + 16
+    sc.write(st.REG_RING_BASE_LO, top & 0xFFFFFFFF)
+    sc.write(st.REG_RING_BASE_HI, top >> 32)
+    sc.write(st.REG_RING_SIZE, 66)
+    sc.write(st.REG_CTRL, 3)
+    sc.read(st.REG_CTRL, 1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+    top = (1 << 40) - 66 * 16
+    sc.write(st.REG_RING_BASE_LO, top & 0xFFFFFFFF)
+    sc.write(st.REG_RING_BASE_HI, top >> 32)
+    sc.write(st.REG_CTRL, 3)
+    sc.read(st.REG_CTRL, 3)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.write(st.REG_RING_SIZE, 100, error=True)
+    sc.write(st.REG_CTRL, 1)
+    sc.read(st.REG_CTRL, 1)
+
+    # push reject raises PUSH_REJECT, cleared by writing one, interrupt follows
+    sc.write(st.REG_CTRL, 0)
+    sc.block.enable = 0
+    sc.write(st.REG_IRQ_ENABLE, st.IRQ_PUSH_REJECT)
+    desc = build_desc(sc, dict(streams=1, symbols=1, roots=[3]), 0x5A)
+    sc.push("disabled", desc, expect_reason=2)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_REPORT)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.read(st.REG_STATUS, 1, 0x3FF)
+
+    # a normal occasion afterwards
+    sc.setup(ring_size=66, ring_base=0x8000_1000)
+    desc = build_desc(sc, dict(streams=2, symbols=2, roots=[3]), 0x5B)
+    occ = sc.push("after_regs", desc, random_signal(sc.rng, desc, 10.0, ues=2), expect_reason=0)
+    sc.send_occasion(occ)
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Detection set
+# ----------------------------------------------------------------------------
+
+
+def detection_occasion(sc, rng, kind, tag):
+    """One occasion of the documented mix."""
+    n = sc.num_streams
+    if kind == "b4":
+        spec = dict(streams="full", symbols=12, ncoh=1, roots=[int(u) for u in rng.choice(np.arange(1, 139), 4, replace=False)],
+                    ncs=8, shifts=16, preambles=64)
+        intf = 20.0
+    elif kind == "interferer":
+        spec = dict(streams=min(n, 4), symbols=4, ncoh=int(rng.choice([1, 2, 4])),
+                    roots=[int(rng.integers(1, 139))], ncs=13, shifts=10)
+        intf = float(rng.uniform(5.0, 20.0))
+    elif kind == "comb":
+        spec = dict(streams=min(n, 4), symbols=2, roots=[int(rng.integers(1, 139))], ncs=17, shifts=8)
+        intf = float(rng.uniform(5.0, 20.0))
+    elif kind == "long":
+        spec = dict(lra=1, kbar=int(rng.integers(0, 26)), streams=1, symbols=2,
+                    roots=[int(rng.integers(1, 839))], ncs=64, shifts=13)
+        intf = None
+    else:
+        spec = dict(streams=int(rng.choice([1, 2])), symbols=int(rng.choice([1, 2])),
+                    roots=[int(rng.integers(1, 139))], ncs=int(rng.choice([13, 17, 23])),
+                    shifts=6)
+        intf = None
+    if "ncoh" in spec and spec["symbols"] % spec["ncoh"]:
+        spec["ncoh"] = 1
+    spec["kbar"] = spec.get("kbar", int(rng.integers(0, 6)))
+    desc = build_desc(sc, spec, tag)
+    sig = random_signal(rng, desc, intf, comb=(kind == "comb"))
+    return desc, sig
+
+
+def scenario_detection(sc, case, shard):
+    sc.setup(ring_size=2048)
+    mix = case["mix"]
+    count = case["per_shard"]
+    rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams)
+    kinds = []
+    for kind, weight in mix.items():
+        kinds += [kind] * int(round(weight * count))
+    kinds = (kinds + ["short"] * count)[:count]
+    rng.shuffle(kinds)
+    tags = Tags(1)
+    plans = []
+    for i, kind in enumerate(kinds):
+        desc, sig = detection_occasion(sc, rng, kind, tags.next())
+        occ = sc.push(kind, desc, sig, expect_reason=0)
+        sc.send_occasion(occ)
+        plans.append(occ)
+        if (i + 1) % 12 == 0:
+            sc.wait_reports(i + 1 - 4)
+    return plans

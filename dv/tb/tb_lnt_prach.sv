@@ -1,0 +1,695 @@
+// ============================================================================
+// tb_lnt_prach.sv : top-level testbench driven by host and beat scripts
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lnt_prach #(
+    parameter int unsigned NUM_STREAMS = 16,
+    parameter int unsigned AXI_ADDR_W  = 40
+);
+
+  localparam realtime ClockHalf = 1.176ns;
+  localparam int unsigned MaxRecords = 65;
+
+  localparam logic [11:0] RegStatus = 12'h010;
+  localparam logic [11:0] RegCmd = 12'h00C;
+  localparam logic [11:0] RegRingProd = 12'h04C;
+  localparam logic [11:0] RegRingCons = 12'h050;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #(ClockHalf) clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic                  s_axis_tvalid;
+  logic                  s_axis_tready;
+  logic [         127:0] s_axis_tdata;
+  logic [          19:0] s_axis_tuser;
+  logic                  s_axis_tlast;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [          11:0] paddr;
+  logic [          31:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic [          31:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic [           3:0] m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [           7:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic [           3:0] m_axi_awcache;
+  logic [           2:0] m_axi_awprot;
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [         127:0] m_axi_wdata;
+  logic [          15:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [           3:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic                  irq;
+
+  lnt_prach_top #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .AXI_ADDR_W (AXI_ADDR_W)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .test_en_i      (1'b0),
+      .s_axis_tvalid_i(s_axis_tvalid),
+      .s_axis_tready_o(s_axis_tready),
+      .s_axis_tdata_i (s_axis_tdata),
+      .s_axis_tuser_i (s_axis_tuser),
+      .s_axis_tlast_i (s_axis_tlast),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .m_axi_awid_o   (m_axi_awid),
+      .m_axi_awaddr_o (m_axi_awaddr),
+      .m_axi_awlen_o  (m_axi_awlen),
+      .m_axi_awsize_o (m_axi_awsize),
+      .m_axi_awburst_o(m_axi_awburst),
+      .m_axi_awcache_o(m_axi_awcache),
+      .m_axi_awprot_o (m_axi_awprot),
+      .m_axi_awvalid_o(m_axi_awvalid),
+      .m_axi_awready_i(m_axi_awready),
+      .m_axi_wdata_o  (m_axi_wdata),
+      .m_axi_wstrb_o  (m_axi_wstrb),
+      .m_axi_wlast_o  (m_axi_wlast),
+      .m_axi_wvalid_o (m_axi_wvalid),
+      .m_axi_wready_i (m_axi_wready),
+      .m_axi_bid_i    (m_axi_bid),
+      .m_axi_bresp_i  (m_axi_bresp),
+      .m_axi_bvalid_i (m_axi_bvalid),
+      .m_axi_bready_o (m_axi_bready),
+      .irq_o          (irq)
+  );
+
+  tb_ru_source source (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tvalid_o(s_axis_tvalid),
+      .tready_i(s_axis_tready),
+      .tdata_o (s_axis_tdata),
+      .tuser_o (s_axis_tuser),
+      .tlast_o (s_axis_tlast)
+  );
+
+  tb_axi_mem #(
+      .AddrWidth(AXI_ADDR_W)
+  ) memory (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (m_axi_awid),
+      .awaddr_i (m_axi_awaddr),
+      .awlen_i  (m_axi_awlen),
+      .awsize_i (m_axi_awsize),
+      .awburst_i(m_axi_awburst),
+      .awcache_i(m_axi_awcache),
+      .awprot_i (m_axi_awprot),
+      .awvalid_i(m_axi_awvalid),
+      .awready_o(m_axi_awready),
+      .wdata_i  (m_axi_wdata),
+      .wstrb_i  (m_axi_wstrb),
+      .wlast_i  (m_axi_wlast),
+      .wvalid_i (m_axi_wvalid),
+      .wready_o (m_axi_wready),
+      .bid_o    (m_axi_bid),
+      .bresp_o  (m_axi_bresp),
+      .bvalid_o (m_axi_bvalid),
+      .bready_i (m_axi_bready)
+  );
+
+  // ==========================================================================
+  // Port assertions
+  // ==========================================================================
+
+  // Checked without a disable because no port may accept a transfer in reset.
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !pready && !m_axi_awvalid &&
+                   !m_axi_wvalid && !m_axi_bready && !irq)
+  else $fatal(1, "a port is active in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+                   m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen))
+  else $fatal(1, "AW changed before its handshake");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+                   m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wlast))
+  else $fatal(1, "W changed before its handshake");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axis_tready, pready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq}
+  ))
+  else $fatal(1, "control output unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
+      {pslverr, pwrite ? 32'd0 : prdata}
+  ))
+  else $fatal(1, "APB response unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> !$isunknown(
+      {m_axi_awaddr, m_axi_awlen}
+  ))
+  else $fatal(1, "AW payload unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> !$isunknown(
+      {m_axi_wdata, m_axi_wlast}
+  ))
+  else $fatal(1, "W payload unknown");
+
+  bit trace_beats = 0;
+  initial trace_beats = $test$plusargs("trace_beats");
+  always @(posedge clk) begin
+    if (trace_beats && rst_n && s_axis_tvalid && $sampled(s_axis_tready))
+      $display("beat %0d stream %0d symbol %0d tag %0d exp %0d last %0d", cycle,
+               s_axis_tuser[3:0], s_axis_tuser[7:4], s_axis_tuser[15:8], s_axis_tuser[19:16],
+               s_axis_tlast);
+  end
+
+  bit trace_axi = 0;
+  initial trace_axi = $test$plusargs("trace_axi");
+  always @(posedge clk) begin
+    if (trace_axi && rst_n && ($sampled(m_axi_awvalid) || $sampled(m_axi_wvalid) ||
+                               $sampled(m_axi_bvalid)))
+      $display("port %0d aw %b%b w %b%b%b b %b%b", cycle, $sampled(m_axi_awvalid),
+               $sampled(m_axi_awready), $sampled(m_axi_wvalid), $sampled(m_axi_wready),
+               $sampled(m_axi_wlast), $sampled(m_axi_bvalid), $sampled(m_axi_bready));
+  end
+
+  // ==========================================================================
+  // APB4 host
+  // ==========================================================================
+
+  // Inputs are sampled before the edge and driven 100 ps after it, so that no
+  // DUT clock, gated or not, sees a change in the cycle it was made.
+  clocking apb_cb @(posedge clk);
+    default input #1step;
+    input pready, prdata, pslverr, irq;
+  endclocking
+
+  localparam realtime DriveSkew = 100ps;
+  logic [7:0] irq_enable_shadow = '0;
+  realtime apb_free_at = -1.0;
+
+  semaphore apb_lock = new(1);
+
+  // percentage of transfers started right after the previous one
+  int unsigned apb_back_to_back = 30;
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+  end
+
+  // Call with the lock held. A transfer that starts when the previous one has
+  // just completed may follow it back to back.
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                              output logic [31:0] rdata, output bit error,
+                              input logic [3:0] strobe = 4'hF);
+    if ($realtime != apb_free_at || $urandom_range(99, 0) >= apb_back_to_back) begin
+      @(apb_cb);
+      #(DriveSkew);
+    end
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strobe : 4'h0;
+    pprot   = 3'($urandom_range(7, 0));
+    @(apb_cb);
+    #(DriveSkew);
+    penable = 1'b1;
+    forever begin
+      @(apb_cb);
+      if (apb_cb.pready) break;
+    end
+    rdata = apb_cb.prdata;
+    error = apb_cb.pslverr;
+
+    // the interrupt line follows IRQ_STATUS and IRQ_ENABLE
+    if (!write && addr == 12'h014 && !error && apb_cb.irq != |(rdata[7:0] & irq_enable_shadow))
+      $fatal(1, "irq_o %0d with IRQ_STATUS %h and IRQ_ENABLE %h", apb_cb.irq, rdata[7:0],
+             irq_enable_shadow);
+    if (write && addr == 12'h018 && !error && strobe[0]) irq_enable_shadow = wdata[7:0];
+    #(DriveSkew);
+    psel    = 1'b0;
+    penable = 1'b0;
+    apb_free_at = $realtime;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output bit error,
+                           input logic [3:0] strobe = 4'hF);
+    logic [31:0] unused;
+    apb_lock.get(1);
+    apb_transfer(1'b1, addr, data, unused, error, strobe);
+    apb_lock.put(1);
+    if (addr == RegCmd && data[2] && !error) memory.halted = 0;
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output bit error);
+    apb_lock.get(1);
+    apb_transfer(1'b0, addr, 32'd0, data, error);
+    apb_lock.put(1);
+  endtask
+
+  // ==========================================================================
+  // Expected reports
+  // ==========================================================================
+
+  typedef struct {
+    int section;
+    int count;
+    int alt_count;
+    int packet;
+    logic [127:0] records[];
+    logic [127:0] alt_records[];
+  } report_t;
+
+  report_t expected[$];
+  int section_start[$];
+  int current_section = 0;
+  int next_report = 0;
+  int section_seen = 0;
+  int total_seen = 0;
+
+  task automatic load_expected(input string path);
+    int fd;
+    string line;
+    string op;
+    int section;
+    logic [127:0] word;
+    section = -1;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(line, fd) != 0) begin
+      report_t r;
+      if ($sscanf(line, "%s", op) != 1) continue;
+      if (op == "X") break;
+      if (op == "S") begin
+        section++;
+        section_start.push_back(expected.size());
+        continue;
+      end
+      r.section = section;
+      r.alt_count = 0;
+      if (op == "E") void'($sscanf(line, "E %d %d", r.count, r.packet));
+      else if (op == "A") void'($sscanf(line, "A %d %d %d", r.count, r.alt_count, r.packet));
+      else $fatal(1, "bad expect line: %s", line);
+      r.records = new[r.count];
+      r.alt_records = new[r.alt_count];
+      for (int i = 0; i < r.count; i++) begin
+        void'($fgets(line, fd));
+        void'($sscanf(line, "%h", word));
+        r.records[i] = word;
+      end
+      for (int i = 0; i < r.alt_count; i++) begin
+        void'($fgets(line, fd));
+        void'($sscanf(line, "%h", word));
+        r.alt_records[i] = word;
+      end
+      expected.push_back(r);
+    end
+    section_start.push_back(expected.size());
+    $fclose(fd);
+  endtask
+
+  // ==========================================================================
+  // Report scoreboard
+  // ==========================================================================
+
+  longint unsigned ring_base = 0;
+  int unsigned ring_size = 0;
+  int unsigned parsed = 0;
+  int unsigned consumed = 0;
+  int unsigned last_prod = 0;
+  bit consumer_stall = 0;
+  bit poll_pause = 0;
+  int mismatches = 0;
+  int dump_fd = 0;
+  longint unsigned latency[$];
+  int latency_report[$];
+  int latency_tag[$];
+
+  function automatic string hex128(logic [127:0] v);
+    return $sformatf("%032h", v);
+  endfunction
+
+  task automatic compare_report(input int unsigned start, input longint unsigned seen_cycle,
+                                output int unsigned length);
+    logic [127:0] got[MaxRecords];
+    report_t exp;
+    bit match_main;
+    bit match_alt;
+    int global_index;
+
+    got[0] = memory.peek(ring_base + 16 * start);
+    length = 1 + int'(got[0][38:32]);
+    if (got[0][3:0] != 4'd1) $fatal(1, "record at slot %0d is no header: %s", start, hex128(got[0]));
+    if (length > MaxRecords) $fatal(1, "report of %0d records", length);
+    for (int i = 1; i < length; i++) got[i] = memory.peek(ring_base + 16 * ((start + i) % ring_size));
+
+    global_index = section_start[current_section] + section_seen;
+    if (global_index >= section_start[current_section+1])
+      $fatal(1, "unexpected report %0d: %s", total_seen, hex128(got[0]));
+    exp = expected[global_index];
+
+    match_main = (length == exp.count);
+    for (int i = 0; i < length && match_main; i++) match_main = (got[i] === exp.records[i]);
+    match_alt = (exp.alt_count != 0) && (length == exp.alt_count);
+    for (int i = 0; i < length && match_alt; i++) match_alt = (got[i] === exp.alt_records[i]);
+
+    if (!match_main && !match_alt) begin
+      $display("MISMATCH report %0d (section %0d entry %0d)", total_seen, current_section,
+               section_seen);
+      for (int i = 0; i < length || i < exp.count; i++) begin
+        $display("  record %2d  got %s  expected %s", i, i < length ? hex128(got[i]) : "-",
+                 i < exp.count ? hex128(exp.records[i]) : "-");
+      end
+      if (exp.alt_count != 0) begin
+        for (int i = 0; i < exp.alt_count; i++)
+          $display("  record %2d  alternative %s", i, hex128(exp.alt_records[i]));
+      end
+      mismatches++;
+      $fatal(1, "report %0d differs from the model", total_seen);
+    end
+
+    if (dump_fd != 0) begin
+      $fdisplay(dump_fd, "R %0d %0d", total_seen, length);
+      for (int i = 0; i < length; i++) $fdisplay(dump_fd, "%s", hex128(got[i]));
+    end
+
+    if (exp.packet >= 0 && match_main) begin
+      if (exp.packet >= source.last_beat_cycle.size())
+        $fatal(1, "report %0d committed before its packet ended", total_seen);
+      latency.push_back(seen_cycle - source.last_beat_cycle[exp.packet]);
+      latency_report.push_back(total_seen);
+      latency_tag.push_back(int'(got[0][15:8]));
+    end
+    section_seen++;
+    total_seen++;
+  endtask
+
+  task automatic scoreboard_step();
+    logic [31:0] prod;
+    bit error;
+    int unsigned length;
+    longint unsigned seen_cycle;
+
+    apb_read(RegRingProd, prod, error);
+    seen_cycle = cycle;
+    if (error) $fatal(1, "RING_PROD read error");
+    if (ring_size != 0 && prod[19:0] != last_prod) begin
+      if (prod[19:0] >= ring_size) $fatal(1, "RING_PROD %0d beyond ring size %0d", prod, ring_size);
+      while (parsed != prod[19:0]) begin
+        compare_report(parsed, seen_cycle, length);
+        if (((prod[19:0] + ring_size - parsed) % ring_size) < length)
+          $fatal(1, "report of %0d records overruns RING_PROD %0d from %0d", length, prod, parsed);
+        parsed = (parsed + length) % ring_size;
+      end
+      last_prod = prod[19:0];
+      memory.unread_count = (parsed + ring_size - consumed) % ring_size;
+    end
+    if (!consumer_stall && consumed != parsed) begin
+      apb_write(RegRingCons, parsed, error);
+      if (error) $fatal(1, "RING_CONS write error");
+      consumed = parsed;
+      memory.unread_first = consumed;
+      memory.unread_count = 0;
+    end
+  endtask
+
+  bit poller_busy = 0;
+
+  initial begin
+    @(posedge rst_n);
+    forever begin
+      if (poll_pause || ring_size == 0) @(posedge clk);
+      else begin
+        poller_busy = 1;
+        scoreboard_step();
+        poller_busy = 0;
+      end
+    end
+  end
+
+  task automatic ring_setup(input longint unsigned base, input int unsigned size);
+    ring_base = base;
+    ring_size = size;
+    parsed = 0;
+    consumed = 0;
+    last_prod = 0;
+    memory.ring_base = base;
+    memory.ring_size = size;
+    memory.unread_first = 0;
+    memory.unread_count = 0;
+  endtask
+
+  // ==========================================================================
+  // Host script
+  // ==========================================================================
+
+  longint unsigned max_cycles = 5_000_000;
+  bit trace_host = 0;
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  task automatic do_reset(input int cycles);
+    logic [31:0] data;
+    bit error;
+    int unsigned apb_back_to_back_saved;
+    poll_pause = 1;
+    apb_lock.get(1);
+    #(ClockHalf / 2);
+    source.reset_epoch++;
+    rst_n = 1'b0;
+    irq_enable_shadow = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    #1;
+    if (s_axis_tready || pready || m_axi_awvalid || m_axi_wvalid || m_axi_bready || irq)
+      $fatal(1, "a port is active right after reset assertion");
+    repeat (cycles) @(apb_cb);
+    #(DriveSkew);
+
+    // Setup phase in the first cycle after reset.
+    rst_n = 1'b1;
+    $display("reset released at cycle %0d", cycle);
+    apb_free_at = $realtime;
+    apb_back_to_back_saved = apb_back_to_back;
+    apb_back_to_back = 100;
+    apb_transfer(1'b1, 12'h008, 32'h1, data, error);
+    apb_back_to_back = apb_back_to_back_saved;
+    if (error) $fatal(1, "first write after reset failed");
+    apb_transfer(1'b0, 12'h008, 32'h0, data, error);
+    if (error || data != 32'h1) $fatal(1, "CTRL reads %h after reset write", data);
+    apb_transfer(1'b0, 12'h000, 32'h0, data, error);
+    if (error || data != 32'h4C4E5450) $fatal(1, "ID reads %h after reset", data);
+    apb_lock.put(1);
+
+    current_section++;
+    section_seen = 0;
+    ring_setup(0, 0);
+    poll_pause = 0;
+  endtask
+
+  task automatic run_host(input string path);
+    int fd;
+    string line;
+    string op;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [31:0] value;
+    longint unsigned base;
+    int count;
+    int limit;
+    int key;
+    bit error;
+    longint unsigned worst;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(line, fd) != 0) begin
+      if ($sscanf(line, "%s", op) != 1) continue;
+      if (trace_host && op != "#") $write("host %0d %s", cycle, line);
+      case (op)
+        "#": ;
+        "W", "WE": begin
+          void'($sscanf(line, "%s %h %h", op, addr, data));
+          apb_write(addr[11:0], data, error);
+          if (error != (op == "WE"))
+            $fatal(1, "write %h of %h: PSLVERR %0d, expected %0d", addr, data, error, op == "WE");
+        end
+        "WS": begin
+          void'($sscanf(line, "WS %h %h %h", addr, data, mask));
+          apb_write(addr[11:0], data, error, mask[3:0]);
+          if (error) $fatal(1, "write %h of %h with strobes %h: PSLVERR", addr, data, mask[3:0]);
+        end
+        "R": begin
+          void'($sscanf(line, "R %h %h %h", addr, data, mask));
+          apb_read(addr[11:0], value, error);
+          if (error) $fatal(1, "read %h: PSLVERR", addr);
+          if (mask == 0) $display("read %h = %h", addr, value);
+          if ((value & mask) != data)
+            $fatal(1, "read %h: %h, expected %h under mask %h", addr, value, data, mask);
+        end
+        "RE": begin
+          void'($sscanf(line, "RE %h", addr));
+          apb_read(addr[11:0], value, error);
+          if (!error) $fatal(1, "read %h: no PSLVERR", addr);
+        end
+        "POLL": begin
+          void'($sscanf(line, "POLL %h %h %h", addr, data, mask));
+          do begin
+            apb_read(addr[11:0], value, error);
+            repeat (8) @(posedge clk);
+          end while ((value & mask) != data);
+        end
+        "AT": begin
+          void'($sscanf(line, "AT %d", count));
+          while (cycle < longint'(count)) @(posedge clk);
+        end
+        "WAIT": begin
+          void'($sscanf(line, "WAIT %d", count));
+          repeat (count) @(posedge clk);
+        end
+        "SIGNAL": begin
+          void'($sscanf(line, "SIGNAL %d", key));
+          source.release_key[key] = 1;
+        end
+        "WAITSRC": begin
+          void'($sscanf(line, "WAITSRC %d", key));
+          while (!source.mark_reached[key]) @(posedge clk);
+        end
+        "WAITREP": begin
+          void'($sscanf(line, "WAITREP %d", count));
+          while (section_seen < count) @(posedge clk);
+        end
+        "STALL": begin
+          void'($sscanf(line, "STALL %d", count));
+          consumer_stall = (count != 0);
+        end
+        "RING": begin
+          // new geometry, polled again from RINGGO once the ring is enabled
+          void'($sscanf(line, "RING %h %d", base, count));
+          poll_pause = 1;
+          while (poller_busy) @(posedge clk);
+          ring_setup(base, count);
+        end
+        "RINGGO": poll_pause = 0;
+        "MEMERR": begin
+          void'($sscanf(line, "MEMERR %d %h %h %d", key, base, mask, count));
+          memory.error_base[key] = base;
+          memory.error_size[key] = mask;
+          memory.error_resp[key] = count[1:0];
+        end
+        "RESET": begin
+          void'($sscanf(line, "RESET %d", count));
+          do_reset(count);
+        end
+        "END": begin
+          void'($sscanf(line, "END %d %d", count, limit));
+          while (total_seen < count) @(posedge clk);
+          repeat (200) @(posedge clk);
+          poll_pause = 1;
+          repeat (4) @(posedge clk);
+          apb_read(RegRingProd, value, error);
+          if (value[19:0] != parsed) $fatal(1, "extra report after the last expected one");
+          worst = 0;
+          foreach (latency[i]) begin
+            $display("LATENCY report %0d tag %0d cycles %0d", latency_report[i], latency_tag[i],
+                     latency[i]);
+            if (latency[i] > worst) worst = latency[i];
+            if (limit > 0 && latency[i] > limit)
+              $fatal(1, "report %0d latency %0d above %0d cycles", latency_report[i], latency[i],
+                     limit);
+          end
+          $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles", total_seen,
+                   worst, cycle);
+          $fclose(fd);
+          return;
+        end
+        default: $fatal(1, "bad host line: %s", line);
+      endcase
+    end
+    $fatal(1, "host script ended without END");
+  endtask
+
+  initial begin
+    string name;
+    string dir;
+    string case_name;
+    string command;
+    int shard;
+    int per_shard;
+    if (!$value$plusargs("test_name=%s", name)) name = "top";
+    if (!$value$plusargs("test_dir=%s", dir)) dir = "build/verif/top";
+    void'($value$plusargs("dir=%s", dir));
+
+    // vectors from the case description
+    if ($value$plusargs("case=%s", case_name)) begin
+      command = $sformatf("python3 -m dv.stim.gen_test dv/tests/cases/%s.json --streams %0d --out %s",
+                          case_name, NUM_STREAMS, dir);
+      if ($value$plusargs("shard=%d", shard)) command = $sformatf("%s --shard %0d", command, shard);
+      if ($value$plusargs("per_shard=%d", per_shard))
+        command = $sformatf("%s --per-shard %0d", command, per_shard);
+      if ($system(command) != 0) $fatal(1, "vector generation failed: %s", command);
+    end
+    source.dir = dir;
+    source.start = 1;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("apb_b2b=%d", apb_back_to_back));
+    // debug only: lets a run continue past a known DUT assertion
+    if ($test$plusargs("dut_assert_off")) $assertoff(0, dut);
+    load_expected({dir, "/expect.txt"});
+    trace_host = $test$plusargs("trace_host");
+    if ($test$plusargs("dump")) dump_fd = $fopen({dir, "/records.txt"}, "w");
+    // Falling edge after time zero, so that the asynchronous reset is seen.
+    #(ClockHalf / 4);
+    rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    run_host({dir, "/host.txt"});
+    if (dump_fd != 0) $fclose(dump_fd);
+
+    // decisions against the float model, listed but not judged on one shard
+    if ($test$plusargs("agreement")) begin
+      if ($system({"python3 -m dv.stim.detection_report ", dir}) != 0)
+        $fatal(1, "detection report failed");
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule
