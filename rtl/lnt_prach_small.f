@@ -1,0 +1,44 @@
++incdir+rtl
+rtl/lnt_prach_pkg.sv
+rtl/lnt_ifft_pkg.sv
+rtl/lnt_zc_pkg.sv
+rtl/lnt_fifo.sv
+rtl/lnt_ram_sp.sv
+rtl/lnt_ram_1r1w.sv
+rtl/lnt_clk_gate.sv
+rtl/lnt_rst_sync.sv
+rtl/lnt_chol.sv
+rtl/lnt_chol_mac.sv
+rtl/lnt_chol_rsqrt.sv
+rtl/lnt_chol_rsqrt_table.sv
+rtl/lnt_comb.sv
+rtl/lnt_corr.sv
+rtl/lnt_cov.sv
+rtl/lnt_cov_lane.sv
+rtl/lnt_desc_q.sv
+rtl/lnt_det.sv
+rtl/lnt_det_acc.sv
+rtl/lnt_det_mult.sv
+rtl/lnt_det_norm.sv
+rtl/lnt_det_scan.sv
+rtl/lnt_det_thresh.sv
+rtl/lnt_ifft.sv
+rtl/lnt_ifft_delay.sv
+rtl/lnt_ifft_sdf.sv
+rtl/lnt_ifft_swap.sv
+rtl/lnt_ifft_tail.sv
+rtl/lnt_ifft_twiddle.sv
+rtl/lnt_ingress.sv
+rtl/lnt_occ_buf.sv
+rtl/lnt_pwr.sv
+rtl/lnt_regs.sv
+rtl/lnt_rpt.sv
+rtl/lnt_rpt_wdata.sv
+rtl/lnt_seq.sv
+rtl/lnt_seq_xf_pad.sv
+rtl/lnt_white.sv
+rtl/lnt_white_lane.sv
+rtl/lnt_white_out.sv
+rtl/lnt_zc.sv
+rtl/lnt_zc_table.sv
+rtl/lnt_prach_top.sv

@@ -1,0 +1,817 @@
+// ============================================================================
+// lnt_prach_top.sv : PRACH receiver top level
+// ============================================================================
+
+`include "lnt_assert.svh"
+
+module lnt_prach_top
+  import lnt_prach_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 16,
+    parameter int unsigned AXI_ADDR_W  = 40
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  test_en_i,
+    // sample stream
+    input  logic                  s_axis_tvalid_i,
+    output logic                  s_axis_tready_o,
+    input  logic [ AxisDataW-1:0] s_axis_tdata_i,
+    input  logic [ AxisUserW-1:0] s_axis_tuser_i,
+    input  logic                  s_axis_tlast_i,
+    // APB4 completer
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [  ApbAddrW-1:0] paddr_i,
+    input  logic [  ApbDataW-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [  ApbDataW-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
+    // AXI4 manager, write channels only
+    output logic [    AxiIdW-1:0] m_axi_awid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [           7:0] m_axi_awlen_o,
+    output logic [           2:0] m_axi_awsize_o,
+    output logic [           1:0] m_axi_awburst_o,
+    output logic [           3:0] m_axi_awcache_o,
+    output logic [           2:0] m_axi_awprot_o,
+    output logic                  m_axi_awvalid_o,
+    input  logic                  m_axi_awready_i,
+    output logic [  AxiDataW-1:0] m_axi_wdata_o,
+    output logic [  AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                  m_axi_wlast_o,
+    output logic                  m_axi_wvalid_o,
+    input  logic                  m_axi_wready_i,
+    input  logic [    AxiIdW-1:0] m_axi_bid_i,
+    input  logic [           1:0] m_axi_bresp_i,
+    input  logic                  m_axi_bvalid_i,
+    output logic                  m_axi_bready_o,
+    output logic                  irq_o
+);
+
+  localparam int unsigned Lanes = (NUM_STREAMS == 16) ? 2 : 1;
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  // Port handshakes before the reset qualifier
+  logic                                     pready_unit;
+  logic                                     irq_unit;
+  logic                                     s_axis_tready_unit;
+  logic                                     m_axi_awvalid_unit;
+  logic                                     m_axi_wvalid_unit;
+  logic                                     m_axi_bready_unit;
+
+  // Reset and clocks
+  logic                                     rst_n;
+  logic                                     gate_open;
+  logic                                     rst_sync_n;
+  logic                                     dom_clk            [ NumDomains];
+  domain_mask_t                             dom_req;
+  domain_mask_t                             dom_en;
+  logic           [                    3:0] gated_sel;
+  logic           [                   31:0] gated_count;
+
+  // Register file and descriptor queue
+  logic                                     bank_wake;
+  logic                                     store_wake;
+  logic                                     push;
+  occ_cfg_t                                 stage_cfg;
+  logic                                     root_we;
+  logic           [                    5:0] root_windex;
+  logic           [              RootW-1:0] root_wvalue;
+  logic                                     push_done;
+  logic           [                    3:0] push_reason;
+  logic           [                    4:0] queue_count;
+  logic                                     enable;
+  logic                                     abort;
+  logic           [               TagW-1:0] abort_tag;
+  logic                                     abort_miss;
+  logic                                     discard;
+  logic                                     idle;
+  logic                                     ring_enable;
+  logic           [         AXI_ADDR_W-1:0] ring_base;
+  logic           [           RingIdxW-1:0] ring_size;
+  logic           [           RingIdxW-1:0] ring_cons;
+  logic                                     ring_reload;
+  logic                                     resume;
+  logic           [           RingIdxW-1:0] ring_prod;
+  logic                                     ring_full;
+  logic                                     halted;
+  logic                                     bus_error;
+  logic                                     report_done;
+  occ_status_e                              report_status;
+  occ_cfg_t                                 entry_cfg          [ QueueDepth];
+  logic           [            QueueIdxW:0] wr_ptr;
+  logic           [            QueueIdxW:0] data_ptr;
+  logic                                     data_adv;
+  logic                                     root_re;
+  logic           [          RootSlotW-1:0] root_slot;
+  logic           [                    5:0] root_rindex;
+  logic           [              RootW-1:0] root_value;
+
+  // Ingress and buffer
+  logic                                     ingress_wake;
+  logic                                     ingress_active;
+  logic           [         QueueDepth-1:0] aborted;
+  logic           [                    1:0] half_free;
+  logic                                     claim;
+  logic                                     claim_half;
+  logic           [               TagW-1:0] claim_tag;
+  logic           [          QueueIdxW-1:0] claim_index;
+  logic                                     handover;
+  logic                                     in_release;
+  logic                                     own_half;
+  logic           [               TagW-1:0] own_tag;
+  logic           [          QueueIdxW-1:0] own_index;
+  buf_req_t                                 in_req;
+  logic                                     in_half;
+  logic           [$clog2(NUM_STREAMS)-1:0] in_bank;
+  logic                                     result_valid;
+  logic                                     result_ready;
+  ingress_done_t                            result;
+  logic           [                    1:0] proc_release;
+  logic           [               TagW-1:0] proc_release_tag   [          2];
+  logic           [          QueueIdxW-1:0] proc_release_index [          2];
+  buf_req_t                                 proc_req           [          2] [   NUM_STREAMS];
+  buf_word_t                                proc_rdata         [          2] [   NUM_STREAMS];
+  logic                                     white_half;
+  logic                                     corr_half;
+
+  // Sequencer
+  domain_mask_t                             seq_wake;
+
+  // Covariance and Cholesky
+  logic                                     cov_start;
+  logic                                     cov_flush;
+  occ_ctx_t                                 cov_ctx;
+  logic                                     cov_busy;
+  logic                                     cov_done;
+  buf_req_t                                 cov_req            [NUM_STREAMS];
+  buf_word_t                                cov_rdata          [NUM_STREAMS];
+  logic                                     rdd_valid;
+  logic                                     rdd_ready;
+  rdd_entry_t                               rdd;
+  logic                                     chol_start;
+  logic                                     chol_flush;
+  logic                                     chol_busy;
+  logic                                     chol_done;
+  logic                                     chol_rdd_ready;
+  logic                                     chol_factor_valid;
+  logic                                     chol_factor_ready;
+  factor_entry_t                            factor;
+  factor_status_t                           factor_status;
+  // Failed attempts and report tags are for tests and coverage only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     pivot_fail;
+  logic           [               TagW-1:0] report_tag;
+  logic           [            QueueIdxW:0] rd_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Combiner and whitener
+  logic                                     comb_start;
+  logic                                     comb_flush;
+  occ_ctx_t                                 white_ctx;
+  logic                                     comb_busy;
+  logic                                     comb_done;
+  buf_req_t                                 comb_req           [NUM_STREAMS];
+  buf_word_t                                comb_rdata         [NUM_STREAMS];
+  logic                                     beat_valid;
+  logic                                     beat_ready;
+  comb_meta_t                               beat_meta;
+  iq15_t                                    beat_data          [NUM_STREAMS] [SamplesPerBeat];
+  logic                                     wb_valid;
+  logic                                     wb_ready;
+  buf_req_t                                 wb_req             [NUM_STREAMS];
+  logic                                     white_start;
+  logic                                     white_flush;
+  logic                                     white_busy;
+  logic                                     white_done;
+  logic                                     white_factor_valid;
+  logic                                     white_factor_ready;
+  rexp_wr_t                                 rexp_wr;
+  wexp_t                                    white_exp_max;
+  logic                                     white_sat;
+
+  // Correlator and inverse FFT
+  logic                                     corr_start;
+  logic                                     corr_flush;
+  occ_ctx_t                                 corr_ctx;
+  logic                                     corr_busy;
+  logic                                     corr_done;
+  buf_req_t                                 corr_req           [NUM_STREAMS];
+  buf_word_t                                corr_rdata         [NUM_STREAMS];
+  logic           [               RowW-1:0] rexp_row           [      Lanes];
+  wexp_t                                    rexp               [      Lanes];
+  logic                                     xf_valid;
+  logic                                     xf_ready;
+  cplx18_t                                  xf_data            [      Lanes] [SamplesPerBeat];
+  xf_meta_t                                 xf_meta;
+  logic                                     xf_long;
+  logic                                     xf_first;
+  logic                                     xf_last;
+  logic                                     ifft_in_valid;
+  logic                                     ifft_in_ready;
+  cplx18_t                                  ifft_in_data       [      Lanes] [SamplesPerBeat];
+  xf_meta_t                                 ifft_in_meta;
+  logic                                     ifft_in_long;
+  logic                                     ifft_in_first;
+  logic                                     ifft_in_last;
+  logic                                     ifft_busy;
+  logic                                     ifft_out_valid;
+  logic                                     ifft_out_ready;
+  cplx18_t                                  ifft_out_data      [      Lanes] [SamplesPerBeat];
+  logic           [           PdpWordW-1:0] ifft_out_word;
+  xf_meta_t                                 ifft_out_meta;
+  logic                                     ifft_out_first;
+  logic                                     ifft_out_last;
+
+  // Detector and report writer
+  logic                                     det_busy;
+  logic                                     job_valid;
+  logic                                     job_ready;
+  det_job_t                                 job;
+  logic                                     det_flush;
+  logic           [               TagW-1:0] det_flush_tag;
+  logic                                     det_in_ready;
+  logic                                     rec_valid;
+  logic                                     rec_ready;
+  record_t                                  rec;
+  logic                                     report_start;
+  logic                                     rpt_busy;
+  logic                                     rpt_rec_ready;
+
+  // Cross-domain handshakes
+  logic                                     rdd_link;
+  logic                                     pdp_long;
+  logic                                     pdp_link;
+  logic                                     rec_link;
+
+  // --------------------------------------------------------------------------
+  // Reset and power
+  // --------------------------------------------------------------------------
+
+  lnt_rst_sync u_rst_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(test_en_i),
+      .rst_no     (rst_sync_n)
+  );
+
+  // The input reset is ANDed in so that reset is asserted from time zero in
+  // simulation, before the synchronizer flops have seen a clock edge. Release
+  // still comes from the synchronizer.
+  assign rst_n = rst_sync_n && rst_ni;
+
+  // Every domain runs from the cycle after its request, so the sequencer
+  // raises its requests one cycle ahead of a start.
+  always_comb begin
+    dom_req              = seq_wake;
+    dom_req[DOM_REGS]    = bank_wake;
+    dom_req[DOM_DESC]    = store_wake || seq_wake[DOM_DESC] || corr_busy;
+    dom_req[DOM_INGRESS] = ingress_wake;
+    dom_req[DOM_BUFFER]  = ingress_wake || seq_wake[DOM_BUFFER];
+    dom_req[DOM_COV]     = seq_wake[DOM_COV] || cov_busy;
+    dom_req[DOM_CHOL]    = seq_wake[DOM_CHOL] || chol_busy;
+    dom_req[DOM_WHITE]   = seq_wake[DOM_WHITE] || comb_busy || white_busy;
+    dom_req[DOM_CORR]    = seq_wake[DOM_CORR] || corr_busy;
+    dom_req[DOM_IFFT]    = seq_wake[DOM_IFFT] || ifft_busy || xf_valid;
+    dom_req[DOM_DET]     = seq_wake[DOM_DET] || det_busy || ifft_out_valid;
+    // A register write may pulse the ring reload or resume, so the writer
+    // clock runs in the cycle after every register bank write.
+    dom_req[DOM_RPT]     = rpt_busy || rec_valid || dom_en[DOM_REGS];
+  end
+
+  // The clock gates are held open in reset so that every gated flop sees
+  // clock edges while its reset is low. This keeps simulation of the gated
+  // domains independent of the reset having a falling edge.
+  assign gate_open = test_en_i || !rst_n;
+
+  lnt_pwr #(
+      .NumDomains(NumDomains)
+  ) u_pwr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .test_en_i    (gate_open),
+      .req_i        (dom_req),
+      .clk_o        (dom_clk),
+      .en_o         (dom_en),
+      .gated_sel_i  (gated_sel),
+      .gated_count_o(gated_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Register file and descriptor queue
+  // --------------------------------------------------------------------------
+
+  lnt_regs #(
+      .NumStreams(NUM_STREAMS),
+      .AxiAddrW  (AXI_ADDR_W)
+  ) u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .clk_bank_i     (dom_clk[DOM_REGS]),
+      .bank_wake_o    (bank_wake),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_unit),
+      .pslverr_o      (pslverr_o),
+      .push_o         (push),
+      .stage_cfg_o    (stage_cfg),
+      .root_we_o      (root_we),
+      .root_index_o   (root_windex),
+      .root_value_o   (root_wvalue),
+      .push_done_i    (push_done),
+      .push_reason_i  (push_reason),
+      .queue_count_i  (queue_count),
+      .enable_o       (enable),
+      .abort_o        (abort),
+      .abort_tag_o    (abort_tag),
+      .abort_miss_i   (abort_miss),
+      .discard_i      (discard),
+      .idle_i         (idle),
+      .ring_enable_o  (ring_enable),
+      .ring_base_o    (ring_base),
+      .ring_size_o    (ring_size),
+      .ring_cons_o    (ring_cons),
+      .ring_reload_o  (ring_reload),
+      .resume_o       (resume),
+      .ring_prod_i    (ring_prod),
+      .ring_full_i    (ring_full),
+      .halted_i       (halted),
+      .bus_error_i    (bus_error),
+      .report_done_i  (report_done),
+      .report_status_i(report_status),
+      .writer_busy_i  (rpt_busy),
+      .gated_sel_o    (gated_sel),
+      .gated_count_i  (gated_count),
+      .irq_o          (irq_unit)
+  );
+
+  lnt_desc_q #(
+      .NumStreams(NUM_STREAMS)
+  ) u_desc_q (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .clk_store_i  (dom_clk[DOM_DESC]),
+      .store_wake_o (store_wake),
+      .enable_i     (enable),
+      .push_i       (push),
+      .push_cfg_i   (stage_cfg),
+      .root_we_i    (root_we),
+      .root_windex_i(root_windex),
+      .root_wvalue_i(root_wvalue),
+      .push_done_o  (push_done),
+      .push_reason_o(push_reason),
+      .count_o      (queue_count),
+      .entry_cfg_o  (entry_cfg),
+      .wr_ptr_o     (wr_ptr),
+      .data_ptr_o   (data_ptr),
+      .rd_ptr_o     (rd_ptr),
+      .data_adv_i   (data_adv),
+      .free_i       (report_done),
+      .root_re_i    (root_re),
+      .root_slot_i  (root_slot),
+      .root_rindex_i(root_rindex),
+      .root_o       (root_value)
+  );
+
+  // --------------------------------------------------------------------------
+  // Ingress and occasion buffer
+  // --------------------------------------------------------------------------
+
+  lnt_ingress #(
+      .NumStreams(NUM_STREAMS)
+  ) u_ingress (
+      .clk_i          (dom_clk[DOM_INGRESS]),
+      .rst_ni         (rst_n),
+      .domain_en_i    (dom_en[DOM_INGRESS]),
+      .wake_o         (ingress_wake),
+      .active_o       (ingress_active),
+      .s_axis_tvalid_i(s_axis_tvalid_i),
+      .s_axis_tready_o(s_axis_tready_unit),
+      .s_axis_tdata_i (s_axis_tdata_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
+      .s_axis_tlast_i (s_axis_tlast_i),
+      .entry_cfg_i    (entry_cfg),
+      .wr_ptr_i       (wr_ptr),
+      .data_ptr_i     (data_ptr),
+      .data_adv_o     (data_adv),
+      .aborted_i      (aborted),
+      .discard_o      (discard),
+      .half_free_i    (half_free),
+      .claim_o        (claim),
+      .claim_half_o   (claim_half),
+      .claim_tag_o    (claim_tag),
+      .claim_index_o  (claim_index),
+      .handover_o     (handover),
+      .release_o      (in_release),
+      .own_half_o     (own_half),
+      .own_tag_o      (own_tag),
+      .own_index_o    (own_index),
+      .buf_req_o      (in_req),
+      .buf_half_o     (in_half),
+      .buf_bank_o     (in_bank),
+      .done_valid_o   (result_valid),
+      .done_ready_i   (result_ready),
+      .done_o         (result)
+  );
+
+  lnt_occ_buf #(
+      .NumStreams(NUM_STREAMS),
+      .Lanes     (Lanes)
+  ) u_occ_buf (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .clk_mem_i           (dom_clk[DOM_BUFFER]),
+      .in_req_i            (in_req),
+      .in_half_i           (in_half),
+      .in_bank_i           (in_bank),
+      .proc_req_i          (proc_req),
+      .proc_rdata_o        (proc_rdata),
+      .rexp_wr_i           (rexp_wr),
+      .rexp_wr_half_i      (white_half),
+      .rexp_rd_half_i      (corr_half),
+      .rexp_rd_row_i       (rexp_row),
+      .rexp_rd_o           (rexp),
+      .claim_i             (claim),
+      .claim_half_i        (claim_half),
+      .claim_tag_i         (claim_tag),
+      .claim_index_i       (claim_index),
+      .in_handover_i       (handover),
+      .in_release_i        (in_release),
+      .in_half_sel_i       (own_half),
+      .in_tag_i            (own_tag),
+      .in_index_i          (own_index),
+      .proc_release_i      (proc_release),
+      .proc_release_tag_i  (proc_release_tag),
+      .proc_release_index_i(proc_release_index),
+      .half_free_o         (half_free)
+  );
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+
+  lnt_seq #(
+      .NumStreams(NUM_STREAMS),
+      .Lanes     (Lanes)
+  ) u_seq (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .domain_en_i         (dom_en),
+      .wake_o              (seq_wake),
+      .idle_o              (idle),
+      .result_valid_i      (result_valid),
+      .result_ready_o      (result_ready),
+      .result_i            (result),
+      .ingress_active_i    (ingress_active),
+      .entry_cfg_i         (entry_cfg),
+      .wr_ptr_i            (wr_ptr),
+      .rd_index_i          (rd_ptr[QueueIdxW-1:0]),
+      .queue_count_i       (queue_count),
+      .aborted_o           (aborted),
+      .abort_i             (abort),
+      .abort_tag_i         (abort_tag),
+      .abort_miss_o        (abort_miss),
+      .report_start_i      (report_start),
+      .report_done_i       (report_done),
+      .writer_busy_i       (rpt_busy),
+      .release_o           (proc_release),
+      .release_tag_o       (proc_release_tag),
+      .release_index_o     (proc_release_index),
+      .buf_req_o           (proc_req),
+      .buf_rdata_i         (proc_rdata),
+      .white_half_o        (white_half),
+      .corr_half_o         (corr_half),
+      .cov_start_o         (cov_start),
+      .cov_flush_o         (cov_flush),
+      .cov_ctx_o           (cov_ctx),
+      .cov_busy_i          (cov_busy),
+      .cov_done_i          (cov_done),
+      .cov_buf_req_i       (cov_req),
+      .cov_buf_rdata_o     (cov_rdata),
+      .chol_start_o        (chol_start),
+      .chol_flush_o        (chol_flush),
+      .chol_busy_i         (chol_busy),
+      .chol_done_i         (chol_done),
+      .chol_factor_valid_i (chol_factor_valid),
+      .chol_factor_ready_o (chol_factor_ready),
+      .chol_factor_last_i  (factor.last),
+      .chol_status_i       (factor_status),
+      .comb_start_o        (comb_start),
+      .comb_flush_o        (comb_flush),
+      .white_ctx_o         (white_ctx),
+      .comb_busy_i         (comb_busy),
+      .comb_done_i         (comb_done),
+      .comb_buf_req_i      (comb_req),
+      .comb_buf_rdata_o    (comb_rdata),
+      .white_start_o       (white_start),
+      .white_flush_o       (white_flush),
+      .white_busy_i        (white_busy),
+      .white_done_i        (white_done),
+      .white_factor_valid_o(white_factor_valid),
+      .white_factor_ready_i(white_factor_ready),
+      .white_exp_max_i     (white_exp_max),
+      .white_sat_i         (white_sat),
+      .corr_start_o        (corr_start),
+      .corr_flush_o        (corr_flush),
+      .corr_ctx_o          (corr_ctx),
+      .corr_busy_i         (corr_busy),
+      .corr_done_i         (corr_done),
+      .corr_buf_req_i      (corr_req),
+      .corr_buf_rdata_o    (corr_rdata),
+      .xf_valid_i          (xf_valid),
+      .xf_ready_o          (xf_ready),
+      .xf_data_i           (xf_data),
+      .xf_meta_i           (xf_meta),
+      .xf_long_i           (xf_long),
+      .xf_first_i          (xf_first),
+      .xf_last_i           (xf_last),
+      .ifft_valid_o        (ifft_in_valid),
+      .ifft_ready_i        (ifft_in_ready),
+      .ifft_data_o         (ifft_in_data),
+      .ifft_meta_o         (ifft_in_meta),
+      .ifft_long_o         (ifft_in_long),
+      .ifft_first_o        (ifft_in_first),
+      .ifft_last_o         (ifft_in_last),
+      .pdp_fire_i          (ifft_out_valid && ifft_out_ready),
+      .pdp_last_i          (ifft_out_last),
+      .pdp_long_o          (pdp_long),
+      .job_valid_o         (job_valid),
+      .job_ready_i         (job_ready),
+      .job_o               (job),
+      .det_flush_o         (det_flush),
+      .det_flush_tag_o     (det_flush_tag)
+  );
+
+  // --------------------------------------------------------------------------
+  // Covariance and Cholesky
+  // --------------------------------------------------------------------------
+
+  // Transfers between two domains happen only while both clocks run
+  assign rdd_link  = dom_en[DOM_COV] && dom_en[DOM_CHOL];
+  assign rdd_ready = chol_rdd_ready && rdd_link;
+
+  lnt_cov #(
+      .NumStreams(NUM_STREAMS)
+  ) u_cov (
+      .clk_i      (dom_clk[DOM_COV]),
+      .rst_ni     (rst_n),
+      .start_i    (cov_start),
+      .ctx_i      (cov_ctx),
+      .flush_i    (cov_flush),
+      .busy_o     (cov_busy),
+      .done_o     (cov_done),
+      .buf_req_o  (cov_req),
+      .buf_rdata_i(cov_rdata),
+      .rdd_valid_o(rdd_valid),
+      .rdd_ready_i(rdd_ready),
+      .rdd_o      (rdd)
+  );
+
+  lnt_chol #(
+      .NumStreams(NUM_STREAMS)
+  ) u_chol (
+      .clk_i         (dom_clk[DOM_CHOL]),
+      .rst_ni        (rst_n),
+      .start_i       (chol_start),
+      .ctx_i         (cov_ctx),
+      .flush_i       (chol_flush),
+      .busy_o        (chol_busy),
+      .done_o        (chol_done),
+      .rdd_valid_i   (rdd_valid && rdd_link),
+      .rdd_ready_o   (chol_rdd_ready),
+      .rdd_i         (rdd),
+      .factor_valid_o(chol_factor_valid),
+      .factor_ready_i(chol_factor_ready),
+      .factor_o      (factor),
+      .status_o      (factor_status),
+      .pivot_fail_o  (pivot_fail)
+  );
+
+  // --------------------------------------------------------------------------
+  // Combiner and whitener
+  // --------------------------------------------------------------------------
+
+  lnt_comb #(
+      .NumStreams(NUM_STREAMS)
+  ) u_comb (
+      .clk_i       (dom_clk[DOM_WHITE]),
+      .rst_ni      (rst_n),
+      .start_i     (comb_start),
+      .ctx_i       (white_ctx),
+      .flush_i     (comb_flush),
+      .busy_o      (comb_busy),
+      .done_o      (comb_done),
+      .buf_req_o   (comb_req),
+      .buf_rdata_i (comb_rdata),
+      .beat_valid_o(beat_valid),
+      .beat_ready_i(beat_ready),
+      .beat_meta_o (beat_meta),
+      .beat_data_o (beat_data),
+      .wb_valid_i  (wb_valid),
+      .wb_ready_o  (wb_ready),
+      .wb_req_i    (wb_req)
+  );
+
+  lnt_white #(
+      .NumStreams(NUM_STREAMS)
+  ) u_white (
+      .clk_i          (dom_clk[DOM_WHITE]),
+      .rst_ni         (rst_n),
+      .start_i        (white_start),
+      .ctx_i          (white_ctx),
+      .flush_i        (white_flush),
+      .busy_o         (white_busy),
+      .done_o         (white_done),
+      .factor_valid_i (white_factor_valid),
+      .factor_ready_o (white_factor_ready),
+      .factor_i       (factor),
+      .factor_status_i(factor_status),
+      .beat_valid_i   (beat_valid),
+      .beat_ready_o   (beat_ready),
+      .beat_meta_i    (beat_meta),
+      .beat_data_i    (beat_data),
+      .wb_valid_o     (wb_valid),
+      .wb_ready_i     (wb_ready),
+      .wb_req_o       (wb_req),
+      .rexp_wr_o      (rexp_wr),
+      .white_exp_max_o(white_exp_max),
+      .white_sat_o    (white_sat)
+  );
+
+  // --------------------------------------------------------------------------
+  // Correlator and inverse FFT
+  // --------------------------------------------------------------------------
+
+  lnt_corr #(
+      .NumStreams(NUM_STREAMS),
+      .Lanes     (Lanes)
+  ) u_corr (
+      .clk_i       (dom_clk[DOM_CORR]),
+      .rst_ni      (rst_n),
+      .start_i     (corr_start),
+      .ctx_i       (corr_ctx),
+      .flush_i     (corr_flush),
+      .busy_o      (corr_busy),
+      .done_o      (corr_done),
+      .buf_req_o   (corr_req),
+      .buf_rdata_i (corr_rdata),
+      .rexp_row_o  (rexp_row),
+      .rexp_i      (rexp),
+      .root_re_o   (root_re),
+      .root_slot_o (root_slot),
+      .root_index_o(root_rindex),
+      .root_i      (root_value),
+      .xf_valid_o  (xf_valid),
+      .xf_ready_i  (xf_ready),
+      .xf_data_o   (xf_data),
+      .xf_meta_o   (xf_meta),
+      .xf_long_o   (xf_long),
+      .xf_first_o  (xf_first),
+      .xf_last_o   (xf_last)
+  );
+
+  lnt_ifft #(
+      .Lanes(Lanes)
+  ) u_ifft (
+      .clk_i      (dom_clk[DOM_IFFT]),
+      .rst_ni     (rst_n),
+      .busy_o     (ifft_busy),
+      .in_valid_i (ifft_in_valid),
+      .in_ready_o (ifft_in_ready),
+      .in_data_i  (ifft_in_data),
+      .in_meta_i  (ifft_in_meta),
+      .in_long_i  (ifft_in_long),
+      .in_first_i (ifft_in_first),
+      .in_last_i  (ifft_in_last),
+      .out_valid_o(ifft_out_valid),
+      .out_ready_i(ifft_out_ready),
+      .out_data_o (ifft_out_data),
+      .out_word_o (ifft_out_word),
+      .out_meta_o (ifft_out_meta),
+      .out_first_o(ifft_out_first),
+      .out_last_o (ifft_out_last)
+  );
+
+  // --------------------------------------------------------------------------
+  // Detector and report writer
+  // --------------------------------------------------------------------------
+
+  assign pdp_link = dom_en[DOM_IFFT] && dom_en[DOM_DET];
+  assign ifft_out_ready = det_in_ready && pdp_link;
+
+  lnt_det #(
+      .Lanes(Lanes)
+  ) u_det (
+      .clk_i         (dom_clk[DOM_DET]),
+      .rst_ni        (rst_n),
+      .busy_o        (det_busy),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .flush_i       (det_flush),
+      .flush_tag_i   (det_flush_tag),
+      .in_valid_i    (ifft_out_valid && pdp_link),
+      .in_ready_o    (det_in_ready),
+      .in_data_i     (ifft_out_data),
+      .in_word_i     (ifft_out_word),
+      .in_meta_i     (ifft_out_meta),
+      .in_long_i     (pdp_long),
+      .in_first_i    (ifft_out_first),
+      .in_last_i     (ifft_out_last),
+      .rec_valid_o   (rec_valid),
+      .rec_ready_i   (rec_ready),
+      .rec_o         (rec),
+      .report_start_o(report_start),
+      .report_tag_o  (report_tag)
+  );
+
+  assign rec_link  = dom_en[DOM_DET] && dom_en[DOM_RPT];
+  assign rec_ready = rpt_rec_ready && rec_link;
+
+  lnt_rpt #(
+      .AxiAddrW(AXI_ADDR_W)
+  ) u_rpt (
+      .clk_i          (dom_clk[DOM_RPT]),
+      .rst_ni         (rst_n),
+      .busy_o         (rpt_busy),
+      .rec_valid_i    (rec_valid && rec_link),
+      .rec_ready_o    (rpt_rec_ready),
+      .rec_i          (rec),
+      .ring_enable_i  (ring_enable),
+      .ring_base_i    (ring_base),
+      .ring_size_i    (ring_size),
+      .ring_cons_i    (ring_cons),
+      .ring_reload_i  (ring_reload),
+      .resume_i       (resume),
+      .ring_prod_o    (ring_prod),
+      .ring_full_o    (ring_full),
+      .halted_o       (halted),
+      .bus_error_o    (bus_error),
+      .report_done_o  (report_done),
+      .report_status_o(report_status),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_unit),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_unit),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_unit)
+  );
+
+  // --------------------------------------------------------------------------
+  // Port qualifiers
+  // --------------------------------------------------------------------------
+
+  // Handshake outputs and the interrupt are forced low in reset, independent
+  // of the state of the unit flops before the first clock edge.
+  assign pready_o        = pready_unit && rst_ni;
+  assign irq_o           = irq_unit && rst_ni;
+  assign s_axis_tready_o = s_axis_tready_unit && rst_n;
+  assign m_axi_awvalid_o = m_axi_awvalid_unit && rst_n;
+  assign m_axi_wvalid_o  = m_axi_wvalid_unit && rst_n;
+  assign m_axi_bready_o  = m_axi_bready_unit && rst_n;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  // A unit with work in hand always has its clock
+  `LNT_ASSERT_CLK(IngressClocked_A, ingress_active |-> dom_en[DOM_INGRESS], clk_i, rst_n)
+  `LNT_ASSERT_CLK(CovClocked_A, cov_busy |-> dom_en[DOM_COV], clk_i, rst_n)
+  `LNT_ASSERT_CLK(CholClocked_A, chol_busy |-> dom_en[DOM_CHOL], clk_i, rst_n)
+  `LNT_ASSERT_CLK(WhiteClocked_A, comb_busy || white_busy |-> dom_en[DOM_WHITE], clk_i, rst_n)
+  `LNT_ASSERT_CLK(CorrClocked_A, corr_busy |-> dom_en[DOM_CORR] && dom_en[DOM_DESC], clk_i, rst_n)
+  `LNT_ASSERT_CLK(IfftClocked_A, ifft_busy |-> dom_en[DOM_IFFT], clk_i, rst_n)
+  `LNT_ASSERT_CLK(DetClocked_A, det_busy |-> dom_en[DOM_DET], clk_i, rst_n)
+  `LNT_ASSERT_CLK(RptClocked_A, rpt_busy |-> dom_en[DOM_RPT], clk_i, rst_n)
+
+  `LNT_ASSERT_CLK(RddStable_A, rdd_valid && !rdd_ready |=> $stable(rdd), clk_i, rst_n)
+  `LNT_ASSERT_CLK(RecStable_A, rec_valid && !rec_ready |=> $stable(rec), clk_i, rst_n)
+  `LNT_ASSERT_CLK(PdpStable_A, ifft_out_valid && !ifft_out_ready |=> $stable(ifft_out_meta), clk_i,
+                  rst_n)
+
+endmodule
