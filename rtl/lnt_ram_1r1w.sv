@@ -183,10 +183,14 @@ module lnt_ram_1r1w #(
   // Assertions
   // --------------------------------------------------------------------------
 
+  // Every check looks one edge ahead, so the first clock edge is never
+  // checked. A gated domain whose reset was already low at time zero only
+  // takes its reset values at that edge.
+
   `LNT_ASSERT_INIT(DepthMin_A, Depth >= 2)
   `LNT_ASSERT_INIT(WidthMin_A, Width >= 1)
-  `LNT_ASSERT_CLK(EnableKnown_A, !$isunknown({we_i, re_i}), clk_i, 1'b1)
-  `LNT_ASSERT_CLK(WriteAddrInRange_A, we_i |-> 32'(waddr_i) < Depth, clk_i, 1'b1)
-  `LNT_ASSERT_CLK(ReadAddrInRange_A, re_i |-> 32'(raddr_i) < Depth, clk_i, 1'b1)
+  `LNT_ASSERT_CLK(EnableKnown_A, 1'b1 |=> !$isunknown({we_i, re_i}), clk_i, 1'b1)
+  `LNT_ASSERT_CLK(WriteAddrInRange_A, 1'b1 |=> !(we_i) || (32'(waddr_i) < Depth), clk_i, 1'b1)
+  `LNT_ASSERT_CLK(ReadAddrInRange_A, 1'b1 |=> !(re_i) || (32'(raddr_i) < Depth), clk_i, 1'b1)
 
 endmodule

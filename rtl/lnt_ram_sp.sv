@@ -129,10 +129,14 @@ module lnt_ram_sp #(
   // Assertions
   // --------------------------------------------------------------------------
 
+  // Every check looks one edge ahead, so the first clock edge is never
+  // checked. A gated domain whose reset was already low at time zero only
+  // takes its reset values at that edge.
+
   `LNT_ASSERT_INIT(DepthMin_A, Depth >= 2)
   `LNT_ASSERT_INIT(WidthMin_A, Width >= 1)
-  `LNT_ASSERT_CLK(EnableKnown_A, !$isunknown(en_i), clk_i, 1'b1)
-  `LNT_ASSERT_CLK(AccessKnown_A, en_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
-  `LNT_ASSERT_CLK(AddrInRange_A, en_i |-> 32'(addr_i) < Depth, clk_i, 1'b1)
+  `LNT_ASSERT_CLK(EnableKnown_A, 1'b1 |=> !$isunknown(en_i), clk_i, 1'b1)
+  `LNT_ASSERT_CLK(AccessKnown_A, 1'b1 |=> !(en_i) || (!$isunknown({we_i, addr_i})), clk_i, 1'b1)
+  `LNT_ASSERT_CLK(AddrInRange_A, 1'b1 |=> !(en_i) || (32'(addr_i) < Depth), clk_i, 1'b1)
 
 endmodule
