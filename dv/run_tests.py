@@ -158,7 +158,8 @@ def run_test(test, builder):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("-f", "--filter", default="*", help="glob on test names")
+    parser.add_argument("-f", "--filter", default="*",
+                        help="globs on test names, separated by commas")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     options = parser.parse_args()
 
@@ -167,7 +168,8 @@ def main():
     except ValueError as error:
         print(f"run_tests: {error}")
         return 1
-    tests = [t for t in tests if fnmatch.fnmatch(t.name, options.filter)]
+    patterns = options.filter.split(",")
+    tests = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in patterns)]
     if options.list:
         for test in tests:
             print(f"{test.name:32} {test.kind:4} {'known_fail' if test.known_fail else ''}")

@@ -277,6 +277,8 @@ class Scenario:
         if expect_reason is not None:
             assert reason == expect_reason, (name, reason, expect_reason)
         result = (1 if reason == 0 else 0) | (reason << 4) | ((desc.tag & 0xFF) << 8)
+        # the push result is visible from the second cycle after the push write
+        self.wait(1)
         self.read(REG_PUSH_RESULT, result, 0xFFFF)
         if reason == 0:
             self.root_written = [False] * 64
