@@ -89,6 +89,7 @@ module lnt_ingress
   logic [          2:0] streams_log2_q;
   logic [  SymbolW-1:0] symbols_q;
   lra_e                 lra_q;
+  logic [    KbarW-1:0] kbar_q;
   logic [ TimeoutW-1:0] timeout_q;
   logic [RowCountW-1:0] row_total_q;
   logic good_d, good_q;
@@ -134,6 +135,7 @@ module lnt_ingress
   iq16_t       [SamplesPerBeat-1:0] s1_in;
   iq15_t       [SamplesPerBeat-1:0] s1_mant;
   logic                             s1_fits;
+  logic        [SamplesPerBeat-1:0] s1_in_seq;
   logic                             s1_sat;
   wexp_t                            s1_wexp;
   logic        [     BankAddrW-1:0] s1_addr;
@@ -357,6 +359,7 @@ module lnt_ingress
       streams_log2_q <= '0;
       symbols_q      <= '0;
       lra_q          <= LRA_139;
+      kbar_q         <= '0;
       timeout_q      <= '0;
       row_total_q    <= '0;
     end else begin
@@ -373,6 +376,7 @@ module lnt_ingress
         streams_log2_q <= entry_cfg_i[head_idx].streams_log2;
         symbols_q <= entry_cfg_i[head_idx].symbols;
         lra_q <= entry_cfg_i[head_idx].lra;
+        kbar_q <= entry_cfg_i[head_idx].kbar;
         timeout_q <= entry_cfg_i[head_idx].timeout;
         row_total_q    <= RowCountW'(entry_cfg_i[head_idx].symbols)
                           << entry_cfg_i[head_idx].streams_log2;
@@ -496,12 +500,24 @@ module lnt_ingress
 
   assign s1_in = s1_data_q;
 
+  // Sequence lanes of the beat
+  always_comb begin
+    for (int j = 0; j < SamplesPerBeat; j++) begin
+      logic [BeatW+1:0] subcarrier;
+      subcarrier = {s1_beat, 2'(j)};
+      s1_in_seq[j] = (subcarrier >= (BeatW + 2)'(kbar_q))
+                  && (subcarrier < (BeatW + 2)'(kbar_q) + (BeatW + 2)'(lra_length(lra_q)));
+    end
+  end
+
+  // Guard lanes take no part in the scaling decision
   always_comb begin
     s1_fits = 1'b1;
     s1_sat  = 1'b0;
     for (int j = 0; j < SamplesPerBeat; j++) begin
-      s1_fits = s1_fits && (s1_in[j].i[InSampleW-1] == s1_in[j].i[InSampleW-2])
-                        && (s1_in[j].q[InSampleW-1] == s1_in[j].q[InSampleW-2]);
+      s1_fits = s1_fits && (!s1_in_seq[j]
+                            || ((s1_in[j].i[InSampleW-1] == s1_in[j].i[InSampleW-2])
+                                && (s1_in[j].q[InSampleW-1] == s1_in[j].q[InSampleW-2])));
       s1_sat = s1_sat || (s1_in[j].i == 16'sh7fff) || (s1_in[j].i == 16'sh8000)
                       || (s1_in[j].q == 16'sh7fff) || (s1_in[j].q == 16'sh8000);
     end
@@ -515,11 +531,20 @@ module lnt_ingress
     return (sum > MantMax) ? MantW'(MantMax) : MantW'(sum);
   endfunction
 
+  function automatic logic signed [MantW-1:0] limit(logic signed [InSampleW-1:0] value);
+    if (value > InSampleW'(MantMax)) begin
+      return MantW'(MantMax);
+    end else if (value < -InSampleW'(MantMax) - InSampleW'(1)) begin
+      return MantW'(-MantMax - (InSampleW + 1)'(1));
+    end
+    return value[MantW-1:0];
+  endfunction
+
   always_comb begin
     for (int j = 0; j < SamplesPerBeat; j++) begin
       if (s1_fits) begin
-        s1_mant[j].i = s1_in[j].i[MantW-1:0];
-        s1_mant[j].q = s1_in[j].q[MantW-1:0];
+        s1_mant[j].i = limit(s1_in[j].i);
+        s1_mant[j].q = limit(s1_in[j].q);
       end else begin
         s1_mant[j].i = halve(s1_in[j].i);
         s1_mant[j].q = halve(s1_in[j].q);
@@ -546,7 +571,7 @@ module lnt_ingress
       stream_exp_d = '0;
       sat_count_d  = '0;
     end else if (s1_work) begin
-      if (s1_write && (s1_wexp > stream_exp_q[s1_stream_q])) begin
+      if (s1_write && (|s1_in_seq) && (s1_wexp > stream_exp_q[s1_stream_q])) begin
         stream_exp_d[s1_stream_q] = s1_wexp;
       end
       if (s1_sat && (sat_count_q != '1)) begin

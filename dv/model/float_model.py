@@ -38,12 +38,13 @@ def occasion_samples(desc, rows):
     wexp = np.zeros((n, desc.symbols, row_sc), dtype=np.int64)
     for (a, s), beats in rows.items():
         for b, (data, exponent) in enumerate(beats):
-            parts, word_exp, _ = lm.store_beat(data, exponent)
+            parts, word_exp, _ = lm.store_beat(data, exponent, lm.sequence_lanes(desc, b))
             raw = lm.beat_samples(data)
             for j in range(4):
                 x[a, s, 4 * b + j] = complex(raw[2 * j], raw[2 * j + 1]) * 2.0 ** exponent
                 wexp[a, s, 4 * b + j] = word_exp
-    stream_exp = wexp.reshape(n, -1).max(axis=1)
+    seq = slice(desc.kbar, desc.kbar + desc.length)
+    stream_exp = wexp[:, :, seq].reshape(n, -1).max(axis=1)
     return x, stream_exp
 
 

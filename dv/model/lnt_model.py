@@ -199,11 +199,18 @@ def beat_samples(data):
     return parts
 
 
-def store_beat(data, exponent):
+def sequence_lanes(desc, beat):
+    """Which of the four subcarriers of a row beat hold the sequence."""
+    return [desc.kbar <= 4 * beat + j < desc.kbar + desc.length for j in range(4)]
+
+
+def store_beat(data, exponent, in_sequence=(True, True, True, True)):
+    """Section 2.2: only sequence lanes decide the one-bit renormalization."""
     parts = beat_samples(data)
     saturated = exponent == 15 and any(p in (-32768, 32767) for p in parts)
-    if all(-16384 <= p <= 16383 for p in parts):
-        return parts, exponent, saturated
+    checked = [p for j in range(4) if in_sequence[j] for p in parts[2 * j:2 * j + 2]]
+    if all(-16384 <= p <= 16383 for p in checked):
+        return [sat(p, 15) for p in parts], exponent, saturated
     return [sat(rnd(p, 1), 15) for p in parts], exponent + 1, saturated
 
 
@@ -545,9 +552,9 @@ def process_occasion(desc, rows, keep_profiles=False):
                 wexp[a, s, 4 * b + j] = e
 
     # alignment
-    stream_exp = wexp.reshape(n, -1).max(axis=1)
-    shift = stream_exp[:, None, None] - wexp
     seq = slice(kbar, kbar + length)
+    stream_exp = wexp[:, :, seq].reshape(n, -1).max(axis=1)
+    shift = stream_exp[:, None, None] - wexp
     y_re = rnd_np(mant_re, shift)[:, :, seq]
     y_im = rnd_np(mant_im, shift)[:, :, seq]
 
@@ -623,8 +630,8 @@ def process_packet(desc, beats):
     saturated = 0
     for key, words in beats.items():
         stored = []
-        for data, exponent in words:
-            parts, wexp, sat_beat = store_beat(data, exponent)
+        for beat, (data, exponent) in enumerate(words):
+            parts, wexp, sat_beat = store_beat(data, exponent, sequence_lanes(desc, beat))
             stored.append((parts, wexp))
             saturated += sat_beat
         rows[key] = stored
@@ -815,6 +822,7 @@ class Block:
                 row = [stream, symbol]
                 entry.rows[(stream, symbol)] = []
             words = entry.rows[(stream, symbol)]
+            parts, wexp, _ = store_beat(data, exponent, sequence_lanes(desc, len(words)))
             words.append((parts, wexp))
             done = len(words) == desc.row_beats
             if tlast and not done:

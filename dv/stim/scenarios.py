@@ -562,21 +562,21 @@ def scenario_corner(sc, case):
         occ = sc.push("zone_edge", desc, sig, expect_reason=0)
         sc.send_occasion(occ)
 
-    # full-scale guard subcarriers: 15-bit full scale leaves the report unchanged
-    desc = build_desc(sc, dict(streams=full, symbols=2, roots=[43], ncs=17, shifts=8, kbar=0),
+    # 16-bit full-scale guard subcarriers leave the report unchanged
+    desc = build_desc(sc, dict(streams=full, symbols=2, roots=[43], ncs=17, shifts=8, kbar=2),
                       tags.value)
     sig = Signal(ues=[Ue(0, 1, 3.0, -4.0)], guard="zero", noise_rms=2.0 ** 10,
                  mantissa_bits=14)
     state = np.random.default_rng(99)
     rows_zero = st.make_rows(state, desc, sig)
     state = np.random.default_rng(99)
-    sig_full = Signal(**{**sig.__dict__, "guard": "full15"})
+    sig_full = Signal(**{**sig.__dict__, "guard": "full"})
     rows_full = st.make_rows(state, desc, sig_full)
     a = lm.report_records(lm.process_packet(desc, rows_zero), 0, 0)
     b = lm.report_records(lm.process_packet(desc, rows_full), 0, 0)
     assert a == b, "model report depends on guard subcarriers"
     for rows in (rows_zero, rows_full):
-        d = build_desc(sc, dict(streams=full, symbols=2, roots=[43], ncs=17, shifts=8, kbar=0),
+        d = build_desc(sc, dict(streams=full, symbols=2, roots=[43], ncs=17, shifts=8, kbar=2),
                        tags.next())
         occ = sc.push("guard", d, rows=rows, expect_reason=0)
         sc.send_occasion(occ)

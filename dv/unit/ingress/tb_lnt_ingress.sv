@@ -418,7 +418,8 @@ module tb_lnt_ingress
   endfunction
 
   // Storage format of section 2.2 from integers
-  function automatic buf_word_t model_word(beat_t beat, output bit renorm, output bit sat);
+  function automatic buf_word_t model_word(beat_t beat, bit [3:0] in_seq, output bit renorm,
+                                           output bit sat);
     buf_word_t word;
     int value[8];
     bit fits;
@@ -426,7 +427,7 @@ module tb_lnt_ingress
     sat  = 1'b0;
     for (int k = 0; k < 8; k++) begin
       value[k] = $signed(beat.data[16*k+:16]);
-      if (value[k] < -16384 || value[k] > 16383) fits = 1'b0;
+      if (in_seq[k/2] && (value[k] < -16384 || value[k] > 16383)) fits = 1'b0;
       if (value[k] == 32767 || value[k] == -32768) sat = 1'b1;
     end
     sat = sat && (beat.exponent == 15);
@@ -437,6 +438,8 @@ module tb_lnt_ingress
       int m;
       if (fits) begin
         m = value[k];
+        if (m > 16383) m = 16383;
+        if (m < -16384) m = -16384;
       end else begin
         m = (value[k] + 1) >>> 1;
         if (m > 16383) m = 16383;
@@ -508,13 +511,18 @@ module tb_lnt_ingress
       write_t w;
       bit renorm;
       bit sat;
+      bit [3:0] in_seq;
       int row = beats[k].symbol * streams + beats[k].stream;
       if (row != prev_row || t == rb) t = 0;
-      w.word = model_word(beats[k], renorm, sat);
+      for (int j = 0; j < 4; j++) begin
+        int subcarrier = 4 * t + j;
+        in_seq[j] = subcarrier >= cfg.kbar && subcarrier < cfg.kbar + ((cfg.lra == LRA_839) ? 839 : 139);
+      end
+      w.word = model_word(beats[k], in_seq, renorm, sat);
       w.bank = BankSelW'(row % NumStreams);
       w.addr = BankAddrW'((row / NumStreams) * rb + t);
       write_q.push_back(w);
-      if (w.word.exponent > stream_exp[beats[k].stream]) begin
+      if (|in_seq && w.word.exponent > stream_exp[beats[k].stream]) begin
         stream_exp[beats[k].stream] = w.word.exponent;
       end
       if (sat) sat_count++;
