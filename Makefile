@@ -18,7 +18,7 @@ TESTS             ?= *
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint elab test clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint elab test detection clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint elab test
 
@@ -71,6 +71,10 @@ $(ELAB_TARGETS): | $(BUILD_DIR)/elab
 test:
 	python3 dv/run_tests.py --jobs $(JOBS) --filter '$(TESTS)'
 
+# The full detection set of 2,000 occasions, outside CI
+detection:
+	python3 -m dv.stim.detection_run --jobs $(JOBS) --out $(CURDIR)/$(BUILD_DIR)/detection
+
 # ----------------------------------------------------------------------------
 # Housekeeping
 # ----------------------------------------------------------------------------
@@ -80,3 +84,160 @@ $(BUILD_DIR)/lint $(BUILD_DIR)/elab:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ============================================================================
+# Synthesis and layout
+# ============================================================================
+
+# The stock OpenROAD flow reads syn/config.mk, and LNT_BUILD picks the build.
+# ORFS work folders are kept under build/syn.
+SYN_DIR      := $(BUILD_DIR)/syn
+SYN_CONFIG   := $(CURDIR)/syn/config.mk
+SYN_REPORT   := python3 syn/lnt_syn_report.py
+SYN_CORES    ?= $(shell nproc)
+SYN_FLOW      = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES)
+SYN_WORK      = $(SYN_DIR)/$(1)/asap7/$(2)/$(3)
+
+# The units of the small build add up to more than 320,000 cells after
+# synthesis, far past the 40,000 cells that lay out in about an hour. make pnr
+# therefore lays out each unit of the small build on its own, and the top-level
+# glue is only synthesized. lnt_corr (with lnt_zc, which it instantiates) and
+# lnt_det are above 40,000 cells even alone and take longer.
+PNR_BUILD    := small
+PNR_UNITS    := lnt_pwr lnt_regs lnt_desc_q lnt_ingress lnt_occ_buf lnt_seq \
+                lnt_cov lnt_chol lnt_comb lnt_white lnt_corr lnt_ifft lnt_det lnt_rpt
+PNR_DEPS_lnt_corr := lnt_zc
+
+# ----------------------------------------------------------------------------
+# Timing queries
+# ----------------------------------------------------------------------------
+
+# The query prints the worst slack, the violating endpoint count (up to 1000)
+# and the 20 slowest endpoints for setup and hold at both corners. A path
+# starts at the first register clock pin found walking back from its end, or
+# at its input port. Argument 1 turns recovery and removal checks on or off.
+# They are off after synthesis only, because the reset net is not buffered
+# before placement.
+SYN_STA = \
+  set sta_recovery_removal_checks_enabled $(1); \
+  foreach {kind scene} {max WC max BC min WC min BC} { \
+    set ends [find_timing_paths -path_delay $$kind -scenes $$scene \
+      -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]; \
+    if {[llength $$ends] == 0} { puts "LNT_WORST $$kind $$scene none 0"; continue }; \
+    set violators 0; \
+    foreach end $$ends { if {[$$end slack] < 0} { incr violators } }; \
+    puts "LNT_WORST $$kind $$scene [sta::format_time [[lindex $$ends 0] slack] 1] $$violators"; \
+    foreach end [lrange $$ends 0 19] { \
+      set pins [[$$end path] pins]; \
+      set start [lindex $$pins end]; \
+      foreach pin $$pins { if {[get_property $$pin is_register_clock]} { set start $$pin; break } }; \
+      puts "LNT_PATH $$kind $$scene [sta::format_time [$$end slack] 1] [get_full_name $$start] [get_full_name [$$end pin]]" \
+    } \
+  };
+
+# A signal net with two or more terminals and no wire is unrouted
+SYN_UNROUTED = \
+  set unrouted 0; \
+  foreach net [[ord::get_db_block] getNets] { \
+    set terminals [expr {[$$net getITermCount] + [$$net getBTermCount]}]; \
+    if {[$$net getSigType] in {SIGNAL CLOCK} && $$terminals > 1 && [$$net getWire] eq "NULL"} { \
+      incr unrouted \
+    } \
+  }; \
+  puts "LNT_UNROUTED $$unrouted";
+
+# ----------------------------------------------------------------------------
+# Synthesis of the large build
+# ----------------------------------------------------------------------------
+
+.PHONY: synth pnr power-ffs syn-flow-home
+
+syn-flow-home:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+
+synth: syn-flow-home | $(SYN_DIR)
+	$(SYN_FLOW) LNT_BUILD=large synth
+	echo '$(call SYN_STA,0) exit' | \
+	  $(SYN_FLOW) LNT_BUILD=large GUI_TIMING=1 open_synth > $(SYN_DIR)/synth_large_sta.log 2>&1
+	$(SYN_REPORT) synth --top $(TOP) --build large --require-gates \
+	  --stat $(call SYN_WORK,reports,lnt_prach,large)/synth_stat.txt \
+	  --netlist $(call SYN_WORK,results,lnt_prach,large)/1_2_yosys.v \
+	  --sta $(SYN_DIR)/synth_large_sta.log > $(SYN_DIR)/synth_large.txt; \
+	  status=$$?; cat $(SYN_DIR)/synth_large.txt; exit $$status
+
+# ----------------------------------------------------------------------------
+# Layout of the small build, unit by unit
+# ----------------------------------------------------------------------------
+
+PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: $(PNR_TARGETS)
+
+# Every unit is attempted, and pnr fails at the end if one of them failed
+pnr: syn-flow-home
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL ($$failed )"; exit 1; fi; \
+	echo "pnr: PASS ($(words $(PNR_UNITS)) units)"
+
+$(PNR_TARGETS): pnr-%: syn-flow-home | $(SYN_DIR)
+	$(SYN_FLOW) LNT_BUILD=$(PNR_BUILD) LNT_TOP=$* LNT_UNIT_DEPS="$(PNR_DEPS_$*)" finish
+	echo '$(call SYN_STA,1) $(SYN_UNROUTED) exit' | \
+	  $(SYN_FLOW) LNT_BUILD=$(PNR_BUILD) LNT_TOP=$* LNT_UNIT_DEPS="$(PNR_DEPS_$*)" \
+	  GUI_TIMING=1 open_final > $(SYN_DIR)/pnr_$*_sta.log 2>&1
+	$(SYN_REPORT) pnr --top $* --build $(PNR_BUILD) \
+	  --route-metrics $(call SYN_WORK,logs,$*,$(PNR_BUILD))/5_2_route.json \
+	  --final-metrics $(call SYN_WORK,logs,$*,$(PNR_BUILD))/6_report.json \
+	  --sta $(SYN_DIR)/pnr_$*_sta.log > $(SYN_DIR)/pnr_$*.txt; \
+	  status=$$?; cat $(SYN_DIR)/pnr_$*.txt; exit $$status
+
+# ----------------------------------------------------------------------------
+# Flip-flop counts for the power measurement
+# ----------------------------------------------------------------------------
+
+# Each build is elaborated with the ASAP7 wrappers, so arrays above 4,096 bits
+# become macros and smaller ones flops, as in synthesis. Flops are counted per
+# instance and traced to their clock gate.
+FFS_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib fakeram_256x128.lib fakeregfile_128x64.lib \
+  fakeregfile_64x64.lib fakeregfile_32x46.lib)
+
+FFS_SCRIPT = \
+  read_liberty -lib $(FFS_LIBS); \
+  read_slang -DLNT_ASAP7 -DSYNTHESIS --keep-hierarchy -f $(FILELIST_$*) --top $(TOP) \
+    -G NUM_STREAMS=$(STREAMS_$*); \
+  hierarchy -check -top $(TOP); \
+  proc; \
+  opt -purge; \
+  memory; \
+  opt -purge; \
+  write_json $(SYN_DIR)/ffs_$*_yosys.json
+
+FFS_TARGETS := $(addprefix power-ffs-,$(BUILDS))
+
+.PHONY: $(FFS_TARGETS)
+
+power-ffs: $(FFS_TARGETS)
+
+$(FFS_TARGETS): power-ffs-%: syn-flow-home | $(SYN_DIR)
+	TMPDIR=/tmp yosys -q -l $(SYN_DIR)/ffs_$*.log -p '$(FFS_SCRIPT)'
+	$(SYN_REPORT) ffs --top $(TOP) --build $* \
+	  --json $(SYN_DIR)/ffs_$*_yosys.json --out $(SYN_DIR)/ffs_$*.json
+
+$(SYN_DIR):
+	mkdir -p $@
+
+# ============================================================================
+# Mutation testing
+# ============================================================================
+
+# Runs the rows of dv/mutants/mutants.tsv whose unit is marked ci in
+# dv/mutants/units.tsv, each on its own copy of the tree under build/mutants
+.PHONY: mutants
+
+mutants:
+	python3 dv/mutants/run.py --ci

@@ -1,0 +1,113 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# ============================================================================
+
+LNT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Build selection
+# ----------------------------------------------------------------------------
+
+# LNT_BUILD picks the file list and stream count, LNT_TOP a unit for layout
+LNT_BUILD   ?= small
+LNT_TOP     ?= lnt_prach_top
+
+LNT_STREAMS_large := 16
+LNT_STREAMS_small := 4
+LNT_LANES_large   := 2
+LNT_LANES_small   := 1
+
+LNT_STREAMS := $(LNT_STREAMS_$(LNT_BUILD))
+LNT_LANES   := $(LNT_LANES_$(LNT_BUILD))
+
+ifeq ($(LNT_STREAMS),)
+  $(error LNT_BUILD must be large or small, not '$(LNT_BUILD)')
+endif
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+
+LNT_FILELIST := $(LNT_ROOT)/rtl/lnt_prach_$(LNT_BUILD).f
+LNT_ENTRIES  := $(shell sed -e 's://.*$$::' $(LNT_FILELIST))
+LNT_INCDIRS  := $(patsubst +incdir+%,%,$(filter +incdir+%,$(LNT_ENTRIES)))
+LNT_SOURCES  := $(addprefix $(LNT_ROOT)/,$(filter-out +% -%,$(LNT_ENTRIES)))
+
+# A unit run reads the packages, the wrappers and the unit's own files, plus
+# the units named in LNT_UNIT_DEPS (lnt_zc under lnt_corr, for example).
+LNT_UNIT_DEPS ?=
+LNT_WRAPPERS  := lnt_fifo lnt_ram_sp lnt_ram_1r1w lnt_clk_gate lnt_rst_sync
+
+ifeq ($(LNT_TOP),lnt_prach_top)
+  LNT_VERILOG := $(LNT_SOURCES)
+  LNT_PARAMS  := NUM_STREAMS $(LNT_STREAMS)
+  LNT_NICK    := lnt_prach
+else
+  LNT_VERILOG := $(wildcard $(LNT_ROOT)/rtl/*_pkg.sv) \
+                 $(foreach name,$(LNT_WRAPPERS),$(LNT_ROOT)/rtl/$(name).sv) \
+                 $(foreach name,$(LNT_TOP) $(LNT_UNIT_DEPS), \
+                   $(filter-out %_pkg.sv,$(wildcard $(LNT_ROOT)/rtl/$(name).sv \
+                                                    $(LNT_ROOT)/rtl/$(name)_*.sv)))
+  LNT_PARAMS  := NumStreams $(LNT_STREAMS) Lanes $(LNT_LANES)
+  LNT_NICK    := $(LNT_TOP)
+endif
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(LNT_TOP)
+export DESIGN_NICKNAME      = $(LNT_NICK)
+export FLOW_VARIANT         = $(LNT_BUILD)
+export WORK_HOME            = $(LNT_ROOT)/build/syn
+
+export VERILOG_FILES        = $(LNT_VERILOG)
+export VERILOG_INCLUDE_DIRS = $(addprefix $(LNT_ROOT)/,$(LNT_INCDIRS))
+export VERILOG_DEFINES      = -DLNT_ASAP7 -DSYNTHESIS
+export VERILOG_TOP_PARAMS   = $(LNT_PARAMS)
+export SDC_FILE             = $(LNT_ROOT)/syn/constraint.sdc
+export NUM_CORES            ?= $(shell nproc)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+
+# Adders are mapped by ABC, not by the platform full-adder cells
+export ADDER_MAP_FILE       =
+
+# The platform keeps ICG* on its don't-use list, which only stops the mapper
+# and the resizer from choosing it. The clock gate wrapper instantiates
+# ICGx1_ASAP7_75t_R by name, and the synth target counts those instances.
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+
+# Every macro the RAM wrappers can choose is used by the small build already
+LNT_MACROS := fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(LNT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS      = $(foreach macro,$(LNT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION     ?= 40
+export CORE_ASPECT_RATIO    ?= 1
+export CORE_MARGIN          ?= 2
+export MACRO_PLACE_HALO     = 2 2
