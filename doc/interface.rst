@@ -28,47 +28,47 @@ AXI_ADDR_W     40        AXI4 address width
 The ports are listed in the following table. All signals are synchronous to
 ``clk_i`` and active high unless their name ends in ``_n`` or ``_ni``.
 
-================== ====== ========= ===========================================
-Port               Dir    Width     Description
-================== ====== ========= ===========================================
-clk_i              in     1         Clock, 425 MHz in the reference flow
-rst_ni             in     1         Asynchronous reset, active low
-test_en_i          in     1         Test mode: clock gates open, reset synchronizer bypassed
-s_axis_tvalid_i    in     1         Sample stream valid
-s_axis_tready_o    out    1         Sample stream ready
-s_axis_tdata_i     in     128       Four IQ samples
-s_axis_tuser_i     in     20        Stream, symbol, occasion tag and exponent
-s_axis_tlast_i     in     1         Last beat of an occasion
-psel_i             in     1         APB4 select
-penable_i          in     1         APB4 enable
-pwrite_i           in     1         APB4 write
-paddr_i            in     12        APB4 byte address
-pwdata_i           in     32        APB4 write data
-pstrb_i            in     4         APB4 write strobes
-pprot_i            in     3         APB4 protection, ignored
-prdata_o           out    32        APB4 read data
-pready_o           out    1         APB4 ready
-pslverr_o          out    1         APB4 error
-m_axi_awid_o       out    4         Write address ID, always 0
+================== ====== ========== ===========================================
+Port               Dir    Width      Description
+================== ====== ========== ===========================================
+clk_i              in     1          Clock, 425 MHz in the reference flow
+rst_ni             in     1          Asynchronous reset, active low
+test_en_i          in     1          Test mode: clock gates open, reset synchronizer bypassed
+s_axis_tvalid_i    in     1          Sample stream valid
+s_axis_tready_o    out    1          Sample stream ready
+s_axis_tdata_i     in     128        Four IQ samples
+s_axis_tuser_i     in     20         Stream, symbol, occasion tag and exponent
+s_axis_tlast_i     in     1          Last beat of an occasion
+psel_i             in     1          APB4 select
+penable_i          in     1          APB4 enable
+pwrite_i           in     1          APB4 write
+paddr_i            in     12         APB4 byte address
+pwdata_i           in     32         APB4 write data
+pstrb_i            in     4          APB4 write strobes
+pprot_i            in     3          APB4 protection, ignored
+prdata_o           out    32         APB4 read data
+pready_o           out    1          APB4 ready
+pslverr_o          out    1          APB4 error
+m_axi_awid_o       out    4          Write address ID, always 0
 m_axi_awaddr_o     out    AXI_ADDR_W Write address
-m_axi_awlen_o      out    8         Burst length minus one
-m_axi_awsize_o     out    3         Always 4 (16 bytes)
-m_axi_awburst_o    out    2         Always INCR
-m_axi_awcache_o    out    4         Always 0011
-m_axi_awprot_o     out    3         Always 000
-m_axi_awvalid_o    out    1         Write address valid
-m_axi_awready_i    in     1         Write address ready
-m_axi_wdata_o      out    128       Write data, one record per beat
-m_axi_wstrb_o      out    16        Always all ones
-m_axi_wlast_o      out    1         Last beat of a burst
-m_axi_wvalid_o     out    1         Write data valid
-m_axi_wready_i     in     1         Write data ready
-m_axi_bid_i        in     4         Write response ID
-m_axi_bresp_i      in     2         Write response
-m_axi_bvalid_i     in     1         Write response valid
-m_axi_bready_o     out    1         Write response ready
-irq_o              out    1         Level interrupt
-================== ====== ========= ===========================================
+m_axi_awlen_o      out    8          Burst length minus one
+m_axi_awsize_o     out    3          Always 4 (16 bytes)
+m_axi_awburst_o    out    2          Always INCR
+m_axi_awcache_o    out    4          Always 0011
+m_axi_awprot_o     out    3          Always 000
+m_axi_awvalid_o    out    1          Write address valid
+m_axi_awready_i    in     1          Write address ready
+m_axi_wdata_o      out    128        Write data, one record per beat
+m_axi_wstrb_o      out    16         Always all ones
+m_axi_wlast_o      out    1          Last beat of a burst
+m_axi_wvalid_o     out    1          Write data valid
+m_axi_wready_i     in     1          Write data ready
+m_axi_bid_i        in     4          Write response ID
+m_axi_bresp_i      in     2          Write response
+m_axi_bvalid_i     in     1          Write response valid
+m_axi_bready_o     out    1          Write response ready
+irq_o              out    1          Level interrupt
+================== ====== ========== ===========================================
 
 The block has no read channels on its manager port. The AXI4 interconnect and
 the memory behind it must be reset together with the block.
@@ -404,16 +404,16 @@ Every unit has its clock behind a clock gate. The block gates a unit's clock
 whenever it has no work. The ``GATED[n]`` registers count the cycles in which
 domain ``n`` was gated, in the order of the following table.
 
-= ================================ = ================================
-n Domain                           n Domain
-= ================================ = ================================
-0 register bank                    6 combiner and whitener
-1 descriptor store                 7 generator and correlator
-2 ingress datapath                 8 inverse FFT
-3 occasion buffer                  9 detector
-4 covariance accumulator           10 report writer
-5 Cholesky engine
-= ================================ = ================================
+== ======================== == ========================
+n  Domain                   n  Domain
+== ======================== == ========================
+0  register bank            6  combiner and whitener
+1  descriptor store         7  generator and correlator
+2  ingress datapath         8  inverse FFT
+3  occasion buffer          9  detector
+4  covariance accumulator   10 report writer
+5  Cholesky engine
+== ======================== == ========================
 
 6 Reports
 =========

@@ -46,7 +46,7 @@ module lnt_white #(
   localparam int unsigned FactorDepth = (NumStreams * (NumStreams - 1) / 2 > 2) ?
       NumStreams * (NumStreams - 1) / 2 : 2;
   localparam int unsigned FactorAddrW = $clog2(FactorDepth);
-  localparam int unsigned XW = 26;
+  localparam int unsigned XW = 30;
   localparam int unsigned HW = 4;
   localparam int unsigned RecipW = FactorW;
   localparam int unsigned ScW = LraW + 1;
@@ -159,7 +159,10 @@ module lnt_white #(
   // Factor store
   // --------------------------------------------------------------------------
   logic [RecipW-1:0] recip_q[NumStreams];
-  logic [FactorExpW-1:0] rexp_q[NumStreams];
+  logic [FactorExpW-1:0] scale_q[NumStreams];
+  logic [HW-1:0] down_q[NumStreams];
+  logic [FactorExpW-1:0] scale_max_q;
+  logic [FactorExpW-1:0] scale_new;
   logic factor_take;
   logic factor_we;
   logic [FactorAddrW-1:0] factor_waddr;
@@ -215,10 +218,25 @@ module lnt_white #(
     end
   end
 
+  // Row scale: the largest reciprocal exponent up to this row, since the
+  // diagonal entries arrive in row order
+  assign scale_new = (factor_exp_q > scale_max_q) ? factor_exp_q : scale_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_max_q <= '0;
+    end else if (start_i && state_q == StIdle) begin
+      scale_max_q <= '0;
+    end else if (factor_valid_q && factor_diag_q) begin
+      scale_max_q <= scale_new;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (factor_valid_q && factor_diag_q) begin
       recip_q[factor_row_q] <= factor_value_q.re;
-      rexp_q[factor_row_q]  <= factor_exp_q;
+      scale_q[factor_row_q] <= scale_new;
+      down_q[factor_row_q]  <= HW'(scale_new - factor_exp_q);
     end
   end
 
@@ -340,7 +358,7 @@ module lnt_white #(
     op_issue.slot   = seq_slot_q;
     op_issue.row    = seq_row_q;
     op_issue.col    = seq_col_q;
-    op_issue.shift  = HW'(MaxRecipExp - rexp_q[seq_col_q]);
+    op_issue.shift  = HW'(MaxRecipExp - scale_q[seq_col_q]);
   end
 
   assign factor_re    = op_issue.valid && !op_issue.diag && !seq_phase_q;
@@ -463,6 +481,7 @@ module lnt_white #(
         .acc_vector_i(op_acc.vector),
         .acc_shift_i (op_acc.shift),
         .acc_recip_i (recip_q[op_acc.row]),
+        .acc_down_i  (down_q[op_acc.row]),
         .res_diag_i  (op_res.valid && op_res.diag),
         .res_vector_i(op_res.vector),
         .res_row_i   (op_res.row),
@@ -490,7 +509,7 @@ module lnt_white #(
       .lra_i         (lra_q),
       .identity_i    (identity_q),
       .stream_exp_i  (stream_exp_q),
-      .rexp_i        (rexp_q),
+      .rexp_i        (scale_q),
       .batch_start_i (batch_start),
       .batch_slot_i  (start_slot_q),
       .batch_meta_i  (zmeta_q[start_slot_q]),

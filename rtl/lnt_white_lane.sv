@@ -6,7 +6,7 @@
 
 module lnt_white_lane #(
     parameter int unsigned NumStreams = 16,
-    parameter int unsigned XWidth     = 26
+    parameter int unsigned XWidth     = 30
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
@@ -31,6 +31,7 @@ module lnt_white_lane #(
     input  logic                                                acc_vector_i,
     input  logic                   [                       3:0] acc_shift_i,
     input  logic                   [lnt_prach_pkg::FactorW-1:0] acc_recip_i,
+    input  logic                   [                       3:0] acc_down_i,
     // Result stage
     input  logic                                                res_diag_i,
     input  logic                                                res_vector_i,
@@ -45,15 +46,15 @@ module lnt_white_lane #(
   // --------------------------------------------------------------------------
   // Widths
   // --------------------------------------------------------------------------
-  // Product L x X is 16 x 26 bits, one complex part is below 2^41 in
-  // magnitude, and at most 15 terms plus z x 2^8 stay below 2^45, so a
-  // 46-bit accumulator is exact. acc x rm is 62 bits before rounding.
+  // Product L x X is 16 x 30 bits, one complex part is below 2^45 in
+  // magnitude, and at most 15 terms plus z x 2^8 stay below 2^49, so a
+  // 50-bit accumulator is exact. acc x rm is 66 bits before rounding.
   localparam int unsigned XW = XWidth;
   localparam int unsigned LW = FactorW;
   localparam int unsigned ProdW = LW + XW;
   localparam int unsigned TermW = ProdW + 1;
-  localparam int unsigned AccW = 46;
-  localparam int unsigned HalfW = 23;
+  localparam int unsigned AccW = 50;
+  localparam int unsigned HalfW = 25;
   localparam int unsigned HalfProdW = HalfW + LW + 1;
   localparam int unsigned FullW = AccW + LW + 1;
   localparam int unsigned RoundW = FullW - 15;
@@ -174,20 +175,25 @@ module lnt_white_lane #(
   acc_t div_re_q;
   acc_t div_im_q;
   logic [LW-1:0] div_recip_q;
+  logic [3:0] div_down_q;
+  logic [3:0] round_down_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       div_re_q    <= '0;
       div_im_q    <= '0;
       div_recip_q <= '0;
+      div_down_q  <= '0;
     end else if (acc_diag_i) begin
       div_re_q    <= base_re;
       div_im_q    <= base_im;
       div_recip_q <= acc_recip_i;
+      div_down_q  <= acc_down_i;
     end else begin
       div_re_q    <= '0;
       div_im_q    <= '0;
       div_recip_q <= '0;
+      div_down_q  <= '0;
     end
   end
 
@@ -204,6 +210,7 @@ module lnt_white_lane #(
     half_re_lo_q <= HalfProdW'($signed({1'b0, div_re_q[HalfW-1:0]})) * recip_ext;
     half_im_hi_q <= HalfProdW'($signed(div_im_q[AccW-1:HalfW])) * recip_ext;
     half_im_lo_q <= HalfProdW'($signed({1'b0, div_im_q[HalfW-1:0]})) * recip_ext;
+    round_down_q <= div_down_q;
   end
 
   // --------------------------------------------------------------------------
@@ -234,12 +241,16 @@ module lnt_white_lane #(
   endfunction
 
   always_comb begin
-    full_re  = (FullW'(half_re_hi_q) <<< HalfW) + FullW'(half_re_lo_q) + FullW'(1 << RoundBit);
-    full_im  = (FullW'(half_im_hi_q) <<< HalfW) + FullW'(half_im_lo_q) + FullW'(1 << RoundBit);
-    round_re = RoundW'(full_re >>> 15);
-    round_im = RoundW'(full_im >>> 15);
-    x_re     = sat_x(round_re, sat_re);
-    x_im     = sat_x(round_im, sat_im);
+    // The row scale can exceed the row's own reciprocal exponent, which
+    // moves the rounding point up by the difference
+    full_re  = (FullW'(half_re_hi_q) <<< HalfW) + FullW'(half_re_lo_q)
+             + (FullW'(1) <<< (RoundBit + 32'(round_down_q)));
+    full_im  = (FullW'(half_im_hi_q) <<< HalfW) + FullW'(half_im_lo_q)
+             + (FullW'(1) <<< (RoundBit + 32'(round_down_q)));
+    round_re = RoundW'(full_re >>> (15 + 32'(round_down_q)));
+    round_im = RoundW'(full_im >>> (15 + 32'(round_down_q)));
+    x_re = sat_x(round_re, sat_re);
+    x_im = sat_x(round_im, sat_im);
   end
 
   always_ff @(posedge clk_i) begin

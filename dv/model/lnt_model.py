@@ -402,31 +402,41 @@ def factorize(r_re, r_im, load, retry_load, bypass):
 # ----------------------------------------------------------------------------
 
 
+def row_scales(fac):
+    """G_i of section 7.5, the largest reciprocal exponent up to row i."""
+    scales, largest = [], 0
+    for exponent in fac.re:
+        largest = max(largest, exponent)
+        scales.append(largest)
+    return scales
+
+
 def whiten(fac, z_re, z_im):
     """Forward substitution of int64 arrays of shape (streams, ...)."""
     n = z_re.shape[0]
-    x_re = np.zeros(z_re.shape, dtype=np.int64)
-    x_im = np.zeros(z_im.shape, dtype=np.int64)
+    x_re = np.zeros(z_re.shape, dtype=object)
+    x_im = np.zeros(z_im.shape, dtype=object)
+    scale = row_scales(fac)
     saturated = False
     for i in range(n):
-        acc_re = z_re[i] * 256
-        acc_im = z_im[i] * 256
+        acc_re = z_re[i].astype(object) * 256
+        acc_im = z_im[i].astype(object) * 256
         for j in range(i):
             lr = fac.l_re[i][j]
             li = fac.l_im[i][j]
             if lr == 0 and li == 0:
                 continue
-            shift = 15 - fac.re[j]
+            shift = 15 - scale[j]
             acc_re = acc_re - ((lr * x_re[j] - li * x_im[j]) >> shift)
             acc_im = acc_im - ((lr * x_im[j] + li * x_re[j]) >> shift)
-        assert np.all(np.abs(acc_re) < (1 << 46)) and np.all(np.abs(acc_im) < (1 << 46))
-        vr = rnd_np(acc_re * fac.rm[i], 15)
-        vi = rnd_np(acc_im * fac.rm[i], 15)
-        x_re[i] = sat_np(vr, 26)
-        x_im[i] = sat_np(vi, 26)
+        down = 15 + scale[i] - fac.re[i]
+        vr = (acc_re * fac.rm[i] + (1 << (down - 1))) >> down
+        vi = (acc_im * fac.rm[i] + (1 << (down - 1))) >> down
+        x_re[i] = np.clip(vr, -(1 << 29), (1 << 29) - 1)
+        x_im[i] = np.clip(vi, -(1 << 29), (1 << 29) - 1)
         if np.any(x_re[i] != vr) or np.any(x_im[i] != vi):
             saturated = True
-    return x_re, x_im, saturated
+    return x_re.astype(np.int64), x_im.astype(np.int64), saturated
 
 
 # ----------------------------------------------------------------------------
@@ -590,7 +600,7 @@ def process_occasion(desc, rows, keep_profiles=False):
     h = np.maximum(0, bits - 15)
     out_re = sat_np(rnd_np(words_re, h[..., None]), 15)
     out_im = sat_np(rnd_np(words_im, h[..., None]), 15)
-    base = stream_exp if identity else np.array(fac.re, dtype=np.int64)
+    base = stream_exp if identity else np.array(row_scales(fac), dtype=np.int64)
     out_exp = base[:, None, None] + h
     row_exp = out_exp.max(axis=-1)
     f_max = int(row_exp.max())

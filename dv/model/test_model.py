@@ -111,7 +111,7 @@ def accuracy_case(rng, n, kind, cond, vectors=1668):
     l_q15 = (np.array(fac.l_re, dtype=float) + 1j * np.array(fac.l_im, dtype=float)) / 2.0 ** 15
 
     x_re, x_im, _ = lm.whiten(fac, y_re, y_im)
-    scale_out = np.array([2.0 ** (fac.re[i] - 8) for i in range(n)])[:, None]
+    scale_out = np.array([2.0 ** (g - 8) for g in lm.row_scales(fac)])[:, None]
     x_int = (x_re + 1j * x_im) * scale_out
 
     def offdiag(m):

@@ -195,20 +195,30 @@ def pack_factor(entry):
 # ----------------------------------------------------------------------------
 # Whitening
 # ----------------------------------------------------------------------------
+def row_scales(rexp, n):
+    """G_i: the largest reciprocal exponent of rows 0 to i."""
+    scales, largest = [], 0
+    for i in range(n):
+        largest = max(largest, rexp[i])
+        scales.append(largest)
+    return scales
+
+
 def whiten_vector(z, factor, n):
     L, rm, rexp = factor[0], factor[1], factor[2]
+    scale = row_scales(rexp, n)
     x = []
     saturated = False
     for i in range(n):
         acc = [z[i][0] * 2**8, z[i][1] * 2**8]
         for j in range(i):
             prod = cmul(L[i][j], x[j])
-            acc[0] -= fl(prod[0], 15 - rexp[j])
-            acc[1] -= fl(prod[1], 15 - rexp[j])
+            acc[0] -= fl(prod[0], 15 - scale[j])
+            acc[1] -= fl(prod[1], 15 - scale[j])
         xi = []
         for part in acc:
-            value = rnd(part * rm[i], 15)
-            clipped = sat(value, 26)
+            value = rnd(part * rm[i], 15 + scale[i] - rexp[i])
+            clipped = sat(value, 30)
             saturated |= clipped != value
             xi.append(clipped)
         x.append(tuple(xi))
@@ -235,7 +245,7 @@ def whiten(z, cfg, factor, exps, identity):
                     k = 4 * t + p - kbar
                     parts.append(xs[(g, k)][a] if 0 <= k < LRA[lra] else (0, 0))
                 h = max(0, max(sbl(v) for pair in parts for v in pair) - 15)
-                base = exps[a] if identity else factor[2][a]
+                base = exps[a] if identity else row_scales(factor[2], streams)[a]
                 samples = [(sat(rnd(pi, h), 15), sat(rnd(pq, h), 15)) for pi, pq in parts]
                 words[(g, t, a)] = (base + h, samples)
                 fmax_row = max(fmax_row, base + h)
