@@ -688,8 +688,32 @@ module tb_lnt_prach #(
       if ($system({"python3 -m dv.stim.detection_report ", dir}) != 0)
         $fatal(1, "detection report failed");
     end
+    if ($test$plusargs("idle_power")) check_idle_enables();
     $display("PASS %s", name);
     $finish;
   end
+
+  // ==========================================================================
+  // Clock enables between occasions
+  // ==========================================================================
+
+  // Looks inside the design: with no occasion open or in processing and the
+  // report writer idle, every domain enable of the power controller must be
+  // off. The flop count behind each enable comes from make power-ffs.
+  task automatic check_idle_enables();
+    int unsigned waited = 0;
+    poll_pause = 1;
+    while (!dut.idle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100_000) $fatal(1, "block did not become idle");
+    end
+    repeat (8) @(posedge clk);
+    for (int k = 0; k < 256; k++) begin
+      @(posedge clk);
+      if (dut.dom_en != '0) $fatal(1, "domain enables %b while idle", dut.dom_en);
+    end
+    $display("idle: every domain clock enable off for 256 cycles");
+  endtask
 
 endmodule
