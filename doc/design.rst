@@ -120,17 +120,17 @@ The budget case is a pair of back-to-back B4 occasions (LRA 139, 12 symbols,
 be reported within 106,000 cycles of its own last sample. The phase budgets of
 one occasion in the large build are given in the following table.
 
-========================================== ================================================ ========
-Phase                                      Rate                                             Cycles
-========================================== ================================================ ========
-End of occasion checks                                                                      20
-Covariance over 12 x 139 vectors           16 complex MACs per cycle, 136 products a vector  14,400
-Normalization and loading of 136 entries                                                    200
-Cholesky, one attempt                      one pipelined complex MAC                        1,500
-Combining and whitening of 12 x 139 vectors 16 lanes, two vectors interleaved per lane      16,200
-Correlation, 4 roots x 16 streams x 12     two lanes, one 256-point transform per 64 cycles 24,600
-Last scan and report                                                                        600
-========================================== ================================================ ========
+============================================= ================================================ ======
+Phase                                         Rate                                             Cycles
+============================================= ================================================ ======
+End of occasion checks                                                                         20
+Covariance over 12 x 139 vectors              16 complex MACs per cycle, 136 products a vector 14,400
+Normalization and loading of 136 entries                                                       200
+Cholesky, one attempt                         one pipelined complex MAC                        1,500
+Combining and whitening of 12 x 139 vectors   16 lanes, two vectors interleaved per lane       16,200
+Correlation, 4 roots x 16 streams x 12 groups two lanes, one 256-point transform per 64 cycles 24,600
+Last scan and report                                                                           600
+============================================= ================================================ ======
 
 The first occasion of a pair is reported about 57,500 cycles after its last
 sample. The second arrives about 6,700 cycles later, runs its covariance once
