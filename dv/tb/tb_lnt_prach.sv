@@ -709,10 +709,16 @@ module tb_lnt_prach #(
       if (waited > 100_000) $fatal(1, "block did not become idle");
     end
     repeat (8) @(posedge clk);
+    // An unselected APB bus may carry any value, so it must not wake a domain
+    apb_lock.get(1);
+    pwrite = 1'b1;
+    paddr  = 12'h008;
     for (int k = 0; k < 256; k++) begin
       @(posedge clk);
       if (dut.dom_en != '0) $fatal(1, "domain enables %b while idle", dut.dom_en);
     end
+    pwrite = 1'b0;
+    apb_lock.put(1);
     $display("idle: every domain clock enable off for 256 cycles");
   endtask
 
