@@ -664,5 +664,26 @@ Reported powers use ``mant = fl(x, e)`` and ``e = max(0, bl(x) - 24)``, with
 8 Processing Time
 =================
 
-The processing time of a descriptor is a formula in its fields and is filled
-in with the measured unit throughputs.
+An occasion that finds every unit free is reported after the sum of its phase
+times, counted from its last beat. With ``n`` streams, ``S`` symbols, ``G``
+groups, ``R`` roots, sequence length ``L``, transform size ``N``, ``B`` row
+beats that hold sequence subcarriers, ``A`` Cholesky attempts (1 or 2) and
+``P = NUM_STREAMS``, the phase times in cycles are given in the following
+table. An occasion that follows another waits, in each unit, for the previous
+occasion to leave it.
+
+================= =========================================================== ===========
+Phase             Cycles                                                      Measured by
+================= =========================================================== ===========
+End of packet     20
+Covariance        S x L x max((n + 1) / 2, 1.5) + 200                         cov_large
+Cholesky          A x C(n), C = 32, 66, 147, 332, 1113 for n = 1, 2, 4, 8, 16 chol_large
+Whitening         G x ceil(B / (P / 2)) x (n (n + 1) + P / 2 + 4) + 600       white_large
+Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
+Transform latency 333 for N = 256, 477 for N = 1024                           ifft_large
+Last scan, report 400 for N = 256, 1,400 for N = 1024                         det_budget
+================= =========================================================== ===========
+
+The large build has two correlator lanes and the small build one. For the
+budget case in the large build (``n = 16``, ``S = G = 12``, ``L = 139``,
+``B = 35``, ``R = 4``, ``N = 256``) the sum is about 56,400 cycles.
