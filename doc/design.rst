@@ -9,7 +9,8 @@ Lunette-PRACH stores each PRACH occasion whole in one half of a ping-pong
 occasion buffer and then runs a fixed sequence of phases on it: covariance,
 Cholesky factorization, coherent combining with whitening, and, for every
 root, correlation, inverse FFT and detection. The algorithm is the one of the
-IRC accelerator thesis, sections 3.1.1 to 3.1.3, with two departures that are
+thesis on an ASIC accelerator for interference rejection combining in PRACH
+(sections 3.1.1 to 3.1.3), with two departures that are
 described in section 5. One report per occasion leaves through the report
 writer into a ring in system memory. Between occasions every processing unit
 has its clock gated.
