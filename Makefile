@@ -241,3 +241,80 @@ $(SYN_DIR):
 
 mutants:
 	python3 dv/mutants/run.py --ci
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# Reruns the whole regression with line and user coverage under build/coverage
+# and merges the data there. Exclusions and their reasons are kept in
+# dv/coverage_exclusions.txt.
+COVERAGE_JOBS ?= 6
+
+.PHONY: coverage
+
+coverage:
+	python3 dv/coverage.py --jobs $(COVERAGE_JOBS)
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+# Every .sby file in dv/formal is one proof, run in its own folder. A proof
+# passes only when sby reports PASS, so a timeout or an undecided result fails
+# the target. Each harness is then simulated with Verilator, where the same
+# properties run as concurrent assertions against random stimulus.
+FORMAL_DIR    := $(BUILD_DIR)/formal
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_SIMS   := lnt_fifo lnt_occ_buf
+FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 0 -Irtl -Idv/formal
+
+FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
+FORMAL_SRC_lnt_occ_buf := rtl/lnt_prach_pkg.sv rtl/lnt_ram_sp.sv rtl/lnt_occ_buf.sv
+
+FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
+FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
+
+.PHONY: formal $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS)
+
+# ----------------------------------------------------------------------------
+# Proofs and harness simulations
+# ----------------------------------------------------------------------------
+
+# The result line of each run is written to a .result file, and formal fails
+# at the end if any line is not a pass
+formal: | $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/*.result
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS) \
+	  > $(FORMAL_DIR)/formal.log 2>&1; true
+	@for run in $(FORMAL_PROOFS) $(addprefix sim_,$(FORMAL_SIMS)); do \
+	  cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"; \
+	done | tee $(FORMAL_DIR)/summary.txt
+	@! grep -qv ': PASS ' $(FORMAL_DIR)/summary.txt
+
+# A bounded proof states its depth, and a pdr or induction proof is unbounded
+$(FORMAL_PROOF_TARGETS): formal-proof-%: | $(FORMAL_DIR)
+	@sby_file=dv/formal/$*.sby; \
+	engine=$$(awk '/^\[engines\]/ {getline; print; exit}' $$sby_file); \
+	mode=$$(awk '$$1 == "mode" {print $$2; exit}' $$sby_file); \
+	depth=$$(awk '$$1 == "depth" {print $$2; exit}' $$sby_file); \
+	if [ "$$mode" = bmc ]; then bound="bounded, depth $$depth"; else bound="unbounded"; fi; \
+	sby -f -d $(FORMAL_DIR)/$* $$sby_file > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$(awk '{print $$1; exit}' $(FORMAL_DIR)/$*/status 2>/dev/null); \
+	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_DIR)/$*.log); \
+	echo "formal $*: $${status:-ERROR} ($$engine, $$bound, $${seconds:-?} s)" \
+	  > $(FORMAL_DIR)/$*.result; \
+	test "$$status" = PASS
+
+$(FORMAL_SIM_TARGETS): formal-sim-%: | $(FORMAL_DIR)
+	@verilator $(FORMAL_FLAGS) --top-module tb_fv_$* -Mdir $(FORMAL_DIR)/sim_$* -o tb \
+	  $(FORMAL_SRC_$*) dv/formal/fv_$*.sv dv/formal/tb_fv_$*.sv > $(FORMAL_DIR)/sim_$*.log 2>&1 \
+	  && $(FORMAL_DIR)/sim_$*/tb >> $(FORMAL_DIR)/sim_$*.log 2>&1; \
+	if grep -q "^PASS tb_fv_$*" $(FORMAL_DIR)/sim_$*.log && ! grep -q "%Error" $(FORMAL_DIR)/sim_$*.log; \
+	then result=PASS; else result=FAIL; fi; \
+	echo "formal sim_$*: $$result (Verilator, concurrent assertions of fv_$*)" \
+	  > $(FORMAL_DIR)/sim_$*.result; \
+	test $$result = PASS
+
+$(FORMAL_DIR):
+	mkdir -p $@

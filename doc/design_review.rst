@@ -98,6 +98,9 @@ with the next occasions queued and aborts at many points after the last
 correlator read, but not yet with a full ring at the same time. Case 7 is
 checked in simulation, where every domain enable must be off while the block
 is idle, and the flop count behind each enable comes from ``make power-ffs``.
+Case 2 also has unbounded proofs in ``make formal``: a half changes owner only
+through a claim, handover or release that names its occasion, and only its
+owner writes it.
 
 3 Second Review
 ===============

@@ -21,6 +21,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TEST_LIST = ROOT / "dv" / "tests.list"
 BUILD_ROOT = ROOT / "build" / "test"
+COVERAGE_ROOT = ROOT / "build" / "coverage"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -128,6 +130,8 @@ def run_test(test, builder):
     test.directory.mkdir(parents=True, exist_ok=True)
     run_flags = ["+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
                  f"+test_name={test.name}", f"+test_dir={test.directory.relative_to(ROOT)}"]
+    if BUILD_ROOT == COVERAGE_ROOT:
+        run_flags.append(f"+verilator+coverage+file+{test.directory / 'coverage.dat'}")
     log = test.log
     if test.kind == "sv":
         entry = builder.get(test)
@@ -161,7 +165,15 @@ def main():
     parser.add_argument("-f", "--filter", default="*",
                         help="globs on test names, separated by commas")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage under build/coverage")
     options = parser.parse_args()
+
+    # Coverage builds keep their own tree, so build/test is left alone
+    if options.coverage:
+        global BUILD_ROOT
+        BUILD_ROOT = COVERAGE_ROOT
+        VERILATOR_FLAGS.extend(COVERAGE_FLAGS)
 
     try:
         tests = parse_list(TEST_LIST)

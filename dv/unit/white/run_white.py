@@ -188,7 +188,7 @@ def build(num_streams):
 
 
 def simulate(binary, name, case, extra=()):
-    cmd = [binary, f"+case={case['dir']}", f"+name={name}"] + list(extra)
+    cmd = [binary, "+verilator+rand+reset+2", f"+case={case['dir']}", f"+name={name}"] + list(extra)
     res = subprocess.run(cmd, capture_output=True, text=True)
     text = res.stdout + res.stderr
     cycles = None

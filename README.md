@@ -49,7 +49,7 @@ tests that cover them. Software uses `sw/include/lnt_prach_regs.h`.
 The CI command is
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads
@@ -57,8 +57,9 @@ both builds into Yosys and fails on a latch outside the clock gate, a
 combinational loop, or an undriven or multiply driven net, and `make test`
 runs every test of `dv/tests.list` with random initial state and assertions
 on, and `make mutants` runs every row of the mutant table against its catching
-test on a copy of the tree. `.ci/run` installs what these need and runs them.
-Other targets are `make detection` (the full detection set), `make synth`,
+test on a copy of the tree, and `make formal` runs the SymbiYosys proofs of
+`dv/formal/`. `.ci/run` installs what these need and runs them. Other targets
+are `make coverage`, `make detection` (the full detection set), `make synth`,
 `make pnr` (unit by unit on the small build) and `make power-ffs`.
 
 Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3.11 with
@@ -85,6 +86,8 @@ its committed report.
 | Combining and whitening, 12 groups, LRA 139, 16 streams | 16,200 cycles | 15,541 | `make test` (`white_large`) |
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,623 | `make test` (`corr_large`) |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
+| Formal proofs: FIFO order and count (depth 2 and 3), buffer-half ownership, descriptor pointer order | proved | 4 of 4 unbounded (abc pdr) | `make formal` |
+| Line / branch coverage of the RTL, with 6 exclusions and their reasons | 90% | 99.3% / 97.5% (19 of 25 cover points hit) | `make coverage` |
 | Layout of `lnt_rpt`, small build, ASAP7 | no violations | routed, setup +158 ps (WC), hold +18 ps (BC), 0 router violations | `make pnr-lnt_rpt` |
 
 The power figure combines two measurements. `top_power_*` checks in
@@ -107,7 +110,8 @@ reason.
 - The twiddle table of `lnt_ifft` is inferred as a 512 x 35 ROM (17,920 bits), over the flow's 4,096-bit memory limit, so synthesis of the whole design is refused until the table is folded.
 - `make pnr` runs unit by unit on the small build (the units add up to over 320,000 cells). Only `lnt_rpt` was laid out. `lnt_pwr` stops on an OpenROAD error (ODB-0445) while repairing a -1,418 ps path, and the other twelve units were not run.
 - Unit synthesis at the 60% port budget fails on combinational input-to-output paths in nine units (for example `lnt_pwr` gated_sel to gated_count, `lnt_ingress` TUSER tag to TREADY, `lnt_seq` report_start to det_flush_tag). Register-to-register paths met 425 MHz in every unit synthesized.
-- The `coverage` and `formal` targets are not built yet, so line and branch coverage and the SymbiYosys proofs are not measured.
+- `make coverage` fails and is not in CI: 6 of the 25 `LNT_COVER` points are never hit (`lnt_corr` RootWait_C, `lnt_ifft` TransformPadded_C and InputGap_C, `lnt_occ_buf` StaleRelease_C, `lnt_rpt` ErrorWhileIssuing_C, `lnt_white_out` WbStall_C). The zc, correlator and FFT unit runners build with their own flags, so their runs are not instrumented, and Verilator counts lines inside procedural blocks only, so continuous assignments are not in the line figure.
+- The formal proof of root-slot ownership in `lnt_desc_q` (each slot owned once, staging slot never owned) did not close with abc pdr, k-induction or BMC in the time given. The property runs as a concurrent assertion in every simulation.
 - The abort case of the design review with a full ring at the same time is not yet run.
 - An aborted occasion can hold its buffer half for longer than 64 cycles while its detector job waits behind a stalled detector.
 - A buffer half is released when the correlator finishes the occasion, not at its last buffer read, so under backpressure it is held longer than needed.
