@@ -352,7 +352,7 @@ module lnt_regs #(
       access_root_q  <= '0;
     end else begin
       pready_q       <= 1'b1;
-      decoded_q      <= decode || (decoded_q && !access);
+      decoded_q      <= decode;
       access_sel_q   <= decode ? setup_sel : REG_NONE;
       access_write_q <= decode && pwrite_i && !setup_err;
       pslverr_q      <= decode && setup_err;
