@@ -235,11 +235,17 @@ Reason Name         Condition
 8      SHIFTS       SHIFTS is 0, NCS above LRA, or SHIFTS x NCS' above LRA, where NCS' is LRA when NCS is 0
 9      PREAMBLES    PREAMBLES is 0 or above ROOTS x SHIFTS or above 64
 10     LOAD         LOAD above 16384 or LOAD + RETRY_LOAD above 16384
+11     TAG          TAG equals the TAG of an accepted descriptor whose report is not yet committed
 ====== ============ ===============================================================
 
 The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
 build, 2 symbols of LRA 839 at full stream count, and 4 symbols of LRA 839 on
 up to half of the streams.
+
+The TAG rule keeps the tags of all queued descriptors distinct, which the
+ingress matching of section 2.3 and the abort of section 5.2 rely on. The
+descriptor whose report is being written counts as queued until the producer
+index has moved past its report.
 
 4 Registers
 ===========
@@ -290,9 +296,12 @@ occasion is in processing and the report writer holds no report.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while
 ``CTRL.RING_ENABLE`` is 0 or ``STATUS.HALTED`` is 1. A write at any other time
-completes with PSLVERR and has no effect. Setting ``CTRL.RING_ENABLE`` while
-``RING_SIZE`` is below 66 or the ring would cross the top of the address
-space leaves the bit at 0 and sets ``IRQ_STATUS.RING_CFG``. Clearing
+completes with PSLVERR and has no effect. A ``RING_SIZE`` write of a value
+below 66 is refused in every state. It completes without PSLVERR, leaves the
+register unchanged and sets ``IRQ_STATUS.RING_CFG``. Setting
+``CTRL.RING_ENABLE`` while ``RING_SIZE`` is below 66 (as after reset) or the
+ring would cross the top of the address space leaves the bit at 0 and sets
+``IRQ_STATUS.RING_CFG``. Clearing
 ``CTRL.RING_ENABLE`` is honored only while the writer holds no report.
 ``RING_CONS`` must hold a value below ``RING_SIZE``. Enabling the ring resets
 ``RING_PROD`` to zero and loads the writer's consumer copy.
@@ -359,7 +368,9 @@ beats beyond the burst in progress, collects every outstanding response, sets
 producer index is not advanced. While halted, the ring base and size may be
 rewritten. Writing ``CMD.RESUME`` clears ``HALTED``, resets ``RING_PROD`` to
 zero if the base or size was rewritten, and writes the whole report again from
-its first record.
+its first record. A resume while the rewritten ring would cross the top of the
+address space is refused. The writer stays halted and ``IRQ_STATUS.RING_CFG``
+is set.
 
 5.5 Interrupt
 -------------
@@ -378,6 +389,7 @@ Case                                                Outcome
 =================================================== ====================================================
 Push while 16 descriptors are queued                Rejected with QUEUE_FULL, staging slot unchanged
 Push in the cycle a report is committed             The commit frees its entry first, so the push is accepted
+Push with the TAG of the report committed that cycle The commit frees its entry first, so the TAG rule does not reject it
 Root write while the running occasion uses a slot   Never the same slot, because the staging slot is free
 Abort racing the start of the target's report       The report start is decided first, so the abort misses and sets ABORT_MISS
 Abort racing a phase end of the target              The occasion is aborted, its later phases never start
@@ -430,7 +442,7 @@ Bits       Field
 [15:8]     TAG
 [31:16]    sequence number of the push, counting accepted pushes from 0 after reset
 [38:32]    number of detection records
-[45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] profile saturation, [5] whitener saturation
+[45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] reserved, [5] whitener saturation
 [63:48]    saturated beat count, saturating
 [71:64]    covariance exponent s (signed)
 [76:72]    largest whitened word exponent
@@ -613,20 +625,39 @@ For group ``g``, whitened row ``a`` and root ``u``, the transform input of size
     Z(k) = sat18(rnd(w(k) x conj(G(k)), 13))  for k < L, 0 otherwise,
 
 where ``mant(k)`` and ``e(k)`` are the whitened mantissa and word exponent of
-sequence subcarrier ``k``. The inverse transform is radix-2 decimation in
-frequency with ``log2 N`` stages. Stage ``t`` (0 first) works on spans of
-``h = N / 2^(t+1)``. For every pair ``(x[b + i], x[b + i + h])`` with ``b`` a
-multiple of ``2h`` and ``0 <= i < h``:
+sequence subcarrier ``k``. The inverse transform is radix-2^2 decimation in
+frequency with ``log2 N`` stages (8 or 10), taken in pairs. Stage ``t`` (0
+first) works on spans of ``h = N / 2^(t+1)``. Every stage forms, for every pair
+``(a, b) = (x[c + i], x[c + i + h])`` with ``c`` a multiple of ``2h`` and
+``0 <= i < h``,
 
-    x'[b + i]     = fl(x[b + i] + x[b + i + h] + 1, 1)
-    d             = fl(x[b + i] - x[b + i + h] + 1, 1)
-    x'[b + i + h] = sat18(rnd(d x T(i x 2^t), 16))
+    x'[c + i]     = fl(a + b + 1, 1)
+    x'[c + i + h] = sat18(fl(a - b + 1, 1))
 
-with the twiddle ``T(m) = (round(65536 cos(2 pi m / N)), round(65536 sin(2 pi m / N)))``
-rounded half away from zero and a full complex product. After the last stage
-bin ``n`` of the output is ``x[bitrev(n)]``. The transform is therefore
+per part. The stages of a pair differ in what follows the butterflies.
+
+* Even stage ``t``: an output at ``c + i + h`` with ``i >= h / 2`` is
+  multiplied by ``+j``, that is ``(re, im)`` becomes ``(-im, re)``. This is
+  exact because the imaginary part of a difference is never -2^17.
+* Odd stage ``t``: let ``M = 2^(log2 N - t + 1)`` be the block size of the
+  pair, so that the stage's blocks are ``M / 2`` long. An output at index
+  ``c' + r`` with ``c'`` a multiple of ``M`` and ``r = q + (M / 4) x f``
+  (``0 <= q < M / 4``, ``f`` of 0 to 3) is multiplied by the twiddle
+  ``T(k x q x 2^(t-1))`` with ``k`` = 0, 2, 1, 3 for ``f`` = 0, 1, 2, 3:
+
+      x'' = sat18(rnd(x' x T(k x q x 2^(t-1)), 16))
+
+  with a full complex product. ``T(0)`` leaves the value unchanged, so
+  outputs with ``f = 0`` or ``q = 0``, and every output of the last pair, are
+  passed as they are.
+
+The twiddle is ``T(m) = (round(65536 cos(2 pi m / N)), round(65536 sin(2 pi m / N)))``
+rounded half away from zero, for ``m`` of 0 to ``3 N / 4``. After the last
+stage bin ``n`` of the output is ``x[bitrev(n)]``. The transform is therefore
 ``X(n) = (1/N) sum Z(k) exp(+j 2 pi k n / N)`` up to rounding, with the block
-exponent ``F(g, a)``.
+exponent ``F(g, a)``. Apart from rounding this is the radix-2 transform with
+the twiddle ``T(i x 2^t)`` of each stage split into a rotation by ``+j`` and a
+remainder moved behind the following stage.
 
 7.8 Power Delay Profile
 -----------------------
@@ -635,10 +666,14 @@ For each root, the profile sums every transform of every group and whitened row:
 
     P(n) = sum of rnd(re(X)^2 + im(X)^2, 2 (F_max - F(g, a)))
 
-in an accumulator of 48 bits that saturates at 2^48 - 1 and then sets the
-profile saturation flag. With legal inputs the sum stays below 2^44, so the
-saturation is a guard only. The profile is in units of 2^(2 F_max) squared
-transform units.
+exactly. The profile is in units of 2^(2 F_max) squared transform units.
+
+The sum cannot overflow 43 bits. Each part of ``X`` lies in [-2^17, 2^17 - 1],
+so a term is at most 2 x 2^34 = 2^35, and the shift of ``rnd`` never raises
+it. A root sums one transform per group and stream, at most 12 x 16 = 192 for
+LRA 139 (12 groups at 16 streams) and fewer for LRA 839 (at most 4 symbols on
+8 streams or 2 on 16). The profile is therefore at most 192 x 2^35 = 3 x 2^41,
+below 2^43, and needs no saturation.
 
 7.9 Zones, Peaks and Threshold
 ------------------------------
