@@ -120,6 +120,39 @@ def run_row(row, options):
     return row, outcome, time.monotonic() - start
 
 
+def follow_rows(table):
+    """Move each row to the line that now holds its old text, drop rows whose text is gone."""
+    text, moved, gone = [], [], []
+    for raw in table.read_text().splitlines():
+        fields = raw.split("\t")
+        if raw.startswith("#") or len(fields) != len(COLUMNS) or fields[0] == COLUMNS[0]:
+            text.append(raw)
+            continue
+        row = dict(zip(COLUMNS, fields))
+        path = ROOT / row["file"]
+        lines = [line.strip() for line in path.read_text().split("\n")] if path.exists() else []
+        number = int(row["line"]) if row["line"].isdigit() else 0
+        if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+            text.append(raw)
+            continue
+
+        # The nearest copy of the old text wins where it stands more than once
+        places = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        if not places:
+            gone.append(row["id"])
+            continue
+        nearest = min(places, key=lambda place: abs(place - number))
+        fields[COLUMNS.index("line")] = str(nearest)
+        moved.append(f"{row['id']} {row['file']}:{number} -> {nearest}")
+        text.append("\t".join(fields))
+    table.write_text("\n".join(text) + "\n")
+    for line in moved:
+        print(f"mutants: moved {line}")
+    for ident in gone:
+        print(f"mutants: dropped {ident}, its line is gone")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("select", nargs="*", help="unit names or row ids (default all rows)")
@@ -133,11 +166,15 @@ def main():
                         help="first check that every catching test passes unmutated")
     parser.add_argument("--record", action="store_true",
                         help="write the outcomes into the status column of the table")
+    parser.add_argument("--follow", action="store_true",
+                        help="update the line column to where each old text now stands and stop")
     options = parser.parse_args()
 
     if not options.table.exists():
         print(f"mutants: no table at {options.table}")
         return 1
+    if options.follow:
+        return follow_rows(options.table)
     rows = read_rows(options.table, COLUMNS)
     waived = [r for r in rows if r["status"] == "waived"]
     if len(waived) > MAX_WAIVED or any(not r["reason"].strip() for r in waived):
