@@ -239,13 +239,23 @@ def zc_reference(u, length):
 
 
 def twiddle(nfft):
+    """T(m) for m of 0 to 3N/4, the largest index of the radix-2^2 stages."""
     if nfft not in _twiddle_cache:
+        count = 3 * nfft // 4 + 1
         re = np.array([round_half_away(65536.0 * math.cos(2 * math.pi * m / nfft))
-                       for m in range(nfft)], dtype=np.int64)
+                       for m in range(count)], dtype=np.int64)
         im = np.array([round_half_away(65536.0 * math.sin(2 * math.pi * m / nfft))
-                       for m in range(nfft)], dtype=np.int64)
+                       for m in range(count)], dtype=np.int64)
         _twiddle_cache[nfft] = (re, im)
     return _twiddle_cache[nfft]
+
+
+def twiddle_index(nfft, t):
+    """Twiddle indices of odd stage t, shape (4, M / 4) over (f, q)."""
+    block = 1 << (nfft.bit_length() - 1 - t + 1)
+    q = np.arange(block // 4, dtype=np.int64)
+    k = np.array([0, 2, 1, 3], dtype=np.int64)
+    return (k[:, None] * q[None, :]) << (t - 1)
 
 
 def bitrev(n, bits):
@@ -445,13 +455,13 @@ def whiten(fac, z_re, z_im):
 
 
 def ifft_dif(x_re, x_im):
-    """Radix-2 DIF inverse transform over the last axis, bins in natural order."""
+    """Radix-2^2 DIF inverse transform over the last axis, bins in natural order."""
     nfft = x_re.shape[-1]
     stages = nfft.bit_length() - 1
     tw_re, tw_im = twiddle(nfft)
     batch = x_re.shape[:-1]
-    xr = x_re.copy()
-    xi = x_im.copy()
+    xr = x_re.astype(np.int64)
+    xi = x_im.astype(np.int64)
     for t in range(stages):
         h = nfft >> (t + 1)
         xr = xr.reshape(batch + (nfft // (2 * h), 2, h))
@@ -460,15 +470,30 @@ def ifft_dif(x_re, x_im):
         ai, bi = xi[..., 0, :], xi[..., 1, :]
         sr = (ar + br + 1) >> 1
         si = (ai + bi + 1) >> 1
-        dr = (ar - br + 1) >> 1
-        di = (ai - bi + 1) >> 1
-        index = np.arange(h) << t
-        trr = tw_re[index]
-        tii = tw_im[index]
-        pr = sat_np(rnd_np(dr * trr - di * tii, 16), 18)
-        pi = sat_np(rnd_np(dr * tii + di * trr, 16), 18)
-        xr = np.stack([sr, pr], axis=-2).reshape(batch + (nfft,))
-        xi = np.stack([si, pi], axis=-2).reshape(batch + (nfft,))
+        dr = sat_np((ar - br + 1) >> 1, 18)
+        di = sat_np((ai - bi + 1) >> 1, 18)
+
+        # even stage: +j on the second half of each difference span
+        if t % 2 == 0:
+            upper = slice(h // 2, h)
+            dr[..., upper], di[..., upper] = -di[..., upper], dr[..., upper].copy()
+
+        xr = np.stack([sr, dr], axis=-2).reshape(batch + (nfft,))
+        xi = np.stack([si, di], axis=-2).reshape(batch + (nfft,))
+
+        # odd stage: twiddle of the pair over blocks of M
+        if t % 2 == 1:
+            block = 1 << (stages - t + 1)
+            index = twiddle_index(nfft, t)
+            trr = tw_re[index]
+            tii = tw_im[index]
+            shape = batch + (nfft // block, 4, block // 4)
+            vr = xr.reshape(shape)
+            vi = xi.reshape(shape)
+            pr = sat_np(rnd_np(vr * trr - vi * tii, 16), 18)
+            pi = sat_np(rnd_np(vr * tii + vi * trr, 16), 18)
+            xr = pr.reshape(batch + (nfft,))
+            xi = pi.reshape(batch + (nfft,))
     order = np.array([bitrev(n, stages) for n in range(nfft)])
     return xr[..., order], xi[..., order]
 

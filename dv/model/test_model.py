@@ -4,6 +4,7 @@
 
 import argparse
 import math
+import os
 import sys
 
 import numpy as np
@@ -35,16 +36,79 @@ def check_zc():
     print(f"zc reference against DFT of x_u: max error {worst:.2e}")
 
 
-def check_ifft():
-    rng = np.random.default_rng(7)
+def disk_input(rng, count, radius):
+    """Complex integers inside a disk, so that no stage can saturate."""
+    mag = radius * np.sqrt(rng.uniform(0.0, 1.0, count))
+    phase = rng.uniform(0.0, 2.0 * math.pi, count)
+    return np.round(mag * np.cos(phase)).astype(np.int64), np.round(mag * np.sin(phase)).astype(np.int64)
+
+
+def ifft_bounds(nfft, peak):
+    """Largest and RMS error in output lsb of the 18-bit radix-2^2 transform.
+
+    Every stage halves, so an error made at stage t reaches the output scaled
+    by at most 1 and its mean square by 2^-(S-1-t). A halving adds 0 or 1/2 per
+    part, a twiddle product 1/2 per part from rounding plus the table error
+    times the input magnitude peak.
+    """
+    stages = nfft.bit_length() - 1
+    tw_re, tw_im = lm.twiddle(nfft)
+    m = np.arange(tw_re.size)
+    exact = 65536.0 * np.exp(2j * math.pi * m / nfft)
+    table = float(np.max(np.abs(tw_re + 1j * tw_im - exact))) / 65536.0
+    largest, square = 0.0, 0.0
+    for t in range(stages):
+        stage_max = math.sqrt(0.5)
+        stage_square = 2 * 0.125
+        if t % 2 == 1 and t < stages - 1:
+            stage_max += math.sqrt(0.5) + table * peak
+            stage_square += 2 / 12.0 + (table * peak) ** 2
+        largest += stage_max
+        square += stage_square * 2.0 ** -(stages - 1 - t)
+    return largest, math.sqrt(square)
+
+
+def check_twiddle():
     for nfft in (256, 1024):
-        zr = rng.integers(-2 ** 15, 2 ** 15, (4, nfft))
-        zi = rng.integers(-2 ** 15, 2 ** 15, (4, nfft))
+        stages = nfft.bit_length() - 1
+        tw_re, tw_im = lm.twiddle(nfft)
+        assert tw_re.size == 3 * nfft // 4 + 1, tw_re.size
+        used = max(int(lm.twiddle_index(nfft, t).max()) for t in range(1, stages, 2))
+        assert used <= 3 * nfft // 4, used
+        assert (tw_re[nfft // 4], tw_im[nfft // 4]) == (0, 65536)
+        assert (tw_re[3 * nfft // 4], tw_im[3 * nfft // 4]) == (0, -65536)
+        m = np.arange(tw_re.size)
+        exact = 65536.0 * np.exp(2j * math.pi * m / nfft)
+        assert np.max(np.abs(tw_re - exact.real)) <= 0.5
+        assert np.max(np.abs(tw_im - exact.imag)) <= 0.5
+        print(f"twiddle {nfft}: T(0) to T({3 * nfft // 4}), largest index used {used}")
+
+
+def check_ifft():
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "unit", "ifft"))
+    import ifft_model
+    rng = np.random.default_rng(7)
+    radius = (1 << 17) - 64
+    for nfft in (256, 1024):
+        zr, zi = disk_input(rng, (6, nfft), radius)
+        zr[4], zi[4] = np.round(rng.normal(0.0, 12000.0, (2, nfft))).astype(np.int64)
+        zr[5] = zi[5] = 0
+        zr[5, 17], zi[5, 17] = radius, 0
         xr, xi = lm.ifft_dif(zr, zi)
         ref = np.fft.ifft(zr + 1j * zi, axis=-1)
-        err = float(np.max(np.abs(xr + 1j * xi - ref)))
-        assert err < 8.0, err
-        print(f"ifft {nfft}: max error {err:.2f} lsb")
+        err = np.abs(xr + 1j * xi - ref)
+        largest, rms = ifft_bounds(nfft, radius * math.sqrt(2))
+        assert float(err.max()) <= largest, (err.max(), largest)
+        assert float(np.sqrt(np.mean(err ** 2))) <= rms, (np.sqrt(np.mean(err ** 2)), rms)
+
+        # the unit test copy must match bit for bit, saturating inputs included
+        extreme = rng.choice([-(1 << 17), (1 << 17) - 1], (2, nfft))
+        for row_re, row_im in list(zip(zr[:2], zi[:2])) + [tuple(extreme)]:
+            exact = ifft_model.ifft_exact(list(zip(row_re.tolist(), row_im.tolist())))
+            out_re, out_im = lm.ifft_dif(row_re, row_im)
+            assert exact == list(zip(out_re.tolist(), out_im.tolist()))
+        print(f"ifft {nfft}: max error {err.max():.2f} lsb (bound {largest:.2f}), "
+              f"rms {np.sqrt(np.mean(err ** 2)):.2f} lsb (expected {rms:.2f})")
 
 
 def check_rsqrt():
@@ -158,6 +222,7 @@ def main():
     parser.add_argument("--trials", type=int, default=4)
     args = parser.parse_args()
     check_zc()
+    check_twiddle()
     check_ifft()
     check_rsqrt()
     check_identity()

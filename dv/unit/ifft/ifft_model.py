@@ -1,7 +1,7 @@
 # ============================================================================
 # ifft_model.py : exact model of the inverse FFT
 # ============================================================================
-"""Bit-exact inverse FFT of the interface specification, section 7.7."""
+"""Bit-exact radix-2^2 inverse FFT of the interface specification, section 7.7."""
 
 import math
 
@@ -51,10 +51,22 @@ def ifft_exact(samples):
                 a_re, a_im = x[base + i]
                 b_re, b_im = x[base + i + span]
                 x[base + i] = ((a_re + b_re + 1) >> 1, (a_im + b_im + 1) >> 1)
-                d_re = (a_re - b_re + 1) >> 1
-                d_im = (a_im - b_im + 1) >> 1
-                t_re, t_im = twiddle(i << stage, size)
-                p_re = d_re * t_re - d_im * t_im
-                p_im = d_re * t_im + d_im * t_re
-                x[base + i + span] = (sat(rnd(p_re, 16), 18), sat(rnd(p_im, 16), 18))
+                d_re = sat((a_re - b_re + 1) >> 1, 18)
+                d_im = sat((a_im - b_im + 1) >> 1, 18)
+                if stage % 2 == 0 and i >= span // 2:
+                    d_re, d_im = -d_im, d_re
+                x[base + i + span] = (d_re, d_im)
+
+        # twiddles of the pair, over blocks of four times the stage span
+        if stage % 2 == 1:
+            block = 4 * span
+            for base in range(0, size, block):
+                for r in range(block):
+                    q = r % (block // 4)
+                    k = (0, 2, 1, 3)[r // (block // 4)]
+                    t_re, t_im = twiddle((k * q) << (stage - 1), size)
+                    v_re, v_im = x[base + r]
+                    p_re = v_re * t_re - v_im * t_im
+                    p_im = v_re * t_im + v_im * t_re
+                    x[base + r] = (sat(rnd(p_re, 16), 18), sat(rnd(p_im, 16), 18))
     return [x[bitrev(n, stages)] for n in range(size)]
