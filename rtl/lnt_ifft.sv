@@ -159,6 +159,8 @@ module lnt_ifft #(
   assign sdf_side[0] = in_side_q;
   assign sdf_data[0] = in_data_q;
 
+  // Even stages turn by +j and odd stages multiply by the twiddles of their
+  // pair. Stages 0 and 1 are bypassed for 256 points.
   for (genvar stage = 0; stage < SdfStages; stage++) begin : gen_sdf
     lnt_ifft_sdf #(
         .Lanes(Lanes),
@@ -167,6 +169,7 @@ module lnt_ifft #(
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .step_i    (step),
+        .long_i    (long_q),
         .age_i     (age_q),
         .in_side_i (sdf_side[stage]),
         .in_data_i (sdf_data[stage]),

@@ -7,8 +7,7 @@ package lnt_ifft_pkg;
   localparam int unsigned XfW = lnt_prach_pkg::XfW;
   localparam int unsigned IndexW = 8;
   localparam int unsigned TwiddleW = 18;
-  localparam int unsigned DiffW = XfW + 1;
-  localparam int unsigned ProductW = DiffW + TwiddleW;
+  localparam int unsigned ProductW = XfW + TwiddleW;
   localparam int unsigned TwiddleFracW = 16;
   localparam int unsigned AgeW = 8;
 
@@ -20,12 +19,6 @@ package lnt_ifft_pkg;
     logic              is_long;
     logic [IndexW-1:0] index;
   } side_t;
-
-  // A half difference reaches +2^17, one bit beyond the transform width
-  typedef struct packed {
-    logic signed [DiffW-1:0] re;
-    logic signed [DiffW-1:0] im;
-  } diff_t;
 
   typedef struct packed {
     logic signed [TwiddleW-1:0] re;
@@ -44,6 +37,9 @@ package lnt_ifft_pkg;
   // --------------------------------------------------------------------------
   // Butterfly arithmetic
   // --------------------------------------------------------------------------
+  localparam logic signed [XfW-1:0] XfMax = XfW'((1 << (XfW - 1)) - 1);
+  localparam logic signed [XfW-1:0] XfMin = -XfW'(1 << (XfW - 1));
+
   function automatic logic signed [XfW-1:0] half_sum(logic signed [XfW-1:0] a,
                                                      logic signed [XfW-1:0] b);
     logic signed [XfW:0] total;
@@ -51,11 +47,24 @@ package lnt_ifft_pkg;
     return XfW'(total >>> 1);
   endfunction
 
-  function automatic logic signed [DiffW-1:0] half_diff(logic signed [XfW-1:0] a,
-                                                        logic signed [XfW-1:0] b);
-    logic signed [DiffW:0] total;
-    total = (DiffW + 1)'(a) - (DiffW + 1)'(b) + (DiffW + 1)'(1);
-    return DiffW'(total >>> 1);
+  // sat18(fl(a - b + 1, 1)), where only +2^17 is out of range
+  function automatic logic signed [XfW-1:0] half_diff(logic signed [XfW-1:0] a,
+                                                      logic signed [XfW-1:0] b);
+    logic signed [XfW+1:0] total;
+    total = (XfW + 2)'(a) - (XfW + 2)'(b) + (XfW + 2)'(1);
+    total = total >>> 1;
+    return (total > (XfW + 2)'(XfMax)) ? XfMax : XfW'(total);
+  endfunction
+
+  // -sat18(fl(a - b + 1, 1)) taken as fl(b - a, 1) with -2^17 raised by one,
+  // so the negation runs beside the subtraction instead of after it
+  function automatic logic signed [XfW-1:0] half_diff_negated(logic signed [XfW-1:0] a,
+                                                              logic signed [XfW-1:0] b);
+    logic signed [  XfW:0] total;
+    logic signed [XfW-1:0] half;
+    total = (XfW + 1)'(b) - (XfW + 1)'(a);
+    half  = XfW'(total >>> 1);
+    return (half == XfMin) ? XfMin + XfW'(1) : half;
   endfunction
 
   function automatic lnt_prach_pkg::cplx18_t bfly_sum(lnt_prach_pkg::cplx18_t a,
@@ -63,27 +72,28 @@ package lnt_ifft_pkg;
     return '{re: half_sum(a.re, b.re), im: half_sum(a.im, b.im)};
   endfunction
 
-  function automatic diff_t bfly_diff(lnt_prach_pkg::cplx18_t a, lnt_prach_pkg::cplx18_t b);
+  function automatic lnt_prach_pkg::cplx18_t bfly_diff(lnt_prach_pkg::cplx18_t a,
+                                                       lnt_prach_pkg::cplx18_t b);
     return '{re: half_diff(a.re, b.re), im: half_diff(a.im, b.im)};
   endfunction
 
-  function automatic lnt_prach_pkg::cplx18_t narrow(diff_t value);
-    return '{re: value.re[XfW-1:0], im: value.im[XfW-1:0]};
+  // Difference times +j
+  function automatic lnt_prach_pkg::cplx18_t bfly_diff_turned(lnt_prach_pkg::cplx18_t a,
+                                                              lnt_prach_pkg::cplx18_t b);
+    return '{re: half_diff_negated(a.im, b.im), im: half_diff(a.re, b.re)};
   endfunction
 
-  function automatic diff_t widen(lnt_prach_pkg::cplx18_t value);
-    return '{re: DiffW'(value.re), im: DiffW'(value.im)};
-  endfunction
+  // --------------------------------------------------------------------------
+  // Twiddle product rounding
+  // --------------------------------------------------------------------------
 
   // sat18 of a value of any width
   function automatic logic signed [XfW-1:0] sat_xf(logic signed [ProductW:0] value);
-    localparam logic signed [ProductW:0] Max = (ProductW + 1)'((1 << (XfW - 1)) - 1);
-    localparam logic signed [ProductW:0] Min = -(ProductW + 1)'(1 << (XfW - 1));
-    if (value > Max) begin
-      return XfW'(Max);
+    if (value > (ProductW + 1)'(XfMax)) begin
+      return XfMax;
     end
-    if (value < Min) begin
-      return XfW'(Min);
+    if (value < (ProductW + 1)'(XfMin)) begin
+      return XfMin;
     end
     return value[XfW-1:0];
   endfunction
@@ -101,17 +111,6 @@ package lnt_ifft_pkg;
     logic signed [ProductW:0] total;
     total = (ProductW + 1)'(a) + (ProductW + 1)'(b) + (ProductW + 1)'(1 << (TwiddleFracW - 1));
     return sat_xf(total >>> TwiddleFracW);
-  endfunction
-
-  // Products by T = (65536, 0) and T = (0, 65536) of the last two stages
-  function automatic lnt_prach_pkg::cplx18_t clip(diff_t value);
-    return '{re: sat_xf((ProductW + 1)'(value.re)), im: sat_xf((ProductW + 1)'(value.im))};
-  endfunction
-
-  function automatic lnt_prach_pkg::cplx18_t rotate_j(diff_t value);
-    logic signed [ProductW:0] negated;
-    negated = -(ProductW + 1)'(value.im);
-    return '{re: sat_xf(negated), im: sat_xf((ProductW + 1)'(value.re))};
   endfunction
 
 endpackage

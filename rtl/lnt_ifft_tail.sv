@@ -31,28 +31,28 @@ module lnt_ifft_tail #(
   beat_t span1_q;
 
   // --------------------------------------------------------------------------
-  // Span 2, twiddles T(0) and T(N/4)
+  // Span 2, +j on the upper difference
   // --------------------------------------------------------------------------
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       span2[lane][0] = bfly_sum(in_data_i[lane][0], in_data_i[lane][2]);
       span2[lane][1] = bfly_sum(in_data_i[lane][1], in_data_i[lane][3]);
-      span2[lane][2] = clip(bfly_diff(in_data_i[lane][0], in_data_i[lane][2]));
-      span2[lane][3] = rotate_j(bfly_diff(in_data_i[lane][1], in_data_i[lane][3]));
+      span2[lane][2] = bfly_diff(in_data_i[lane][0], in_data_i[lane][2]);
+      span2[lane][3] = bfly_diff_turned(in_data_i[lane][1], in_data_i[lane][3]);
     end
   end
 
   // --------------------------------------------------------------------------
-  // Span 1, twiddle T(0)
+  // Span 1, no twiddle
   // --------------------------------------------------------------------------
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       span1[lane][0] = bfly_sum(span2_q[lane][0], span2_q[lane][1]);
-      span1[lane][1] = clip(bfly_diff(span2_q[lane][0], span2_q[lane][1]));
+      span1[lane][1] = bfly_diff(span2_q[lane][0], span2_q[lane][1]);
       span1[lane][2] = bfly_sum(span2_q[lane][2], span2_q[lane][3]);
-      span1[lane][3] = clip(bfly_diff(span2_q[lane][2], span2_q[lane][3]));
+      span1[lane][3] = bfly_diff(span2_q[lane][2], span2_q[lane][3]);
     end
   end
 
@@ -71,8 +71,10 @@ module lnt_ifft_tail #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_i) begin
+    if (step_i && in_side_i.valid) begin
       span2_q <= span2;
+    end
+    if (step_i && span2_side_q.valid) begin
       span1_q <= span1;
     end
   end
