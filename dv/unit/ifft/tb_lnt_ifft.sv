@@ -68,6 +68,7 @@ module tb_lnt_ifft;
   int unsigned num_transforms;
   bit          xf_long        [MaxTransforms];
   int unsigned xf_cut         [MaxTransforms];
+  int          xf_pause       [MaxTransforms];
   int unsigned xf_offset      [MaxTransforms];
   int          in_re          [           ];
   int          in_im          [           ];
@@ -87,6 +88,7 @@ module tb_lnt_ifft;
     int code;
     int a;
     int b;
+    int c;
     int unsigned total;
     fd = $fopen({dir, "/ifft_cfg.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/ifft_cfg.txt", dir);
@@ -94,9 +96,10 @@ module tb_lnt_ifft;
     if (num_transforms > MaxTransforms) $fatal(1, "too many transforms");
     total = 0;
     for (int t = 0; t < num_transforms; t++) begin
-      code = $fscanf(fd, "%d %d\n", a, b);
+      code = $fscanf(fd, "%d %d %d\n", a, b, c);
       xf_long[t]   = (a != 0);
       xf_cut[t]    = b;
+      xf_pause[t]  = c;
       xf_offset[t] = total;
       total += points(t) * Lanes;
     end
@@ -162,9 +165,9 @@ module tb_lnt_ifft;
         if (drv_beat + 1 == xf_cut[drv_transform]) begin
           drv_transform <= drv_transform + 1;
           drv_beat <= 0;
-          // A cut transform needs a gap so that it ends
-          if (xf_cut[drv_transform] != points(drv_transform) / Samples) begin
-            drv_gap <= 1 + $urandom_range(0, 3);
+          // A negative pause leaves the gap to chance
+          if (xf_pause[drv_transform] >= 0) begin
+            drv_gap <= xf_pause[drv_transform];
           end else if ($urandom_range(0, 99) < gap_pct) begin
             drv_gap <= $urandom_range(1, 5);
           end
@@ -191,6 +194,11 @@ module tb_lnt_ifft;
   longint unsigned                last_out_cycle;
   longint unsigned                in_beats;
   longint unsigned                in_stalls;
+  longint unsigned                in_last_cycle  [     MaxTransforms];
+  longint unsigned                padded;
+  longint unsigned                input_gaps;
+  longint unsigned                latency_min    [                 2];
+  longint unsigned                latency_max    [                 2];
   int unsigned                    errors;
   bit                             stall_q;
   logic            [PdpWordW-1:0] word_q;
@@ -208,8 +216,14 @@ module tb_lnt_ifft;
     cycle <= cycle + 1;
     if (cycle > Watchdog) $fatal(1, "watchdog expired at cycle %0d", cycle);
     if (!rst_ni) begin
-      in_beats      <= 0;
-      in_stalls     <= 0;
+      in_beats   <= 0;
+      in_stalls  <= 0;
+      padded     <= 0;
+      input_gaps <= 0;
+      for (int size = 0; size < 2; size++) begin
+        latency_min[size] <= '1;
+        latency_max[size] <= 0;
+      end
       errors        <= 0;
       mon_transform <= 0;
       mon_beats     <= 0;
@@ -219,7 +233,10 @@ module tb_lnt_ifft;
       if (in_valid && in_ready) begin
         if (in_beats == 0) first_in_cycle <= cycle;
         in_beats <= in_beats + 1;
+        if (drv_beat + 1 == xf_cut[drv_transform]) in_last_cycle[drv_transform] <= cycle;
       end
+      if (dut.pad && !dut.fill_q) padded <= padded + 1;
+      if (dut.fifo_ready && dut.open_q && !in_valid) input_gaps <= input_gaps + 1;
       if (in_valid && !in_ready && !dut.size_block && !dut.fill_q && !(dut.open_q && in_first)) begin
         in_stalls <= in_stalls + 1;
       end
@@ -263,6 +280,10 @@ module tb_lnt_ifft;
           end
         end
         if (mon_beats + 1 == beats) begin
+          longint unsigned latency;
+          latency = cycle - in_last_cycle[t];
+          if (latency < latency_min[xf_long[t]]) latency_min[xf_long[t]] <= latency;
+          if (latency > latency_max[xf_long[t]]) latency_max[xf_long[t]] <= latency;
           mon_transform <= mon_transform + 1;
           mon_beats <= 0;
           for (int w = 0; w < NfftLong / Samples; w++) mon_seen[w] <= 1'b0;
@@ -299,6 +320,13 @@ module tb_lnt_ifft;
     end
     $display("transforms %0d, input beats %0d, cycles first input to last output %0d, stalls %0d",
              num_transforms, in_beats, last_out_cycle - first_in_cycle, in_stalls);
+    $display("padded transforms %0d, input gap cycles %0d", padded, input_gaps);
+    for (int size = 0; size < 2; size++) begin
+      if (latency_max[size] != 0) begin
+        $display("latency N=%0d last input to last output min %0d max %0d",
+                 size ? NfftLong : NfftShort, latency_min[size], latency_max[size]);
+      end
+    end
     $display("PASS tb_lnt_ifft lanes=%0d ready=%0d%%", Lanes, ready_pct);
     $finish;
   end
