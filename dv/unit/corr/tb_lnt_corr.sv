@@ -270,7 +270,7 @@ module tb_lnt_corr;
     im = longint'(round_away(65536.0 * $sin(angle)));
   endfunction
 
-  // Radix-2 decimation in frequency with the output in bin order
+  // Radix-2^2 decimation in frequency with the output in bin order
   task automatic ifft_exact(int points, inout longint re[NfftLong], inout longint im[NfftLong]);
     longint x_re[NfftLong];
     longint x_im[NfftLong];
@@ -292,11 +292,38 @@ module tb_lnt_corr;
           b_im = x_im[base+i+span];
           x_re[base+i] = (a_re + b_re + 1) >>> 1;
           x_im[base+i] = (a_im + b_im + 1) >>> 1;
-          d_re = (a_re - b_re + 1) >>> 1;
-          d_im = (a_im - b_im + 1) >>> 1;
-          twiddle(i << stage, points, t_re, t_im);
-          x_re[base+i+span] = sat18(rnd(d_re * t_re - d_im * t_im, 16));
-          x_im[base+i+span] = sat18(rnd(d_re * t_im + d_im * t_re, 16));
+          d_re = sat18((a_re - b_re + 1) >>> 1);
+          d_im = sat18((a_im - b_im + 1) >>> 1);
+
+          // Even stage: the lower half of each difference block turns by +j
+          if (stage % 2 == 0 && i >= span / 2) begin
+            x_re[base+i+span] = -d_im;
+            x_im[base+i+span] = d_re;
+          end else begin
+            x_re[base+i+span] = d_re;
+            x_im[base+i+span] = d_im;
+          end
+        end
+      end
+
+      // Odd stage: twiddle of the pair, blocks of four spans
+      if (stage % 2 == 1) begin
+        for (int n = 0; n < points; n++) begin
+          longint p_re, p_im, t_re, t_im;
+          int offset, q, k;
+          offset = n % (4 * span);
+          q = offset % span;
+          case (offset / span)
+            1: k = 2;
+            2: k = 1;
+            3: k = 3;
+            default: k = 0;
+          endcase
+          twiddle((k * q) << (stage - 1), points, t_re, t_im);
+          p_re = x_re[n];
+          p_im = x_im[n];
+          x_re[n] = sat18(rnd(p_re * t_re - p_im * t_im, 16));
+          x_im[n] = sat18(rnd(p_re * t_im + p_im * t_re, 16));
         end
       end
     end
