@@ -518,6 +518,29 @@ def scenario_reset(sc, case):
                       tags.next())
     occ = sc.push("after_reset", desc, random_signal(sc.rng, desc, 15.0, ues=2), expect_reason=0)
     sc.send_occasion(occ)
+
+    # reset in the Cholesky factorization, the next occasion queued and half received
+    sc.wait_reports(len(sc.block.entries))
+    kept = len(sc.block.entries)
+    occs = []
+    for _ in range(2):
+        desc = build_desc(sc, dict(streams="full", symbols=4, roots=[5], ncs=17, shifts=8),
+                          tags.next())
+        occs.append(sc.push("reset_in_cholesky", desc, random_signal(sc.rng, desc, 15.0, ues=1),
+                            expect_reason=0))
+    sc.send_occasion(occs[0])
+    beats = sc.beats_of(occs[1], "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.host.append("WAITCHOL")
+    sc.reset(keep=kept)
+    sc.host.append("COVERED chol_reset")
+
+    sc.setup(ring_size=128, ring_base=0x8000_8000)
+    desc = build_desc(sc, dict(streams="full", symbols=4, roots=[3, 4], ncs=17, shifts=8),
+                      tags.next())
+    occ = sc.push("after_second_reset", desc, random_signal(sc.rng, desc, 15.0, ues=2),
+                  expect_reason=0)
+    sc.send_occasion(occ)
     return 0
 
 

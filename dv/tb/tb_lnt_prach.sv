@@ -16,6 +16,7 @@ module tb_lnt_prach #(
   localparam logic [11:0] RegCmd = 12'h00C;
   localparam logic [11:0] RegRingProd = 12'h04C;
   localparam logic [11:0] RegRingCons = 12'h050;
+  localparam logic [11:0] RegPushResult = 12'h01C;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -198,6 +199,33 @@ module tb_lnt_prach #(
   end
 
   // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // Looks inside the design for the busy flag of the Cholesky engine. A push
+  // accepted beyond the packets received is an occasion queued behind every
+  // occasion in processing.
+  logic chol_busy;
+  bit next_queued = 0;
+  bit rst_n_q = 0;
+  bit chol_busy_q = 0;
+  int unsigned chol_reset_hits = 0;
+
+  assign chol_busy = dut.chol_busy;
+
+  always @(posedge clk) next_queued <= pushes_accepted > source.last_beat_cycle.size();
+
+  cover property (@(posedge clk) $fell(rst_n) && $past(chol_busy) && $past(next_queued));
+
+  // Cover actions run only in coverage builds, so the count that a test checks
+  // is kept here.
+  always @(posedge clk) begin
+    if (rst_n_q && !rst_n && chol_busy_q && next_queued) chol_reset_hits++;
+    rst_n_q <= rst_n;
+    chol_busy_q <= chol_busy;
+  end
+
+  // ==========================================================================
   // APB4 host
   // ==========================================================================
 
@@ -213,6 +241,8 @@ module tb_lnt_prach #(
   realtime apb_free_at = -1.0;
 
   semaphore apb_lock = new(1);
+  bit push_pending = 0;
+  int unsigned pushes_accepted = 0;
 
   // percentage of transfers started right after the previous one
   int unsigned apb_back_to_back = 30;
@@ -258,6 +288,13 @@ module tb_lnt_prach #(
       $fatal(1, "irq_o %0d with IRQ_STATUS %h and IRQ_ENABLE %h", apb_cb.irq, rdata[7:0],
              irq_enable_shadow);
     if (write && addr == 12'h018 && !error && strobe[0]) irq_enable_shadow = wdata[7:0];
+
+    // accepted pushes, counted from the result read that follows every push
+    if (write && addr == RegCmd && !error && strobe[0] && wdata[0]) push_pending = 1;
+    if (!write && addr == RegPushResult && !error && push_pending) begin
+      push_pending = 0;
+      if (rdata[0]) pushes_accepted++;
+    end
     #(DriveSkew);
     psel    = 1'b0;
     penable = 1'b0;
@@ -350,6 +387,10 @@ module tb_lnt_prach #(
   int unsigned consumed = 0;
   int unsigned last_prod = 0;
   bit consumer_stall = 0;
+  int unsigned consumer_delay = 0;
+  int unsigned releasable = 0;
+  int unsigned release_index[$];
+  longint unsigned release_due[$];
   bit poll_pause = 0;
   int mismatches = 0;
   int dump_fd = 0;
@@ -435,13 +476,21 @@ module tb_lnt_prach #(
       end
       last_prod = prod[19:0];
       memory.unread_count = (parsed + ring_size - consumed) % ring_size;
+      release_index.push_back(parsed);
+      release_due.push_back(seen_cycle + consumer_delay);
     end
-    if (!consumer_stall && consumed != parsed) begin
-      apb_write(RegRingCons, parsed, error);
+
+    // A slow consumer frees the records of a report only after its delay
+    while (release_due.size() != 0 && release_due[0] <= cycle) begin
+      void'(release_due.pop_front());
+      releasable = release_index.pop_front();
+    end
+    if (!consumer_stall && consumed != releasable) begin
+      apb_write(RegRingCons, releasable, error);
       if (error) $fatal(1, "RING_CONS write error");
-      consumed = parsed;
+      consumed = releasable;
       memory.unread_first = consumed;
-      memory.unread_count = 0;
+      memory.unread_count = (parsed + ring_size - consumed) % ring_size;
     end
   endtask
 
@@ -469,6 +518,9 @@ module tb_lnt_prach #(
     memory.ring_size = size;
     memory.unread_first = 0;
     memory.unread_count = 0;
+    releasable = 0;
+    release_index.delete();
+    release_due.delete();
   endtask
 
   // ==========================================================================
@@ -477,6 +529,7 @@ module tb_lnt_prach #(
 
   longint unsigned max_cycles = 5_000_000;
   bit trace_host = 0;
+  bit tready_report = 0;
 
   always @(posedge clk) begin
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -492,6 +545,8 @@ module tb_lnt_prach #(
     source.reset_epoch++;
     rst_n = 1'b0;
     irq_enable_shadow = '0;
+    push_pending = 0;
+    pushes_accepted = 0;
     psel = 1'b0;
     penable = 1'b0;
     #1;
@@ -535,6 +590,7 @@ module tb_lnt_prach #(
     int key;
     bit error;
     longint unsigned worst;
+    string text;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -606,6 +662,31 @@ module tb_lnt_prach #(
           ring_setup(base, count);
         end
         "RINGGO": poll_pause = 0;
+        "CONSDELAY": begin
+          void'($sscanf(line, "CONSDELAY %d", count));
+          consumer_delay = count;
+        end
+        "WAITSRCT": begin
+          // a mark that the design may hold back, with a time limit
+          void'($sscanf(line, "WAITSRCT %d %d", key, count));
+          repeat (count) begin
+            if (source.mark_reached[key]) break;
+            @(posedge clk);
+          end
+          if (source.mark_reached[key]) $display("mark %0d reached by cycle %0d", key, cycle);
+          else $display("mark %0d not reached by cycle %0d", key, cycle);
+        end
+        "WAITCHOL": begin
+          while (!chol_busy) @(posedge clk);
+          $display("Cholesky busy at cycle %0d", cycle);
+        end
+        "COVERED": begin
+          void'($sscanf(line, "COVERED %s", text));
+          if (text != "chol_reset") $fatal(1, "unknown cover point %s", text);
+          if (chol_reset_hits == 0)
+            $fatal(1, "cover point not reached: reset in the Cholesky with the next occasion queued");
+          $display("cover chol_reset reached %0d times", chol_reset_hits);
+        end
         "MEMERR": begin
           void'($sscanf(line, "MEMERR %d %h %h %d", key, base, mask, count));
           memory.error_base[key] = base;
@@ -635,6 +716,11 @@ module tb_lnt_prach #(
           end
           $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles", total_seen,
                    worst, cycle);
+          if (tready_report) begin
+            $display("TREADY low %0d cycles in total", source.stall_total);
+            foreach (source.packet_stall[i])
+              $display("TREADY packet %0d low %0d cycles", i, source.packet_stall[i]);
+          end
           $fclose(fd);
           return;
         end
@@ -672,6 +758,7 @@ module tb_lnt_prach #(
     if ($test$plusargs("dut_assert_off")) $assertoff(0, dut);
     load_expected({dir, "/expect.txt"});
     trace_host = $test$plusargs("trace_host");
+    tready_report = $test$plusargs("tready_report");
     if ($test$plusargs("dump")) dump_fd = $fopen({dir, "/records.txt"}, "w");
     // Falling edge after time zero, so that the asynchronous reset is seen.
     #(ClockHalf / 4);

@@ -21,6 +21,8 @@ module tb_ru_source #(
   bit release_key[MaxKeys];
   bit mark_reached[MaxKeys];
   longint unsigned last_beat_cycle[$];
+  longint unsigned packet_stall[$];
+  longint unsigned stall_total;
   bit finished;
   int unsigned beats_sent;
 
@@ -57,12 +59,15 @@ module tb_ru_source #(
     int key;
     int my_epoch;
     bit skipping;
+    longint unsigned stall;
     logic [19:0] tuser;
     logic [127:0] tdata;
 
     cycle = 0;
     finished = 0;
     beats_sent = 0;
+    stall = 0;
+    stall_total = 0;
     tvalid_o = 1'b0;
     tdata_o = '0;
     tuser_o = '0;
@@ -90,6 +95,8 @@ module tb_ru_source #(
         my_epoch = reset_epoch;
         skipping = 1;
         last_beat_cycle.delete();
+        packet_stall.delete();
+        stall = 0;
       end
       if (skipping) begin
         if (op == "S") skipping = 0;
@@ -111,10 +118,16 @@ module tb_ru_source #(
             step();
             if (reset_epoch != my_epoch) break;
             if (rst_ni && cb.tready_i) break;
+            stall++;
+            stall_total++;
           end
           if (reset_epoch == my_epoch) begin
             beats_sent++;
-            if (last != 0) last_beat_cycle.push_back(cycle);
+            if (last != 0) begin
+              last_beat_cycle.push_back(cycle);
+              packet_stall.push_back(stall);
+              stall = 0;
+            end
           end
           tvalid_o = 1'b0;
         end
@@ -137,6 +150,8 @@ module tb_ru_source #(
           while (reset_epoch == my_epoch) step();
           my_epoch = reset_epoch;
           last_beat_cycle.delete();
+          packet_stall.delete();
+          stall = 0;
         end
         "X": begin
           tvalid_o = 1'b0;
