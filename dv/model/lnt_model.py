@@ -28,13 +28,12 @@ STATUS_NAMES = ("OK", "MISSING_DATA", "ROW_LENGTH", "ROW_RANGE", "ROW_DUP",
                 "ROWS_MISSING", "OVERRUN", "TRUNCATED", "TIMEOUT", "ABORTED")
 
 REJECT_NAMES = ("ACCEPTED", "QUEUE_FULL", "DISABLED", "KBAR", "STREAMS",
-                "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD")
+                "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD", "TAG")
 
 FLAG_INPUT_SAT = 1 << 0
 FLAG_BYPASS = 1 << 1
 FLAG_RETRY = 1 << 2
 FLAG_FALLBACK = 1 << 3
-FLAG_PROFILE_SAT = 1 << 4
 FLAG_WHITEN_SAT = 1 << 5
 
 # ----------------------------------------------------------------------------
@@ -149,8 +148,13 @@ class Descriptor:
 
 
 def push_check(desc, num_streams, queued, enable, root_written=None,
-               roots_field=None):
-    """Return the reject reason of a push, 0 when it is accepted."""
+               roots_field=None, queued_tags=()):
+    """Return the reject reason of a push, 0 when it is accepted.
+
+    queued is the count and queued_tags the tags of the accepted descriptors
+    whose reports are not yet committed. A report committed in the cycle of
+    the push is already left out of both.
+    """
     nroots = len(desc.roots) if roots_field is None else roots_field
     length = LRA_LENGTH[desc.lra]
     if queued >= QUEUE_DEPTH:
@@ -182,6 +186,8 @@ def push_check(desc, num_streams, queued, enable, root_written=None,
         return 9
     if desc.load > 16384 or desc.load + desc.retry_load > 16384:
         return 10
+    if (desc.tag & 0xFF) in queued_tags:
+        return 11
     return 0
 
 
@@ -647,11 +653,7 @@ def process_occasion(desc, rows, keep_profiles=False):
         zi[:, :, :length] = sat_np(rnd_np(w_im * g_re - w_re * g_im, 13), 18)
         xr, xi = ifft_dif(zr, zi)
         power = rnd_np(xr * xr + xi * xi, prof_shift[:, :, None])
-        total = power.sum(axis=(0, 1))
-        limit = (1 << 48) - 1
-        if np.any(total > limit):
-            res.flags |= FLAG_PROFILE_SAT
-        profile = np.minimum(total, limit)
+        profile = power.sum(axis=(0, 1))
         if keep_profiles:
             res.profiles.append(profile)
         res.detections.extend(detect(desc, profile, r))
@@ -685,7 +687,7 @@ def process_packet(desc, beats):
 def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_max=0):
     rec = 1 | (status << 4) | ((tag & 0xFF) << 8) | ((seq & 0xFFFF) << 16)
     rec |= (ndet & 0x7F) << 32
-    rec |= (flags & 0x3F) << 40
+    rec |= (flags & 0x2F) << 40
     rec |= min(sat_beats, 0xFFFF) << 48
     rec |= (cov_exp & 0xFF) << 64
     rec |= (f_max & 0x1F) << 72
@@ -712,6 +714,82 @@ def report_records(result, tag, seq):
                           result.sat_beats, result.cov_exp, result.f_max)]
     recs.extend(detection_record(d) for d in result.detections)
     return recs
+
+
+# ----------------------------------------------------------------------------
+# Ring registers
+# ----------------------------------------------------------------------------
+
+RING_MIN_RECORDS = 66
+RECORD_BYTES = 16
+
+
+class RingRegisters:
+    """RING_BASE, RING_SIZE, CTRL.RING_ENABLE, HALTED and IRQ_STATUS.RING_CFG."""
+
+    def __init__(self, addr_width=40):
+        self.addr_width = addr_width
+        self.base = 0
+        self.size = 0
+        self.enable = 0
+        self.halted = 0
+        self.ring_cfg = 0
+        self.rewritten = False
+
+    def crosses_top(self):
+        return self.base + self.size * RECORD_BYTES > (1 << self.addr_width)
+
+    def writable(self):
+        return not self.enable or self.halted
+
+    def write_base(self, high, value):
+        """Return True when the write completes with PSLVERR."""
+        if not self.writable():
+            return True
+        if high:
+            top = value & ((1 << (self.addr_width - 32)) - 1)
+            self.base = (self.base & 0xFFFFFFFF) | (top << 32)
+        else:
+            self.base = (self.base & ~0xFFFFFFFF) | (value & 0xFFFFFFF0)
+        self.rewritten = True
+        return False
+
+    def write_size(self, value):
+        """Return True when the write completes with PSLVERR."""
+        value &= 0xFFFFF
+        if value < RING_MIN_RECORDS:
+            self.ring_cfg = 1
+            return False
+        if not self.writable():
+            return True
+        self.size = value
+        self.rewritten = True
+        return False
+
+    def set_enable(self, value):
+        """CTRL.RING_ENABLE write; clearing assumes the writer holds no report."""
+        if value and not self.enable:
+            if self.size < RING_MIN_RECORDS or self.crosses_top():
+                self.ring_cfg = 1
+                return
+            self.rewritten = False
+        self.enable = value
+
+    def halt(self):
+        self.halted = 1
+        self.rewritten = False
+
+    def resume(self):
+        """CMD.RESUME; return (resumed, RING_PROD reset)."""
+        if not self.halted:
+            return False, False
+        if self.crosses_top():
+            self.ring_cfg = 1
+            return False, False
+        self.halted = 0
+        reset = self.rewritten
+        self.rewritten = False
+        return True, reset
 
 
 # ----------------------------------------------------------------------------
@@ -747,9 +825,12 @@ class Block:
     def queued(self):
         return sum(1 for e in self.entries if not e.reported)
 
+    def queued_tags(self):
+        return {e.desc.tag & 0xFF for e in self.entries if not e.reported}
+
     def push(self, desc, root_written=None, roots_field=None):
         reason = push_check(desc, self.num_streams, self.queued(), self.enable,
-                            root_written, roots_field)
+                            root_written, roots_field, self.queued_tags())
         if reason:
             return reason, None
         entry = Entry(desc, self.seq)

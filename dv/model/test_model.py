@@ -132,6 +132,62 @@ def check_identity():
     print("identity factor whitens to a pass-through")
 
 
+def check_push_tag():
+    block = lm.Block(16)
+    desc = lm.Descriptor(tag=0x21, streams_log2=0, symbols=1, roots=[5], ncs=0, shifts=1)
+    assert block.push(desc)[0] == 0
+    other = lm.Descriptor(**{**desc.__dict__, "tag": 0x22})
+    assert block.push(other)[0] == 0
+    assert block.push(desc)[0] == 11
+
+    # tag checked last, so an earlier reason wins
+    bad = lm.Descriptor(**{**desc.__dict__, "load": 20000})
+    assert block.push(bad)[0] == 10
+
+    # a report committed in the cycle of the push frees its tag first
+    block.mark_reported(1)
+    assert block.push(desc)[0] == 0
+    assert block.push(other)[0] == 11
+    assert lm.REJECT_NAMES[11] == "TAG"
+    print("push check: TAG rejects a queued tag, a committed report frees it")
+
+
+def check_header_flags():
+    record = lm.header_record(lm.STATUS_OK, 1, 0, flags=0x3F)
+    assert (record >> 40) & 0x3F == 0x2F
+    print("report header: flag bit 4 reads zero")
+
+
+def check_ring_registers():
+    ring = lm.RingRegisters(40)
+    assert not ring.write_size(65) and ring.size == 0 and ring.ring_cfg
+    ring.ring_cfg = 0
+    ring.set_enable(1)
+    assert not ring.enable and ring.ring_cfg
+    ring.ring_cfg = 0
+    top = (1 << 40) - 66 * 16
+    assert not ring.write_base(False, top & 0xFFFFFFFF)
+    assert not ring.write_base(True, top >> 32)
+    assert not ring.write_size(66) and ring.size == 66
+    ring.set_enable(1)
+    assert ring.enable and not ring.ring_cfg
+
+    # refused in every state, PSLVERR only for legal sizes while running
+    assert not ring.write_size(10) and ring.size == 66 and ring.ring_cfg
+    ring.ring_cfg = 0
+    assert ring.write_size(100) and ring.size == 66 and not ring.ring_cfg
+
+    # resume across the top of the address space stays halted
+    ring.halt()
+    assert not ring.write_size(67)
+    assert ring.resume() == (False, False) and ring.halted and ring.ring_cfg
+    assert not ring.write_size(66)
+    assert ring.resume() == (True, True) and not ring.halted
+    ring.halt()
+    assert ring.resume() == (True, False)
+    print("ring registers: size below 66 refused in every state, resume across the top refused")
+
+
 # ----------------------------------------------------------------------------
 # Factor and whitening accuracy
 # ----------------------------------------------------------------------------
@@ -226,6 +282,9 @@ def main():
     check_ifft()
     check_rsqrt()
     check_identity()
+    check_push_tag()
+    check_header_flags()
+    check_ring_registers()
     worst = accuracy_sweep(trials=args.trials)
     ok = worst["white"] < EVM_LIMIT_DB and worst["factor"] < EVM_LIMIT_DB \
         and worst["recon"] < EVM_LIMIT_DB
