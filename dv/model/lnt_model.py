@@ -28,13 +28,12 @@ STATUS_NAMES = ("OK", "MISSING_DATA", "ROW_LENGTH", "ROW_RANGE", "ROW_DUP",
                 "ROWS_MISSING", "OVERRUN", "TRUNCATED", "TIMEOUT", "ABORTED")
 
 REJECT_NAMES = ("ACCEPTED", "QUEUE_FULL", "DISABLED", "KBAR", "STREAMS",
-                "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD")
+                "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD", "TAG")
 
 FLAG_INPUT_SAT = 1 << 0
 FLAG_BYPASS = 1 << 1
 FLAG_RETRY = 1 << 2
 FLAG_FALLBACK = 1 << 3
-FLAG_PROFILE_SAT = 1 << 4
 FLAG_WHITEN_SAT = 1 << 5
 
 # ----------------------------------------------------------------------------
@@ -149,8 +148,13 @@ class Descriptor:
 
 
 def push_check(desc, num_streams, queued, enable, root_written=None,
-               roots_field=None):
-    """Return the reject reason of a push, 0 when it is accepted."""
+               roots_field=None, queued_tags=()):
+    """Return the reject reason of a push, 0 when it is accepted.
+
+    queued is the count and queued_tags the tags of the accepted descriptors
+    whose reports are not yet committed. A report committed in the cycle of
+    the push is already left out of both.
+    """
     nroots = len(desc.roots) if roots_field is None else roots_field
     length = LRA_LENGTH[desc.lra]
     if queued >= QUEUE_DEPTH:
@@ -182,6 +186,8 @@ def push_check(desc, num_streams, queued, enable, root_written=None,
         return 9
     if desc.load > 16384 or desc.load + desc.retry_load > 16384:
         return 10
+    if (desc.tag & 0xFF) in queued_tags:
+        return 11
     return 0
 
 
@@ -239,13 +245,23 @@ def zc_reference(u, length):
 
 
 def twiddle(nfft):
+    """T(m) for m of 0 to 3N/4, the largest index of the radix-2^2 stages."""
     if nfft not in _twiddle_cache:
+        count = 3 * nfft // 4 + 1
         re = np.array([round_half_away(65536.0 * math.cos(2 * math.pi * m / nfft))
-                       for m in range(nfft)], dtype=np.int64)
+                       for m in range(count)], dtype=np.int64)
         im = np.array([round_half_away(65536.0 * math.sin(2 * math.pi * m / nfft))
-                       for m in range(nfft)], dtype=np.int64)
+                       for m in range(count)], dtype=np.int64)
         _twiddle_cache[nfft] = (re, im)
     return _twiddle_cache[nfft]
+
+
+def twiddle_index(nfft, t):
+    """Twiddle indices of odd stage t, shape (4, M / 4) over (f, q)."""
+    block = 1 << (nfft.bit_length() - 1 - t + 1)
+    q = np.arange(block // 4, dtype=np.int64)
+    k = np.array([0, 2, 1, 3], dtype=np.int64)
+    return (k[:, None] * q[None, :]) << (t - 1)
 
 
 def bitrev(n, bits):
@@ -445,13 +461,13 @@ def whiten(fac, z_re, z_im):
 
 
 def ifft_dif(x_re, x_im):
-    """Radix-2 DIF inverse transform over the last axis, bins in natural order."""
+    """Radix-2^2 DIF inverse transform over the last axis, bins in natural order."""
     nfft = x_re.shape[-1]
     stages = nfft.bit_length() - 1
     tw_re, tw_im = twiddle(nfft)
     batch = x_re.shape[:-1]
-    xr = x_re.copy()
-    xi = x_im.copy()
+    xr = x_re.astype(np.int64)
+    xi = x_im.astype(np.int64)
     for t in range(stages):
         h = nfft >> (t + 1)
         xr = xr.reshape(batch + (nfft // (2 * h), 2, h))
@@ -460,15 +476,30 @@ def ifft_dif(x_re, x_im):
         ai, bi = xi[..., 0, :], xi[..., 1, :]
         sr = (ar + br + 1) >> 1
         si = (ai + bi + 1) >> 1
-        dr = (ar - br + 1) >> 1
-        di = (ai - bi + 1) >> 1
-        index = np.arange(h) << t
-        trr = tw_re[index]
-        tii = tw_im[index]
-        pr = sat_np(rnd_np(dr * trr - di * tii, 16), 18)
-        pi = sat_np(rnd_np(dr * tii + di * trr, 16), 18)
-        xr = np.stack([sr, pr], axis=-2).reshape(batch + (nfft,))
-        xi = np.stack([si, pi], axis=-2).reshape(batch + (nfft,))
+        dr = sat_np((ar - br + 1) >> 1, 18)
+        di = sat_np((ai - bi + 1) >> 1, 18)
+
+        # even stage: +j on the second half of each difference span
+        if t % 2 == 0:
+            upper = slice(h // 2, h)
+            dr[..., upper], di[..., upper] = -di[..., upper], dr[..., upper].copy()
+
+        xr = np.stack([sr, dr], axis=-2).reshape(batch + (nfft,))
+        xi = np.stack([si, di], axis=-2).reshape(batch + (nfft,))
+
+        # odd stage: twiddle of the pair over blocks of M
+        if t % 2 == 1:
+            block = 1 << (stages - t + 1)
+            index = twiddle_index(nfft, t)
+            trr = tw_re[index]
+            tii = tw_im[index]
+            shape = batch + (nfft // block, 4, block // 4)
+            vr = xr.reshape(shape)
+            vi = xi.reshape(shape)
+            pr = sat_np(rnd_np(vr * trr - vi * tii, 16), 18)
+            pi = sat_np(rnd_np(vr * tii + vi * trr, 16), 18)
+            xr = pr.reshape(batch + (nfft,))
+            xi = pi.reshape(batch + (nfft,))
     order = np.array([bitrev(n, stages) for n in range(nfft)])
     return xr[..., order], xi[..., order]
 
@@ -622,11 +653,7 @@ def process_occasion(desc, rows, keep_profiles=False):
         zi[:, :, :length] = sat_np(rnd_np(w_im * g_re - w_re * g_im, 13), 18)
         xr, xi = ifft_dif(zr, zi)
         power = rnd_np(xr * xr + xi * xi, prof_shift[:, :, None])
-        total = power.sum(axis=(0, 1))
-        limit = (1 << 48) - 1
-        if np.any(total > limit):
-            res.flags |= FLAG_PROFILE_SAT
-        profile = np.minimum(total, limit)
+        profile = power.sum(axis=(0, 1))
         if keep_profiles:
             res.profiles.append(profile)
         res.detections.extend(detect(desc, profile, r))
@@ -660,7 +687,7 @@ def process_packet(desc, beats):
 def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_max=0):
     rec = 1 | (status << 4) | ((tag & 0xFF) << 8) | ((seq & 0xFFFF) << 16)
     rec |= (ndet & 0x7F) << 32
-    rec |= (flags & 0x3F) << 40
+    rec |= (flags & 0x2F) << 40
     rec |= min(sat_beats, 0xFFFF) << 48
     rec |= (cov_exp & 0xFF) << 64
     rec |= (f_max & 0x1F) << 72
@@ -687,6 +714,82 @@ def report_records(result, tag, seq):
                           result.sat_beats, result.cov_exp, result.f_max)]
     recs.extend(detection_record(d) for d in result.detections)
     return recs
+
+
+# ----------------------------------------------------------------------------
+# Ring registers
+# ----------------------------------------------------------------------------
+
+RING_MIN_RECORDS = 66
+RECORD_BYTES = 16
+
+
+class RingRegisters:
+    """RING_BASE, RING_SIZE, CTRL.RING_ENABLE, HALTED and IRQ_STATUS.RING_CFG."""
+
+    def __init__(self, addr_width=40):
+        self.addr_width = addr_width
+        self.base = 0
+        self.size = 0
+        self.enable = 0
+        self.halted = 0
+        self.ring_cfg = 0
+        self.rewritten = False
+
+    def crosses_top(self):
+        return self.base + self.size * RECORD_BYTES > (1 << self.addr_width)
+
+    def writable(self):
+        return not self.enable or self.halted
+
+    def write_base(self, high, value):
+        """Return True when the write completes with PSLVERR."""
+        if not self.writable():
+            return True
+        if high:
+            top = value & ((1 << (self.addr_width - 32)) - 1)
+            self.base = (self.base & 0xFFFFFFFF) | (top << 32)
+        else:
+            self.base = (self.base & ~0xFFFFFFFF) | (value & 0xFFFFFFF0)
+        self.rewritten = True
+        return False
+
+    def write_size(self, value):
+        """Return True when the write completes with PSLVERR."""
+        value &= 0xFFFFF
+        if value < RING_MIN_RECORDS:
+            self.ring_cfg = 1
+            return False
+        if not self.writable():
+            return True
+        self.size = value
+        self.rewritten = True
+        return False
+
+    def set_enable(self, value):
+        """CTRL.RING_ENABLE write; clearing assumes the writer holds no report."""
+        if value and not self.enable:
+            if self.size < RING_MIN_RECORDS or self.crosses_top():
+                self.ring_cfg = 1
+                return
+            self.rewritten = False
+        self.enable = value
+
+    def halt(self):
+        self.halted = 1
+        self.rewritten = False
+
+    def resume(self):
+        """CMD.RESUME; return (resumed, RING_PROD reset)."""
+        if not self.halted:
+            return False, False
+        if self.crosses_top():
+            self.ring_cfg = 1
+            return False, False
+        self.halted = 0
+        reset = self.rewritten
+        self.rewritten = False
+        return True, reset
 
 
 # ----------------------------------------------------------------------------
@@ -722,9 +825,12 @@ class Block:
     def queued(self):
         return sum(1 for e in self.entries if not e.reported)
 
+    def queued_tags(self):
+        return {e.desc.tag & 0xFF for e in self.entries if not e.reported}
+
     def push(self, desc, root_written=None, roots_field=None):
         reason = push_check(desc, self.num_streams, self.queued(), self.enable,
-                            root_written, roots_field)
+                            root_written, roots_field, self.queued_tags())
         if reason:
             return reason, None
         entry = Entry(desc, self.seq)
