@@ -22,6 +22,7 @@ SCENARIOS = {
     "regs": scenarios.scenario_regs,
     "abort": scenarios.scenario_abort,
     "mixed": scenarios.scenario_mixed,
+    "ring_size": scenarios.scenario_ring_size,
 }
 
 

@@ -639,6 +639,158 @@ def scenario_abort(sc, case):
     return 0
 
 
+# ----------------------------------------------------------------------------
+# Ring geometry, duplicate tags and occasions behind a stalled ring
+# ----------------------------------------------------------------------------
+
+STATUS_WRITER_BUSY = 1 << 9
+STATUS_QUEUE_COUNT = 0x1F << 4
+REJECT_TAG = 11
+TOP_OF_SPACE = 1 << 40
+FULL_REPORT = dict(streams=1, symbols=1, roots=[5], ncs=2, shifts=64, preambles=64,
+                   threshold=0, window=0)
+SHORT_REPORT = dict(streams=1, symbols=1, roots=[7], ncs=17, shifts=8, threshold=0, window=1)
+CHOL_CYCLES = {1: 32, 2: 66, 4: 147, 8: 332, 16: 1113}
+
+
+def phase_cycles(sc, desc):
+    """Processing time of an occasion that finds every unit free."""
+    n = desc.streams
+    lanes = 2 if sc.num_streams == 16 else 1
+    length = desc.length
+    points = desc.nfft
+    beats = -(-(desc.kbar + length) // 4)
+    half = sc.num_streams // 2
+    total = 20 + desc.symbols * length * max((n + 1) / 2, 1.5) + 200
+    total += 2 * CHOL_CYCLES[n]
+    total += desc.groups * -(-beats // half) * (n * (n + 1) + half + 4) + 600
+    total += len(desc.roots) * desc.groups * -(-n // lanes) * points // 4 + 250
+    total += (333 if points == 256 else 477) + (400 if points == 256 else 1400)
+    return int(total)
+
+
+def report_length(occ):
+    return len(lm.report_records(occ.entry.result, occ.desc.tag, occ.entry.seq))
+
+
+def hold_source(sc, mark):
+    """Mark the source here and hold it until the host signals the key returned."""
+    sc.source_mark(mark)
+    key = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {key}")
+    return key
+
+
+def halt_on_decerr(sc, occ, base, size):
+    sc.host.append(f"MEMERR 0 {base:x} {16 * size:x} 3")
+    sc.send_occasion(occ)
+    sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_BUS_ERROR, st.IRQ_BUS_ERROR)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+
+def scenario_ring_size(sc, case):
+    """RING_SIZE below 66 refused in every state, resume refused across the top."""
+    tags = Tags(0x30)
+    ring = lm.RingRegisters()
+    size = 128
+
+    def good(name):
+        desc = small_desc(sc, tags.next(), roots=[11, 12], ncs=13, shifts=10, preambles=20,
+                          threshold=0)
+        return sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+
+    def write_base(addr):
+        sc.write(st.REG_RING_BASE_LO, addr & 0xFFFFFFFF,
+                 error=ring.write_base(False, addr & 0xFFFFFFFF))
+        sc.write(st.REG_RING_BASE_HI, addr >> 32, error=ring.write_base(True, addr >> 32))
+
+    def write_size(value):
+        sc.write(st.REG_RING_SIZE, value, error=ring.write_size(value))
+
+    def check_ring_cfg():
+        sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG if ring.ring_cfg else 0)
+        sc.write(st.REG_IRQ_STATUS, 0xFF)
+        ring.ring_cfg = 0
+
+    def refused_sizes():
+        for value in (65, 1, 0):
+            write_size(value)
+            sc.read(st.REG_RING_SIZE, ring.size)
+            check_ring_cfg()
+
+    def resume():
+        sc.write(st.REG_CMD, 4)
+        resumed, _ = ring.resume()
+        sc.wait(4)
+        sc.read(st.REG_STATUS, 0 if resumed else st.STATUS_HALTED, st.STATUS_HALTED)
+        return resumed
+
+    # refused with the ring disabled
+    write_size(size)
+    refused_sizes()
+
+    # enable the ring, over a region that answers DECERR
+    base = 0x8000_0000
+    sc.read(st.REG_ID, st.ID_VALUE)
+    sc.host.append(f"RING {base:010x} {size}")
+    write_base(base)
+    sc.write(st.REG_RING_CONS, 0)
+    sc.write(st.REG_IRQ_ENABLE, 0xFF)
+    sc.write(st.REG_CTRL, 3)
+    ring.set_enable(1)
+    sc.read(st.REG_CTRL, 1 | (ring.enable << 1))
+    sc.host.append("RINGGO")
+    sc.enable = 1
+    sc.block.enable = 1
+
+    # refused while halted, resume on the unchanged ring
+    occ = good("halted")
+    halt_on_decerr(sc, occ, base, size)
+    ring.halt()
+    sc.read(st.REG_RING_PROD, 0)
+    refused_sizes()
+    sc.read(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.host.append("MEMERR 0 0 0 0")
+    assert resume()
+    sc.wait_reports(len(sc.block.entries))
+    produced = report_length(occ)
+    sc.read(st.REG_RING_PROD, produced)
+
+    # the ring keeps its size across the wrap
+    for _ in range(case.get("wrap", 6)):
+        occ = good("after_resume")
+        sc.send_occasion(occ)
+        produced += report_length(occ)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_RING_PROD, produced % ring.size)
+    sc.read(st.REG_RING_SIZE, ring.size)
+
+    # resume refused while the rewritten ring crosses the top of the address space
+    occ = good("halted_again")
+    halt_on_decerr(sc, occ, base, size)
+    ring.halt()
+    write_base(TOP_OF_SPACE - 66 * 16 + 16)
+    write_size(66)
+    assert not resume()
+    check_ring_cfg()
+
+    # the ring ending exactly at the top is taken
+    top = TOP_OF_SPACE - 66 * 16
+    sc.host.append(f"RING {top:010x} 66")
+    write_base(top)
+    sc.write(st.REG_RING_CONS, 0)
+    assert resume()
+    sc.host.append("RINGGO")
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_RING_PROD, report_length(occ))
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_REPORT, 0xFF & ~st.IRQ_RING_FULL)
+    for _ in range(4):
+        sc.send_occasion(good("at_top"))
+    return 0
+
+
 def corrupt(sc, kind, beats, row_beats):
     """Apply one malformed-stream case to the beats of a packet."""
     row = row_beats
