@@ -23,6 +23,7 @@ SCENARIOS = {
     "abort": scenarios.scenario_abort,
     "mixed": scenarios.scenario_mixed,
     "ring_size": scenarios.scenario_ring_size,
+    "dup_tag": scenarios.scenario_dup_tag,
 }
 
 

@@ -791,6 +791,72 @@ def scenario_ring_size(sc, case):
     return 0
 
 
+def scenario_dup_tag(sc, case):
+    """Pushes whose TAG equals a descriptor not yet reported, rejected with TAG."""
+    sc.setup(ring_size=66)
+    base = dict(streams=2, symbols=2, roots=[11], ncs=17, shifts=8)
+
+    def push(name, tag, reason, spec=None, **kw):
+        spec = dict(spec or base)
+        spec.update(kw)
+        desc = build_desc(sc, spec, tag)
+        occ = sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=reason)
+        if reason:
+            sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT, st.IRQ_PUSH_REJECT)
+            sc.write(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+        return occ
+
+    # descriptors waiting for their packets
+    first = push("first", 0x21, 0)
+    second = push("second", 0x22, 0)
+    push("same_as_first", 0x21, REJECT_TAG)
+    push("same_as_second", 0x22, REJECT_TAG)
+    push("kbar_before_tag", 0x22, 3, kbar=6)
+    sc.read(st.REG_STATUS, 2 << 4, STATUS_QUEUE_COUNT)
+
+    # the packet of the first is open
+    beats = sc.beats_of(first, "natural")
+    sc.send(beats[:40])
+    key = hold_source(sc, 1)
+    sc.wait_source(1)
+    push("same_as_open", 0x21, REJECT_TAG)
+    sc.host.append(f"SIGNAL {key}")
+    sc.send(beats[40:])
+    sc.send_occasion(second)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_STATUS, 0, STATUS_QUEUE_COUNT)
+
+    # a tag free again once its report is committed
+    again = push("first_again", 0x21, 0)
+    sc.send_occasion(again)
+    sc.wait_reports(len(sc.block.entries))
+
+    # ring full: one report in the writer, the next finished behind it
+    sc.host.append("STALL 1")
+    filler = push("filler", 0x30, 0, FULL_REPORT)
+    sc.send_occasion(filler)
+    sc.wait_reports(len(sc.block.entries))
+    held = push("held", 0x31, 0, SHORT_REPORT)
+    sc.send_occasion(held)
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.read(st.REG_STATUS, STATUS_WRITER_BUSY, STATUS_WRITER_BUSY)
+    push("same_as_writer", 0x31, REJECT_TAG)
+    behind = push("behind", 0x32, 0)
+    sc.send_occasion(behind)
+    sc.source_mark(2)
+    sc.wait_source(2)
+    push("same_as_behind", 0x32, REJECT_TAG)
+    push("same_as_writer_again", 0x31, REJECT_TAG, SHORT_REPORT)
+    filler_again = push("filler_again", 0x30, 0)
+    sc.host.append("STALL 0")
+    sc.wait_reports(len(sc.block.entries) - 1)
+    held_again = push("held_again", 0x31, 0, SHORT_REPORT)
+    push("same_as_held_again", 0x31, REJECT_TAG)
+    sc.send_occasion(filler_again)
+    sc.send_occasion(held_again)
+    return 0
+
+
 def corrupt(sc, kind, beats, row_beats):
     """Apply one malformed-stream case to the beats of a packet."""
     row = row_beats
