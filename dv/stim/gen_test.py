@@ -24,6 +24,7 @@ SCENARIOS = {
     "mixed": scenarios.scenario_mixed,
     "ring_size": scenarios.scenario_ring_size,
     "dup_tag": scenarios.scenario_dup_tag,
+    "half_release": scenarios.scenario_half_release,
 }
 
 

@@ -857,6 +857,23 @@ def scenario_dup_tag(sc, case):
     return 0
 
 
+def scenario_half_release(sc, case):
+    """Back-to-back occasions while earlier reports wait for a slow consumer."""
+    sc.setup(ring_size=66)
+    sc.host.append(f"CONSDELAY {case['consumer_delay']}")
+    tags = Tags(0x90)
+    spec = dict(streams=2, symbols=2, roots=[11, 12], ncs=13, shifts=10, preambles=20,
+                threshold=0)
+    occs = []
+    for _ in range(case["occasions"]):
+        desc = build_desc(sc, spec, tags.next())
+        occs.append(sc.push("behind_ring", desc, random_signal(sc.rng, desc, 10.0, ues=1),
+                            expect_reason=0))
+    for occ in occs:
+        sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+    return 0
+
+
 def corrupt(sc, kind, beats, row_beats):
     """Apply one malformed-stream case to the beats of a packet."""
     row = row_beats
