@@ -36,7 +36,7 @@ The cases of the first review are given in the following table.
      - Ring full, occasion N past its last correlator read with its half reused by N+2, then abort of N frees N+2's half
      - critical
      - One owner record per half with the occasion, release only by the owner for that occasion, ownership assertion
-     - top_abort_*, owner assertions
+     - top_abort_*, top_abort_full_*, owner assertions
    * - 3
      - Abort of an occasion with no beat yet swallows the next packet by discarding to TLAST
      - major
@@ -46,7 +46,7 @@ The cases of the first review are given in the following table.
      - DECERR on the ring leaves reset as the only way out, and stale responses can complete the next report after a reset
      - major
      - Drain all responses, keep the report, halt, rewrite the report on resume, interconnect reset with the block
-     - top_bus_error_*, rpt
+     - top_bus_error_*, top_ring_size_*, rpt
    * - 5
      - With 16 descriptors queued, writing the next root list overwrites the list of the running occasion
      - major
@@ -95,7 +95,15 @@ The cases of the first review are given in the following table.
 
 A name ending in ``_*`` stands for the test in both builds. Case 2 is run
 with the next occasions queued and aborts at many points after the last
-correlator read, but not yet with a full ring at the same time. Case 7 is
+correlator read (``top_abort_*``). In ``top_abort_full_*`` the ring is full,
+one report waits in the writer, and the target is aborted after its
+correlation while the packets of the next two occasions arrive, and again
+while the target is in its Cholesky retry. Case 4 also covers a resume
+that is refused because the new ring would cross the top of the address space,
+and case 18 covers ``RING_SIZE`` writes below 66 with the ring disabled and
+while the writer is halted (``top_ring_size_*``). The tag check at push that
+case 19 relies on is run against waiting, open, processed and writer-held
+occasions in ``top_dup_tag_*``. Case 7 is
 checked in simulation, where every domain enable must be off while the block
 is idle, and the flop count behind each enable comes from ``make power-ffs``.
 Case 2 also has unbounded proofs in ``make formal``: a half changes owner only
@@ -140,9 +148,9 @@ The cases of the second review are given in the following table.
      - A ring smaller than one report deadlocks the block
      - major
      - Minimum ring of 66 records, enabling a smaller ring is refused with RING_CFG
-     - regs_*, top_regs_*
+     - regs_*, top_regs_*, top_ring_size_*
    * - 19
      - An abort that arrives just after the target's report started aborts the next occasion instead
      - major
      - The abort carries the tag and acts only on a match, otherwise ABORT_MISS
-     - top_errors_*, top_abort_*
+     - top_errors_*, top_abort_*, top_dup_tag_*

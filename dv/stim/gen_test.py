@@ -25,6 +25,7 @@ SCENARIOS = {
     "ring_size": scenarios.scenario_ring_size,
     "dup_tag": scenarios.scenario_dup_tag,
     "half_release": scenarios.scenario_half_release,
+    "abort_full": scenarios.scenario_abort_full,
 }
 
 

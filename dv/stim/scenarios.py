@@ -874,6 +874,93 @@ def scenario_half_release(sc, case):
     return 0
 
 
+def rank_deficient(sc, tag):
+    """Descriptor and rows whose first Cholesky attempt fails and whose retry passes."""
+    for _ in range(200):
+        desc = build_desc(sc, dict(streams="full", symbols=2, roots=[29], ncs=17, shifts=8,
+                                   load=0, retry_load=4096), tag)
+        sig = Signal(ues=[Ue(0, 2, 3.0, -6.0)], interferers=[Interferer(10.0)],
+                     noise_rms=2.0 ** 11, copy_stream=0)
+        rows = st.make_rows(sc.rng, desc, sig)
+        flags = lm.process_packet(desc, rows).flags & (lm.FLAG_RETRY | lm.FLAG_FALLBACK)
+        if flags == lm.FLAG_RETRY:
+            return desc, rows
+    raise RuntimeError("no stimulus gives a Cholesky retry")
+
+
+def scenario_abort_full(sc, case):
+    """Abort of an occasion held behind a full ring, the next ones arriving."""
+    sc.setup(ring_size=66)
+    tags = Tags(0xA0)
+    mid = dict(streams="full", symbols=4, roots=[3], ncs=17, shifts=8)
+    mark = 0
+
+    def push(name, spec, **kw):
+        desc = build_desc(sc, dict(spec, **kw), tags.next())
+        return sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+
+    def fill_ring():
+        """A committed report of 65 records, then one report waiting in the writer."""
+        sc.wait_reports(len(sc.block.entries))
+        sc.host.append("STALL 1")
+        filler = push("filler", FULL_REPORT)
+        sc.send_occasion(filler)
+        sc.wait_reports(len(sc.block.entries))
+        held = push("held", SHORT_REPORT)
+        sc.send_occasion(held)
+        return held
+
+    def abort_and_drain(target):
+        sc.block.mark_started(sc.block.entries.index(target.entry))
+        sc.abort(target.desc.tag)
+        sc.wait(200)
+        sc.read(st.REG_IRQ_STATUS, 0, st.IRQ_ABORT_MISS)
+        sc.host.append("STALL 0")
+        sc.wait_reports(len(sc.block.entries))
+        sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # after the target's last correlator read, its half taken by a later packet
+    held = fill_ring()
+    target = push("target", mid)
+    following = push("following", mid)
+    after = push("after", SHORT_REPORT)
+    sc.send_occasion(target)
+    sc.source_mark(mark)
+    beats = sc.beats_of(following, "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.source_mark(mark + 1)
+    sc.send(beats[len(beats) // 2:])
+    beats = sc.beats_of(after, "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.source_mark(mark + 2)
+    sc.send(beats[len(beats) // 2:])
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.wait_source(mark)
+    limit = 2 * phase_cycles(sc, target.desc) + 2000
+    sc.host.append(f"WAITSRCT {mark + 1} {limit}")
+    sc.host.append(f"WAITSRCT {mark + 2} {limit}")
+    abort_and_drain(target)
+    sc.read(st.REG_STATUS, 0, st.STATUS_RING_FULL)
+
+    # the same abort in the Cholesky retry
+    mark += 3
+    held = fill_ring()
+    desc, rows = rank_deficient(sc, tags.value)
+    tags.next()
+    target = sc.push("retry_target", desc, rows=rows, expect_reason=0)
+    following = push("following", mid)
+    key = hold_source(sc, mark)
+    sc.send_occasion(target)
+    sc.send_occasion(following)
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.wait_source(mark)
+    sc.host.append(f"SIGNAL {key}")
+    sc.host.append("WAITCHOL")
+    sc.wait(CHOL_CYCLES[desc.streams] * 7 // 10)
+    abort_and_drain(target)
+    return 0
+
+
 def corrupt(sc, kind, beats, row_beats):
     """Apply one malformed-stream case to the beats of a packet."""
     row = row_beats
