@@ -393,6 +393,7 @@ module tb_lnt_prach #(
   longint unsigned release_due[$];
   bit poll_pause = 0;
   int mismatches = 0;
+  bit keep_going = 0;
   int dump_fd = 0;
   longint unsigned latency[$];
   int latency_report[$];
@@ -438,7 +439,7 @@ module tb_lnt_prach #(
           $display("  record %2d  alternative %s", i, hex128(exp.alt_records[i]));
       end
       mismatches++;
-      $fatal(1, "report %0d differs from the model", total_seen);
+      if (!keep_going) $fatal(1, "report %0d differs from the model", total_seen);
     end
 
     if (dump_fd != 0) begin
@@ -446,7 +447,7 @@ module tb_lnt_prach #(
       for (int i = 0; i < length; i++) $fdisplay(dump_fd, "%s", hex128(got[i]));
     end
 
-    if (exp.packet >= 0 && match_main) begin
+    if (exp.packet >= 0 && (match_main || keep_going)) begin
       if (exp.packet >= source.last_beat_cycle.size())
         $fatal(1, "report %0d committed before its packet ended", total_seen);
       latency.push_back(seen_cycle - source.last_beat_cycle[exp.packet]);
@@ -721,6 +722,7 @@ module tb_lnt_prach #(
             foreach (source.packet_stall[i])
               $display("TREADY packet %0d low %0d cycles", i, source.packet_stall[i]);
           end
+          if (mismatches != 0) $fatal(1, "%0d reports differ from the model", mismatches);
           $fclose(fd);
           return;
         end
@@ -759,6 +761,8 @@ module tb_lnt_prach #(
     load_expected({dir, "/expect.txt"});
     trace_host = $test$plusargs("trace_host");
     tready_report = $test$plusargs("tready_report");
+    // reports that differ fail the test at its end, so that timing figures are still printed
+    keep_going = $test$plusargs("keep_going");
     if ($test$plusargs("dump")) dump_fd = $fopen({dir, "/records.txt"}, "w");
     // Falling edge after time zero, so that the asynchronous reset is seen.
     #(ClockHalf / 4);
