@@ -710,7 +710,7 @@ def scenario_ring_size(sc, case):
         sc.write(st.REG_RING_SIZE, value, error=ring.write_size(value))
 
     def check_ring_cfg():
-        sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG if ring.ring_cfg else 0)
+        sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG if ring.ring_cfg else 0, st.IRQ_RING_CFG)
         sc.write(st.REG_IRQ_STATUS, 0xFF)
         ring.ring_cfg = 0
 
@@ -765,6 +765,11 @@ def scenario_ring_size(sc, case):
         produced += report_length(occ)
     sc.wait_reports(len(sc.block.entries))
     sc.read(st.REG_RING_PROD, produced % ring.size)
+    sc.read(st.REG_RING_SIZE, ring.size)
+
+    # refused while the writer runs, where a valid size gets PSLVERR
+    refused_sizes()
+    write_size(100)
     sc.read(st.REG_RING_SIZE, ring.size)
 
     # resume refused while the rewritten ring crosses the top of the address space
