@@ -776,6 +776,7 @@ def scenario_ring_size(sc, case):
     occ = good("halted_again")
     halt_on_decerr(sc, occ, base, size)
     ring.halt()
+    sc.host.append("PAUSE")
     write_base(TOP_OF_SPACE - 66 * 16 + 16)
     write_size(66)
     assert not resume()

@@ -663,6 +663,10 @@ module tb_lnt_prach #(
           ring_setup(base, count);
         end
         "RINGGO": poll_pause = 0;
+        "PAUSE": begin
+          poll_pause = 1;
+          while (poller_busy) @(posedge clk);
+        end
         "CONSDELAY": begin
           void'($sscanf(line, "CONSDELAY %d", count));
           consumer_delay = count;
