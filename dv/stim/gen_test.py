@@ -22,6 +22,10 @@ SCENARIOS = {
     "regs": scenarios.scenario_regs,
     "abort": scenarios.scenario_abort,
     "mixed": scenarios.scenario_mixed,
+    "ring_size": scenarios.scenario_ring_size,
+    "dup_tag": scenarios.scenario_dup_tag,
+    "half_release": scenarios.scenario_half_release,
+    "abort_full": scenarios.scenario_abort_full,
 }
 
 

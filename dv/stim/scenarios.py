@@ -518,6 +518,29 @@ def scenario_reset(sc, case):
                       tags.next())
     occ = sc.push("after_reset", desc, random_signal(sc.rng, desc, 15.0, ues=2), expect_reason=0)
     sc.send_occasion(occ)
+
+    # reset in the Cholesky factorization, the next occasion queued and half received
+    sc.wait_reports(len(sc.block.entries))
+    kept = len(sc.block.entries)
+    occs = []
+    for _ in range(2):
+        desc = build_desc(sc, dict(streams="full", symbols=4, roots=[5], ncs=17, shifts=8),
+                          tags.next())
+        occs.append(sc.push("reset_in_cholesky", desc, random_signal(sc.rng, desc, 15.0, ues=1),
+                            expect_reason=0))
+    sc.send_occasion(occs[0])
+    beats = sc.beats_of(occs[1], "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.host.append("WAITCHOL")
+    sc.reset(keep=kept)
+    sc.host.append("COVERED chol_reset")
+
+    sc.setup(ring_size=128, ring_base=0x8000_8000)
+    desc = build_desc(sc, dict(streams="full", symbols=4, roots=[3, 4], ncs=17, shifts=8),
+                      tags.next())
+    occ = sc.push("after_second_reset", desc, random_signal(sc.rng, desc, 15.0, ues=2),
+                  expect_reason=0)
+    sc.send_occasion(occ)
     return 0
 
 
@@ -613,6 +636,334 @@ def scenario_abort(sc, case):
         sc.wait_source(mark)
         sc.wait(delay)
         sc.abort(target.desc.tag)
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Ring geometry, duplicate tags and occasions behind a stalled ring
+# ----------------------------------------------------------------------------
+
+STATUS_WRITER_BUSY = 1 << 9
+STATUS_QUEUE_COUNT = 0x1F << 4
+REJECT_TAG = 11
+TOP_OF_SPACE = 1 << 40
+FULL_REPORT = dict(streams=1, symbols=1, roots=[5], ncs=2, shifts=64, preambles=64,
+                   threshold=0, window=0)
+SHORT_REPORT = dict(streams=1, symbols=1, roots=[7], ncs=17, shifts=8, threshold=0, window=1)
+CHOL_CYCLES = {1: 32, 2: 66, 4: 147, 8: 332, 16: 1113}
+
+
+def phase_cycles(sc, desc):
+    """Processing time of an occasion that finds every unit free."""
+    n = desc.streams
+    lanes = 2 if sc.num_streams == 16 else 1
+    length = desc.length
+    points = desc.nfft
+    beats = -(-(desc.kbar + length) // 4)
+    half = sc.num_streams // 2
+    total = 20 + desc.symbols * length * max((n + 1) / 2, 1.5) + 200
+    total += 2 * CHOL_CYCLES[n]
+    total += desc.groups * -(-beats // half) * (n * (n + 1) + half + 4) + 600
+    total += len(desc.roots) * desc.groups * -(-n // lanes) * points // 4 + 250
+    total += (333 if points == 256 else 477) + (400 if points == 256 else 1400)
+    return int(total)
+
+
+def report_length(occ):
+    return len(lm.report_records(occ.entry.result, occ.desc.tag, occ.entry.seq))
+
+
+def hold_source(sc, mark):
+    """Mark the source here and hold it until the host signals the key returned."""
+    sc.source_mark(mark)
+    key = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {key}")
+    return key
+
+
+def halt_on_decerr(sc, occ, base, size):
+    sc.host.append(f"MEMERR 0 {base:x} {16 * size:x} 3")
+    sc.send_occasion(occ)
+    sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_BUS_ERROR, st.IRQ_BUS_ERROR)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+
+def scenario_ring_size(sc, case):
+    """RING_SIZE below 66 refused in every state, resume refused across the top."""
+    tags = Tags(0x30)
+    ring = lm.RingRegisters()
+    size = 128
+
+    def good(name):
+        desc = small_desc(sc, tags.next(), roots=[11, 12], ncs=13, shifts=10, preambles=20,
+                          threshold=0)
+        return sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+
+    def write_base(addr):
+        sc.write(st.REG_RING_BASE_LO, addr & 0xFFFFFFFF,
+                 error=ring.write_base(False, addr & 0xFFFFFFFF))
+        sc.write(st.REG_RING_BASE_HI, addr >> 32, error=ring.write_base(True, addr >> 32))
+
+    def write_size(value):
+        sc.write(st.REG_RING_SIZE, value, error=ring.write_size(value))
+
+    def check_ring_cfg():
+        sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG if ring.ring_cfg else 0, st.IRQ_RING_CFG)
+        sc.write(st.REG_IRQ_STATUS, 0xFF)
+        ring.ring_cfg = 0
+
+    def refused_sizes():
+        for value in (65, 1, 0):
+            write_size(value)
+            sc.read(st.REG_RING_SIZE, ring.size)
+            check_ring_cfg()
+
+    def resume():
+        sc.write(st.REG_CMD, 4)
+        resumed, _ = ring.resume()
+        sc.wait(4)
+        sc.read(st.REG_STATUS, 0 if resumed else st.STATUS_HALTED, st.STATUS_HALTED)
+        return resumed
+
+    # refused with the ring disabled
+    write_size(size)
+    refused_sizes()
+
+    # enable the ring, over a region that answers DECERR
+    base = 0x8000_0000
+    sc.read(st.REG_ID, st.ID_VALUE)
+    sc.host.append(f"RING {base:010x} {size}")
+    write_base(base)
+    sc.write(st.REG_RING_CONS, 0)
+    sc.write(st.REG_IRQ_ENABLE, 0xFF)
+    sc.write(st.REG_CTRL, 3)
+    ring.set_enable(1)
+    sc.read(st.REG_CTRL, 1 | (ring.enable << 1))
+    sc.host.append("RINGGO")
+    sc.enable = 1
+    sc.block.enable = 1
+
+    # refused while halted, resume on the unchanged ring
+    occ = good("halted")
+    halt_on_decerr(sc, occ, base, size)
+    ring.halt()
+    sc.read(st.REG_RING_PROD, 0)
+    refused_sizes()
+    sc.read(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.host.append("MEMERR 0 0 0 0")
+    assert resume()
+    sc.wait_reports(len(sc.block.entries))
+    produced = report_length(occ)
+    sc.read(st.REG_RING_PROD, produced)
+
+    # the ring keeps its size across the wrap
+    for _ in range(case.get("wrap", 6)):
+        occ = good("after_resume")
+        sc.send_occasion(occ)
+        produced += report_length(occ)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_RING_PROD, produced % ring.size)
+    sc.read(st.REG_RING_SIZE, ring.size)
+
+    # refused while the writer runs, where a valid size gets PSLVERR
+    refused_sizes()
+    write_size(100)
+    sc.read(st.REG_RING_SIZE, ring.size)
+
+    # resume refused while the rewritten ring crosses the top of the address space
+    occ = good("halted_again")
+    halt_on_decerr(sc, occ, base, size)
+    ring.halt()
+    sc.host.append("PAUSE")
+    write_base(TOP_OF_SPACE - 66 * 16 + 16)
+    write_size(66)
+    assert not resume()
+    check_ring_cfg()
+
+    # the ring ending exactly at the top is taken
+    top = TOP_OF_SPACE - 66 * 16
+    sc.host.append(f"RING {top:010x} 66")
+    write_base(top)
+    sc.write(st.REG_RING_CONS, 0)
+    assert resume()
+    sc.host.append("RINGGO")
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_RING_PROD, report_length(occ))
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_REPORT, 0xFF & ~st.IRQ_RING_FULL)
+    for _ in range(4):
+        sc.send_occasion(good("at_top"))
+    return 0
+
+
+def scenario_dup_tag(sc, case):
+    """Pushes whose TAG equals a descriptor not yet reported, rejected with TAG."""
+    sc.setup(ring_size=66)
+    base = dict(streams=2, symbols=2, roots=[11], ncs=17, shifts=8)
+
+    def push(name, tag, reason, spec=None, **kw):
+        spec = dict(spec or base)
+        spec.update(kw)
+        desc = build_desc(sc, spec, tag)
+        occ = sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=reason)
+        if reason:
+            sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT, st.IRQ_PUSH_REJECT)
+            sc.write(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+        return occ
+
+    # descriptors waiting for their packets
+    first = push("first", 0x21, 0)
+    second = push("second", 0x22, 0)
+    push("same_as_first", 0x21, REJECT_TAG)
+    push("same_as_second", 0x22, REJECT_TAG)
+    push("kbar_before_tag", 0x22, 3, kbar=6)
+    sc.read(st.REG_STATUS, 2 << 4, STATUS_QUEUE_COUNT)
+
+    # the packet of the first is open
+    beats = sc.beats_of(first, "natural")
+    sc.send(beats[:40])
+    key = hold_source(sc, 1)
+    sc.wait_source(1)
+    push("same_as_open", 0x21, REJECT_TAG)
+    sc.host.append(f"SIGNAL {key}")
+    sc.send(beats[40:])
+    sc.send_occasion(second)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_STATUS, 0, STATUS_QUEUE_COUNT)
+
+    # a tag free again once its report is committed
+    again = push("first_again", 0x21, 0)
+    sc.send_occasion(again)
+    sc.wait_reports(len(sc.block.entries))
+
+    # ring full: one report in the writer, the next finished behind it
+    sc.host.append("STALL 1")
+    filler = push("filler", 0x30, 0, FULL_REPORT)
+    sc.send_occasion(filler)
+    sc.wait_reports(len(sc.block.entries))
+    held = push("held", 0x31, 0, SHORT_REPORT)
+    sc.send_occasion(held)
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.read(st.REG_STATUS, STATUS_WRITER_BUSY, STATUS_WRITER_BUSY)
+    push("same_as_writer", 0x31, REJECT_TAG)
+    behind = push("behind", 0x32, 0)
+    sc.send_occasion(behind)
+    sc.source_mark(2)
+    sc.wait_source(2)
+    push("same_as_behind", 0x32, REJECT_TAG)
+    push("same_as_writer_again", 0x31, REJECT_TAG, SHORT_REPORT)
+    filler_again = push("filler_again", 0x30, 0)
+    sc.host.append("STALL 0")
+    sc.wait_reports(len(sc.block.entries) - 1)
+    held_again = push("held_again", 0x31, 0, SHORT_REPORT)
+    push("same_as_held_again", 0x31, REJECT_TAG)
+    sc.send_occasion(filler_again)
+    sc.send_occasion(held_again)
+    return 0
+
+
+def scenario_half_release(sc, case):
+    """Back-to-back occasions while earlier reports wait for a slow consumer."""
+    sc.setup(ring_size=66)
+    sc.host.append(f"CONSDELAY {case['consumer_delay']}")
+    tags = Tags(0x90)
+    spec = dict(streams=2, symbols=2, roots=[11, 12], ncs=13, shifts=10, preambles=20,
+                threshold=0)
+    occs = []
+    for _ in range(case["occasions"]):
+        desc = build_desc(sc, spec, tags.next())
+        occs.append(sc.push("behind_ring", desc, random_signal(sc.rng, desc, 10.0, ues=1),
+                            expect_reason=0))
+    for occ in occs:
+        sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+    return 0
+
+
+def rank_deficient(sc, tag):
+    """Descriptor and rows whose first Cholesky attempt fails and whose retry passes."""
+    for _ in range(200):
+        desc = build_desc(sc, dict(streams="full", symbols=2, roots=[29], ncs=17, shifts=8,
+                                   load=0, retry_load=4096), tag)
+        sig = Signal(ues=[Ue(0, 2, 3.0, -6.0)], interferers=[Interferer(10.0)],
+                     noise_rms=2.0 ** 11, copy_stream=0)
+        rows = st.make_rows(sc.rng, desc, sig)
+        flags = lm.process_packet(desc, rows).flags & (lm.FLAG_RETRY | lm.FLAG_FALLBACK)
+        if flags == lm.FLAG_RETRY:
+            return desc, rows
+    raise RuntimeError("no stimulus gives a Cholesky retry")
+
+
+def scenario_abort_full(sc, case):
+    """Abort of an occasion held behind a full ring, the next ones arriving."""
+    sc.setup(ring_size=66)
+    tags = Tags(0xA0)
+    mid = dict(streams="full", symbols=4, roots=[3], ncs=17, shifts=8)
+    mark = 0
+
+    def push(name, spec, **kw):
+        desc = build_desc(sc, dict(spec, **kw), tags.next())
+        return sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+
+    def fill_ring():
+        """A committed report of 65 records, then one report waiting in the writer."""
+        sc.wait_reports(len(sc.block.entries))
+        sc.host.append("STALL 1")
+        filler = push("filler", FULL_REPORT)
+        sc.send_occasion(filler)
+        sc.wait_reports(len(sc.block.entries))
+        held = push("held", SHORT_REPORT)
+        sc.send_occasion(held)
+        return held
+
+    def abort_and_drain(target):
+        sc.block.mark_started(sc.block.entries.index(target.entry))
+        sc.abort(target.desc.tag)
+        sc.wait(200)
+        sc.read(st.REG_IRQ_STATUS, 0, st.IRQ_ABORT_MISS)
+        sc.host.append("STALL 0")
+        sc.wait_reports(len(sc.block.entries))
+        sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # after the target's last correlator read, its half taken by a later packet
+    held = fill_ring()
+    target = push("target", mid)
+    following = push("following", mid)
+    after = push("after", SHORT_REPORT)
+    sc.send_occasion(target)
+    sc.source_mark(mark)
+    beats = sc.beats_of(following, "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.source_mark(mark + 1)
+    sc.send(beats[len(beats) // 2:])
+    beats = sc.beats_of(after, "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.source_mark(mark + 2)
+    sc.send(beats[len(beats) // 2:])
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.wait_source(mark)
+    limit = 2 * phase_cycles(sc, target.desc) + 2000
+    sc.host.append(f"WAITSRCT {mark + 1} {limit}")
+    sc.host.append(f"WAITSRCT {mark + 2} {limit}")
+    abort_and_drain(target)
+    sc.read(st.REG_STATUS, 0, st.STATUS_RING_FULL)
+
+    # the same abort in the Cholesky retry
+    mark += 3
+    held = fill_ring()
+    desc, rows = rank_deficient(sc, tags.value)
+    tags.next()
+    target = sc.push("retry_target", desc, rows=rows, expect_reason=0)
+    following = push("following", mid)
+    key = hold_source(sc, mark)
+    sc.send_occasion(target)
+    sc.send_occasion(following)
+    sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+    sc.wait_source(mark)
+    sc.host.append(f"SIGNAL {key}")
+    sc.host.append("WAITCHOL")
+    sc.wait(CHOL_CYCLES[desc.streams] * 7 // 10)
+    abort_and_drain(target)
     return 0
 
 
