@@ -13,8 +13,7 @@ module lnt_pwr #(
     input  lnt_prach_pkg::domain_mask_t        req_i,
     output logic                               clk_o        [NumDomains],
     output lnt_prach_pkg::domain_mask_t        en_o,
-    input  logic                        [ 3:0] gated_sel_i,
-    output logic                        [31:0] gated_count_o
+    output logic                        [31:0] gated_count_o[NumDomains]
 );
 
   import lnt_prach_pkg::*;
@@ -22,13 +21,7 @@ module lnt_pwr #(
   localparam int unsigned GatedCountW = 32;
 
   domain_mask_t en_q;
-  logic [GatedCountW-1:0] cycle_q;
-  logic [GatedCountW-1:0] cycle_next;
-  logic [GatedCountW-1:0] base_q[NumDomains];
-  logic [GatedCountW-1:0] read_base;
-  logic read_gated;
-  logic offset_clk_en;
-  logic offset_clk;
+  logic [GatedCountW-1:0] gated_q[NumDomains];
 
   // --------------------------------------------------------------------------
   // Enables and clock gates
@@ -57,54 +50,19 @@ module lnt_pwr #(
   // Gated-cycle counters
   // --------------------------------------------------------------------------
 
-  // Each domain keeps one offset. While the domain is gated its count is
-  // offset + cycle_q, while it runs the count is the offset alone, so the
-  // offset only moves when the enable changes.
-  assign cycle_next = cycle_q + GatedCountW'(1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle_q <= '0;
-    end else begin
-      cycle_q <= cycle_next;
-    end
-  end
-
-  // The offsets only take a clock edge when some enable changes
-  assign offset_clk_en = |(req_i ^ en_q);
-
-  lnt_clk_gate u_offset_gate (
-      .clk_i    (clk_i),
-      .en_i     (offset_clk_en),
-      .test_en_i(test_en_i),
-      .clk_o    (offset_clk)
-  );
-
+  // One counter per domain, so that every count is read straight from flops
+  // and the register read path holds no adder
   for (genvar d = 0; d < NumDomains; d++) begin : gen_count
-    always_ff @(posedge offset_clk or negedge rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        base_q[d] <= '0;
-      end else if (req_i[d] && !en_q[d]) begin
-        base_q[d] <= base_q[d] + cycle_next;
-      end else if (!req_i[d] && en_q[d]) begin
-        base_q[d] <= base_q[d] - cycle_next;
+        gated_q[d] <= '0;
+      end else if (!en_q[d]) begin
+        gated_q[d] <= gated_q[d] + GatedCountW'(1);
       end
     end
-  end
 
-  // Read port
-  always_comb begin
-    read_base  = '0;
-    read_gated = 1'b0;
-    for (int d = 0; d < NumDomains; d++) begin
-      if (gated_sel_i == 4'(d)) begin
-        read_base  = base_q[d];
-        read_gated = !en_q[d];
-      end
-    end
+    assign gated_count_o[d] = gated_q[d];
   end
-
-  assign gated_count_o = read_base + (read_gated ? cycle_q : '0);
 
   // --------------------------------------------------------------------------
   // Assertions
