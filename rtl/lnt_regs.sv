@@ -8,56 +8,54 @@ module lnt_regs #(
     parameter int unsigned NumStreams = 16,
     parameter int unsigned AxiAddrW   = 40
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  logic                                                     clk_bank_i,
-    output logic                                                     bank_wake_o,
-    input  logic                                                     psel_i,
-    input  logic                                                     penable_i,
-    input  logic                                                     pwrite_i,
-    input  logic                       [lnt_prach_pkg::ApbAddrW-1:0] paddr_i,
-    input  logic                       [                       31:0] pwdata_i,
-    input  logic                       [                        3:0] pstrb_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_bank_i,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [lnt_prach_pkg::ApbAddrW-1:0] paddr_i,
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */  // protection attributes are ignored
-    input  logic                       [                        2:0] pprot_i,
+    input logic [2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       [                       31:0] prdata_o,
-    output logic                                                     pready_o,
-    output logic                                                     pslverr_o,
+    output logic [31:0] prdata_o,
+    output logic pready_o,
+    output logic pslverr_o,
     // descriptor staging and push
-    output logic                                                     push_o,
-    output lnt_prach_pkg::occ_cfg_t                                  stage_cfg_o,
-    output logic                                                     root_we_o,
-    output logic                       [                        5:0] root_index_o,
-    output logic                       [   lnt_prach_pkg::RootW-1:0] root_value_o,
-    input  logic                                                     push_done_i,
-    input  logic                       [                        3:0] push_reason_i,
-    input  logic                       [                        4:0] queue_count_i,
+    output logic push_o,
+    output lnt_prach_pkg::occ_cfg_t stage_cfg_o,
+    output logic root_we_o,
+    output logic [5:0] root_index_o,
+    output logic [lnt_prach_pkg::RootW-1:0] root_value_o,
+    input logic push_done_i,
+    input logic [3:0] push_reason_i,
+    input logic [4:0] queue_count_i,
     // control and events
-    output logic                                                     enable_o,
-    output logic                                                     abort_o,
-    output logic                       [    lnt_prach_pkg::TagW-1:0] abort_tag_o,
-    input  logic                                                     abort_miss_i,
-    input  logic                                                     discard_i,
-    input  logic                                                     idle_i,
+    output logic enable_o,
+    output logic abort_o,
+    output logic [lnt_prach_pkg::TagW-1:0] abort_tag_o,
+    input logic abort_miss_i,
+    input logic discard_i,
+    input logic idle_i,
     // report ring
-    output logic                                                     ring_enable_o,
-    output logic                       [               AxiAddrW-1:0] ring_base_o,
-    output logic                       [lnt_prach_pkg::RingIdxW-1:0] ring_size_o,
-    output logic                       [lnt_prach_pkg::RingIdxW-1:0] ring_cons_o,
-    output logic                                                     ring_reload_o,
-    output logic                                                     resume_o,
-    input  logic                       [lnt_prach_pkg::RingIdxW-1:0] ring_prod_i,
-    input  logic                                                     ring_full_i,
-    input  logic                                                     halted_i,
-    input  logic                                                     bus_error_i,
-    input  logic                                                     report_done_i,
-    input  lnt_prach_pkg::occ_status_e                               report_status_i,
-    input  logic                                                     writer_busy_i,
+    output logic ring_enable_o,
+    output logic [AxiAddrW-1:0] ring_base_o,
+    output logic [lnt_prach_pkg::RingIdxW-1:0] ring_size_o,
+    output logic [lnt_prach_pkg::RingIdxW-1:0] ring_cons_o,
+    output logic ring_reload_o,
+    output logic resume_o,
+    input logic [lnt_prach_pkg::RingIdxW-1:0] ring_prod_i,
+    input logic ring_full_i,
+    input logic halted_i,
+    input logic bus_error_i,
+    input logic report_done_i,
+    input lnt_prach_pkg::occ_status_e report_status_i,
+    input logic writer_busy_i,
     // power counters
-    output logic                       [                        3:0] gated_sel_o,
-    input  logic                       [                       31:0] gated_count_i,
-    output logic                                                     irq_o
+    input logic [31:0] gated_count_i[lnt_prach_pkg::NumDomains],
+    output logic irq_o
 );
 
   import lnt_prach_pkg::*;
@@ -155,14 +153,13 @@ module lnt_regs #(
   // --------------------------------------------------------------------------
 
   logic                setup;
-  logic                late_setup;
-  logic                decode;
-  logic                decoded_q;
   logic                access;
   reg_e                setup_sel;
   logic                setup_err;
+  logic                setup_size_low;
   logic [        31:0] setup_rdata;
   logic [   RootW-1:0] setup_root;
+  logic [RingIdxW-1:0] setup_size;
   logic                ring_locked;
 
   logic                pready_q;
@@ -171,6 +168,7 @@ module lnt_regs #(
   logic                pslverr_q;
   logic [        31:0] prdata_q;
   logic [         5:0] access_root_q;
+  logic                size_refused_q;
 
   logic                write_ctrl;
   logic                write_cmd;
@@ -183,6 +181,9 @@ module lnt_regs #(
   logic                ring_enable_d;
   logic                ring_cfg_fail;
   logic                ring_enable_rise;
+  logic                resume_request;
+  logic                resume_refused;
+  logic [    IrqW-1:0] irq_enable_d;
 
   // Register bank
   logic                enable_q;
@@ -201,6 +202,7 @@ module lnt_regs #(
   logic [    IrqW-1:0] irq_status_d;
   logic [    IrqW-1:0] irq_event;
   logic [    IrqW-1:0] irq_clear;
+  logic                irq_q;
   logic                ring_full_q;
   logic                ring_cfg_bad_q;
   logic [  AxiAddrW:0] ring_end;
@@ -222,19 +224,14 @@ module lnt_regs #(
   // Setup phase decode
   // --------------------------------------------------------------------------
 
-  // Every transfer is decoded in its setup phase and the result is held in
-  // flops for the access phase, which keeps the address decode and read
-  // mux off the output path.
-  // An access phase whose setup phase fell into the internal reset is
-  // decoded late, with one wait state, so that a transfer started in the
-  // first cycle after the external reset still completes.
+  // Every transfer is decoded in its setup phase and its response is held in
+  // flops for the access phase, so no port output depends on a port input of
+  // the same cycle. This module runs on the external reset, not on the
+  // synchronized one, so that a transfer whose setup phase is the first cycle
+  // after reset completes without a wait state.
   assign setup       = psel_i && !penable_i;
   assign access      = psel_i && penable_i;
-  assign late_setup  = access && !decoded_q;
-  assign decode      = setup || late_setup;
-  assign bank_wake_o = decode && pwrite_i;
   assign ring_locked = ring_enable_q && !halted_i;
-  assign gated_sel_o = paddr_i[5:2];
 
   always_comb begin
     setup_sel = REG_NONE;
@@ -274,6 +271,10 @@ module lnt_regs #(
 
   // Root value as it will be written, missing bytes taken as zero
   assign setup_root = RootW'(apply_strobe('0, pwdata_i, pstrb_i));
+
+  // Ring size as it would be written, refused below the minimum
+  assign setup_size = RingIdxW'(apply_strobe(32'(ring_size_q), pwdata_i, pstrb_i));
+  assign setup_size_low = setup_sel == REG_RING_SIZE && pwrite_i && setup_size < RingMin;
 
   always_comb begin
     setup_err = 1'b0;
@@ -332,7 +333,13 @@ module lnt_regs #(
       REG_RING_PROD:    setup_rdata = 32'(ring_prod_i);
       REG_RING_CONS:    setup_rdata = 32'(ring_cons_q);
       REG_DISCARDS:     setup_rdata = 32'(discards_q);
-      REG_GATED:        setup_rdata = gated_count_i;
+      REG_GATED: begin
+        for (int d = 0; d < NumDomains; d++) begin
+          if (paddr_i[5:2] == 4'(d)) begin
+            setup_rdata = gated_count_i[d];
+          end
+        end
+      end
       default:          setup_rdata = '0;
     endcase
   end
@@ -344,26 +351,26 @@ module lnt_regs #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q       <= 1'b0;
-      decoded_q      <= 1'b0;
       access_sel_q   <= REG_NONE;
       access_write_q <= 1'b0;
+      size_refused_q <= 1'b0;
       pslverr_q      <= 1'b0;
       prdata_q       <= '0;
       access_root_q  <= '0;
     end else begin
-      pready_q       <= 1'b1;
-      decoded_q      <= decode;
-      access_sel_q   <= decode ? setup_sel : REG_NONE;
-      access_write_q <= decode && pwrite_i && !setup_err;
-      pslverr_q      <= decode && setup_err;
-      prdata_q       <= (decode && !pwrite_i && !setup_err) ? setup_rdata : '0;
-      if (decode) begin
+      pready_q       <= setup;
+      access_sel_q   <= setup ? setup_sel : REG_NONE;
+      access_write_q <= setup && pwrite_i && !setup_err && !setup_size_low;
+      size_refused_q <= setup && !setup_err && setup_size_low;
+      pslverr_q      <= setup && setup_err;
+      prdata_q       <= (setup && !pwrite_i && !setup_err) ? setup_rdata : '0;
+      if (setup) begin
         access_root_q <= paddr_i[7:2];
       end
     end
   end
 
-  assign pready_o = pready_q && !late_setup;
+  assign pready_o = pready_q;
   assign pslverr_o = pslverr_q;
   assign prdata_o = prdata_q;
 
@@ -396,6 +403,18 @@ module lnt_regs #(
     end
   end
 
+  // A resume is refused while the relocated ring would wrap past the top of
+  // the address space, and the writer then stays halted
+  assign resume_request = write_cmd && strobed[2];
+  assign resume_refused = resume_request && halted_i && ring_cfg_bad_q;
+
+  always_comb begin
+    irq_enable_d = irq_enable_q;
+    if (bank_write && access_sel_q == REG_IRQ_ENABLE) begin
+      irq_enable_d = IrqW'(apply_strobe(32'(irq_enable_q), pwdata_i, pstrb_i));
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Register bank
   // --------------------------------------------------------------------------
@@ -414,11 +433,9 @@ module lnt_regs #(
       ring_cons_q    <= '0;
     end else if (bank_write) begin
       ring_enable_q <= ring_enable_d;
+      irq_enable_q  <= irq_enable_d;
       unique case (access_sel_q)
         REG_CTRL:  enable_q <= ctrl_word[0];
-        REG_IRQ_ENABLE: begin
-          irq_enable_q <= IrqW'(apply_strobe(32'(irq_enable_q), pwdata_i, pstrb_i));
-        end
         REG_DESC0: desc_q[0] <= apply_strobe(desc_q[0], pwdata_i, pstrb_i) & Desc0Mask;
         REG_DESC1: desc_q[1] <= apply_strobe(desc_q[1], pwdata_i, pstrb_i) & Desc1Mask;
         REG_DESC2: desc_q[2] <= apply_strobe(desc_q[2], pwdata_i, pstrb_i) & Desc2Mask;
@@ -462,7 +479,7 @@ module lnt_regs #(
     end else begin
       push_q        <= write_cmd && strobed[0];
       abort_q       <= write_cmd && strobed[1];
-      resume_q      <= write_cmd && strobed[2];
+      resume_q      <= resume_request && !resume_refused;
       ring_reload_q <= ring_enable_rise || (write_ring_reg && ring_enable_q);
       root_we_q     <= write_root;
       if (write_cmd && strobed[0]) begin
@@ -516,24 +533,28 @@ module lnt_regs #(
     irq_event[IRQ_ABORT_MISS]  = abort_miss_i;
     irq_event[IRQ_BUS_ERROR]   = bus_error_i;
     irq_event[IRQ_RING_FULL]   = ring_full_i && !ring_full_q;
-    irq_event[IRQ_RING_CFG]    = ring_cfg_fail;
+    irq_event[IRQ_RING_CFG]    = ring_cfg_fail || resume_refused || (access && size_refused_q);
   end
 
   // A new event wins over a clear in the same cycle
   assign irq_clear    = write_irq_status ? strobed[IrqW-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
 
+  // The line is registered from the next status and enable, so it follows
+  // the two registers in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
+      irq_q        <= 1'b0;
       ring_full_q  <= 1'b0;
     end else begin
       irq_status_q <= irq_status_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
       ring_full_q  <= ring_full_i;
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  assign irq_o = irq_q;
 
   // --------------------------------------------------------------------------
   // Ring configuration check and counters
@@ -595,7 +616,11 @@ module lnt_regs #(
   `LNT_ASSERT(AccessAfterSetup_A, access && !$past(access) |-> $past(setup))
   `LNT_ASSERT(PaddrStable_A, access |-> $stable({paddr_i, pwrite_i}))
   `LNT_ASSERT(WriteDataStable_A, access && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
-  `LNT_ASSERT(BankClockRequested_A, bank_write |-> $past(bank_wake_o))
+  `LNT_ASSERT(IrqFollowsStatus_A, irq_o == |(irq_status_q & irq_enable_q))
+  `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(setup))
+  `LNT_ASSERT(RingSizeLegal_A, ring_enable_q |-> ring_size_q >= RingMin)
+  `LNT_COVER(RingSizeRefused_C, access && size_refused_q)
+  `LNT_COVER(ResumeRefused_C, resume_refused)
   `LNT_ASSERT(PushResultInTime_A, push_o |-> ##[1:3] push_done_i)
   `LNT_ASSERT_KNOWN(ApbControlKnown_A, {psel_i, penable_i})
 
