@@ -5,12 +5,12 @@
 `include "lnt_assert.svh"
 
 module lnt_desc_q #(
-    parameter int unsigned NumStreams = 16
+    parameter int unsigned NumStreams = 16,
+    parameter int unsigned Depth      = lnt_prach_pkg::QueueDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clk_store_i,
-    output logic store_wake_o,
     input logic enable_i,
     input logic push_i,
     input lnt_prach_pkg::occ_cfg_t push_cfg_i,
@@ -19,12 +19,12 @@ module lnt_desc_q #(
     input logic [lnt_prach_pkg::RootW-1:0] root_wvalue_i,
     output logic push_done_o,
     output logic [3:0] push_reason_o,
-    output logic [4:0] count_o,
+    output logic [$clog2(Depth):0] count_o,
     // queue state for the ingress and sequencer
-    output lnt_prach_pkg::occ_cfg_t entry_cfg_o[lnt_prach_pkg::QueueDepth],
-    output logic [lnt_prach_pkg::QueueIdxW:0] wr_ptr_o,
-    output logic [lnt_prach_pkg::QueueIdxW:0] data_ptr_o,
-    output logic [lnt_prach_pkg::QueueIdxW:0] rd_ptr_o,
+    output lnt_prach_pkg::occ_cfg_t entry_cfg_o[Depth],
+    output logic [$clog2(Depth):0] wr_ptr_o,
+    output logic [$clog2(Depth):0] data_ptr_o,
+    output logic [$clog2(Depth):0] rd_ptr_o,
     input logic data_adv_i,
     input logic free_i,
     // root list read port (correlator)
@@ -40,13 +40,15 @@ module lnt_desc_q #(
   // Constants
   // --------------------------------------------------------------------------
 
-  localparam int unsigned PtrW = QueueIdxW + 1;
+  localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned PtrW = IdxW + 1;
+  localparam int unsigned Slots = Depth + 1;
   localparam int unsigned StreamsLog2 = $clog2(NumStreams);
   localparam int unsigned RootIndexW = 6;
   localparam int unsigned RootsPerWord = 6;
   localparam int unsigned WordsPerSlot = (MaxRoots + RootsPerWord - 1) / RootsPerWord;
   localparam int unsigned RootWordW = RootsPerWord * RootW;
-  localparam int unsigned RootDepth = RootSlots * WordsPerSlot;
+  localparam int unsigned RootDepth = Slots * WordsPerSlot;
   localparam int unsigned RootAddrW = $clog2(RootDepth);
   localparam int unsigned RootWordIdxW = $clog2(WordsPerSlot);
   localparam int unsigned LaneW = $clog2(RootsPerWord);
@@ -55,7 +57,8 @@ module lnt_desc_q #(
   localparam int unsigned ShiftSpanW = RootCountW + LraW;
   localparam int unsigned SearchW = 2 * RootCountW;
 
-  localparam logic [PtrW-1:0] FullCount = PtrW'(QueueDepth);
+  localparam logic [PtrW-1:0] FullCount = PtrW'(Depth);
+  localparam logic [IdxW-1:0] LastIndex = IdxW'(Depth - 1);
   localparam logic [RowCountW-1:0] RowsShortMax = RowCountW'(BankDepth / RowBeatsShort);
   localparam logic [RowCountW-1:0] RowsLongMax = RowCountW'(BankDepth / RowBeatsLong);
   localparam logic [LoadW:0] LoadMax = 16'd16384;
@@ -72,10 +75,12 @@ module lnt_desc_q #(
     PUSH_ROOTS      = 4'd7,
     PUSH_SHIFTS     = 4'd8,
     PUSH_PREAMBLES  = 4'd9,
-    PUSH_LOAD       = 4'd10
+    PUSH_LOAD       = 4'd10,
+    PUSH_TAG        = 4'd11
   } push_reason_e;
 
-  // Field checks, one flag per reason from KBAR to LOAD
+  // Field checks that depend on the staging registers alone. The roots flag
+  // covers the count, the list marks are checked at the decision.
   typedef struct packed {
     logic load;
     logic preambles;
@@ -117,31 +122,61 @@ module lnt_desc_q #(
     return 1'b1;
   endfunction
 
+  // Pointers hold an index below Depth and a phase bit that flips at the wrap
+  function automatic logic [PtrW-1:0] ptr_next(logic [PtrW-1:0] ptr);
+    if (ptr[IdxW-1:0] == LastIndex) begin
+      return {!ptr[IdxW], IdxW'(0)};
+    end
+    return ptr + PtrW'(1);
+  endfunction
+
+  function automatic logic [PtrW-1:0] ptr_distance(logic [PtrW-1:0] to, logic [PtrW-1:0] from);
+    logic [PtrW-1:0] span;
+    span = PtrW'(to[IdxW-1:0]) - PtrW'(from[IdxW-1:0]);
+    if (to[IdxW] != from[IdxW]) begin
+      span = span + PtrW'(Depth);
+    end
+    return span;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
 
+  // Queue pointers and entries
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] data_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] count;
-
-  occ_cfg_t entry_q[QueueDepth];
+  logic [Depth-1:0] live_q;
+  logic [Depth-1:0] freeing;
+  occ_cfg_t entry_q[Depth];
   logic [SeqW-1:0] seq_q;
 
+  // Push decision
   field_fail_t field_fail;
   field_fail_t field_fail_q;
-  logic check_q;
+  logic [RootCountW-1:0] list_roots_q;
+  lra_e list_lra_q;
+  logic [MaxRoots-1:0] listed;
+  logic roots_unwritten;
+  logic roots_long;
+  logic [Depth-1:0] tag_match;
+  logic tag_taken;
   push_reason_e reason;
-  logic accept;
+  logic done_q;
+  push_reason_e reason_q;
+  logic accept_q;
 
-  logic [RootSlots-1:0] free_mask_q;
-  logic [RootSlots-1:0] free_mask_d;
-  logic [RootSlots-1:0] freed_onehot;
-  logic [RootSlots-1:0] available;
+  // Root slot ownership
+  logic [Slots-1:0] free_mask_q;
+  logic [Slots-1:0] free_mask_d;
+  logic [Slots-1:0] freed_onehot;
+  logic [Slots-1:0] available;
   logic [RootSlotW-1:0] staging_q;
   logic [RootSlotW-1:0] staging_d;
 
+  // Root lists
   logic [MaxRoots-1:0] written_q;
   logic [MaxRoots-1:0] long_q;
   logic root_wr_q;
@@ -156,15 +191,16 @@ module lnt_desc_q #(
   // Field checks
   // --------------------------------------------------------------------------
 
-  // The staging registers stay stable from the push until the entry is
-  // written one cycle later, so the first stage only keeps the flags.
+  // The staging registers change only at the end of an APB write, so they
+  // already hold the pushed values in the access phase of the CMD write. The
+  // checks are registered every cycle, which takes the multipliers off the
+  // decision path.
   always_comb begin
     logic [LraW-1:0] lra_len;
     logic [LraW-1:0] ncs_eff;
     logic [RowCountW-1:0] rows;
     logic [RowCountW-1:0] rows_per_bank;
     logic [2*SymbolW-1:0] symbol_product;
-    logic [MaxRoots-1:0] listed;
     logic [ShiftSpanW-1:0] shift_span;
     logic [SearchW-1:0] search_size;
     logic [LoadW:0] load_sum;
@@ -174,8 +210,6 @@ module lnt_desc_q #(
     rows = RowCountW'(push_cfg_i.symbols) << push_cfg_i.streams_log2;
     rows_per_bank = (rows + RowCountW'(NumStreams - 1)) >> StreamsLog2;
     symbol_product = push_cfg_i.ncoh * push_cfg_i.groups;
-    listed = (push_cfg_i.roots >= RootCountW'(MaxRoots)) ? '1 :
-        ((MaxRoots'(1) << push_cfg_i.roots) - MaxRoots'(1));
     shift_span = push_cfg_i.shifts * ncs_eff;
     search_size = push_cfg_i.roots * push_cfg_i.shifts;
     load_sum = {1'b0, push_cfg_i.load} + {1'b0, push_cfg_i.retry_load};
@@ -187,9 +221,7 @@ module lnt_desc_q #(
         (push_cfg_i.symbols > SymbolW'(MaxSymbols)) || (push_cfg_i.ncoh == '0) ||
         (symbol_product != 8'(push_cfg_i.symbols));
     field_fail.fit = rows_per_bank > ((push_cfg_i.lra == LRA_839) ? RowsLongMax : RowsShortMax);
-    field_fail.roots = (push_cfg_i.roots == '0) ||
-        (push_cfg_i.roots > RootCountW'(MaxRoots)) || ((listed & ~written_q) != '0) ||
-        (push_cfg_i.lra == LRA_139 && (listed & long_q) != '0);
+    field_fail.roots = (push_cfg_i.roots == '0) || (push_cfg_i.roots > RootCountW'(MaxRoots));
     field_fail.shifts = (push_cfg_i.shifts == '0) || (push_cfg_i.ncs > lra_len) ||
         (shift_span > ShiftSpanW'(lra_len));
     field_fail.preambles = (push_cfg_i.preambles == '0) ||
@@ -198,13 +230,46 @@ module lnt_desc_q #(
     field_fail.load = ({1'b0, push_cfg_i.load} > LoadMax) || (load_sum > LoadMax);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      field_fail_q <= '0;
+      list_roots_q <= '0;
+      list_lra_q   <= LRA_139;
+    end else begin
+      field_fail_q <= field_fail;
+      list_roots_q <= push_cfg_i.roots;
+      list_lra_q   <= push_cfg_i.lra;
+    end
+  end
+
+  // The list marks are read in the decision cycle, because a root write just
+  // before the push lands in them only then
+  always_comb begin
+    for (int i = 0; i < MaxRoots; i++) begin
+      listed[i] = RootCountW'(i) < list_roots_q;
+    end
+  end
+
+  assign roots_unwritten = (listed & ~written_q) != '0;
+  assign roots_long = list_lra_q == LRA_139 && (listed & long_q) != '0;
+
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
 
-  assign count = wr_ptr_q - rd_ptr_q;
+  // The push is decided in the cycle of push_i. A report committed in that
+  // cycle frees its entry first, for the count and for the tag check.
+  assign count = ptr_distance(wr_ptr_q, rd_ptr_q);
+  assign freeing = free_i ? (Depth'(1) << rd_ptr_q[IdxW-1:0]) : '0;
 
-  // A free in the decision cycle is applied first
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      tag_match[e] = entry_q[e].tag == push_cfg_i.tag;
+    end
+  end
+
+  assign tag_taken = (tag_match & live_q & ~freeing) != '0;
+
   always_comb begin
     reason = PUSH_ACCEPTED;
     if (count == FullCount && !free_i) begin
@@ -219,7 +284,7 @@ module lnt_desc_q #(
       reason = PUSH_SYMBOLS;
     end else if (field_fail_q.fit) begin
       reason = PUSH_FIT;
-    end else if (field_fail_q.roots) begin
+    end else if (field_fail_q.roots || roots_unwritten || roots_long) begin
       reason = PUSH_ROOTS;
     end else if (field_fail_q.shifts) begin
       reason = PUSH_SHIFTS;
@@ -227,26 +292,26 @@ module lnt_desc_q #(
       reason = PUSH_PREAMBLES;
     end else if (field_fail_q.load) begin
       reason = PUSH_LOAD;
+    end else if (tag_taken) begin
+      reason = PUSH_TAG;
     end
   end
 
-  assign accept = check_q && reason == PUSH_ACCEPTED;
-
+  // The result and the entry write follow one cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_q      <= 1'b0;
-      field_fail_q <= '0;
+      done_q   <= 1'b0;
+      reason_q <= PUSH_ACCEPTED;
+      accept_q <= 1'b0;
     end else begin
-      check_q <= push_i;
-      if (push_i) begin
-        field_fail_q <= field_fail;
-      end
+      done_q   <= push_i;
+      reason_q <= push_i ? reason : PUSH_ACCEPTED;
+      accept_q <= push_i && reason == PUSH_ACCEPTED;
     end
   end
 
-  // The result leaves in the decision cycle so that the host sees it early
-  assign push_done_o   = check_q;
-  assign push_reason_o = check_q ? reason : PUSH_ACCEPTED;
+  assign push_done_o   = done_q;
+  assign push_reason_o = reason_q;
 
   // --------------------------------------------------------------------------
   // Pointers
@@ -257,35 +322,39 @@ module lnt_desc_q #(
       wr_ptr_q   <= '0;
       data_ptr_q <= '0;
       rd_ptr_q   <= '0;
+      live_q     <= '0;
     end else begin
-      if (accept) begin
-        wr_ptr_q <= wr_ptr_q + PtrW'(1);
+      if (accept_q) begin
+        wr_ptr_q <= ptr_next(wr_ptr_q);
       end
       if (data_adv_i) begin
-        data_ptr_q <= data_ptr_q + PtrW'(1);
+        data_ptr_q <= ptr_next(data_ptr_q);
       end
       if (free_i) begin
-        rd_ptr_q <= rd_ptr_q + PtrW'(1);
+        rd_ptr_q <= ptr_next(rd_ptr_q);
       end
+      live_q <= (live_q & ~freeing) | (accept_q ? (Depth'(1) << wr_ptr_q[IdxW-1:0]) : '0);
     end
   end
 
-  assign wr_ptr_o = wr_ptr_q;
+  assign wr_ptr_o   = wr_ptr_q;
   assign data_ptr_o = data_ptr_q;
-  assign rd_ptr_o = rd_ptr_q;
-  assign count_o = count;
+  assign rd_ptr_o   = rd_ptr_q;
+  assign count_o    = count;
 
   // --------------------------------------------------------------------------
   // Root slot ownership
   // --------------------------------------------------------------------------
 
-  assign freed_onehot = free_i ? (RootSlots'(1) << entry_q[rd_ptr_q[QueueIdxW-1:0]].root_slot) : '0;
+  // Every slot is free, the staging slot, or held by exactly one live entry
+  // (entry_q[e].root_slot) until its report is committed
+  assign freed_onehot = free_i ? (Slots'(1) << entry_q[rd_ptr_q[IdxW-1:0]].root_slot) : '0;
   assign available = free_mask_q | freed_onehot;
 
   // Lowest free slot becomes the next staging slot
   always_comb begin
     staging_d = staging_q;
-    for (int s = RootSlots - 1; s >= 0; s--) begin
+    for (int s = Slots - 1; s >= 0; s--) begin
       if (available[s]) begin
         staging_d = RootSlotW'(s);
       end
@@ -294,18 +363,18 @@ module lnt_desc_q #(
 
   always_comb begin
     free_mask_d = available;
-    if (accept) begin
+    if (accept_q) begin
       free_mask_d[staging_d] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_mask_q <= {{(RootSlots - 1) {1'b1}}, 1'b0};
+      free_mask_q <= {{(Slots - 1) {1'b1}}, 1'b0};
       staging_q   <= '0;
     end else begin
       free_mask_q <= free_mask_d;
-      if (accept) begin
+      if (accept_q) begin
         staging_q <= staging_d;
       end
     end
@@ -315,21 +384,20 @@ module lnt_desc_q #(
   // Entry store
   // --------------------------------------------------------------------------
 
-  // Requests lead the store clock by one cycle: the entry is written in the
-  // cycle after the push and root writes are delayed by one cycle.
-  assign store_wake_o = push_i || root_we_i;
-
+  // The store clock must be requested in the cycle of push_i and root_we_i,
+  // which are flops in the register file: the entry is written in the cycle
+  // after the push and root writes are delayed by one cycle.
   always_ff @(posedge clk_store_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int e = 0; e < QueueDepth; e++) begin
+      for (int e = 0; e < Depth; e++) begin
         entry_q[e] <= '0;
       end
       seq_q <= '0;
-    end else if (accept) begin
-      entry_q[wr_ptr_q[QueueIdxW-1:0]]           <= push_cfg_i;
-      entry_q[wr_ptr_q[QueueIdxW-1:0]].seq       <= seq_q;
-      entry_q[wr_ptr_q[QueueIdxW-1:0]].root_slot <= staging_q;
-      seq_q                                      <= seq_q + SeqW'(1);
+    end else if (accept_q) begin
+      entry_q[wr_ptr_q[IdxW-1:0]]           <= push_cfg_i;
+      entry_q[wr_ptr_q[IdxW-1:0]].seq       <= seq_q;
+      entry_q[wr_ptr_q[IdxW-1:0]].root_slot <= staging_q;
+      seq_q                                 <= seq_q + SeqW'(1);
     end
   end
 
@@ -358,7 +426,7 @@ module lnt_desc_q #(
     if (!rst_ni) begin
       written_q <= '0;
       long_q    <= '0;
-    end else if (accept) begin
+    end else if (accept_q) begin
       written_q <= '0;
       long_q    <= '0;
     end else if (root_wr_q) begin
@@ -419,43 +487,61 @@ module lnt_desc_q #(
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT_INIT(RootWordMap_A, root_map_exact())
-  `LNT_ASSERT(RootReadSlot_A, root_re_i |-> 32'(root_slot_i) < RootSlots)
-  `LNT_ASSERT(
-      PointerOrder_A,
-      (data_ptr_q - rd_ptr_q) <= (wr_ptr_q - rd_ptr_q) && (wr_ptr_q - rd_ptr_q) <= FullCount)
+  `LNT_ASSERT_INIT(DepthRange_A, Depth >= 2 && Depth <= QueueDepth)
+  `LNT_ASSERT_INIT(SlotWidth_A, Slots <= 2 ** RootSlotW)
+  `LNT_ASSERT_INIT(DefaultSlots_A, Depth != QueueDepth || Slots == RootSlots)
+  `LNT_ASSERT(RootReadSlot_A, root_re_i |-> 32'(root_slot_i) < Slots)
+  `LNT_ASSERT(PointerOrder_A, ptr_distance(data_ptr_q, rd_ptr_q) <= count && count <= FullCount)
   `LNT_ASSERT(FreeOnlyPastIngress_A, free_i |-> rd_ptr_q != data_ptr_q)
   `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_i |-> data_ptr_q != wr_ptr_q)
-  `LNT_ASSERT(SinglePush_A, push_i |-> !check_q)
-  `LNT_ASSERT(StagingStable_A, check_q |-> $stable(push_cfg_i))
-  `LNT_ASSERT(RootWriteApart_A, !(root_wr_q && accept))
+  `LNT_ASSERT(SinglePush_A, push_i |-> !done_q)
+  `LNT_ASSERT(StagingStable_A, push_i || accept_q |-> $stable(push_cfg_i))
+  `LNT_ASSERT(RootWriteApart_A, !(root_wr_q && accept_q))
   `LNT_ASSERT(RootValueLegal_A,
               root_we_i |-> root_wvalue_i != '0 && root_wvalue_i < RootW'(LraLong))
-  `LNT_ASSERT(SlotForStaging_A, accept |-> available != '0)
+  `LNT_ASSERT(SlotForStaging_A, accept_q |-> available != '0)
   `LNT_ASSERT(StagingNotFree_A, !free_mask_q[staging_q])
-  `LNT_COVER(PushWithFree_C, accept && free_i && count == FullCount)
+  `LNT_COVER(PushWithFree_C, push_i && reason == PUSH_ACCEPTED && free_i && count == FullCount)
+  `LNT_COVER(PushRejectTag_C, push_i && reason == PUSH_TAG)
+  `LNT_COVER(PushTagFreed_C,
+             push_i && reason == PUSH_ACCEPTED && (tag_match & live_q & freeing) != '0)
 
 `ifndef SYNTHESIS
-  logic [RootSlots-1:0] owned_mask;
+  logic [Slots-1:0] owned_mask;
   logic owned_twice;
+  logic [Depth-1:0] live_expected;
+  logic [Depth-1:0] tags_twice;
 
   always_comb begin
-    owned_mask  = '0;
-    owned_twice = 1'b0;
-    for (int e = 0; e < QueueDepth; e++) begin
-      if (QueueIdxW'(e - int'(rd_ptr_q[QueueIdxW-1:0])) < count[QueueIdxW-1:0] ||
-          count == FullCount) begin
+    owned_mask    = '0;
+    owned_twice   = 1'b0;
+    live_expected = '0;
+    tags_twice    = '0;
+    for (int e = 0; e < Depth; e++) begin
+      live_expected[e] = ptr_distance({rd_ptr_q[IdxW], IdxW'(e)}, rd_ptr_q) < count ||
+          ptr_distance({!rd_ptr_q[IdxW], IdxW'(e)}, rd_ptr_q) < count;
+    end
+    for (int e = 0; e < Depth; e++) begin
+      if (live_q[e]) begin
         if (owned_mask[entry_q[e].root_slot]) begin
           owned_twice = 1'b1;
         end
         owned_mask[entry_q[e].root_slot] = 1'b1;
+        for (int other = e + 1; other < Depth; other++) begin
+          if (live_q[other] && entry_q[other].tag == entry_q[e].tag) begin
+            tags_twice[e] = 1'b1;
+          end
+        end
       end
     end
   end
 
+  `LNT_ASSERT(LiveMatchesPointers_A, live_q == live_expected)
   `LNT_ASSERT(SlotOwnedOnce_A, !owned_twice)
   `LNT_ASSERT(StagingNotOwned_A, !owned_mask[staging_q])
   `LNT_ASSERT(SlotsDisjoint_A, (owned_mask & free_mask_q) == '0)
-  `LNT_ASSERT(SlotsCovered_A, (owned_mask | free_mask_q | (RootSlots'(1) << staging_q)) == '1)
+  `LNT_ASSERT(SlotsCovered_A, (owned_mask | free_mask_q | (Slots'(1) << staging_q)) == '1)
+  `LNT_ASSERT(TagsDistinct_A, tags_twice == '0)
 `endif
 
 endmodule
