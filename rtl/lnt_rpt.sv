@@ -108,6 +108,8 @@ module lnt_rpt #(
   logic    [    BufAddrW-1:0] drain_base;
 
   // Ring indices
+  logic    [    AxiAddrW-1:0] base_q;
+  logic    [    RingIdxW-1:0] size_q;
   logic    [    RingIdxW-1:0] cons_q;
   logic    [    RingIdxW-1:0] prod_q;
   logic                       reload_pending_q;
@@ -139,6 +141,7 @@ module lnt_rpt #(
   // Address channel
   logic                       awvalid_q;
   logic    [    AxiAddrW-1:0] awaddr_q;
+  logic    [             7:0] awlen_q;
   logic    [      BeatsW-1:0] aw_beats_q;
   logic    [    BufAddrW-1:0] aw_buf_addr_q;
   logic                       aw_accept;
@@ -244,14 +247,27 @@ module lnt_rpt #(
   // Ring room
   // --------------------------------------------------------------------------
 
+  // The ring registers are copied into local flops, which keeps the room
+  // arithmetic off the input ports. They change only by a register write,
+  // whose reload pulse holds off a start until the copies have caught up.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      size_q <= '0;
+    end else begin
+      base_q <= ring_base_i;
+      size_q <= ring_size_i;
+    end
+  end
+
   // Room, the next producer index and the start address are registered every
   // cycle. A start waits one cycle after any producer update so that they
   // are never used stale.
   // Both sides of each wrap are computed in parallel and picked by sign
-  assign room_raw   = {1'b0, cons_q} - {1'b0, prod_q} - (RingIdxW + 1)'(1);
-  assign room_wrap  = cons_q + ring_size_i - prod_q - RingIdxW'(1);
-  assign prod_sum   = prod_q + RingIdxW'(drain_len);
-  assign prod_wrap  = {1'b0, prod_q} + (RingIdxW + 1)'(drain_len) - {1'b0, ring_size_i};
+  assign room_raw  = {1'b0, cons_q} - {1'b0, prod_q} - (RingIdxW + 1)'(1);
+  assign room_wrap = cons_q + size_q - prod_q - RingIdxW'(1);
+  assign prod_sum  = prod_q + RingIdxW'(drain_len);
+  assign prod_wrap = {1'b0, prod_q} + (RingIdxW + 1)'(drain_len) - {1'b0, size_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,8 +281,8 @@ module lnt_rpt #(
       cons_q <= ring_cons_i;
       room_q <= room_raw[RingIdxW] ? room_wrap : room_raw[RingIdxW-1:0];
       prod_next_q <= prod_wrap[RingIdxW] ? prod_sum : prod_wrap[RingIdxW-1:0];
-      start_to_end_q <= ring_size_i - prod_q;
-      start_addr_q <= ring_base_i + (AxiAddrW'(prod_q) << RecordBytesLog2);
+      start_to_end_q <= size_q - prod_q;
+      start_addr_q <= base_q + (AxiAddrW'(prod_q) << RecordBytesLog2);
       fresh_q <= !prod_write;
     end
   end
@@ -399,8 +415,8 @@ module lnt_rpt #(
         plan_index_q  <= '0;
       end else if (issue) begin
         if (RingIdxW'(plan_beats_q) == plan_to_end_q) begin
-          plan_addr_q   <= ring_base_i;
-          plan_to_end_q <= ring_size_i;
+          plan_addr_q   <= base_q;
+          plan_to_end_q <= size_q;
         end else begin
           plan_addr_q   <= plan_addr_q + (AxiAddrW'(plan_beats_q) << RecordBytesLog2);
           plan_to_end_q <= plan_to_end_q - RingIdxW'(plan_beats_q);
@@ -424,12 +440,14 @@ module lnt_rpt #(
     if (!rst_ni) begin
       awvalid_q     <= 1'b0;
       awaddr_q      <= '0;
+      awlen_q       <= '0;
       aw_beats_q    <= '0;
       aw_buf_addr_q <= '0;
     end else begin
       if (issue) begin
         awvalid_q     <= 1'b1;
         awaddr_q      <= plan_addr_q;
+        awlen_q       <= 8'(plan_beats_q - BeatsW'(1));
         aw_beats_q    <= plan_beats_q;
         aw_buf_addr_q <= drain_base + BufAddrW'(plan_index_q);
       end else if (aw_accept) begin
@@ -440,7 +458,7 @@ module lnt_rpt #(
 
   assign m_axi_awid_o    = '0;
   assign m_axi_awaddr_o  = awaddr_q;
-  assign m_axi_awlen_o   = 8'(aw_beats_q - BeatsW'(1));
+  assign m_axi_awlen_o   = awlen_q;
   assign m_axi_awsize_o  = AxSize16;
   assign m_axi_awburst_o = AxBurstIncr;
   assign m_axi_awcache_o = AxCacheModifiable;
@@ -541,7 +559,9 @@ module lnt_rpt #(
 `endif
   `LNT_ASSERT(UsedBound_A, 32'(used_q) <= BufDepth)
   `LNT_ASSERT(ReportQueued_A, state_q != S_IDLE |-> report_valid)
-  `LNT_ASSERT(RingSized_A, start |-> ring_size_i >= RingIdxW'(MinRingRecords))
+  `LNT_ASSERT(RingSized_A, start |-> size_q >= RingIdxW'(MinRingRecords))
+  `LNT_ASSERT(RingCopyCurrent_A, start |-> size_q == ring_size_i && base_q == ring_base_i)
   `LNT_COVER(ErrorWhileIssuing_C, b_error && state_q == S_ISSUE)
+  `LNT_COVER(RingFullWait_C, ring_full_q && state_q == S_WAIT)
 
 endmodule

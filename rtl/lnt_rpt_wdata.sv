@@ -49,7 +49,12 @@ module lnt_rpt_wdata #(
   logic                  read_last_q;
   logic [BeatCountW-1:0] beat_count;
   logic                  beat_ready;
+  logic                  beat_valid;
+  logic                  beat_pop;
   logic [    EntryW-1:0] beat_out;
+  logic                  wvalid_q;
+  logic                  wlast_q;
+  logic [  AxiDataW-1:0] wdata_q;
 
   // --------------------------------------------------------------------------
   // Burst commands
@@ -114,14 +119,38 @@ module lnt_rpt_wdata #(
       .in_valid_i (read_valid_q),
       .in_ready_o (beat_ready),
       .in_data_i  ({read_last_q, buf_rdata_i}),
-      .out_valid_o(m_axi_wvalid_o),
-      .out_ready_i(m_axi_wready_i),
+      .out_valid_o(beat_valid),
+      .out_ready_i(beat_pop),
       .out_data_o (beat_out),
       .count_o    (beat_count)
   );
 
-  assign {m_axi_wlast_o, m_axi_wdata_o} = beat_out;
-  assign idle_o = !cmd_pending && !read_valid_q && !m_axi_wvalid_o;
+  // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+
+  // The channel is driven from flops. The head beat moves in whenever the
+  // register is empty or its beat is taken, so a ready slave sees one beat
+  // per cycle.
+  assign beat_pop = beat_valid && (!wvalid_q || m_axi_wready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wvalid_q <= 1'b0;
+      wlast_q  <= 1'b0;
+      wdata_q  <= '0;
+    end else if (beat_pop) begin
+      wvalid_q <= 1'b1;
+      {wlast_q, wdata_q} <= beat_out;
+    end else if (m_axi_wready_i) begin
+      wvalid_q <= 1'b0;
+    end
+  end
+
+  assign m_axi_wvalid_o = wvalid_q;
+  assign m_axi_wlast_o  = wlast_q;
+  assign m_axi_wdata_o  = wdata_q;
+  assign idle_o         = !cmd_pending && !read_valid_q && !beat_valid && !wvalid_q;
 
   // --------------------------------------------------------------------------
   // Assertions
