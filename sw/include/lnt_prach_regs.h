@@ -131,6 +131,7 @@
 #define LNT_REASON_SHIFTS         8u
 #define LNT_REASON_PREAMBLES      9u
 #define LNT_REASON_LOAD           10u
+#define LNT_REASON_TAG            11u
 
 // ----------------------------------------------------------------------------
 // Descriptor staging registers
@@ -252,7 +253,7 @@
 #define LNT_FLAG_IRC_BYPASS           0x02u
 #define LNT_FLAG_RETRY                0x04u
 #define LNT_FLAG_FALLBACK             0x08u
-#define LNT_FLAG_PDP_SAT              0x10u
+#define LNT_FLAG_RESERVED             0x10u
 #define LNT_FLAG_WHITE_SAT            0x20u
 
 // Detection record
