@@ -50,6 +50,8 @@ module tb_lnt_regs #(
 
   logic clk;
   logic rst_n;
+  logic sync_rst_n;
+  logic unit_rst_n;
 
   logic psel;
   logic penable;
@@ -61,7 +63,6 @@ module tb_lnt_regs #(
   logic pready;
   logic pslverr;
 
-  logic bank_wake;
   logic push;
   occ_cfg_t stage_cfg;
   logic root_we;
@@ -89,11 +90,9 @@ module tb_lnt_regs #(
   logic report_done;
   occ_status_e report_status;
   logic writer_busy;
-  logic [3:0] gated_sel;
-  logic [31:0] gated_count;
+  logic [31:0] gated_count[NumDomains];
   logic irq;
 
-  logic store_wake;
   occ_cfg_t entry_cfg[QueueDepth];
   logic [QueueIdxW:0] wr_ptr;
   logic [QueueIdxW:0] data_ptr;
@@ -117,20 +116,32 @@ module tb_lnt_regs #(
     forever #1 clk = !clk;
   end
 
+  // Clock requests as the top level makes them: the bank for the access
+  // phase of every write, the store for every push and root write
   always_comb begin
     domain_req = unit_req;
-    domain_req[DOM_REGS] = bank_wake;
-    domain_req[DOM_DESC] = store_wake || store_hold;
+    domain_req[DOM_REGS] = psel && !penable && pwrite;
+    domain_req[DOM_DESC] = push || root_we || store_hold;
   end
+
+  // The register file runs on the external reset and the other units on the
+  // synchronized one, with their clock gates open in reset, as in the top level
+  lnt_rst_sync u_rst_sync (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .test_mode_i(1'b0),
+      .rst_no     (sync_rst_n)
+  );
+
+  assign unit_rst_n = sync_rst_n && rst_n;
 
   lnt_pwr u_pwr (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .test_en_i    (1'b0),
+      .rst_ni       (unit_rst_n),
+      .test_en_i    (!unit_rst_n),
       .req_i        (domain_req),
       .clk_o        (domain_clk),
       .en_o         (domain_en),
-      .gated_sel_i  (gated_sel),
       .gated_count_o(gated_count)
   );
 
@@ -141,7 +152,6 @@ module tb_lnt_regs #(
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .clk_bank_i     (domain_clk[DOM_REGS]),
-      .bank_wake_o    (bank_wake),
       .psel_i         (psel),
       .penable_i      (penable),
       .pwrite_i       (pwrite),
@@ -179,7 +189,6 @@ module tb_lnt_regs #(
       .report_done_i  (report_done),
       .report_status_i(report_status),
       .writer_busy_i  (writer_busy),
-      .gated_sel_o    (gated_sel),
       .gated_count_i  (gated_count),
       .irq_o          (irq)
   );
@@ -188,9 +197,8 @@ module tb_lnt_regs #(
       .NumStreams(NumStreams)
   ) u_desc_q (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .rst_ni       (unit_rst_n),
       .clk_store_i  (domain_clk[DOM_DESC]),
-      .store_wake_o (store_wake),
       .enable_i     (enable),
       .push_i       (push),
       .push_cfg_i   (stage_cfg),
@@ -231,8 +239,8 @@ module tb_lnt_regs #(
     $fatal(1, "tb_lnt_regs failed");
   endtask
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       cycle <= cycle;
       for (int d = 0; d < NumDomains; d++) gated_model[d] = 0;
       unit_req <= '0;
@@ -253,6 +261,17 @@ module tb_lnt_regs #(
         end
       end
     end
+  end
+
+  // Port outputs of the block change only at a rising clock edge, never
+  // with an input between edges
+  realtime last_edge = 0;
+
+  always @(posedge clk) last_edge = $realtime;
+
+  always @(pready or prdata or pslverr or irq) begin
+    if (rst_n && $realtime != last_edge)
+      fail("APB or interrupt output changed between clock edges");
   end
 
   // Every control output is low while in reset
@@ -696,9 +715,8 @@ module tb_lnt_regs #(
     data_adv   = 1'b0;
     freed_slot = entry_cfg[rd_ptr%16].root_slot;
     wr(A_CMD, 32'h1);
-    // push_o is high now, the decision is in the next cycle
+    // push_o is high now, and the push is decided in this cycle
     if (!push) fail("push pulse timing");
-    @(negedge clk);
     free = 1'b1;
     @(negedge clk);
     free = 1'b0;
@@ -939,6 +957,213 @@ module tb_lnt_regs #(
     $display("PASS reset_traffic");
   endtask
 
+  // Writes a descriptor with fresh roots and pushes it without waiting
+  task automatic push_now(occ_cfg_t cfg);
+    write_roots(4, 60);
+    write_desc(cfg);
+    wr(A_CMD, 32'h1);
+  endtask
+
+  task automatic expect_result(logic [7:0] tag, int unsigned reason);
+    @(negedge clk);
+    apb_end = $time;
+    check(A_PUSH_RESULT, {16'd0, tag, 4'(reason), 3'd0, reason == 0});
+  endtask
+
+  task automatic test_tag_checks();
+    occ_cfg_t cfg;
+    logic [31:0] data;
+    int unsigned tag_pulses;
+    wr(A_IRQ_STATUS, '1);
+    if (queue_count != 0) fail("queue not empty before the tag checks");
+    wr(A_CTRL, 32'h1);
+
+    // A tag that is queued is refused with reason 11
+    push_now(base_cfg(8'h90));
+    expect_result(8'h90, 0);
+    push_now(base_cfg(8'h91));
+    expect_result(8'h91, 0);
+    push_now(base_cfg(8'h90));
+    expect_result(8'h90, 11);
+    check(A_IRQ_STATUS, 32'(1 << IrqPushReject));
+    wr(A_IRQ_STATUS, '1);
+    if (queue_count != 2) fail("refused tag entered the queue");
+
+    // The first failing check in table order is reported
+    cfg = base_cfg(8'h91);
+    cfg.load = 16385;
+    push_now(cfg);
+    expect_result(8'h91, 10);
+    cfg = base_cfg(8'h91);
+    cfg.roots = 0;
+    push_now(cfg);
+    expect_result(8'h91, 7);
+    wr(A_CTRL, 32'h0);
+    push_now(base_cfg(8'h91));
+    expect_result(8'h91, 2);
+    wr(A_CTRL, 32'h1);
+
+    // A result read right after the push write is still the previous one
+    push_now(base_cfg(8'h90));
+    check(A_PUSH_RESULT, {16'd0, 8'h91, 4'd2, 3'd0, 1'b0});
+    expect_result(8'h90, 11);
+
+    // The occasion in the report writer still holds its tag
+    data_adv = 1'b1;
+    @(negedge clk);
+    data_adv = 1'b0;
+    data_adv = 1'b1;
+    @(negedge clk);
+    data_adv = 1'b0;
+    push_now(base_cfg(8'h90));
+    expect_result(8'h90, 11);
+    push_now(base_cfg(8'h91));
+    expect_result(8'h91, 11);
+
+    // A push decided in the cycle that commits the report with the same tag
+    // is accepted
+    write_roots(4, 61);
+    write_desc(base_cfg(8'h90));
+    wr(A_CMD, 32'h1);
+    if (!push) fail("push pulse timing");
+    free = 1'b1;
+    @(negedge clk);
+    free = 1'b0;
+    apb_end = $time;
+    check(A_PUSH_RESULT, {16'd0, 8'h90, 4'd0, 3'd0, 1'b1});
+    if (queue_count != 2) fail("count after the commit and the push");
+
+    // Once its report is committed, a tag may be pushed again
+    free = 1'b1;
+    @(negedge clk);
+    free = 1'b0;
+    push_now(base_cfg(8'h91));
+    expect_result(8'h91, 0);
+    push_now(base_cfg(8'h90));
+    expect_result(8'h90, 11);
+
+    // Queue full comes before the tag
+    while (queue_count < 16) begin
+      int unsigned queued = queue_count;
+      push_now(base_cfg(8'(8'hA0 + queued)));
+      expect_result(8'(8'hA0 + queued), 0);
+    end
+    push_now(base_cfg(8'h90));
+    expect_result(8'h90, 1);
+
+    while (data_ptr != wr_ptr) begin
+      data_adv = 1'b1;
+      @(negedge clk);
+      data_adv = 1'b0;
+    end
+    while (queue_count != 0) begin
+      free = 1'b1;
+      @(negedge clk);
+      free = 1'b0;
+    end
+    wr(A_IRQ_STATUS, '1);
+    $display("PASS tag_checks");
+  endtask
+
+  task automatic test_ring_size();
+    int unsigned reloads;
+    int unsigned resumes;
+    wr(A_CTRL, 32'h0);
+    wr(A_IRQ_STATUS, '1);
+
+    // Ring disabled: a size below 66 completes without error and is refused
+    wr(A_RING_SIZE, 32'd100);
+    check(A_RING_SIZE, 100);
+    wr(A_RING_SIZE, 32'd65);
+    check(A_RING_SIZE, 100);
+    check(A_IRQ_STATUS, 32'h80);
+    wr(A_IRQ_STATUS, 32'h80);
+    wr(A_RING_SIZE, 32'h0000_0010, 0, 4'b0001);
+    check(A_RING_SIZE, 100);
+    check(A_IRQ_STATUS, 32'h80);
+    wr(A_IRQ_STATUS, 32'h80);
+    wr(A_RING_SIZE, 32'h0010_0000);
+    check(A_RING_SIZE, 100);
+    check(A_IRQ_STATUS, 32'h80);
+    wr(A_IRQ_STATUS, 32'h80);
+    wr(A_RING_SIZE, 32'd66);
+    check(A_RING_SIZE, 66);
+    check(A_IRQ_STATUS, 0);
+    wr(A_RING_SIZE, 32'h0001_0000, 0, 4'b0100);
+    check(A_RING_SIZE, 32'h1_0042);
+    wr(A_RING_SIZE, 32'd200);
+
+    // Ring enabled and halted: refused, no reload
+    wr(A_RING_BASE_HI, 32'h0);
+    wr(A_RING_BASE_LO, 32'h0001_0000);
+    wr(A_CTRL, 32'h3);
+    check(A_CTRL, 32'h3);
+    halted = 1'b1;
+    @(negedge clk);
+    reloads = reload_pulses;
+    wr(A_RING_SIZE, 32'd65);
+    check(A_RING_SIZE, 200);
+    check(A_IRQ_STATUS, 32'h80);
+    wr(A_IRQ_STATUS, 32'h80);
+    idle_cycles(2);
+    if (reload_pulses != reloads) fail("refused ring size reloaded the writer");
+    if (ring_size != 200) fail("refused ring size reached the writer");
+
+    // A resume while the relocated ring would cross the top of the address
+    // space is refused and the writer stays halted
+    resumes = resume_pulses;
+    wr(A_RING_BASE_HI, 32'hFF);
+    wr(A_RING_BASE_LO, 32'hFFFF_FC00);
+    wr(A_CMD, 32'h4);
+    idle_cycles(2);
+    if (resume_pulses != resumes) fail("resume passed with a ring across the top");
+    check(A_IRQ_STATUS, 32'h80);
+    wr(A_IRQ_STATUS, 32'h80);
+    // A ring that ends exactly at the top is legal
+    wr(A_RING_BASE_LO, 32'hFFFF_F380);
+    wr(A_CMD, 32'h4);
+    idle_cycles(2);
+    if (resume_pulses != resumes + 1) fail("resume refused with a legal ring");
+    check(A_IRQ_STATUS, 0);
+    halted = 1'b0;
+    @(negedge clk);
+
+    // Running: the write protection wins and the status bit stays clear
+    wr(A_RING_SIZE, 32'd65, 1);
+    wr(A_RING_SIZE, 32'd300, 1);
+    check(A_RING_SIZE, 200);
+    check(A_IRQ_STATUS, 0);
+    // A resume while not halted is passed on and needs no check
+    wr(A_CMD, 32'h4);
+    idle_cycles(2);
+    if (resume_pulses != resumes + 2) fail("resume while running");
+    check(A_IRQ_STATUS, 0);
+
+    wr(A_CTRL, 32'h1);
+    check(A_CTRL, 32'h1);
+    wr(A_RING_BASE_HI, 32'h0);
+    wr(A_RING_BASE_LO, 32'h0);
+    $display("PASS ring_size");
+  endtask
+
+  task automatic test_back_to_back();
+    logic [31:0] data;
+    // Transfers without idle cycles, each with its response in the access
+    // phase
+    apb_end = $time;
+    for (int n = 0; n < 32; n++) begin
+      apb_end = $time;
+      wr(A_DESC2, 32'(n * 32'h0001_0101));
+      apb_end = $time;
+      rd(A_DESC2, data);
+      if (data != (32'(n * 32'h0001_0101) & 32'h000F_FFFF)) fail("back-to-back write and read");
+      apb_end = $time;
+      rd(12'h038, data, 1);
+    end
+    wr(A_DESC2, 0);
+    $display("PASS back_to_back");
+  endtask
+
   string test_name;
 
   // Reset is asserted with an edge before the first clock edge, because the
@@ -982,8 +1207,11 @@ module tb_lnt_regs #(
     test_push_checks();
     test_queue_full();
     test_commands();
+    test_tag_checks();
+    test_back_to_back();
     test_irq();
     test_ring();
+    test_ring_size();
     test_gated();
     test_reset_traffic();
 
