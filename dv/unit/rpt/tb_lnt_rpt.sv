@@ -141,6 +141,10 @@ module tb_lnt_rpt;
   bit cons_reset;
   int unsigned consumer_pause;
   bit slow_consumer;
+  bit b_hold;
+  int unsigned issue_errors;
+  int unsigned aw_after_error;
+  bit error_seen;
   bit debug;
 
   rec_t src_q[$];
@@ -314,7 +318,9 @@ module tb_lnt_rpt;
         bvalid <= 1'b0;
       end
       if (!bvalid || bready) begin
-        if (b_q.size() != 0 && b_wait >= b_q[0].delay && $urandom_range(99) >= b_stall) begin
+        if (!b_hold && b_q.size() != 0 && b_wait >= b_q[0].delay && $urandom_range(
+                99
+            ) >= b_stall) begin
           automatic resp_t response = b_q.pop_front();
           bvalid <= 1'b1;
           bresp  <= response.resp;
@@ -325,6 +331,16 @@ module tb_lnt_rpt;
         end
       end
     end
+  end
+
+  // Error responses that arrive while the writer still issues bursts of the
+  // same report, and addresses accepted after an error
+  always @(posedge clk) begin
+    if (rst_n && bvalid && bready && bresp != 2'b00) begin
+      error_seen = 1'b1;
+      if (dut.state_q == dut.S_ISSUE) issue_errors++;
+    end
+    if (rst_n && awvalid && awready && error_seen) aw_after_error++;
   end
 
   // --------------------------------------------------------------------------
@@ -476,6 +492,39 @@ module tb_lnt_rpt;
     wait_drained();
   endtask
 
+  // Four bursts of a long report are outstanding and the fifth waits for a
+  // response, which is an error. The writer then issues nothing more, drains
+  // and halts, and the resume writes the whole report again.
+  task automatic error_while_issuing();
+    int unsigned done_before;
+    wait_drained();
+    configure(40'h00_0002_0000, 500);
+    set_stalls(0, 0, 0, 0);
+    done_before = reports_done;
+    b_hold = 1'b1;
+    error_resp = 2'b10;
+    error_burst = burst_count;
+    error_seen = 1'b0;
+    aw_after_error = 0;
+    make_report(65);
+    while (!(outstanding == 4 && dut.state_q == dut.S_ISSUE)) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (outstanding != 4 || dut.state_q != dut.S_ISSUE) fail("fifth burst did not wait");
+    b_hold = 1'b0;
+    while (!halted) @(posedge clk);
+    if (issue_errors == 0) fail("error response did not meet the issuing writer");
+    if (aw_after_error != 0) fail("address issued after an error response");
+    if (outstanding != 0) fail("halt with responses outstanding");
+    if (reports_done != done_before || ring_prod != '0) fail("report committed despite an error");
+    error_burst = '1;
+    resume <= 1'b1;
+    @(posedge clk);
+    resume <= 1'b0;
+    wait_drained();
+    if (reports_done != done_before + 1) fail("report lost after the resume");
+    $display("error while issuing: %0d error responses met the issuing writer", issue_errors);
+  endtask
+
   string test_name;
 
   initial begin
@@ -490,6 +539,10 @@ module tb_lnt_rpt;
     consumer_hold = 1'b0;
     cons_reset = 1'b0;
     slow_consumer = 1'b0;
+    b_hold = 1'b0;
+    issue_errors = 0;
+    error_seen = 1'b0;
+    aw_after_error = 0;
     consumer_rate = 60;
     error_burst = '1;
     error_resp = 2'b10;
@@ -548,6 +601,9 @@ module tb_lnt_rpt;
     error_case(2'b11, 1'b1, 40'h34_5678_9000, 500);
     random_reports(10, 65);
     wait_drained();
+
+    error_while_issuing();
+    set_stalls(20, 20, 20, 10);
 
     // Ring placed in an unmapped region, then moved back
     configure(UnmappedBase + 40'h100, 200);
