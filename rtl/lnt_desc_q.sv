@@ -197,7 +197,6 @@ module lnt_desc_q #(
   // decision path.
   always_comb begin
     logic [LraW-1:0] lra_len;
-    logic [LraW-1:0] ncs_eff;
     logic [RowCountW-1:0] rows;
     logic [RowCountW-1:0] rows_per_bank;
     logic [2*SymbolW-1:0] symbol_product;
@@ -206,11 +205,10 @@ module lnt_desc_q #(
     logic [LoadW:0] load_sum;
 
     lra_len = lra_length(push_cfg_i.lra);
-    ncs_eff = (push_cfg_i.ncs == '0) ? lra_len : push_cfg_i.ncs;
     rows = RowCountW'(push_cfg_i.symbols) << push_cfg_i.streams_log2;
     rows_per_bank = (rows + RowCountW'(NumStreams - 1)) >> StreamsLog2;
     symbol_product = push_cfg_i.ncoh * push_cfg_i.groups;
-    shift_span = push_cfg_i.shifts * ncs_eff;
+    shift_span = push_cfg_i.shifts * push_cfg_i.ncs;
     search_size = push_cfg_i.roots * push_cfg_i.shifts;
     load_sum = {1'b0, push_cfg_i.load} + {1'b0, push_cfg_i.retry_load};
 
@@ -222,8 +220,12 @@ module lnt_desc_q #(
         (symbol_product != 8'(push_cfg_i.symbols));
     field_fail.fit = rows_per_bank > ((push_cfg_i.lra == LRA_839) ? RowsLongMax : RowsShortMax);
     field_fail.roots = (push_cfg_i.roots == '0) || (push_cfg_i.roots > RootCountW'(MaxRoots));
+    // With NCS of 0 the span is SHIFTS x LRA, which fits only for one shift.
+    // Taking that case apart keeps the multiplier operands straight from the
+    // staging registers.
     field_fail.shifts = (push_cfg_i.shifts == '0) || (push_cfg_i.ncs > lra_len) ||
-        (shift_span > ShiftSpanW'(lra_len));
+        ((push_cfg_i.ncs == '0) ? (push_cfg_i.shifts > RootCountW'(1)) :
+        (shift_span > ShiftSpanW'(lra_len)));
     field_fail.preambles = (push_cfg_i.preambles == '0) ||
         (SearchW'(push_cfg_i.preambles) > search_size) ||
         (push_cfg_i.preambles > PreambleW'(MaxPreambles));
