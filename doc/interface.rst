@@ -253,8 +253,10 @@ index has moved past its report.
 4.1 Access
 ----------
 
-Registers are 32 bits wide at word-aligned byte addresses. The completer has no
-wait states. A transfer to an unmapped or unaligned address, or a write to a
+Registers are 32 bits wide at word-aligned byte addresses. The completer
+decodes a transfer in its setup phase and drives PREADY, PRDATA and PSLVERR
+from flops in the access phase, so it inserts no wait state. The one exception
+is a transfer whose setup phase falls into reset, described in section 5.7. A transfer to an unmapped or unaligned address, or a write to a
 read-only register, completes with PSLVERR and has no effect. Writes honor
 PSTRB byte by byte. Reserved bits read as zero. W1C bits are cleared by writing
 one. WO registers read as zero.
@@ -408,8 +410,10 @@ Ring registers written while the writer is active   PSLVERR, no effect
 the descriptor queue without reports, releases both buffer halves and
 abandons any write burst. While ``rst_ni`` is low, TREADY, PREADY, AWVALID,
 WVALID and BREADY are low and ``irq_o`` is low, so no port accepts a transfer.
-An APB transfer whose setup phase is in the first cycle after reset completes
-normally. The block has one clock domain, so there is no partial reset.
+The reset is released inside the block at the second rising edge of
+``clk_i`` after ``rst_ni`` rises. An APB transfer whose setup phase lies in
+the first cycle after ``rst_ni`` rises completes normally, with PREADY low
+until that release, which adds at most two wait states. The block has one clock domain, so there is no partial reset.
 
 5.8 Power
 ---------

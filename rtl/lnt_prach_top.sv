@@ -73,12 +73,9 @@ module lnt_prach_top
   logic                                     dom_clk            [ NumDomains];
   domain_mask_t                             dom_req;
   domain_mask_t                             dom_en;
-  logic           [                    3:0] gated_sel;
-  logic           [                   31:0] gated_count;
+  logic           [                   31:0] gated_count        [ NumDomains];
 
   // Register file and descriptor queue
-  logic                                     bank_wake;
-  logic                                     store_wake;
   logic                                     push;
   occ_cfg_t                                 stage_cfg;
   logic                                     root_we;
@@ -271,8 +268,8 @@ module lnt_prach_top
   // raises its requests one cycle ahead of a start.
   always_comb begin
     dom_req              = seq_wake;
-    dom_req[DOM_REGS]    = bank_wake;
-    dom_req[DOM_DESC]    = store_wake || seq_wake[DOM_DESC] || corr_busy;
+    dom_req[DOM_REGS]    = psel_i && pwrite_i && (!penable_i || !pready_unit);
+    dom_req[DOM_DESC]    = push || root_we || seq_wake[DOM_DESC] || corr_busy;
     dom_req[DOM_INGRESS] = ingress_wake;
     dom_req[DOM_BUFFER]  = ingress_wake || seq_wake[DOM_BUFFER];
     dom_req[DOM_COV]     = seq_wake[DOM_COV] || cov_busy;
@@ -300,7 +297,6 @@ module lnt_prach_top
       .req_i        (dom_req),
       .clk_o        (dom_clk),
       .en_o         (dom_en),
-      .gated_sel_i  (gated_sel),
       .gated_count_o(gated_count)
   );
 
@@ -315,7 +311,6 @@ module lnt_prach_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .clk_bank_i     (dom_clk[DOM_REGS]),
-      .bank_wake_o    (bank_wake),
       .psel_i         (psel_i),
       .penable_i      (penable_i),
       .pwrite_i       (pwrite_i),
@@ -353,7 +348,6 @@ module lnt_prach_top
       .report_done_i  (report_done),
       .report_status_i(report_status),
       .writer_busy_i  (rpt_busy),
-      .gated_sel_o    (gated_sel),
       .gated_count_i  (gated_count),
       .irq_o          (irq_unit)
   );
@@ -364,7 +358,6 @@ module lnt_prach_top
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .clk_store_i  (dom_clk[DOM_DESC]),
-      .store_wake_o (store_wake),
       .enable_i     (enable),
       .push_i       (push),
       .push_cfg_i   (stage_cfg),

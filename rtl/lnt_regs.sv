@@ -153,6 +153,7 @@ module lnt_regs #(
   // --------------------------------------------------------------------------
 
   logic                setup;
+  logic                decode;
   logic                access;
   reg_e                setup_sel;
   logic                setup_err;
@@ -226,11 +227,12 @@ module lnt_regs #(
 
   // Every transfer is decoded in its setup phase and its response is held in
   // flops for the access phase, so no port output depends on a port input of
-  // the same cycle. This module runs on the external reset, not on the
-  // synchronized one, so that a transfer whose setup phase is the first cycle
-  // after reset completes without a wait state.
+  // the same cycle. A setup phase that fell into reset is decoded in the
+  // first access cycle out of reset instead, which costs that transfer a wait
+  // state.
   assign setup       = psel_i && !penable_i;
   assign access      = psel_i && penable_i;
+  assign decode      = setup || (access && !pready_q);
   assign ring_locked = ring_enable_q && !halted_i;
 
   always_comb begin
@@ -358,13 +360,13 @@ module lnt_regs #(
       prdata_q       <= '0;
       access_root_q  <= '0;
     end else begin
-      pready_q       <= setup;
-      access_sel_q   <= setup ? setup_sel : REG_NONE;
-      access_write_q <= setup && pwrite_i && !setup_err && !setup_size_low;
-      size_refused_q <= setup && !setup_err && setup_size_low;
-      pslverr_q      <= setup && setup_err;
-      prdata_q       <= (setup && !pwrite_i && !setup_err) ? setup_rdata : '0;
-      if (setup) begin
+      pready_q       <= decode;
+      access_sel_q   <= decode ? setup_sel : REG_NONE;
+      access_write_q <= decode && pwrite_i && !setup_err && !setup_size_low;
+      size_refused_q <= decode && !setup_err && setup_size_low;
+      pslverr_q      <= decode && setup_err;
+      prdata_q       <= (decode && !pwrite_i && !setup_err) ? setup_rdata : '0;
+      if (decode) begin
         access_root_q <= paddr_i[7:2];
       end
     end
@@ -617,8 +619,10 @@ module lnt_regs #(
   `LNT_ASSERT(PaddrStable_A, access |-> $stable({paddr_i, pwrite_i}))
   `LNT_ASSERT(WriteDataStable_A, access && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
   `LNT_ASSERT(IrqFollowsStatus_A, irq_o == |(irq_status_q & irq_enable_q))
-  `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(setup))
+  `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(decode))
   `LNT_ASSERT(RingSizeLegal_A, ring_enable_q |-> ring_size_q >= RingMin)
+  `LNT_ASSERT(ReadyOnePulse_A, pready_o |=> !pready_o)
+  `LNT_COVER(LateDecode_C, access && !pready_q)
   `LNT_COVER(RingSizeRefused_C, access && size_refused_q)
   `LNT_COVER(ResumeRefused_C, resume_refused)
   `LNT_ASSERT(PushResultInTime_A, push_o |-> ##[1:3] push_done_i)
