@@ -757,11 +757,11 @@ class RingRegisters:
     def write_size(self, value):
         """Return True when the write completes with PSLVERR."""
         value &= 0xFFFFF
+        if not self.writable():
+            return True
         if value < RING_MIN_RECORDS:
             self.ring_cfg = 1
             return False
-        if not self.writable():
-            return True
         self.size = value
         self.rewritten = True
         return False

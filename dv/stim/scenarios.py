@@ -1055,18 +1055,32 @@ def scenario_regs(sc, case):
     sc.read(st.REG_ID, st.ID_VALUE)
     sc.read(st.REG_RING_PROD, 0)
 
+    # ring enable refused with the reset size of zero
+    sc.write(st.REG_CTRL, 3)
+    sc.read(st.REG_CTRL, 1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
+    sc.write(st.REG_CTRL, 0)
+
     # writable fields and reserved bits
     top_bits = (1 << (40 - 32)) - 1
     fields = [(st.REG_DESC0, 0x1FFFFFFF), (st.REG_DESC0 + 4, 0x7FFFFFFF),
               (st.REG_DESC0 + 8, 0x000FFFFF), (st.REG_DESC0 + 12, 0x7FFF7FFF),
               (st.REG_CFG, 0x1), (st.REG_TIMEOUT, 0xFFFFF), (st.REG_RING_BASE_LO, 0xFFFFFFF0),
-              (st.REG_RING_BASE_HI, top_bits), (st.REG_RING_SIZE, 0xFFFFF),
-              (st.REG_IRQ_ENABLE, 0xFF)]
+              (st.REG_RING_BASE_HI, top_bits), (st.REG_IRQ_ENABLE, 0xFF)]
     for addr, mask in fields:
         sc.write(addr, 0xFFFFFFFF)
         sc.read(addr, mask)
         sc.write(addr, 0)
         sc.read(addr, 0)
+
+    # a ring size of zero is refused once written
+    sc.write(st.REG_RING_SIZE, 0xFFFFFFFF)
+    sc.read(st.REG_RING_SIZE, 0xFFFFF)
+    sc.write(st.REG_RING_SIZE, 0)
+    sc.read(st.REG_RING_SIZE, 0xFFFFF)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
 
     # byte strobes
     sc.write(st.REG_DESC0 + 4, 0x12345678)
@@ -1080,10 +1094,9 @@ def scenario_regs(sc, case):
     sc.read(st.REG_ROOT, 0)
     sc.read(st.REG_CMD, 0)
 
-    # ring enable checks: size below 66, ring across the top of the address space
+    # size below 66 refused, ring enable refused across the top of the address space
     sc.write(st.REG_RING_SIZE, 65)
-    sc.write(st.REG_CTRL, 3)
-    sc.read(st.REG_CTRL, 1)
+    sc.read(st.REG_RING_SIZE, 0xFFFFF)
     sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
     sc.write(st.REG_IRQ_STATUS, st.IRQ_RING_CFG)
     sc.read(st.REG_IRQ_STATUS, 0)
