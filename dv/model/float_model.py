@@ -7,9 +7,12 @@ import math
 import numpy as np
 import scipy.linalg
 
-from . import lnt_model as lm
-
 PIVOT_FLOOR = 2.0 ** -32
+LRA_LENGTH = (139, 839)
+
+FLAG_BYPASS = 1 << 1
+FLAG_RETRY = 1 << 2
+FLAG_FALLBACK = 1 << 3
 
 
 def zc_exact(u, length):
@@ -31,20 +34,29 @@ def factor(r_loaded):
 
 
 def occasion_samples(desc, rows):
-    """True-scale samples and stream exponents from the beats of a packet."""
+    """True-scale samples and stream exponents from the beats of a packet.
+
+    A beat is stored one exponent up when a part of its sequence subcarriers
+    needs 16 bits, and the stream exponent is the largest stored exponent over
+    words that hold a sequence subcarrier.
+    """
     n = desc.streams
-    row_sc = desc.row_beats * 4
-    x = np.zeros((n, desc.symbols, row_sc), dtype=complex)
-    wexp = np.zeros((n, desc.symbols, row_sc), dtype=np.int64)
-    for (a, s), beats in rows.items():
-        for b, (data, exponent) in enumerate(beats):
-            parts, word_exp, _ = lm.store_beat(data, exponent, lm.sequence_lanes(desc, b))
-            raw = lm.beat_samples(data)
-            for j in range(4):
-                x[a, s, 4 * b + j] = complex(raw[2 * j], raw[2 * j + 1]) * 2.0 ** exponent
-                wexp[a, s, 4 * b + j] = word_exp
-    seq = slice(desc.kbar, desc.kbar + desc.length)
-    stream_exp = wexp[:, :, seq].reshape(n, -1).max(axis=1)
+    length = LRA_LENGTH[desc.lra]
+    beats = len(next(iter(rows.values())))
+    x = np.zeros((n, desc.symbols, 4 * beats), dtype=complex)
+    stream_exp = np.full(n, -1, dtype=np.int64)
+    lane = np.arange(4 * beats).reshape(beats, 4)
+    in_sequence = (lane >= desc.kbar) & (lane < desc.kbar + length)
+    for (a, s), words in rows.items():
+        raw = b"".join(data.to_bytes(16, "little") for data, _ in words)
+        parts = np.frombuffer(raw, dtype="<i2").astype(np.int64).reshape(beats, 4, 2)
+        exponent = np.array([e for _, e in words], dtype=np.int64)
+        scale = 2.0 ** exponent[:, None]
+        x[a, s] = ((parts[..., 0] + 1j * parts[..., 1]) * scale).reshape(-1)
+        wide = ((parts < -16384) | (parts > 16383)).any(axis=2) & in_sequence
+        stored = exponent + wide.any(axis=1)
+        used = in_sequence.any(axis=1)
+        stream_exp[a] = max(stream_exp[a], int(stored[used].max()))
     return x, stream_exp
 
 
@@ -74,11 +86,16 @@ def detect(desc, profile, root_entry):
     return out
 
 
-def process_occasion(desc, rows):
-    """Return ({preamble: (detected, timing, peak)}, flags)."""
-    x, stream_exp = occasion_samples(desc, rows)
+def process_occasion(desc, rows, bypass=None, samples=None):
+    """Return ({preamble: (detected, timing, peak)}, flags).
+
+    bypass overrides CFG.IRC_BYPASS of the descriptor when it is not None, and
+    samples can hold the result of occasion_samples.
+    """
+    bypass = desc.bypass if bypass is None else bypass
+    x, stream_exp = occasion_samples(desc, rows) if samples is None else samples
     n = desc.streams
-    length = desc.length
+    length = LRA_LENGTH[desc.lra]
     seq = slice(desc.kbar, desc.kbar + length)
     y = x[:, :, seq] / (2.0 ** stream_exp)[:, None, None]
 
@@ -92,16 +109,16 @@ def process_occasion(desc, rows):
     # factor with retry and fallback
     flags = 0
     chol = None
-    if desc.bypass:
-        flags |= lm.FLAG_BYPASS
+    if bypass:
+        flags |= FLAG_BYPASS
     else:
         eye = np.eye(n)
         chol = factor(r_norm + desc.load / 32768.0 * eye)
         if chol is None:
-            flags |= lm.FLAG_RETRY
+            flags |= FLAG_RETRY
             chol = factor(r_norm + (desc.load + desc.retry_load) / 32768.0 * eye)
             if chol is None:
-                flags |= lm.FLAG_FALLBACK
+                flags |= FLAG_FALLBACK
 
     # combining and whitening
     z = y.reshape(n, desc.groups, desc.ncoh, length).sum(axis=2)

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import argparse
+import json
 import os
 import pickle
 import sys
@@ -12,6 +13,7 @@ from dv.model import float_model as fm
 from dv.model import lnt_model as lm
 
 AGREEMENT_TARGET = 0.99
+DELAY_SLACK = 2.0
 
 
 def read_records(path):
@@ -38,21 +40,40 @@ def detections_of(records):
     return found
 
 
+# ----------------------------------------------------------------------------
+# One occasion
+# ----------------------------------------------------------------------------
+
+
 def compare_one(job):
-    shard, index, desc, rows, records = job
+    """Decisions of one occasion: fixed point, float, float with IRC bypass."""
+    shard, index, desc, rows, records, truth = job
     if records is None:
         records = lm.report_records(lm.process_packet(desc, rows), desc.tag, index)
     fixed = detections_of(records)
-    floating, _ = fm.process_occasion(desc, rows)
-    out = []
+    samples = fm.occasion_samples(desc, rows)
+    white, _ = fm.process_occasion(desc, rows, samples=samples)
+    bypass, _ = fm.process_occasion(desc, rows, bypass=1, samples=samples)
+    delays = {}
+    for ue in truth["ues"]:
+        delays.setdefault(ue["preamble"], []).append(ue["delay"])
+
+    # a UE counts as found only with its peak near its own delay
+    def found(decision, p):
+        detected, w, _ = decision
+        return bool(detected) and any(abs(w / desc.nfft - t) <= DELAY_SLACK for t in delays[p])
+
+    decisions = []
     for p in range(desc.preambles):
-        det_float, w_float, _ = floating[p]
-        det_fixed = p in fixed
-        if det_fixed != bool(det_float):
-            out.append((shard, index, p, "decision", det_fixed, bool(det_float), fixed.get(p), w_float))
-        elif det_fixed and abs(fixed[p] - w_float) > desc.nfft:
-            out.append((shard, index, p, "timing", True, True, fixed[p], w_float))
-    return desc.preambles, len(fixed), out
+        det_float, w_float, _ = white[p]
+        sent = p in delays
+        decisions.append(dict(preamble=p, fixed=p in fixed, w_fixed=fixed.get(p),
+                              float=bool(det_float), w_float=int(w_float),
+                              bypass=bool(bypass[p][0]), sent=sent,
+                              float_found=sent and found(white[p], p),
+                              bypass_found=sent and found(bypass[p], p)))
+    return dict(shard=shard, index=index, kind=truth["kind"], nfft=desc.nfft,
+                interfered=bool(truth["interferers"]), decisions=decisions)
 
 
 def collect(dirs, model_only):
@@ -60,14 +81,32 @@ def collect(dirs, model_only):
     for shard, d in enumerate(dirs):
         with open(os.path.join(d, "plans.pkl"), "rb") as f:
             plans = pickle.load(f)
+        with open(os.path.join(d, "truth.json")) as f:
+            truth = json.load(f)
+        if len(truth) != len(plans):
+            raise SystemExit(f"{d}: truth of {len(truth)} occasions for {len(plans)} plans")
         records = None
         if not model_only:
             records = read_records(os.path.join(d, "records.txt"))
             if len(records) != len(plans):
                 raise SystemExit(f"{d}: {len(records)} reports for {len(plans)} occasions")
         for i, (desc, rows) in enumerate(plans):
-            jobs.append((shard, i, desc, rows, None if records is None else records[i]))
+            jobs.append((shard, i, desc, rows, None if records is None else records[i], truth[i]))
     return jobs
+
+
+# ----------------------------------------------------------------------------
+# Figures
+# ----------------------------------------------------------------------------
+
+
+def percent(part, whole):
+    return f"{100.0 * part / whole:7.3f}% ({part} of {whole})" if whole else "      - (none)"
+
+
+def agreement(decisions):
+    same = sum(1 for d in decisions if d["fixed"] == d["float"])
+    return same, len(decisions)
 
 
 def main():
@@ -82,23 +121,62 @@ def main():
     jobs = collect(args.dirs, args.model_only)
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(compare_one, jobs, chunksize=4))
-    decisions = sum(r[0] for r in results)
-    detected = sum(r[1] for r in results)
-    problems = [p for r in results for p in r[2]]
-    wrong = sum(1 for p in problems if p[3] == "decision")
-    timing = sum(1 for p in problems if p[3] == "timing")
-    occasions_bad = len({(p[0], p[1]) for p in problems})
-    agreement = 1.0 - wrong / max(1, decisions)
 
-    print(f"{'shard':>5} {'occ':>4} {'pre':>4} {'kind':>8} {'fixed':>6} {'float':>6} "
+    every = [d for r in results for d in r["decisions"]]
+    interfered = [d for r in results if r["interfered"] for d in r["decisions"]]
+    clean = [d for r in results if not r["interfered"] for d in r["decisions"]]
+    float_yes = [d for d in every if d["float"]]
+    float_no = [d for d in every if not d["float"]]
+
+    # disagreements
+    wrong = []
+    timing_checked = 0
+    for r in results:
+        for d in r["decisions"]:
+            if d["fixed"] != d["float"]:
+                wrong.append((r, d, "decision"))
+            elif d["fixed"]:
+                timing_checked += 1
+                if abs(d["w_fixed"] - d["w_float"]) > r["nfft"]:
+                    wrong.append((r, d, "timing"))
+    timing_bad = sum(1 for w in wrong if w[2] == "timing")
+    print(f"{'shard':>5} {'occ':>4} {'kind':>10} {'pre':>4} {'what':>8} {'fixed':>6} {'float':>6} "
           f"{'w fixed':>8} {'w float':>8}")
-    for shard, index, p, kind, a, b, wa, wb in problems:
-        print(f"{shard:5d} {index:4d} {p:4d} {kind:>8} {int(a):6d} {int(b):6d} "
-              f"{'-' if wa is None else wa:>8} {'-' if wb is None else wb:>8}")
-    print(f"occasions {len(jobs)}, decisions {decisions}, detections {detected}")
-    print(f"decision agreement {100 * agreement:.3f}% ({wrong} differ), timing beyond one "
-          f"sample {timing}, occasions with any difference {occasions_bad}")
-    ok = agreement >= AGREEMENT_TARGET and timing == 0
+    for r, d, what in wrong:
+        w_fixed = "-" if d["w_fixed"] is None else d["w_fixed"]
+        print(f"{r['shard']:5d} {r['index']:4d} {r['kind']:>10} {d['preamble']:4d} {what:>8} "
+              f"{int(d['fixed']):6d} {int(d['float']):6d} {w_fixed:>8} {d['w_float']:>8}")
+    print(f"disagreements: {len(wrong)}")
+    print()
+
+    # agreement with the float model
+    interfered_occasions = sum(1 for r in results if r["interfered"])
+    print(f"occasions {len(results)}, {interfered_occasions} with interferers, "
+          f"decisions {len(every)}, float detections {len(float_yes)}")
+    print(f"agreement, all decisions              {percent(*agreement(every))}")
+    print(f"agreement, occasions with interferers {percent(*agreement(interfered))}")
+    print(f"agreement, occasions without          {percent(*agreement(clean))}")
+    print(f"agreement, float detects              {percent(*agreement(float_yes))}")
+    print(f"agreement, float does not detect      {percent(*agreement(float_no))}")
+    print(f"timing within one sample              {percent(timing_checked - timing_bad, timing_checked)}")
+    print()
+
+    # gain of interference rejection in the float model, a UE found within
+    # DELAY_SLACK samples of its delay
+    print(f"{'float model':<28} {'detection, whitened':>28} {'detection, IRC bypass':>28} "
+          f"{'false alarm, whitened':>28} {'false alarm, bypass':>28}")
+    for label, group in (("occasions with interferers", interfered), ("occasions without", clean),
+                         ("all occasions", every)):
+        sent = [d for d in group if d["sent"]]
+        idle = [d for d in group if not d["sent"]]
+        print(f"{label:<28} "
+              f"{percent(sum(d['float_found'] for d in sent), len(sent)):>28} "
+              f"{percent(sum(d['bypass_found'] for d in sent), len(sent)):>28} "
+              f"{percent(sum(d['float'] for d in idle), len(idle)):>28} "
+              f"{percent(sum(d['bypass'] for d in idle), len(idle)):>28}")
+
+    same, total = agreement(every)
+    ok = total > 0 and same >= AGREEMENT_TARGET * total and timing_bad == 0
     if args.check:
         print("PASS detection_agreement" if ok else "FAIL detection_agreement")
         return 0 if ok else 1

@@ -2,6 +2,7 @@
 # lnt_stim.py : radio-unit signals, beats and test scenarios
 # ============================================================================
 
+import json
 import math
 import os
 from dataclasses import dataclass, field
@@ -208,6 +209,7 @@ class Scenario:
         self.ring_size = 1024
         self.alternatives = {}
         self.enable = 0
+        self.outputs = {}
 
     # host helpers
 
@@ -400,4 +402,7 @@ class Scenario:
             f.write("\n".join(self.source + ["X"]) + "\n")
         with open(os.path.join(outdir, "expect.txt"), "w") as f:
             f.write("\n".join(lines + ["X"]) + "\n")
+        for name, value in self.outputs.items():
+            with open(os.path.join(outdir, name), "w") as f:
+                json.dump(value, f, indent=1)
         return count

@@ -782,33 +782,11 @@ def scenario_regs(sc, case):
 
 def detection_occasion(sc, rng, kind, tag):
     """One occasion of the documented mix."""
-    n = sc.num_streams
-    if kind == "b4":
-        spec = dict(streams="full", symbols=12, ncoh=1, roots=[int(u) for u in rng.choice(np.arange(1, 139), 4, replace=False)],
-                    ncs=8, shifts=16, preambles=64)
-        intf = 20.0
-    elif kind == "interferer":
-        spec = dict(streams=min(n, 4), symbols=4, ncoh=int(rng.choice([1, 2, 4])),
-                    roots=[int(rng.integers(1, 139))], ncs=13, shifts=10)
-        intf = float(rng.uniform(5.0, 20.0))
-    elif kind == "comb":
-        spec = dict(streams=min(n, 4), symbols=2, roots=[int(rng.integers(1, 139))], ncs=17, shifts=8)
-        intf = float(rng.uniform(5.0, 20.0))
-    elif kind == "long":
-        spec = dict(lra=1, kbar=int(rng.integers(0, 26)), streams=1, symbols=2,
-                    roots=[int(rng.integers(1, 839))], ncs=64, shifts=13)
-        intf = None
-    else:
-        spec = dict(streams=int(rng.choice([1, 2])), symbols=int(rng.choice([1, 2])),
-                    roots=[int(rng.integers(1, 139))], ncs=int(rng.choice([13, 17, 23])),
-                    shifts=6)
-        intf = None
-    if "ncoh" in spec and spec["symbols"] % spec["ncoh"]:
+    spec, interferers = detection_spec(rng, sc.num_streams, kind)
+    if spec["symbols"] % spec.get("ncoh", 1):
         spec["ncoh"] = 1
-    spec["kbar"] = spec.get("kbar", int(rng.integers(0, 6)))
     desc = build_desc(sc, spec, tag)
-    sig = random_signal(rng, desc, intf, comb=(kind == "comb"))
-    return desc, sig
+    return desc, detection_signal(rng, desc, interferers)
 
 
 def scenario_detection(sc, case, shard):
@@ -816,18 +794,106 @@ def scenario_detection(sc, case, shard):
     mix = case["mix"]
     count = case["per_shard"]
     rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams)
+
+    # kinds in proportion, the remainder short
     kinds = []
     for kind, weight in mix.items():
-        kinds += [kind] * int(round(weight * count))
+        kinds += [kind] * int(math.floor(weight * count + 0.5))
     kinds = (kinds + ["short"] * count)[:count]
     rng.shuffle(kinds)
+
     tags = Tags(1)
     plans = []
+    truth = []
     for i, kind in enumerate(kinds):
         desc, sig = detection_occasion(sc, rng, kind, tags.next())
         occ = sc.push(kind, desc, sig, expect_reason=0)
         sc.send_occasion(occ)
         plans.append(occ)
+        truth.append(detection_truth(kind, desc, sig))
         if (i + 1) % 12 == 0:
             sc.wait_reports(i + 1 - 4)
+    sc.outputs["truth.json"] = truth
     return plans
+
+
+DETECTION_NCS = (13, 17, 23)
+
+
+def detection_spec(rng, n, kind):
+    """Descriptor fields and interferers of one occasion of the mix."""
+    full = "full"
+    ncoh = int(rng.choice([1, 2]))
+    interferers = []
+
+    def strength():
+        return float(rng.uniform(0.0, 20.0))
+
+    if kind in ("full_rank1", "full_rank2", "full_comb", "full_clean"):
+        symbols = int(rng.choice([1, 2, 2, 4]))
+        spec = dict(streams=full, symbols=symbols, ncoh=min(ncoh, symbols),
+                    roots=[int(u) for u in rng.choice(np.arange(1, 139), int(rng.integers(1, 3)), replace=False)],
+                    ncs=int(rng.choice(DETECTION_NCS)))
+        if kind == "full_rank1":
+            interferers = [Interferer(strength())]
+        elif kind == "full_rank2":
+            interferers = [Interferer(strength()), Interferer(strength())]
+        elif kind == "full_comb":
+            interferers = [Interferer(strength(), comb=True)]
+            if rng.random() < 0.3:
+                interferers.append(Interferer(strength()))
+    elif kind == "b4":
+        spec = dict(streams=full, symbols=12, ncoh=1,
+                    roots=[int(u) for u in rng.choice(np.arange(1, 139), 4, replace=False)],
+                    ncs=8, shifts=16, preambles=64)
+        interferers = [Interferer(strength()) for _ in range(int(rng.integers(1, 3)))]
+    elif kind == "long_full":
+        spec = dict(lra=1, streams=full, symbols=2, ncoh=int(rng.choice([1, 2])),
+                    roots=[int(rng.integers(1, 839))], ncs=64, shifts=13)
+        if rng.random() < 0.7:
+            interferers = [Interferer(strength(), comb=bool(rng.random() < 0.3))]
+    elif kind == "long_one":
+        spec = dict(lra=1, streams=1, symbols=int(rng.choice([1, 2, 4])),
+                    roots=[int(rng.integers(1, 839))], ncs=64, shifts=13)
+    elif kind in ("interferer", "comb"):
+        streams = int(rng.choice([2, max(2, n // 2)]))
+        spec = dict(streams=streams, symbols=4, ncoh=int(rng.choice([1, 2, 4])),
+                    roots=[int(rng.integers(1, 139))], ncs=int(rng.choice(DETECTION_NCS)))
+        interferers = [Interferer(strength(), comb=kind == "comb")]
+    else:
+        spec = dict(streams=int(rng.choice([1, 2])), symbols=int(rng.choice([1, 2])),
+                    roots=[int(rng.integers(1, 139))], ncs=int(rng.choice(DETECTION_NCS)))
+    if spec.get("lra", 0) == 0:
+        spec["kbar"] = int(rng.integers(0, 6))
+        spec.setdefault("shifts", min(8, 139 // spec["ncs"]))
+    else:
+        spec["kbar"] = int(rng.integers(0, 26))
+    return spec, interferers
+
+
+def detection_signal(rng, desc, interferers):
+    """Several fading UEs, near and far, under the given interferers.
+
+    UE levels span about 25 dB, so the interferers, set relative to the
+    strongest UE, bury the weakest UEs unless they are rejected.
+    """
+    count = int(rng.choice([0, 1, 2, 3, 4], p=[0.1, 0.25, 0.25, 0.2, 0.2]))
+    terms = desc.streams * desc.groups
+    low = -21.0 - 5.0 * math.log10(terms)
+    ues = []
+    for _ in range(count):
+        ues.append(Ue(root_entry=int(rng.integers(0, len(desc.roots))),
+                      shift=int(rng.integers(0, desc.shifts)),
+                      delay=float(rng.uniform(0, max(1.0, desc.ncs_eff - 1.0))),
+                      snr_db=float(rng.uniform(low, -4.0)),
+                      taps=int(rng.integers(1, 3))))
+    return Signal(ues=ues, interferers=interferers, noise_rms=2.0 ** float(rng.uniform(9, 14)),
+                  mantissa_bits=int(rng.choice([9, 12, 14, 16])))
+
+
+def detection_truth(kind, desc, sig):
+    """Transmitted preambles and interferers, for the detection rates."""
+    ues = [dict(preamble=u.root_entry * desc.shifts + u.shift, delay=u.delay, snr_db=u.snr_db)
+           for u in sig.ues if u.root_entry * desc.shifts + u.shift < desc.preambles]
+    intfs = [dict(inr_db=i.inr_db, comb=i.comb) for i in sig.interferers]
+    return dict(kind=kind, streams=desc.streams, ues=ues, interferers=intfs)
