@@ -77,8 +77,11 @@ def compare_one(job):
 
 
 def collect(dirs, model_only):
+    """Jobs of every shard, and the shards left out for missing reports."""
     jobs = []
-    for shard, d in enumerate(dirs):
+    missing = []
+    for d in dirs:
+        shard = os.path.basename(os.path.normpath(d))
         with open(os.path.join(d, "plans.pkl"), "rb") as f:
             plans = pickle.load(f)
         with open(os.path.join(d, "truth.json")) as f:
@@ -87,12 +90,14 @@ def collect(dirs, model_only):
             raise SystemExit(f"{d}: truth of {len(truth)} occasions for {len(plans)} plans")
         records = None
         if not model_only:
-            records = read_records(os.path.join(d, "records.txt"))
+            path = os.path.join(d, "records.txt")
+            records = read_records(path) if os.path.exists(path) else []
             if len(records) != len(plans):
-                raise SystemExit(f"{d}: {len(records)} reports for {len(plans)} occasions")
+                missing.append(f"{shard} ({len(records)} reports for {len(plans)} occasions)")
+                continue
         for i, (desc, rows) in enumerate(plans):
             jobs.append((shard, i, desc, rows, None if records is None else records[i], truth[i]))
-    return jobs
+    return jobs, missing
 
 
 # ----------------------------------------------------------------------------
@@ -118,7 +123,9 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
 
-    jobs = collect(args.dirs, args.model_only)
+    jobs, missing = collect(args.dirs, args.model_only)
+    for text in missing:
+        print(f"left out: {text}")
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(compare_one, jobs, chunksize=4))
 
@@ -140,11 +147,11 @@ def main():
                 if abs(d["w_fixed"] - d["w_float"]) > r["nfft"]:
                     wrong.append((r, d, "timing"))
     timing_bad = sum(1 for w in wrong if w[2] == "timing")
-    print(f"{'shard':>5} {'occ':>4} {'kind':>10} {'pre':>4} {'what':>8} {'fixed':>6} {'float':>6} "
+    print(f"{'shard':>14} {'occ':>4} {'kind':>10} {'pre':>4} {'what':>8} {'fixed':>6} {'float':>6} "
           f"{'w fixed':>8} {'w float':>8}")
     for r, d, what in wrong:
         w_fixed = "-" if d["w_fixed"] is None else d["w_fixed"]
-        print(f"{r['shard']:5d} {r['index']:4d} {r['kind']:>10} {d['preamble']:4d} {what:>8} "
+        print(f"{r['shard']:>14} {r['index']:4d} {r['kind']:>10} {d['preamble']:4d} {what:>8} "
               f"{int(d['fixed']):6d} {int(d['float']):6d} {w_fixed:>8} {d['w_float']:>8}")
     print(f"disagreements: {len(wrong)}")
     print()
@@ -176,7 +183,7 @@ def main():
               f"{percent(sum(d['bypass'] for d in idle), len(idle)):>28}")
 
     same, total = agreement(every)
-    ok = total > 0 and same >= AGREEMENT_TARGET * total and timing_bad == 0
+    ok = not missing and total > 0 and same >= AGREEMENT_TARGET * total and timing_bad == 0
     if args.check:
         print("PASS detection_agreement" if ok else "FAIL detection_agreement")
         return 0 if ok else 1
