@@ -210,6 +210,7 @@ class Scenario:
         self.alternatives = {}
         self.enable = 0
         self.outputs = {}
+        self.ring = lm.RingRegisters()
 
     # host helpers
 
@@ -228,6 +229,18 @@ class Scenario:
     def wait(self, cycles):
         self.host.append(f"WAIT {cycles}")
 
+    def write_ring(self, addr, data):
+        """Ring register or CTRL write with the PSLVERR the ring model expects."""
+        ring = self.ring
+        if addr == REG_CTRL:
+            ring.set_enable((data >> 1) & 1)
+            error = False
+        elif addr == REG_RING_SIZE:
+            error = ring.write_size(data)
+        else:
+            error = ring.write_base(addr == REG_RING_BASE_HI, data)
+        self.write(addr, data, error)
+
     def comment(self, text):
         self.host.append(f"# {text}")
 
@@ -237,12 +250,13 @@ class Scenario:
         self.read(REG_ID, ID_VALUE)
         self.read(REG_CAPS, 1 | (self.num_streams << 8) | (16 << 16))
         self.host.append(f"RING {ring_base:010x} {ring_size}")
-        self.write(REG_RING_BASE_LO, ring_base & 0xFFFFFFF0)
-        self.write(REG_RING_BASE_HI, ring_base >> 32)
-        self.write(REG_RING_SIZE, ring_size)
+        self.write_ring(REG_RING_BASE_LO, ring_base & 0xFFFFFFF0)
+        self.write_ring(REG_RING_BASE_HI, ring_base >> 32)
+        self.write_ring(REG_RING_SIZE, ring_size)
         self.write(REG_RING_CONS, 0)
         self.write(REG_IRQ_ENABLE, irq_enable)
-        self.write(REG_CTRL, 3)
+        self.write_ring(REG_CTRL, 3)
+        assert self.ring.enable, "ring setup refused"
         self.read(REG_CTRL, 3)
         self.read(REG_RING_PROD, 0)
         self.host.append("RINGGO")
@@ -386,6 +400,7 @@ class Scenario:
         self.block = lm.Block(self.num_streams)
         self.alternatives = {}
         self.root_written = [False] * 64
+        self.ring = lm.RingRegisters()
 
     # output
 
