@@ -57,7 +57,7 @@ lnt_comb             Coherent combining of ``NCOH`` symbols per group
 lnt_white            Forward substitution of every combined vector, written back in place
 lnt_zc               Frequency-domain Zadoff-Chu reference from u and LRA
 lnt_corr             Conjugate multiply, zero padding, one or two lanes
-lnt_ifft             Radix-2 inverse FFT of 256 or 1024 points, four samples per cycle per lane
+lnt_ifft             Radix-2^2 inverse FFT of 256 or 1024 points, four samples per lane and cycle
 lnt_det              Power delay profile, zone peaks, noise floor, threshold, report records
 lnt_rpt              AXI4 write manager into the report ring
 lnt_pwr              Clock enables, clock gates and gated-cycle counters

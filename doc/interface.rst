@@ -372,8 +372,9 @@ beats beyond the burst in progress, collects every outstanding response, sets
 producer index is not advanced. While halted, the ring base and size may be
 rewritten. Writing ``CMD.RESUME`` clears ``HALTED``, resets ``RING_PROD`` to
 zero if the base or size was rewritten, and writes the whole report again from
-its first record. A resume while the rewritten ring would cross the top of the
-address space is refused. The writer stays halted and ``IRQ_STATUS.RING_CFG``
+its first record. A resume while the writer is not halted has no effect. A
+resume while the rewritten ring would cross the top of the address space is
+refused. The writer stays halted and ``IRQ_STATUS.RING_CFG``
 is set.
 
 5.5 Interrupt
@@ -721,7 +722,7 @@ Covariance        S x L x max((n + 1) / 2, 1.5) + 200                         co
 Cholesky          A x C(n), C = 32, 66, 147, 332, 1113 for n = 1, 2, 4, 8, 16 chol_large
 Whitening         G x ceil(B / (P / 2)) x (n (n + 1) + P / 2 + 4) + 600       white_large
 Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
-Transform latency 333 for N = 256, 477 for N = 1024                           ifft_large
+Transform latency 129 for N = 256, 469 for N = 1024                           ifft_latency_small
 Last scan, report 400 for N = 256, 1,400 for N = 1024                         det_budget
 ================= =========================================================== ===========
 
