@@ -39,7 +39,7 @@ module lnt_det #(
   localparam int unsigned SlotW = $clog2(JobSlots);
   localparam int unsigned Banks = 2;
   localparam int unsigned BankDepthWords = NfftLong / SamplesPerBeat;
-  localparam int unsigned BankWordW = SamplesPerBeat * (PdpW + 1);
+  localparam int unsigned BankWordW = SamplesPerBeat * PdpW;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned ReportDepth = MaxPreambles;
   localparam int unsigned ReportIdxW = $clog2(ReportDepth);
@@ -133,11 +133,9 @@ module lnt_det #(
   logic scan_bank_q;
   logic scan_re;
   logic [PdpWordW-1:0] scan_raddr;
-  logic scan_sat;
   logic scan_rec_valid;
   logic [RecordW-1:0] scan_rec;
   logic head_complete_q;
-  logic pdp_sat_q;
   logic [ReportCountW-1:0] det_count_q;
 
   // Report
@@ -418,7 +416,6 @@ module lnt_det #(
       .ram_re_o   (scan_re),
       .ram_raddr_o(scan_raddr),
       .ram_rdata_i(bank_rdata[scan_bank_q]),
-      .sat_o      (scan_sat),
       .rec_valid_o(scan_rec_valid),
       .rec_o      (scan_rec)
   );
@@ -427,18 +424,13 @@ module lnt_det #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_complete_q <= 1'b0;
-      pdp_sat_q       <= 1'b0;
       det_count_q     <= '0;
     end else if (job_pop || (abort_now && target_slot == head_q)) begin
       head_complete_q <= 1'b0;
-      pdp_sat_q       <= 1'b0;
       det_count_q     <= '0;
     end else begin
       if (scan_done && bank_info_q[scan_bank_q].last) begin
         head_complete_q <= 1'b1;
-      end
-      if (scan_sat) begin
-        pdp_sat_q <= 1'b1;
       end
       if (scan_rec_valid) begin
         det_count_q <= det_count_q + ReportCountW'(1);
@@ -489,14 +481,14 @@ module lnt_det #(
 
   // Header fields
   always_comb begin
-    header_flags         = head_job.flags;
-    header_flags.pdp_sat = head_job.flags.pdp_sat || pdp_sat_q;
-    header               = '0;
-    header[3:0]          = REC_HEADER;
-    header[7:4]          = head_status;
-    header[15:8]         = head_job.cfg.tag;
-    header[31:16]        = head_job.cfg.seq;
-    header[63:48]        = head_job.sat_count;
+    header_flags          = head_job.flags;
+    header_flags.reserved = 1'b0;
+    header                = '0;
+    header[3:0]           = REC_HEADER;
+    header[7:4]           = head_status;
+    header[15:8]          = head_job.cfg.tag;
+    header[31:16]         = head_job.cfg.seq;
+    header[63:48]         = head_job.sat_count;
     if (head_status == ST_OK) begin
       header[38:32] = 7'(det_count_q);
       header[45:40] = header_flags;

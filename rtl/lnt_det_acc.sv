@@ -9,7 +9,7 @@ module lnt_det_acc
 #(
     parameter  int unsigned Lanes     = 2,
     localparam int unsigned ShiftW    = 6,
-    localparam int unsigned BankWordW = SamplesPerBeat * (PdpW + 1)
+    localparam int unsigned BankWordW = SamplesPerBeat * PdpW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,7 +42,6 @@ module lnt_det_acc
   localparam int unsigned LowW = PdpW / 2;
   localparam int unsigned HighW = PdpW - LowW;
   localparam int unsigned TermHighW = TermW - LowW;
-  localparam int unsigned BinStoreW = PdpW + 1;
   localparam int unsigned FrontStages = 6;
 
   typedef struct packed {
@@ -52,9 +51,7 @@ module lnt_det_acc
     logic                lane1;
   } side_t;
 
-  // Stored bin: sticky overflow bit above the 48-bit sum
   typedef struct packed {
-    logic             sticky;
     logic [HighW-1:0] high;
     logic [LowW-1:0]  low;
   } bin_t;
@@ -67,10 +64,11 @@ module lnt_det_acc
 
   // Squares and scaling
   logic [FrontStages-1:0] valid_q;
+  logic [Lanes-1:0] operand_load;
   side_t side_q[FrontStages];
   logic [ShiftW-1:0] shift_q[4][Lanes];
-  logic [MagW-1:0] abs_re_q[Lanes][Bins];
-  logic [MagW-1:0] abs_im_q[Lanes][Bins];
+  logic [Lanes-1:0][Bins-1:0][MagW-1:0] abs_re_q;
+  logic [Lanes-1:0][Bins-1:0][MagW-1:0] abs_im_q;
   logic [SquareW/2-1:0] re_hh_q[Lanes][Bins];
   logic [SquareW/2-1:0] re_hl_q[Lanes][Bins];
   logic [SquareW/2-1:0] re_ll_q[Lanes][Bins];
@@ -102,6 +100,7 @@ module lnt_det_acc
   bin_t high_ram_q[Bins];
   bin_t high_old[Bins];
   logic [HighW:0] high_sum[Bins];
+  logic [Bins-1:0] high_carry;
   tap_t write_stage_q;
   bin_t write_q[Bins];
   tap_t hist1_stage_q;
@@ -150,13 +149,29 @@ module lnt_det_acc
   // Magnitudes and partial squares
   // --------------------------------------------------------------------------
 
+  // Operands load only with a beat, and lane 1 only when it carries a
+  // transform, so that the squarers see no change while idle
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      operand_load[l] = beat_valid_i && ((l == 0) || beat_lane1_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (operand_load[l]) begin
+        for (int p = 0; p < Bins; p++) begin
+          abs_re_q[l][p] <= magnitude(beat_data_i[l][p].re);
+          abs_im_q[l][p] <= magnitude(beat_data_i[l][p].im);
+        end
+      end
+    end
+  end
+
   // The 18-bit square is split into 9-bit halves to fit two stages
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
       for (int p = 0; p < Bins; p++) begin
-        abs_re_q[l][p] <= magnitude(beat_data_i[l][p].re);
-        abs_im_q[l][p] <= magnitude(beat_data_i[l][p].im);
-
         re_hh_q[l][p] <= abs_re_q[l][p][MagW-1:HalfW] * abs_re_q[l][p][MagW-1:HalfW];
         re_hl_q[l][p] <= abs_re_q[l][p][MagW-1:HalfW] * abs_re_q[l][p][HalfW-1:0];
         re_ll_q[l][p] <= abs_re_q[l][p][HalfW-1:0] * abs_re_q[l][p][HalfW-1:0];
@@ -167,9 +182,14 @@ module lnt_det_acc
         re_sq_q[l][p] <= {re_hh_q[l][p], re_ll_q[l][p]} + (SquareW'(re_hl_q[l][p]) << (HalfW + 1));
         im_sq_q[l][p] <= {im_hh_q[l][p], im_ll_q[l][p]} + (SquareW'(im_hl_q[l][p]) << (HalfW + 1));
 
-        mag_q[l][p] <= re_sq_q[l][p] + im_sq_q[l][p];
+        mag_q[l][p]   <= re_sq_q[l][p] + im_sq_q[l][p];
       end
     end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : gen_operand_check
+    `LNT_ASSERT(SquareOperandsHeld_A,
+                !operand_load[l] |=> $stable(abs_re_q[l]) && $stable(abs_im_q[l]))
   end
 
   // --------------------------------------------------------------------------
@@ -235,11 +255,11 @@ module lnt_det_acc
   // The first transform of a root overwrites the stale profile.
   always_comb begin
     for (int p = 0; p < Bins; p++) begin
-      ram_bin[p] = ram_rdata_i[low_stage_q.bank][p*BinStoreW+:BinStoreW];
+      ram_bin[p] = ram_rdata_i[low_stage_q.bank][p*PdpW+:PdpW];
       if (low_first_q) begin
         low_old[p] = '0;
       end else if (tap_match(high_stage_q, low_stage_q.bank, low_stage_q.word)) begin
-        low_old[p] = '{sticky: 1'b0, high: '0, low: high_low_q[p]};
+        low_old[p] = '{high: '0, low: high_low_q[p]};
       end else if (tap_match(write_stage_q, low_stage_q.bank, low_stage_q.word)) begin
         low_old[p] = write_q[p];
       end else if (tap_match(hist1_stage_q, low_stage_q.bank, low_stage_q.word)) begin
@@ -264,7 +284,7 @@ module lnt_det_acc
   end
 
   // --------------------------------------------------------------------------
-  // High half and sticky overflow
+  // High half
   // --------------------------------------------------------------------------
   always_comb begin
     for (int p = 0; p < Bins; p++) begin
@@ -281,16 +301,13 @@ module lnt_det_acc
       end
       high_sum[p] = {1'b0, high_old[p].high} + (HighW + 1)'(high_term_q[p]) +
           (HighW + 1)'(high_carry_q[p]);
+      high_carry[p] = high_sum[p][HighW];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Bins; p++) begin
-      write_q[p] <= '{
-          sticky: high_old[p].sticky || high_sum[p][HighW],
-          high: high_sum[p][HighW-1:0],
-          low: high_low_q[p]
-      };
+      write_q[p] <= '{high: high_sum[p][HighW-1:0], low: high_low_q[p]};
       hist1_q[p] <= write_q[p];
       hist2_q[p] <= hist1_q[p];
     end
@@ -318,7 +335,7 @@ module lnt_det_acc
   always_comb begin
     ram_wdata_o = '0;
     for (int p = 0; p < Bins; p++) begin
-      ram_wdata_o[p*BinStoreW+:BinStoreW] = write_q[p];
+      ram_wdata_o[p*PdpW+:PdpW] = write_q[p];
     end
   end
 
@@ -343,6 +360,7 @@ module lnt_det_acc
   `LNT_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `LNT_ASSERT(ShiftRange_A, beat_valid_i |-> beat_shift_i[0] <= ShiftW'(62))
   `LNT_ASSERT(WriteFollowsRead_A, ram_we_o |-> $past(ram_re_o, 3))
+  `LNT_ASSERT(ProfileBound_A, high_stage_q.valid |-> high_carry == '0)
   `LNT_COVER(ForwardNext_C, low_stage_q.valid && tap_match(high_stage_q, low_stage_q.bank,
                                                            low_stage_q.word))
   `LNT_COVER(ForwardThird_C, high_stage_q.valid && tap_match(hist2_stage_q, high_stage_q.bank,

@@ -28,6 +28,8 @@ module lnt_det_mult #(
   localparam int unsigned Segments = (ProductW + SegmentW - 1) / SegmentW;
   localparam int unsigned SumW = Segments * SegmentW + 2 * ChunkW;
 
+  logic [AWidth-1:0] a_q;
+  logic [BWidth-1:0] b_q;
   logic [Chunks*ChunkW-1:0] a_pad;
   logic [PartialW-1:0] partial_q[Chunks];
   logic [SumW-1:0] even_sum;
@@ -38,18 +40,30 @@ module lnt_det_mult #(
   logic [Segments*SegmentW-1:0] result_d;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ProductW-1:0] product_q;
-  logic [2:0] valid_q;
+  logic [3:0] valid_q;
 
-  assign a_pad = (Chunks * ChunkW)'(a_i);
+  // --------------------------------------------------------------------------
+  // Operands
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      a_q <= a_i;
+      b_q <= b_i;
+    end
+  end
+
+  assign a_pad = (Chunks * ChunkW)'(a_q);
 
   // --------------------------------------------------------------------------
   // Partial products
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Chunks; k++) begin
-      partial_q[k] <= PartialW'(a_pad[k*ChunkW+:ChunkW] * b_i);
+      partial_q[k] <= PartialW'(a_pad[k*ChunkW+:ChunkW] * b_q);
     end
   end
+
+  `LNT_ASSERT(OperandsHeld_A, !valid_i |=> $stable(a_q) && $stable(b_q))
 
   // --------------------------------------------------------------------------
   // Segment sums
@@ -96,11 +110,11 @@ module lnt_det_mult #(
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], valid_i};
+      valid_q <= {valid_q[2:0], valid_i};
     end
   end
 
-  assign valid_o   = valid_q[2];
+  assign valid_o   = valid_q[3];
   assign product_o = product_q;
 
   // --------------------------------------------------------------------------

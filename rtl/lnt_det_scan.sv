@@ -7,7 +7,7 @@
 module lnt_det_scan
   import lnt_prach_pkg::*;
 #(
-    localparam int unsigned BankWordW = SamplesPerBeat * (PdpW + 1)
+    localparam int unsigned BankWordW = SamplesPerBeat * PdpW
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -25,7 +25,6 @@ module lnt_det_scan
     output logic                  ram_re_o,
     output logic [  PdpWordW-1:0] ram_raddr_o,
     input  logic [ BankWordW-1:0] ram_rdata_i,
-    output logic                  sat_o,
     output logic                  rec_valid_o,
     output logic [   RecordW-1:0] rec_o
 );
@@ -34,7 +33,6 @@ module lnt_det_scan
   // Widths and constants
   // --------------------------------------------------------------------------
   localparam int unsigned MaxBins = NfftLong;
-  localparam int unsigned BinStoreW = PdpW + 1;
   localparam int unsigned SpanW = TimingW;
   localparam int unsigned ZoneIdxW = LraW;
   localparam int unsigned StepW = BinW + 1;
@@ -113,9 +111,8 @@ module lnt_det_scan
   peak_tag_t peak_issue;
   peak_tag_t peak_read_q;
   peak_tag_t peak_cmp_q;
-  logic [BinStoreW-1:0] peak_bin_word;
+  logic [PdpW-1:0] peak_bin_word;
   logic [PdpW-1:0] peak_power_q;
-  logic sat_q;
   logic current_valid_q;
   logic [ZoneIdxW-1:0] current_zone_q;
   peak_t current_q;
@@ -299,30 +296,25 @@ module lnt_det_scan
   // --------------------------------------------------------------------------
   // Peak pass compare
   // --------------------------------------------------------------------------
-  assign peak_bin_word = ram_rdata_i[peak_read_q.bin[1:0]*BinStoreW+:BinStoreW];
+  assign peak_bin_word = ram_rdata_i[peak_read_q.bin[1:0]*PdpW+:PdpW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peak_read_q <= '0;
       peak_cmp_q  <= '0;
-      sat_q       <= 1'b0;
     end else if (kill_i) begin
       peak_read_q <= '0;
       peak_cmp_q  <= '0;
-      sat_q       <= 1'b0;
     end else begin
       peak_read_q <= peak_issue;
       peak_cmp_q  <= peak_read_q;
-      sat_q       <= peak_read_q.valid && peak_bin_word[PdpW];
     end
   end
 
-  // A set sticky bit means the sum passed 2^48 - 1
   always_ff @(posedge clk_i) begin
-    peak_power_q <= peak_bin_word[PdpW] ? '1 : peak_bin_word[PdpW-1:0];
+    peak_power_q <= peak_bin_word;
   end
 
-  assign sat_o = sat_q;
   assign candidate = '{
           entry: '{power: peak_power_q, timing: peak_cmp_q.timing},
           bin: peak_cmp_q.bin
@@ -448,11 +440,7 @@ module lnt_det_scan
       end else if (open != '0) begin
         open = open - CoverW'(1);
       end
-      if (ram_rdata_i[p*BinStoreW+PdpW]) begin
-        outside[p] = covered[p] ? '0 : '1;
-      end else begin
-        outside[p] = covered[p] ? '0 : ram_rdata_i[p*BinStoreW+:PdpW];
-      end
+      outside[p] = covered[p] ? '0 : ram_rdata_i[p*PdpW+:PdpW];
       outside_count = outside_count + 3'(!covered[p]);
     end
     cover_d = open;
@@ -471,7 +459,7 @@ module lnt_det_scan
   // Noise sum
   // --------------------------------------------------------------------------
 
-  // The 58-bit sum keeps its carry between halves in a flop, folded in at the end
+  // The sum keeps its carry between halves in a flop, folded in at the end
   assign noise_low_sum = {1'b0, noise_low_q} + (NoiseLowW + 1)'(noise_word_q[NoiseLowW-1:0]);
 
   always_ff @(posedge clk_i) begin
@@ -575,6 +563,8 @@ module lnt_det_scan
   `LNT_COVER(
       TieInZone_C,
       peak_cmp_q.valid && current_valid_q && peak_cmp_q.zone == current_zone_q && candidate.entry.power == current_q.entry.power)
+  `LNT_COVER(PeakFirstBin_C, table_we && commit_peak.entry.timing < SpanW'(length_q))
+  `LNT_COVER(PeakLastBin_C, table_we && commit_peak.entry.timing + SpanW'(length_q) >= span_q)
   `LNT_COVER(WindowWraps_C, noise_read_valid_q && !noise_read_sum_q && covered != '0)
 
 endmodule

@@ -34,8 +34,10 @@ module lnt_det_thresh
   localparam int unsigned RightW = NoiseW + ThresholdW;
   localparam int unsigned LimitW = RightW - 8;
   localparam int unsigned SplitW = 30;
-  localparam int unsigned MultLatency = 3;
+  localparam int unsigned MultLatency = 4;
+  localparam int unsigned NormLatency = 2;
   localparam int unsigned CompareLatency = MultLatency + 1;
+  localparam int unsigned PowerDelay = CompareLatency - NormLatency;
 
   typedef struct packed {
     logic [RootCountW-1:0] shift;
@@ -67,8 +69,8 @@ module lnt_det_thresh
   logic power_norm_valid;
   logic [PowerMantW-1:0] power_mant;
   logic [PowerExpW-1:0] power_exp;
-  logic [PowerMantW-1:0] power_mant_q[2];
-  logic [PowerExpW-1:0] power_exp_q[2];
+  logic [PowerMantW-1:0] power_mant_q[PowerDelay];
+  logic [PowerExpW-1:0] power_exp_q[PowerDelay];
   logic over_q;
   logic greater_high_q;
   logic equal_high_q;
@@ -169,8 +171,10 @@ module lnt_det_thresh
     end
     power_mant_q[0] <= power_mant;
     power_exp_q[0]  <= power_exp;
-    power_mant_q[1] <= power_mant_q[0];
-    power_exp_q[1]  <= power_exp_q[0];
+    for (int s = 1; s < PowerDelay; s++) begin
+      power_mant_q[s] <= power_mant_q[s-1];
+      power_exp_q[s]  <= power_exp_q[s-1];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,8 +212,8 @@ module lnt_det_thresh
     rec_q[30:24]   <= side_q[CompareLatency-1].shift;
     rec_q[51:32]   <= side_q[CompareLatency-1].timing;
     rec_q[62:52]   <= count_q;
-    rec_q[87:64]   <= power_mant_q[1];
-    rec_q[93:88]   <= power_exp_q[1];
+    rec_q[87:64]   <= power_mant_q[PowerDelay-1];
+    rec_q[93:88]   <= power_exp_q[PowerDelay-1];
     rec_q[119:96]  <= noise_mant_q;
     rec_q[125:120] <= noise_exp_q;
   end
@@ -230,7 +234,7 @@ module lnt_det_thresh
   // Assertions
   // --------------------------------------------------------------------------
   `LNT_ASSERT(LeftAligned_A, valid_q[MultLatency-1] |-> left_valid)
-  `LNT_ASSERT(PowerAligned_A, valid_q[1] |-> power_norm_valid)
+  `LNT_ASSERT(PowerAligned_A, valid_q[NormLatency-1] |-> power_norm_valid)
   `LNT_ASSERT(ZoneAfterRoot_A, zone_valid_i |-> ready_q)
 
 endmodule

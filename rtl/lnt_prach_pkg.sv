@@ -64,7 +64,8 @@ package lnt_prach_pkg;
   localparam int unsigned FactorW = 16;
   localparam int unsigned FactorExpW = 5;
   localparam int unsigned XfW = 18;
-  localparam int unsigned PdpW = 48;
+  // A profile bin sums at most 192 terms of at most 2^35
+  localparam int unsigned PdpW = 43;
   localparam int unsigned ThresholdW = 16;
   localparam int unsigned WindowW = 4;
   localparam int unsigned TimingW = 20;
@@ -182,7 +183,7 @@ package lnt_prach_pkg;
 
   typedef struct packed {
     logic white_sat;
-    logic pdp_sat;
+    logic reserved;
     logic fallback;
     logic retry;
     logic irc_bypass;

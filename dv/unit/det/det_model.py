@@ -18,7 +18,8 @@ import numpy as np
 # ----------------------------------------------------------------------------
 LRA = {0: 139, 1: 839}
 NFFT = {0: 256, 1: 1024}
-PDP_MAX = (1 << 48) - 1
+PDP_LIMIT = 1 << 43
+FLAG_RESERVED = 1 << 4
 XF_MIN = -(1 << 17)
 XF_MAX = (1 << 17) - 1
 ST_OK = 0
@@ -107,12 +108,12 @@ def scan_root(profile, job, root_index):
 # ----------------------------------------------------------------------------
 # Record formats
 # ----------------------------------------------------------------------------
-def header_record(job, count, pdp_sat):
+def header_record(job, count):
     status = job["status"]
     word = 1 | (status << 4) | (job["tag"] << 8) | (job["seq"] << 16)
     word |= job["sat_count"] << 48
     if status == ST_OK:
-        flags = job["flags"] | (pdp_sat << 4)
+        flags = job["flags"] & ~FLAG_RESERVED
         word |= count << 32
         word |= flags << 40
         word |= (job["rdd_exp"] & 0xFF) << 64
@@ -154,7 +155,7 @@ class Builder:
             "threshold": None,
             "window": 2,
             "status": ST_OK,
-            "flags": self.rng.randrange(64) & 0x2F,
+            "flags": self.rng.randrange(64),
             "sat_count": self.rng.randrange(1 << 16),
             "rdd_exp": self.rng.randrange(-20, 20),
             "wmax": self.rng.randrange(4, 28),
@@ -198,13 +199,14 @@ class Builder:
                 if index == 1 and not lane1_valid:
                     continue
                 acc = acc + transform_power(data, exp, job["wmax"]).astype(object)
-        sat = any(int(v) > PDP_MAX for v in acc)
-        return np.array([min(int(v), PDP_MAX) for v in acc], dtype=object), sat
+        if any(int(v) >= PDP_LIMIT for v in acc):
+            raise ValueError("profile of tag %d passes 2^43" % job["tag"])
+        return acc
 
     def auto_threshold(self, job):
         ratios = []
         for root_index, transforms in enumerate(job["roots"]):
-            profile, _ = self.profile(job, transforms)
+            profile = self.profile(job, transforms)
             probe = dict(job, threshold=0)
             for rec in scan_root(profile, probe, root_index):
                 if rec["noise"] > 0:
@@ -222,17 +224,15 @@ class Builder:
                 hdr_job = dict(job)
                 if job["flush"] is not None:
                     hdr_job["status"] = ST_ABORTED
-                records.append((1, header_record(hdr_job, 0, 0)))
+                records.append((1, header_record(hdr_job, 0)))
                 continue
             if job["threshold"] is None:
                 job["threshold"] = self.auto_threshold(job)
             detections = []
-            pdp_sat = 0
             for root_index, transforms in enumerate(job["roots"]):
-                profile, sat = self.profile(job, transforms)
-                pdp_sat |= int(sat)
+                profile = self.profile(job, transforms)
                 detections += [r for r in scan_root(profile, job, root_index) if r["detected"]]
-            records.append((int(not detections), header_record(job, len(detections), pdp_sat)))
+            records.append((int(not detections), header_record(job, len(detections))))
             for index, rec in enumerate(detections):
                 records.append((int(index == len(detections) - 1), detection_record(rec)))
         return records
@@ -374,6 +374,12 @@ def scenario(name, seed, lanes):
         b.jobs[-1]["flush"] = (0, 30)
         b.jobs[-1]["hold"] = 1
         random_jobs(b, 1, 0, 2, 2)
+    elif name == "full_scale":
+        # The largest legal profile: 192 transforms of -2^17 in both parts
+        job = b.job(lra=0, ncs=13, shifts=8, preambles=64, window=2, threshold=255)
+        full = [(n, XF_MIN, XF_MIN) for n in range(NFFT[0])]
+        b.root(job, pairs=192 // lanes, peaks=full, deltas=(0,))
+        b.root(job, pairs=2, peaks=[place(b, job, 3, "any")])
     elif name == "budget":
         for _ in range(2):
             job = b.job(lra=0, ncs=8, shifts=16, preambles=64, window=4)
