@@ -81,28 +81,33 @@ module lnt_cov_lane #(
   // --------------------------------------------------------------------------
   // Operands
   // --------------------------------------------------------------------------
-  // Operands are forced to zero in idle cycles, so the multipliers do not toggle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       operand_q <= '0;
-      row_a_q   <= '0;
-      col_a_q   <= '0;
-      row_b_q   <= '0;
-      col_b_q   <= '0;
     end else if (flush_i || !op_valid_i) begin
       operand_q <= '0;
-      row_a_q   <= '0;
-      col_a_q   <= '0;
-      row_b_q   <= '0;
-      col_b_q   <= '0;
     end else begin
       operand_q <= '{valid: 1'b1, first: op_first_i, slot: op_slot_i};
-      row_a_q   <= op_row_a_i;
-      col_a_q   <= op_col_a_i;
-      row_b_q   <= op_row_b_i;
-      col_b_q   <= op_col_b_i;
     end
   end
+
+  // Operands hold their last value while idle to keep the multipliers quiet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_a_q <= '0;
+      col_a_q <= '0;
+      row_b_q <= '0;
+      col_b_q <= '0;
+    end else if (op_valid_i && !flush_i) begin
+      row_a_q <= op_row_a_i;
+      col_a_q <= op_col_a_i;
+      row_b_q <= op_row_b_i;
+      col_b_q <= op_col_b_i;
+    end
+  end
+
+  `LNT_ASSERT(OperandsHeld_A, !op_valid_i || flush_i |=> $stable(row_a_q) && $stable(col_a_q)
+                              && $stable(row_b_q) && $stable(col_b_q))
 
   // --------------------------------------------------------------------------
   // Products and sums
