@@ -139,6 +139,7 @@ module lnt_chol #(
   logic [2:0] streams_log2_q;
   logic [LoadW-1:0] retry_load_q;
   logic identity_q;
+  logic unloaded_q;
   logic retry_q;
   logic fallback_q;
   logic signed [RddExpW-1:0] rdd_exp_q;
@@ -280,6 +281,7 @@ module lnt_chol #(
       streams_log2_q  <= '0;
       retry_load_q    <= '0;
       identity_q      <= 1'b0;
+      unloaded_q      <= 1'b0;
       retry_q         <= 1'b0;
       fallback_q      <= 1'b0;
       rdd_exp_q       <= '0;
@@ -307,6 +309,7 @@ module lnt_chol #(
             streams_log2_q  <= ctx_i.cfg.streams_log2;
             retry_load_q    <= ctx_i.cfg.retry_load;
             identity_q      <= ctx_i.cfg.irc_bypass;
+            unloaded_q      <= (ctx_i.cfg.load == '0);
             retry_q         <= 1'b0;
             fallback_q      <= 1'b0;
             rdd_exp_q       <= '0;
@@ -790,5 +793,11 @@ module lnt_chol #(
   `LNT_ASSERT(OneResultSource, !(rsqrt_start && rsqrt_busy))
   `LNT_ASSERT(MacIdleOnStream, (state_q == StStream) |-> !mac_busy)
   `LNT_ASSERT(StatusStable, factor_valid_o && !done_q && !flush_i |=> $stable(status_o) || !busy_q)
+  `LNT_COVER(RetryTaken_C, attempt_failed && !retry_q)
+  `LNT_COVER(Fallback_C, attempt_failed && retry_q)
+
+  // Without loading, a first-attempt pivot below the limit comes from a
+  // singular covariance
+  `LNT_COVER(SingularCovariance_C, rsqrt_done && rsqrt_fail && !retry_q && unloaded_q)
 
 endmodule

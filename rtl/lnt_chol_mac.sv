@@ -99,22 +99,24 @@ module lnt_chol_mac #(
   // --------------------------------------------------------------------------
   // Operands
   // --------------------------------------------------------------------------
-  // Operands are zero whenever the slot is empty, so the multipliers do not toggle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       operand_q <= '0;
-      a_re_q <= '0;
-      a_im_q <= '0;
-      b_re_q <= '0;
-      b_im_q <= '0;
     end else if (flush_i || !op_valid_i) begin
       operand_q <= '0;
+    end else begin
+      operand_q <= '{valid: 1'b1, first: op_first_i, last: op_last_i, tag: op_tag_i};
+    end
+  end
+
+  // Operands hold their last value while idle to keep the multipliers quiet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       a_re_q <= '0;
       a_im_q <= '0;
       b_re_q <= '0;
       b_im_q <= '0;
-    end else begin
-      operand_q <= '{valid: 1'b1, first: op_first_i, last: op_last_i, tag: op_tag_i};
+    end else if (op_valid_i && !flush_i) begin
       a_re_q <= op_add_i ? op_a_re_i : -op_a_re_i;
       a_im_q <= op_add_i ? op_a_im_i : -op_a_im_i;
       b_re_q <= op_b_re_i;
@@ -167,6 +169,9 @@ module lnt_chol_mac #(
       end
     end
   end
+
+  `LNT_ASSERT(OperandsHeld_A, !op_valid_i || flush_i |=> $stable(a_re_q) && $stable(a_im_q)
+                              && $stable(b_re_q) && $stable(b_im_q))
 
   // --------------------------------------------------------------------------
   // Complex combine

@@ -55,6 +55,9 @@ module lnt_chol_rsqrt #(
   logic        [         MantW-1:0] seed0_q;
   logic        [         MantW-1:0] recip_q;
 
+  logic                             mul_load;
+  logic        [      OperandW-1:0] mul_a_d;
+  logic        [      OperandW-1:0] mul_b_d;
   logic        [      OperandW-1:0] mul_a_q;
   logic        [      OperandW-1:0] mul_b_q;
   logic        [ OperandW+LowW-1:0] part_low_q;
@@ -111,21 +114,15 @@ module lnt_chol_rsqrt #(
       seed_q  <= '0;
       seed0_q <= '0;
       recip_q <= '0;
-      mul_a_q <= '0;
-      mul_b_q <= '0;
     end else if (flush_i) begin
-      busy_q  <= 1'b0;
-      step_q  <= '0;
-      mul_a_q <= '0;
-      mul_b_q <= '0;
+      busy_q <= 1'b0;
+      step_q <= '0;
     end else if (start_i) begin
       busy_q  <= 1'b1;
       step_q  <= StepNorm;
       pivot_q <= pivot_i;
     end else if (busy_q) begin
-      step_q  <= step_q + StepW'(1);
-      mul_a_q <= '0;
-      mul_b_q <= '0;
+      step_q <= step_q + StepW'(1);
       unique case (step_q)
         StepNorm: begin
           small_q <= pivot_q[PivotW-1] || (pivot_q[PivotW-2:MinPivotLog2] == '0);
@@ -139,27 +136,13 @@ module lnt_chol_rsqrt #(
           end
         end
         StepSlope: begin
-          seed_q  <= table_seed;
-          mul_a_q <= OperandW'(table_slope);
-          mul_b_q <= OperandW'(mant_q[17:0]);
+          seed_q <= table_seed;
         end
         StepSquare: begin
           seed0_q <= seed0;
-          mul_a_q <= OperandW'(seed0);
-          mul_b_q <= OperandW'(seed0);
-        end
-        StepResidual: begin
-          mul_a_q <= OperandW'(mant_q);
-          mul_b_q <= OperandW'(product_q[ProductW-1:22]);
-        end
-        StepNewton: begin
-          mul_a_q <= OperandW'(seed0_q);
-          mul_b_q <= newton_factor;
         end
         StepDiag: begin
           recip_q <= MantW'(product_q[ProductW-1:23]);
-          mul_a_q <= OperandW'(mant_q);
-          mul_b_q <= OperandW'(product_q[ProductW-1:23]);
         end
         StepFinish: begin
           busy_q <= 1'b0;
@@ -173,6 +156,57 @@ module lnt_chol_rsqrt #(
   // --------------------------------------------------------------------------
   // Shared multiplier
   // --------------------------------------------------------------------------
+
+  // Operands load only in the five multiply steps and only for a pivot
+  // above the limit, and hold their value otherwise
+  always_comb begin
+    mul_load = 1'b0;
+    mul_a_d  = mul_a_q;
+    mul_b_d  = mul_b_q;
+    if (busy_q && !start_i && !small_q) begin
+      unique case (step_q)
+        StepSlope: begin
+          mul_load = 1'b1;
+          mul_a_d  = OperandW'(table_slope);
+          mul_b_d  = OperandW'(mant_q[17:0]);
+        end
+        StepSquare: begin
+          mul_load = 1'b1;
+          mul_a_d  = OperandW'(seed0);
+          mul_b_d  = OperandW'(seed0);
+        end
+        StepResidual: begin
+          mul_load = 1'b1;
+          mul_a_d  = OperandW'(mant_q);
+          mul_b_d  = OperandW'(product_q[ProductW-1:22]);
+        end
+        StepNewton: begin
+          mul_load = 1'b1;
+          mul_a_d  = OperandW'(seed0_q);
+          mul_b_d  = newton_factor;
+        end
+        StepDiag: begin
+          mul_load = 1'b1;
+          mul_a_d  = OperandW'(mant_q);
+          mul_b_d  = OperandW'(product_q[ProductW-1:23]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_a_q <= '0;
+      mul_b_q <= '0;
+    end else if (mul_load && !flush_i) begin
+      mul_a_q <= mul_a_d;
+      mul_b_q <= mul_b_d;
+    end
+  end
+
+  `LNT_ASSERT(OperandsHeld_A, !mul_load || flush_i |=> $stable(mul_a_q) && $stable(mul_b_q))
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_low_q  <= '0;

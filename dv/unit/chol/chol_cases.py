@@ -121,7 +121,7 @@ def main():
         entries, retry, fallback, attempts = cm.factor(rdd, n, int(retry_load), bypass)
         fails = sum(1 for att in attempts if not att.ok)
         order = [(i, j) for j in range(n) for i in range(j, n)]
-        lines.append(f"{len(records)} {log2n} {retry_load} {int(bypass)} {len(order)}")
+        lines.append(f"{len(records)} {log2n} {retry_load} {int(bypass)} {load} {len(order)}")
         for index, (i, j) in enumerate(order):
             re, im = rdd[(i, j)]
             last = int(index == len(order) - 1)

@@ -78,6 +78,7 @@ module tb_lnt_chol;
   int         log2n;
   int         retry_load;
   int         bypass;
+  int         load;
   int         num_rdd;
   rdd_entry_t rdd_list           [MaxEntries];
   int         exp_retry;
@@ -106,6 +107,7 @@ module tb_lnt_chol;
     read_int(log2n);
     read_int(retry_load);
     read_int(bypass);
+    read_int(load);
     read_int(num_rdd);
     for (int e = 0; e < num_rdd; e++) begin
       for (int f = 0; f < 6; f++) begin
@@ -136,6 +138,7 @@ module tb_lnt_chol;
   task automatic start_case();
     ctx = '0;
     ctx.cfg.streams_log2 = 3'(log2n);
+    ctx.cfg.load = LoadW'(load);
     ctx.cfg.retry_load = LoadW'(retry_load);
     ctx.cfg.irc_bypass = bypass[0];
     @(negedge clk);
