@@ -59,7 +59,9 @@ module lnt_comb #(
   logic [BeatW-1:0] last_beat_q;
   logic [1:0] last_sample_q;
   stream_exp_t stream_exp_q;
+  logic [TotalW-1:0] total_beats;
   logic [TotalW-1:0] total_beats_q;
+  logic count_load_q;
   logic [TotalW-1:0] popped_q;
   logic [TotalW-1:0] written_q;
   logic [BeatW-1:0] ctx_first_beat;
@@ -101,7 +103,6 @@ module lnt_comb #(
       last_beat_q    <= '0;
       last_sample_q  <= '0;
       stream_exp_q   <= '0;
-      total_beats_q  <= '0;
     end else if (take_start) begin
       streams_log2_q <= ctx_i.cfg.streams_log2;
       last_stream_q <= StreamW'((1 << ctx_i.cfg.streams_log2) - 1);
@@ -114,12 +115,31 @@ module lnt_comb #(
       last_beat_q <= ctx_last_beat;
       last_sample_q <= ctx_last_sc[1:0];
       stream_exp_q <= ctx_i.stream_exp;
-      total_beats_q  <= TotalW'(ctx_i.cfg.groups) *
-          (TotalW'(ctx_last_beat) - TotalW'(ctx_first_beat) + 1'b1);
     end
   end
 
-  assign done_o = busy_q && (popped_q == total_beats_q) && (written_q == total_beats_q);
+  // Beat count of the occasion, taken from the occasion registers one cycle
+  // after the start. Completion is held off in that cycle.
+  assign total_beats = (TotalW'(last_group_q) + 1'b1) *
+      (TotalW'(last_beat_q) - TotalW'(first_beat_q) + 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_load_q  <= 1'b0;
+      total_beats_q <= '0;
+    end else begin
+      count_load_q <= take_start;
+      if (count_load_q) begin
+        total_beats_q <= total_beats;
+      end
+    end
+  end
+
+  `LNT_ASSERT(CountOperandsHeld_A, !take_start |=> $stable(last_group_q) && $stable(last_beat_q)
+                                   && $stable(first_beat_q))
+
+  assign done_o = busy_q && !count_load_q && (popped_q == total_beats_q) &&
+      (written_q == total_beats_q);
   assign busy_o = busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,6 +264,9 @@ module lnt_comb #(
       ));
     end
   end
+
+  `LNT_ASSERT(RowOperandsHeld_A, !req_push && !take_start |=> $stable(req_symbol_q) && $stable
+                                 (streams_log2_q) && $stable(lra_q))
 
   always_comb begin
     req_meta             = '0;
@@ -599,7 +622,7 @@ module lnt_comb #(
   `LNT_ASSERT(PushRoom_A, fifo_push |-> fifo_ready)
   `LNT_ASSERT(CreditBound_A, 32'(fifo_count) <= 32'(credit_used_q))
   `LNT_ASSERT(WbWhileBusy_A, wb_valid_i |-> busy_q)
-  `LNT_ASSERT(WbBound_A, written_q <= total_beats_q)
+  `LNT_ASSERT(WbBound_A, !count_load_q |-> written_q <= total_beats_q)
   `LNT_ASSERT(IssueEnd_A, issue_end_q |-> !req_valid_q)
   `LNT_COVER(WbCollision_C, read_valid && wb_valid_i)
 
