@@ -569,5 +569,6 @@ module lnt_white #(
   `LNT_ASSERT(LoadFree_A, beat_take |-> !zfull_q[load_slot_q])
   `LNT_ASSERT(DoneQuiet_A, done_o |-> !seq_run_q && !wb_valid_o && zfull_q == '0)
   `LNT_COVER(BatchBackToBack_C, batch_end && batch_start)
+  `LNT_COVER(Saturation_C, |lane_sat)
 
 endmodule

@@ -93,7 +93,7 @@ module lnt_white_lane #(
   x_t op_x_re_q;
   x_t op_x_im_q;
 
-  // Operands are held at zero outside a multiply to keep the array quiet
+  // Operands hold their last value outside a multiply to keep the array quiet
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_l_re_q <= '0;
@@ -105,11 +105,6 @@ module lnt_white_lane #(
       op_l_im_q <= factor_i.im;
       op_x_re_q <= x_re_q[mac_vector_i][mac_col_i];
       op_x_im_q <= x_im_q[mac_vector_i][mac_col_i];
-    end else begin
-      op_l_re_q <= '0;
-      op_l_im_q <= '0;
-      op_x_re_q <= '0;
-      op_x_im_q <= '0;
     end
   end
 
@@ -124,6 +119,9 @@ module lnt_white_lane #(
     prod_ri_q <= ProdW'(op_l_re_q) * ProdW'(op_x_im_q);
     prod_ir_q <= ProdW'(op_l_im_q) * ProdW'(op_x_re_q);
   end
+
+  `LNT_ASSERT(ProductOperandsHeld_A, !mac_i |=> $stable(op_l_re_q) && $stable(op_l_im_q) && $stable
+                                     (op_x_re_q) && $stable(op_x_im_q))
 
   logic signed [TermW-1:0] term_re_q;
   logic signed [TermW-1:0] term_im_q;
@@ -189,11 +187,6 @@ module lnt_white_lane #(
       div_im_q    <= base_im;
       div_recip_q <= acc_recip_i;
       div_down_q  <= acc_down_i;
-    end else begin
-      div_re_q    <= '0;
-      div_im_q    <= '0;
-      div_recip_q <= '0;
-      div_down_q  <= '0;
     end
   end
 
@@ -212,6 +205,9 @@ module lnt_white_lane #(
     half_im_lo_q <= HalfProdW'($signed({1'b0, div_im_q[HalfW-1:0]})) * recip_ext;
     round_down_q <= div_down_q;
   end
+
+  `LNT_ASSERT(RecipOperandsHeld_A, !acc_diag_i |=> $stable(div_re_q) && $stable(div_im_q)
+                                   && $stable(div_recip_q))
 
   // --------------------------------------------------------------------------
   // Round and saturate
@@ -281,7 +277,5 @@ module lnt_white_lane #(
   // Assertions
   // --------------------------------------------------------------------------
   `LNT_ASSERT(OneStage_A, !(acc_mac_i && acc_diag_i))
-  `LNT_ASSERT(IdleOperands_A, !$past(mac_i) |-> {op_l_re_q, op_l_im_q, op_x_re_q, op_x_im_q} == '0)
-  `LNT_ASSERT(IdleDivide_A, !$past(acc_diag_i) |-> {div_re_q, div_im_q, div_recip_q} == '0)
 
 endmodule

@@ -247,7 +247,7 @@ module lnt_white_out #(
   logic [BatchBeatW-1:0] wb_beat_q;
   logic rd_valid_q;
   logic rd_slot_q;
-  logic [BatchBeatW-1:0] rd_beat_q;
+  comb_meta_t rd_meta_q;
   logic rd_close_q;
   logic wb_load;
   logic wb_slot_close;
@@ -305,9 +305,9 @@ module lnt_white_out #(
       !ovalid_q[wb_slot_q][wb_beat_q+1'b1];
   assign wb_take = wb_valid_q && wb_ready_i;
 
-  assign wb_meta_group = ometa_q[rd_slot_q][rd_beat_q].group;
-  assign wb_meta_beat = ometa_q[rd_slot_q][rd_beat_q].beat;
-  assign wb_meta_last = ometa_q[rd_slot_q][rd_beat_q].last;
+  assign wb_meta_group = rd_meta_q.group;
+  assign wb_meta_beat = rd_meta_q.beat;
+  assign wb_meta_last = rd_meta_q.last;
   assign wb_group_end = (wb_meta_beat == last_beat_i);
 
   // One group end is kept in flight so that its row exponents are not overrun
@@ -321,7 +321,6 @@ module lnt_white_out #(
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
       rd_slot_q  <= 1'b0;
-      rd_beat_q  <= '0;
       rd_close_q <= 1'b0;
       wb_slot_q  <= 1'b0;
       wb_beat_q  <= '0;
@@ -333,7 +332,6 @@ module lnt_white_out #(
       if (read_issue) begin
         rd_valid_q <= 1'b1;
         rd_slot_q  <= wb_slot_q;
-        rd_beat_q  <= wb_beat_q;
         rd_close_q <= wb_slot_close;
         if (wb_slot_close) begin
           wb_slot_q <= !wb_slot_q;
@@ -347,6 +345,14 @@ module lnt_white_out #(
     end
   end
 
+  // Beat metadata is registered on each read to hold the address products
+  // still between reads
+  always_ff @(posedge clk_i) begin
+    if (read_issue) begin
+      rd_meta_q <= ometa_q[wb_slot_q][wb_beat_q];
+    end
+  end
+
   // Row of the group's first symbol and its bank placement
   assign wb_first_row = RowW'(RowW'(wb_meta_group) * RowW'(ncoh_i)) << streams_log2_i;
   assign wb_bank_base = wb_first_row[IdxW-1:0];
@@ -354,6 +360,8 @@ module lnt_white_out #(
   assign wb_addr = BankAddrW'(wb_bank_row) * BankAddrW'(row_beats(
       lra_i
   )) + BankAddrW'(wb_meta_beat);
+
+  `LNT_ASSERT(AddressOperandsHeld_A, !read_issue |=> $stable(rd_meta_q))
 
   always_comb begin
     for (int bank = 0; bank < NumStreams; bank++) begin

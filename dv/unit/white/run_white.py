@@ -24,6 +24,8 @@ EVM_LIMIT_DB = -45.0
 DEFAULT_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
                  "--x-assign", "unique", "-j", "0"]
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+COVERAGE_FLAG = "+verilator+coverage+file+"
+CASE_COVERAGE = []
 RTL = [
     "rtl/lnt_prach_pkg.sv",
     "rtl/lnt_fifo.sv",
@@ -187,8 +189,21 @@ def build(num_streams):
     return os.path.join(obj, "Vtb")
 
 
+def coverage_file():
+    """Coverage file asked for in VERILATOR_RUN_FLAGS, or None."""
+    for flag in shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", "")):
+        if flag.startswith(COVERAGE_FLAG):
+            return flag[len(COVERAGE_FLAG):]
+    return None
+
+
 def simulate(binary, name, case, extra=()):
     cmd = [binary, "+verilator+rand+reset+2", f"+case={case['dir']}", f"+name={name}"] + list(extra)
+    if coverage_file():
+        # Each case keeps its own data, merged into the requested file at the end
+        path = os.path.join(case["dir"], "coverage.dat")
+        cmd.append(COVERAGE_FLAG + path)
+        CASE_COVERAGE.append(path)
     res = subprocess.run(cmd, capture_output=True, text=True)
     text = res.stdout + res.stderr
     cycles = None
@@ -324,6 +339,7 @@ def main():
         run("w16_backpressure_s2", 16, base_cfg(1, 12, 6, 1), extra=["+stall=30", "+seed=9"])
         run("w16_flush", 16, base_cfg(4, 12, 1, 1), extra=["+flush_at=900", "+stall=10"])
         run("w16_flush_early", 16, base_cfg(4, 4, 1, 1), extra=["+flush_at=40"])
+        run("w16_wb_stall", 16, base_cfg(4, 4, 1, 2), extra=["+wb_hold=300"])
         if zero and full:
             same = zero["words"] == full["words"] and zero["exps"] == full["exps"]
             print(f"{'PASS' if same else 'FAIL'} w16_guard_compare", flush=True)
@@ -338,6 +354,7 @@ def main():
         run("w4_fallback", 4, dict(base_cfg(2, 4, 1, 2), exp_offset=[0, 3, 1, 6]), fallback=True)
         run("w4_backpressure", 4, base_cfg(2, 6, 3, 2), extra=["+stall=50", "+seed=3"])
         run("w4_flush", 4, base_cfg(2, 12, 1, 1), extra=["+flush_at=300"])
+        run("w4_wb_stall", 4, base_cfg(2, 4, 1, 2), extra=["+wb_hold=300"])
         run("w4_stress", 4, base_cfg(2, 2, 1, 1), factor_kind="stress")
 
     if ARGS.suite == "accuracy" and 16 in binaries:
@@ -356,6 +373,14 @@ def main():
                 results.append(ok)
                 print(f"{'PASS' if ok else 'FAIL'} {name} cond={cond:.3g} evm={evm:.1f} dB",
                       flush=True)
+
+    target = coverage_file()
+    if target and CASE_COVERAGE:
+        merge = subprocess.run(["verilator_coverage", "-write", target] + CASE_COVERAGE,
+                               capture_output=True, text=True)
+        if merge.returncode != 0:
+            print(merge.stdout + merge.stderr)
+            results.append(False)
 
     print(f"{sum(results)} of {len(results)} passed")
     if results and all(results):

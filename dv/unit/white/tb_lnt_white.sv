@@ -32,6 +32,7 @@ module tb_lnt_white #(
   int flush_at;
   int max_cycles;
   int seed;
+  int wb_hold;
 
   // --------------------------------------------------------------------------
   // Clock, reset and cycle count
@@ -142,6 +143,9 @@ module tb_lnt_white #(
   // --------------------------------------------------------------------------
   logic beat_full_q;
   logic wb_full_q;
+  logic wb_hold_active;
+  int   wb_hold_count;
+  int   wb_stalls;
 
   always_ff @(posedge clk_i) begin
     beat_gate <= ($urandom_range(99) >= stall_percent);
@@ -150,7 +154,7 @@ module tb_lnt_white #(
 
   assign comb_beat_ready  = beat_gate && (!beat_full_q || white_beat_ready);
   assign white_beat_valid = beat_full_q;
-  assign white_wb_ready   = wb_gate && (!wb_full_q || comb_wb_ready);
+  assign white_wb_ready   = wb_gate && !wb_hold_active && (!wb_full_q || comb_wb_ready);
   assign comb_wb_valid    = wb_full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,6 +177,26 @@ module tb_lnt_white #(
         wb_req    <= white_wb_req;
       end else if (comb_wb_ready) begin
         wb_full_q <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Directed write-back stall
+  // --------------------------------------------------------------------------
+  // The first wb_hold cycles with a write-back pending are refused
+  assign wb_hold_active = white_wb_valid && (wb_hold_count < wb_hold);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_hold_count <= 0;
+      wb_stalls     <= 0;
+    end else begin
+      if (wb_hold_active) begin
+        wb_hold_count <= wb_hold_count + 1;
+      end
+      if (white_wb_valid && !white_wb_ready) begin
+        wb_stalls <= wb_stalls + 1;
       end
     end
   end
@@ -385,6 +409,7 @@ module tb_lnt_white #(
     if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("wb_hold=%d", wb_hold)) wb_hold = 0;
     void'($urandom(seed));
     rst_ni = 1'b0;
     start = 1'b0;
@@ -401,6 +426,10 @@ module tb_lnt_white #(
     end
     run_occasion(0, cycles);
     check_results();
+    if (wb_stalls < wb_hold) begin
+      $fatal(1, "%0d write-back stall cycles, %0d requested", wb_stalls, wb_hold);
+    end
+    $display("write-back stall cycles %0d", wb_stalls);
     $display("cycles %0d", cycles);
     if ($value$plusargs("dump=%s", dump_file)) begin
       $writememh(dump_file, mem);
