@@ -153,3 +153,57 @@ seen so far along the vector, and the working Cholesky factor keeps 24
 fractional bits, with Q1.15 only in the copy handed to the whitener. Both are
 needed to stay below -45 dB error vector magnitude at loaded condition
 numbers of 10^4.
+
+6 Operand Isolation
+===================
+
+Every multiplier array takes its operands from registers that load only in a
+cycle that issues an operation to that array and keep their value in every
+other cycle, flush cycles included. An idle array therefore sees no input
+transition while its unit is clocked, and the product registers behind it keep
+their last value. Holding is used rather than forcing the operands to zero,
+which costs a transition into zero and another out of it around every idle
+stretch. Beside each array a concurrent assertion checks that its operand
+registers are stable after every clock edge without an issued operation.
+
+The multiplier arrays of the design are listed in the following table. Width
+is the operand width of one real product and count is the number of such
+products in the large build. The rows of ``lnt_corr``, ``lnt_zc`` and
+``lnt_ifft`` describe the RTL on the main branch, which has no isolation
+assertion in those units.
+
+=============== ===================================== ===== ========== ======================================================= ======================
+Unit            Array                                 Count Width      Operands held still by                                  Assertion
+=============== ===================================== ===== ========== ======================================================= ======================
+lnt_cov_lane    Covariance products of two vectors    64    15 x 15    Row and column registers, loaded with a lane operation  OperandsHeld_A
+lnt_chol_mac    Complex MAC, each product in halves   8     28 x 14    A and B registers, loaded with an issued operation      OperandsHeld_A
+lnt_chol_rsqrt  Seed slope, Newton step and diagonal  2     25 x 13    Operand registers, loaded in the five multiply steps    OperandsHeld_A
+                                                                       of a pivot above the limit
+lnt_white_lane  L x X products                        64    16 x 30    L and X registers, loaded with a product of the lane    ProductOperandsHeld_A
+lnt_white_lane  Accumulator x reciprocal, in halves   64    26 x 17    Accumulator and reciprocal registers, loaded on the     RecipOperandsHeld_A
+                                                                       diagonal step of the lane
+lnt_det_acc     Transform squares in 9-bit pieces     48    9 x 9      Magnitude registers, loaded with a taken beat, lane 1   SquareOperandsHeld_A
+                                                                       only when it carries a transform
+lnt_det_mult    Threshold side, noise sum x THRESHOLD 4     16 x 16    A and B registers, loaded with a zone or root test      OperandsHeld_A
+lnt_det_mult    Peak power x noise bin count          3     16 x 11    A and B registers, loaded with a zone or root test      OperandsHeld_A
+lnt_corr        Whitened sample x conjugate reference 32    15 x 16    Sample register and reference forced to zero on empty   none
+                                                                       beats, both held while the pipeline is stalled
+lnt_ifft_sdf    Twiddle products, eight stages        256   19 x 18    Data and twiddle registers forced to zero on empty      none
+                                                                       slots, held while the pipeline does not step
+lnt_zc          none                                  0                Sequence built by modular additions                     none
+lnt_comb        Occasion beat count, groups x beats   1     4 x 8      Occasion registers, loaded at the start                 CountOperandsHeld_A
+lnt_comb        Row address, row x 36 or 216          1     8 x 8      Symbol counter and occasion registers, changed only     RowOperandsHeld_A
+                                                                       when a read is queued or an occasion starts
+lnt_white_out   Write-back row and address            2     4 x 4      Beat metadata register, loaded with each store read,    AddressOperandsHeld_A
+                                                            8 x 8      NCOH and LRA loaded at the start
+lnt_white       Factor store address                  1     4 x 4      Factor entry register, loaded with an accepted entry    none
+lnt_chol        Working factor address                2     5 x 5      Result tag register and output row counter              none
+lnt_det_scan    Preamble base, root x SHIFTS          1     7 x 7      Root settings, loaded at the scan start                 none
+lnt_ingress     Bank address, row x 36 or 216         1     4 x 8      Stage 1 stream and symbol registers, loaded with an     none
+                                                                       accepted beat
+lnt_desc_q      Push checks and root list address     5     7 x 10     Staging registers, changed only by a register write     none
+=============== ===================================== ===== ========== ======================================================= ======================
+
+The address and count products in the lower rows are a few gates each. Where
+no assertion is listed, their operands are registers that change only with the
+event given in the table.
