@@ -196,9 +196,9 @@ lnt_comb        Row address, row x 36 or 216          1     8 x 8      Symbol co
                                                                        when a read is queued or an occasion starts
 lnt_white_out   Write-back row and address            2     4 x 4      Beat metadata register, loaded with each store read,    AddressOperandsHeld_A
                                                             8 x 8      NCOH and LRA loaded at the start
-lnt_white       Factor store address                  1     4 x 4      Factor entry register, loaded with an accepted entry    none
+lnt_white       Factor store address                  1     4 x 4      Factor entry register, loaded with an accepted entry    AddressOperandsHeld_A
 lnt_chol        Working factor address                2     5 x 5      Result tag register and output row counter              none
-lnt_det_scan    Preamble base, root x SHIFTS          1     7 x 7      Root settings, loaded at the scan start                 none
+lnt_det_scan    Preamble base, root x SHIFTS          1     7 x 7      Root settings, loaded at the scan start                 BaseOperandsHeld_A
 lnt_ingress     Bank address, row x 36 or 216         1     4 x 8      Stage 1 stream and symbol registers, loaded with an     none
                                                                        accepted beat
 lnt_desc_q      Push checks and root list address     5     7 x 10     Staging registers, changed only by a register write     none

@@ -253,6 +253,9 @@ module lnt_det_scan
     end
   end
 
+  `LNT_ASSERT(BaseOperandsHeld_A, !(start_i && state_q == ScanIdle) |=> $stable(root_q) && $stable
+                                  (shifts_q))
+
   // --------------------------------------------------------------------------
   // Peak pass issue
   // --------------------------------------------------------------------------

@@ -208,6 +208,8 @@ module lnt_white #(
   assign factor_we    = factor_valid_q && !factor_diag_q;
   assign factor_waddr = tri_base(factor_row_q) + FactorAddrW'(factor_col_q);
 
+  `LNT_ASSERT(AddressOperandsHeld_A, !factor_take |=> $stable(factor_row_q))
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       identity_q <= 1'b0;
