@@ -157,14 +157,15 @@ numbers of 10^4.
 6 Operand Isolation
 ===================
 
-Every multiplier array takes its operands from registers that load only in a
-cycle that issues an operation to that array and keep their value in every
-other cycle, flush cycles included. An idle array therefore sees no input
-transition while its unit is clocked, and the product registers behind it keep
-their last value. Holding is used rather than forcing the operands to zero,
-which costs a transition into zero and another out of it around every idle
-stretch. Beside each array a concurrent assertion checks that its operand
-registers are stable after every clock edge without an issued operation.
+Every multiplier array of the covariance, Cholesky, combining, whitening and
+detector units takes its operands from registers that load only in a cycle
+that issues an operation to that array and keep their value in every other
+cycle. An idle array therefore sees no input transition while its unit is
+clocked, and the product registers behind it keep their last value. Holding is
+used rather than forcing the operands to zero, which costs a transition into
+zero and another out of it around every idle stretch. Beside each of these
+arrays a concurrent assertion checks that its operand registers are stable
+after every clock edge without an issued operation.
 
 The multiplier arrays of the design are listed in the following table. Width
 is the operand width of one real product and count is the number of such
@@ -186,10 +187,10 @@ lnt_det_acc     Transform squares in 9-bit pieces     48    9 x 9      Magnitude
                                                                        only when it carries a transform
 lnt_det_mult    Threshold side, noise sum x THRESHOLD 4     16 x 16    A and B registers, loaded with a zone or root test      OperandsHeld_A
 lnt_det_mult    Peak power x noise bin count          3     16 x 11    A and B registers, loaded with a zone or root test      OperandsHeld_A
-lnt_corr        Whitened sample x conjugate reference 32    15 x 16    Sample register and reference forced to zero on empty   none
-                                                                       beats, both held while the pipeline is stalled
-lnt_ifft_sdf    Twiddle products, eight stages        256   19 x 18    Data and twiddle registers forced to zero on empty      none
-                                                                       slots, held while the pipeline does not step
+lnt_corr        Whitened sample x conjugate reference 32    15 x 16    Sample register loaded in every enabled cycle, zero on  none
+                                                                       empty beats, reference gated to zero on empty beats
+lnt_ifft_sdf    Twiddle products, eight stages        256   19 x 18    Data and twiddle registers loaded on every step, zero   none
+                                                                       on empty slots
 lnt_zc          none                                  0                Sequence built by modular additions                     none
 lnt_comb        Occasion beat count, groups x beats   1     4 x 8      Occasion registers, loaded at the start                 CountOperandsHeld_A
 lnt_comb        Row address, row x 36 or 216          1     8 x 8      Symbol counter and occasion registers, changed only     RowOperandsHeld_A
@@ -202,6 +203,7 @@ lnt_det_scan    Preamble base, root x SHIFTS          1     7 x 7      Root sett
 lnt_ingress     Bank address, row x 36 or 216         1     4 x 8      Stage 1 stream and symbol registers, loaded with an     none
                                                                        accepted beat
 lnt_desc_q      Push checks and root list address     5     7 x 10     Staging registers, changed only by a register write     none
+                                                            or less
 =============== ===================================== ===== ========== ======================================================= ======================
 
 The address and count products in the lower rows are a few gates each. Where
