@@ -208,6 +208,8 @@ module lnt_white #(
   assign factor_we    = factor_valid_q && !factor_diag_q;
   assign factor_waddr = tri_base(factor_row_q) + FactorAddrW'(factor_col_q);
 
+  `LNT_ASSERT(AddressOperandsHeld_A, !factor_take |=> $stable(factor_row_q))
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       identity_q <= 1'b0;
@@ -569,5 +571,6 @@ module lnt_white #(
   `LNT_ASSERT(LoadFree_A, beat_take |-> !zfull_q[load_slot_q])
   `LNT_ASSERT(DoneQuiet_A, done_o |-> !seq_run_q && !wb_valid_o && zfull_q == '0)
   `LNT_COVER(BatchBackToBack_C, batch_end && batch_start)
+  `LNT_COVER(Saturation_C, |lane_sat)
 
 endmodule
