@@ -12,1980 +12,1041 @@ module lnt_zc_table (
     output logic signed [                   15:0] sin_o
 );
 
+  logic [7:0] address;
+  logic high;
+  logic signed [15:0] cos_long_low;
+  logic signed [15:0] sin_long_low;
+  logic signed [15:0] cos_long_high;
+  logic signed [15:0] sin_long_high;
+  logic signed [15:0] cos_short;
+  logic signed [15:0] sin_short;
+
   // Half circle only, the caller folds phases above (L-1)/2
+  assign address = phase_i[7:0];
+  assign high = |phase_i[9:8];
+
   always_comb begin
-    cos_o = '0;
-    sin_o = '0;
-    if (long_i) begin
-      unique case (phase_i)
-        10'd0: begin
-          cos_o = 16'sd32767;
-          sin_o = 16'sd0;
-        end
-        10'd1: begin
-          cos_o = 16'sd32766;
-          sin_o = 16'sd245;
-        end
-        10'd2: begin
-          cos_o = 16'sd32763;
-          sin_o = 16'sd491;
-        end
-        10'd3: begin
-          cos_o = 16'sd32759;
-          sin_o = 16'sd736;
-        end
-        10'd4: begin
-          cos_o = 16'sd32752;
-          sin_o = 16'sd981;
-        end
-        10'd5: begin
-          cos_o = 16'sd32744;
-          sin_o = 16'sd1227;
-        end
-        10'd6: begin
-          cos_o = 16'sd32734;
-          sin_o = 16'sd1472;
-        end
-        10'd7: begin
-          cos_o = 16'sd32722;
-          sin_o = 16'sd1717;
-        end
-        10'd8: begin
-          cos_o = 16'sd32708;
-          sin_o = 16'sd1962;
-        end
-        10'd9: begin
-          cos_o = 16'sd32693;
-          sin_o = 16'sd2207;
-        end
-        10'd10: begin
-          cos_o = 16'sd32675;
-          sin_o = 16'sd2452;
-        end
-        10'd11: begin
-          cos_o = 16'sd32656;
-          sin_o = 16'sd2696;
-        end
-        10'd12: begin
-          cos_o = 16'sd32635;
-          sin_o = 16'sd2941;
-        end
-        10'd13: begin
-          cos_o = 16'sd32612;
-          sin_o = 16'sd3185;
-        end
-        10'd14: begin
-          cos_o = 16'sd32587;
-          sin_o = 16'sd3429;
-        end
-        10'd15: begin
-          cos_o = 16'sd32560;
-          sin_o = 16'sd3673;
-        end
-        10'd16: begin
-          cos_o = 16'sd32532;
-          sin_o = 16'sd3917;
-        end
-        10'd17: begin
-          cos_o = 16'sd32502;
-          sin_o = 16'sd4160;
-        end
-        10'd18: begin
-          cos_o = 16'sd32470;
-          sin_o = 16'sd4404;
-        end
-        10'd19: begin
-          cos_o = 16'sd32436;
-          sin_o = 16'sd4647;
-        end
-        10'd20: begin
-          cos_o = 16'sd32400;
-          sin_o = 16'sd4889;
-        end
-        10'd21: begin
-          cos_o = 16'sd32363;
-          sin_o = 16'sd5132;
-        end
-        10'd22: begin
-          cos_o = 16'sd32323;
-          sin_o = 16'sd5374;
-        end
-        10'd23: begin
-          cos_o = 16'sd32282;
-          sin_o = 16'sd5616;
-        end
-        10'd24: begin
-          cos_o = 16'sd32239;
-          sin_o = 16'sd5858;
-        end
-        10'd25: begin
-          cos_o = 16'sd32194;
-          sin_o = 16'sd6099;
-        end
-        10'd26: begin
-          cos_o = 16'sd32148;
-          sin_o = 16'sd6340;
-        end
-        10'd27: begin
-          cos_o = 16'sd32099;
-          sin_o = 16'sd6580;
-        end
-        10'd28: begin
-          cos_o = 16'sd32049;
-          sin_o = 16'sd6821;
-        end
-        10'd29: begin
-          cos_o = 16'sd31997;
-          sin_o = 16'sd7060;
-        end
-        10'd30: begin
-          cos_o = 16'sd31944;
-          sin_o = 16'sd7300;
-        end
-        10'd31: begin
-          cos_o = 16'sd31888;
-          sin_o = 16'sd7539;
-        end
-        10'd32: begin
-          cos_o = 16'sd31831;
-          sin_o = 16'sd7777;
-        end
-        10'd33: begin
-          cos_o = 16'sd31771;
-          sin_o = 16'sd8016;
-        end
-        10'd34: begin
-          cos_o = 16'sd31711;
-          sin_o = 16'sd8253;
-        end
-        10'd35: begin
-          cos_o = 16'sd31648;
-          sin_o = 16'sd8491;
-        end
-        10'd36: begin
-          cos_o = 16'sd31583;
-          sin_o = 16'sd8727;
-        end
-        10'd37: begin
-          cos_o = 16'sd31517;
-          sin_o = 16'sd8964;
-        end
-        10'd38: begin
-          cos_o = 16'sd31449;
-          sin_o = 16'sd9199;
-        end
-        10'd39: begin
-          cos_o = 16'sd31379;
-          sin_o = 16'sd9435;
-        end
-        10'd40: begin
-          cos_o = 16'sd31308;
-          sin_o = 16'sd9669;
-        end
-        10'd41: begin
-          cos_o = 16'sd31235;
-          sin_o = 16'sd9904;
-        end
-        10'd42: begin
-          cos_o = 16'sd31159;
-          sin_o = 16'sd10137;
-        end
-        10'd43: begin
-          cos_o = 16'sd31083;
-          sin_o = 16'sd10370;
-        end
-        10'd44: begin
-          cos_o = 16'sd31004;
-          sin_o = 16'sd10603;
-        end
-        10'd45: begin
-          cos_o = 16'sd30924;
-          sin_o = 16'sd10835;
-        end
-        10'd46: begin
-          cos_o = 16'sd30842;
-          sin_o = 16'sd11066;
-        end
-        10'd47: begin
-          cos_o = 16'sd30758;
-          sin_o = 16'sd11297;
-        end
-        10'd48: begin
-          cos_o = 16'sd30673;
-          sin_o = 16'sd11527;
-        end
-        10'd49: begin
-          cos_o = 16'sd30585;
-          sin_o = 16'sd11756;
-        end
-        10'd50: begin
-          cos_o = 16'sd30497;
-          sin_o = 16'sd11985;
-        end
-        10'd51: begin
-          cos_o = 16'sd30406;
-          sin_o = 16'sd12213;
-        end
-        10'd52: begin
-          cos_o = 16'sd30314;
-          sin_o = 16'sd12440;
-        end
-        10'd53: begin
-          cos_o = 16'sd30220;
-          sin_o = 16'sd12667;
-        end
-        10'd54: begin
-          cos_o = 16'sd30124;
-          sin_o = 16'sd12893;
-        end
-        10'd55: begin
-          cos_o = 16'sd30027;
-          sin_o = 16'sd13118;
-        end
-        10'd56: begin
-          cos_o = 16'sd29927;
-          sin_o = 16'sd13342;
-        end
-        10'd57: begin
-          cos_o = 16'sd29827;
-          sin_o = 16'sd13566;
-        end
-        10'd58: begin
-          cos_o = 16'sd29724;
-          sin_o = 16'sd13789;
-        end
-        10'd59: begin
-          cos_o = 16'sd29620;
-          sin_o = 16'sd14011;
-        end
-        10'd60: begin
-          cos_o = 16'sd29514;
-          sin_o = 16'sd14233;
-        end
-        10'd61: begin
-          cos_o = 16'sd29407;
-          sin_o = 16'sd14453;
-        end
-        10'd62: begin
-          cos_o = 16'sd29298;
-          sin_o = 16'sd14673;
-        end
-        10'd63: begin
-          cos_o = 16'sd29187;
-          sin_o = 16'sd14892;
-        end
-        10'd64: begin
-          cos_o = 16'sd29075;
-          sin_o = 16'sd15110;
-        end
-        10'd65: begin
-          cos_o = 16'sd28961;
-          sin_o = 16'sd15328;
-        end
-        10'd66: begin
-          cos_o = 16'sd28845;
-          sin_o = 16'sd15544;
-        end
-        10'd67: begin
-          cos_o = 16'sd28728;
-          sin_o = 16'sd15760;
-        end
-        10'd68: begin
-          cos_o = 16'sd28609;
-          sin_o = 16'sd15975;
-        end
-        10'd69: begin
-          cos_o = 16'sd28489;
-          sin_o = 16'sd16188;
-        end
-        10'd70: begin
-          cos_o = 16'sd28367;
-          sin_o = 16'sd16401;
-        end
-        10'd71: begin
-          cos_o = 16'sd28243;
-          sin_o = 16'sd16613;
-        end
-        10'd72: begin
-          cos_o = 16'sd28118;
-          sin_o = 16'sd16824;
-        end
-        10'd73: begin
-          cos_o = 16'sd27991;
-          sin_o = 16'sd17034;
-        end
-        10'd74: begin
-          cos_o = 16'sd27863;
-          sin_o = 16'sd17243;
-        end
-        10'd75: begin
-          cos_o = 16'sd27733;
-          sin_o = 16'sd17452;
-        end
-        10'd76: begin
-          cos_o = 16'sd27601;
-          sin_o = 16'sd17659;
-        end
-        10'd77: begin
-          cos_o = 16'sd27468;
-          sin_o = 16'sd17865;
-        end
-        10'd78: begin
-          cos_o = 16'sd27334;
-          sin_o = 16'sd18070;
-        end
-        10'd79: begin
-          cos_o = 16'sd27198;
-          sin_o = 16'sd18274;
-        end
-        10'd80: begin
-          cos_o = 16'sd27060;
-          sin_o = 16'sd18478;
-        end
-        10'd81: begin
-          cos_o = 16'sd26921;
-          sin_o = 16'sd18680;
-        end
-        10'd82: begin
-          cos_o = 16'sd26780;
-          sin_o = 16'sd18881;
-        end
-        10'd83: begin
-          cos_o = 16'sd26638;
-          sin_o = 16'sd19081;
-        end
-        10'd84: begin
-          cos_o = 16'sd26495;
-          sin_o = 16'sd19280;
-        end
-        10'd85: begin
-          cos_o = 16'sd26350;
-          sin_o = 16'sd19478;
-        end
-        10'd86: begin
-          cos_o = 16'sd26203;
-          sin_o = 16'sd19674;
-        end
-        10'd87: begin
-          cos_o = 16'sd26055;
-          sin_o = 16'sd19870;
-        end
-        10'd88: begin
-          cos_o = 16'sd25905;
-          sin_o = 16'sd20065;
-        end
-        10'd89: begin
-          cos_o = 16'sd25754;
-          sin_o = 16'sd20258;
-        end
-        10'd90: begin
-          cos_o = 16'sd25602;
-          sin_o = 16'sd20450;
-        end
-        10'd91: begin
-          cos_o = 16'sd25448;
-          sin_o = 16'sd20642;
-        end
-        10'd92: begin
-          cos_o = 16'sd25293;
-          sin_o = 16'sd20832;
-        end
-        10'd93: begin
-          cos_o = 16'sd25136;
-          sin_o = 16'sd21020;
-        end
-        10'd94: begin
-          cos_o = 16'sd24978;
-          sin_o = 16'sd21208;
-        end
-        10'd95: begin
-          cos_o = 16'sd24818;
-          sin_o = 16'sd21395;
-        end
-        10'd96: begin
-          cos_o = 16'sd24657;
-          sin_o = 16'sd21580;
-        end
-        10'd97: begin
-          cos_o = 16'sd24495;
-          sin_o = 16'sd21764;
-        end
-        10'd98: begin
-          cos_o = 16'sd24331;
-          sin_o = 16'sd21947;
-        end
-        10'd99: begin
-          cos_o = 16'sd24166;
-          sin_o = 16'sd22128;
-        end
-        10'd100: begin
-          cos_o = 16'sd24000;
-          sin_o = 16'sd22309;
-        end
-        10'd101: begin
-          cos_o = 16'sd23832;
-          sin_o = 16'sd22488;
-        end
-        10'd102: begin
-          cos_o = 16'sd23663;
-          sin_o = 16'sd22666;
-        end
-        10'd103: begin
-          cos_o = 16'sd23493;
-          sin_o = 16'sd22842;
-        end
-        10'd104: begin
-          cos_o = 16'sd23321;
-          sin_o = 16'sd23017;
-        end
-        10'd105: begin
-          cos_o = 16'sd23148;
-          sin_o = 16'sd23191;
-        end
-        10'd106: begin
-          cos_o = 16'sd22974;
-          sin_o = 16'sd23364;
-        end
-        10'd107: begin
-          cos_o = 16'sd22798;
-          sin_o = 16'sd23536;
-        end
-        10'd108: begin
-          cos_o = 16'sd22621;
-          sin_o = 16'sd23706;
-        end
-        10'd109: begin
-          cos_o = 16'sd22443;
-          sin_o = 16'sd23874;
-        end
-        10'd110: begin
-          cos_o = 16'sd22264;
-          sin_o = 16'sd24042;
-        end
-        10'd111: begin
-          cos_o = 16'sd22083;
-          sin_o = 16'sd24208;
-        end
-        10'd112: begin
-          cos_o = 16'sd21901;
-          sin_o = 16'sd24373;
-        end
-        10'd113: begin
-          cos_o = 16'sd21718;
-          sin_o = 16'sd24536;
-        end
-        10'd114: begin
-          cos_o = 16'sd21534;
-          sin_o = 16'sd24698;
-        end
-        10'd115: begin
-          cos_o = 16'sd21348;
-          sin_o = 16'sd24858;
-        end
-        10'd116: begin
-          cos_o = 16'sd21161;
-          sin_o = 16'sd25018;
-        end
-        10'd117: begin
-          cos_o = 16'sd20973;
-          sin_o = 16'sd25175;
-        end
-        10'd118: begin
-          cos_o = 16'sd20784;
-          sin_o = 16'sd25332;
-        end
-        10'd119: begin
-          cos_o = 16'sd20594;
-          sin_o = 16'sd25487;
-        end
-        10'd120: begin
-          cos_o = 16'sd20402;
-          sin_o = 16'sd25640;
-        end
-        10'd121: begin
-          cos_o = 16'sd20210;
-          sin_o = 16'sd25792;
-        end
-        10'd122: begin
-          cos_o = 16'sd20016;
-          sin_o = 16'sd25943;
-        end
-        10'd123: begin
-          cos_o = 16'sd19821;
-          sin_o = 16'sd26092;
-        end
-        10'd124: begin
-          cos_o = 16'sd19625;
-          sin_o = 16'sd26240;
-        end
-        10'd125: begin
-          cos_o = 16'sd19428;
-          sin_o = 16'sd26386;
-        end
-        10'd126: begin
-          cos_o = 16'sd19230;
-          sin_o = 16'sd26531;
-        end
-        10'd127: begin
-          cos_o = 16'sd19031;
-          sin_o = 16'sd26674;
-        end
-        10'd128: begin
-          cos_o = 16'sd18831;
-          sin_o = 16'sd26816;
-        end
-        10'd129: begin
-          cos_o = 16'sd18629;
-          sin_o = 16'sd26956;
-        end
-        10'd130: begin
-          cos_o = 16'sd18427;
-          sin_o = 16'sd27095;
-        end
-        10'd131: begin
-          cos_o = 16'sd18223;
-          sin_o = 16'sd27232;
-        end
-        10'd132: begin
-          cos_o = 16'sd18019;
-          sin_o = 16'sd27368;
-        end
-        10'd133: begin
-          cos_o = 16'sd17814;
-          sin_o = 16'sd27502;
-        end
-        10'd134: begin
-          cos_o = 16'sd17607;
-          sin_o = 16'sd27634;
-        end
-        10'd135: begin
-          cos_o = 16'sd17400;
-          sin_o = 16'sd27766;
-        end
-        10'd136: begin
-          cos_o = 16'sd17191;
-          sin_o = 16'sd27895;
-        end
-        10'd137: begin
-          cos_o = 16'sd16982;
-          sin_o = 16'sd28023;
-        end
-        10'd138: begin
-          cos_o = 16'sd16772;
-          sin_o = 16'sd28149;
-        end
-        10'd139: begin
-          cos_o = 16'sd16560;
-          sin_o = 16'sd28274;
-        end
-        10'd140: begin
-          cos_o = 16'sd16348;
-          sin_o = 16'sd28397;
-        end
-        10'd141: begin
-          cos_o = 16'sd16135;
-          sin_o = 16'sd28519;
-        end
-        10'd142: begin
-          cos_o = 16'sd15921;
-          sin_o = 16'sd28639;
-        end
-        10'd143: begin
-          cos_o = 16'sd15706;
-          sin_o = 16'sd28758;
-        end
-        10'd144: begin
-          cos_o = 16'sd15490;
-          sin_o = 16'sd28874;
-        end
-        10'd145: begin
-          cos_o = 16'sd15274;
-          sin_o = 16'sd28990;
-        end
-        10'd146: begin
-          cos_o = 16'sd15056;
-          sin_o = 16'sd29103;
-        end
-        10'd147: begin
-          cos_o = 16'sd14838;
-          sin_o = 16'sd29215;
-        end
-        10'd148: begin
-          cos_o = 16'sd14618;
-          sin_o = 16'sd29325;
-        end
-        10'd149: begin
-          cos_o = 16'sd14398;
-          sin_o = 16'sd29434;
-        end
-        10'd150: begin
-          cos_o = 16'sd14178;
-          sin_o = 16'sd29541;
-        end
-        10'd151: begin
-          cos_o = 16'sd13956;
-          sin_o = 16'sd29646;
-        end
-        10'd152: begin
-          cos_o = 16'sd13734;
-          sin_o = 16'sd29750;
-        end
-        10'd153: begin
-          cos_o = 16'sd13510;
-          sin_o = 16'sd29852;
-        end
-        10'd154: begin
-          cos_o = 16'sd13286;
-          sin_o = 16'sd29952;
-        end
-        10'd155: begin
-          cos_o = 16'sd13062;
-          sin_o = 16'sd30051;
-        end
-        10'd156: begin
-          cos_o = 16'sd12836;
-          sin_o = 16'sd30148;
-        end
-        10'd157: begin
-          cos_o = 16'sd12610;
-          sin_o = 16'sd30243;
-        end
-        10'd158: begin
-          cos_o = 16'sd12383;
-          sin_o = 16'sd30337;
-        end
-        10'd159: begin
-          cos_o = 16'sd12156;
-          sin_o = 16'sd30429;
-        end
-        10'd160: begin
-          cos_o = 16'sd11928;
-          sin_o = 16'sd30519;
-        end
-        10'd161: begin
-          cos_o = 16'sd11699;
-          sin_o = 16'sd30607;
-        end
-        10'd162: begin
-          cos_o = 16'sd11469;
-          sin_o = 16'sd30694;
-        end
-        10'd163: begin
-          cos_o = 16'sd11239;
-          sin_o = 16'sd30779;
-        end
-        10'd164: begin
-          cos_o = 16'sd11008;
-          sin_o = 16'sd30863;
-        end
-        10'd165: begin
-          cos_o = 16'sd10777;
-          sin_o = 16'sd30944;
-        end
-        10'd166: begin
-          cos_o = 16'sd10545;
-          sin_o = 16'sd31024;
-        end
-        10'd167: begin
-          cos_o = 16'sd10312;
-          sin_o = 16'sd31102;
-        end
-        10'd168: begin
-          cos_o = 16'sd10079;
-          sin_o = 16'sd31178;
-        end
-        10'd169: begin
-          cos_o = 16'sd9845;
-          sin_o = 16'sd31253;
-        end
-        10'd170: begin
-          cos_o = 16'sd9611;
-          sin_o = 16'sd31326;
-        end
-        10'd171: begin
-          cos_o = 16'sd9376;
-          sin_o = 16'sd31397;
-        end
-        10'd172: begin
-          cos_o = 16'sd9141;
-          sin_o = 16'sd31466;
-        end
-        10'd173: begin
-          cos_o = 16'sd8905;
-          sin_o = 16'sd31534;
-        end
-        10'd174: begin
-          cos_o = 16'sd8668;
-          sin_o = 16'sd31600;
-        end
-        10'd175: begin
-          cos_o = 16'sd8431;
-          sin_o = 16'sd31664;
-        end
-        10'd176: begin
-          cos_o = 16'sd8194;
-          sin_o = 16'sd31726;
-        end
-        10'd177: begin
-          cos_o = 16'sd7956;
-          sin_o = 16'sd31786;
-        end
-        10'd178: begin
-          cos_o = 16'sd7718;
-          sin_o = 16'sd31845;
-        end
-        10'd179: begin
-          cos_o = 16'sd7479;
-          sin_o = 16'sd31902;
-        end
-        10'd180: begin
-          cos_o = 16'sd7240;
-          sin_o = 16'sd31957;
-        end
-        10'd181: begin
-          cos_o = 16'sd7001;
-          sin_o = 16'sd32010;
-        end
-        10'd182: begin
-          cos_o = 16'sd6761;
-          sin_o = 16'sd32062;
-        end
-        10'd183: begin
-          cos_o = 16'sd6520;
-          sin_o = 16'sd32112;
-        end
-        10'd184: begin
-          cos_o = 16'sd6280;
-          sin_o = 16'sd32160;
-        end
-        10'd185: begin
-          cos_o = 16'sd6039;
-          sin_o = 16'sd32206;
-        end
-        10'd186: begin
-          cos_o = 16'sd5797;
-          sin_o = 16'sd32250;
-        end
-        10'd187: begin
-          cos_o = 16'sd5556;
-          sin_o = 16'sd32293;
-        end
-        10'd188: begin
-          cos_o = 16'sd5314;
-          sin_o = 16'sd32333;
-        end
-        10'd189: begin
-          cos_o = 16'sd5071;
-          sin_o = 16'sd32372;
-        end
-        10'd190: begin
-          cos_o = 16'sd4829;
-          sin_o = 16'sd32409;
-        end
-        10'd191: begin
-          cos_o = 16'sd4586;
-          sin_o = 16'sd32444;
-        end
-        10'd192: begin
-          cos_o = 16'sd4343;
-          sin_o = 16'sd32478;
-        end
-        10'd193: begin
-          cos_o = 16'sd4099;
-          sin_o = 16'sd32510;
-        end
-        10'd194: begin
-          cos_o = 16'sd3856;
-          sin_o = 16'sd32539;
-        end
-        10'd195: begin
-          cos_o = 16'sd3612;
-          sin_o = 16'sd32567;
-        end
-        10'd196: begin
-          cos_o = 16'sd3368;
-          sin_o = 16'sd32593;
-        end
-        10'd197: begin
-          cos_o = 16'sd3124;
-          sin_o = 16'sd32618;
-        end
-        10'd198: begin
-          cos_o = 16'sd2880;
-          sin_o = 16'sd32640;
-        end
-        10'd199: begin
-          cos_o = 16'sd2635;
-          sin_o = 16'sd32661;
-        end
-        10'd200: begin
-          cos_o = 16'sd2390;
-          sin_o = 16'sd32680;
-        end
-        10'd201: begin
-          cos_o = 16'sd2146;
-          sin_o = 16'sd32697;
-        end
-        10'd202: begin
-          cos_o = 16'sd1901;
-          sin_o = 16'sd32712;
-        end
-        10'd203: begin
-          cos_o = 16'sd1656;
-          sin_o = 16'sd32725;
-        end
-        10'd204: begin
-          cos_o = 16'sd1411;
-          sin_o = 16'sd32737;
-        end
-        10'd205: begin
-          cos_o = 16'sd1165;
-          sin_o = 16'sd32746;
-        end
-        10'd206: begin
-          cos_o = 16'sd920;
-          sin_o = 16'sd32754;
-        end
-        10'd207: begin
-          cos_o = 16'sd675;
-          sin_o = 16'sd32760;
-        end
-        10'd208: begin
-          cos_o = 16'sd429;
-          sin_o = 16'sd32764;
-        end
-        10'd209: begin
-          cos_o = 16'sd184;
-          sin_o = 16'sd32766;
-        end
-        10'd210: begin
-          cos_o = -16'sd61;
-          sin_o = 16'sd32767;
-        end
-        10'd211: begin
-          cos_o = -16'sd307;
-          sin_o = 16'sd32766;
-        end
-        10'd212: begin
-          cos_o = -16'sd552;
-          sin_o = 16'sd32762;
-        end
-        10'd213: begin
-          cos_o = -16'sd797;
-          sin_o = 16'sd32757;
-        end
-        10'd214: begin
-          cos_o = -16'sd1043;
-          sin_o = 16'sd32750;
-        end
-        10'd215: begin
-          cos_o = -16'sd1288;
-          sin_o = 16'sd32742;
-        end
-        10'd216: begin
-          cos_o = -16'sd1533;
-          sin_o = 16'sd32731;
-        end
-        10'd217: begin
-          cos_o = -16'sd1778;
-          sin_o = 16'sd32719;
-        end
-        10'd218: begin
-          cos_o = -16'sd2023;
-          sin_o = 16'sd32704;
-        end
-        10'd219: begin
-          cos_o = -16'sd2268;
-          sin_o = 16'sd32688;
-        end
-        10'd220: begin
-          cos_o = -16'sd2513;
-          sin_o = 16'sd32671;
-        end
-        10'd221: begin
-          cos_o = -16'sd2757;
-          sin_o = 16'sd32651;
-        end
-        10'd222: begin
-          cos_o = -16'sd3002;
-          sin_o = 16'sd32629;
-        end
-        10'd223: begin
-          cos_o = -16'sd3246;
-          sin_o = 16'sd32606;
-        end
-        10'd224: begin
-          cos_o = -16'sd3490;
-          sin_o = 16'sd32581;
-        end
-        10'd225: begin
-          cos_o = -16'sd3734;
-          sin_o = 16'sd32554;
-        end
-        10'd226: begin
-          cos_o = -16'sd3978;
-          sin_o = 16'sd32525;
-        end
-        10'd227: begin
-          cos_o = -16'sd4221;
-          sin_o = 16'sd32494;
-        end
-        10'd228: begin
-          cos_o = -16'sd4464;
-          sin_o = 16'sd32461;
-        end
-        10'd229: begin
-          cos_o = -16'sd4707;
-          sin_o = 16'sd32427;
-        end
-        10'd230: begin
-          cos_o = -16'sd4950;
-          sin_o = 16'sd32391;
-        end
-        10'd231: begin
-          cos_o = -16'sd5193;
-          sin_o = 16'sd32353;
-        end
-        10'd232: begin
-          cos_o = -16'sd5435;
-          sin_o = 16'sd32313;
-        end
-        10'd233: begin
-          cos_o = -16'sd5677;
-          sin_o = 16'sd32272;
-        end
-        10'd234: begin
-          cos_o = -16'sd5918;
-          sin_o = 16'sd32228;
-        end
-        10'd235: begin
-          cos_o = -16'sd6159;
-          sin_o = 16'sd32183;
-        end
-        10'd236: begin
-          cos_o = -16'sd6400;
-          sin_o = 16'sd32136;
-        end
-        10'd237: begin
-          cos_o = -16'sd6641;
-          sin_o = 16'sd32087;
-        end
-        10'd238: begin
-          cos_o = -16'sd6881;
-          sin_o = 16'sd32036;
-        end
-        10'd239: begin
-          cos_o = -16'sd7120;
-          sin_o = 16'sd31984;
-        end
-        10'd240: begin
-          cos_o = -16'sd7360;
-          sin_o = 16'sd31930;
-        end
-        10'd241: begin
-          cos_o = -16'sd7599;
-          sin_o = 16'sd31874;
-        end
-        10'd242: begin
-          cos_o = -16'sd7837;
-          sin_o = 16'sd31816;
-        end
-        10'd243: begin
-          cos_o = -16'sd8075;
-          sin_o = 16'sd31756;
-        end
-        10'd244: begin
-          cos_o = -16'sd8313;
-          sin_o = 16'sd31695;
-        end
-        10'd245: begin
-          cos_o = -16'sd8550;
-          sin_o = 16'sd31632;
-        end
-        10'd246: begin
-          cos_o = -16'sd8786;
-          sin_o = 16'sd31567;
-        end
-        10'd247: begin
-          cos_o = -16'sd9023;
-          sin_o = 16'sd31500;
-        end
-        10'd248: begin
-          cos_o = -16'sd9258;
-          sin_o = 16'sd31432;
-        end
-        10'd249: begin
-          cos_o = -16'sd9493;
-          sin_o = 16'sd31362;
-        end
-        10'd250: begin
-          cos_o = -16'sd9728;
-          sin_o = 16'sd31290;
-        end
-        10'd251: begin
-          cos_o = -16'sd9962;
-          sin_o = 16'sd31216;
-        end
-        10'd252: begin
-          cos_o = -16'sd10196;
-          sin_o = 16'sd31140;
-        end
-        10'd253: begin
-          cos_o = -16'sd10428;
-          sin_o = 16'sd31063;
-        end
-        10'd254: begin
-          cos_o = -16'sd10661;
-          sin_o = 16'sd30984;
-        end
-        10'd255: begin
-          cos_o = -16'sd10893;
-          sin_o = 16'sd30904;
-        end
-        10'd256: begin
-          cos_o = -16'sd11124;
-          sin_o = 16'sd30821;
-        end
-        10'd257: begin
-          cos_o = -16'sd11354;
-          sin_o = 16'sd30737;
-        end
-        10'd258: begin
-          cos_o = -16'sd11584;
-          sin_o = 16'sd30651;
-        end
-        10'd259: begin
-          cos_o = -16'sd11813;
-          sin_o = 16'sd30563;
-        end
-        10'd260: begin
-          cos_o = -16'sd12042;
-          sin_o = 16'sd30474;
-        end
-        10'd261: begin
-          cos_o = -16'sd12270;
-          sin_o = 16'sd30383;
-        end
-        10'd262: begin
-          cos_o = -16'sd12497;
-          sin_o = 16'sd30290;
-        end
-        10'd263: begin
-          cos_o = -16'sd12723;
-          sin_o = 16'sd30196;
-        end
-        10'd264: begin
-          cos_o = -16'sd12949;
-          sin_o = 16'sd30100;
-        end
-        10'd265: begin
-          cos_o = -16'sd13174;
-          sin_o = 16'sd30002;
-        end
-        10'd266: begin
-          cos_o = -16'sd13398;
-          sin_o = 16'sd29902;
-        end
-        10'd267: begin
-          cos_o = -16'sd13622;
-          sin_o = 16'sd29801;
-        end
-        10'd268: begin
-          cos_o = -16'sd13845;
-          sin_o = 16'sd29698;
-        end
-        10'd269: begin
-          cos_o = -16'sd14067;
-          sin_o = 16'sd29594;
-        end
-        10'd270: begin
-          cos_o = -16'sd14288;
-          sin_o = 16'sd29488;
-        end
-        10'd271: begin
-          cos_o = -16'sd14509;
-          sin_o = 16'sd29380;
-        end
-        10'd272: begin
-          cos_o = -16'sd14728;
-          sin_o = 16'sd29270;
-        end
-        10'd273: begin
-          cos_o = -16'sd14947;
-          sin_o = 16'sd29159;
-        end
-        10'd274: begin
-          cos_o = -16'sd15165;
-          sin_o = 16'sd29047;
-        end
-        10'd275: begin
-          cos_o = -16'sd15382;
-          sin_o = 16'sd28932;
-        end
-        10'd276: begin
-          cos_o = -16'sd15598;
-          sin_o = 16'sd28816;
-        end
-        10'd277: begin
-          cos_o = -16'sd15814;
-          sin_o = 16'sd28699;
-        end
-        10'd278: begin
-          cos_o = -16'sd16028;
-          sin_o = 16'sd28579;
-        end
-        10'd279: begin
-          cos_o = -16'sd16242;
-          sin_o = 16'sd28458;
-        end
-        10'd280: begin
-          cos_o = -16'sd16454;
-          sin_o = 16'sd28336;
-        end
-        10'd281: begin
-          cos_o = -16'sd16666;
-          sin_o = 16'sd28212;
-        end
-        10'd282: begin
-          cos_o = -16'sd16877;
-          sin_o = 16'sd28086;
-        end
-        10'd283: begin
-          cos_o = -16'sd17087;
-          sin_o = 16'sd27959;
-        end
-        10'd284: begin
-          cos_o = -16'sd17296;
-          sin_o = 16'sd27831;
-        end
-        10'd285: begin
-          cos_o = -16'sd17504;
-          sin_o = 16'sd27700;
-        end
-        10'd286: begin
-          cos_o = -16'sd17710;
-          sin_o = 16'sd27568;
-        end
-        10'd287: begin
-          cos_o = -16'sd17916;
-          sin_o = 16'sd27435;
-        end
-        10'd288: begin
-          cos_o = -16'sd18121;
-          sin_o = 16'sd27300;
-        end
-        10'd289: begin
-          cos_o = -16'sd18325;
-          sin_o = 16'sd27164;
-        end
-        10'd290: begin
-          cos_o = -16'sd18528;
-          sin_o = 16'sd27026;
-        end
-        10'd291: begin
-          cos_o = -16'sd18730;
-          sin_o = 16'sd26886;
-        end
-        10'd292: begin
-          cos_o = -16'sd18931;
-          sin_o = 16'sd26745;
-        end
-        10'd293: begin
-          cos_o = -16'sd19131;
-          sin_o = 16'sd26602;
-        end
-        10'd294: begin
-          cos_o = -16'sd19329;
-          sin_o = 16'sd26458;
-        end
-        10'd295: begin
-          cos_o = -16'sd19527;
-          sin_o = 16'sd26313;
-        end
-        10'd296: begin
-          cos_o = -16'sd19723;
-          sin_o = 16'sd26166;
-        end
-        10'd297: begin
-          cos_o = -16'sd19919;
-          sin_o = 16'sd26018;
-        end
-        10'd298: begin
-          cos_o = -16'sd20113;
-          sin_o = 16'sd25868;
-        end
-        10'd299: begin
-          cos_o = -16'sd20306;
-          sin_o = 16'sd25716;
-        end
-        10'd300: begin
-          cos_o = -16'sd20498;
-          sin_o = 16'sd25564;
-        end
-        10'd301: begin
-          cos_o = -16'sd20689;
-          sin_o = 16'sd25409;
-        end
-        10'd302: begin
-          cos_o = -16'sd20879;
-          sin_o = 16'sd25254;
-        end
-        10'd303: begin
-          cos_o = -16'sd21067;
-          sin_o = 16'sd25097;
-        end
-        10'd304: begin
-          cos_o = -16'sd21255;
-          sin_o = 16'sd24938;
-        end
-        10'd305: begin
-          cos_o = -16'sd21441;
-          sin_o = 16'sd24778;
-        end
-        10'd306: begin
-          cos_o = -16'sd21626;
-          sin_o = 16'sd24617;
-        end
-        10'd307: begin
-          cos_o = -16'sd21810;
-          sin_o = 16'sd24454;
-        end
-        10'd308: begin
-          cos_o = -16'sd21992;
-          sin_o = 16'sd24290;
-        end
-        10'd309: begin
-          cos_o = -16'sd22173;
-          sin_o = 16'sd24125;
-        end
-        10'd310: begin
-          cos_o = -16'sd22354;
-          sin_o = 16'sd23958;
-        end
-        10'd311: begin
-          cos_o = -16'sd22532;
-          sin_o = 16'sd23790;
-        end
-        10'd312: begin
-          cos_o = -16'sd22710;
-          sin_o = 16'sd23621;
-        end
-        10'd313: begin
-          cos_o = -16'sd22886;
-          sin_o = 16'sd23450;
-        end
-        10'd314: begin
-          cos_o = -16'sd23061;
-          sin_o = 16'sd23278;
-        end
-        10'd315: begin
-          cos_o = -16'sd23235;
-          sin_o = 16'sd23105;
-        end
-        10'd316: begin
-          cos_o = -16'sd23407;
-          sin_o = 16'sd22930;
-        end
-        10'd317: begin
-          cos_o = -16'sd23578;
-          sin_o = 16'sd22754;
-        end
-        10'd318: begin
-          cos_o = -16'sd23748;
-          sin_o = 16'sd22577;
-        end
-        10'd319: begin
-          cos_o = -16'sd23916;
-          sin_o = 16'sd22398;
-        end
-        10'd320: begin
-          cos_o = -16'sd24083;
-          sin_o = 16'sd22219;
-        end
-        10'd321: begin
-          cos_o = -16'sd24249;
-          sin_o = 16'sd22038;
-        end
-        10'd322: begin
-          cos_o = -16'sd24413;
-          sin_o = 16'sd21855;
-        end
-        10'd323: begin
-          cos_o = -16'sd24576;
-          sin_o = 16'sd21672;
-        end
-        10'd324: begin
-          cos_o = -16'sd24738;
-          sin_o = 16'sd21487;
-        end
-        10'd325: begin
-          cos_o = -16'sd24898;
-          sin_o = 16'sd21301;
-        end
-        10'd326: begin
-          cos_o = -16'sd25057;
-          sin_o = 16'sd21114;
-        end
-        10'd327: begin
-          cos_o = -16'sd25215;
-          sin_o = 16'sd20926;
-        end
-        10'd328: begin
-          cos_o = -16'sd25371;
-          sin_o = 16'sd20737;
-        end
-        10'd329: begin
-          cos_o = -16'sd25525;
-          sin_o = 16'sd20546;
-        end
-        10'd330: begin
-          cos_o = -16'sd25678;
-          sin_o = 16'sd20354;
-        end
-        10'd331: begin
-          cos_o = -16'sd25830;
-          sin_o = 16'sd20162;
-        end
-        10'd332: begin
-          cos_o = -16'sd25980;
-          sin_o = 16'sd19968;
-        end
-        10'd333: begin
-          cos_o = -16'sd26129;
-          sin_o = 16'sd19772;
-        end
-        10'd334: begin
-          cos_o = -16'sd26276;
-          sin_o = 16'sd19576;
-        end
-        10'd335: begin
-          cos_o = -16'sd26422;
-          sin_o = 16'sd19379;
-        end
-        10'd336: begin
-          cos_o = -16'sd26567;
-          sin_o = 16'sd19180;
-        end
-        10'd337: begin
-          cos_o = -16'sd26710;
-          sin_o = 16'sd18981;
-        end
-        10'd338: begin
-          cos_o = -16'sd26851;
-          sin_o = 16'sd18780;
-        end
-        10'd339: begin
-          cos_o = -16'sd26991;
-          sin_o = 16'sd18579;
-        end
-        10'd340: begin
-          cos_o = -16'sd27129;
-          sin_o = 16'sd18376;
-        end
-        10'd341: begin
-          cos_o = -16'sd27266;
-          sin_o = 16'sd18172;
-        end
-        10'd342: begin
-          cos_o = -16'sd27401;
-          sin_o = 16'sd17968;
-        end
-        10'd343: begin
-          cos_o = -16'sd27535;
-          sin_o = 16'sd17762;
-        end
-        10'd344: begin
-          cos_o = -16'sd27667;
-          sin_o = 16'sd17555;
-        end
-        10'd345: begin
-          cos_o = -16'sd27798;
-          sin_o = 16'sd17348;
-        end
-        10'd346: begin
-          cos_o = -16'sd27927;
-          sin_o = 16'sd17139;
-        end
-        10'd347: begin
-          cos_o = -16'sd28055;
-          sin_o = 16'sd16929;
-        end
-        10'd348: begin
-          cos_o = -16'sd28181;
-          sin_o = 16'sd16719;
-        end
-        10'd349: begin
-          cos_o = -16'sd28305;
-          sin_o = 16'sd16507;
-        end
-        10'd350: begin
-          cos_o = -16'sd28428;
-          sin_o = 16'sd16295;
-        end
-        10'd351: begin
-          cos_o = -16'sd28549;
-          sin_o = 16'sd16082;
-        end
-        10'd352: begin
-          cos_o = -16'sd28669;
-          sin_o = 16'sd15867;
-        end
-        10'd353: begin
-          cos_o = -16'sd28787;
-          sin_o = 16'sd15652;
-        end
-        10'd354: begin
-          cos_o = -16'sd28903;
-          sin_o = 16'sd15436;
-        end
-        10'd355: begin
-          cos_o = -16'sd29018;
-          sin_o = 16'sd15219;
-        end
-        10'd356: begin
-          cos_o = -16'sd29131;
-          sin_o = 16'sd15001;
-        end
-        10'd357: begin
-          cos_o = -16'sd29243;
-          sin_o = 16'sd14783;
-        end
-        10'd358: begin
-          cos_o = -16'sd29353;
-          sin_o = 16'sd14563;
-        end
-        10'd359: begin
-          cos_o = -16'sd29461;
-          sin_o = 16'sd14343;
-        end
-        10'd360: begin
-          cos_o = -16'sd29568;
-          sin_o = 16'sd14122;
-        end
-        10'd361: begin
-          cos_o = -16'sd29672;
-          sin_o = 16'sd13900;
-        end
-        10'd362: begin
-          cos_o = -16'sd29776;
-          sin_o = 16'sd13678;
-        end
-        10'd363: begin
-          cos_o = -16'sd29877;
-          sin_o = 16'sd13454;
-        end
-        10'd364: begin
-          cos_o = -16'sd29977;
-          sin_o = 16'sd13230;
-        end
-        10'd365: begin
-          cos_o = -16'sd30075;
-          sin_o = 16'sd13005;
-        end
-        10'd366: begin
-          cos_o = -16'sd30172;
-          sin_o = 16'sd12780;
-        end
-        10'd367: begin
-          cos_o = -16'sd30267;
-          sin_o = 16'sd12554;
-        end
-        10'd368: begin
-          cos_o = -16'sd30360;
-          sin_o = 16'sd12327;
-        end
-        10'd369: begin
-          cos_o = -16'sd30452;
-          sin_o = 16'sd12099;
-        end
-        10'd370: begin
-          cos_o = -16'sd30541;
-          sin_o = 16'sd11870;
-        end
-        10'd371: begin
-          cos_o = -16'sd30629;
-          sin_o = 16'sd11641;
-        end
-        10'd372: begin
-          cos_o = -16'sd30716;
-          sin_o = 16'sd11412;
-        end
-        10'd373: begin
-          cos_o = -16'sd30800;
-          sin_o = 16'sd11181;
-        end
-        10'd374: begin
-          cos_o = -16'sd30883;
-          sin_o = 16'sd10950;
-        end
-        10'd375: begin
-          cos_o = -16'sd30964;
-          sin_o = 16'sd10719;
-        end
-        10'd376: begin
-          cos_o = -16'sd31044;
-          sin_o = 16'sd10487;
-        end
-        10'd377: begin
-          cos_o = -16'sd31121;
-          sin_o = 16'sd10254;
-        end
-        10'd378: begin
-          cos_o = -16'sd31197;
-          sin_o = 16'sd10020;
-        end
-        10'd379: begin
-          cos_o = -16'sd31271;
-          sin_o = 16'sd9787;
-        end
-        10'd380: begin
-          cos_o = -16'sd31344;
-          sin_o = 16'sd9552;
-        end
-        10'd381: begin
-          cos_o = -16'sd31414;
-          sin_o = 16'sd9317;
-        end
-        10'd382: begin
-          cos_o = -16'sd31483;
-          sin_o = 16'sd9082;
-        end
-        10'd383: begin
-          cos_o = -16'sd31550;
-          sin_o = 16'sd8846;
-        end
-        10'd384: begin
-          cos_o = -16'sd31616;
-          sin_o = 16'sd8609;
-        end
-        10'd385: begin
-          cos_o = -16'sd31679;
-          sin_o = 16'sd8372;
-        end
-        10'd386: begin
-          cos_o = -16'sd31741;
-          sin_o = 16'sd8135;
-        end
-        10'd387: begin
-          cos_o = -16'sd31801;
-          sin_o = 16'sd7897;
-        end
-        10'd388: begin
-          cos_o = -16'sd31859;
-          sin_o = 16'sd7658;
-        end
-        10'd389: begin
-          cos_o = -16'sd31916;
-          sin_o = 16'sd7419;
-        end
-        10'd390: begin
-          cos_o = -16'sd31971;
-          sin_o = 16'sd7180;
-        end
-        10'd391: begin
-          cos_o = -16'sd32023;
-          sin_o = 16'sd6941;
-        end
-        10'd392: begin
-          cos_o = -16'sd32075;
-          sin_o = 16'sd6701;
-        end
-        10'd393: begin
-          cos_o = -16'sd32124;
-          sin_o = 16'sd6460;
-        end
-        10'd394: begin
-          cos_o = -16'sd32171;
-          sin_o = 16'sd6219;
-        end
-        10'd395: begin
-          cos_o = -16'sd32217;
-          sin_o = 16'sd5978;
-        end
-        10'd396: begin
-          cos_o = -16'sd32261;
-          sin_o = 16'sd5737;
-        end
-        10'd397: begin
-          cos_o = -16'sd32303;
-          sin_o = 16'sd5495;
-        end
-        10'd398: begin
-          cos_o = -16'sd32343;
-          sin_o = 16'sd5253;
-        end
-        10'd399: begin
-          cos_o = -16'sd32382;
-          sin_o = 16'sd5011;
-        end
-        10'd400: begin
-          cos_o = -16'sd32418;
-          sin_o = 16'sd4768;
-        end
-        10'd401: begin
-          cos_o = -16'sd32453;
-          sin_o = 16'sd4525;
-        end
-        10'd402: begin
-          cos_o = -16'sd32486;
-          sin_o = 16'sd4282;
-        end
-        10'd403: begin
-          cos_o = -16'sd32517;
-          sin_o = 16'sd4039;
-        end
-        10'd404: begin
-          cos_o = -16'sd32546;
-          sin_o = 16'sd3795;
-        end
-        10'd405: begin
-          cos_o = -16'sd32574;
-          sin_o = 16'sd3551;
-        end
-        10'd406: begin
-          cos_o = -16'sd32600;
-          sin_o = 16'sd3307;
-        end
-        10'd407: begin
-          cos_o = -16'sd32624;
-          sin_o = 16'sd3063;
-        end
-        10'd408: begin
-          cos_o = -16'sd32646;
-          sin_o = 16'sd2818;
-        end
-        10'd409: begin
-          cos_o = -16'sd32666;
-          sin_o = 16'sd2574;
-        end
-        10'd410: begin
-          cos_o = -16'sd32684;
-          sin_o = 16'sd2329;
-        end
-        10'd411: begin
-          cos_o = -16'sd32701;
-          sin_o = 16'sd2084;
-        end
-        10'd412: begin
-          cos_o = -16'sd32715;
-          sin_o = 16'sd1839;
-        end
-        10'd413: begin
-          cos_o = -16'sd32728;
-          sin_o = 16'sd1594;
-        end
-        10'd414: begin
-          cos_o = -16'sd32739;
-          sin_o = 16'sd1349;
-        end
-        10'd415: begin
-          cos_o = -16'sd32748;
-          sin_o = 16'sd1104;
-        end
-        10'd416: begin
-          cos_o = -16'sd32756;
-          sin_o = 16'sd859;
-        end
-        10'd417: begin
-          cos_o = -16'sd32761;
-          sin_o = 16'sd613;
-        end
-        10'd418: begin
-          cos_o = -16'sd32765;
-          sin_o = 16'sd368;
-        end
-        10'd419: begin
-          cos_o = -16'sd32767;
-          sin_o = 16'sd123;
-        end
-        default: ;
-      endcase
-    end else begin
-      unique case (phase_i)
-        10'd0: begin
-          cos_o = 16'sd32767;
-          sin_o = 16'sd0;
-        end
-        10'd1: begin
-          cos_o = 16'sd32734;
-          sin_o = 16'sd1481;
-        end
-        10'd2: begin
-          cos_o = 16'sd32633;
-          sin_o = 16'sd2958;
-        end
-        10'd3: begin
-          cos_o = 16'sd32466;
-          sin_o = 16'sd4430;
-        end
-        10'd4: begin
-          cos_o = 16'sd32233;
-          sin_o = 16'sd5892;
-        end
-        10'd5: begin
-          cos_o = 16'sd31934;
-          sin_o = 16'sd7343;
-        end
-        10'd6: begin
-          cos_o = 16'sd31569;
-          sin_o = 16'sd8778;
-        end
-        10'd7: begin
-          cos_o = 16'sd31140;
-          sin_o = 16'sd10196;
-        end
-        10'd8: begin
-          cos_o = 16'sd30648;
-          sin_o = 16'sd11593;
-        end
-        10'd9: begin
-          cos_o = 16'sd30093;
-          sin_o = 16'sd12966;
-        end
-        10'd10: begin
-          cos_o = 16'sd29476;
-          sin_o = 16'sd14312;
-        end
-        10'd11: begin
-          cos_o = 16'sd28799;
-          sin_o = 16'sd15630;
-        end
-        10'd12: begin
-          cos_o = 16'sd28063;
-          sin_o = 16'sd16915;
-        end
-        10'd13: begin
-          cos_o = 16'sd27270;
-          sin_o = 16'sd18166;
-        end
-        10'd14: begin
-          cos_o = 16'sd26422;
-          sin_o = 16'sd19380;
-        end
-        10'd15: begin
-          cos_o = 16'sd25519;
-          sin_o = 16'sd20554;
-        end
-        10'd16: begin
-          cos_o = 16'sd24564;
-          sin_o = 16'sd21686;
-        end
-        10'd17: begin
-          cos_o = 16'sd23559;
-          sin_o = 16'sd22774;
-        end
-        10'd18: begin
-          cos_o = 16'sd22506;
-          sin_o = 16'sd23815;
-        end
-        10'd19: begin
-          cos_o = 16'sd21407;
-          sin_o = 16'sd24808;
-        end
-        10'd20: begin
-          cos_o = 16'sd20264;
-          sin_o = 16'sd25750;
-        end
-        10'd21: begin
-          cos_o = 16'sd19080;
-          sin_o = 16'sd26639;
-        end
-        10'd22: begin
-          cos_o = 16'sd17857;
-          sin_o = 16'sd27474;
-        end
-        10'd23: begin
-          cos_o = 16'sd16597;
-          sin_o = 16'sd28253;
-        end
-        10'd24: begin
-          cos_o = 16'sd15303;
-          sin_o = 16'sd28974;
-        end
-        10'd25: begin
-          cos_o = 16'sd13978;
-          sin_o = 16'sd29636;
-        end
-        10'd26: begin
-          cos_o = 16'sd12625;
-          sin_o = 16'sd30237;
-        end
-        10'd27: begin
-          cos_o = 16'sd11246;
-          sin_o = 16'sd30777;
-        end
-        10'd28: begin
-          cos_o = 16'sd9843;
-          sin_o = 16'sd31254;
-        end
-        10'd29: begin
-          cos_o = 16'sd8421;
-          sin_o = 16'sd31666;
-        end
-        10'd30: begin
-          cos_o = 16'sd6982;
-          sin_o = 16'sd32015;
-        end
-        10'd31: begin
-          cos_o = 16'sd5528;
-          sin_o = 16'sd32297;
-        end
-        10'd32: begin
-          cos_o = 16'sd4063;
-          sin_o = 16'sd32514;
-        end
-        10'd33: begin
-          cos_o = 16'sd2589;
-          sin_o = 16'sd32665;
-        end
-        10'd34: begin
-          cos_o = 16'sd1111;
-          sin_o = 16'sd32748;
-        end
-        10'd35: begin
-          cos_o = -16'sd370;
-          sin_o = 16'sd32765;
-        end
-        10'd36: begin
-          cos_o = -16'sd1850;
-          sin_o = 16'sd32715;
-        end
-        10'd37: begin
-          cos_o = -16'sd3327;
-          sin_o = 16'sd32598;
-        end
-        10'd38: begin
-          cos_o = -16'sd4796;
-          sin_o = 16'sd32414;
-        end
-        10'd39: begin
-          cos_o = -16'sd6256;
-          sin_o = 16'sd32164;
-        end
-        10'd40: begin
-          cos_o = -16'sd7703;
-          sin_o = 16'sd31849;
-        end
-        10'd41: begin
-          cos_o = -16'sd9135;
-          sin_o = 16'sd31468;
-        end
-        10'd42: begin
-          cos_o = -16'sd10547;
-          sin_o = 16'sd31023;
-        end
-        10'd43: begin
-          cos_o = -16'sd11938;
-          sin_o = 16'sd30515;
-        end
-        10'd44: begin
-          cos_o = -16'sd13305;
-          sin_o = 16'sd29944;
-        end
-        10'd45: begin
-          cos_o = -16'sd14644;
-          sin_o = 16'sd29312;
-        end
-        10'd46: begin
-          cos_o = -16'sd15954;
-          sin_o = 16'sd28621;
-        end
-        10'd47: begin
-          cos_o = -16'sd17231;
-          sin_o = 16'sd27871;
-        end
-        10'd48: begin
-          cos_o = -16'sd18473;
-          sin_o = 16'sd27063;
-        end
-        10'd49: begin
-          cos_o = -16'sd19677;
-          sin_o = 16'sd26201;
-        end
-        10'd50: begin
-          cos_o = -16'sd20841;
-          sin_o = 16'sd25285;
-        end
-        10'd51: begin
-          cos_o = -16'sd21962;
-          sin_o = 16'sd24318;
-        end
-        10'd52: begin
-          cos_o = -16'sd23038;
-          sin_o = 16'sd23300;
-        end
-        10'd53: begin
-          cos_o = -16'sd24068;
-          sin_o = 16'sd22235;
-        end
-        10'd54: begin
-          cos_o = -16'sd25048;
-          sin_o = 16'sd21125;
-        end
-        10'd55: begin
-          cos_o = -16'sd25977;
-          sin_o = 16'sd19972;
-        end
-        10'd56: begin
-          cos_o = -16'sd26853;
-          sin_o = 16'sd18778;
-        end
-        10'd57: begin
-          cos_o = -16'sd27674;
-          sin_o = 16'sd17545;
-        end
-        10'd58: begin
-          cos_o = -16'sd28439;
-          sin_o = 16'sd16276;
-        end
-        10'd59: begin
-          cos_o = -16'sd29145;
-          sin_o = 16'sd14975;
-        end
-        10'd60: begin
-          cos_o = -16'sd29792;
-          sin_o = 16'sd13643;
-        end
-        10'd61: begin
-          cos_o = -16'sd30378;
-          sin_o = 16'sd12282;
-        end
-        10'd62: begin
-          cos_o = -16'sd30902;
-          sin_o = 16'sd10897;
-        end
-        10'd63: begin
-          cos_o = -16'sd31363;
-          sin_o = 16'sd9490;
-        end
-        10'd64: begin
-          cos_o = -16'sd31760;
-          sin_o = 16'sd8063;
-        end
-        10'd65: begin
-          cos_o = -16'sd32091;
-          sin_o = 16'sd6619;
-        end
-        10'd66: begin
-          cos_o = -16'sd32358;
-          sin_o = 16'sd5162;
-        end
-        10'd67: begin
-          cos_o = -16'sd32558;
-          sin_o = 16'sd3695;
-        end
-        10'd68: begin
-          cos_o = -16'sd32692;
-          sin_o = 16'sd2220;
-        end
-        10'd69: begin
-          cos_o = -16'sd32759;
-          sin_o = 16'sd741;
-        end
-        default: ;
-      endcase
-    end
+    cos_long_low = '0;
+    unique case (address)
+      8'd0:   cos_long_low = 16'sd32767;
+      8'd1:   cos_long_low = 16'sd32766;
+      8'd2:   cos_long_low = 16'sd32763;
+      8'd3:   cos_long_low = 16'sd32759;
+      8'd4:   cos_long_low = 16'sd32752;
+      8'd5:   cos_long_low = 16'sd32744;
+      8'd6:   cos_long_low = 16'sd32734;
+      8'd7:   cos_long_low = 16'sd32722;
+      8'd8:   cos_long_low = 16'sd32708;
+      8'd9:   cos_long_low = 16'sd32693;
+      8'd10:  cos_long_low = 16'sd32675;
+      8'd11:  cos_long_low = 16'sd32656;
+      8'd12:  cos_long_low = 16'sd32635;
+      8'd13:  cos_long_low = 16'sd32612;
+      8'd14:  cos_long_low = 16'sd32587;
+      8'd15:  cos_long_low = 16'sd32560;
+      8'd16:  cos_long_low = 16'sd32532;
+      8'd17:  cos_long_low = 16'sd32502;
+      8'd18:  cos_long_low = 16'sd32470;
+      8'd19:  cos_long_low = 16'sd32436;
+      8'd20:  cos_long_low = 16'sd32400;
+      8'd21:  cos_long_low = 16'sd32363;
+      8'd22:  cos_long_low = 16'sd32323;
+      8'd23:  cos_long_low = 16'sd32282;
+      8'd24:  cos_long_low = 16'sd32239;
+      8'd25:  cos_long_low = 16'sd32194;
+      8'd26:  cos_long_low = 16'sd32148;
+      8'd27:  cos_long_low = 16'sd32099;
+      8'd28:  cos_long_low = 16'sd32049;
+      8'd29:  cos_long_low = 16'sd31997;
+      8'd30:  cos_long_low = 16'sd31944;
+      8'd31:  cos_long_low = 16'sd31888;
+      8'd32:  cos_long_low = 16'sd31831;
+      8'd33:  cos_long_low = 16'sd31771;
+      8'd34:  cos_long_low = 16'sd31711;
+      8'd35:  cos_long_low = 16'sd31648;
+      8'd36:  cos_long_low = 16'sd31583;
+      8'd37:  cos_long_low = 16'sd31517;
+      8'd38:  cos_long_low = 16'sd31449;
+      8'd39:  cos_long_low = 16'sd31379;
+      8'd40:  cos_long_low = 16'sd31308;
+      8'd41:  cos_long_low = 16'sd31235;
+      8'd42:  cos_long_low = 16'sd31159;
+      8'd43:  cos_long_low = 16'sd31083;
+      8'd44:  cos_long_low = 16'sd31004;
+      8'd45:  cos_long_low = 16'sd30924;
+      8'd46:  cos_long_low = 16'sd30842;
+      8'd47:  cos_long_low = 16'sd30758;
+      8'd48:  cos_long_low = 16'sd30673;
+      8'd49:  cos_long_low = 16'sd30585;
+      8'd50:  cos_long_low = 16'sd30497;
+      8'd51:  cos_long_low = 16'sd30406;
+      8'd52:  cos_long_low = 16'sd30314;
+      8'd53:  cos_long_low = 16'sd30220;
+      8'd54:  cos_long_low = 16'sd30124;
+      8'd55:  cos_long_low = 16'sd30027;
+      8'd56:  cos_long_low = 16'sd29927;
+      8'd57:  cos_long_low = 16'sd29827;
+      8'd58:  cos_long_low = 16'sd29724;
+      8'd59:  cos_long_low = 16'sd29620;
+      8'd60:  cos_long_low = 16'sd29514;
+      8'd61:  cos_long_low = 16'sd29407;
+      8'd62:  cos_long_low = 16'sd29298;
+      8'd63:  cos_long_low = 16'sd29187;
+      8'd64:  cos_long_low = 16'sd29075;
+      8'd65:  cos_long_low = 16'sd28961;
+      8'd66:  cos_long_low = 16'sd28845;
+      8'd67:  cos_long_low = 16'sd28728;
+      8'd68:  cos_long_low = 16'sd28609;
+      8'd69:  cos_long_low = 16'sd28489;
+      8'd70:  cos_long_low = 16'sd28367;
+      8'd71:  cos_long_low = 16'sd28243;
+      8'd72:  cos_long_low = 16'sd28118;
+      8'd73:  cos_long_low = 16'sd27991;
+      8'd74:  cos_long_low = 16'sd27863;
+      8'd75:  cos_long_low = 16'sd27733;
+      8'd76:  cos_long_low = 16'sd27601;
+      8'd77:  cos_long_low = 16'sd27468;
+      8'd78:  cos_long_low = 16'sd27334;
+      8'd79:  cos_long_low = 16'sd27198;
+      8'd80:  cos_long_low = 16'sd27060;
+      8'd81:  cos_long_low = 16'sd26921;
+      8'd82:  cos_long_low = 16'sd26780;
+      8'd83:  cos_long_low = 16'sd26638;
+      8'd84:  cos_long_low = 16'sd26495;
+      8'd85:  cos_long_low = 16'sd26350;
+      8'd86:  cos_long_low = 16'sd26203;
+      8'd87:  cos_long_low = 16'sd26055;
+      8'd88:  cos_long_low = 16'sd25905;
+      8'd89:  cos_long_low = 16'sd25754;
+      8'd90:  cos_long_low = 16'sd25602;
+      8'd91:  cos_long_low = 16'sd25448;
+      8'd92:  cos_long_low = 16'sd25293;
+      8'd93:  cos_long_low = 16'sd25136;
+      8'd94:  cos_long_low = 16'sd24978;
+      8'd95:  cos_long_low = 16'sd24818;
+      8'd96:  cos_long_low = 16'sd24657;
+      8'd97:  cos_long_low = 16'sd24495;
+      8'd98:  cos_long_low = 16'sd24331;
+      8'd99:  cos_long_low = 16'sd24166;
+      8'd100: cos_long_low = 16'sd24000;
+      8'd101: cos_long_low = 16'sd23832;
+      8'd102: cos_long_low = 16'sd23663;
+      8'd103: cos_long_low = 16'sd23493;
+      8'd104: cos_long_low = 16'sd23321;
+      8'd105: cos_long_low = 16'sd23148;
+      8'd106: cos_long_low = 16'sd22974;
+      8'd107: cos_long_low = 16'sd22798;
+      8'd108: cos_long_low = 16'sd22621;
+      8'd109: cos_long_low = 16'sd22443;
+      8'd110: cos_long_low = 16'sd22264;
+      8'd111: cos_long_low = 16'sd22083;
+      8'd112: cos_long_low = 16'sd21901;
+      8'd113: cos_long_low = 16'sd21718;
+      8'd114: cos_long_low = 16'sd21534;
+      8'd115: cos_long_low = 16'sd21348;
+      8'd116: cos_long_low = 16'sd21161;
+      8'd117: cos_long_low = 16'sd20973;
+      8'd118: cos_long_low = 16'sd20784;
+      8'd119: cos_long_low = 16'sd20594;
+      8'd120: cos_long_low = 16'sd20402;
+      8'd121: cos_long_low = 16'sd20210;
+      8'd122: cos_long_low = 16'sd20016;
+      8'd123: cos_long_low = 16'sd19821;
+      8'd124: cos_long_low = 16'sd19625;
+      8'd125: cos_long_low = 16'sd19428;
+      8'd126: cos_long_low = 16'sd19230;
+      8'd127: cos_long_low = 16'sd19031;
+      8'd128: cos_long_low = 16'sd18831;
+      8'd129: cos_long_low = 16'sd18629;
+      8'd130: cos_long_low = 16'sd18427;
+      8'd131: cos_long_low = 16'sd18223;
+      8'd132: cos_long_low = 16'sd18019;
+      8'd133: cos_long_low = 16'sd17814;
+      8'd134: cos_long_low = 16'sd17607;
+      8'd135: cos_long_low = 16'sd17400;
+      8'd136: cos_long_low = 16'sd17191;
+      8'd137: cos_long_low = 16'sd16982;
+      8'd138: cos_long_low = 16'sd16772;
+      8'd139: cos_long_low = 16'sd16560;
+      8'd140: cos_long_low = 16'sd16348;
+      8'd141: cos_long_low = 16'sd16135;
+      8'd142: cos_long_low = 16'sd15921;
+      8'd143: cos_long_low = 16'sd15706;
+      8'd144: cos_long_low = 16'sd15490;
+      8'd145: cos_long_low = 16'sd15274;
+      8'd146: cos_long_low = 16'sd15056;
+      8'd147: cos_long_low = 16'sd14838;
+      8'd148: cos_long_low = 16'sd14618;
+      8'd149: cos_long_low = 16'sd14398;
+      8'd150: cos_long_low = 16'sd14178;
+      8'd151: cos_long_low = 16'sd13956;
+      8'd152: cos_long_low = 16'sd13734;
+      8'd153: cos_long_low = 16'sd13510;
+      8'd154: cos_long_low = 16'sd13286;
+      8'd155: cos_long_low = 16'sd13062;
+      8'd156: cos_long_low = 16'sd12836;
+      8'd157: cos_long_low = 16'sd12610;
+      8'd158: cos_long_low = 16'sd12383;
+      8'd159: cos_long_low = 16'sd12156;
+      8'd160: cos_long_low = 16'sd11928;
+      8'd161: cos_long_low = 16'sd11699;
+      8'd162: cos_long_low = 16'sd11469;
+      8'd163: cos_long_low = 16'sd11239;
+      8'd164: cos_long_low = 16'sd11008;
+      8'd165: cos_long_low = 16'sd10777;
+      8'd166: cos_long_low = 16'sd10545;
+      8'd167: cos_long_low = 16'sd10312;
+      8'd168: cos_long_low = 16'sd10079;
+      8'd169: cos_long_low = 16'sd9845;
+      8'd170: cos_long_low = 16'sd9611;
+      8'd171: cos_long_low = 16'sd9376;
+      8'd172: cos_long_low = 16'sd9141;
+      8'd173: cos_long_low = 16'sd8905;
+      8'd174: cos_long_low = 16'sd8668;
+      8'd175: cos_long_low = 16'sd8431;
+      8'd176: cos_long_low = 16'sd8194;
+      8'd177: cos_long_low = 16'sd7956;
+      8'd178: cos_long_low = 16'sd7718;
+      8'd179: cos_long_low = 16'sd7479;
+      8'd180: cos_long_low = 16'sd7240;
+      8'd181: cos_long_low = 16'sd7001;
+      8'd182: cos_long_low = 16'sd6761;
+      8'd183: cos_long_low = 16'sd6520;
+      8'd184: cos_long_low = 16'sd6280;
+      8'd185: cos_long_low = 16'sd6039;
+      8'd186: cos_long_low = 16'sd5797;
+      8'd187: cos_long_low = 16'sd5556;
+      8'd188: cos_long_low = 16'sd5314;
+      8'd189: cos_long_low = 16'sd5071;
+      8'd190: cos_long_low = 16'sd4829;
+      8'd191: cos_long_low = 16'sd4586;
+      8'd192: cos_long_low = 16'sd4343;
+      8'd193: cos_long_low = 16'sd4099;
+      8'd194: cos_long_low = 16'sd3856;
+      8'd195: cos_long_low = 16'sd3612;
+      8'd196: cos_long_low = 16'sd3368;
+      8'd197: cos_long_low = 16'sd3124;
+      8'd198: cos_long_low = 16'sd2880;
+      8'd199: cos_long_low = 16'sd2635;
+      8'd200: cos_long_low = 16'sd2390;
+      8'd201: cos_long_low = 16'sd2146;
+      8'd202: cos_long_low = 16'sd1901;
+      8'd203: cos_long_low = 16'sd1656;
+      8'd204: cos_long_low = 16'sd1411;
+      8'd205: cos_long_low = 16'sd1165;
+      8'd206: cos_long_low = 16'sd920;
+      8'd207: cos_long_low = 16'sd675;
+      8'd208: cos_long_low = 16'sd429;
+      8'd209: cos_long_low = 16'sd184;
+      8'd210: cos_long_low = -16'sd61;
+      8'd211: cos_long_low = -16'sd307;
+      8'd212: cos_long_low = -16'sd552;
+      8'd213: cos_long_low = -16'sd797;
+      8'd214: cos_long_low = -16'sd1043;
+      8'd215: cos_long_low = -16'sd1288;
+      8'd216: cos_long_low = -16'sd1533;
+      8'd217: cos_long_low = -16'sd1778;
+      8'd218: cos_long_low = -16'sd2023;
+      8'd219: cos_long_low = -16'sd2268;
+      8'd220: cos_long_low = -16'sd2513;
+      8'd221: cos_long_low = -16'sd2757;
+      8'd222: cos_long_low = -16'sd3002;
+      8'd223: cos_long_low = -16'sd3246;
+      8'd224: cos_long_low = -16'sd3490;
+      8'd225: cos_long_low = -16'sd3734;
+      8'd226: cos_long_low = -16'sd3978;
+      8'd227: cos_long_low = -16'sd4221;
+      8'd228: cos_long_low = -16'sd4464;
+      8'd229: cos_long_low = -16'sd4707;
+      8'd230: cos_long_low = -16'sd4950;
+      8'd231: cos_long_low = -16'sd5193;
+      8'd232: cos_long_low = -16'sd5435;
+      8'd233: cos_long_low = -16'sd5677;
+      8'd234: cos_long_low = -16'sd5918;
+      8'd235: cos_long_low = -16'sd6159;
+      8'd236: cos_long_low = -16'sd6400;
+      8'd237: cos_long_low = -16'sd6641;
+      8'd238: cos_long_low = -16'sd6881;
+      8'd239: cos_long_low = -16'sd7120;
+      8'd240: cos_long_low = -16'sd7360;
+      8'd241: cos_long_low = -16'sd7599;
+      8'd242: cos_long_low = -16'sd7837;
+      8'd243: cos_long_low = -16'sd8075;
+      8'd244: cos_long_low = -16'sd8313;
+      8'd245: cos_long_low = -16'sd8550;
+      8'd246: cos_long_low = -16'sd8786;
+      8'd247: cos_long_low = -16'sd9023;
+      8'd248: cos_long_low = -16'sd9258;
+      8'd249: cos_long_low = -16'sd9493;
+      8'd250: cos_long_low = -16'sd9728;
+      8'd251: cos_long_low = -16'sd9962;
+      8'd252: cos_long_low = -16'sd10196;
+      8'd253: cos_long_low = -16'sd10428;
+      8'd254: cos_long_low = -16'sd10661;
+      8'd255: cos_long_low = -16'sd10893;
+    endcase
   end
+
+  always_comb begin
+    sin_long_low = '0;
+    unique case (address)
+      8'd0:   sin_long_low = 16'sd0;
+      8'd1:   sin_long_low = 16'sd245;
+      8'd2:   sin_long_low = 16'sd491;
+      8'd3:   sin_long_low = 16'sd736;
+      8'd4:   sin_long_low = 16'sd981;
+      8'd5:   sin_long_low = 16'sd1227;
+      8'd6:   sin_long_low = 16'sd1472;
+      8'd7:   sin_long_low = 16'sd1717;
+      8'd8:   sin_long_low = 16'sd1962;
+      8'd9:   sin_long_low = 16'sd2207;
+      8'd10:  sin_long_low = 16'sd2452;
+      8'd11:  sin_long_low = 16'sd2696;
+      8'd12:  sin_long_low = 16'sd2941;
+      8'd13:  sin_long_low = 16'sd3185;
+      8'd14:  sin_long_low = 16'sd3429;
+      8'd15:  sin_long_low = 16'sd3673;
+      8'd16:  sin_long_low = 16'sd3917;
+      8'd17:  sin_long_low = 16'sd4160;
+      8'd18:  sin_long_low = 16'sd4404;
+      8'd19:  sin_long_low = 16'sd4647;
+      8'd20:  sin_long_low = 16'sd4889;
+      8'd21:  sin_long_low = 16'sd5132;
+      8'd22:  sin_long_low = 16'sd5374;
+      8'd23:  sin_long_low = 16'sd5616;
+      8'd24:  sin_long_low = 16'sd5858;
+      8'd25:  sin_long_low = 16'sd6099;
+      8'd26:  sin_long_low = 16'sd6340;
+      8'd27:  sin_long_low = 16'sd6580;
+      8'd28:  sin_long_low = 16'sd6821;
+      8'd29:  sin_long_low = 16'sd7060;
+      8'd30:  sin_long_low = 16'sd7300;
+      8'd31:  sin_long_low = 16'sd7539;
+      8'd32:  sin_long_low = 16'sd7777;
+      8'd33:  sin_long_low = 16'sd8016;
+      8'd34:  sin_long_low = 16'sd8253;
+      8'd35:  sin_long_low = 16'sd8491;
+      8'd36:  sin_long_low = 16'sd8727;
+      8'd37:  sin_long_low = 16'sd8964;
+      8'd38:  sin_long_low = 16'sd9199;
+      8'd39:  sin_long_low = 16'sd9435;
+      8'd40:  sin_long_low = 16'sd9669;
+      8'd41:  sin_long_low = 16'sd9904;
+      8'd42:  sin_long_low = 16'sd10137;
+      8'd43:  sin_long_low = 16'sd10370;
+      8'd44:  sin_long_low = 16'sd10603;
+      8'd45:  sin_long_low = 16'sd10835;
+      8'd46:  sin_long_low = 16'sd11066;
+      8'd47:  sin_long_low = 16'sd11297;
+      8'd48:  sin_long_low = 16'sd11527;
+      8'd49:  sin_long_low = 16'sd11756;
+      8'd50:  sin_long_low = 16'sd11985;
+      8'd51:  sin_long_low = 16'sd12213;
+      8'd52:  sin_long_low = 16'sd12440;
+      8'd53:  sin_long_low = 16'sd12667;
+      8'd54:  sin_long_low = 16'sd12893;
+      8'd55:  sin_long_low = 16'sd13118;
+      8'd56:  sin_long_low = 16'sd13342;
+      8'd57:  sin_long_low = 16'sd13566;
+      8'd58:  sin_long_low = 16'sd13789;
+      8'd59:  sin_long_low = 16'sd14011;
+      8'd60:  sin_long_low = 16'sd14233;
+      8'd61:  sin_long_low = 16'sd14453;
+      8'd62:  sin_long_low = 16'sd14673;
+      8'd63:  sin_long_low = 16'sd14892;
+      8'd64:  sin_long_low = 16'sd15110;
+      8'd65:  sin_long_low = 16'sd15328;
+      8'd66:  sin_long_low = 16'sd15544;
+      8'd67:  sin_long_low = 16'sd15760;
+      8'd68:  sin_long_low = 16'sd15975;
+      8'd69:  sin_long_low = 16'sd16188;
+      8'd70:  sin_long_low = 16'sd16401;
+      8'd71:  sin_long_low = 16'sd16613;
+      8'd72:  sin_long_low = 16'sd16824;
+      8'd73:  sin_long_low = 16'sd17034;
+      8'd74:  sin_long_low = 16'sd17243;
+      8'd75:  sin_long_low = 16'sd17452;
+      8'd76:  sin_long_low = 16'sd17659;
+      8'd77:  sin_long_low = 16'sd17865;
+      8'd78:  sin_long_low = 16'sd18070;
+      8'd79:  sin_long_low = 16'sd18274;
+      8'd80:  sin_long_low = 16'sd18478;
+      8'd81:  sin_long_low = 16'sd18680;
+      8'd82:  sin_long_low = 16'sd18881;
+      8'd83:  sin_long_low = 16'sd19081;
+      8'd84:  sin_long_low = 16'sd19280;
+      8'd85:  sin_long_low = 16'sd19478;
+      8'd86:  sin_long_low = 16'sd19674;
+      8'd87:  sin_long_low = 16'sd19870;
+      8'd88:  sin_long_low = 16'sd20065;
+      8'd89:  sin_long_low = 16'sd20258;
+      8'd90:  sin_long_low = 16'sd20450;
+      8'd91:  sin_long_low = 16'sd20642;
+      8'd92:  sin_long_low = 16'sd20832;
+      8'd93:  sin_long_low = 16'sd21020;
+      8'd94:  sin_long_low = 16'sd21208;
+      8'd95:  sin_long_low = 16'sd21395;
+      8'd96:  sin_long_low = 16'sd21580;
+      8'd97:  sin_long_low = 16'sd21764;
+      8'd98:  sin_long_low = 16'sd21947;
+      8'd99:  sin_long_low = 16'sd22128;
+      8'd100: sin_long_low = 16'sd22309;
+      8'd101: sin_long_low = 16'sd22488;
+      8'd102: sin_long_low = 16'sd22666;
+      8'd103: sin_long_low = 16'sd22842;
+      8'd104: sin_long_low = 16'sd23017;
+      8'd105: sin_long_low = 16'sd23191;
+      8'd106: sin_long_low = 16'sd23364;
+      8'd107: sin_long_low = 16'sd23536;
+      8'd108: sin_long_low = 16'sd23706;
+      8'd109: sin_long_low = 16'sd23874;
+      8'd110: sin_long_low = 16'sd24042;
+      8'd111: sin_long_low = 16'sd24208;
+      8'd112: sin_long_low = 16'sd24373;
+      8'd113: sin_long_low = 16'sd24536;
+      8'd114: sin_long_low = 16'sd24698;
+      8'd115: sin_long_low = 16'sd24858;
+      8'd116: sin_long_low = 16'sd25018;
+      8'd117: sin_long_low = 16'sd25175;
+      8'd118: sin_long_low = 16'sd25332;
+      8'd119: sin_long_low = 16'sd25487;
+      8'd120: sin_long_low = 16'sd25640;
+      8'd121: sin_long_low = 16'sd25792;
+      8'd122: sin_long_low = 16'sd25943;
+      8'd123: sin_long_low = 16'sd26092;
+      8'd124: sin_long_low = 16'sd26240;
+      8'd125: sin_long_low = 16'sd26386;
+      8'd126: sin_long_low = 16'sd26531;
+      8'd127: sin_long_low = 16'sd26674;
+      8'd128: sin_long_low = 16'sd26816;
+      8'd129: sin_long_low = 16'sd26956;
+      8'd130: sin_long_low = 16'sd27095;
+      8'd131: sin_long_low = 16'sd27232;
+      8'd132: sin_long_low = 16'sd27368;
+      8'd133: sin_long_low = 16'sd27502;
+      8'd134: sin_long_low = 16'sd27634;
+      8'd135: sin_long_low = 16'sd27766;
+      8'd136: sin_long_low = 16'sd27895;
+      8'd137: sin_long_low = 16'sd28023;
+      8'd138: sin_long_low = 16'sd28149;
+      8'd139: sin_long_low = 16'sd28274;
+      8'd140: sin_long_low = 16'sd28397;
+      8'd141: sin_long_low = 16'sd28519;
+      8'd142: sin_long_low = 16'sd28639;
+      8'd143: sin_long_low = 16'sd28758;
+      8'd144: sin_long_low = 16'sd28874;
+      8'd145: sin_long_low = 16'sd28990;
+      8'd146: sin_long_low = 16'sd29103;
+      8'd147: sin_long_low = 16'sd29215;
+      8'd148: sin_long_low = 16'sd29325;
+      8'd149: sin_long_low = 16'sd29434;
+      8'd150: sin_long_low = 16'sd29541;
+      8'd151: sin_long_low = 16'sd29646;
+      8'd152: sin_long_low = 16'sd29750;
+      8'd153: sin_long_low = 16'sd29852;
+      8'd154: sin_long_low = 16'sd29952;
+      8'd155: sin_long_low = 16'sd30051;
+      8'd156: sin_long_low = 16'sd30148;
+      8'd157: sin_long_low = 16'sd30243;
+      8'd158: sin_long_low = 16'sd30337;
+      8'd159: sin_long_low = 16'sd30429;
+      8'd160: sin_long_low = 16'sd30519;
+      8'd161: sin_long_low = 16'sd30607;
+      8'd162: sin_long_low = 16'sd30694;
+      8'd163: sin_long_low = 16'sd30779;
+      8'd164: sin_long_low = 16'sd30863;
+      8'd165: sin_long_low = 16'sd30944;
+      8'd166: sin_long_low = 16'sd31024;
+      8'd167: sin_long_low = 16'sd31102;
+      8'd168: sin_long_low = 16'sd31178;
+      8'd169: sin_long_low = 16'sd31253;
+      8'd170: sin_long_low = 16'sd31326;
+      8'd171: sin_long_low = 16'sd31397;
+      8'd172: sin_long_low = 16'sd31466;
+      8'd173: sin_long_low = 16'sd31534;
+      8'd174: sin_long_low = 16'sd31600;
+      8'd175: sin_long_low = 16'sd31664;
+      8'd176: sin_long_low = 16'sd31726;
+      8'd177: sin_long_low = 16'sd31786;
+      8'd178: sin_long_low = 16'sd31845;
+      8'd179: sin_long_low = 16'sd31902;
+      8'd180: sin_long_low = 16'sd31957;
+      8'd181: sin_long_low = 16'sd32010;
+      8'd182: sin_long_low = 16'sd32062;
+      8'd183: sin_long_low = 16'sd32112;
+      8'd184: sin_long_low = 16'sd32160;
+      8'd185: sin_long_low = 16'sd32206;
+      8'd186: sin_long_low = 16'sd32250;
+      8'd187: sin_long_low = 16'sd32293;
+      8'd188: sin_long_low = 16'sd32333;
+      8'd189: sin_long_low = 16'sd32372;
+      8'd190: sin_long_low = 16'sd32409;
+      8'd191: sin_long_low = 16'sd32444;
+      8'd192: sin_long_low = 16'sd32478;
+      8'd193: sin_long_low = 16'sd32510;
+      8'd194: sin_long_low = 16'sd32539;
+      8'd195: sin_long_low = 16'sd32567;
+      8'd196: sin_long_low = 16'sd32593;
+      8'd197: sin_long_low = 16'sd32618;
+      8'd198: sin_long_low = 16'sd32640;
+      8'd199: sin_long_low = 16'sd32661;
+      8'd200: sin_long_low = 16'sd32680;
+      8'd201: sin_long_low = 16'sd32697;
+      8'd202: sin_long_low = 16'sd32712;
+      8'd203: sin_long_low = 16'sd32725;
+      8'd204: sin_long_low = 16'sd32737;
+      8'd205: sin_long_low = 16'sd32746;
+      8'd206: sin_long_low = 16'sd32754;
+      8'd207: sin_long_low = 16'sd32760;
+      8'd208: sin_long_low = 16'sd32764;
+      8'd209: sin_long_low = 16'sd32766;
+      8'd210: sin_long_low = 16'sd32767;
+      8'd211: sin_long_low = 16'sd32766;
+      8'd212: sin_long_low = 16'sd32762;
+      8'd213: sin_long_low = 16'sd32757;
+      8'd214: sin_long_low = 16'sd32750;
+      8'd215: sin_long_low = 16'sd32742;
+      8'd216: sin_long_low = 16'sd32731;
+      8'd217: sin_long_low = 16'sd32719;
+      8'd218: sin_long_low = 16'sd32704;
+      8'd219: sin_long_low = 16'sd32688;
+      8'd220: sin_long_low = 16'sd32671;
+      8'd221: sin_long_low = 16'sd32651;
+      8'd222: sin_long_low = 16'sd32629;
+      8'd223: sin_long_low = 16'sd32606;
+      8'd224: sin_long_low = 16'sd32581;
+      8'd225: sin_long_low = 16'sd32554;
+      8'd226: sin_long_low = 16'sd32525;
+      8'd227: sin_long_low = 16'sd32494;
+      8'd228: sin_long_low = 16'sd32461;
+      8'd229: sin_long_low = 16'sd32427;
+      8'd230: sin_long_low = 16'sd32391;
+      8'd231: sin_long_low = 16'sd32353;
+      8'd232: sin_long_low = 16'sd32313;
+      8'd233: sin_long_low = 16'sd32272;
+      8'd234: sin_long_low = 16'sd32228;
+      8'd235: sin_long_low = 16'sd32183;
+      8'd236: sin_long_low = 16'sd32136;
+      8'd237: sin_long_low = 16'sd32087;
+      8'd238: sin_long_low = 16'sd32036;
+      8'd239: sin_long_low = 16'sd31984;
+      8'd240: sin_long_low = 16'sd31930;
+      8'd241: sin_long_low = 16'sd31874;
+      8'd242: sin_long_low = 16'sd31816;
+      8'd243: sin_long_low = 16'sd31756;
+      8'd244: sin_long_low = 16'sd31695;
+      8'd245: sin_long_low = 16'sd31632;
+      8'd246: sin_long_low = 16'sd31567;
+      8'd247: sin_long_low = 16'sd31500;
+      8'd248: sin_long_low = 16'sd31432;
+      8'd249: sin_long_low = 16'sd31362;
+      8'd250: sin_long_low = 16'sd31290;
+      8'd251: sin_long_low = 16'sd31216;
+      8'd252: sin_long_low = 16'sd31140;
+      8'd253: sin_long_low = 16'sd31063;
+      8'd254: sin_long_low = 16'sd30984;
+      8'd255: sin_long_low = 16'sd30904;
+    endcase
+  end
+
+  always_comb begin
+    cos_long_high = '0;
+    unique case (address)
+      8'd0: cos_long_high = -16'sd11124;
+      8'd1: cos_long_high = -16'sd11354;
+      8'd2: cos_long_high = -16'sd11584;
+      8'd3: cos_long_high = -16'sd11813;
+      8'd4: cos_long_high = -16'sd12042;
+      8'd5: cos_long_high = -16'sd12270;
+      8'd6: cos_long_high = -16'sd12497;
+      8'd7: cos_long_high = -16'sd12723;
+      8'd8: cos_long_high = -16'sd12949;
+      8'd9: cos_long_high = -16'sd13174;
+      8'd10: cos_long_high = -16'sd13398;
+      8'd11: cos_long_high = -16'sd13622;
+      8'd12: cos_long_high = -16'sd13845;
+      8'd13: cos_long_high = -16'sd14067;
+      8'd14: cos_long_high = -16'sd14288;
+      8'd15: cos_long_high = -16'sd14509;
+      8'd16: cos_long_high = -16'sd14728;
+      8'd17: cos_long_high = -16'sd14947;
+      8'd18: cos_long_high = -16'sd15165;
+      8'd19: cos_long_high = -16'sd15382;
+      8'd20: cos_long_high = -16'sd15598;
+      8'd21: cos_long_high = -16'sd15814;
+      8'd22: cos_long_high = -16'sd16028;
+      8'd23: cos_long_high = -16'sd16242;
+      8'd24: cos_long_high = -16'sd16454;
+      8'd25: cos_long_high = -16'sd16666;
+      8'd26: cos_long_high = -16'sd16877;
+      8'd27: cos_long_high = -16'sd17087;
+      8'd28: cos_long_high = -16'sd17296;
+      8'd29: cos_long_high = -16'sd17504;
+      8'd30: cos_long_high = -16'sd17710;
+      8'd31: cos_long_high = -16'sd17916;
+      8'd32: cos_long_high = -16'sd18121;
+      8'd33: cos_long_high = -16'sd18325;
+      8'd34: cos_long_high = -16'sd18528;
+      8'd35: cos_long_high = -16'sd18730;
+      8'd36: cos_long_high = -16'sd18931;
+      8'd37: cos_long_high = -16'sd19131;
+      8'd38: cos_long_high = -16'sd19329;
+      8'd39: cos_long_high = -16'sd19527;
+      8'd40: cos_long_high = -16'sd19723;
+      8'd41: cos_long_high = -16'sd19919;
+      8'd42: cos_long_high = -16'sd20113;
+      8'd43: cos_long_high = -16'sd20306;
+      8'd44: cos_long_high = -16'sd20498;
+      8'd45: cos_long_high = -16'sd20689;
+      8'd46: cos_long_high = -16'sd20879;
+      8'd47: cos_long_high = -16'sd21067;
+      8'd48: cos_long_high = -16'sd21255;
+      8'd49: cos_long_high = -16'sd21441;
+      8'd50: cos_long_high = -16'sd21626;
+      8'd51: cos_long_high = -16'sd21810;
+      8'd52: cos_long_high = -16'sd21992;
+      8'd53: cos_long_high = -16'sd22173;
+      8'd54: cos_long_high = -16'sd22354;
+      8'd55: cos_long_high = -16'sd22532;
+      8'd56: cos_long_high = -16'sd22710;
+      8'd57: cos_long_high = -16'sd22886;
+      8'd58: cos_long_high = -16'sd23061;
+      8'd59: cos_long_high = -16'sd23235;
+      8'd60: cos_long_high = -16'sd23407;
+      8'd61: cos_long_high = -16'sd23578;
+      8'd62: cos_long_high = -16'sd23748;
+      8'd63: cos_long_high = -16'sd23916;
+      8'd64: cos_long_high = -16'sd24083;
+      8'd65: cos_long_high = -16'sd24249;
+      8'd66: cos_long_high = -16'sd24413;
+      8'd67: cos_long_high = -16'sd24576;
+      8'd68: cos_long_high = -16'sd24738;
+      8'd69: cos_long_high = -16'sd24898;
+      8'd70: cos_long_high = -16'sd25057;
+      8'd71: cos_long_high = -16'sd25215;
+      8'd72: cos_long_high = -16'sd25371;
+      8'd73: cos_long_high = -16'sd25525;
+      8'd74: cos_long_high = -16'sd25678;
+      8'd75: cos_long_high = -16'sd25830;
+      8'd76: cos_long_high = -16'sd25980;
+      8'd77: cos_long_high = -16'sd26129;
+      8'd78: cos_long_high = -16'sd26276;
+      8'd79: cos_long_high = -16'sd26422;
+      8'd80: cos_long_high = -16'sd26567;
+      8'd81: cos_long_high = -16'sd26710;
+      8'd82: cos_long_high = -16'sd26851;
+      8'd83: cos_long_high = -16'sd26991;
+      8'd84: cos_long_high = -16'sd27129;
+      8'd85: cos_long_high = -16'sd27266;
+      8'd86: cos_long_high = -16'sd27401;
+      8'd87: cos_long_high = -16'sd27535;
+      8'd88: cos_long_high = -16'sd27667;
+      8'd89: cos_long_high = -16'sd27798;
+      8'd90: cos_long_high = -16'sd27927;
+      8'd91: cos_long_high = -16'sd28055;
+      8'd92: cos_long_high = -16'sd28181;
+      8'd93: cos_long_high = -16'sd28305;
+      8'd94: cos_long_high = -16'sd28428;
+      8'd95: cos_long_high = -16'sd28549;
+      8'd96: cos_long_high = -16'sd28669;
+      8'd97: cos_long_high = -16'sd28787;
+      8'd98: cos_long_high = -16'sd28903;
+      8'd99: cos_long_high = -16'sd29018;
+      8'd100: cos_long_high = -16'sd29131;
+      8'd101: cos_long_high = -16'sd29243;
+      8'd102: cos_long_high = -16'sd29353;
+      8'd103: cos_long_high = -16'sd29461;
+      8'd104: cos_long_high = -16'sd29568;
+      8'd105: cos_long_high = -16'sd29672;
+      8'd106: cos_long_high = -16'sd29776;
+      8'd107: cos_long_high = -16'sd29877;
+      8'd108: cos_long_high = -16'sd29977;
+      8'd109: cos_long_high = -16'sd30075;
+      8'd110: cos_long_high = -16'sd30172;
+      8'd111: cos_long_high = -16'sd30267;
+      8'd112: cos_long_high = -16'sd30360;
+      8'd113: cos_long_high = -16'sd30452;
+      8'd114: cos_long_high = -16'sd30541;
+      8'd115: cos_long_high = -16'sd30629;
+      8'd116: cos_long_high = -16'sd30716;
+      8'd117: cos_long_high = -16'sd30800;
+      8'd118: cos_long_high = -16'sd30883;
+      8'd119: cos_long_high = -16'sd30964;
+      8'd120: cos_long_high = -16'sd31044;
+      8'd121: cos_long_high = -16'sd31121;
+      8'd122: cos_long_high = -16'sd31197;
+      8'd123: cos_long_high = -16'sd31271;
+      8'd124: cos_long_high = -16'sd31344;
+      8'd125: cos_long_high = -16'sd31414;
+      8'd126: cos_long_high = -16'sd31483;
+      8'd127: cos_long_high = -16'sd31550;
+      8'd128: cos_long_high = -16'sd31616;
+      8'd129: cos_long_high = -16'sd31679;
+      8'd130: cos_long_high = -16'sd31741;
+      8'd131: cos_long_high = -16'sd31801;
+      8'd132: cos_long_high = -16'sd31859;
+      8'd133: cos_long_high = -16'sd31916;
+      8'd134: cos_long_high = -16'sd31971;
+      8'd135: cos_long_high = -16'sd32023;
+      8'd136: cos_long_high = -16'sd32075;
+      8'd137: cos_long_high = -16'sd32124;
+      8'd138: cos_long_high = -16'sd32171;
+      8'd139: cos_long_high = -16'sd32217;
+      8'd140: cos_long_high = -16'sd32261;
+      8'd141: cos_long_high = -16'sd32303;
+      8'd142: cos_long_high = -16'sd32343;
+      8'd143: cos_long_high = -16'sd32382;
+      8'd144: cos_long_high = -16'sd32418;
+      8'd145: cos_long_high = -16'sd32453;
+      8'd146: cos_long_high = -16'sd32486;
+      8'd147: cos_long_high = -16'sd32517;
+      8'd148: cos_long_high = -16'sd32546;
+      8'd149: cos_long_high = -16'sd32574;
+      8'd150: cos_long_high = -16'sd32600;
+      8'd151: cos_long_high = -16'sd32624;
+      8'd152: cos_long_high = -16'sd32646;
+      8'd153: cos_long_high = -16'sd32666;
+      8'd154: cos_long_high = -16'sd32684;
+      8'd155: cos_long_high = -16'sd32701;
+      8'd156: cos_long_high = -16'sd32715;
+      8'd157: cos_long_high = -16'sd32728;
+      8'd158: cos_long_high = -16'sd32739;
+      8'd159: cos_long_high = -16'sd32748;
+      8'd160: cos_long_high = -16'sd32756;
+      8'd161: cos_long_high = -16'sd32761;
+      8'd162: cos_long_high = -16'sd32765;
+      8'd163: cos_long_high = -16'sd32767;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    sin_long_high = '0;
+    unique case (address)
+      8'd0: sin_long_high = 16'sd30821;
+      8'd1: sin_long_high = 16'sd30737;
+      8'd2: sin_long_high = 16'sd30651;
+      8'd3: sin_long_high = 16'sd30563;
+      8'd4: sin_long_high = 16'sd30474;
+      8'd5: sin_long_high = 16'sd30383;
+      8'd6: sin_long_high = 16'sd30290;
+      8'd7: sin_long_high = 16'sd30196;
+      8'd8: sin_long_high = 16'sd30100;
+      8'd9: sin_long_high = 16'sd30002;
+      8'd10: sin_long_high = 16'sd29902;
+      8'd11: sin_long_high = 16'sd29801;
+      8'd12: sin_long_high = 16'sd29698;
+      8'd13: sin_long_high = 16'sd29594;
+      8'd14: sin_long_high = 16'sd29488;
+      8'd15: sin_long_high = 16'sd29380;
+      8'd16: sin_long_high = 16'sd29270;
+      8'd17: sin_long_high = 16'sd29159;
+      8'd18: sin_long_high = 16'sd29047;
+      8'd19: sin_long_high = 16'sd28932;
+      8'd20: sin_long_high = 16'sd28816;
+      8'd21: sin_long_high = 16'sd28699;
+      8'd22: sin_long_high = 16'sd28579;
+      8'd23: sin_long_high = 16'sd28458;
+      8'd24: sin_long_high = 16'sd28336;
+      8'd25: sin_long_high = 16'sd28212;
+      8'd26: sin_long_high = 16'sd28086;
+      8'd27: sin_long_high = 16'sd27959;
+      8'd28: sin_long_high = 16'sd27831;
+      8'd29: sin_long_high = 16'sd27700;
+      8'd30: sin_long_high = 16'sd27568;
+      8'd31: sin_long_high = 16'sd27435;
+      8'd32: sin_long_high = 16'sd27300;
+      8'd33: sin_long_high = 16'sd27164;
+      8'd34: sin_long_high = 16'sd27026;
+      8'd35: sin_long_high = 16'sd26886;
+      8'd36: sin_long_high = 16'sd26745;
+      8'd37: sin_long_high = 16'sd26602;
+      8'd38: sin_long_high = 16'sd26458;
+      8'd39: sin_long_high = 16'sd26313;
+      8'd40: sin_long_high = 16'sd26166;
+      8'd41: sin_long_high = 16'sd26018;
+      8'd42: sin_long_high = 16'sd25868;
+      8'd43: sin_long_high = 16'sd25716;
+      8'd44: sin_long_high = 16'sd25564;
+      8'd45: sin_long_high = 16'sd25409;
+      8'd46: sin_long_high = 16'sd25254;
+      8'd47: sin_long_high = 16'sd25097;
+      8'd48: sin_long_high = 16'sd24938;
+      8'd49: sin_long_high = 16'sd24778;
+      8'd50: sin_long_high = 16'sd24617;
+      8'd51: sin_long_high = 16'sd24454;
+      8'd52: sin_long_high = 16'sd24290;
+      8'd53: sin_long_high = 16'sd24125;
+      8'd54: sin_long_high = 16'sd23958;
+      8'd55: sin_long_high = 16'sd23790;
+      8'd56: sin_long_high = 16'sd23621;
+      8'd57: sin_long_high = 16'sd23450;
+      8'd58: sin_long_high = 16'sd23278;
+      8'd59: sin_long_high = 16'sd23105;
+      8'd60: sin_long_high = 16'sd22930;
+      8'd61: sin_long_high = 16'sd22754;
+      8'd62: sin_long_high = 16'sd22577;
+      8'd63: sin_long_high = 16'sd22398;
+      8'd64: sin_long_high = 16'sd22219;
+      8'd65: sin_long_high = 16'sd22038;
+      8'd66: sin_long_high = 16'sd21855;
+      8'd67: sin_long_high = 16'sd21672;
+      8'd68: sin_long_high = 16'sd21487;
+      8'd69: sin_long_high = 16'sd21301;
+      8'd70: sin_long_high = 16'sd21114;
+      8'd71: sin_long_high = 16'sd20926;
+      8'd72: sin_long_high = 16'sd20737;
+      8'd73: sin_long_high = 16'sd20546;
+      8'd74: sin_long_high = 16'sd20354;
+      8'd75: sin_long_high = 16'sd20162;
+      8'd76: sin_long_high = 16'sd19968;
+      8'd77: sin_long_high = 16'sd19772;
+      8'd78: sin_long_high = 16'sd19576;
+      8'd79: sin_long_high = 16'sd19379;
+      8'd80: sin_long_high = 16'sd19180;
+      8'd81: sin_long_high = 16'sd18981;
+      8'd82: sin_long_high = 16'sd18780;
+      8'd83: sin_long_high = 16'sd18579;
+      8'd84: sin_long_high = 16'sd18376;
+      8'd85: sin_long_high = 16'sd18172;
+      8'd86: sin_long_high = 16'sd17968;
+      8'd87: sin_long_high = 16'sd17762;
+      8'd88: sin_long_high = 16'sd17555;
+      8'd89: sin_long_high = 16'sd17348;
+      8'd90: sin_long_high = 16'sd17139;
+      8'd91: sin_long_high = 16'sd16929;
+      8'd92: sin_long_high = 16'sd16719;
+      8'd93: sin_long_high = 16'sd16507;
+      8'd94: sin_long_high = 16'sd16295;
+      8'd95: sin_long_high = 16'sd16082;
+      8'd96: sin_long_high = 16'sd15867;
+      8'd97: sin_long_high = 16'sd15652;
+      8'd98: sin_long_high = 16'sd15436;
+      8'd99: sin_long_high = 16'sd15219;
+      8'd100: sin_long_high = 16'sd15001;
+      8'd101: sin_long_high = 16'sd14783;
+      8'd102: sin_long_high = 16'sd14563;
+      8'd103: sin_long_high = 16'sd14343;
+      8'd104: sin_long_high = 16'sd14122;
+      8'd105: sin_long_high = 16'sd13900;
+      8'd106: sin_long_high = 16'sd13678;
+      8'd107: sin_long_high = 16'sd13454;
+      8'd108: sin_long_high = 16'sd13230;
+      8'd109: sin_long_high = 16'sd13005;
+      8'd110: sin_long_high = 16'sd12780;
+      8'd111: sin_long_high = 16'sd12554;
+      8'd112: sin_long_high = 16'sd12327;
+      8'd113: sin_long_high = 16'sd12099;
+      8'd114: sin_long_high = 16'sd11870;
+      8'd115: sin_long_high = 16'sd11641;
+      8'd116: sin_long_high = 16'sd11412;
+      8'd117: sin_long_high = 16'sd11181;
+      8'd118: sin_long_high = 16'sd10950;
+      8'd119: sin_long_high = 16'sd10719;
+      8'd120: sin_long_high = 16'sd10487;
+      8'd121: sin_long_high = 16'sd10254;
+      8'd122: sin_long_high = 16'sd10020;
+      8'd123: sin_long_high = 16'sd9787;
+      8'd124: sin_long_high = 16'sd9552;
+      8'd125: sin_long_high = 16'sd9317;
+      8'd126: sin_long_high = 16'sd9082;
+      8'd127: sin_long_high = 16'sd8846;
+      8'd128: sin_long_high = 16'sd8609;
+      8'd129: sin_long_high = 16'sd8372;
+      8'd130: sin_long_high = 16'sd8135;
+      8'd131: sin_long_high = 16'sd7897;
+      8'd132: sin_long_high = 16'sd7658;
+      8'd133: sin_long_high = 16'sd7419;
+      8'd134: sin_long_high = 16'sd7180;
+      8'd135: sin_long_high = 16'sd6941;
+      8'd136: sin_long_high = 16'sd6701;
+      8'd137: sin_long_high = 16'sd6460;
+      8'd138: sin_long_high = 16'sd6219;
+      8'd139: sin_long_high = 16'sd5978;
+      8'd140: sin_long_high = 16'sd5737;
+      8'd141: sin_long_high = 16'sd5495;
+      8'd142: sin_long_high = 16'sd5253;
+      8'd143: sin_long_high = 16'sd5011;
+      8'd144: sin_long_high = 16'sd4768;
+      8'd145: sin_long_high = 16'sd4525;
+      8'd146: sin_long_high = 16'sd4282;
+      8'd147: sin_long_high = 16'sd4039;
+      8'd148: sin_long_high = 16'sd3795;
+      8'd149: sin_long_high = 16'sd3551;
+      8'd150: sin_long_high = 16'sd3307;
+      8'd151: sin_long_high = 16'sd3063;
+      8'd152: sin_long_high = 16'sd2818;
+      8'd153: sin_long_high = 16'sd2574;
+      8'd154: sin_long_high = 16'sd2329;
+      8'd155: sin_long_high = 16'sd2084;
+      8'd156: sin_long_high = 16'sd1839;
+      8'd157: sin_long_high = 16'sd1594;
+      8'd158: sin_long_high = 16'sd1349;
+      8'd159: sin_long_high = 16'sd1104;
+      8'd160: sin_long_high = 16'sd859;
+      8'd161: sin_long_high = 16'sd613;
+      8'd162: sin_long_high = 16'sd368;
+      8'd163: sin_long_high = 16'sd123;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    cos_short = '0;
+    unique case (address)
+      8'd0: cos_short = 16'sd32767;
+      8'd1: cos_short = 16'sd32734;
+      8'd2: cos_short = 16'sd32633;
+      8'd3: cos_short = 16'sd32466;
+      8'd4: cos_short = 16'sd32233;
+      8'd5: cos_short = 16'sd31934;
+      8'd6: cos_short = 16'sd31569;
+      8'd7: cos_short = 16'sd31140;
+      8'd8: cos_short = 16'sd30648;
+      8'd9: cos_short = 16'sd30093;
+      8'd10: cos_short = 16'sd29476;
+      8'd11: cos_short = 16'sd28799;
+      8'd12: cos_short = 16'sd28063;
+      8'd13: cos_short = 16'sd27270;
+      8'd14: cos_short = 16'sd26422;
+      8'd15: cos_short = 16'sd25519;
+      8'd16: cos_short = 16'sd24564;
+      8'd17: cos_short = 16'sd23559;
+      8'd18: cos_short = 16'sd22506;
+      8'd19: cos_short = 16'sd21407;
+      8'd20: cos_short = 16'sd20264;
+      8'd21: cos_short = 16'sd19080;
+      8'd22: cos_short = 16'sd17857;
+      8'd23: cos_short = 16'sd16597;
+      8'd24: cos_short = 16'sd15303;
+      8'd25: cos_short = 16'sd13978;
+      8'd26: cos_short = 16'sd12625;
+      8'd27: cos_short = 16'sd11246;
+      8'd28: cos_short = 16'sd9843;
+      8'd29: cos_short = 16'sd8421;
+      8'd30: cos_short = 16'sd6982;
+      8'd31: cos_short = 16'sd5528;
+      8'd32: cos_short = 16'sd4063;
+      8'd33: cos_short = 16'sd2589;
+      8'd34: cos_short = 16'sd1111;
+      8'd35: cos_short = -16'sd370;
+      8'd36: cos_short = -16'sd1850;
+      8'd37: cos_short = -16'sd3327;
+      8'd38: cos_short = -16'sd4796;
+      8'd39: cos_short = -16'sd6256;
+      8'd40: cos_short = -16'sd7703;
+      8'd41: cos_short = -16'sd9135;
+      8'd42: cos_short = -16'sd10547;
+      8'd43: cos_short = -16'sd11938;
+      8'd44: cos_short = -16'sd13305;
+      8'd45: cos_short = -16'sd14644;
+      8'd46: cos_short = -16'sd15954;
+      8'd47: cos_short = -16'sd17231;
+      8'd48: cos_short = -16'sd18473;
+      8'd49: cos_short = -16'sd19677;
+      8'd50: cos_short = -16'sd20841;
+      8'd51: cos_short = -16'sd21962;
+      8'd52: cos_short = -16'sd23038;
+      8'd53: cos_short = -16'sd24068;
+      8'd54: cos_short = -16'sd25048;
+      8'd55: cos_short = -16'sd25977;
+      8'd56: cos_short = -16'sd26853;
+      8'd57: cos_short = -16'sd27674;
+      8'd58: cos_short = -16'sd28439;
+      8'd59: cos_short = -16'sd29145;
+      8'd60: cos_short = -16'sd29792;
+      8'd61: cos_short = -16'sd30378;
+      8'd62: cos_short = -16'sd30902;
+      8'd63: cos_short = -16'sd31363;
+      8'd64: cos_short = -16'sd31760;
+      8'd65: cos_short = -16'sd32091;
+      8'd66: cos_short = -16'sd32358;
+      8'd67: cos_short = -16'sd32558;
+      8'd68: cos_short = -16'sd32692;
+      8'd69: cos_short = -16'sd32759;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    sin_short = '0;
+    unique case (address)
+      8'd0: sin_short = 16'sd0;
+      8'd1: sin_short = 16'sd1481;
+      8'd2: sin_short = 16'sd2958;
+      8'd3: sin_short = 16'sd4430;
+      8'd4: sin_short = 16'sd5892;
+      8'd5: sin_short = 16'sd7343;
+      8'd6: sin_short = 16'sd8778;
+      8'd7: sin_short = 16'sd10196;
+      8'd8: sin_short = 16'sd11593;
+      8'd9: sin_short = 16'sd12966;
+      8'd10: sin_short = 16'sd14312;
+      8'd11: sin_short = 16'sd15630;
+      8'd12: sin_short = 16'sd16915;
+      8'd13: sin_short = 16'sd18166;
+      8'd14: sin_short = 16'sd19380;
+      8'd15: sin_short = 16'sd20554;
+      8'd16: sin_short = 16'sd21686;
+      8'd17: sin_short = 16'sd22774;
+      8'd18: sin_short = 16'sd23815;
+      8'd19: sin_short = 16'sd24808;
+      8'd20: sin_short = 16'sd25750;
+      8'd21: sin_short = 16'sd26639;
+      8'd22: sin_short = 16'sd27474;
+      8'd23: sin_short = 16'sd28253;
+      8'd24: sin_short = 16'sd28974;
+      8'd25: sin_short = 16'sd29636;
+      8'd26: sin_short = 16'sd30237;
+      8'd27: sin_short = 16'sd30777;
+      8'd28: sin_short = 16'sd31254;
+      8'd29: sin_short = 16'sd31666;
+      8'd30: sin_short = 16'sd32015;
+      8'd31: sin_short = 16'sd32297;
+      8'd32: sin_short = 16'sd32514;
+      8'd33: sin_short = 16'sd32665;
+      8'd34: sin_short = 16'sd32748;
+      8'd35: sin_short = 16'sd32765;
+      8'd36: sin_short = 16'sd32715;
+      8'd37: sin_short = 16'sd32598;
+      8'd38: sin_short = 16'sd32414;
+      8'd39: sin_short = 16'sd32164;
+      8'd40: sin_short = 16'sd31849;
+      8'd41: sin_short = 16'sd31468;
+      8'd42: sin_short = 16'sd31023;
+      8'd43: sin_short = 16'sd30515;
+      8'd44: sin_short = 16'sd29944;
+      8'd45: sin_short = 16'sd29312;
+      8'd46: sin_short = 16'sd28621;
+      8'd47: sin_short = 16'sd27871;
+      8'd48: sin_short = 16'sd27063;
+      8'd49: sin_short = 16'sd26201;
+      8'd50: sin_short = 16'sd25285;
+      8'd51: sin_short = 16'sd24318;
+      8'd52: sin_short = 16'sd23300;
+      8'd53: sin_short = 16'sd22235;
+      8'd54: sin_short = 16'sd21125;
+      8'd55: sin_short = 16'sd19972;
+      8'd56: sin_short = 16'sd18778;
+      8'd57: sin_short = 16'sd17545;
+      8'd58: sin_short = 16'sd16276;
+      8'd59: sin_short = 16'sd14975;
+      8'd60: sin_short = 16'sd13643;
+      8'd61: sin_short = 16'sd12282;
+      8'd62: sin_short = 16'sd10897;
+      8'd63: sin_short = 16'sd9490;
+      8'd64: sin_short = 16'sd8063;
+      8'd65: sin_short = 16'sd6619;
+      8'd66: sin_short = 16'sd5162;
+      8'd67: sin_short = 16'sd3695;
+      8'd68: sin_short = 16'sd2220;
+      8'd69: sin_short = 16'sd741;
+      default: ;
+    endcase
+  end
+
+  assign cos_o = long_i ? (high ? cos_long_high : cos_long_low) : cos_short;
+  assign sin_o = long_i ? (high ? sin_long_high : sin_long_low) : sin_short;
 
   `LNT_ASSERT_INIT(PortWidth_A, lnt_prach_pkg::LraW == 10)
 

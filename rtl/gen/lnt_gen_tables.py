@@ -39,6 +39,36 @@ def literal(width, value):
     return f"{width}'sd{value}"
 
 
+# Every ROM is kept within 4,096 bits, the largest memory that synthesis
+# accepts, so cos and sin are separate tables and the long half circle is
+# split at phase 256.
+ZC_SEGMENT = 256
+ZC_ROMS = (
+    ("cos_long_low", 839, 0, 0),
+    ("sin_long_low", 839, 0, 1),
+    ("cos_long_high", 839, ZC_SEGMENT, 0),
+    ("sin_long_high", 839, ZC_SEGMENT, 1),
+    ("cos_short", 139, 0, 0),
+    ("sin_short", 139, 0, 1),
+)
+
+
+def zc_rom(name, length, base, part):
+    count = min((length - 1) // 2 + 1 - base, ZC_SEGMENT)
+    lines = [
+        "  always_comb begin",
+        f"    {name} = '0;",
+        "    unique case (address)",
+    ]
+    for offset in range(count):
+        value = zc_entry(base + offset, length)[part]
+        lines.append(f"      8'd{offset}: {name} = {literal(16, value)};")
+    if count < ZC_SEGMENT:
+        lines.append("      default: ;")
+    lines += ["    endcase", "  end", ""]
+    return lines
+
+
 def write_zc(path):
     lines = [
         RULE,
@@ -55,31 +85,22 @@ def write_zc(path):
         "    output logic signed [15:0]      sin_o",
         ");",
         "",
-        "  // Half circle only, the caller folds phases above (L-1)/2",
-        "  always_comb begin",
-        "    cos_o = '0;",
-        "    sin_o = '0;",
-        "    if (long_i) begin",
-        "      unique case (phase_i)",
+        "  logic [7:0] address;",
+        "  logic high;",
     ]
-    for length, flag in ((839, "long"), (139, "short")):
-        if flag == "short":
-            lines += [
-                "        default: ;",
-                "      endcase",
-                "    end else begin",
-                "      unique case (phase_i)",
-            ]
-        for phi in range((length - 1) // 2 + 1):
-            c, s = zc_entry(phi, length)
-            lines.append(
-                f"        10'd{phi}: begin cos_o = {literal(16, c)}; sin_o = {literal(16, s)}; end"
-            )
+    lines += [f"  logic signed [15:0] {name};" for name, _, _, _ in ZC_ROMS]
     lines += [
-        "        default: ;",
-        "      endcase",
-        "    end",
-        "  end",
+        "",
+        "  // Half circle only, the caller folds phases above (L-1)/2",
+        "  assign address = phase_i[7:0];",
+        "  assign high = |phase_i[9:8];",
+        "",
+    ]
+    for name, length, base, part in ZC_ROMS:
+        lines += zc_rom(name, length, base, part)
+    lines += [
+        "  assign cos_o = long_i ? (high ? cos_long_high : cos_long_low) : cos_short;",
+        "  assign sin_o = long_i ? (high ? sin_long_high : sin_long_low) : sin_short;",
         "",
         "  `LNT_ASSERT_INIT(PortWidth_A, lnt_prach_pkg::LraW == 10)",
         "",

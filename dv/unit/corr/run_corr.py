@@ -6,6 +6,7 @@
 
 import argparse
 import os
+import shlex
 import subprocess
 import sys
 
@@ -32,6 +33,27 @@ IFFT = [
     "rtl/lnt_ifft.sv",
 ]
 
+DEFAULT_BUILD_FLAGS = ("--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
+                       "--x-assign", "unique")
+BUILD_JOBS = 2
+
+
+def verilator_flags():
+    """Flags of the regression when run from it, so coverage builds instrument this unit."""
+    flags = shlex.split(os.environ.get("VERILATOR_BUILD_FLAGS", "")) or list(DEFAULT_BUILD_FLAGS)
+    # Compile with few jobs, the machine is shared with other builds
+    for index, flag in enumerate(flags[:-1]):
+        if flag == "-j":
+            flags[index + 1] = str(BUILD_JOBS)
+    if "-j" not in flags:
+        flags += ["-j", str(BUILD_JOBS)]
+    return flags
+
+
+def run_flags(seed):
+    flags = shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", ""))
+    return flags or [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -49,8 +71,7 @@ def main():
 
     obj = os.path.join(build_dir, "obj")
     build = subprocess.run(
-        ["verilator", "--binary", "--timing", "--assert", "-j", "8", "-Wno-fatal",
-         "--x-initial", "unique", "--x-assign", "unique", f"-GNumStreams={args.streams}",
+        ["verilator"] + verilator_flags() + [f"-GNumStreams={args.streams}",
          f"-GWithIfft={1 if args.with_ifft else 0}",
          "--top-module", "tb_lnt_corr", "-I" + os.path.join(ROOT, "rtl"), "--Mdir", obj,
          "-o", "sim"]
@@ -61,8 +82,8 @@ def main():
         print(build.stderr)
         print(f"FAIL {args.name}")
         sys.exit(1)
-    run = subprocess.run([os.path.join(obj, "sim"), f"+verilator+seed+{args.seed}",
-                          "+verilator+rand+reset+2"], capture_output=True, text=True)
+    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed), capture_output=True,
+                         text=True)
     print(run.stdout.strip())
     if run.returncode != 0 or f"PASS tb_lnt_corr streams={args.streams}" not in run.stdout:
         print(run.stderr.strip())
