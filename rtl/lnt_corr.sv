@@ -17,6 +17,7 @@ module lnt_corr #(
     input logic flush_i,
     output logic busy_o,
     output logic done_o,
+    output logic read_done_o,
     output lnt_prach_pkg::buf_req_t buf_req_o[NumStreams],
     input lnt_prach_pkg::buf_word_t buf_rdata_i[NumStreams],
     output logic [lnt_prach_pkg::RowW-1:0] rexp_row_o[Lanes],
@@ -97,6 +98,9 @@ module lnt_corr #(
   corr_state_e                  state_q;
   logic                         busy_q;
   logic                         done_q;
+  logic                         read_done_q;
+  logic                         last_access;
+  logic                         rexp_next;
   logic                         en;
   logic        [     BeatW-1:0] beat_q;
   slot_t                        cur_slot_q;
@@ -109,6 +113,7 @@ module lnt_corr #(
   logic                         advance;
   logic                         read_cur;
   logic                         read_next;
+  logic                         slot_next;
   logic                         read_issue;
   logic        [ BankAddrW-1:0] read_addr;
   logic        [   StreamW-1:0] read_bank;
@@ -145,6 +150,8 @@ module lnt_corr #(
   mant_beat_t                   aligned;
   mant_beat_t                   s3_aligned_q;
   cplx16_t     [   Samples-1:0] reference;
+  logic                         product_issue;
+  logic                         operand_issue;
   products_t                    s4_prod_q        [Lanes] [Samples];
   xf_beat_t                     result;
   xf_beat_t                     out_data;
@@ -318,6 +325,20 @@ module lnt_corr #(
   assign busy_o = busy_q;
   assign done_o = done_q;
 
+  // The row exponents are read with every beat of a slot, so the last access
+  // to the half is the last beat of the last slot, after the last word read
+  assign last_access = en && slot_end && cur_info_q.last_of_occasion && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_q <= 1'b0;
+    end else begin
+      read_done_q <= last_access;
+    end
+  end
+
+  assign read_done_o = read_done_q;
+
   // --------------------------------------------------------------------------
   // Buffer reads
   // --------------------------------------------------------------------------
@@ -327,7 +348,10 @@ module lnt_corr #(
   assign more_words = (beat_q + BeatW'(1) <= last_read);
   assign read_cur = en &&
       (((state_q == CORR_RUN) && !slot_end && more_words) || (state_q == CORR_PRIME));
-  assign read_next = en && advance && (state_d == CORR_RUN);
+  // Reads do not look at the flush, because the half is not written before
+  // the cycle after a flush. This keeps the flush input off the read port.
+  assign slot_next = slot_end && !cur_info_q.last_of_occasion;
+  assign read_next = en && slot_next && !(next_info_q.new_root && !gen_prepared);
   assign read_issue = read_cur || read_next;
   assign read_addr  = read_next ? next_info_q.base :
       (state_q == CORR_PRIME) ? cur_info_q.base : cur_info_q.base + BankAddrW'(beat_q + BeatW'(1));
@@ -357,8 +381,12 @@ module lnt_corr #(
     end
   end
 
+  // The row exponent read is registered in the buffer, so the row of the
+  // next slot is asked for in the last beat of the current one
+  assign rexp_next = en && slot_end;
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_rexp
-    assign rexp_row_o[lane] = cur_info_q.exp_row + RowW'(lane);
+    assign rexp_row_o[lane] = (rexp_next ? next_info_q.exp_row : cur_info_q.exp_row) + RowW'(lane);
   end
 
   // --------------------------------------------------------------------------
@@ -367,7 +395,8 @@ module lnt_corr #(
 
   // Root r + 1 is fetched as soon as root r was taken, so its inverse search
   // runs under the transforms of root r
-  assign root_re_o    = busy_q && !flush_i && gen_root_ready && !fetch_wait_q &&
+  // A root read in a flush cycle is dropped, since the fetch restarts
+  assign root_re_o    = busy_q && gen_root_ready && !fetch_wait_q &&
       (fetch_index_q < roots_q) && (state_q != CORR_IDLE);
   assign root_slot_o = root_slot_q;
   assign root_index_o = fetch_index_q[5:0];
@@ -401,6 +430,7 @@ module lnt_corr #(
       .step_i      (en),
       .restart_i   (gen_restart),
       .take_i      (cur_info_q.new_root),
+      .sample_en_i (s2_ctl_q.valid),
       .sample_o    (gen_sample)
   );
 
@@ -506,12 +536,11 @@ module lnt_corr #(
   // Stage 3 and 4: product with the conjugate reference
   // --------------------------------------------------------------------------
 
-  // Reference operands are held at zero on empty beats
-  always_comb begin
-    for (int pos = 0; pos < Samples; pos++) begin
-      reference[pos] = s3_ctl_q.valid ? gen_sample[pos] : '0;
-    end
-  end
+  // Operand isolation. Both operand registers load only for a beat that
+  // enters stage 3, and the product register only for a beat in stage 3.
+  assign operand_issue = en && s2_ctl_q.valid;
+  assign product_issue = en && s3_ctl_q.valid;
+  assign reference = gen_sample;
 
   function automatic logic signed [XfW-1:0] round_sat(logic signed [SumW-1:0] value);
     logic signed [SumW-1:0] rounded;
@@ -527,9 +556,19 @@ module lnt_corr #(
 
   always_ff @(posedge clk_i) begin
     if (en) begin
-      s2_mant_q    <= pick_mant;
-      s2_exp_q     <= pick_exp;
+      s2_mant_q <= pick_mant;
+      s2_exp_q  <= pick_exp;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (operand_issue) begin
       s3_aligned_q <= aligned;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (product_issue) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int pos = 0; pos < Samples; pos++) begin
           s4_prod_q[lane][pos].rr <= s3_aligned_q[lane][pos].i * reference[pos].re;
@@ -540,6 +579,8 @@ module lnt_corr #(
       end
     end
   end
+
+  `LNT_ASSERT(OperandsHeld_A, !operand_issue |=> $stable(s3_aligned_q) && $stable(reference))
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -621,6 +662,8 @@ module lnt_corr #(
   `LNT_ASSERT(RowExponentCovers_A, s2_ctl_q.valid |-> s2_exp_q[0][0] <= s2_ctl_q.meta.exp_lane0)
   `LNT_ASSERT(TakePrepared_A, en && gen_restart && cur_info_q.new_root |-> gen_prepared)
   `LNT_ASSERT(ReadInRange_A, read_issue |-> 32'(read_addr) < BankDepth)
+  `LNT_ASSERT(ReadDoneOnce_A, read_done_q |-> state_q == CORR_DRAIN || state_q == CORR_IDLE)
   `LNT_COVER(RootWait_C, state_q == CORR_WAIT && cur_slot_q.root != '0)
+  `LNT_COVER(LongOneStream_C, start_i && ctx_i.cfg.lra == LRA_839 && ctx_i.cfg.streams_log2 == '0)
 
 endmodule

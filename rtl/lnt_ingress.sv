@@ -63,22 +63,52 @@ module lnt_ingress
     StDiscard = 3'd4
   } state_e;
 
-  // Stream and queue view
-  axis_user_t                  bus_user;
-  logic                        bus_tag_eq;
-  logic                        accept;
-  logic       [ QueueIdxW-1:0] head_idx;
-  logic                        head_valid;
-  logic                        head_abort;
-  logic                        head_match;
-  logic                        later_match;
-  logic       [   QueueIdxW:0] waiting_count;
-  logic       [QueueDepth-1:0] waiting;
-  logic       [QueueDepth-1:0] tag_hit;
-  logic       [      TagW-1:0] head_tag;
-  logic                        can_emit;
-  logic                        half_avail;
-  logic                        half_pick;
+  // Input slice
+  logic accept;
+  logic pop;
+  logic beat_valid_d, beat_valid_q;
+  logic skid_valid_d, skid_valid_q;
+  logic       [AxisDataW-1:0] beat_data_q;
+  axis_user_t                 beat_user_q;
+  logic                       beat_last_q;
+  logic       [AxisDataW-1:0] skid_data_q;
+  axis_user_t                 skid_user_q;
+  logic                       skid_last_q;
+  logic                       beat_load;
+  logic                       beat_from_skid;
+  logic ready_d, ready_q;
+  logic first_ready;
+  logic port_first_d, port_first_q;
+  logic                  beat_tag_eq;
+
+  // Queue view
+  logic [ QueueIdxW-1:0] head_idx;
+  logic                  head_valid;
+  logic                  head_abort;
+  logic                  head_match;
+  logic                  later_match;
+  logic [   QueueIdxW:0] waiting_count;
+  logic [QueueDepth-1:0] waiting;
+  logic [QueueDepth-1:0] tag_hit;
+  logic [      TagW-1:0] head_tag;
+  logic                  can_emit;
+  logic [           1:0] half_open;
+  logic                  half_avail;
+  logic                  half_pick;
+  logic                  resolve;
+
+  // Registered strobes
+  logic data_adv_d, data_adv_q;
+  logic claim_d, claim_q;
+  logic discard_d, discard_q;
+  logic handover_d, handover_q;
+  logic release_d, release_q;
+  logic                 claim_half_q;
+  logic [     TagW-1:0] claim_tag_q;
+  logic [QueueIdxW-1:0] claim_idx_q;
+  logic                 own_half_q;
+  logic [     TagW-1:0] own_tag_q;
+  logic [QueueIdxW-1:0] own_idx_q;
 
   // Packet state
   state_e state_d, state_q;
@@ -157,50 +187,139 @@ module lnt_ingress
   occ_status_e emit_status;
 
   // --------------------------------------------------------------------------
-  // Stream handshake
+  // Input slice
   // --------------------------------------------------------------------------
 
-  // TREADY follows the packet tag combinationally so that a beat with a new
-  // tag is never taken into the open packet. It is held low in the wake cycle
-  // because the domain enable is still low then.
-  assign bus_user = axis_user_t'(s_axis_tuser_i);
-  assign bus_tag_eq = (bus_user.tag == tag_q);
-  assign s_axis_tready_o = domain_en_i && ((state_q == StOpen) || (state_q == StDiscard))
-                           && bus_tag_eq;
-  assign accept = s_axis_tvalid_i && s_axis_tready_o;
+  // Every beat is registered before its tag is looked at, and TREADY comes
+  // from a flop. The skid register takes the beat that arrives while the head
+  // waits, so a packet streams at full rate and TREADY only falls when both
+  // registers are full.
+  assign accept = s_axis_tvalid_i && ready_q;
+  assign beat_tag_eq = (beat_user_q.tag == tag_q);
+  assign pop = beat_valid_q && ((((state_q == StOpen) || (state_q == StDiscard)) && beat_tag_eq)
+                               || start_pkt);
+
+  always_comb begin
+    beat_valid_d   = beat_valid_q;
+    skid_valid_d   = skid_valid_q;
+    beat_load      = 1'b0;
+    beat_from_skid = 1'b0;
+    if (!beat_valid_q || pop) begin
+      if (skid_valid_q) begin
+        beat_load      = 1'b1;
+        beat_from_skid = 1'b1;
+        beat_valid_d   = 1'b1;
+        skid_valid_d   = 1'b0;
+      end else begin
+        beat_load    = accept;
+        beat_valid_d = accept;
+      end
+    end else if (accept) begin
+      skid_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+      beat_user_q  <= '0;
+      beat_last_q  <= 1'b0;
+    end else begin
+      beat_valid_q <= beat_valid_d;
+      skid_valid_q <= skid_valid_d;
+      if (beat_load) begin
+        beat_user_q <= beat_from_skid ? skid_user_q : axis_user_t'(s_axis_tuser_i);
+        beat_last_q <= beat_from_skid ? skid_last_q : s_axis_tlast_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_load) begin
+      beat_data_q <= beat_from_skid ? skid_data_q : s_axis_tdata_i;
+    end
+    if (accept && beat_valid_q && !pop) begin
+      skid_data_q <= s_axis_tdata_i;
+      skid_user_q <= axis_user_t'(s_axis_tuser_i);
+      skid_last_q <= s_axis_tlast_i;
+    end
+  end
+
+  // The port sees the first beat of a packet coming after a beat with TLAST.
+  // That beat is refused while no half is free or the previous packet is
+  // still being closed, so that the packet streams without a gap once its
+  // first beat is in. The first beat after a tag change cannot be told apart
+  // before it is registered and waits in the slice instead.
+  always_comb begin
+    port_first_d = port_first_q;
+    if (accept) begin
+      port_first_d = s_axis_tlast_i;
+    end
+  end
+
+  // TREADY is computed a cycle ahead. It is low in the wake cycle because
+  // the last clock edge before gating saw neither activity nor TVALID, and
+  // it is high only in cycles that the power controller was asked to clock.
+  assign first_ready = half_avail && (state_d == StIdle) && !pend_d;
+  assign ready_d = (active_o || s_axis_tvalid_i) && !skid_valid_d && !(port_first_d && !first_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q      <= 1'b0;
+      port_first_q <= 1'b1;
+    end else begin
+      ready_q      <= ready_d;
+      port_first_q <= port_first_d;
+    end
+  end
+
+  assign s_axis_tready_o = ready_q;
 
   // --------------------------------------------------------------------------
   // Waiting descriptors
   // --------------------------------------------------------------------------
 
-  assign head_idx = data_ptr_i[QueueIdxW-1:0];
-  assign head_valid = (data_ptr_i != wr_ptr_i);
-  assign waiting_count = wr_ptr_i - data_ptr_i;
+  // The queue sees an advance one cycle after it is decided, so the advance
+  // in flight is added here to keep one resolution per cycle
+  assign head_idx = data_ptr_i[QueueIdxW-1:0] + QueueIdxW'(data_adv_q);
+  assign waiting_count = wr_ptr_i - data_ptr_i - (QueueIdxW + 1)'(data_adv_q);
+  assign head_valid = (waiting_count != '0);
   assign head_tag = entry_cfg_i[head_idx].tag;
 
+  // A packet is matched on the tag of the beat at the slice output
   always_comb begin
     for (int i = 0; i < QueueDepth; i++) begin
       logic [QueueIdxW:0] offset;
       offset = {1'b0, QueueIdxW'(QueueIdxW'(i) - head_idx)};
       waiting[i] = (offset < waiting_count);
-      tag_hit[i] = (entry_cfg_i[i].tag == tag_q);
+      tag_hit[i] = (entry_cfg_i[i].tag == beat_user_q.tag);
     end
   end
 
   assign head_abort = head_valid && aborted_i[head_idx];
-  assign head_match = head_valid && (head_tag == tag_q);
+  assign head_match = head_valid && (head_tag == beat_user_q.tag);
   assign later_match = |(waiting & tag_hit & ~(QueueDepth'(1) << head_idx));
 
   assign can_emit = (!done_valid_q || done_ready_i) && !pend_q;
-  assign half_avail = |half_free_i;
-  assign half_pick = !half_free_i[0];
+
+  // A half claimed in the previous cycle still shows as free
+  always_comb begin
+    half_open = half_free_i;
+    if (claim_q) begin
+      half_open[claim_half_q] = 1'b0;
+    end
+  end
+
+  assign half_avail = |half_open;
+  assign half_pick = !half_open[0];
 
   // --------------------------------------------------------------------------
   // Packet control
   // --------------------------------------------------------------------------
 
   assign timeout_hit = (state_q == StOpen) && good_q && (timeout_q != '0) && !s1_valid_q
-                       && !accept && (timer_q + TimeoutW'(1) >= timeout_q);
+                       && !pop && (timer_q + TimeoutW'(1) >= timeout_q);
   assign abort_hit = ((state_q == StOpen) || (state_q == StClose)) && good_q
                      && aborted_i[pkt_idx_q];
 
@@ -222,6 +341,12 @@ module lnt_ingress
 
   assign pkt_close = (state_q == StClose) && !s1_valid_q && good_q && !abort_hit;
 
+  // A beat at the slice output is matched in the cycle it arrives, and a
+  // matched first beat is taken at once. An abort of the waiting head with no
+  // beat present moves to StMatch first, so that every strobe below is raised
+  // while active_o keeps the clock running for the cycle that follows.
+  assign resolve   = ((state_q == StIdle) && beat_valid_q) || (state_q == StMatch);
+
   always_comb begin
     state_d     = state_q;
     tag_d       = tag_q;
@@ -233,39 +358,34 @@ module lnt_ingress
     start_pkt   = 1'b0;
     emit_head   = 1'b0;
     emit_status = ST_MISSING_DATA;
-    data_adv_o  = 1'b0;
-    claim_o     = 1'b0;
-    discard_o   = 1'b0;
-    handover_o  = 1'b0;
-    release_o   = 1'b0;
+    data_adv_d  = 1'b0;
+    claim_d     = 1'b0;
+    discard_d   = 1'b0;
+    handover_d  = 1'b0;
+    release_d   = 1'b0;
 
     unique case (state_q)
-      StIdle: begin
-        if (head_abort) begin
-          if (can_emit) begin
-            emit_head   = 1'b1;
-            emit_status = ST_ABORTED;
-            data_adv_o  = 1'b1;
+      StIdle, StMatch: begin
+        if (!resolve) begin
+          if (head_abort) begin
+            state_d = StMatch;
           end
-        end else if (s_axis_tvalid_i) begin
-          tag_d   = bus_user.tag;
+        end else if (head_abort) begin
           state_d = StMatch;
-        end
-      end
-
-      // One waiting descriptor is resolved per cycle
-      StMatch: begin
-        if (head_abort) begin
           if (can_emit) begin
             emit_head   = 1'b1;
             emit_status = ST_ABORTED;
-            data_adv_o  = 1'b1;
+            data_adv_d  = 1'b1;
           end
+        end else if (!beat_valid_q) begin
+          state_d = StIdle;
         end else if (head_match) begin
+          state_d = StMatch;
           if (half_avail && !pend_q) begin
             start_pkt  = 1'b1;
-            claim_o    = 1'b1;
-            data_adv_o = 1'b1;
+            claim_d    = 1'b1;
+            data_adv_d = 1'b1;
+            tag_d      = beat_user_q.tag;
             good_d     = 1'b1;
             truncate_d = 1'b0;
             timer_d    = '0;
@@ -273,25 +393,28 @@ module lnt_ingress
             state_d    = StOpen;
           end
         end else if (later_match) begin
+          // One waiting descriptor is resolved per cycle
+          state_d = StMatch;
           if (can_emit) begin
             emit_head   = 1'b1;
             emit_status = ST_MISSING_DATA;
-            data_adv_o  = 1'b1;
+            data_adv_d  = 1'b1;
           end
         end else begin
-          discard_o = 1'b1;
+          discard_d = 1'b1;
+          tag_d     = beat_user_q.tag;
           state_d   = StDiscard;
         end
       end
 
       StOpen: begin
-        if (s_axis_tvalid_i && !bus_tag_eq) begin
+        if (beat_valid_q && !beat_tag_eq) begin
           truncate_d = 1'b1;
           state_d    = StClose;
-        end else if (accept && s_axis_tlast_i) begin
+        end else if (pop && beat_last_q) begin
           state_d = StClose;
         end
-        if (accept) begin
+        if (pop) begin
           timer_d = '0;
         end else if (good_q) begin
           timer_d = timer_q + TimeoutW'(1);
@@ -305,7 +428,7 @@ module lnt_ingress
       end
 
       StDiscard: begin
-        if ((s_axis_tvalid_i && !bus_tag_eq) || (accept && s_axis_tlast_i)) begin
+        if ((beat_valid_q && !beat_tag_eq) || (pop && beat_last_q)) begin
           state_d = StIdle;
         end
       end
@@ -318,15 +441,15 @@ module lnt_ingress
       good_d    = 1'b0;
       status_d  = pkt_error_status;
       pend_d    = 1'b1;
-      release_o = 1'b1;
+      release_d = 1'b1;
     end else if (pkt_close) begin
       good_d   = 1'b0;
       status_d = truncate_q ? ST_TRUNCATED : ST_OK;
       pend_d   = 1'b1;
       if (truncate_q) begin
-        release_o = 1'b1;
+        release_d = 1'b1;
       end else begin
-        handover_o = 1'b1;
+        handover_d = 1'b1;
       end
     end
     if (state_q == StClose && pkt_close) begin
@@ -337,12 +460,6 @@ module lnt_ingress
     if (pend_q && (!done_valid_q || done_ready_i)) begin
       pend_d = 1'b0;
     end
-
-    data_adv_o = data_adv_o && domain_en_i;
-    claim_o    = claim_o && domain_en_i;
-    discard_o  = discard_o && domain_en_i;
-    handover_o = handover_o && domain_en_i;
-    release_o  = release_o && domain_en_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,12 +501,55 @@ module lnt_ingress
     end
   end
 
-  assign claim_half_o  = half_pick;
-  assign claim_tag_o   = tag_q;
-  assign claim_index_o = head_idx;
-  assign own_half_o    = pkt_half_q;
-  assign own_tag_o     = tag_q;
-  assign own_index_o   = pkt_idx_q;
+  // --------------------------------------------------------------------------
+  // Strobes to the queue and the buffer
+  // --------------------------------------------------------------------------
+
+  // Every strobe leaves from a flop together with the identity it refers to,
+  // so no port of this unit depends on another port in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_adv_q   <= 1'b0;
+      claim_q      <= 1'b0;
+      claim_half_q <= 1'b0;
+      claim_tag_q  <= '0;
+      claim_idx_q  <= '0;
+      discard_q    <= 1'b0;
+      handover_q   <= 1'b0;
+      release_q    <= 1'b0;
+      own_half_q   <= 1'b0;
+      own_tag_q    <= '0;
+      own_idx_q    <= '0;
+    end else begin
+      data_adv_q <= data_adv_d;
+      claim_q    <= claim_d;
+      discard_q  <= discard_d;
+      handover_q <= handover_d;
+      release_q  <= release_d;
+      if (claim_d) begin
+        claim_half_q <= half_pick;
+        claim_tag_q  <= beat_user_q.tag;
+        claim_idx_q  <= head_idx;
+      end
+      if (handover_d || release_d) begin
+        own_half_q <= pkt_half_q;
+        own_tag_q  <= tag_q;
+        own_idx_q  <= pkt_idx_q;
+      end
+    end
+  end
+
+  assign data_adv_o    = data_adv_q;
+  assign claim_o       = claim_q;
+  assign claim_half_o  = claim_half_q;
+  assign claim_tag_o   = claim_tag_q;
+  assign claim_index_o = claim_idx_q;
+  assign discard_o     = discard_q;
+  assign handover_o    = handover_q;
+  assign release_o     = release_q;
+  assign own_half_o    = own_half_q;
+  assign own_tag_o     = own_tag_q;
+  assign own_index_o   = own_idx_q;
 
   // --------------------------------------------------------------------------
   // First stage: beat checks
@@ -400,17 +560,17 @@ module lnt_ingress
       s1_valid_q <= 1'b0;
       s1_last_q  <= 1'b0;
     end else begin
-      s1_valid_q <= accept && (state_q == StOpen) && good_q;
-      s1_last_q  <= s_axis_tlast_i;
+      s1_valid_q <= pop && (((state_q == StOpen) && good_q) || start_pkt);
+      s1_last_q  <= beat_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      s1_data_q <= s_axis_tdata_i;
-      s1_stream_q <= bus_user.stream;
-      s1_symbol_q <= bus_user.symbol;
-      s1_exp_q    <= bus_user.exponent;
+    if (pop) begin
+      s1_data_q   <= beat_data_q;
+      s1_stream_q <= beat_user_q.stream;
+      s1_symbol_q <= beat_user_q.symbol;
+      s1_exp_q    <= beat_user_q.exponent;
     end
   end
 
@@ -654,7 +814,7 @@ module lnt_ingress
     end
   end
 
-  assign done_valid_o = done_valid_q && domain_en_i;
+  assign done_valid_o = done_valid_q;
   assign done_o = done_q;
 
   // --------------------------------------------------------------------------
@@ -664,25 +824,40 @@ module lnt_ingress
   // A packet that is only being discarded waits for beats and needs no clock
   // until TVALID wakes the domain again.
   assign discarding = (state_q == StDiscard) || ((state_q == StOpen) && !good_q);
-  assign active_o = ((state_q != StIdle) && !discarding) || s1_valid_q || buf_en_q
-                    || done_valid_q || pend_q;
-  assign wake_o = s_axis_tvalid_i || active_o || head_abort;
+  assign active_o = ((state_q != StIdle) && !discarding) || beat_valid_q || skid_valid_q
+                    || s1_valid_q || buf_en_q || done_valid_q || pend_q;
+  assign wake_o = active_o;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
-  `LNT_ASSERT(StreamStable_A,
-              s_axis_tvalid_i && !s_axis_tready_o && (state_q == StOpen) && bus_tag_eq |=> $stable
-              ({s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i}))
+  `LNT_ASSERT(StreamStable_A, s_axis_tvalid_i && !s_axis_tready_o |=> $stable
+                              ({s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i}))
+  `LNT_ASSERT(SkidBehindHead_A, skid_valid_q |-> beat_valid_q)
+  `LNT_ASSERT(NoAcceptWhenFull_A, skid_valid_q |-> !s_axis_tready_o)
+  `LNT_ASSERT(FirstBeatNeedsHalf_A, s_axis_tready_o && port_first_q |-> $past(half_avail))
   `LNT_ASSERT(DoneStable_A, done_valid_q && !done_ready_i |=> done_valid_q && $stable(done_q))
   `LNT_ASSERT(OneResultSource_A, !(emit_head && pend_q))
-  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_o |-> head_valid)
-  `LNT_ASSERT(ClaimNeedsHalf_A, claim_o |-> half_free_i[half_pick])
+  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_d |-> head_valid)
+  `LNT_ASSERT(ClaimNeedsHalf_A, claim_d |-> half_open[half_pick])
+  `LNT_ASSERT(
+      StrobesWhileActive_A,
+      data_adv_d || claim_d || discard_d || handover_d || release_d || done_valid_d |-> active_o)
+  `LNT_ASSERT(
+      StrobesClocked_A,
+      data_adv_q || claim_q || discard_q || handover_q || release_q || done_valid_q |-> domain_en_i)
   `LNT_ASSERT(WriteInsideRow_A, buf_en_q |-> 32'(buf_addr_q) < BankDepth)
   `LNT_ASSERT(ReadyOnlyWhenEnabled_A, s_axis_tready_o |-> domain_en_i)
   `LNT_COVER(Truncated_C, pkt_close && truncate_q)
   `LNT_COVER(Timeout_C, timeout_hit)
   `LNT_COVER(MissingData_C, emit_head && emit_status == ST_MISSING_DATA)
+  `LNT_COVER(SaturatedBeat_C, s1_write && s1_sat)
+  `LNT_COVER(StoreShiftAtTop_C, s1_write && !s1_fits && (s1_exp_q == ExpMax))
+  `LNT_COVER(
+      LongOneStream_C,
+      start_pkt && (entry_cfg_i[head_idx].lra == LRA_839) && (entry_cfg_i[head_idx].streams_log2 == '0))
+  `LNT_COVER(SkidUsed_C, skid_valid_q && pop)
+  `LNT_COVER(FirstBeatHeld_C, s_axis_tvalid_i && !s_axis_tready_o && port_first_q && !half_avail)
 
 endmodule

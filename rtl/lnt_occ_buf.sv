@@ -39,7 +39,9 @@ module lnt_occ_buf
     input  logic      [                   1:0] proc_release_i,
     input  logic      [              TagW-1:0] proc_release_tag_i  [    2],
     input  logic      [         QueueIdxW-1:0] proc_release_index_i[    2],
-    output logic      [                   1:0] half_free_o
+    output logic      [                   1:0] half_free_o,
+    output logic      [                   1:0] half_proc_o,
+    output logic      [         QueueIdxW-1:0] half_index_o        [    2]
 );
 
   localparam int unsigned BankSelW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
@@ -113,7 +115,9 @@ module lnt_occ_buf
   end
 
   for (genvar h = 0; h < NumHalves; h++) begin : gen_status
-    assign half_free_o[h] = (owner_q[h] == OwnerFree);
+    assign half_free_o[h]  = (owner_q[h] == OwnerFree);
+    assign half_proc_o[h]  = (owner_q[h] == OwnerProc);
+    assign half_index_o[h] = owner_idx_q[h];
   end
 
   // --------------------------------------------------------------------------
@@ -160,9 +164,16 @@ module lnt_occ_buf
     end
   end
 
+  // Registered read, so the exponent of a row asked for in one cycle is
+  // given in the next
   for (genvar l = 0; l < Lanes; l++) begin : gen_rexp_read
-    assign rexp_rd_o[l] = (32'(rexp_rd_row_i[l]) < MaxRows) ?
-        rexp_q[rexp_rd_half_i][rexp_rd_row_i[l]] : '0;
+    wexp_t rexp_rd_q;
+
+    always_ff @(posedge clk_mem_i) begin
+      rexp_rd_q <= (32'(rexp_rd_row_i[l]) < MaxRows) ? rexp_q[rexp_rd_half_i][rexp_rd_row_i[l]] : '0;
+    end
+
+    assign rexp_rd_o[l] = rexp_rd_q;
   end
 
   // --------------------------------------------------------------------------

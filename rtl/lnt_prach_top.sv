@@ -116,9 +116,13 @@ module lnt_prach_top
 
   // Ingress and buffer
   logic                                     ingress_wake;
+  logic                                     ingress_req;
+  logic                                     abort_wake;
   logic                                     ingress_active;
   logic           [         QueueDepth-1:0] aborted;
   logic           [                    1:0] half_free;
+  logic           [                    1:0] half_proc;
+  logic           [          QueueIdxW-1:0] half_index         [          2];
   logic                                     claim;
   logic                                     claim_half;
   logic           [               TagW-1:0] claim_tag;
@@ -203,6 +207,7 @@ module lnt_prach_top
   occ_ctx_t                                 corr_ctx;
   logic                                     corr_busy;
   logic                                     corr_done;
+  logic                                     corr_read_done;
   buf_req_t                                 corr_req           [NUM_STREAMS];
   buf_word_t                                corr_rdata         [NUM_STREAMS];
   logic           [               RowW-1:0] rexp_row           [      Lanes];
@@ -234,6 +239,8 @@ module lnt_prach_top
   logic                                     det_busy;
   logic                                     job_valid;
   logic                                     job_ready;
+  logic                                     det_job_ready;
+  logic                                     job_link;
   det_job_t                                 job;
   logic                                     det_flush;
   logic           [               TagW-1:0] det_flush_tag;
@@ -268,13 +275,16 @@ module lnt_prach_top
   assign rst_n = rst_sync_n && rst_ni;
 
   // Every domain runs from the cycle after its request, so the sequencer
-  // raises its requests one cycle ahead of a start.
+  // raises its requests one cycle ahead of a start. TVALID wakes the ingress
+  // here rather than through the unit, which keeps the unit ports registered.
+  assign ingress_req = ingress_wake || s_axis_tvalid_i || abort_wake;
+
   always_comb begin
     dom_req              = seq_wake;
     dom_req[DOM_REGS]    = bank_wake;
     dom_req[DOM_DESC]    = store_wake || seq_wake[DOM_DESC] || corr_busy;
-    dom_req[DOM_INGRESS] = ingress_wake;
-    dom_req[DOM_BUFFER]  = ingress_wake || seq_wake[DOM_BUFFER];
+    dom_req[DOM_INGRESS] = ingress_req;
+    dom_req[DOM_BUFFER]  = ingress_req || seq_wake[DOM_BUFFER];
     dom_req[DOM_COV]     = seq_wake[DOM_COV] || cov_busy;
     dom_req[DOM_CHOL]    = seq_wake[DOM_CHOL] || chol_busy;
     dom_req[DOM_WHITE]   = seq_wake[DOM_WHITE] || comb_busy || white_busy;
@@ -456,7 +466,9 @@ module lnt_prach_top
       .proc_release_i      (proc_release),
       .proc_release_tag_i  (proc_release_tag),
       .proc_release_index_i(proc_release_index),
-      .half_free_o         (half_free)
+      .half_free_o         (half_free),
+      .half_proc_o         (half_proc),
+      .half_index_o        (half_index)
   );
 
   // --------------------------------------------------------------------------
@@ -484,12 +496,15 @@ module lnt_prach_top
       .abort_i             (abort),
       .abort_tag_i         (abort_tag),
       .abort_miss_o        (abort_miss),
+      .abort_wake_o        (abort_wake),
       .report_start_i      (report_start),
       .report_done_i       (report_done),
       .writer_busy_i       (rpt_busy),
       .release_o           (proc_release),
       .release_tag_o       (proc_release_tag),
       .release_index_o     (proc_release_index),
+      .half_proc_i         (half_proc),
+      .half_index_i        (half_index),
       .buf_req_o           (proc_req),
       .buf_rdata_i         (proc_rdata),
       .white_half_o        (white_half),
@@ -529,6 +544,7 @@ module lnt_prach_top
       .corr_ctx_o          (corr_ctx),
       .corr_busy_i         (corr_busy),
       .corr_done_i         (corr_done),
+      .corr_read_done_i    (corr_read_done),
       .corr_buf_req_i      (corr_req),
       .corr_buf_rdata_o    (corr_rdata),
       .xf_valid_i          (xf_valid),
@@ -666,6 +682,7 @@ module lnt_prach_top
       .flush_i     (corr_flush),
       .busy_o      (corr_busy),
       .done_o      (corr_done),
+      .read_done_o (corr_read_done),
       .buf_req_o   (corr_req),
       .buf_rdata_i (corr_rdata),
       .rexp_row_o  (rexp_row),
@@ -710,6 +727,8 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   assign pdp_link = dom_en[DOM_IFFT] && dom_en[DOM_DET];
+  assign job_link = dom_en[DOM_DET];
+  assign job_ready = det_job_ready && job_link;
   assign ifft_out_ready = det_in_ready && pdp_link;
 
   lnt_det #(
@@ -718,8 +737,8 @@ module lnt_prach_top
       .clk_i         (dom_clk[DOM_DET]),
       .rst_ni        (rst_n),
       .busy_o        (det_busy),
-      .job_valid_i   (job_valid),
-      .job_ready_o   (job_ready),
+      .job_valid_i   (job_valid && job_link),
+      .job_ready_o   (det_job_ready),
       .job_i         (job),
       .flush_i       (det_flush),
       .flush_tag_i   (det_flush_tag),

@@ -33,6 +33,7 @@ module lnt_seq
     input  logic                            abort_i,
     input  logic           [      TagW-1:0] abort_tag_i,
     output logic                            abort_miss_o,
+    output logic                            abort_wake_o,
     input  logic                            report_start_i,
     input  logic                            report_done_i,
     input  logic                            writer_busy_i,
@@ -40,6 +41,8 @@ module lnt_seq
     output logic           [           1:0] release_o,
     output logic           [      TagW-1:0] release_tag_o       [         2],
     output logic           [ QueueIdxW-1:0] release_index_o     [         2],
+    input  logic           [           1:0] half_proc_i,
+    input  logic           [ QueueIdxW-1:0] half_index_i        [         2],
     output buf_req_t                        buf_req_o           [         2][    NumStreams],
     input  buf_word_t                       buf_rdata_i         [         2][    NumStreams],
     output logic                            white_half_o,
@@ -82,6 +85,7 @@ module lnt_seq
     output occ_ctx_t                        corr_ctx_o,
     input  logic                            corr_busy_i,
     input  logic                            corr_done_i,
+    input  logic                            corr_read_done_i,
     input  buf_req_t                        corr_buf_req_i      [NumStreams],
     output buf_word_t                       corr_buf_rdata_o    [NumStreams],
     // transform path
@@ -131,6 +135,7 @@ module lnt_seq
   logic           [              ResultW-1:0] fifo_data;
   ingress_done_t                              result;
   logic                                       fifo_in_ready;
+  logic                                       res_good;
   // Occupancy is not needed, the ready output covers it
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [$clog2(ResultDepth+1)-1:0] fifo_count;
@@ -147,6 +152,7 @@ module lnt_seq
   logic           [           QueueDepth-1:0] aborted_d;
   logic                                       abort_hit;
   logic                                       abort_miss_q;
+  logic                                       abort_wake_q;
 
   // Occasion slots, one per half
   logic           [            NumHalves-1:0] slot_valid_q;
@@ -162,7 +168,13 @@ module lnt_seq
   logic           [            NumHalves-1:0] white_done_q;
   logic           [            NumHalves-1:0] comb_done_q;
   logic           [            NumHalves-1:0] corr_started_q;
-  logic           [            NumHalves-1:0] corr_done_q;
+  logic           [            NumHalves-1:0] read_done_q;
+  logic           [            NumHalves-1:0] read_release;
+  logic           [            NumHalves-1:0] abort_release;
+  logic           [            NumHalves-1:0] half_aborted;
+  logic           [            NumHalves-1:0] release_q;
+  logic           [                 TagW-1:0] release_tag_q     [NumHalves];
+  logic           [            QueueIdxW-1:0] release_index_q   [NumHalves];
   logic           [            NumHalves-1:0] job_pushed_q;
   factor_status_t                             slot_factor_q     [NumHalves];
   wexp_t                                      slot_wexp_q       [NumHalves];
@@ -178,6 +190,7 @@ module lnt_seq
   logic           [             NumPairs-1:0] need_any;
   logic           [             NumPairs-1:0] pair_pick;
   logic           [             NumPairs-1:0] arm_q;
+  logic           [             NumPairs-1:0] armed_q;
   logic           [             NumPairs-1:0] arm_half_q;
   logic           [             NumPairs-1:0] arm_set;
   logic           [             NumPairs-1:0] pair_start;
@@ -192,6 +205,7 @@ module lnt_seq
   logic                                       comb_active_q;
   logic                                       white_active_q;
   logic                                       corr_active_q;
+  logic                                       corr_reading_q;
   logic                                       cov_half_q;
   logic                                       chol_half_q;
   logic                                       white_half_q;
@@ -249,12 +263,14 @@ module lnt_seq
   // A good occasion moves into the slot of its half. An error result becomes a
   // detector job once every earlier job has left.
   assign job_free = !job_valid_q || job_fire;
-  assign job_from_result = fifo_valid && (result.status != ST_OK) && (job_ptr_q == res_ptr_q)
-                           && job_free;
+  // An aborted good occasion has already given its half back, so it is
+  // reported like an error result and never installed
+  assign res_good = (result.status == ST_OK) && !aborted_q[res_idx];
+  assign job_from_result = fifo_valid && !res_good && (job_ptr_q == res_ptr_q) && job_free;
 
   always_comb begin
     install = '0;
-    if (fifo_valid && (result.status == ST_OK) && !slot_valid_q[result.half]) begin
+    if (fifo_valid && res_good && !slot_valid_q[result.half]) begin
       install[result.half] = 1'b1;
     end
   end
@@ -285,11 +301,13 @@ module lnt_seq
     if (!rst_ni) begin
       aborted_q    <= '0;
       abort_miss_q <= 1'b0;
+      abort_wake_q <= 1'b0;
       start_ptr_q  <= '0;
       res_ptr_q    <= '0;
     end else begin
       aborted_q    <= aborted_d;
       abort_miss_q <= abort_i && !abort_hit;
+      abort_wake_q <= abort_hit;
       start_ptr_q  <= start_ptr_q + PtrW'(report_start_i);
       res_ptr_q    <= res_ptr_q + PtrW'(fifo_pop);
     end
@@ -297,6 +315,10 @@ module lnt_seq
 
   assign aborted_o = aborted_q;
   assign abort_miss_o = abort_miss_q;
+
+  // The ingress may be gated with the aborted entry at the head of its
+  // waiting list, so it is woken for one cycle to complete it
+  assign abort_wake_o = abort_wake_q;
 
   // --------------------------------------------------------------------------
   // Slot state
@@ -309,7 +331,7 @@ module lnt_seq
                           && (slot_idx_q[h] == job_ptr_q[QueueIdxW-1:0])
                           && (slot_killed_q[h] || (white_done_q[h] && comb_done_q[h]));
     assign slot_free[h] = slot_valid_q[h] && job_pushed_q[h]
-                          && (corr_done_q[h] || slot_killed_q[h]) && !kill[h];
+                          && (read_done_q[h] || slot_killed_q[h]) && !kill[h];
 
     // Units are assigned in occasion order
     assign need_cov[h] = slot_valid_q[h] && !slot_aborted[h] && !cov_started_q[h];
@@ -333,7 +355,7 @@ module lnt_seq
       white_done_q    <= '0;
       comb_done_q     <= '0;
       corr_started_q  <= '0;
-      corr_done_q     <= '0;
+      read_done_q     <= '0;
       job_pushed_q    <= '0;
       slot_wsat_q     <= '0;
       older_q         <= 1'b0;
@@ -360,7 +382,7 @@ module lnt_seq
           white_done_q[h]    <= 1'b0;
           comb_done_q[h]     <= 1'b0;
           corr_started_q[h]  <= 1'b0;
-          corr_done_q[h]     <= 1'b0;
+          read_done_q[h]     <= 1'b0;
           job_pushed_q[h]    <= 1'b0;
           slot_factor_q[h]   <= '0;
           slot_wexp_q[h]     <= '0;
@@ -407,8 +429,8 @@ module lnt_seq
       if (pair_start[PairCorr]) begin
         corr_started_q[arm_half_q[PairCorr]] <= 1'b1;
       end
-      if (corr_done_i && corr_active_q) begin
-        corr_done_q[corr_half_q] <= 1'b1;
+      if (corr_read_done_i && corr_reading_q) begin
+        read_done_q[corr_half_q] <= 1'b1;
       end
     end
   end
@@ -417,12 +439,38 @@ module lnt_seq
   // Half release
   // --------------------------------------------------------------------------
 
-  // Released at the end of the last correlator read, or at once on a kill
+  // A half is released at the last correlator read, while the correlator
+  // and the detector may still work on the occasion. An aborted occasion
+  // releases its half through the owner record, whether or not it has reached
+  // its slot, so it never waits behind the occasion ahead of it.
+  // The release leaves from a flop, so the owner record still shows the
+  // released occasion in the following cycle and a second abort release is
+  // held back then.
   for (genvar h = 0; h < NumHalves; h++) begin : gen_release
-    assign release_o[h] = (corr_done_i && corr_active_q && (corr_half_q == 1'(h))
-                           && !kill[h]) || (kill[h] && !corr_done_q[h]);
-    assign release_tag_o[h] = slot_cfg_q[h].tag;
-    assign release_index_o[h] = slot_idx_q[h];
+    assign read_release[h]  = corr_read_done_i && corr_reading_q && (corr_half_q == 1'(h));
+    assign half_aborted[h]  = aborted_q[half_index_i[h]];
+    assign abort_release[h] = half_proc_i[h] && half_aborted[h] && !release_q[h];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_q[h]       <= 1'b0;
+        release_tag_q[h]   <= '0;
+        release_index_q[h] <= '0;
+      end else begin
+        release_q[h] <= read_release[h] || abort_release[h];
+        if (read_release[h]) begin
+          release_tag_q[h]   <= slot_cfg_q[h].tag;
+          release_index_q[h] <= slot_idx_q[h];
+        end else if (abort_release[h]) begin
+          release_tag_q[h]   <= entry_cfg_i[half_index_i[h]].tag;
+          release_index_q[h] <= half_index_i[h];
+        end
+      end
+    end
+
+    assign release_o[h] = release_q[h];
+    assign release_tag_o[h] = release_tag_q[h];
+    assign release_index_o[h] = release_index_q[h];
   end
 
   // --------------------------------------------------------------------------
@@ -450,13 +498,25 @@ module lnt_seq
   assign pair_clocked[PairCorr] = domain_en_i[DOM_CORR] && domain_en_i[DOM_DESC]
                                   && domain_en_i[DOM_BUFFER];
 
-  // A pair is armed one cycle ahead so that its clocks run at the start
+  // A pair is armed ahead of its start, and its wake requests are up for a
+  // full cycle before the start, so its clocks are known to run without
+  // looking at the enables
   for (genvar p = 0; p < NumPairs; p++) begin : gen_pair
     logic armed_aborted;
     assign armed_aborted = aborted_q[slot_idx_q[arm_half_q[p]]];
     assign arm_set[p] = !arm_q[p] && need_any[p] && pair_idle[p];
     assign pair_cancel[p] = arm_q[p] && armed_aborted;
-    assign pair_start[p] = arm_q[p] && !armed_aborted && pair_clocked[p];
+    assign pair_start[p] = arm_q[p] && armed_q[p] && !armed_aborted;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        armed_q[p] <= 1'b0;
+      end else begin
+        armed_q[p] <= arm_q[p] && !pair_start[p] && !pair_cancel[p];
+      end
+    end
+
+    `LNT_ASSERT(StartClocked_A, pair_start[p] |-> pair_clocked[p])
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -474,12 +534,13 @@ module lnt_seq
   end
 
   // Flushes of the units working on a killed occasion. A unit that finishes
-  // in that cycle is left alone.
-  assign cov_flush_o   = cov_active_q && kill[cov_half_q] && !cov_done_i;
-  assign chol_flush_o  = chol_active_q && kill[chol_half_q] && !chol_done_i;
-  assign comb_flush_o  = comb_active_q && kill[white_half_q] && !comb_done_i;
-  assign white_flush_o = white_active_q && kill[white_half_q] && !white_done_i;
-  assign corr_flush_o  = corr_active_q && kill[corr_half_q] && !corr_done_i;
+  // in the same cycle takes the flush as well, which keeps the done inputs off
+  // the flush outputs.
+  assign cov_flush_o   = cov_active_q && kill[cov_half_q];
+  assign chol_flush_o  = chol_active_q && kill[chol_half_q];
+  assign comb_flush_o  = comb_active_q && kill[white_half_q];
+  assign white_flush_o = white_active_q && kill[white_half_q];
+  assign corr_flush_o  = corr_reading_q && kill[corr_half_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,6 +549,7 @@ module lnt_seq
       comb_active_q  <= 1'b0;
       white_active_q <= 1'b0;
       corr_active_q  <= 1'b0;
+      corr_reading_q <= 1'b0;
       cov_half_q     <= 1'b0;
       chol_half_q    <= 1'b0;
       white_half_q   <= 1'b0;
@@ -519,10 +581,16 @@ module lnt_seq
         end
       end
       if (pair_start[PairCorr]) begin
-        corr_active_q <= 1'b1;
-        corr_half_q   <= arm_half_q[PairCorr];
-      end else if (corr_done_i || corr_flush_o) begin
-        corr_active_q <= 1'b0;
+        corr_active_q  <= 1'b1;
+        corr_reading_q <= 1'b1;
+        corr_half_q    <= arm_half_q[PairCorr];
+      end else begin
+        if (corr_done_i || corr_flush_o) begin
+          corr_active_q <= 1'b0;
+        end
+        if (corr_read_done_i || corr_flush_o) begin
+          corr_reading_q <= 1'b0;
+        end
       end
     end
   end
@@ -583,7 +651,7 @@ module lnt_seq
           buf_req_o[h][b] = cov_buf_req_i[b];
         end else if (comb_active_q && (white_half_q == 1'(h))) begin
           buf_req_o[h][b] = comb_buf_req_i[b];
-        end else if (corr_active_q && (corr_half_q == 1'(h))) begin
+        end else if (corr_reading_q && (corr_half_q == 1'(h))) begin
           buf_req_o[h][b] = corr_buf_req_i[b];
         end else begin
           buf_req_o[h][b] = '0;
@@ -721,7 +789,8 @@ module lnt_seq
     end
   end
 
-  assign job_valid_o = job_valid_q && domain_en_i[DOM_DET];
+  // The top level gates the job handshake with the detector clock enable
+  assign job_valid_o = job_valid_q;
   assign job_o = job_q;
 
   // An aborted entry whose job has been issued, counting a job issued in the
@@ -808,12 +877,14 @@ module lnt_seq
   `LNT_ASSERT(WhiteFlushClocked_A, white_flush_o |-> domain_en_i[DOM_WHITE])
   `LNT_ASSERT(CorrFlushClocked_A, corr_flush_o |-> domain_en_i[DOM_CORR])
   `LNT_ASSERT(CovHalfExclusive_A, cov_active_q && comb_active_q |-> cov_half_q != white_half_q)
-  `LNT_ASSERT(CorrHalfExclusive_A, corr_active_q && comb_active_q |-> corr_half_q != white_half_q)
-  `LNT_ASSERT(CovCorrExclusive_A, cov_active_q && corr_active_q |-> cov_half_q != corr_half_q)
+  `LNT_ASSERT(CorrHalfExclusive_A, corr_reading_q && comb_active_q |-> corr_half_q != white_half_q)
+  `LNT_ASSERT(CovCorrExclusive_A, cov_active_q && corr_reading_q |-> cov_half_q != corr_half_q)
+  `LNT_ASSERT(ReadDoneWhileActive_A, corr_read_done_i |-> corr_active_q)
   `LNT_ASSERT(GroupsInRange_A, |install |-> 32'(res_cfg.groups) <= MaxGroups)
   `LNT_ASSERT(InstallInOrder_A, |install |-> res_ptr_q != wr_ptr_i)
   `LNT_ASSERT(JobBeforeStart_A, report_start_i |-> start_ptr_q != job_ptr_q)
-  `LNT_ASSERT(ReleaseOwned_A, |release_o |-> |(release_o & slot_valid_q))
+  `LNT_ASSERT(ReadReleaseOwned_A, |read_release |-> |(read_release & slot_valid_q))
+  `LNT_ASSERT(ReadReleaseOwner_A, |read_release |-> |(read_release & half_proc_i))
   `LNT_ASSERT(ResultInOrder_A, fifo_valid |-> result.tag == res_cfg.tag)
   `LNT_ASSERT(LongNoOverflow_A, long_push |-> long_ready)
   `LNT_ASSERT(LongKnownAtOutput_A, pdp_fire_i |-> long_valid)
@@ -821,5 +892,22 @@ module lnt_seq
   `LNT_COVER(AbortInProcessing_C, |kill)
   `LNT_COVER(AbortMiss_C, abort_miss_q)
   `LNT_COVER(TwoInProcessing_C, &slot_valid_q)
+  `LNT_COVER(AbortBeforeInstall_C, fifo_valid && (result.status == ST_OK) && aborted_q[res_idx])
+
+  // Abort in every phase of a slot
+  for (genvar h = 0; h < NumHalves; h++) begin : gen_abort_cover
+    `LNT_COVER(AbortWaitCov_C, kill[h] && !cov_started_q[h])
+    `LNT_COVER(AbortInCov_C, kill[h] && cov_started_q[h] && !cov_done_q[h])
+    `LNT_COVER(AbortWaitWhite_C, kill[h] && cov_done_q[h] && !white_started_q[h])
+    `LNT_COVER(AbortInWhite_C,
+               kill[h] && white_started_q[h] && !(white_done_q[h] && comb_done_q[h]))
+    `LNT_COVER(AbortWaitCorr_C, kill[h] && white_done_q[h] && comb_done_q[h] && !corr_started_q[h])
+    `LNT_COVER(AbortInCorr_C, kill[h] && corr_started_q[h] && !read_done_q[h])
+    `LNT_COVER(AbortAfterRead_C, kill[h] && read_done_q[h])
+    `LNT_COVER(AbortOwnerRelease_C,
+               abort_release[h] && !(slot_valid_q[h] && slot_idx_q[h] == half_index_i[h]))
+    // A half is handed on while an earlier occasion is still being detected
+    `LNT_COVER(ReleaseDuringDetection_C, read_release[h] && (rd_index_i != slot_idx_q[h]))
+  end
 
 endmodule

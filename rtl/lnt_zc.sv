@@ -16,6 +16,7 @@ module lnt_zc (
     input  logic                                              step_i,
     input  logic                                              restart_i,
     input  logic                                              take_i,
+    input  logic                                              sample_en_i,
     output lnt_prach_pkg::cplx16_t [lnt_zc_pkg::GenLanes-1:0] sample_o
 );
 
@@ -236,8 +237,10 @@ module lnt_zc (
         .sin_o  (table_sin)
     );
 
+    // The sample is a multiplier operand in the correlator, so it only moves
+    // for a beat that is issued there
     always_ff @(posedge clk_i) begin
-      if (step_i) begin
+      if (step_i && sample_en_i) begin
         sample_q[lane].re <= table_cos;
         sample_q[lane].im <= negate_q[lane] ? -table_sin : table_sin;
       end

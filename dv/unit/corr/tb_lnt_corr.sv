@@ -30,6 +30,7 @@ module tb_lnt_corr;
   logic                      flush;
   logic                      busy;
   logic                      done;
+  logic                      read_done;
   buf_req_t                  buf_req    [NumStreams];
   buf_word_t                 buf_rdata  [NumStreams];
   logic      [     RowW-1:0] rexp_row   [     Lanes];
@@ -57,6 +58,7 @@ module tb_lnt_corr;
       .flush_i     (flush),
       .busy_o      (busy),
       .done_o      (done),
+      .read_done_o (read_done),
       .buf_req_o   (buf_req),
       .buf_rdata_i (buf_rdata),
       .rexp_row_o  (rexp_row),
@@ -96,9 +98,10 @@ module tb_lnt_corr;
     end
   end
 
-  always_comb begin
+  // Registered read, as in the occasion buffer
+  always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      rexp[lane] = rexp_mem[rexp_row[lane]];
+      rexp[lane] <= rexp_mem[rexp_row[lane]];
     end
   end
 
@@ -506,11 +509,44 @@ module tb_lnt_corr;
   end
 
   // --------------------------------------------------------------------------
+  // Half release point
+  // --------------------------------------------------------------------------
+
+  // The half may be handed on after read_done, so no bank or row exponent
+  // read may follow it
+  int unsigned read_dones;
+  bit          after_read_done;
+  int unsigned root_waits;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      read_dones <= 0;
+      after_read_done <= 1'b0;
+    end else if (rst_ni) begin
+      if (read_done) begin
+        read_dones <= read_dones + 1;
+        after_read_done <= 1'b1;
+        if (after_read_done) $fatal(1, "second read_done in one occasion");
+      end
+      if (after_read_done || read_done) begin
+        for (int bank = 0; bank < NumStreams; bank++) begin
+          if (buf_req[bank].en) $fatal(1, "bank %0d read after read_done", bank);
+        end
+        if (dut.s0_ctl.valid) $fatal(1, "row exponent read after read_done");
+      end
+      if (dut.state_q == lnt_zc_pkg::CORR_WAIT && dut.cur_slot_q.root != '0) begin
+        root_waits <= root_waits + 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
 
   task automatic run_occasion(string name, lra_e lra_sel, int kbar, int streams_log2, int ncoh,
-                              int groups, int roots, int ready, int flush_after = 0);
+                              int groups, int roots, int ready, int flush_after = 0,
+                              bit slow_roots = 1'b0);
     longint unsigned start_cycle;
     longint unsigned expected_transforms;
     string via;
@@ -528,6 +564,11 @@ module tb_lnt_corr;
     ctx.cfg.root_slot = RootSlotW'($urandom_range(0, 16));
     ready_pct = ready;
     fill_occasion();
+    // Root L - 1 is its own inverse, the longest search of the generator
+    if (slow_roots) begin
+      for (int r = 0; r < MaxRoots; r++) root_list[r] = lra - 1;
+      build_reference(int'(ctx.cfg.roots));
+    end
     expected_transforms = longint'(roots) * groups * ((streams + Lanes - 1) / Lanes);
     @(negedge clk_i);
     mon_clear = 1;
@@ -551,6 +592,7 @@ module tb_lnt_corr;
       return;
     end
     while (!done) @(negedge clk_i);
+    if (read_dones != 1) $fatal(1, "%0d read_done pulses, expected 1", read_dones);
     @(negedge clk_i);
     if (busy) $fatal(1, "busy after done");
     if (WithIfft) begin
@@ -573,6 +615,7 @@ module tb_lnt_corr;
     ctx = '0;
     checking = 0;
     ready_pct = 100;
+    root_waits = 0;
     mon_clear = 1;
     repeat (4) @(negedge clk_i);
     rst_ni = 1;
@@ -587,6 +630,8 @@ module tb_lnt_corr;
       run_occasion("839 kbar 22, 1 stream, 1 group", LRA_839, 22, 0, 1, 1, 4, 100);
       run_occasion("839 flush", LRA_839, 13, 3, 1, 2, 2, 100, 300);
       run_occasion("139 kbar 0, 16 streams, after flush", LRA_139, 0, 4, 4, 3, 2, 50);
+      run_occasion("139 slowest roots, 1 stream", LRA_139, 0, 0, 1, 1, 6, 100, 0, 1);
+      run_occasion("839 slowest roots, 1 stream", LRA_839, 0, 0, 1, 1, 3, 100, 0, 1);
     end else begin
       run_occasion("139 kbar 2, 4 streams, 12 groups", LRA_139, 2, 2, 1, 12, 4, 100);
       run_occasion("139 kbar 5, 1 stream, ncoh 4", LRA_139, 5, 0, 4, 3, 3, 60);
@@ -594,7 +639,12 @@ module tb_lnt_corr;
       run_occasion("839 kbar 7, 4 streams, 2 groups", LRA_839, 7, 2, 1, 2, 2, 70);
       run_occasion("839 kbar 25, 2 streams, ncoh 2", LRA_839, 25, 1, 2, 2, 2, 100);
       run_occasion("839 kbar 22, 1 stream, 1 group", LRA_839, 22, 0, 1, 1, 3, 100);
+      run_occasion("139 slowest roots, 1 stream", LRA_139, 0, 0, 1, 1, 6, 100, 0, 1);
+      run_occasion("839 slowest roots, 1 stream", LRA_839, 0, 0, 1, 1, 3, 100, 0, 1);
     end
+    // The root preparation is shorter than one transform, so RootWait_C is
+    // expected to stay at zero
+    $display("root waits: %0d cycles", root_waits);
     $display("PASS tb_lnt_corr streams=%0d", NumStreams);
     $finish;
   end

@@ -61,7 +61,7 @@ module tb_lnt_ingress
     if (!rst_n) begin
       domain_en_q <= 1'b0;
     end else begin
-      domain_en_q <= wake;
+      domain_en_q <= wake || tvalid || (|aborted);
     end
   end
 
@@ -211,6 +211,9 @@ module tb_lnt_ingress
   bit                          random_ready;
   int unsigned                 gap_percent;
   int unsigned                 first_beat_stalls;
+  int unsigned                 packet_stalls;
+  bit                          stale_release;
+  int unsigned                 stale_half;
   int unsigned                 beats_sent;
   logic        [  QueueIdxW:0] res_ptr;
   int unsigned                 release_timer     [2];
@@ -285,8 +288,12 @@ module tb_lnt_ingress
     if (tready && !domain_en_q) begin
       $fatal(1, "cycle %0d: TREADY high while the ingress clock is gated", cycle);
     end
-    if (rst_n && tvalid && !tready && half_free == 2'b00 && u_dut.state_q == 3'd1) begin
+    if (rst_n && tvalid && !tready && half_free == 2'b00 && u_dut.port_first_q) begin
       first_beat_stalls++;
+    end
+    // Beats after the first of a packet are never held back
+    if (rst_n && tvalid && !tready && !u_dut.port_first_q && domain_en_q) begin
+      packet_stalls++;
     end
   end
 
@@ -374,8 +381,9 @@ module tb_lnt_ingress
   end
 
   for (genvar h = 0; h < 2; h++) begin : gen_release
-    assign proc_release[h] = rst_n && release_pending[h] && (release_timer[h] == 0) && !hold_halves;
-    assign proc_release_tag[h] = release_tag_q[h];
+    assign proc_release[h] = rst_n && ((release_pending[h] && (release_timer[h] == 0)
+                                        && !hold_halves) || (stale_release && stale_half == h));
+    assign proc_release_tag[h] = stale_release ? ~release_tag_q[h] : release_tag_q[h];
     assign proc_release_index[h] = release_idx_q[h];
 
     always @(posedge clk) begin
@@ -945,6 +953,32 @@ module tb_lnt_ingress
     drain("halves");
   endtask
 
+  task automatic scenario_stale();
+    int held;
+    // A release with the wrong tag, on the held half and on the free one,
+    // leaves both owner records as they are
+    hold_halves = 1;
+    good_occasion(8'hb0, LRA_139, 2, 0, 1);
+    wait (expect_q.size() == 0);
+    repeat (4) @(posedge clk);
+    held = release_pending[1] ? 1 : 0;
+    if (!release_pending[held] || half_free[held] || !half_free[1-held]) begin
+      $fatal(1, "stale release setup: half %0d not held alone (free %b)", held, half_free);
+    end
+    for (int h = 0; h < 2; h++) begin
+      @(negedge clk);
+      stale_release = 1'b1;
+      stale_half = h;
+      @(negedge clk);
+      stale_release = 1'b0;
+      if (half_free[held] || !half_free[1-held]) begin
+        $fatal(1, "stale release on half %0d changed the owner records (free %b)", h, half_free);
+      end
+    end
+    hold_halves = 0;
+    drain("stale release");
+  endtask
+
   task automatic scenario_reset();
     occ_cfg_t cfg;
     beat_t beats[$];
@@ -992,6 +1026,9 @@ module tb_lnt_ingress
     random_ready = 1;
     gap_percent = 20;
     first_beat_stalls = 0;
+    packet_stalls = 0;
+    stale_release = 0;
+    stale_half = 0;
     saturated_seen = 0;
     renorm_seen = 0;
     reset_all();
@@ -1001,14 +1038,17 @@ module tb_lnt_ingress
     repeat (4) @(posedge clk);
 
     scenario_formats();
-    gap_percent = 0;
+    gap_percent   = 0;
+    packet_stalls = 0;
     scenario_formats();
+    if (packet_stalls != 0) $fatal(1, "%0d stalls inside packets at full rate", packet_stalls);
     gap_percent = 30;
     scenario_malformed();
     scenario_timeout();
     scenario_tags();
     scenario_abort();
     scenario_halves();
+    scenario_stale();
     scenario_reset();
     gap_percent = 5;
     scenario_malformed();

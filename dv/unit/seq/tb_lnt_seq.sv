@@ -50,6 +50,8 @@ module tb_lnt_seq
   logic           [           1:0] release_half;
   logic           [      TagW-1:0] release_tag        [         2];
   logic           [ QueueIdxW-1:0] release_index      [         2];
+  logic           [           1:0] half_proc;
+  logic           [ QueueIdxW-1:0] half_index         [         2];
   buf_req_t                        buf_req            [         2] [    NumStreams];
   buf_word_t                       buf_rdata          [         2] [    NumStreams];
   logic                            white_half;
@@ -89,6 +91,7 @@ module tb_lnt_seq
   occ_ctx_t                        corr_ctx;
   logic                            corr_busy;
   logic                            corr_done;
+  logic                            corr_read_done;
   buf_req_t                        corr_req           [NumStreams];
   buf_word_t                       corr_rdata         [NumStreams];
   logic                            xf_valid;
@@ -135,12 +138,15 @@ module tb_lnt_seq
       .abort_i             (abort),
       .abort_tag_i         (abort_tag),
       .abort_miss_o        (abort_miss),
+      .abort_wake_o        (),
       .report_start_i      (report_start),
       .report_done_i       (report_done),
       .writer_busy_i       (1'b0),
       .release_o           (release_half),
       .release_tag_o       (release_tag),
       .release_index_o     (release_index),
+      .half_proc_i         (half_proc),
+      .half_index_i        (half_index),
       .buf_req_o           (buf_req),
       .buf_rdata_i         (buf_rdata),
       .white_half_o        (white_half),
@@ -180,6 +186,7 @@ module tb_lnt_seq
       .corr_ctx_o          (corr_ctx),
       .corr_busy_i         (corr_busy),
       .corr_done_i         (corr_done),
+      .corr_read_done_i    (corr_read_done),
       .corr_buf_req_i      (corr_req),
       .corr_buf_rdata_o    (corr_rdata),
       .xf_valid_i          (xf_valid),
@@ -226,6 +233,7 @@ module tb_lnt_seq
   bit                        occ_white_done    [MaxOcc];
   bit                        occ_comb_done     [MaxOcc];
   bit                        occ_corr_done     [MaxOcc];
+  bit                        occ_read_done     [MaxOcc];
   bit                        occ_popped        [MaxOcc];
   int                        occ_xf_seen       [MaxOcc];
   int                        release_deadline  [MaxOcc];
@@ -318,6 +326,7 @@ module tb_lnt_seq
         occ_white_done[n] = 0;
         occ_comb_done[n] = 0;
         occ_corr_done[n] = 0;
+        occ_read_done[n] = 0;
         release_deadline[n] = 0;
         entry_cfg[wr_ptr[QueueIdxW-1:0]] <= cfg;
         wr_ptr <= wr_ptr + 1'b1;
@@ -370,6 +379,15 @@ module tb_lnt_seq
     end
   end
 
+  // Owner records as the occasion buffer shows them, sampled away from the
+  // clock edge at which the models change them
+  always @(negedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      half_proc[h]  <= (half_owner[h] >= 0);
+      half_index[h] <= (half_owner[h] >= 0) ? QueueIdxW'(half_owner[h] % QueueDepth) : '0;
+    end
+  end
+
   // Half release by the current owner only, within 64 cycles of an abort
   always @(posedge clk) begin
     if (rst_n) begin
@@ -381,7 +399,7 @@ module tb_lnt_seq
             $fatal(1, "cycle %0d: release of half %0d by tag %0d, owner %0d", cycle, h,
                    release_tag[h], n);
           end
-          if (!occ_aborted[n] && !occ_corr_done[n] && !corr_done) begin
+          if (!occ_aborted[n] && !occ_read_done[n]) begin
             $fatal(1, "cycle %0d: half %0d released before the last correlator read", cycle, h);
           end
           half_owner[h] = -1;
@@ -635,10 +653,26 @@ module tb_lnt_seq
   int corr_xf = 0;
   int corr_beat = 0;
   int corr_drain = 0;
+  bit corr_reads_over = 0;
+
+  // A half is taken again while its previous occasion is still unreported
+  int last_install[2] = '{-1, -1};
+  int reuse_in_detection = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < 2; h++) begin
+        if (u_dut.install[h]) begin
+          if (last_install[h] >= n_reported) reuse_in_detection++;
+          last_install[h] = occ_of_seq(u_dut.res_cfg.seq);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < NumStreams; b++) begin
-      corr_req[b] = (corr_occ >= 0) ? signature(corr_occ, 3) : '0;
+      corr_req[b] = (corr_occ >= 0 && !corr_reads_over) ? signature(corr_occ, 3) : '0;
     end
     for (int l = 0; l < Lanes; l++) begin
       for (int p = 0; p < SamplesPerBeat; p++) begin
@@ -650,6 +684,7 @@ module tb_lnt_seq
 
   always @(posedge clk) begin
     corr_done <= 1'b0;
+    corr_read_done <= 1'b0;
     if (!rst_n) begin
       corr_busy <= 1'b0;
       xf_valid  <= 1'b0;
@@ -668,8 +703,9 @@ module tb_lnt_seq
         $fatal(1, "cycle %0d: corr context of occasion %0d wrong", cycle, n);
       end
       last_corr = n;
-      corr_occ  = n;
-      corr_xf   = 0;
+      corr_occ = n;
+      corr_reads_over = 0;
+      corr_xf = 0;
       corr_beat = 0;
       corr_busy <= 1'b1;
       xf_valid  <= 1'b0;
@@ -679,13 +715,21 @@ module tb_lnt_seq
         xf_valid <= 1'b0;
         corr_drain = $urandom_range(1, 40);
       end else if (corr_occ >= 0) begin
-        check_port("corr", corr_occ, corr_req, corr_rdata);
+        if (!corr_reads_over) check_port("corr", corr_occ, corr_req, corr_rdata);
         if (xf_valid && xf_ready) begin
           corr_beat++;
           if (corr_beat == xf_beats(occ_lra[corr_occ] == LRA_839)) begin
             corr_beat = 0;
             corr_xf++;
           end
+        end
+        // The last read comes half a transform before the last output beat
+        if (!corr_reads_over && corr_xf + 1 == occ_xf[corr_occ] && corr_beat >= xf_beats(
+                occ_lra[corr_occ] == LRA_839
+            ) / 2) begin
+          corr_read_done <= 1'b1;
+          corr_reads_over = 1;
+          occ_read_done[corr_occ] = 1;
         end
         if (corr_xf == occ_xf[corr_occ]) begin
           xf_valid  <= 1'b0;
@@ -791,7 +835,8 @@ module tb_lnt_seq
   logic job_draw;
 
   always @(posedge clk) job_draw <= ($urandom_range(2) != 0);
-  assign job_ready = job_draw && (det_q.size() < 2);
+  // The top level gates the job handshake with the detector enable
+  assign job_ready = job_draw && (det_q.size() < 2) && en[DOM_DET];
   assign det_model_busy = (det_q.size() != 0) || report_open || flush_pending;
 
   function automatic occ_status_e expected_status(int n);
@@ -807,7 +852,6 @@ module tb_lnt_seq
     end else begin
       // The queue entry is freed when the sequencer sees the commit
       if (report_done) rd_ptr <= rd_ptr + 1'b1;
-      if (job_valid && !en[DOM_DET]) $fatal(1, "cycle %0d: job offered while gated", cycle);
       if (det_flush) begin
         bit applied;
         applied = 0;
@@ -863,8 +907,10 @@ module tb_lnt_seq
         ready = (e.job.status != ST_OK) || e.flushed || (occ_xf_seen[e.occ] == occ_xf[e.occ]);
         if (ready && $urandom_range(3) == 0) begin
           report_start <= 1'b1;
-          report_open  = 1;
-          report_timer = $urandom_range(2, 60);
+          report_open = 1;
+          // Now and then the ring holds a report for a long time
+          report_timer = ($urandom_range(7) == 0) ? $urandom_range(2000, 5000) :
+              $urandom_range(2, 60);
           n_starts++;
         end
       end else if (report_open) begin
@@ -917,7 +963,8 @@ module tb_lnt_seq
       if (hit) begin
         occ_aborted[target] = 1;
         aborts_hit++;
-        if (occ_popped[target] && occ_half[target] >= 0 && !occ_corr_done[target]) begin
+        // Wherever the occasion is, a half it still owns comes back in time
+        if (occ_half[target] >= 0 && half_owner[occ_half[target]] == target) begin
           release_deadline[target] = cycle + 64;
         end
       end else begin
@@ -946,10 +993,13 @@ module tb_lnt_seq
     if (half_owner[0] >= 0 || half_owner[1] >= 0) $fatal(1, "a half is still owned at the end");
     foreach (status_count[i])
     if (status_count[i] != 0) $display("status %0d: %0d", i, status_count[i]);
-    if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3) begin
-      $fatal(1, "weak coverage: %0d aborts hit, %0d missed, %0d good reports", aborts_hit,
-             aborts_missed, ok_reports);
+    if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3
+        || reuse_in_detection == 0) begin
+      $fatal(1, "weak coverage: %0d aborts hit, %0d missed, %0d good reports, %0d reuses",
+             aborts_hit, aborts_missed, ok_reports, reuse_in_detection);
     end
+    $display("halves taken again while the previous occasion was unreported: %0d",
+             reuse_in_detection);
     $display("occasions %0d good %0d aborts hit %0d missed %0d flushes %0d padded beats %0d",
              n_reported, ok_reports, aborts_hit, aborts_missed, flushes_seen, pads_seen);
     foreach (status_count[i])

@@ -38,6 +38,7 @@ module tb_lnt_zc;
       .step_i      (step),
       .restart_i   (restart),
       .take_i      (take),
+      .sample_en_i (1'b1),
       .sample_o    (sample)
   );
 
