@@ -145,6 +145,10 @@ module lnt_prach_top
   buf_word_t                                proc_rdata         [          2] [   NUM_STREAMS];
   logic                                     white_half;
   logic                                     corr_half;
+  logic                                     cov_sel;
+  logic                                     cov_half;
+  logic                                     comb_sel;
+  logic                                     corr_sel;
 
   // Sequencer
   domain_mask_t                             seq_wake;
@@ -197,6 +201,8 @@ module lnt_prach_top
   logic                                     white_done;
   logic                                     white_factor_valid;
   logic                                     white_factor_ready;
+  logic                                     factor_pair;
+  logic                                     factor_link;
   rexp_wr_t                                 rexp_wr;
   wexp_t                                    white_exp_max;
   logic                                     white_sat;
@@ -214,6 +220,10 @@ module lnt_prach_top
   wexp_t                                    rexp               [      Lanes];
   logic                                     xf_valid;
   logic                                     xf_ready;
+  logic                                     xf_link;
+  logic                                     slice_ready;
+  logic                                     slice_link;
+  logic                                     ifft_link_ready;
   cplx18_t                                  xf_data            [      Lanes] [SamplesPerBeat];
   xf_meta_t                                 xf_meta;
   logic                                     xf_long;
@@ -471,6 +481,30 @@ module lnt_prach_top
       .half_index_o        (half_index)
   );
 
+  // Each half is read by the unit that the sequencer selects for it. The
+  // selects are flops, so the switch adds no path through the sequencer.
+  for (genvar h = 0; h < 2; h++) begin : gen_proc_half
+    for (genvar b = 0; b < NUM_STREAMS; b++) begin : gen_proc_bank
+      always_comb begin
+        if (cov_sel && (cov_half == 1'(h))) begin
+          proc_req[h][b] = cov_req[b];
+        end else if (comb_sel && (white_half == 1'(h))) begin
+          proc_req[h][b] = comb_req[b];
+        end else if (corr_sel && (corr_half == 1'(h))) begin
+          proc_req[h][b] = corr_req[b];
+        end else begin
+          proc_req[h][b] = '0;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_STREAMS; b++) begin : gen_proc_rdata
+    assign cov_rdata[b]  = proc_rdata[cov_half][b];
+    assign comb_rdata[b] = proc_rdata[white_half][b];
+    assign corr_rdata[b] = proc_rdata[corr_half][b];
+  end
+
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
@@ -505,8 +539,6 @@ module lnt_prach_top
       .release_index_o     (proc_release_index),
       .half_proc_i         (half_proc),
       .half_index_i        (half_index),
-      .buf_req_o           (proc_req),
-      .buf_rdata_i         (proc_rdata),
       .white_half_o        (white_half),
       .corr_half_o         (corr_half),
       .cov_start_o         (cov_start),
@@ -514,14 +546,14 @@ module lnt_prach_top
       .cov_ctx_o           (cov_ctx),
       .cov_busy_i          (cov_busy),
       .cov_done_i          (cov_done),
-      .cov_buf_req_i       (cov_req),
-      .cov_buf_rdata_o     (cov_rdata),
+      .cov_sel_o           (cov_sel),
+      .cov_half_o          (cov_half),
       .chol_start_o        (chol_start),
       .chol_flush_o        (chol_flush),
       .chol_busy_i         (chol_busy),
       .chol_done_i         (chol_done),
       .chol_factor_valid_i (chol_factor_valid),
-      .chol_factor_ready_o (chol_factor_ready),
+      .factor_pair_o       (factor_pair),
       .chol_factor_last_i  (factor.last),
       .chol_status_i       (factor_status),
       .comb_start_o        (comb_start),
@@ -529,13 +561,11 @@ module lnt_prach_top
       .white_ctx_o         (white_ctx),
       .comb_busy_i         (comb_busy),
       .comb_done_i         (comb_done),
-      .comb_buf_req_i      (comb_req),
-      .comb_buf_rdata_o    (comb_rdata),
+      .comb_sel_o          (comb_sel),
       .white_start_o       (white_start),
       .white_flush_o       (white_flush),
       .white_busy_i        (white_busy),
       .white_done_i        (white_done),
-      .white_factor_valid_o(white_factor_valid),
       .white_factor_ready_i(white_factor_ready),
       .white_exp_max_i     (white_exp_max),
       .white_sat_i         (white_sat),
@@ -545,17 +575,16 @@ module lnt_prach_top
       .corr_busy_i         (corr_busy),
       .corr_done_i         (corr_done),
       .corr_read_done_i    (corr_read_done),
-      .corr_buf_req_i      (corr_req),
-      .corr_buf_rdata_o    (corr_rdata),
-      .xf_valid_i          (xf_valid),
-      .xf_ready_o          (xf_ready),
+      .corr_sel_o          (corr_sel),
+      .xf_valid_i          (xf_valid && xf_link),
+      .xf_ready_o          (slice_ready),
       .xf_data_i           (xf_data),
       .xf_meta_i           (xf_meta),
       .xf_long_i           (xf_long),
       .xf_first_i          (xf_first),
       .xf_last_i           (xf_last),
       .ifft_valid_o        (ifft_in_valid),
-      .ifft_ready_i        (ifft_in_ready),
+      .ifft_ready_i        (ifft_link_ready),
       .ifft_data_o         (ifft_in_data),
       .ifft_meta_o         (ifft_in_meta),
       .ifft_long_o         (ifft_in_long),
@@ -576,8 +605,13 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   // Transfers between two domains happen only while both clocks run
-  assign rdd_link  = dom_en[DOM_COV] && dom_en[DOM_CHOL];
-  assign rdd_ready = chol_rdd_ready && rdd_link;
+  assign rdd_link           = dom_en[DOM_COV] && dom_en[DOM_CHOL];
+  assign rdd_ready          = chol_rdd_ready && rdd_link;
+
+  // The factor goes only to the whitener started for the same occasion
+  assign factor_link        = factor_pair && dom_en[DOM_CHOL] && dom_en[DOM_WHITE];
+  assign white_factor_valid = chol_factor_valid && factor_link;
+  assign chol_factor_ready  = white_factor_ready && factor_link;
 
   lnt_cov #(
       .NumStreams(NUM_STREAMS)
@@ -671,6 +705,13 @@ module lnt_prach_top
   // Correlator and inverse FFT
   // --------------------------------------------------------------------------
 
+  // The transform slice in the sequencer runs on the free clock, so each of
+  // its handshakes is qualified with the enable of the unit on the other side
+  assign xf_link         = dom_en[DOM_CORR];
+  assign xf_ready        = slice_ready && xf_link;
+  assign slice_link      = dom_en[DOM_IFFT];
+  assign ifft_link_ready = ifft_in_ready && slice_link;
+
   lnt_corr #(
       .NumStreams(NUM_STREAMS),
       .Lanes     (Lanes)
@@ -706,7 +747,7 @@ module lnt_prach_top
       .clk_i      (dom_clk[DOM_IFFT]),
       .rst_ni     (rst_n),
       .busy_o     (ifft_busy),
-      .in_valid_i (ifft_in_valid),
+      .in_valid_i (ifft_in_valid && slice_link),
       .in_ready_o (ifft_in_ready),
       .in_data_i  (ifft_in_data),
       .in_meta_i  (ifft_in_meta),

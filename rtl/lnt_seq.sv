@@ -43,8 +43,6 @@ module lnt_seq
     output logic           [ QueueIdxW-1:0] release_index_o     [         2],
     input  logic           [           1:0] half_proc_i,
     input  logic           [ QueueIdxW-1:0] half_index_i        [         2],
-    output buf_req_t                        buf_req_o           [         2][    NumStreams],
-    input  buf_word_t                       buf_rdata_i         [         2][    NumStreams],
     output logic                            white_half_o,
     output logic                            corr_half_o,
     // covariance and Cholesky
@@ -53,14 +51,14 @@ module lnt_seq
     output occ_ctx_t                        cov_ctx_o,
     input  logic                            cov_busy_i,
     input  logic                            cov_done_i,
-    input  buf_req_t                        cov_buf_req_i       [NumStreams],
-    output buf_word_t                       cov_buf_rdata_o     [NumStreams],
+    output logic                            cov_sel_o,
+    output logic                            cov_half_o,
     output logic                            chol_start_o,
     output logic                            chol_flush_o,
     input  logic                            chol_busy_i,
     input  logic                            chol_done_i,
     input  logic                            chol_factor_valid_i,
-    output logic                            chol_factor_ready_o,
+    output logic                            factor_pair_o,
     input  logic                            chol_factor_last_i,
     input  factor_status_t                  chol_status_i,
     // combiner and whitener
@@ -69,13 +67,11 @@ module lnt_seq
     output occ_ctx_t                        white_ctx_o,
     input  logic                            comb_busy_i,
     input  logic                            comb_done_i,
-    input  buf_req_t                        comb_buf_req_i      [NumStreams],
-    output buf_word_t                       comb_buf_rdata_o    [NumStreams],
+    output logic                            comb_sel_o,
     output logic                            white_start_o,
     output logic                            white_flush_o,
     input  logic                            white_busy_i,
     input  logic                            white_done_i,
-    output logic                            white_factor_valid_o,
     input  logic                            white_factor_ready_i,
     input  wexp_t                           white_exp_max_i,
     input  logic                            white_sat_i,
@@ -86,8 +82,7 @@ module lnt_seq
     input  logic                            corr_busy_i,
     input  logic                            corr_done_i,
     input  logic                            corr_read_done_i,
-    input  buf_req_t                        corr_buf_req_i      [NumStreams],
-    output buf_word_t                       corr_buf_rdata_o    [NumStreams],
+    output logic                            corr_sel_o,
     // transform path
     input  logic                            xf_valid_i,
     output logic                            xf_ready_o,
@@ -641,40 +636,24 @@ module lnt_seq
   );
 
   // --------------------------------------------------------------------------
-  // Buffer access mux
+  // Buffer access
   // --------------------------------------------------------------------------
 
-  for (genvar h = 0; h < NumHalves; h++) begin : gen_mux_half
-    for (genvar b = 0; b < NumStreams; b++) begin : gen_mux_bank
-      always_comb begin
-        if (cov_active_q && (cov_half_q == 1'(h))) begin
-          buf_req_o[h][b] = cov_buf_req_i[b];
-        end else if (comb_active_q && (white_half_q == 1'(h))) begin
-          buf_req_o[h][b] = comb_buf_req_i[b];
-        end else if (corr_reading_q && (corr_half_q == 1'(h))) begin
-          buf_req_o[h][b] = corr_buf_req_i[b];
-        end else begin
-          buf_req_o[h][b] = '0;
-        end
-      end
-    end
-  end
-
-  for (genvar b = 0; b < NumStreams; b++) begin : gen_rdata
-    assign cov_buf_rdata_o[b]  = buf_rdata_i[cov_half_q][b];
-    assign comb_buf_rdata_o[b] = buf_rdata_i[white_half_q][b];
-    assign corr_buf_rdata_o[b] = buf_rdata_i[corr_half_q][b];
-  end
+  // The requests and read data are switched at the top level by these
+  // selects, so no buffer signal passes through this unit
+  assign cov_sel_o = cov_active_q;
+  assign cov_half_o = cov_half_q;
+  assign comb_sel_o = comb_active_q;
+  assign corr_sel_o = corr_reading_q;
 
   // --------------------------------------------------------------------------
   // Factor link
   // --------------------------------------------------------------------------
 
-  // The factor of an occasion reaches only the whitener started for it
-  assign factor_link = chol_active_q && white_active_q && (chol_half_q == white_half_q)
-                       && domain_en_i[DOM_CHOL] && domain_en_i[DOM_WHITE];
-  assign white_factor_valid_o = chol_factor_valid_i && factor_link;
-  assign chol_factor_ready_o = white_factor_ready_i && factor_link;
+  // The factor of an occasion reaches only the whitener started for it. The
+  // top level joins the two units with factor_pair_o and their enables.
+  assign factor_pair_o = chol_active_q && white_active_q && (chol_half_q == white_half_q);
+  assign factor_link = factor_pair_o && domain_en_i[DOM_CHOL] && domain_en_i[DOM_WHITE];
   assign factor_fire = chol_factor_valid_i && white_factor_ready_i && factor_link;
 
   // --------------------------------------------------------------------------
@@ -686,8 +665,6 @@ module lnt_seq
   ) u_xf_pad (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .src_en_i   (domain_en_i[DOM_CORR]),
-      .dst_en_i   (domain_en_i[DOM_IFFT]),
       .flush_i    (corr_flush_o),
       .busy_o     (pad_busy),
       .in_valid_i (xf_valid_i),
@@ -866,6 +843,7 @@ module lnt_seq
   // Assertions
   // --------------------------------------------------------------------------
 
+  `LNT_ASSERT_INIT(LanesMatchBuild_A, Lanes == ((NumStreams == 16) ? 2 : 1))
   `LNT_ASSERT(JobStable_A, job_valid_o && !job_ready_i |=> job_valid_q && $stable(job_q))
   `LNT_ASSERT(ResultHeld_A, result_valid_i && !result_ready_o |=> result_valid_i)
   `LNT_ASSERT(JobInOrder_A, job_from_result |-> !(|job_ready))

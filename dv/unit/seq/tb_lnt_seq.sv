@@ -52,10 +52,14 @@ module tb_lnt_seq
   logic           [ QueueIdxW-1:0] release_index      [         2];
   logic           [           1:0] half_proc;
   logic           [ QueueIdxW-1:0] half_index         [         2];
-  buf_req_t                        buf_req            [         2] [    NumStreams];
-  buf_word_t                       buf_rdata          [         2] [    NumStreams];
+  buf_req_t                        buf_req            [         2] [NumStreams];
+  buf_word_t                       buf_rdata          [         2] [NumStreams];
   logic                            white_half;
   logic                            corr_half;
+  logic                            cov_sel;
+  logic                            cov_half;
+  logic                            comb_sel;
+  logic                            corr_sel;
   logic                            cov_start;
   logic                            cov_flush;
   occ_ctx_t                        cov_ctx;
@@ -84,38 +88,43 @@ module tb_lnt_seq
   logic                            white_done;
   logic                            white_factor_valid;
   logic                            white_factor_ready;
-  wexp_t                           white_exp_max;
-  logic                            white_sat;
-  logic                            corr_start;
-  logic                            corr_flush;
-  occ_ctx_t                        corr_ctx;
-  logic                            corr_busy;
-  logic                            corr_done;
-  logic                            corr_read_done;
-  buf_req_t                        corr_req           [NumStreams];
-  buf_word_t                       corr_rdata         [NumStreams];
-  logic                            xf_valid;
-  logic                            xf_ready;
-  cplx18_t                         xf_data            [     Lanes] [SamplesPerBeat];
-  xf_meta_t                        xf_meta;
-  logic                            xf_long;
-  logic                            xf_first;
-  logic                            xf_last;
-  logic                            ifft_valid;
-  logic                            ifft_ready;
-  cplx18_t                         ifft_data          [     Lanes] [SamplesPerBeat];
-  xf_meta_t                        ifft_meta;
-  logic                            ifft_long;
-  logic                            ifft_first;
-  logic                            ifft_last;
-  logic                            pdp_fire;
-  logic                            pdp_last;
-  logic                            pdp_long;
-  logic                            job_valid;
-  logic                            job_ready;
-  det_job_t                        job;
-  logic                            det_flush;
-  logic           [      TagW-1:0] det_flush_tag;
+  logic                            factor_pair;
+
+  // Factor link as at the top level
+  assign white_factor_valid = chol_factor_valid && factor_pair && en[DOM_CHOL] && en[DOM_WHITE];
+  assign chol_factor_ready  = white_factor_ready && factor_pair && en[DOM_CHOL] && en[DOM_WHITE];
+  wexp_t                white_exp_max;
+  logic                 white_sat;
+  logic                 corr_start;
+  logic                 corr_flush;
+  occ_ctx_t             corr_ctx;
+  logic                 corr_busy;
+  logic                 corr_done;
+  logic                 corr_read_done;
+  buf_req_t             corr_req       [NumStreams];
+  buf_word_t            corr_rdata     [NumStreams];
+  logic                 xf_valid;
+  logic                 xf_ready;
+  cplx18_t              xf_data        [     Lanes] [SamplesPerBeat];
+  xf_meta_t             xf_meta;
+  logic                 xf_long;
+  logic                 xf_first;
+  logic                 xf_last;
+  logic                 ifft_valid;
+  logic                 ifft_ready;
+  cplx18_t              ifft_data      [     Lanes] [SamplesPerBeat];
+  xf_meta_t             ifft_meta;
+  logic                 ifft_long;
+  logic                 ifft_first;
+  logic                 ifft_last;
+  logic                 pdp_fire;
+  logic                 pdp_last;
+  logic                 pdp_long;
+  logic                 job_valid;
+  logic                 job_ready;
+  det_job_t             job;
+  logic                 det_flush;
+  logic      [TagW-1:0] det_flush_tag;
 
   lnt_seq #(
       .NumStreams(NumStreams),
@@ -147,8 +156,6 @@ module tb_lnt_seq
       .release_index_o     (release_index),
       .half_proc_i         (half_proc),
       .half_index_i        (half_index),
-      .buf_req_o           (buf_req),
-      .buf_rdata_i         (buf_rdata),
       .white_half_o        (white_half),
       .corr_half_o         (corr_half),
       .cov_start_o         (cov_start),
@@ -156,14 +163,14 @@ module tb_lnt_seq
       .cov_ctx_o           (cov_ctx),
       .cov_busy_i          (cov_busy),
       .cov_done_i          (cov_done),
-      .cov_buf_req_i       (cov_req),
-      .cov_buf_rdata_o     (cov_rdata),
+      .cov_sel_o           (cov_sel),
+      .cov_half_o          (cov_half),
       .chol_start_o        (chol_start),
       .chol_flush_o        (chol_flush),
       .chol_busy_i         (chol_busy),
       .chol_done_i         (chol_done),
       .chol_factor_valid_i (chol_factor_valid),
-      .chol_factor_ready_o (chol_factor_ready),
+      .factor_pair_o       (factor_pair),
       .chol_factor_last_i  (chol_factor_last),
       .chol_status_i       (chol_status),
       .comb_start_o        (comb_start),
@@ -171,13 +178,11 @@ module tb_lnt_seq
       .white_ctx_o         (white_ctx),
       .comb_busy_i         (comb_busy),
       .comb_done_i         (comb_done),
-      .comb_buf_req_i      (comb_req),
-      .comb_buf_rdata_o    (comb_rdata),
+      .comb_sel_o          (comb_sel),
       .white_start_o       (white_start),
       .white_flush_o       (white_flush),
       .white_busy_i        (white_busy),
       .white_done_i        (white_done),
-      .white_factor_valid_o(white_factor_valid),
       .white_factor_ready_i(white_factor_ready),
       .white_exp_max_i     (white_exp_max),
       .white_sat_i         (white_sat),
@@ -187,9 +192,8 @@ module tb_lnt_seq
       .corr_busy_i         (corr_busy),
       .corr_done_i         (corr_done),
       .corr_read_done_i    (corr_read_done),
-      .corr_buf_req_i      (corr_req),
-      .corr_buf_rdata_o    (corr_rdata),
-      .xf_valid_i          (xf_valid),
+      .corr_sel_o          (corr_sel),
+      .xf_valid_i          (xf_valid && en[DOM_CORR]),
       .xf_ready_o          (xf_ready),
       .xf_data_i           (xf_data),
       .xf_meta_i           (xf_meta),
@@ -410,6 +414,24 @@ module tb_lnt_seq
         end
       end
     end
+  end
+
+  // Buffer switch of the top level, driven by the sequencer selects
+  for (genvar h = 0; h < 2; h++) begin : gen_glue_half
+    for (genvar b = 0; b < NumStreams; b++) begin : gen_glue_bank
+      always_comb begin
+        if (cov_sel && (cov_half == 1'(h))) buf_req[h][b] = cov_req[b];
+        else if (comb_sel && (white_half == 1'(h))) buf_req[h][b] = comb_req[b];
+        else if (corr_sel && (corr_half == 1'(h))) buf_req[h][b] = corr_req[b];
+        else buf_req[h][b] = '0;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumStreams; b++) begin : gen_glue_rdata
+    assign cov_rdata[b]  = buf_rdata[cov_half][b];
+    assign comb_rdata[b] = buf_rdata[white_half][b];
+    assign corr_rdata[b] = buf_rdata[corr_half][b];
   end
 
   // Buffer words carry the half index so that routing can be checked
