@@ -191,9 +191,9 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   // Every beat is registered before its tag is looked at, and TREADY comes
-  // from a flop. The skid register takes the beat that arrives while the head
-  // waits, so a packet streams at full rate and TREADY only falls when both
-  // registers are full.
+  // from a flop. The skid register takes the beat that arrives while the beat
+  // register waits, so a packet streams at full rate and TREADY only falls
+  // when both registers are full.
   assign accept = s_axis_tvalid_i && ready_q;
   assign beat_tag_eq = (beat_user_q.tag == tag_q);
   assign pop = beat_valid_q && ((((state_q == StOpen) || (state_q == StDiscard)) && beat_tag_eq)
