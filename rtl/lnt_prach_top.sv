@@ -117,7 +117,7 @@ module lnt_prach_top
   // Ingress and buffer
   logic                                     ingress_wake;
   logic                                     ingress_req;
-  logic                                     abort_wake;
+  logic                                     head_aborted;
   logic                                     ingress_active;
   logic           [         QueueDepth-1:0] aborted;
   logic           [                    1:0] half_free;
@@ -285,9 +285,11 @@ module lnt_prach_top
   assign rst_n = rst_sync_n && rst_ni;
 
   // Every domain runs from the cycle after its request, so the sequencer
-  // raises its requests one cycle ahead of a start. TVALID wakes the ingress
-  // here rather than through the unit, which keeps the unit ports registered.
-  assign ingress_req = ingress_wake || s_axis_tvalid_i || abort_wake;
+  // raises its requests one cycle ahead of a start. TVALID and an abort of
+  // the oldest waiting descriptor wake the ingress here rather than through
+  // the unit, which keeps the unit ports registered.
+  assign head_aborted = (data_ptr != wr_ptr) && aborted[data_ptr[QueueIdxW-1:0]];
+  assign ingress_req = ingress_wake || s_axis_tvalid_i || head_aborted;
 
   always_comb begin
     dom_req              = seq_wake;
@@ -530,7 +532,6 @@ module lnt_prach_top
       .abort_i             (abort),
       .abort_tag_i         (abort_tag),
       .abort_miss_o        (abort_miss),
-      .abort_wake_o        (abort_wake),
       .report_start_i      (report_start),
       .report_done_i       (report_done),
       .writer_busy_i       (rpt_busy),

@@ -33,7 +33,6 @@ module lnt_seq
     input  logic                            abort_i,
     input  logic           [      TagW-1:0] abort_tag_i,
     output logic                            abort_miss_o,
-    output logic                            abort_wake_o,
     input  logic                            report_start_i,
     input  logic                            report_done_i,
     input  logic                            writer_busy_i,
@@ -147,7 +146,6 @@ module lnt_seq
   logic           [           QueueDepth-1:0] aborted_d;
   logic                                       abort_hit;
   logic                                       abort_miss_q;
-  logic                                       abort_wake_q;
 
   // Occasion slots, one per half
   logic           [            NumHalves-1:0] slot_valid_q;
@@ -296,13 +294,11 @@ module lnt_seq
     if (!rst_ni) begin
       aborted_q    <= '0;
       abort_miss_q <= 1'b0;
-      abort_wake_q <= 1'b0;
       start_ptr_q  <= '0;
       res_ptr_q    <= '0;
     end else begin
       aborted_q    <= aborted_d;
       abort_miss_q <= abort_i && !abort_hit;
-      abort_wake_q <= abort_hit;
       start_ptr_q  <= start_ptr_q + PtrW'(report_start_i);
       res_ptr_q    <= res_ptr_q + PtrW'(fifo_pop);
     end
@@ -310,10 +306,6 @@ module lnt_seq
 
   assign aborted_o = aborted_q;
   assign abort_miss_o = abort_miss_q;
-
-  // The ingress may be gated with the aborted entry at the head of its
-  // waiting list, so it is woken for one cycle to complete it
-  assign abort_wake_o = abort_wake_q;
 
   // --------------------------------------------------------------------------
   // Slot state

@@ -147,7 +147,6 @@ module tb_lnt_seq
       .abort_i             (abort),
       .abort_tag_i         (abort_tag),
       .abort_miss_o        (abort_miss),
-      .abort_wake_o        (),
       .report_start_i      (report_start),
       .report_done_i       (report_done),
       .writer_busy_i       (1'b0),
