@@ -863,6 +863,7 @@ module lnt_seq
   `LNT_COVER(AbortMiss_C, abort_miss_q)
   `LNT_COVER(TwoInProcessing_C, &slot_valid_q)
   `LNT_COVER(AbortBeforeInstall_C, fifo_valid && (result.status == ST_OK) && aborted_q[res_idx])
+  `LNT_COVER(AbortInDetection_C, abort_hit && abort_jobbed && !(|kill))
 
   // Abort in every phase of a slot
   for (genvar h = 0; h < NumHalves; h++) begin : gen_abort_cover
@@ -873,7 +874,6 @@ module lnt_seq
                kill[h] && white_started_q[h] && !(white_done_q[h] && comb_done_q[h]))
     `LNT_COVER(AbortWaitCorr_C, kill[h] && white_done_q[h] && comb_done_q[h] && !corr_started_q[h])
     `LNT_COVER(AbortInCorr_C, kill[h] && corr_started_q[h] && !read_done_q[h])
-    `LNT_COVER(AbortAfterRead_C, kill[h] && read_done_q[h])
     `LNT_COVER(AbortOwnerRelease_C,
                abort_release[h] && !(slot_valid_q[h] && slot_idx_q[h] == half_index_i[h]))
     // A half is handed on while an earlier occasion is still being detected

@@ -300,6 +300,37 @@ module tb_lnt_seq
 
   assign queue_count = 5'(wr_ptr - rd_ptr);
 
+  // Called at a rising edge with room in the queue
+  task automatic push_occasion(bit want_ok);
+    occ_cfg_t cfg;
+    int n;
+    cfg = '0;
+    n = n_pushed;
+    cfg.seq = SeqW'(n);
+    cfg.tag = TagW'(n * 37 + 5);
+    cfg.lra = ($urandom_range(3) == 0) ? LRA_839 : LRA_139;
+    cfg.irc_bypass = ($urandom_range(7) == 0);
+    cfg.streams_log2 = 3'($clog2(NumStreams));
+    cfg.symbols = 2;
+    occ_tag[n] = cfg.tag;
+    occ_lra[n] = cfg.lra;
+    occ_aborted[n] = 0;
+    occ_half[n] = -1;
+    occ_xf[n] = $urandom_range(1, 3);
+    occ_want_ok[n] = want_ok;
+    occ_xf_seen[n] = 0;
+    occ_popped[n] = 0;
+    occ_cov_done[n] = 0;
+    occ_white_done[n] = 0;
+    occ_comb_done[n] = 0;
+    occ_corr_done[n] = 0;
+    occ_read_done[n] = 0;
+    release_deadline[n] = 0;
+    entry_cfg[wr_ptr[QueueIdxW-1:0]] <= cfg;
+    wr_ptr <= wr_ptr + 1'b1;
+    n_pushed++;
+  endtask
+
   initial begin
     wr_ptr = '0;
     foreach (entry_cfg[i]) entry_cfg[i] = '0;
@@ -307,33 +338,7 @@ module tb_lnt_seq
     while (n_pushed < Occasions) begin
       @(posedge clk);
       if (queue_count < QueueDepth && $urandom_range(9) == 0) begin
-        occ_cfg_t cfg;
-        int n;
-        cfg = '0;
-        n = n_pushed;
-        cfg.seq = SeqW'(n);
-        cfg.tag = TagW'(n * 37 + 5);
-        cfg.lra = ($urandom_range(3) == 0) ? LRA_839 : LRA_139;
-        cfg.irc_bypass = ($urandom_range(7) == 0);
-        cfg.streams_log2 = 3'($clog2(NumStreams));
-        cfg.symbols = 2;
-        occ_tag[n] = cfg.tag;
-        occ_lra[n] = cfg.lra;
-        occ_aborted[n] = 0;
-        occ_half[n] = -1;
-        occ_xf[n] = $urandom_range(1, 3);
-        occ_want_ok[n] = ($urandom_range(9) < 7);
-        occ_xf_seen[n] = 0;
-        occ_popped[n] = 0;
-        occ_cov_done[n] = 0;
-        occ_white_done[n] = 0;
-        occ_comb_done[n] = 0;
-        occ_corr_done[n] = 0;
-        occ_read_done[n] = 0;
-        release_deadline[n] = 0;
-        entry_cfg[wr_ptr[QueueIdxW-1:0]] <= cfg;
-        wr_ptr <= wr_ptr + 1'b1;
-        n_pushed++;
+        push_occasion($urandom_range(9) < 7);
       end
     end
   end
@@ -958,45 +963,118 @@ module tb_lnt_seq
   // Abort host
   // --------------------------------------------------------------------------
 
+  bit random_aborts = 1;
+
+  // Called at a falling edge, drives the abort for one cycle and checks it
+  task automatic abort_once(int target, logic [TagW-1:0] tag);
+    bit hit;
+    abort = 1'b1;
+    abort_tag = tag;
+    hit = (target < n_pushed) && (abort_tag == occ_tag[target]);
+    @(posedge clk);
+    #1ns;
+    abort = 1'b0;
+    if ($test$plusargs("trace")) begin
+      $display(
+          "%0d: abort tag %0d target %0d hit %b popped %b results %0d jobptr %0d startptr %0d flushset %b jobbed %b",
+          cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.job_ptr_q,
+          u_dut.start_ptr_q, u_dut.det_flush_set, u_dut.abort_jobbed);
+    end
+    if (hit) begin
+      occ_aborted[target] = 1;
+      aborts_hit++;
+      // Wherever the occasion is, a half it still owns comes back in time
+      if (occ_half[target] >= 0 && half_owner[occ_half[target]] == target) begin
+        release_deadline[target] = cycle + 64;
+      end
+    end else begin
+      aborts_missed++;
+    end
+    @(posedge clk);
+    if (abort_miss != !hit) begin
+      $fatal(1, "cycle %0d: abort_miss %b, expected %b", cycle, abort_miss, !hit);
+    end
+  endtask
+
   initial begin
     abort = 1'b0;
     abort_tag = '0;
     wait (rst_n);
-    forever begin
+    while (random_aborts) begin
       int target;
-      bit hit;
       repeat ($urandom_range(300, 1500)) @(posedge clk);
+      if (!random_aborts) break;
       @(negedge clk);
-      abort  = 1'b1;
       target = n_starts;
-      if ($urandom_range(9) < 6 && target < n_pushed) abort_tag = occ_tag[target];
-      else abort_tag = TagW'($urandom);
-      hit = (target < n_pushed) && (abort_tag == occ_tag[target]);
-      @(posedge clk);
-      #1ns;
-      abort = 1'b0;
-      if ($test$plusargs("trace")) begin
-        $display(
-            "%0d: abort tag %0d target %0d hit %b popped %b results %0d jobptr %0d startptr %0d flushset %b jobbed %b",
-            cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.job_ptr_q,
-            u_dut.start_ptr_q, u_dut.det_flush_set, u_dut.abort_jobbed);
-      end
-      if (hit) begin
-        occ_aborted[target] = 1;
-        aborts_hit++;
-        // Wherever the occasion is, a half it still owns comes back in time
-        if (occ_half[target] >= 0 && half_owner[occ_half[target]] == target) begin
-          release_deadline[target] = cycle + 64;
-        end
-      end else begin
-        aborts_missed++;
-      end
-      @(posedge clk);
-      if (abort_miss != !hit) begin
-        $fatal(1, "cycle %0d: abort_miss %b, expected %b", cycle, abort_miss, !hit);
-      end
+      if ($urandom_range(9) < 6 && target < n_pushed) abort_once(target, occ_tag[target]);
+      else abort_once(target, TagW'($urandom));
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Directed aborts, one per phase of a lone occasion
+  // --------------------------------------------------------------------------
+
+  typedef enum int {
+    PhaseResult,
+    PhaseWaitCov,
+    PhaseInCov,
+    PhaseWaitWhite,
+    PhaseInWhite,
+    PhaseWaitCorr,
+    PhaseInCorr,
+    PhaseInDetection,
+    NumPhases
+  } phase_e;
+
+  function automatic bit in_phase(int n, phase_e phase);
+    for (int h = 0; h < 2; h++) begin
+      if (u_dut.slot_valid_q[h] && u_dut.slot_idx_q[h] == QueueIdxW'(n % QueueDepth)) begin
+        unique case (phase)
+          PhaseWaitCov: return !u_dut.cov_started_q[h];
+          PhaseInCov: return u_dut.cov_started_q[h] && !u_dut.cov_done_q[h];
+          PhaseWaitWhite: return u_dut.cov_done_q[h] && !u_dut.white_started_q[h];
+          PhaseInWhite:
+          return u_dut.white_started_q[h] && !(u_dut.white_done_q[h] && u_dut.comb_done_q[h]);
+          PhaseWaitCorr:
+          return u_dut.white_done_q[h] && u_dut.comb_done_q[h] && !u_dut.corr_started_q[h];
+          PhaseInCorr: return u_dut.corr_started_q[h] && !u_dut.read_done_q[h];
+          default: return 0;
+        endcase
+      end
+    end
+    // The result is on its way into the sequencer and not yet in a slot, or
+    // the slot has been left for detection
+    if (phase == PhaseResult) begin
+      return result_valid && (result.tag == occ_tag[n]) && (result.status == ST_OK);
+    end
+    return (phase == PhaseInDetection) && occ_read_done[n] && (n_starts == n);
+  endfunction
+
+  task automatic directed_aborts();
+    for (int index = 0; index < NumPhases; index++) begin
+      int n;
+      int waited;
+      phase_e phase;
+      phase = phase_e'(index);
+      @(posedge clk);
+      n = n_pushed;
+      push_occasion(1);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+        if (waited > 20_000) begin
+          $fatal(1, "occasion %0d never reached phase %s", n, phase.name());
+        end
+      end while (!in_phase(
+          n, phase
+      ));
+      abort_once(n, occ_tag[n]);
+      wait (n_reported == n_pushed);
+      $display("aborted occasion %0d in phase %s", n, phase.name());
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -1009,6 +1087,9 @@ module tb_lnt_seq
     #(ClockPeriod * 4);
     rst_n = 1'b1;
     wait (n_reported == Occasions);
+    random_aborts = 0;
+    repeat (2000) @(posedge clk);
+    directed_aborts();
     repeat (20) @(posedge clk);
     if (!idle) $fatal(1, "idle low after every report");
     if (half_owner[0] >= 0 || half_owner[1] >= 0) $fatal(1, "a half is still owned at the end");
