@@ -220,10 +220,6 @@ module lnt_prach_top
   wexp_t                                    rexp               [      Lanes];
   logic                                     xf_valid;
   logic                                     xf_ready;
-  logic                                     xf_link;
-  logic                                     slice_ready;
-  logic                                     slice_link;
-  logic                                     ifft_link_ready;
   cplx18_t                                  xf_data            [      Lanes] [SamplesPerBeat];
   xf_meta_t                                 xf_meta;
   logic                                     xf_long;
@@ -577,15 +573,15 @@ module lnt_prach_top
       .corr_done_i         (corr_done),
       .corr_read_done_i    (corr_read_done),
       .corr_sel_o          (corr_sel),
-      .xf_valid_i          (xf_valid && xf_link),
-      .xf_ready_o          (slice_ready),
+      .xf_valid_i          (xf_valid),
+      .xf_ready_o          (xf_ready),
       .xf_data_i           (xf_data),
       .xf_meta_i           (xf_meta),
       .xf_long_i           (xf_long),
       .xf_first_i          (xf_first),
       .xf_last_i           (xf_last),
       .ifft_valid_o        (ifft_in_valid),
-      .ifft_ready_i        (ifft_link_ready),
+      .ifft_ready_i        (ifft_in_ready),
       .ifft_data_o         (ifft_in_data),
       .ifft_meta_o         (ifft_in_meta),
       .ifft_long_o         (ifft_in_long),
@@ -706,13 +702,6 @@ module lnt_prach_top
   // Correlator and inverse FFT
   // --------------------------------------------------------------------------
 
-  // The transform slice in the sequencer runs on the free clock, so each of
-  // its handshakes is qualified with the enable of the unit on the other side
-  assign xf_link         = dom_en[DOM_CORR];
-  assign xf_ready        = slice_ready && xf_link;
-  assign slice_link      = dom_en[DOM_IFFT];
-  assign ifft_link_ready = ifft_in_ready && slice_link;
-
   lnt_corr #(
       .NumStreams(NUM_STREAMS),
       .Lanes     (Lanes)
@@ -748,7 +737,7 @@ module lnt_prach_top
       .clk_i      (dom_clk[DOM_IFFT]),
       .rst_ni     (rst_n),
       .busy_o     (ifft_busy),
-      .in_valid_i (ifft_in_valid && slice_link),
+      .in_valid_i (ifft_in_valid),
       .in_ready_o (ifft_in_ready),
       .in_data_i  (ifft_in_data),
       .in_meta_i  (ifft_in_meta),

@@ -183,7 +183,6 @@ module lnt_seq
   logic           [             NumPairs-1:0] need_any;
   logic           [             NumPairs-1:0] pair_pick;
   logic           [             NumPairs-1:0] arm_q;
-  logic           [             NumPairs-1:0] armed_q;
   logic           [             NumPairs-1:0] arm_half_q;
   logic           [             NumPairs-1:0] arm_set;
   logic           [             NumPairs-1:0] pair_start;
@@ -485,25 +484,13 @@ module lnt_seq
   assign pair_clocked[PairCorr] = domain_en_i[DOM_CORR] && domain_en_i[DOM_DESC]
                                   && domain_en_i[DOM_BUFFER];
 
-  // A pair is armed ahead of its start, and its wake requests are up for a
-  // full cycle before the start, so its clocks are known to run without
-  // looking at the enables
+  // A pair is armed one cycle ahead so that its clocks run at the start
   for (genvar p = 0; p < NumPairs; p++) begin : gen_pair
     logic armed_aborted;
     assign armed_aborted = aborted_q[slot_idx_q[arm_half_q[p]]];
     assign arm_set[p] = !arm_q[p] && need_any[p] && pair_idle[p];
     assign pair_cancel[p] = arm_q[p] && armed_aborted;
-    assign pair_start[p] = arm_q[p] && armed_q[p] && !armed_aborted;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        armed_q[p] <= 1'b0;
-      end else begin
-        armed_q[p] <= arm_q[p] && !pair_start[p] && !pair_cancel[p];
-      end
-    end
-
-    `LNT_ASSERT(StartClocked_A, pair_start[p] |-> pair_clocked[p])
+    assign pair_start[p] = arm_q[p] && !armed_aborted && pair_clocked[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -657,6 +644,8 @@ module lnt_seq
   ) u_xf_pad (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .src_en_i   (domain_en_i[DOM_CORR]),
+      .dst_en_i   (domain_en_i[DOM_IFFT]),
       .flush_i    (corr_flush_o),
       .busy_o     (pad_busy),
       .in_valid_i (xf_valid_i),

@@ -1,5 +1,5 @@
 // ============================================================================
-// lnt_seq_xf_pad.sv : transform slice and completion after a flush
+// lnt_seq_xf_pad.sv : transform completion after a correlator flush
 // ============================================================================
 
 `include "lnt_assert.svh"
@@ -11,6 +11,8 @@ module lnt_seq_xf_pad
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
+    input  logic     src_en_i,
+    input  logic     dst_en_i,
     input  logic     flush_i,
     output logic     busy_o,
     // from the correlator
@@ -35,29 +37,8 @@ module lnt_seq_xf_pad
   localparam logic [BeatCountW-1:0] LastBeatLong = BeatCountW'(NfftLong / SamplesPerBeat - 1);
   localparam logic [BeatCountW-1:0] LastBeatShort = BeatCountW'(NfftShort / SamplesPerBeat - 1);
 
-  typedef cplx18_t [Lanes-1:0][SamplesPerBeat-1:0] xf_beat_t;
-
-  typedef struct packed {
-    xf_beat_t data;
-    xf_meta_t meta;
-    logic     long_xf;
-    logic     first;
-    logic     last;
-  } beat_t;
-
-  // Slice
-  beat_t in_beat;
-  beat_t beat_q;
-  beat_t skid_q;
-  logic  in_fire;
-  logic  pop;
-  logic  beat_load;
-  logic  beat_from_skid;
-  logic beat_valid_d, beat_valid_q;
-  logic skid_valid_d, skid_valid_q;
-  logic ready_d, ready_q;
-
-  // Transform tracking
+  logic                      link;
+  logic                      pass_valid;
   logic                      out_fire;
   logic                      open_q;
   logic                      pad_q;
@@ -68,88 +49,19 @@ module lnt_seq_xf_pad
   logic                      pad_last;
 
   // --------------------------------------------------------------------------
-  // Slice
-  // --------------------------------------------------------------------------
-
-  // Both sides of the slice are registered, so the inverse FFT ready never
-  // reaches the correlator in the same cycle. The enables of the two clock
-  // domains are applied to the handshakes at the top level.
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      for (int p = 0; p < SamplesPerBeat; p++) begin
-        in_beat.data[l][p] = in_data_i[l][p];
-      end
-    end
-    in_beat.meta    = in_meta_i;
-    in_beat.long_xf = in_long_i;
-    in_beat.first   = in_first_i;
-    in_beat.last    = in_last_i;
-  end
-
-  assign in_fire = in_valid_i && ready_q && !flush_i;
-  assign pop = beat_valid_q && !pad_q && !flush_i && out_ready_i;
-
-  // A flush drops the beats in the slice, which belong to the flushed occasion
-  always_comb begin
-    beat_valid_d   = beat_valid_q;
-    skid_valid_d   = skid_valid_q;
-    beat_load      = 1'b0;
-    beat_from_skid = 1'b0;
-    if (flush_i) begin
-      beat_valid_d = 1'b0;
-      skid_valid_d = 1'b0;
-    end else if (!beat_valid_q || pop) begin
-      if (skid_valid_q) begin
-        beat_load      = 1'b1;
-        beat_from_skid = 1'b1;
-        beat_valid_d   = 1'b1;
-        skid_valid_d   = 1'b0;
-      end else begin
-        beat_load    = in_fire;
-        beat_valid_d = in_fire;
-      end
-    end else if (in_fire) begin
-      skid_valid_d = 1'b1;
-    end
-  end
-
-  assign ready_d = !skid_valid_d && !flush_i && !pad_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
-      skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
-    end else begin
-      beat_valid_q <= beat_valid_d;
-      skid_valid_q <= skid_valid_d;
-      ready_q      <= ready_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_load) begin
-      beat_q <= beat_from_skid ? skid_q : in_beat;
-    end
-    if (in_fire && beat_valid_q && !pop) begin
-      skid_q <= in_beat;
-    end
-  end
-
-  assign in_ready_o = ready_q;
-
-  // --------------------------------------------------------------------------
-  // Output and padding
+  // Pass-through and padding
   // --------------------------------------------------------------------------
 
   // A transform cut short by a flush is completed with zero beats, because the
   // inverse FFT has no flush and would otherwise merge it with the next one.
-  assign last_beat  = long_q ? LastBeatLong : LastBeatShort;
-  assign pad_last   = (count_q == last_beat);
+  assign link = src_en_i && dst_en_i && !flush_i && !pad_q;
+  assign pass_valid = in_valid_i && link;
+  assign last_beat = long_q ? LastBeatLong : LastBeatShort;
+  assign pad_last = (count_q == last_beat);
 
   always_comb begin
     if (pad_q) begin
-      out_valid_o = 1'b1;
+      out_valid_o = dst_en_i;
       out_meta_o  = meta_q;
       out_long_o  = long_q;
       out_first_o = 1'b0;
@@ -160,20 +72,17 @@ module lnt_seq_xf_pad
         end
       end
     end else begin
-      out_valid_o = beat_valid_q && !flush_i;
-      out_meta_o  = beat_q.meta;
-      out_long_o  = beat_q.long_xf;
-      out_first_o = beat_q.first;
-      out_last_o  = beat_q.last;
-      for (int l = 0; l < Lanes; l++) begin
-        for (int p = 0; p < SamplesPerBeat; p++) begin
-          out_data_o[l][p] = beat_q.data[l][p];
-        end
-      end
+      out_valid_o = pass_valid;
+      out_meta_o  = in_meta_i;
+      out_long_o  = in_long_i;
+      out_first_o = in_first_i;
+      out_last_o  = in_last_i;
+      out_data_o  = in_data_i;
     end
   end
 
-  assign out_fire = out_valid_o && out_ready_i;
+  assign in_ready_o = out_ready_i && link;
+  assign out_fire   = out_valid_o && out_ready_i;
 
   // --------------------------------------------------------------------------
   // Transform tracking
@@ -208,7 +117,7 @@ module lnt_seq_xf_pad
     end
   end
 
-  assign busy_o = pad_q || beat_valid_q || skid_valid_q;
+  assign busy_o = pad_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -217,9 +126,7 @@ module lnt_seq_xf_pad
   `LNT_ASSERT(OutStable_A, out_valid_o && !out_ready_i && !flush_i |=> $stable(out_meta_o))
   `LNT_ASSERT(FirstOpens_A, out_fire && !open_q |-> out_first_o)
   `LNT_ASSERT(NoFirstInside_A, out_fire && open_q |-> !out_first_o)
-  `LNT_ASSERT(NoFireOnFlushCycle_A, flush_i |-> !out_fire && !in_fire)
-  `LNT_ASSERT(SkidBehindBeat_A, skid_valid_q |-> beat_valid_q)
-  `LNT_ASSERT(NoTakeWhenFull_A, skid_valid_q |-> !ready_q)
+  `LNT_ASSERT(NoPadOnFlushCycle_A, flush_i |-> !in_ready_o)
   `LNT_COVER(Padded_C, pad_q && out_fire && out_last_o)
 
 endmodule

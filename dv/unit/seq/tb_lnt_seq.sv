@@ -192,7 +192,7 @@ module tb_lnt_seq
       .corr_done_i         (corr_done),
       .corr_read_done_i    (corr_read_done),
       .corr_sel_o          (corr_sel),
-      .xf_valid_i          (xf_valid && en[DOM_CORR]),
+      .xf_valid_i          (xf_valid),
       .xf_ready_o          (xf_ready),
       .xf_data_i           (xf_data),
       .xf_meta_i           (xf_meta),
