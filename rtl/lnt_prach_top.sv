@@ -113,9 +113,13 @@ module lnt_prach_top
 
   // Ingress and buffer
   logic                                     ingress_wake;
+  logic                                     ingress_req;
+  logic                                     head_aborted;
   logic                                     ingress_active;
   logic           [         QueueDepth-1:0] aborted;
   logic           [                    1:0] half_free;
+  logic           [                    1:0] half_proc;
+  logic           [          QueueIdxW-1:0] half_index         [          2];
   logic                                     claim;
   logic                                     claim_half;
   logic           [               TagW-1:0] claim_tag;
@@ -138,6 +142,10 @@ module lnt_prach_top
   buf_word_t                                proc_rdata         [          2] [   NUM_STREAMS];
   logic                                     white_half;
   logic                                     corr_half;
+  logic                                     cov_sel;
+  logic                                     cov_half;
+  logic                                     comb_sel;
+  logic                                     corr_sel;
 
   // Sequencer
   domain_mask_t                             seq_wake;
@@ -190,6 +198,8 @@ module lnt_prach_top
   logic                                     white_done;
   logic                                     white_factor_valid;
   logic                                     white_factor_ready;
+  logic                                     factor_pair;
+  logic                                     factor_link;
   rexp_wr_t                                 rexp_wr;
   wexp_t                                    white_exp_max;
   logic                                     white_sat;
@@ -200,6 +210,7 @@ module lnt_prach_top
   occ_ctx_t                                 corr_ctx;
   logic                                     corr_busy;
   logic                                     corr_done;
+  logic                                     corr_read_done;
   buf_req_t                                 corr_req           [NUM_STREAMS];
   buf_word_t                                corr_rdata         [NUM_STREAMS];
   logic           [               RowW-1:0] rexp_row           [      Lanes];
@@ -231,6 +242,8 @@ module lnt_prach_top
   logic                                     det_busy;
   logic                                     job_valid;
   logic                                     job_ready;
+  logic                                     det_job_ready;
+  logic                                     job_link;
   det_job_t                                 job;
   logic                                     det_flush;
   logic           [               TagW-1:0] det_flush_tag;
@@ -265,13 +278,18 @@ module lnt_prach_top
   assign rst_n = rst_sync_n && rst_ni;
 
   // Every domain runs from the cycle after its request, so the sequencer
-  // raises its requests one cycle ahead of a start.
+  // raises its requests one cycle ahead of a start. TVALID and an abort of
+  // the oldest waiting descriptor wake the ingress here rather than through
+  // the unit, which keeps the unit ports registered.
+  assign head_aborted = (data_ptr != wr_ptr) && aborted[data_ptr[QueueIdxW-1:0]];
+  assign ingress_req = ingress_wake || s_axis_tvalid_i || head_aborted;
+
   always_comb begin
     dom_req              = seq_wake;
     dom_req[DOM_REGS]    = psel_i && pwrite_i && (!penable_i || !pready_unit);
     dom_req[DOM_DESC]    = push || root_we || seq_wake[DOM_DESC] || corr_busy;
-    dom_req[DOM_INGRESS] = ingress_wake;
-    dom_req[DOM_BUFFER]  = ingress_wake || seq_wake[DOM_BUFFER];
+    dom_req[DOM_INGRESS] = ingress_req;
+    dom_req[DOM_BUFFER]  = ingress_req || seq_wake[DOM_BUFFER];
     dom_req[DOM_COV]     = seq_wake[DOM_COV] || cov_busy;
     dom_req[DOM_CHOL]    = seq_wake[DOM_CHOL] || chol_busy;
     dom_req[DOM_WHITE]   = seq_wake[DOM_WHITE] || comb_busy || white_busy;
@@ -449,8 +467,34 @@ module lnt_prach_top
       .proc_release_i      (proc_release),
       .proc_release_tag_i  (proc_release_tag),
       .proc_release_index_i(proc_release_index),
-      .half_free_o         (half_free)
+      .half_free_o         (half_free),
+      .half_proc_o         (half_proc),
+      .half_index_o        (half_index)
   );
+
+  // Each half is read by the unit that the sequencer selects for it. The
+  // selects are flops, so the switch adds no path through the sequencer.
+  for (genvar h = 0; h < 2; h++) begin : gen_proc_half
+    for (genvar b = 0; b < NUM_STREAMS; b++) begin : gen_proc_bank
+      always_comb begin
+        if (cov_sel && (cov_half == 1'(h))) begin
+          proc_req[h][b] = cov_req[b];
+        end else if (comb_sel && (white_half == 1'(h))) begin
+          proc_req[h][b] = comb_req[b];
+        end else if (corr_sel && (corr_half == 1'(h))) begin
+          proc_req[h][b] = corr_req[b];
+        end else begin
+          proc_req[h][b] = '0;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_STREAMS; b++) begin : gen_proc_rdata
+    assign cov_rdata[b]  = proc_rdata[cov_half][b];
+    assign comb_rdata[b] = proc_rdata[white_half][b];
+    assign corr_rdata[b] = proc_rdata[corr_half][b];
+  end
 
   // --------------------------------------------------------------------------
   // Sequencer
@@ -483,8 +527,8 @@ module lnt_prach_top
       .release_o           (proc_release),
       .release_tag_o       (proc_release_tag),
       .release_index_o     (proc_release_index),
-      .buf_req_o           (proc_req),
-      .buf_rdata_i         (proc_rdata),
+      .half_proc_i         (half_proc),
+      .half_index_i        (half_index),
       .white_half_o        (white_half),
       .corr_half_o         (corr_half),
       .cov_start_o         (cov_start),
@@ -492,14 +536,14 @@ module lnt_prach_top
       .cov_ctx_o           (cov_ctx),
       .cov_busy_i          (cov_busy),
       .cov_done_i          (cov_done),
-      .cov_buf_req_i       (cov_req),
-      .cov_buf_rdata_o     (cov_rdata),
+      .cov_sel_o           (cov_sel),
+      .cov_half_o          (cov_half),
       .chol_start_o        (chol_start),
       .chol_flush_o        (chol_flush),
       .chol_busy_i         (chol_busy),
       .chol_done_i         (chol_done),
       .chol_factor_valid_i (chol_factor_valid),
-      .chol_factor_ready_o (chol_factor_ready),
+      .factor_pair_o       (factor_pair),
       .chol_factor_last_i  (factor.last),
       .chol_status_i       (factor_status),
       .comb_start_o        (comb_start),
@@ -507,13 +551,11 @@ module lnt_prach_top
       .white_ctx_o         (white_ctx),
       .comb_busy_i         (comb_busy),
       .comb_done_i         (comb_done),
-      .comb_buf_req_i      (comb_req),
-      .comb_buf_rdata_o    (comb_rdata),
+      .comb_sel_o          (comb_sel),
       .white_start_o       (white_start),
       .white_flush_o       (white_flush),
       .white_busy_i        (white_busy),
       .white_done_i        (white_done),
-      .white_factor_valid_o(white_factor_valid),
       .white_factor_ready_i(white_factor_ready),
       .white_exp_max_i     (white_exp_max),
       .white_sat_i         (white_sat),
@@ -522,8 +564,8 @@ module lnt_prach_top
       .corr_ctx_o          (corr_ctx),
       .corr_busy_i         (corr_busy),
       .corr_done_i         (corr_done),
-      .corr_buf_req_i      (corr_req),
-      .corr_buf_rdata_o    (corr_rdata),
+      .corr_read_done_i    (corr_read_done),
+      .corr_sel_o          (corr_sel),
       .xf_valid_i          (xf_valid),
       .xf_ready_o          (xf_ready),
       .xf_data_i           (xf_data),
@@ -553,8 +595,13 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   // Transfers between two domains happen only while both clocks run
-  assign rdd_link  = dom_en[DOM_COV] && dom_en[DOM_CHOL];
-  assign rdd_ready = chol_rdd_ready && rdd_link;
+  assign rdd_link           = dom_en[DOM_COV] && dom_en[DOM_CHOL];
+  assign rdd_ready          = chol_rdd_ready && rdd_link;
+
+  // The factor goes only to the whitener started for the same occasion
+  assign factor_link        = factor_pair && dom_en[DOM_CHOL] && dom_en[DOM_WHITE];
+  assign white_factor_valid = chol_factor_valid && factor_link;
+  assign chol_factor_ready  = white_factor_ready && factor_link;
 
   lnt_cov #(
       .NumStreams(NUM_STREAMS)
@@ -659,6 +706,7 @@ module lnt_prach_top
       .flush_i     (corr_flush),
       .busy_o      (corr_busy),
       .done_o      (corr_done),
+      .read_done_o (corr_read_done),
       .buf_req_o   (corr_req),
       .buf_rdata_i (corr_rdata),
       .rexp_row_o  (rexp_row),
@@ -703,6 +751,8 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   assign pdp_link = dom_en[DOM_IFFT] && dom_en[DOM_DET];
+  assign job_link = dom_en[DOM_DET];
+  assign job_ready = det_job_ready && job_link;
   assign ifft_out_ready = det_in_ready && pdp_link;
 
   lnt_det #(
@@ -711,8 +761,8 @@ module lnt_prach_top
       .clk_i         (dom_clk[DOM_DET]),
       .rst_ni        (rst_n),
       .busy_o        (det_busy),
-      .job_valid_i   (job_valid),
-      .job_ready_o   (job_ready),
+      .job_valid_i   (job_valid && job_link),
+      .job_ready_o   (det_job_ready),
       .job_i         (job),
       .flush_i       (det_flush),
       .flush_tag_i   (det_flush_tag),

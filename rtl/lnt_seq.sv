@@ -40,8 +40,8 @@ module lnt_seq
     output logic           [           1:0] release_o,
     output logic           [      TagW-1:0] release_tag_o       [         2],
     output logic           [ QueueIdxW-1:0] release_index_o     [         2],
-    output buf_req_t                        buf_req_o           [         2][    NumStreams],
-    input  buf_word_t                       buf_rdata_i         [         2][    NumStreams],
+    input  logic           [           1:0] half_proc_i,
+    input  logic           [ QueueIdxW-1:0] half_index_i        [         2],
     output logic                            white_half_o,
     output logic                            corr_half_o,
     // covariance and Cholesky
@@ -50,14 +50,14 @@ module lnt_seq
     output occ_ctx_t                        cov_ctx_o,
     input  logic                            cov_busy_i,
     input  logic                            cov_done_i,
-    input  buf_req_t                        cov_buf_req_i       [NumStreams],
-    output buf_word_t                       cov_buf_rdata_o     [NumStreams],
+    output logic                            cov_sel_o,
+    output logic                            cov_half_o,
     output logic                            chol_start_o,
     output logic                            chol_flush_o,
     input  logic                            chol_busy_i,
     input  logic                            chol_done_i,
     input  logic                            chol_factor_valid_i,
-    output logic                            chol_factor_ready_o,
+    output logic                            factor_pair_o,
     input  logic                            chol_factor_last_i,
     input  factor_status_t                  chol_status_i,
     // combiner and whitener
@@ -66,13 +66,11 @@ module lnt_seq
     output occ_ctx_t                        white_ctx_o,
     input  logic                            comb_busy_i,
     input  logic                            comb_done_i,
-    input  buf_req_t                        comb_buf_req_i      [NumStreams],
-    output buf_word_t                       comb_buf_rdata_o    [NumStreams],
+    output logic                            comb_sel_o,
     output logic                            white_start_o,
     output logic                            white_flush_o,
     input  logic                            white_busy_i,
     input  logic                            white_done_i,
-    output logic                            white_factor_valid_o,
     input  logic                            white_factor_ready_i,
     input  wexp_t                           white_exp_max_i,
     input  logic                            white_sat_i,
@@ -82,8 +80,8 @@ module lnt_seq
     output occ_ctx_t                        corr_ctx_o,
     input  logic                            corr_busy_i,
     input  logic                            corr_done_i,
-    input  buf_req_t                        corr_buf_req_i      [NumStreams],
-    output buf_word_t                       corr_buf_rdata_o    [NumStreams],
+    input  logic                            corr_read_done_i,
+    output logic                            corr_sel_o,
     // transform path
     input  logic                            xf_valid_i,
     output logic                            xf_ready_o,
@@ -131,6 +129,7 @@ module lnt_seq
   logic           [              ResultW-1:0] fifo_data;
   ingress_done_t                              result;
   logic                                       fifo_in_ready;
+  logic                                       res_good;
   // Occupancy is not needed, the ready output covers it
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [$clog2(ResultDepth+1)-1:0] fifo_count;
@@ -162,7 +161,13 @@ module lnt_seq
   logic           [            NumHalves-1:0] white_done_q;
   logic           [            NumHalves-1:0] comb_done_q;
   logic           [            NumHalves-1:0] corr_started_q;
-  logic           [            NumHalves-1:0] corr_done_q;
+  logic           [            NumHalves-1:0] read_done_q;
+  logic           [            NumHalves-1:0] read_release;
+  logic           [            NumHalves-1:0] abort_release;
+  logic           [            NumHalves-1:0] half_aborted;
+  logic           [            NumHalves-1:0] release_q;
+  logic           [                 TagW-1:0] release_tag_q     [NumHalves];
+  logic           [            QueueIdxW-1:0] release_index_q   [NumHalves];
   logic           [            NumHalves-1:0] job_pushed_q;
   factor_status_t                             slot_factor_q     [NumHalves];
   wexp_t                                      slot_wexp_q       [NumHalves];
@@ -192,6 +197,7 @@ module lnt_seq
   logic                                       comb_active_q;
   logic                                       white_active_q;
   logic                                       corr_active_q;
+  logic                                       corr_reading_q;
   logic                                       cov_half_q;
   logic                                       chol_half_q;
   logic                                       white_half_q;
@@ -249,12 +255,14 @@ module lnt_seq
   // A good occasion moves into the slot of its half. An error result becomes a
   // detector job once every earlier job has left.
   assign job_free = !job_valid_q || job_fire;
-  assign job_from_result = fifo_valid && (result.status != ST_OK) && (job_ptr_q == res_ptr_q)
-                           && job_free;
+  // An aborted good occasion has already given its half back, so it is
+  // reported like an error result and never installed
+  assign res_good = (result.status == ST_OK) && !aborted_q[res_idx];
+  assign job_from_result = fifo_valid && !res_good && (job_ptr_q == res_ptr_q) && job_free;
 
   always_comb begin
     install = '0;
-    if (fifo_valid && (result.status == ST_OK) && !slot_valid_q[result.half]) begin
+    if (fifo_valid && res_good && !slot_valid_q[result.half]) begin
       install[result.half] = 1'b1;
     end
   end
@@ -309,7 +317,7 @@ module lnt_seq
                           && (slot_idx_q[h] == job_ptr_q[QueueIdxW-1:0])
                           && (slot_killed_q[h] || (white_done_q[h] && comb_done_q[h]));
     assign slot_free[h] = slot_valid_q[h] && job_pushed_q[h]
-                          && (corr_done_q[h] || slot_killed_q[h]) && !kill[h];
+                          && (read_done_q[h] || slot_killed_q[h]) && !kill[h];
 
     // Units are assigned in occasion order
     assign need_cov[h] = slot_valid_q[h] && !slot_aborted[h] && !cov_started_q[h];
@@ -333,7 +341,7 @@ module lnt_seq
       white_done_q    <= '0;
       comb_done_q     <= '0;
       corr_started_q  <= '0;
-      corr_done_q     <= '0;
+      read_done_q     <= '0;
       job_pushed_q    <= '0;
       slot_wsat_q     <= '0;
       older_q         <= 1'b0;
@@ -360,7 +368,7 @@ module lnt_seq
           white_done_q[h]    <= 1'b0;
           comb_done_q[h]     <= 1'b0;
           corr_started_q[h]  <= 1'b0;
-          corr_done_q[h]     <= 1'b0;
+          read_done_q[h]     <= 1'b0;
           job_pushed_q[h]    <= 1'b0;
           slot_factor_q[h]   <= '0;
           slot_wexp_q[h]     <= '0;
@@ -407,8 +415,8 @@ module lnt_seq
       if (pair_start[PairCorr]) begin
         corr_started_q[arm_half_q[PairCorr]] <= 1'b1;
       end
-      if (corr_done_i && corr_active_q) begin
-        corr_done_q[corr_half_q] <= 1'b1;
+      if (corr_read_done_i && corr_reading_q) begin
+        read_done_q[corr_half_q] <= 1'b1;
       end
     end
   end
@@ -417,12 +425,38 @@ module lnt_seq
   // Half release
   // --------------------------------------------------------------------------
 
-  // Released at the end of the last correlator read, or at once on a kill
+  // A half is released at the last correlator read, while the correlator
+  // and the detector may still work on the occasion. An aborted occasion
+  // releases its half through the owner record, whether or not it has reached
+  // its slot, so it never waits behind the occasion ahead of it.
+  // The release leaves from a flop, so the owner record still shows the
+  // released occasion in the following cycle and a second abort release is
+  // held back then.
   for (genvar h = 0; h < NumHalves; h++) begin : gen_release
-    assign release_o[h] = (corr_done_i && corr_active_q && (corr_half_q == 1'(h))
-                           && !kill[h]) || (kill[h] && !corr_done_q[h]);
-    assign release_tag_o[h] = slot_cfg_q[h].tag;
-    assign release_index_o[h] = slot_idx_q[h];
+    assign read_release[h]  = corr_read_done_i && corr_reading_q && (corr_half_q == 1'(h));
+    assign half_aborted[h]  = aborted_q[half_index_i[h]];
+    assign abort_release[h] = half_proc_i[h] && half_aborted[h] && !release_q[h];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_q[h]       <= 1'b0;
+        release_tag_q[h]   <= '0;
+        release_index_q[h] <= '0;
+      end else begin
+        release_q[h] <= read_release[h] || abort_release[h];
+        if (read_release[h]) begin
+          release_tag_q[h]   <= slot_cfg_q[h].tag;
+          release_index_q[h] <= slot_idx_q[h];
+        end else if (abort_release[h]) begin
+          release_tag_q[h]   <= entry_cfg_i[half_index_i[h]].tag;
+          release_index_q[h] <= half_index_i[h];
+        end
+      end
+    end
+
+    assign release_o[h] = release_q[h];
+    assign release_tag_o[h] = release_tag_q[h];
+    assign release_index_o[h] = release_index_q[h];
   end
 
   // --------------------------------------------------------------------------
@@ -474,12 +508,13 @@ module lnt_seq
   end
 
   // Flushes of the units working on a killed occasion. A unit that finishes
-  // in that cycle is left alone.
-  assign cov_flush_o   = cov_active_q && kill[cov_half_q] && !cov_done_i;
-  assign chol_flush_o  = chol_active_q && kill[chol_half_q] && !chol_done_i;
-  assign comb_flush_o  = comb_active_q && kill[white_half_q] && !comb_done_i;
-  assign white_flush_o = white_active_q && kill[white_half_q] && !white_done_i;
-  assign corr_flush_o  = corr_active_q && kill[corr_half_q] && !corr_done_i;
+  // in the same cycle takes the flush as well, which keeps the done inputs off
+  // the flush outputs.
+  assign cov_flush_o   = cov_active_q && kill[cov_half_q];
+  assign chol_flush_o  = chol_active_q && kill[chol_half_q];
+  assign comb_flush_o  = comb_active_q && kill[white_half_q];
+  assign white_flush_o = white_active_q && kill[white_half_q];
+  assign corr_flush_o  = corr_reading_q && kill[corr_half_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,6 +523,7 @@ module lnt_seq
       comb_active_q  <= 1'b0;
       white_active_q <= 1'b0;
       corr_active_q  <= 1'b0;
+      corr_reading_q <= 1'b0;
       cov_half_q     <= 1'b0;
       chol_half_q    <= 1'b0;
       white_half_q   <= 1'b0;
@@ -519,10 +555,16 @@ module lnt_seq
         end
       end
       if (pair_start[PairCorr]) begin
-        corr_active_q <= 1'b1;
-        corr_half_q   <= arm_half_q[PairCorr];
-      end else if (corr_done_i || corr_flush_o) begin
-        corr_active_q <= 1'b0;
+        corr_active_q  <= 1'b1;
+        corr_reading_q <= 1'b1;
+        corr_half_q    <= arm_half_q[PairCorr];
+      end else begin
+        if (corr_done_i || corr_flush_o) begin
+          corr_active_q <= 1'b0;
+        end
+        if (corr_read_done_i || corr_flush_o) begin
+          corr_reading_q <= 1'b0;
+        end
       end
     end
   end
@@ -573,40 +615,24 @@ module lnt_seq
   );
 
   // --------------------------------------------------------------------------
-  // Buffer access mux
+  // Buffer access
   // --------------------------------------------------------------------------
 
-  for (genvar h = 0; h < NumHalves; h++) begin : gen_mux_half
-    for (genvar b = 0; b < NumStreams; b++) begin : gen_mux_bank
-      always_comb begin
-        if (cov_active_q && (cov_half_q == 1'(h))) begin
-          buf_req_o[h][b] = cov_buf_req_i[b];
-        end else if (comb_active_q && (white_half_q == 1'(h))) begin
-          buf_req_o[h][b] = comb_buf_req_i[b];
-        end else if (corr_active_q && (corr_half_q == 1'(h))) begin
-          buf_req_o[h][b] = corr_buf_req_i[b];
-        end else begin
-          buf_req_o[h][b] = '0;
-        end
-      end
-    end
-  end
-
-  for (genvar b = 0; b < NumStreams; b++) begin : gen_rdata
-    assign cov_buf_rdata_o[b]  = buf_rdata_i[cov_half_q][b];
-    assign comb_buf_rdata_o[b] = buf_rdata_i[white_half_q][b];
-    assign corr_buf_rdata_o[b] = buf_rdata_i[corr_half_q][b];
-  end
+  // The requests and read data are switched at the top level by these
+  // selects, so no buffer signal passes through this unit
+  assign cov_sel_o = cov_active_q;
+  assign cov_half_o = cov_half_q;
+  assign comb_sel_o = comb_active_q;
+  assign corr_sel_o = corr_reading_q;
 
   // --------------------------------------------------------------------------
   // Factor link
   // --------------------------------------------------------------------------
 
-  // The factor of an occasion reaches only the whitener started for it
-  assign factor_link = chol_active_q && white_active_q && (chol_half_q == white_half_q)
-                       && domain_en_i[DOM_CHOL] && domain_en_i[DOM_WHITE];
-  assign white_factor_valid_o = chol_factor_valid_i && factor_link;
-  assign chol_factor_ready_o = white_factor_ready_i && factor_link;
+  // The factor of an occasion reaches only the whitener started for it. The
+  // top level joins the two units with factor_pair_o and their enables.
+  assign factor_pair_o = chol_active_q && white_active_q && (chol_half_q == white_half_q);
+  assign factor_link = factor_pair_o && domain_en_i[DOM_CHOL] && domain_en_i[DOM_WHITE];
   assign factor_fire = chol_factor_valid_i && white_factor_ready_i && factor_link;
 
   // --------------------------------------------------------------------------
@@ -721,7 +747,8 @@ module lnt_seq
     end
   end
 
-  assign job_valid_o = job_valid_q && domain_en_i[DOM_DET];
+  // The top level gates the job handshake with the detector clock enable
+  assign job_valid_o = job_valid_q;
   assign job_o = job_q;
 
   // An aborted entry whose job has been issued, counting a job issued in the
@@ -797,6 +824,7 @@ module lnt_seq
   // Assertions
   // --------------------------------------------------------------------------
 
+  `LNT_ASSERT_INIT(LanesMatchBuild_A, Lanes == ((NumStreams == 16) ? 2 : 1))
   `LNT_ASSERT(JobStable_A, job_valid_o && !job_ready_i |=> job_valid_q && $stable(job_q))
   `LNT_ASSERT(ResultHeld_A, result_valid_i && !result_ready_o |=> result_valid_i)
   `LNT_ASSERT(JobInOrder_A, job_from_result |-> !(|job_ready))
@@ -808,12 +836,14 @@ module lnt_seq
   `LNT_ASSERT(WhiteFlushClocked_A, white_flush_o |-> domain_en_i[DOM_WHITE])
   `LNT_ASSERT(CorrFlushClocked_A, corr_flush_o |-> domain_en_i[DOM_CORR])
   `LNT_ASSERT(CovHalfExclusive_A, cov_active_q && comb_active_q |-> cov_half_q != white_half_q)
-  `LNT_ASSERT(CorrHalfExclusive_A, corr_active_q && comb_active_q |-> corr_half_q != white_half_q)
-  `LNT_ASSERT(CovCorrExclusive_A, cov_active_q && corr_active_q |-> cov_half_q != corr_half_q)
+  `LNT_ASSERT(CorrHalfExclusive_A, corr_reading_q && comb_active_q |-> corr_half_q != white_half_q)
+  `LNT_ASSERT(CovCorrExclusive_A, cov_active_q && corr_reading_q |-> cov_half_q != corr_half_q)
+  `LNT_ASSERT(ReadDoneWhileActive_A, corr_read_done_i |-> corr_active_q)
   `LNT_ASSERT(GroupsInRange_A, |install |-> 32'(res_cfg.groups) <= MaxGroups)
   `LNT_ASSERT(InstallInOrder_A, |install |-> res_ptr_q != wr_ptr_i)
   `LNT_ASSERT(JobBeforeStart_A, report_start_i |-> start_ptr_q != job_ptr_q)
-  `LNT_ASSERT(ReleaseOwned_A, |release_o |-> |(release_o & slot_valid_q))
+  `LNT_ASSERT(ReadReleaseOwned_A, |read_release |-> |(read_release & slot_valid_q))
+  `LNT_ASSERT(ReadReleaseOwner_A, |read_release |-> |(read_release & half_proc_i))
   `LNT_ASSERT(ResultInOrder_A, fifo_valid |-> result.tag == res_cfg.tag)
   `LNT_ASSERT(LongNoOverflow_A, long_push |-> long_ready)
   `LNT_ASSERT(LongKnownAtOutput_A, pdp_fire_i |-> long_valid)
@@ -821,5 +851,22 @@ module lnt_seq
   `LNT_COVER(AbortInProcessing_C, |kill)
   `LNT_COVER(AbortMiss_C, abort_miss_q)
   `LNT_COVER(TwoInProcessing_C, &slot_valid_q)
+  `LNT_COVER(AbortBeforeInstall_C, fifo_valid && (result.status == ST_OK) && aborted_q[res_idx])
+  `LNT_COVER(AbortInDetection_C, abort_hit && abort_jobbed && !(|kill))
+
+  // Abort in every phase of a slot
+  for (genvar h = 0; h < NumHalves; h++) begin : gen_abort_cover
+    `LNT_COVER(AbortWaitCov_C, kill[h] && !cov_started_q[h])
+    `LNT_COVER(AbortInCov_C, kill[h] && cov_started_q[h] && !cov_done_q[h])
+    `LNT_COVER(AbortWaitWhite_C, kill[h] && cov_done_q[h] && !white_started_q[h])
+    `LNT_COVER(AbortInWhite_C,
+               kill[h] && white_started_q[h] && !(white_done_q[h] && comb_done_q[h]))
+    `LNT_COVER(AbortWaitCorr_C, kill[h] && white_done_q[h] && comb_done_q[h] && !corr_started_q[h])
+    `LNT_COVER(AbortInCorr_C, kill[h] && corr_started_q[h] && !read_done_q[h])
+    `LNT_COVER(AbortOwnerRelease_C,
+               abort_release[h] && !(slot_valid_q[h] && slot_idx_q[h] == half_index_i[h]))
+    // A half is handed on while an earlier occasion is still being detected
+    `LNT_COVER(ReleaseDuringDetection_C, read_release[h] && (rd_index_i != slot_idx_q[h]))
+  end
 
 endmodule

@@ -50,10 +50,16 @@ module tb_lnt_seq
   logic           [           1:0] release_half;
   logic           [      TagW-1:0] release_tag        [         2];
   logic           [ QueueIdxW-1:0] release_index      [         2];
-  buf_req_t                        buf_req            [         2] [    NumStreams];
-  buf_word_t                       buf_rdata          [         2] [    NumStreams];
+  logic           [           1:0] half_proc;
+  logic           [ QueueIdxW-1:0] half_index         [         2];
+  buf_req_t                        buf_req            [         2] [NumStreams];
+  buf_word_t                       buf_rdata          [         2] [NumStreams];
   logic                            white_half;
   logic                            corr_half;
+  logic                            cov_sel;
+  logic                            cov_half;
+  logic                            comb_sel;
+  logic                            corr_sel;
   logic                            cov_start;
   logic                            cov_flush;
   occ_ctx_t                        cov_ctx;
@@ -82,37 +88,43 @@ module tb_lnt_seq
   logic                            white_done;
   logic                            white_factor_valid;
   logic                            white_factor_ready;
-  wexp_t                           white_exp_max;
-  logic                            white_sat;
-  logic                            corr_start;
-  logic                            corr_flush;
-  occ_ctx_t                        corr_ctx;
-  logic                            corr_busy;
-  logic                            corr_done;
-  buf_req_t                        corr_req           [NumStreams];
-  buf_word_t                       corr_rdata         [NumStreams];
-  logic                            xf_valid;
-  logic                            xf_ready;
-  cplx18_t                         xf_data            [     Lanes] [SamplesPerBeat];
-  xf_meta_t                        xf_meta;
-  logic                            xf_long;
-  logic                            xf_first;
-  logic                            xf_last;
-  logic                            ifft_valid;
-  logic                            ifft_ready;
-  cplx18_t                         ifft_data          [     Lanes] [SamplesPerBeat];
-  xf_meta_t                        ifft_meta;
-  logic                            ifft_long;
-  logic                            ifft_first;
-  logic                            ifft_last;
-  logic                            pdp_fire;
-  logic                            pdp_last;
-  logic                            pdp_long;
-  logic                            job_valid;
-  logic                            job_ready;
-  det_job_t                        job;
-  logic                            det_flush;
-  logic           [      TagW-1:0] det_flush_tag;
+  logic                            factor_pair;
+
+  // Factor link as at the top level
+  assign white_factor_valid = chol_factor_valid && factor_pair && en[DOM_CHOL] && en[DOM_WHITE];
+  assign chol_factor_ready  = white_factor_ready && factor_pair && en[DOM_CHOL] && en[DOM_WHITE];
+  wexp_t                white_exp_max;
+  logic                 white_sat;
+  logic                 corr_start;
+  logic                 corr_flush;
+  occ_ctx_t             corr_ctx;
+  logic                 corr_busy;
+  logic                 corr_done;
+  logic                 corr_read_done;
+  buf_req_t             corr_req       [NumStreams];
+  buf_word_t            corr_rdata     [NumStreams];
+  logic                 xf_valid;
+  logic                 xf_ready;
+  cplx18_t              xf_data        [     Lanes] [SamplesPerBeat];
+  xf_meta_t             xf_meta;
+  logic                 xf_long;
+  logic                 xf_first;
+  logic                 xf_last;
+  logic                 ifft_valid;
+  logic                 ifft_ready;
+  cplx18_t              ifft_data      [     Lanes] [SamplesPerBeat];
+  xf_meta_t             ifft_meta;
+  logic                 ifft_long;
+  logic                 ifft_first;
+  logic                 ifft_last;
+  logic                 pdp_fire;
+  logic                 pdp_last;
+  logic                 pdp_long;
+  logic                 job_valid;
+  logic                 job_ready;
+  det_job_t             job;
+  logic                 det_flush;
+  logic      [TagW-1:0] det_flush_tag;
 
   lnt_seq #(
       .NumStreams(NumStreams),
@@ -141,8 +153,8 @@ module tb_lnt_seq
       .release_o           (release_half),
       .release_tag_o       (release_tag),
       .release_index_o     (release_index),
-      .buf_req_o           (buf_req),
-      .buf_rdata_i         (buf_rdata),
+      .half_proc_i         (half_proc),
+      .half_index_i        (half_index),
       .white_half_o        (white_half),
       .corr_half_o         (corr_half),
       .cov_start_o         (cov_start),
@@ -150,14 +162,14 @@ module tb_lnt_seq
       .cov_ctx_o           (cov_ctx),
       .cov_busy_i          (cov_busy),
       .cov_done_i          (cov_done),
-      .cov_buf_req_i       (cov_req),
-      .cov_buf_rdata_o     (cov_rdata),
+      .cov_sel_o           (cov_sel),
+      .cov_half_o          (cov_half),
       .chol_start_o        (chol_start),
       .chol_flush_o        (chol_flush),
       .chol_busy_i         (chol_busy),
       .chol_done_i         (chol_done),
       .chol_factor_valid_i (chol_factor_valid),
-      .chol_factor_ready_o (chol_factor_ready),
+      .factor_pair_o       (factor_pair),
       .chol_factor_last_i  (chol_factor_last),
       .chol_status_i       (chol_status),
       .comb_start_o        (comb_start),
@@ -165,13 +177,11 @@ module tb_lnt_seq
       .white_ctx_o         (white_ctx),
       .comb_busy_i         (comb_busy),
       .comb_done_i         (comb_done),
-      .comb_buf_req_i      (comb_req),
-      .comb_buf_rdata_o    (comb_rdata),
+      .comb_sel_o          (comb_sel),
       .white_start_o       (white_start),
       .white_flush_o       (white_flush),
       .white_busy_i        (white_busy),
       .white_done_i        (white_done),
-      .white_factor_valid_o(white_factor_valid),
       .white_factor_ready_i(white_factor_ready),
       .white_exp_max_i     (white_exp_max),
       .white_sat_i         (white_sat),
@@ -180,8 +190,8 @@ module tb_lnt_seq
       .corr_ctx_o          (corr_ctx),
       .corr_busy_i         (corr_busy),
       .corr_done_i         (corr_done),
-      .corr_buf_req_i      (corr_req),
-      .corr_buf_rdata_o    (corr_rdata),
+      .corr_read_done_i    (corr_read_done),
+      .corr_sel_o          (corr_sel),
       .xf_valid_i          (xf_valid),
       .xf_ready_o          (xf_ready),
       .xf_data_i           (xf_data),
@@ -226,6 +236,7 @@ module tb_lnt_seq
   bit                        occ_white_done    [MaxOcc];
   bit                        occ_comb_done     [MaxOcc];
   bit                        occ_corr_done     [MaxOcc];
+  bit                        occ_read_done     [MaxOcc];
   bit                        occ_popped        [MaxOcc];
   int                        occ_xf_seen       [MaxOcc];
   int                        release_deadline  [MaxOcc];
@@ -289,6 +300,37 @@ module tb_lnt_seq
 
   assign queue_count = 5'(wr_ptr - rd_ptr);
 
+  // Called at a rising edge with room in the queue
+  task automatic push_occasion(bit want_ok);
+    occ_cfg_t cfg;
+    int n;
+    cfg = '0;
+    n = n_pushed;
+    cfg.seq = SeqW'(n);
+    cfg.tag = TagW'(n * 37 + 5);
+    cfg.lra = ($urandom_range(3) == 0) ? LRA_839 : LRA_139;
+    cfg.irc_bypass = ($urandom_range(7) == 0);
+    cfg.streams_log2 = 3'($clog2(NumStreams));
+    cfg.symbols = 2;
+    occ_tag[n] = cfg.tag;
+    occ_lra[n] = cfg.lra;
+    occ_aborted[n] = 0;
+    occ_half[n] = -1;
+    occ_xf[n] = $urandom_range(1, 3);
+    occ_want_ok[n] = want_ok;
+    occ_xf_seen[n] = 0;
+    occ_popped[n] = 0;
+    occ_cov_done[n] = 0;
+    occ_white_done[n] = 0;
+    occ_comb_done[n] = 0;
+    occ_corr_done[n] = 0;
+    occ_read_done[n] = 0;
+    release_deadline[n] = 0;
+    entry_cfg[wr_ptr[QueueIdxW-1:0]] <= cfg;
+    wr_ptr <= wr_ptr + 1'b1;
+    n_pushed++;
+  endtask
+
   initial begin
     wr_ptr = '0;
     foreach (entry_cfg[i]) entry_cfg[i] = '0;
@@ -296,32 +338,7 @@ module tb_lnt_seq
     while (n_pushed < Occasions) begin
       @(posedge clk);
       if (queue_count < QueueDepth && $urandom_range(9) == 0) begin
-        occ_cfg_t cfg;
-        int n;
-        cfg = '0;
-        n = n_pushed;
-        cfg.seq = SeqW'(n);
-        cfg.tag = TagW'(n * 37 + 5);
-        cfg.lra = ($urandom_range(3) == 0) ? LRA_839 : LRA_139;
-        cfg.irc_bypass = ($urandom_range(7) == 0);
-        cfg.streams_log2 = 3'($clog2(NumStreams));
-        cfg.symbols = 2;
-        occ_tag[n] = cfg.tag;
-        occ_lra[n] = cfg.lra;
-        occ_aborted[n] = 0;
-        occ_half[n] = -1;
-        occ_xf[n] = $urandom_range(1, 3);
-        occ_want_ok[n] = ($urandom_range(9) < 7);
-        occ_xf_seen[n] = 0;
-        occ_popped[n] = 0;
-        occ_cov_done[n] = 0;
-        occ_white_done[n] = 0;
-        occ_comb_done[n] = 0;
-        occ_corr_done[n] = 0;
-        release_deadline[n] = 0;
-        entry_cfg[wr_ptr[QueueIdxW-1:0]] <= cfg;
-        wr_ptr <= wr_ptr + 1'b1;
-        n_pushed++;
+        push_occasion($urandom_range(9) < 7);
       end
     end
   end
@@ -370,6 +387,15 @@ module tb_lnt_seq
     end
   end
 
+  // Owner records as the occasion buffer shows them, sampled away from the
+  // clock edge at which the models change them
+  always @(negedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      half_proc[h]  <= (half_owner[h] >= 0);
+      half_index[h] <= (half_owner[h] >= 0) ? QueueIdxW'(half_owner[h] % QueueDepth) : '0;
+    end
+  end
+
   // Half release by the current owner only, within 64 cycles of an abort
   always @(posedge clk) begin
     if (rst_n) begin
@@ -381,7 +407,7 @@ module tb_lnt_seq
             $fatal(1, "cycle %0d: release of half %0d by tag %0d, owner %0d", cycle, h,
                    release_tag[h], n);
           end
-          if (!occ_aborted[n] && !occ_corr_done[n] && !corr_done) begin
+          if (!occ_aborted[n] && !occ_read_done[n]) begin
             $fatal(1, "cycle %0d: half %0d released before the last correlator read", cycle, h);
           end
           half_owner[h] = -1;
@@ -392,6 +418,24 @@ module tb_lnt_seq
         end
       end
     end
+  end
+
+  // Buffer switch of the top level, driven by the sequencer selects
+  for (genvar h = 0; h < 2; h++) begin : gen_glue_half
+    for (genvar b = 0; b < NumStreams; b++) begin : gen_glue_bank
+      always_comb begin
+        if (cov_sel && (cov_half == 1'(h))) buf_req[h][b] = cov_req[b];
+        else if (comb_sel && (white_half == 1'(h))) buf_req[h][b] = comb_req[b];
+        else if (corr_sel && (corr_half == 1'(h))) buf_req[h][b] = corr_req[b];
+        else buf_req[h][b] = '0;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumStreams; b++) begin : gen_glue_rdata
+    assign cov_rdata[b]  = buf_rdata[cov_half][b];
+    assign comb_rdata[b] = buf_rdata[white_half][b];
+    assign corr_rdata[b] = buf_rdata[corr_half][b];
   end
 
   // Buffer words carry the half index so that routing can be checked
@@ -635,10 +679,26 @@ module tb_lnt_seq
   int corr_xf = 0;
   int corr_beat = 0;
   int corr_drain = 0;
+  bit corr_reads_over = 0;
+
+  // A half is taken again while its previous occasion is still unreported
+  int last_install[2] = '{-1, -1};
+  int reuse_in_detection = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < 2; h++) begin
+        if (u_dut.install[h]) begin
+          if (last_install[h] >= n_reported) reuse_in_detection++;
+          last_install[h] = occ_of_seq(u_dut.res_cfg.seq);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < NumStreams; b++) begin
-      corr_req[b] = (corr_occ >= 0) ? signature(corr_occ, 3) : '0;
+      corr_req[b] = (corr_occ >= 0 && !corr_reads_over) ? signature(corr_occ, 3) : '0;
     end
     for (int l = 0; l < Lanes; l++) begin
       for (int p = 0; p < SamplesPerBeat; p++) begin
@@ -650,6 +710,7 @@ module tb_lnt_seq
 
   always @(posedge clk) begin
     corr_done <= 1'b0;
+    corr_read_done <= 1'b0;
     if (!rst_n) begin
       corr_busy <= 1'b0;
       xf_valid  <= 1'b0;
@@ -668,8 +729,9 @@ module tb_lnt_seq
         $fatal(1, "cycle %0d: corr context of occasion %0d wrong", cycle, n);
       end
       last_corr = n;
-      corr_occ  = n;
-      corr_xf   = 0;
+      corr_occ = n;
+      corr_reads_over = 0;
+      corr_xf = 0;
       corr_beat = 0;
       corr_busy <= 1'b1;
       xf_valid  <= 1'b0;
@@ -679,13 +741,21 @@ module tb_lnt_seq
         xf_valid <= 1'b0;
         corr_drain = $urandom_range(1, 40);
       end else if (corr_occ >= 0) begin
-        check_port("corr", corr_occ, corr_req, corr_rdata);
+        if (!corr_reads_over) check_port("corr", corr_occ, corr_req, corr_rdata);
         if (xf_valid && xf_ready) begin
           corr_beat++;
           if (corr_beat == xf_beats(occ_lra[corr_occ] == LRA_839)) begin
             corr_beat = 0;
             corr_xf++;
           end
+        end
+        // The last read comes half a transform before the last output beat
+        if (!corr_reads_over && corr_xf + 1 == occ_xf[corr_occ] && corr_beat >= xf_beats(
+                occ_lra[corr_occ] == LRA_839
+            ) / 2) begin
+          corr_read_done <= 1'b1;
+          corr_reads_over = 1;
+          occ_read_done[corr_occ] = 1;
         end
         if (corr_xf == occ_xf[corr_occ]) begin
           xf_valid  <= 1'b0;
@@ -791,7 +861,8 @@ module tb_lnt_seq
   logic job_draw;
 
   always @(posedge clk) job_draw <= ($urandom_range(2) != 0);
-  assign job_ready = job_draw && (det_q.size() < 2);
+  // The top level gates the job handshake with the detector enable
+  assign job_ready = job_draw && (det_q.size() < 2) && en[DOM_DET];
   assign det_model_busy = (det_q.size() != 0) || report_open || flush_pending;
 
   function automatic occ_status_e expected_status(int n);
@@ -807,7 +878,6 @@ module tb_lnt_seq
     end else begin
       // The queue entry is freed when the sequencer sees the commit
       if (report_done) rd_ptr <= rd_ptr + 1'b1;
-      if (job_valid && !en[DOM_DET]) $fatal(1, "cycle %0d: job offered while gated", cycle);
       if (det_flush) begin
         bit applied;
         applied = 0;
@@ -863,8 +933,10 @@ module tb_lnt_seq
         ready = (e.job.status != ST_OK) || e.flushed || (occ_xf_seen[e.occ] == occ_xf[e.occ]);
         if (ready && $urandom_range(3) == 0) begin
           report_start <= 1'b1;
-          report_open  = 1;
-          report_timer = $urandom_range(2, 60);
+          report_open = 1;
+          // Now and then the ring holds a report for a long time
+          report_timer = ($urandom_range(7) == 0) ? $urandom_range(2000, 5000) :
+              $urandom_range(2, 60);
           n_starts++;
         end
       end else if (report_open) begin
@@ -891,44 +963,118 @@ module tb_lnt_seq
   // Abort host
   // --------------------------------------------------------------------------
 
+  bit random_aborts = 1;
+
+  // Called at a falling edge, drives the abort for one cycle and checks it
+  task automatic abort_once(int target, logic [TagW-1:0] tag);
+    bit hit;
+    abort = 1'b1;
+    abort_tag = tag;
+    hit = (target < n_pushed) && (abort_tag == occ_tag[target]);
+    @(posedge clk);
+    #1ns;
+    abort = 1'b0;
+    if ($test$plusargs("trace")) begin
+      $display(
+          "%0d: abort tag %0d target %0d hit %b popped %b results %0d jobptr %0d startptr %0d flushset %b jobbed %b",
+          cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.job_ptr_q,
+          u_dut.start_ptr_q, u_dut.det_flush_set, u_dut.abort_jobbed);
+    end
+    if (hit) begin
+      occ_aborted[target] = 1;
+      aborts_hit++;
+      // Wherever the occasion is, a half it still owns comes back in time
+      if (occ_half[target] >= 0 && half_owner[occ_half[target]] == target) begin
+        release_deadline[target] = cycle + 64;
+      end
+    end else begin
+      aborts_missed++;
+    end
+    @(posedge clk);
+    if (abort_miss != !hit) begin
+      $fatal(1, "cycle %0d: abort_miss %b, expected %b", cycle, abort_miss, !hit);
+    end
+  endtask
+
   initial begin
     abort = 1'b0;
     abort_tag = '0;
     wait (rst_n);
-    forever begin
+    while (random_aborts) begin
       int target;
-      bit hit;
       repeat ($urandom_range(300, 1500)) @(posedge clk);
+      if (!random_aborts) break;
       @(negedge clk);
-      abort  = 1'b1;
       target = n_starts;
-      if ($urandom_range(9) < 6 && target < n_pushed) abort_tag = occ_tag[target];
-      else abort_tag = TagW'($urandom);
-      hit = (target < n_pushed) && (abort_tag == occ_tag[target]);
-      @(posedge clk);
-      #1ns;
-      abort = 1'b0;
-      if ($test$plusargs("trace")) begin
-        $display(
-            "%0d: abort tag %0d target %0d hit %b popped %b results %0d jobptr %0d startptr %0d flushset %b jobbed %b",
-            cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.job_ptr_q,
-            u_dut.start_ptr_q, u_dut.det_flush_set, u_dut.abort_jobbed);
-      end
-      if (hit) begin
-        occ_aborted[target] = 1;
-        aborts_hit++;
-        if (occ_popped[target] && occ_half[target] >= 0 && !occ_corr_done[target]) begin
-          release_deadline[target] = cycle + 64;
-        end
-      end else begin
-        aborts_missed++;
-      end
-      @(posedge clk);
-      if (abort_miss != !hit) begin
-        $fatal(1, "cycle %0d: abort_miss %b, expected %b", cycle, abort_miss, !hit);
-      end
+      if ($urandom_range(9) < 6 && target < n_pushed) abort_once(target, occ_tag[target]);
+      else abort_once(target, TagW'($urandom));
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Directed aborts, one per phase of a lone occasion
+  // --------------------------------------------------------------------------
+
+  typedef enum int {
+    PhaseResult,
+    PhaseWaitCov,
+    PhaseInCov,
+    PhaseWaitWhite,
+    PhaseInWhite,
+    PhaseWaitCorr,
+    PhaseInCorr,
+    PhaseInDetection,
+    NumPhases
+  } phase_e;
+
+  function automatic bit in_phase(int n, phase_e phase);
+    for (int h = 0; h < 2; h++) begin
+      if (u_dut.slot_valid_q[h] && u_dut.slot_idx_q[h] == QueueIdxW'(n % QueueDepth)) begin
+        unique case (phase)
+          PhaseWaitCov: return !u_dut.cov_started_q[h];
+          PhaseInCov: return u_dut.cov_started_q[h] && !u_dut.cov_done_q[h];
+          PhaseWaitWhite: return u_dut.cov_done_q[h] && !u_dut.white_started_q[h];
+          PhaseInWhite:
+          return u_dut.white_started_q[h] && !(u_dut.white_done_q[h] && u_dut.comb_done_q[h]);
+          PhaseWaitCorr:
+          return u_dut.white_done_q[h] && u_dut.comb_done_q[h] && !u_dut.corr_started_q[h];
+          PhaseInCorr: return u_dut.corr_started_q[h] && !u_dut.read_done_q[h];
+          default: return 0;
+        endcase
+      end
+    end
+    // The result is on its way into the sequencer and not yet in a slot, or
+    // the slot has been left for detection
+    if (phase == PhaseResult) begin
+      return result_valid && (result.tag == occ_tag[n]) && (result.status == ST_OK);
+    end
+    return (phase == PhaseInDetection) && occ_read_done[n] && (n_starts == n);
+  endfunction
+
+  task automatic directed_aborts();
+    for (int index = 0; index < NumPhases; index++) begin
+      int n;
+      int waited;
+      phase_e phase;
+      phase = phase_e'(index);
+      @(posedge clk);
+      n = n_pushed;
+      push_occasion(1);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+        if (waited > 20_000) begin
+          $fatal(1, "occasion %0d never reached phase %s", n, phase.name());
+        end
+      end while (!in_phase(
+          n, phase
+      ));
+      abort_once(n, occ_tag[n]);
+      wait (n_reported == n_pushed);
+      $display("aborted occasion %0d in phase %s", n, phase.name());
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Main sequence
@@ -941,15 +1087,21 @@ module tb_lnt_seq
     #(ClockPeriod * 4);
     rst_n = 1'b1;
     wait (n_reported == Occasions);
+    random_aborts = 0;
+    repeat (2000) @(posedge clk);
+    directed_aborts();
     repeat (20) @(posedge clk);
     if (!idle) $fatal(1, "idle low after every report");
     if (half_owner[0] >= 0 || half_owner[1] >= 0) $fatal(1, "a half is still owned at the end");
     foreach (status_count[i])
     if (status_count[i] != 0) $display("status %0d: %0d", i, status_count[i]);
-    if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3) begin
-      $fatal(1, "weak coverage: %0d aborts hit, %0d missed, %0d good reports", aborts_hit,
-             aborts_missed, ok_reports);
+    if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3
+        || reuse_in_detection == 0) begin
+      $fatal(1, "weak coverage: %0d aborts hit, %0d missed, %0d good reports, %0d reuses",
+             aborts_hit, aborts_missed, ok_reports, reuse_in_detection);
     end
+    $display("halves taken again while the previous occasion was unreported: %0d",
+             reuse_in_detection);
     $display("occasions %0d good %0d aborts hit %0d missed %0d flushes %0d padded beats %0d",
              n_reported, ok_reports, aborts_hit, aborts_missed, flushes_seen, pads_seen);
     foreach (status_count[i])
