@@ -172,9 +172,19 @@ the next packet. After TIMEOUT the rest of the packet is discarded as above.
 A timeout of zero disables the check.
 
 The ingress takes the free buffer half with the lower index when a matched
-packet starts. While no half is free, TREADY is low on the first beat of the
-packet. TREADY is also low for one cycle when the ingress wakes from clock
-gating, and always low in reset.
+packet starts. TREADY is driven by a flop and never depends on TVALID or
+TUSER of the same cycle. Every beat is first taken into an input register and
+its tag is decided there, so a packet streams at one beat per cycle. The first
+beat of a packet (the beat after TLAST, or a beat whose tag differs from the
+open packet) waits in the input register while no half is free or while the
+previous packet is being closed, and TREADY is low meanwhile. TREADY is also
+low for one cycle when the ingress wakes from clock gating, and always low in
+reset.
+
+A half is released when the correlator has made its last read of the
+occasion, so the next packet can be stored while the previous occasion is
+still in detection or waits for room in the ring. An aborted or dropped
+occasion releases its half within 64 cycles.
 
 3 Descriptors
 =============
