@@ -157,8 +157,8 @@ numbers of 10^4.
 6 Operand Isolation
 ===================
 
-Every multiplier array of the covariance, Cholesky, combining, whitening and
-detector units takes its operands from registers that load only in a cycle
+Every multiplier array of the covariance, Cholesky, combining, whitening,
+correlator, transform and detector units takes its operands from registers that load only in a cycle
 that issues an operation to that array and keep their value in every other
 cycle. An idle array therefore sees no input transition while its unit is
 clocked, and the product registers behind it keep their last value. Holding is
@@ -169,9 +169,7 @@ after every clock edge without an issued operation.
 
 The multiplier arrays of the design are listed in the following table. Width
 is the operand width of one real product and count is the number of such
-products in the large build. The rows of ``lnt_corr``, ``lnt_zc`` and
-``lnt_ifft`` describe the RTL on the main branch, which has no isolation
-assertion in those units.
+products in the large build.
 
 =============== ===================================== ===== ========== ======================================================= ======================
 Unit            Array                                 Count Width      Operands held still by                                  Assertion
@@ -187,10 +185,10 @@ lnt_det_acc     Transform squares in 9-bit pieces     48    9 x 9      Magnitude
                                                                        only when it carries a transform
 lnt_det_mult    Threshold side, noise sum x THRESHOLD 4     16 x 16    A and B registers, loaded with a zone or root test      OperandsHeld_A
 lnt_det_mult    Peak power x noise bin count          3     16 x 11    A and B registers, loaded with a zone or root test      OperandsHeld_A
-lnt_corr        Whitened sample x conjugate reference 32    15 x 16    Sample register loaded in every enabled cycle, zero on  none
-                                                                       empty beats, reference gated to zero on empty beats
-lnt_ifft_sdf    Twiddle products, eight stages        256   19 x 18    Data and twiddle registers loaded on every step, zero   none
-                                                                       on empty slots
+lnt_corr        Whitened sample x conjugate reference 32    15 x 16    Sample and reference registers, and the product         OperandsHeld_A
+                                                                       register behind them, loaded with an issued beat
+lnt_ifft_sdf    Twiddle products, odd stages 1 to 7   128   18 x 18    Data and twiddle registers, loaded with a valid beat    OperandsHeld_A
+                                                                       on a step, stage 1 never loaded for N = 256
 lnt_zc          none                                  0                Sequence built by modular additions                     none
 lnt_comb        Occasion beat count, groups x beats   1     4 x 8      Occasion registers, loaded at the start                 CountOperandsHeld_A
 lnt_comb        Row address, row x 36 or 216          1     8 x 8      Symbol counter and occasion registers, changed only     RowOperandsHeld_A
