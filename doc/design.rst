@@ -87,7 +87,11 @@ Each half has one owner record with the owner (free, ingress or processing)
 and the occasion. A half is released only by its current owner for that
 occasion. In processing, exactly one of the covariance reader, the combiner
 with the whitener's write-back, or the correlator drives the half's bank ports
-through the sequencer's mux.
+through the sequencer's mux. The processing owner gives the half back after the
+correlator's last row-exponent read of the occasion, so the next packet can be
+stored while the previous occasion is still in detection or waits for ring
+room. An aborted occasion gives its half back through the owner record within
+a few cycles, whatever state its detector job is in.
 
 3.2 Two Occasions in Flight
 ---------------------------
@@ -96,6 +100,11 @@ Every unit serves occasions in acceptance order. Two occasions can be in
 processing at once, one per half, so the covariance and factorization of the
 second occasion run while the first is whitened or correlated. The ingress
 takes whichever half is free and holds TREADY low while neither is.
+
+Every stream beat enters a two-entry input register (a beat register and a
+skid register) before the tag is decided, so TREADY is a flop and never
+follows TUSER or TVALID of the same cycle, and a matched packet still streams
+at one beat per cycle.
 
 The configuration of an occasion is sampled when its descriptor is pushed and
 travels with it through every unit. A unit takes its copy at its start, so the
