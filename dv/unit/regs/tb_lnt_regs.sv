@@ -687,6 +687,13 @@ module tb_lnt_regs #(
     do_push(cfg, 0, 0);
     for (int i = 0; i < 64; i++)
       roots_of_slot[entry_cfg[4].root_slot][i] = RootW'(1 + (37 * i) % 130);
+    // One shift of NCS equal to LRA spans the sequence exactly
+    write_roots(4, 40);
+    cfg = base_cfg(8'h25);
+    cfg.ncs = 139;
+    cfg.shifts = 1;
+    cfg.preambles = 4;
+    do_push(cfg, 0, 40);
     check_entry_roots();
     $display("PASS push_checks");
   endtask
