@@ -68,8 +68,18 @@ $(ELAB_TARGETS): | $(BUILD_DIR)/elab
 # Regression
 # ----------------------------------------------------------------------------
 
+# COVERAGE=1 builds every test with line and user coverage under
+# build/coverage, prints the same test table and then the coverage table, and
+# fails on a failed test or on a missed coverage goal. make coverage is that
+# run, so CI calls make coverage in place of make test and no test runs twice.
+COVERAGE ?= 0
+
+ifeq ($(COVERAGE),1)
+test: coverage
+else
 test:
 	python3 dv/run_tests.py --jobs $(JOBS) --filter '$(TESTS)'
+endif
 
 # The full detection set of 2,000 occasions, outside CI
 detection:
@@ -246,15 +256,18 @@ mutants:
 # Coverage
 # ============================================================================
 
-# Reruns the whole regression with line and user coverage under build/coverage
-# and merges the data there. Exclusions and their reasons are kept in
-# dv/coverage_exclusions.txt.
-COVERAGE_JOBS ?= 6
-
-.PHONY: coverage
+# The goals are 90% of lines and of branches in every RTL file, every
+# LNT_COVER point hit and a reason for every exclusion in
+# dv/coverage_exclusions.txt. Verilator counts lines inside procedural blocks
+# only. A run restricted by TESTS reports without judging the goals.
+# coverage-report reads the data of the last run again.
+.PHONY: coverage coverage-report
 
 coverage:
-	python3 dv/coverage.py --jobs $(COVERAGE_JOBS)
+	python3 dv/coverage.py --jobs $(JOBS) --filter '$(TESTS)'
+
+coverage-report:
+	python3 dv/coverage.py --no-run
 
 # ============================================================================
 # Formal proofs

@@ -130,7 +130,12 @@ def run_test(test, builder):
     test.directory.mkdir(parents=True, exist_ok=True)
     run_flags = ["+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
                  f"+test_name={test.name}", f"+test_dir={test.directory.relative_to(ROOT)}"]
+
+    # Every coverage*.dat under the test folder is merged, so a runner that
+    # simulates more than once names each run's file after the last flag
     if BUILD_ROOT == COVERAGE_ROOT:
+        for old in test.directory.rglob("coverage*.dat"):
+            old.unlink()
         run_flags.append(f"+verilator+coverage+file+{test.directory / 'coverage.dat'}")
     log = test.log
     if test.kind == "sv":
