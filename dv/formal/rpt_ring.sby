@@ -1,0 +1,24 @@
+# ============================================================================
+# rpt_ring.sby : lnt_rpt ring room proof
+# ============================================================================
+
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=1
+prep -top fv_lnt_rpt
+setundef -undriven -anyseq
+
+[files]
+rtl/lnt_assert.svh
+rtl/lnt_prach_pkg.sv
+rtl/lnt_fifo.sv
+rtl/lnt_rpt_wdata.sv
+rtl/lnt_rpt.sv
+dv/formal/fv_ram_free.sv
+dv/formal/fv_lnt_rpt.sv
