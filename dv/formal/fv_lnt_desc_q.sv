@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_lnt_desc_q.sv : formal harness for lnt_desc_q pointer order
+// fv_lnt_desc_q.sv : formal harness for lnt_desc_q pointers and root slots
 // ============================================================================
 
 `include "lnt_assert.svh"
@@ -7,7 +7,8 @@
 module fv_lnt_desc_q
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 4
+    parameter int unsigned NumStreams = 4,
+    parameter int unsigned Depth      = 2
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -24,14 +25,15 @@ module fv_lnt_desc_q
     input logic     [          5:0] root_rindex_i
 );
 
-  localparam int unsigned PtrW = QueueIdxW + 1;
-  localparam logic [PtrW-1:0] FullCount = PtrW'(QueueDepth);
+  localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned PtrW = IdxW + 1;
+  localparam int unsigned Slots = Depth + 1;
+  localparam logic [PtrW-1:0] FullCount = PtrW'(Depth);
 
-  logic                 store_wake;
   logic                 push_done;
   logic     [      3:0] push_reason;
-  logic     [      4:0] count;
-  occ_cfg_t             entry_cfg   [QueueDepth];
+  logic     [ PtrW-1:0] count;
+  occ_cfg_t             entry_cfg   [Depth];
   logic     [ PtrW-1:0] wr_ptr;
   logic     [ PtrW-1:0] data_ptr;
   logic     [ PtrW-1:0] rd_ptr;
@@ -39,12 +41,12 @@ module fv_lnt_desc_q
 
   // The store clock is modelled as always running
   lnt_desc_q #(
-      .NumStreams(NumStreams)
+      .NumStreams(NumStreams),
+      .Depth     (Depth)
   ) u_queue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clk_store_i  (clk_i),
-      .store_wake_o (store_wake),
       .enable_i     (enable_i),
       .push_i       (push_i),
       .push_cfg_i   (push_cfg_i),
@@ -88,13 +90,48 @@ module fv_lnt_desc_q
   // Port contracts
   // --------------------------------------------------------------------------
 
-  // Same rules as the FreeOnlyPastIngress_A, AdvanceOnlyWaiting_A and
-  // SinglePush_A assertions of the queue
+  // Same rules as the FreeOnlyPastIngress_A, AdvanceOnlyWaiting_A,
+  // SinglePush_A, RootWriteApart_A and RootReadSlot_A assertions of the queue
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assume (!free_i || rd_ptr != data_ptr);
       assume (!data_adv_i || data_ptr != wr_ptr);
       assume (!push_i || !push_done);
+      assume (!(push_i && root_we_i));
+      assume (!root_re_i || 32'(root_slot_i) < Slots);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Owned slots
+  // --------------------------------------------------------------------------
+
+  // An entry is live from its push to its free, counted from the read pointer
+  logic [    Depth-1:0] live;
+  logic [    Slots-1:0] owned;
+  logic                 owned_twice;
+  logic                 slot_range;
+  logic [RootSlotW-1:0] staging;
+  logic [    Slots-1:0] free_mask;
+
+  assign staging   = u_queue.staging_q;
+  assign free_mask = u_queue.free_mask_q;
+
+  always_comb begin
+    owned       = '0;
+    owned_twice = 1'b0;
+    slot_range  = 32'(staging) < Slots;
+    for (int e = 0; e < Depth; e++) begin
+      int offset;
+      offset  = (e + Depth - int'(rd_ptr[IdxW-1:0])) % Depth;
+      live[e] = offset < int'(count);
+      if (live[e]) begin
+        slot_range &= 32'(entry_cfg[e].root_slot) < Slots;
+        if (owned[entry_cfg[e].root_slot]) begin
+          owned_twice = 1'b1;
+        end
+        owned[entry_cfg[e].root_slot] = 1'b1;
+      end
     end
   end
 
@@ -103,15 +140,28 @@ module fv_lnt_desc_q
   // --------------------------------------------------------------------------
 
   logic pointer_order;
+  logic staging_unowned;
+  logic slots_partition;
 
-  assign pointer_order = (data_ptr - rd_ptr) <= (wr_ptr - rd_ptr) && (wr_ptr - rd_ptr) <= FullCount;
+  assign pointer_order = (data_ptr - rd_ptr) <= count && count <= FullCount;
+  assign staging_unowned = !owned[staging];
+  assign slots_partition = (owned & free_mask) == '0 && !free_mask[staging]
+      && (owned | free_mask | (Slots'(1) << staging)) == '1;
 
   always @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
       assert (pointer_order);
+      assert (slot_range);
+      assert (!owned_twice);
+      assert (staging_unowned);
+      assert (slots_partition);
     end
   end
 
   `LNT_ASSERT(PointerOrder_A, pointer_order)
+  `LNT_ASSERT(SlotRange_A, slot_range)
+  `LNT_ASSERT(SlotOwnedOnce_A, !owned_twice)
+  `LNT_ASSERT(StagingUnowned_A, staging_unowned)
+  `LNT_ASSERT(SlotsPartition_A, slots_partition)
 
 endmodule
