@@ -8,7 +8,7 @@ module fv_lnt_rpt
   import lnt_prach_pkg::*;
 #(
     parameter int unsigned AxiAddrW    = 28,
-    parameter int unsigned Checks      = 15,
+    parameter int unsigned Checks      = 31,
     parameter bit          Responsive  = 1'b0,
     parameter int unsigned ReportLimit = MaxReportRecords,
     parameter int unsigned Bound       = 127
@@ -174,6 +174,7 @@ module fv_lnt_rpt
   // The ring is fixed after reset and fits below the top of the address
   // space. The consumer reads any number of the records written so far.
   logic                    past_valid_q;
+  logic                    settled_q;
   logic [AxiAddrW-1:0]     base_q;
   logic [RingIdxW-1:0]     size_q;
   logic [  AxiAddrW:0]     ring_end;
@@ -187,11 +188,13 @@ module fv_lnt_rpt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q <= 1'b0;
+      settled_q    <= 1'b0;
       base_q       <= '0;
       size_q       <= '0;
       cons_q       <= '0;
     end else begin
       past_valid_q <= 1'b1;
+      settled_q    <= past_valid_q;
       base_q       <= ring_base_i;
       size_q       <= ring_size_i;
       cons_q       <= (cons_sum >= {1'b0, ring_size_i}) ?
@@ -256,6 +259,7 @@ module fv_lnt_rpt
   // halt ends the attempt, and the resume writes the report again.
   logic [  RingIdxW-1:0] prod_q;
   logic [BeatCountW-1:0] beats_q;
+  logic [BeatCountW-1:0] aw_beats_q;
   logic                  error_q;
   logic                  moved;
   logic [  RingIdxW-1:0] advance;
@@ -265,20 +269,24 @@ module fv_lnt_rpt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prod_q  <= '0;
-      beats_q <= '0;
-      error_q <= 1'b0;
+      prod_q     <= '0;
+      beats_q    <= '0;
+      aw_beats_q <= '0;
+      error_q    <= 1'b0;
     end else begin
       prod_q <= prod;
       if (halted) begin
-        beats_q <= '0;
-        error_q <= 1'b0;
+        beats_q    <= '0;
+        aw_beats_q <= '0;
+        error_q    <= 1'b0;
       end else if (moved) begin
-        beats_q <= BeatCountW'(w_accept);
-        error_q <= b_error;
+        beats_q    <= BeatCountW'(w_accept);
+        aw_beats_q <= aw_accept ? BeatCountW'(awlen) + BeatCountW'(1) : '0;
+        error_q    <= b_error;
       end else begin
-        beats_q <= beats_q + BeatCountW'(w_accept);
-        error_q <= error_q || b_error;
+        beats_q    <= beats_q + BeatCountW'(w_accept);
+        aw_beats_q <= aw_beats_q + (aw_accept ? BeatCountW'(awlen) + BeatCountW'(1) : '0);
+        error_q    <= error_q || b_error;
       end
     end
   end
@@ -363,6 +371,7 @@ module fv_lnt_rpt
   logic                  burst_free;
   logic                  commit_clean;
   logic                  commit_length;
+  logic                  commit_data;
 
   assign offset = (awaddr - ring_base_i) >> 4;
   assign beats = (RingIdxW + 1)'(awlen) + (RingIdxW + 1)'(1);
@@ -375,7 +384,8 @@ module fv_lnt_rpt
       && offset + AxiAddrW'(beats) <= AxiAddrW'(ring_size_i));
   assign burst_free = !awvalid || relative + beats <= room;
   assign commit_clean = !moved || (aw_open_q == '0 && !error_q);
-  assign commit_length = !moved || RingIdxW'(beats_q) == advance;
+  assign commit_length = !moved || RingIdxW'(aw_beats_q) == advance;
+  assign commit_data   = !moved || RingIdxW'(beats_q) == advance;
 
   logic commit_pending;
   logic commit_in_order;
@@ -385,9 +395,154 @@ module fv_lnt_rpt
   assign commit_in_order = !tracked_done || report_status == occ_status_e'(tracked_status_q);
   assign commit_in_time  = 32'(wait_q) < Bound;
 
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+
+  // Relations between the writer state and the harness, asserted so that
+  // induction can close. State codes follow the order of state_e.
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateWait = 3'd1;
+  localparam logic [2:0] StatePlan = 3'd2;
+  localparam logic [2:0] StateIssue = 3'd3;
+  localparam logic [2:0] StateDrain = 3'd4;
+  localparam logic [2:0] StateCommit = 3'd5;
+  localparam logic [2:0] StateHalt = 3'd6;
+
+  function automatic logic [RingIdxW-1:0] ring_distance(logic [RingIdxW-1:0] from,
+                                                        logic [RingIdxW-1:0] to,
+                                                        logic [RingIdxW-1:0] size);
+    return (to >= from) ? to - from : to + size - from;
+  endfunction
+
+  function automatic logic [RingIdxW-1:0] ring_add(logic [RingIdxW-1:0] index,
+                                                   logic [RingIdxW-1:0] step,
+                                                   logic [RingIdxW-1:0] size);
+    logic [RingIdxW:0] sum;
+    sum = {1'b0, index} + {1'b0, step};
+    return (sum >= {1'b0, size}) ? RingIdxW'(sum - {1'b0, size}) : RingIdxW'(sum);
+  endfunction
+
+  logic [         2:0] state;
+  logic                active;
+  logic [    LenW-1:0] drain_len;
+  logic [    LenW-1:0] plan_left;
+  logic [    LenW-1:0] plan_index;
+  logic [         4:0] plan_beats;
+  logic [RingIdxW-1:0] plan_offset;
+  logic [RingIdxW-1:0] aw_offset;
+  logic [         4:0] aw_count;
+  logic [RingIdxW-1:0] room_now;
+  logic [RingIdxW-1:0] room_copy;
+  logic [         1:0] fifo_read;
+  logic [         2:0] fifo_count;
+  logic [         1:0] fifo_write;
+  logic [         1:0] fifo_ahead;
+  logic [    LenW-1:0] fifo_len    [4];
+  logic [         3:0] fifo_status [4];
+  logic                lengths_legal;
+  logic [        17:0] invariant;
+
+  assign state      = 3'(u_rpt.state_q);
+  assign active     = state inside {StatePlan, StateIssue, StateDrain, StateCommit};
+  assign drain_len  = u_rpt.drain_len;
+  assign plan_left  = u_rpt.plan_left_q;
+  assign plan_index = u_rpt.plan_index_q;
+  assign plan_beats = u_rpt.plan_beats_q;
+  assign plan_offset = RingIdxW'((u_rpt.plan_addr_q - ring_base_i) >> 4);
+  assign aw_offset  = RingIdxW'(offset);
+  assign aw_count   = u_rpt.aw_beats_q;
+  assign room_now   = ring_size_i - RingIdxW'(1) - unread;
+  assign room_copy  = ring_size_i - RingIdxW'(1) - ring_distance(u_rpt.cons_q, prod, ring_size_i);
+  assign fifo_read  = u_rpt.u_reports.read_ptr_q;
+  assign fifo_write = u_rpt.u_reports.write_ptr_q;
+  assign fifo_count = u_rpt.u_reports.count_q;
+  assign fifo_ahead = fifo_read + 2'(ahead_q);
+
+  always_comb begin
+    lengths_legal = 1'b1;
+    for (int e = 0; e < 4; e++) begin
+      {fifo_len[e], fifo_status[e]} = {u_rpt.u_reports.storage_q[e][LenW+3:4],
+                                       u_rpt.u_reports.storage_q[e][3:0]};
+      if (2'(e) - fifo_read < 2'(fifo_count) || fifo_count == 3'd4) begin
+        lengths_legal &= fifo_len[e] != '0 && 32'(fifo_len[e]) <= MaxReportRecords;
+      end
+    end
+  end
+
+  always_comb begin
+    invariant = '1;
+
+    // Ring copies, indices and the consumer behind its copy
+    invariant[0] = !past_valid_q || (u_rpt.size_q == ring_size_i && u_rpt.base_q == ring_base_i);
+    invariant[1] = prod < ring_size_i && cons_q < ring_size_i && u_rpt.cons_q < ring_size_i
+        && ring_distance(u_rpt.cons_q, prod, ring_size_i) >= unread;
+    invariant[2] = !u_rpt.fresh_q || !settled_q || u_rpt.room_q <= room_copy;
+
+    // Report intake and the report queue
+    invariant[3] = fifo_count <= 3'd4 && fifo_write == fifo_read + 2'(fifo_count)
+        && (!u_rpt.u_reports.ready_q || fifo_count != 3'd4) && lengths_legal;
+    invariant[4] = u_rpt.fill_index_q == rec_index_q && (rec_index_q == '0
+        || (u_rpt.fill_report_q.len == rec_len_q && rec_index_q < rec_len_q
+            && 32'(rec_len_q) <= MaxReportRecords));
+    invariant[5] = pending_q == PendingW'(fifo_count) + PendingW'(rec_index_q != '0)
+        && queued_q == PendingW'(fifo_count)
+        && (state == StateIdle || fifo_count != '0) && state <= StateHalt;
+
+    // Report in progress
+    invariant[6] = !active || (RingIdxW'(drain_len) <= room_now && 32'(room_now) < 32'(ring_size_i)
+        && 32'(plan_left) + 32'(plan_index) == 32'(drain_len)
+        && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size_i)
+        && u_rpt.plan_addr_q[3:0] == '0
+        && u_rpt.plan_addr_q - ring_base_i < AxiAddrW'(ring_size_i) << 4
+        && plan_offset == ring_add(prod, RingIdxW'(plan_index), ring_size_i)
+        && u_rpt.plan_to_end_q == ring_size_i - plan_offset);
+    invariant[7] = !(state inside {StatePlan, StateIssue}) || plan_left != '0;
+    invariant[8] = state != StateIssue || (plan_beats != '0 && plan_beats <= 5'd16
+        && LenW'(plan_beats) <= plan_left
+        && RingIdxW'(plan_beats) <= u_rpt.plan_to_end_q);
+    invariant[9] = !((state == StateDrain && !u_rpt.error_q) || state == StateCommit)
+        || plan_left == '0;
+
+    // Address channel and responses
+    invariant[10] = !awvalid || (active && state != StateCommit && aw_count != '0 && aw_count <= 5'd16
+        && awlen == 8'(aw_count - 5'd1) && LenW'(aw_count) <= plan_index
+        && burst_in_ring
+        && aw_offset == ring_add(prod, RingIdxW'(plan_index - LenW'(aw_count)), ring_size_i));
+    invariant[11] = 32'(u_rpt.outstanding_q) == 32'(aw_open_q) + 32'(awvalid)
+        && u_rpt.outstanding_q <= 3'd4
+        && (active && state != StateCommit || u_rpt.outstanding_q == '0);
+    invariant[12] = (!error_q || u_rpt.error_q || halted) && (state != StateCommit || !u_rpt.error_q);
+    invariant[13] = active ? 32'(aw_beats_q) + (awvalid ? 32'(aw_count) : 0) == 32'(plan_index) :
+        (aw_beats_q == '0 || moved || state == StateHalt);
+
+    // Tracked report
+    invariant[14] = !tracked_q || (ahead_q < pending_q && (32'(ahead_q) < 32'(fifo_count) ?
+        fifo_status[fifo_ahead] == tracked_status_q :
+        u_rpt.fill_report_q.status == occ_status_e'(tracked_status_q)));
+
+    // Between reports and while halted
+    invariant[15] = !u_rpt.reload_pending_q && (!moved || state == StateIdle)
+        && (!(state inside {StateIdle, StateWait}) || !error_q)
+        && (!(state inside {StateIdle, StateWait, StateHalt}) || (aw_open_q == '0 && !awvalid));
+
+    // Start values, registered every cycle from an unchanged producer index
+    invariant[16] = state != StateWait || !u_rpt.fresh_q || !settled_q
+        || (u_rpt.start_addr_q == ring_base_i + (AxiAddrW'(prod) << 4)
+            && u_rpt.start_to_end_q == ring_size_i - prod
+            && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size_i));
+
+    // First two cycles after reset
+    invariant[17] = (!settled_q || past_valid_q) && (settled_q || (state == StateIdle && fifo_count == '0 && prod == '0
+        && aw_open_q == '0 && !awvalid && u_rpt.outstanding_q == '0 && !error_q
+        && (past_valid_q || (rec_index_q == '0 && pending_q == '0 && !tracked_q
+            && !u_rpt.live_q))));
+  end
+
   // Checks selects the proof: 1 ring room, 2 producer index, 4 report
-  // order, 8 progress bound
-  always @(posedge clk_i) begin
+  // order, 8 progress bound, 16 the invariants. The checks are
+  // combinational so that induction sees the values of the same step.
+  always_comb begin
     if (rst_ni && !first_q) begin
       if (Checks[0]) begin
         assert (burst_in_ring);
@@ -404,6 +559,9 @@ module fv_lnt_rpt
       if (Checks[3] && Responsive) begin
         assert (commit_in_time);
       end
+      if (Checks[4]) begin
+        assert (invariant == '1);
+      end
     end
   end
 
@@ -411,8 +569,10 @@ module fv_lnt_rpt
   `LNT_ASSERT(BurstFree_A, burst_free)
   `LNT_ASSERT(CommitClean_A, commit_clean)
   `LNT_ASSERT(CommitLength_A, commit_length)
+  `LNT_ASSERT(CommitData_A, commit_data)
   `LNT_ASSERT(CommitPending_A, commit_pending)
   `LNT_ASSERT(CommitInOrder_A, commit_in_order)
   `LNT_ASSERT(CommitInTime_A, !Responsive || commit_in_time)
+  `LNT_ASSERT(Invariants_A, invariant == '1)
 
 endmodule

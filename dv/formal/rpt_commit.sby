@@ -3,14 +3,15 @@
 # ============================================================================
 
 [options]
-mode prove
+mode bmc
+depth 20
 timeout 300
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=2
+read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=18
 prep -top fv_lnt_rpt
 setundef -undriven -anyseq
 

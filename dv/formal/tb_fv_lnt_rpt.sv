@@ -147,6 +147,10 @@ module tb_fv_lnt_rpt
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
       #1;
+      if (u_random.invariant != '1 || u_responsive.invariant != '1) begin
+        $display("invariant bits %b %b at cycle %0d", u_random.invariant,
+                 u_responsive.invariant, cycle);
+      end
       commits[0] += int'(u_random.moved);
       commits[1] += int'(u_responsive.moved);
       tracked += int'(u_random.tracked_done) + int'(u_responsive.tracked_done);
