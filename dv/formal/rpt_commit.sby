@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 20
+depth 16
 timeout 300
 
 [engines]
