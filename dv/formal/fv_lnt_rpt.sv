@@ -399,8 +399,10 @@ module fv_lnt_rpt
   // Invariants
   // --------------------------------------------------------------------------
 
-  // Relations between the writer state and the harness, asserted so that
-  // induction can close. State codes follow the order of state_e.
+  // Relations between the writer state and the harness. They hold in
+  // simulation and in the bounded proofs, and are meant as the strengthening
+  // for an induction proof, which does not yet finish at the 20-bit ring
+  // index width. State codes follow the order of state_e.
   localparam logic [2:0] StateIdle = 3'd0;
   localparam logic [2:0] StateWait = 3'd1;
   localparam logic [2:0] StatePlan = 3'd2;
