@@ -68,8 +68,18 @@ $(ELAB_TARGETS): | $(BUILD_DIR)/elab
 # Regression
 # ----------------------------------------------------------------------------
 
+# COVERAGE=1 builds every test with line and user coverage under
+# build/coverage, prints the same test table and then the coverage table, and
+# fails on a failed test or on a missed coverage goal. make coverage is that
+# run, so CI calls make coverage in place of make test and no test runs twice.
+COVERAGE ?= 0
+
+ifeq ($(COVERAGE),1)
+test: coverage
+else
 test:
 	python3 dv/run_tests.py --jobs $(JOBS) --filter '$(TESTS)'
+endif
 
 # The full detection set of 2,000 occasions, outside CI
 detection:
@@ -246,15 +256,18 @@ mutants:
 # Coverage
 # ============================================================================
 
-# Reruns the whole regression with line and user coverage under build/coverage
-# and merges the data there. Exclusions and their reasons are kept in
-# dv/coverage_exclusions.txt.
-COVERAGE_JOBS ?= 6
-
-.PHONY: coverage
+# The goals are 90% of lines and of branches in every RTL file, every
+# LNT_COVER point hit and a reason for every exclusion in
+# dv/coverage_exclusions.txt. Verilator counts lines inside procedural blocks
+# only. A run restricted by TESTS reports without judging the goals.
+# coverage-report reads the data of the last run again.
+.PHONY: coverage coverage-report
 
 coverage:
-	python3 dv/coverage.py --jobs $(COVERAGE_JOBS)
+	python3 dv/coverage.py --jobs $(JOBS) --filter '$(TESTS)'
+
+coverage-report:
+	python3 dv/coverage.py --no-run
 
 # ============================================================================
 # Formal proofs
@@ -266,11 +279,14 @@ coverage:
 # properties run as concurrent assertions against random stimulus.
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-FORMAL_SIMS   := lnt_fifo lnt_occ_buf
-FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 0 -Irtl -Idv/formal
+FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q
+FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 
 FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
 FORMAL_SRC_lnt_occ_buf := rtl/lnt_prach_pkg.sv rtl/lnt_ram_sp.sv rtl/lnt_occ_buf.sv
+FORMAL_SRC_lnt_rpt     := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
+                          rtl/lnt_rpt_wdata.sv rtl/lnt_rpt.sv
+FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_q.sv
 
 FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
 FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
