@@ -172,10 +172,15 @@ def check_ring_registers():
     ring.set_enable(1)
     assert ring.enable and not ring.ring_cfg
 
-    # refused in every state, PSLVERR only for legal sizes while running
+    # PSLVERR for any size while running, no RING_CFG
+    assert ring.write_size(10) and ring.size == 66 and not ring.ring_cfg
+    assert ring.write_size(100) and ring.size == 66 and not ring.ring_cfg
+
+    # refused below 66 while halted
+    ring.halt()
     assert not ring.write_size(10) and ring.size == 66 and ring.ring_cfg
     ring.ring_cfg = 0
-    assert ring.write_size(100) and ring.size == 66 and not ring.ring_cfg
+    assert ring.resume() == (True, False) and not ring.halted
 
     # resume across the top of the address space stays halted
     ring.halt()
@@ -185,7 +190,7 @@ def check_ring_registers():
     assert ring.resume() == (True, True) and not ring.halted
     ring.halt()
     assert ring.resume() == (True, False)
-    print("ring registers: size below 66 refused in every state, resume across the top refused")
+    print("ring registers: size below 66 refused while writable, resume across the top refused")
 
 
 # ----------------------------------------------------------------------------
