@@ -147,25 +147,46 @@ SYN_UNROUTED = \
   }; \
   puts "LNT_UNROUTED $$unrouted";
 
+# Cells are counted by master in the flattened database, with the area in um2
+SYN_COUNT = \
+  set micron [[ord::get_db_tech] getDbUnitsPerMicron]; \
+  array set count {}; array set size {}; \
+  foreach inst [[ord::get_db_block] getInsts] { \
+    set master [$$inst getMaster]; set name [$$master getName]; \
+    if {![info exists count($$name)]} { \
+      set count($$name) 0; \
+      set size($$name) [expr {double([$$master getWidth]) * [$$master getHeight] / $$micron / $$micron}] \
+    }; \
+    incr count($$name) \
+  }; \
+  foreach name [lsort [array names count]] { \
+    puts "LNT_MASTER $$name $$count($$name) [format %.4f $$size($$name)]" \
+  };
+
 # ----------------------------------------------------------------------------
-# Synthesis of the large build
+# Synthesis of both builds
 # ----------------------------------------------------------------------------
 
-.PHONY: synth pnr power-ffs syn-flow-home
+SYNTH_TARGETS := $(addprefix synth-,$(BUILDS))
+
+.PHONY: synth pnr power-ffs syn-flow-home $(SYNTH_TARGETS)
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
 
-synth: syn-flow-home | $(SYN_DIR)
-	$(SYN_FLOW) LNT_BUILD=large synth
-	echo '$(call SYN_STA,0) exit' | \
-	  $(SYN_FLOW) LNT_BUILD=large GUI_TIMING=1 open_synth > $(SYN_DIR)/synth_large_sta.log 2>&1
-	$(SYN_REPORT) synth --top $(TOP) --build large --require-gates \
-	  --stat $(call SYN_WORK,reports,lnt_prach,large)/synth_stat.txt \
-	  --netlist $(call SYN_WORK,results,lnt_prach,large)/1_2_yosys.v \
-	  --sta $(SYN_DIR)/synth_large_sta.log > $(SYN_DIR)/synth_large.txt; \
-	  status=$$?; cat $(SYN_DIR)/synth_large.txt; exit $$status
+synth: $(SYNTH_TARGETS)
+
+# Every unit is present and every memory above SYNTH_MEMORY_MAX_BITS stops
+# the run. The report fails on a missing section or a negative slack.
+$(SYNTH_TARGETS): synth-%: syn-flow-home | $(SYN_DIR)
+	$(SYN_FLOW) LNT_BUILD=$* synth
+	echo '$(call SYN_STA,0) $(SYN_COUNT) exit' | \
+	  $(SYN_FLOW) LNT_BUILD=$* GUI_TIMING=1 open_synth > $(SYN_DIR)/synth_$*_sta.log 2>&1
+	$(SYN_REPORT) synth --top $(TOP) --build $* --require-gates \
+	  --logs $(call SYN_WORK,logs,lnt_prach,$*) \
+	  --sta $(SYN_DIR)/synth_$*_sta.log > $(SYN_DIR)/synth_$*.txt; \
+	  status=$$?; cat $(SYN_DIR)/synth_$*.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout of the small build, unit by unit

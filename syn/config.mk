@@ -76,6 +76,17 @@ export NUM_CORES            ?= $(shell nproc)
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 
+# The full design is synthesized hierarchically. Flattened, the large build
+# spends more than 55 minutes in the coarse stage. read_slang gives every
+# instance its own module, so lnt_dedup.tcl first maps equal bodies (the
+# whitening and covariance lanes, for example) onto one module each, and
+# modules above SYNTH_MINIMUM_KEEP_SIZE nand2 equivalents are kept whole.
+ifeq ($(LNT_TOP),lnt_prach_top)
+  export SYNTH_HIERARCHICAL      = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 1000
+  export SYNTH_CANONICALIZE_TCL  = $(LNT_ROOT)/syn/lnt_dedup.tcl
+endif
+
 # Adders are mapped by ABC, not by the platform full-adder cells
 export ADDER_MAP_FILE       =
 

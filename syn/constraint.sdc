@@ -6,28 +6,40 @@
 # Clock
 # ----------------------------------------------------------------------------
 
-# ASAP7 time unit is the picosecond
-set clock_period     2353
+# ASAP7 time unit is the picosecond. The flow hands a value set as
+# clk_period to ABC as its delay target, so the name must stay.
+set clk_period       2353
 
 # A unit laid out alone takes its gated clock as a port (clk_bank_i, for
 # example), which is the same clock as clk_i behind a gate.
 set clock_ports      [get_ports -quiet {clk_i clk_*_i}]
 
-create_clock -name clk_i -period $clock_period $clock_ports
+create_clock -name clk_i -period $clk_period $clock_ports
 
 # ----------------------------------------------------------------------------
 # Interface budget
 # ----------------------------------------------------------------------------
 
-# Logic outside the block is given at least 20% and at most 60% of the period
-# on both sides, so every port must be close to a flop inside.
+# The same budget holds for the top level and for a unit laid out alone, and
+# for rst_ni and test_en_i of a unit, which are driven by logic of the top.
+#
+#   max 60%   The far side may use up to 60% of the period, so a block gets
+#             40% (941 ps) from an input to its first flop and from its last
+#             flop to an output. Two blocks that meet at a port then use at
+#             most 80% together, and the other 20% is kept for the wire
+#             between them and for clock skew once both are placed. A path
+#             from an input straight to an output has no time left (-471 ps)
+#             and must be broken by a flop on one side.
+#   min 20%   The far side takes at least 20% (471 ps) to change its output
+#             after the edge and holds its input for the same time. The hold
+#             check at a port is therefore loose, and hold between two units
+#             is left to the timing of the full design (make synth).
 set io_min_fraction  0.20
 set io_max_fraction  0.60
 
-set io_delay_min     [expr {$io_min_fraction * $clock_period}]
-set io_delay_max     [expr {$io_max_fraction * $clock_period}]
+set io_delay_min     [expr {$io_min_fraction * $clk_period}]
+set io_delay_max     [expr {$io_max_fraction * $clk_period}]
 
-# rst_ni and test_en_i carry the same budget as the data inputs
 set data_inputs      [all_inputs -no_clocks]
 set data_outputs     [all_outputs]
 
@@ -35,3 +47,24 @@ set_input_delay  -clock clk_i -min $io_delay_min $data_inputs
 set_input_delay  -clock clk_i -max $io_delay_max $data_inputs
 set_output_delay -clock clk_i -min $io_delay_min $data_outputs
 set_output_delay -clock clk_i -max $io_delay_max $data_outputs
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+
+# Both apply to the top level only. In a unit laid out alone, rst_ni and
+# test_en_i are driven by logic of the top and keep the port budget.
+if {[current_design] eq "lnt_prach_top"} {
+
+  # Timed in functional mode only. test_en_i is held low in operation and
+  # changes only in scan test, where it bypasses the reset synchronizer and
+  # opens every clock gate.
+  set_case_analysis 0 [get_ports test_en_i]
+
+  # rst_ni is asynchronous to clk_i, and no path from the port is timed. Its
+  # assertion acts without a clock. Its release reaches the unit resets only
+  # through the two synchronizer flops (rst_n is their output ANDed with
+  # rst_ni), and the port qualifiers (pready_o, irq_o) follow it while the
+  # unit outputs behind them are still held low by rst_n.
+  set_false_path -from [get_ports rst_ni]
+}

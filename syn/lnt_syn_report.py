@@ -4,10 +4,12 @@
 # ============================================================================
 
 import argparse
+import io
 import json
 import re
 import sys
 from collections import defaultdict
+from contextlib import redirect_stdout
 from pathlib import Path
 
 FLOP_CELL = re.compile(r"^(DFF|SDF)")
@@ -15,11 +17,11 @@ LATCH_CELL = re.compile(r"^(DHL|DLL)")
 GATE_CELL = re.compile(r"^ICG")
 MACRO_CELL = re.compile(r"^fake")
 
-STAT_CELL = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
-STAT_AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$")
 STA_PATH = re.compile(r"^LNT_PATH (max|min) (\w+) (-?[\d.]+) (\S+) (\S+)$")
 STA_WORST = re.compile(r"^LNT_WORST (max|min) (\w+) (-?[\d.]+|none) (\d+)$")
 STA_UNROUTED = re.compile(r"^LNT_UNROUTED (\d+)$")
+STA_MASTER = re.compile(r"^LNT_MASTER (\S+) (\d+) ([\d.]+)$")
+STEP_TIME = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 CHECKS = (("max", "WC"), ("max", "BC"), ("min", "WC"), ("min", "BC"))
 CHECK_NAME = {"max": "setup", "min": "hold"}
@@ -44,44 +46,11 @@ def read_lines(path):
 
 
 # ----------------------------------------------------------------------------
-# Yosys statistics
-# ----------------------------------------------------------------------------
-
-
-def parse_stat(path, top):
-    cells = {}
-    total = None
-    area = None
-    for line in read_lines(path):
-        match = STAT_AREA.match(line)
-        if match and match.group(1) == top:
-            area = float(match.group(2))
-            break
-        match = STAT_CELL.match(line)
-        if not match:
-            continue
-        count, name = int(match.group(1)), match.group(3)
-        if name == "cells":
-            total = count
-        elif not name.endswith(("wires", "wire bits", "ports", "port bits")):
-            cells[name] = count
-    if total is None or area is None:
-        raise ReportError(f"no cell count or area for {top} in {path}")
-    if sum(cells.values()) != total:
-        raise ReportError(f"cell lines of {path} do not add up to {total}")
-    return total, area, cells
-
-
-def count_kind(cells, pattern):
-    return sum(count for name, count in cells.items() if pattern.match(name))
-
-
-# ----------------------------------------------------------------------------
 # Timing
 # ----------------------------------------------------------------------------
 
 
-def parse_sta(path, paths_shown):
+def parse_sta(path, paths_shown, masters=None):
     worst = {}
     paths = defaultdict(list)
     unrouted = None
@@ -103,6 +72,10 @@ def parse_sta(path, paths_shown):
         match = STA_UNROUTED.match(line)
         if match:
             unrouted = int(match.group(1))
+            continue
+        match = STA_MASTER.match(line)
+        if match and masters is not None:
+            masters[match.group(1)] = (int(match.group(2)), float(match.group(3)))
             continue
         raise ReportError(f"unparsed line in {path}: {line}")
     for check in CHECKS:
@@ -130,30 +103,54 @@ def parse_sta(path, paths_shown):
 # ----------------------------------------------------------------------------
 
 
+def read_steps(folder):
+    """Wall time in seconds and peak memory in MB over the synthesis logs."""
+    seconds = 0.0
+    peak = 0
+    logs = sorted(Path(folder).glob("1_*.log"))
+    if not logs:
+        raise ReportError(f"no synthesis logs in {folder}")
+    for log in logs:
+        times = [STEP_TIME.match(line) for line in read_lines(log)]
+        times = [match for match in times if match]
+        if not times:
+            raise ReportError(f"no run time in {log}")
+        hours, minutes, secs, memory = times[-1].groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak = max(peak, int(memory) // 1024)
+    return seconds, peak
+
+
 def report_synth(args):
-    total, area, cells = parse_stat(args.stat, args.top)
-    flops = count_kind(cells, FLOP_CELL)
-    latches = count_kind(cells, LATCH_CELL)
-    gates = count_kind(cells, GATE_CELL)
-    netlist = Path(args.netlist)
-    if not netlist.is_file():
-        raise ReportError(f"missing netlist {args.netlist}")
-    gate_instances = len(re.findall(r"^\s*ICGx1_ASAP7_75t_R\s", netlist.read_text(), re.M))
+    masters = {}
+    timing = io.StringIO()
+    with redirect_stdout(timing):
+        failing, _ = parse_sta(args.sta, args.paths, masters)
+    if not masters:
+        raise ReportError(f"no cell counts in {args.sta}")
+    seconds, peak = read_steps(args.logs)
 
+    def total(pattern):
+        return sum(count for name, (count, _) in masters.items() if pattern.match(name))
+
+    cells = sum(count for count, _ in masters.values())
+    area = sum(count * size for count, size in masters.values())
+    gates = total(GATE_CELL)
     print(f"Synthesis of {args.top}, {args.build} build")
-    print(f"  {'cells':<22}{total:>12}")
+    print(f"  {'cells':<22}{cells:>12}")
     print(f"  {'area (um2)':<22}{area:>12.1f}")
-    print(f"  {'flip-flops':<22}{flops:>12}")
-    print(f"  {'latches':<22}{latches:>12}")
+    print(f"  {'macros':<22}{total(MACRO_CELL):>12}")
+    print(f"  {'flip-flops':<22}{total(FLOP_CELL):>12}")
+    print(f"  {'latches':<22}{total(LATCH_CELL):>12}")
     print(f"  {'clock gates':<22}{gates:>12}")
-    for name in sorted(name for name in cells if MACRO_CELL.match(name)):
-        print(f"  {name:<22}{cells[name]:>12}")
-    failing, _ = parse_sta(args.sta, args.paths)
+    for name in sorted(name for name in masters if MACRO_CELL.match(name)):
+        print(f"  {name:<22}{masters[name][0]:>12}")
+    print(f"  {'run time (s)':<22}{seconds:>12.0f}")
+    print(f"  {'peak memory (MB)':<22}{peak:>12}")
+    print(timing.getvalue(), end="")
 
-    if args.require_gates and gate_instances == 0:
+    if args.require_gates and gates == 0:
         raise ReportError("no ICGx1_ASAP7_75t_R left in the netlist")
-    if gate_instances != gates:
-        raise ReportError(f"netlist holds {gate_instances} clock gates, statistics {gates}")
     return failing
 
 
@@ -302,8 +299,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
 
     synth = commands.add_parser("synth")
-    synth.add_argument("--stat", required=True)
-    synth.add_argument("--netlist", required=True)
+    synth.add_argument("--logs", required=True)
     synth.add_argument("--sta", required=True)
     synth.add_argument("--require-gates", action="store_true")
 
