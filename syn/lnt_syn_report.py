@@ -151,7 +151,9 @@ def report_synth(args):
 
     if args.require_gates and gates == 0:
         raise ReportError("no ICGx1_ASAP7_75t_R left in the netlist")
-    return failing
+    # Hold is listed but not judged before placement. The clock is ideal and
+    # the macro pins have hold times that layout repairs with delay cells.
+    return [check for check in failing if check[0] == "max"]
 
 
 def read_metrics(path, keys):
