@@ -217,6 +217,63 @@ $(PNR_TARGETS): pnr-%: syn-flow-home | $(SYN_DIR)
 	  status=$$?; cat $(SYN_DIR)/pnr_$*.txt; exit $$status
 
 # ----------------------------------------------------------------------------
+# Gate-level simulation of the small build
+# ----------------------------------------------------------------------------
+
+# The netlist of make synth-small is simulated with the platform cell models
+# and the own macro and clock gate models of dv/asap7. A copy of the netlist
+# gets back the top-level parameters and the domain enable vector that the
+# testbench reads. The platform model of ICGx1_ASAP7_75t_R is left out of a
+# merged copy of the cell files, because dv/asap7 holds the one to be used.
+GLS_DIR      := $(BUILD_DIR)/gls
+GLS_NETLIST  := $(call SYN_WORK,results,lnt_prach,small)/1_2_yosys.v
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_SOURCES   = $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells.v $(GLS_CELL_DIR)/empty.v \
+                $(wildcard dv/asap7/*.sv)
+GLS_SMOKE_TB := dv/tb/tb_lnt_prach.sv dv/tb/tb_ru_source.sv dv/tb/tb_axi_mem.sv
+GLS_WAIVERS  := -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-UNOPTFLAT
+
+.PHONY: gls gls-smoke gls-reset
+
+gls: gls-smoke gls-reset
+
+$(GLS_DIR)/lnt_prach_small.v: $(GLS_NETLIST) dv/gls/lnt_gls_netlist.py | $(GLS_DIR)
+	python3 dv/gls/lnt_gls_netlist.py $< $@ --param NUM_STREAMS=4 --param AXI_ADDR_W=40 \
+	  --vector dom_en
+
+$(GLS_DIR)/asap7_cells.v: syn-flow-home | $(GLS_DIR)
+	awk '/^module ICGx1_ASAP7_75t_R /{skip=1} !skip{print} /^endmodule/{skip=0}' \
+	  $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) > $@
+
+$(GLS_NETLIST):
+	@echo "no netlist of the small build, run make synth-small first"; exit 1
+
+# top_smoke_small on the netlist, built as dv/run_tests.py builds it
+gls-smoke: $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells.v
+	verilator --binary --timing -j $(JOBS) --x-initial unique --x-assign unique $(GLS_WAIVERS) \
+	  -Irtl --top-module tb_lnt_prach -Mdir $(GLS_DIR)/smoke -o sim -GNUM_STREAMS=4 \
+	  $(GLS_SMOKE_TB) $(GLS_SOURCES) > $(GLS_DIR)/smoke_build.log 2>&1 || \
+	  { tail -20 $(GLS_DIR)/smoke_build.log; exit 1; }
+	$(GLS_DIR)/smoke/sim +verilator+rand+reset+2 +test_name=top_smoke_small \
+	  +test_dir=$(GLS_DIR)/smoke_run +case=smoke > $(GLS_DIR)/smoke.log 2>&1; \
+	  status=$$?; tail -5 $(GLS_DIR)/smoke.log; \
+	  test $$status -eq 0 && grep -q '^PASS top_smoke_small$$' $(GLS_DIR)/smoke.log && \
+	  ! grep -q '%Error\|%Fatal' $(GLS_DIR)/smoke.log
+	@echo "gls-smoke: PASS (top_smoke_small on the small netlist)"
+
+# Icarus keeps every flop at X until its reset or data sets it
+gls-reset: $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells.v
+	iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_lnt_gls_reset \
+	  dv/gls/tb_lnt_gls_reset.sv $(GLS_SOURCES) > $(GLS_DIR)/reset_build.log 2>&1 || \
+	  { tail -20 $(GLS_DIR)/reset_build.log; exit 1; }
+	vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; status=$$?; tail -3 $(GLS_DIR)/reset.log; \
+	  test $$status -eq 0 && grep -q '^PASS gls_reset_small$$' $(GLS_DIR)/reset.log
+	@echo "gls-reset: PASS (control outputs known after reset from X)"
+
+$(GLS_DIR):
+	mkdir -p $@
+
+# ----------------------------------------------------------------------------
 # Flip-flop counts for the power measurement
 # ----------------------------------------------------------------------------
 
