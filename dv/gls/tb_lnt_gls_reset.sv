@@ -91,18 +91,17 @@ module tb_lnt_gls_reset #(
   // ==========================================================================
 
   logic [ControlCount-1:0] control;
-  assign control = {
-    s_axis_tready, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq
-  };
+  assign control = {s_axis_tready, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq};
 
   int unsigned errors = 0;
 
   task automatic check_known(input string phase, input int unsigned cycle);
     if ($isunknown(control)) begin
       errors++;
-      $display("FAIL %s cycle %0d: tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b irq %b",
-               phase, cycle, s_axis_tready, pready, pslverr, m_axi_awvalid, m_axi_wvalid,
-               m_axi_bready, irq);
+      $display(
+          "FAIL %s cycle %0d: tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b irq %b",
+          phase, cycle, s_axis_tready, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
+          irq);
     end
   endtask
 
