@@ -28,12 +28,14 @@ create_clock -name clk_i -period $clk_period $clock_ports
 #             flop to an output. Two blocks that meet at a port then use at
 #             most 80% together, and the other 20% is kept for the wire
 #             between them and for clock skew once both are placed. A path
-#             from an input straight to an output has no time left (-471 ps)
-#             and must be broken by a flop on one side.
+#             from an input straight to an output has no time left (-471 ps).
+#             Between two units it is judged whole, flop to flop, in the
+#             full-design timing of make synth, and at a port of the top
+#             level it must be broken by a flop.
 #   min 20%   The far side takes at least 20% (471 ps) to change its output
 #             after the edge and holds its input for the same time. The hold
-#             check at a port is therefore loose, and hold between two units
-#             is left to the timing of the full design (make synth).
+#             check at a port is therefore loose. Hold between two units is
+#             seen flop to flop in the full-design timing of make synth.
 set io_min_fraction  0.20
 set io_max_fraction  0.60
 
