@@ -42,8 +42,15 @@ set io_max_fraction  0.60
 set io_delay_min     [expr {$io_min_fraction * $clk_period}]
 set io_delay_max     [expr {$io_max_fraction * $clk_period}]
 
+# The gated clocks of lnt_pwr leave it as clocks, not as data, so a layout of
+# that unit alone gives them no output delay. Every other output is data.
 set data_inputs      [all_inputs -no_clocks]
-set data_outputs     [all_outputs]
+set data_outputs     {}
+foreach port [all_outputs] {
+  if {![string match {clk_o*} [get_full_name $port]]} {
+    lappend data_outputs $port
+  }
+}
 
 set_input_delay  -clock clk_i -min $io_delay_min $data_inputs
 set_input_delay  -clock clk_i -max $io_delay_max $data_inputs
