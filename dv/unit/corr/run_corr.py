@@ -6,12 +6,14 @@
 
 import argparse
 import os
-import shlex
 import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+
+sys.path.insert(0, os.path.dirname(HERE))
+from unit_flags import run_flags, verilator_flags  # noqa: E402
 
 RTL = [
     "rtl/lnt_prach_pkg.sv",
@@ -32,28 +34,6 @@ IFFT = [
     "rtl/lnt_ifft_swap.sv",
     "rtl/lnt_ifft.sv",
 ]
-
-DEFAULT_BUILD_FLAGS = ("--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
-                       "--x-assign", "unique")
-BUILD_JOBS = 2
-
-
-def verilator_flags():
-    """Flags of the regression when run from it, so coverage builds instrument this unit."""
-    flags = shlex.split(os.environ.get("VERILATOR_BUILD_FLAGS", "")) or list(DEFAULT_BUILD_FLAGS)
-    # Compile with few jobs, the machine is shared with other builds
-    for index, flag in enumerate(flags[:-1]):
-        if flag == "-j":
-            flags[index + 1] = str(BUILD_JOBS)
-    if "-j" not in flags:
-        flags += ["-j", str(BUILD_JOBS)]
-    return flags
-
-
-def run_flags(seed):
-    flags = shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", ""))
-    return flags or [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-
 
 def main():
     parser = argparse.ArgumentParser()
