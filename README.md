@@ -102,6 +102,7 @@ from an occasion's last beat to its committed report.
 | Line / branch coverage of every RTL file | 90% | 99.4% / 98.0% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (760 s on 8 jobs) |
 | Synthesis of the small build, ASAP7, WC corner, before placement | no negative setup slack | 701,298 cells, 120,278 um2, 56 macros, 57,944 flip-flops. Worst setup -38,409 ps on the 4 outputs qualified by the synchronized reset (see known issues), every other path +379.8 ps or more (`paddr_i` to the read data register) | `make synth-small` (47 min, 1.9 GB) |
 | Synthesis of the large build | no negative setup slack | not finished | `make synth-large` |
+| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 3 of 14 units pass, see the layout table | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
@@ -187,7 +188,7 @@ reason.
 - `make synth-large` did not finish. Flat synthesis was stopped after 55 minutes in the coarse stage, and hierarchical synthesis with equal instance bodies merged was stopped after 102 minutes, in ABC mapping of `lnt_white`, so there is no cell count, area or timing of the large build.
 - `make synth-small` misses setup on 4 paths. `s_axis_tready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o` and `m_axi_bready_o` are ANDed with the synchronized reset, whose net also drives the asynchronous reset of every flop and is not buffered before placement, so these paths show -38,409 ps at WC. Every other setup path meets 425 MHz with at least +379.8 ps, and no output has a combinational path from an input other than the reset qualifiers. This is the second attempt at the figure (the first, before the registered ports, failed by -725 ps on `s_axis_tuser_i` to `s_axis_tready_o`). Driving the qualifiers from a register of their own is the next step. Hold at BC is -2.3 ps on 183 macro data pins before placement and is left to the layout repair.
 - `make pnr` has laid out 3 of the 14 units of the small build (`lnt_regs`, `lnt_rpt`, `lnt_pwr`, all passing). `lnt_desc_q` routes clean and meets setup but misses hold at the BC corner by 8.0 ps on 9 write pins of its root-list macros in its one complete run (a larger hold margin for this unit is the next step). `lnt_ifft` was stopped three times in synthesis because the machine's memory was needed by the other runs, and the other nine units were not run.
-- `make gls-smoke` did not complete. The 68 MB netlist of the small build was still in Verilator elaboration after 23 minutes (5.9 GB) and was stopped, so the netlist has not passed a top-level test. `make gls-reset` (Icarus, from unknown state) is the only gate-level check that was run.
+- `make gls-smoke` did not complete. The 68 MB netlist of the small build was still in Verilator elaboration after 23 minutes (5.9 GB) and was stopped, so the netlist has not passed a top-level test. `make gls-reset` (Icarus, from unknown state) passes on the same netlist.
 - The report writer proofs `rpt_ring`, `rpt_commit` and `rpt_order` are bounded at depth 16, where the ring does not wrap (that needs 66 records). Unbounded runs with abc pdr and with k-induction over 18 harness invariants did not finish within five minutes at the 20-bit ring index. Ring wrap is covered only by the full-size simulation of the same properties.
 - Report order and progress are proved for the report writer alone. A proof through the sequencer (`lnt_seq`) and the report writer together is not written.
 - The cover point `RootWait_C` of `lnt_corr` cannot be reached: the generator prepares the next root in at most about 222 cycles, shorter than one transform. It is excluded from the coverage goal with that reason, and the wait state stays as an interlock.
