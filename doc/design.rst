@@ -234,35 +234,18 @@ not listed.
 =========== =============== ============================== ========== ====================================
 From        To              Logic in                       Slack (ps) Slowest path
 =========== =============== ============================== ========== ====================================
-lnt_seq     lnt_ifft        seq, ifft                             466 release_index_o to mul_side_q
-lnt_corr    lnt_ifft        corr, seq, ifft                       737 xf_long_o to mul_side_q
-lnt_rpt     lnt_det         rpt, top, det, seq                    762 used_q to count_q
-lnt_pwr     lnt_det         pwr, top, det, seq                    778 en_o to count_q
-lnt_pwr     lnt_ifft        pwr, seq, ifft                        801 en_o to mul_side_q
-lnt_desc_q  lnt_pwr         desc_q, ingress, top, pwr             813 data_ptr_o to base_q
-lnt_det     lnt_pwr         det, top, pwr                         938 rpt_state_q to base_q
-lnt_seq     lnt_pwr         seq, ingress, top, pwr                954 aborted_o to base_q
-lnt_rpt     lnt_ifft        rpt, top, det, seq, ifft              959 used_q to in_ready_o
-lnt_rpt     lnt_pwr         rpt, top, pwr                         972 used_q to base_q
-lnt_seq     lnt_det         seq, det                              992 start_ptr_q to count_q
-lnt_ifft    lnt_pwr         ifft, top, pwr                        995 count_q to base_q
-lnt_regs    lnt_pwr         regs, desc_q, top, pwr               1067 root_we_o to base_q
-lnt_ingress lnt_pwr         ingress, top, pwr                    1069 state_q to base_q
-lnt_seq     lnt_occ_buf     seq, corr, occ_buf                   1070 release_index_o to hold_q
-lnt_desc_q  lnt_det         desc_q, seq, det                     1083 entry_cfg_o to count_q
-lnt_seq     lnt_comb        seq, comb                            1088 white_ctx_o to req_row_addr_q
-lnt_corr    lnt_pwr         corr, top, pwr                       1094 count_o to base_q
-lnt_det     lnt_ifft        det, seq, top, ifft                  1100 rpt_state_q to in_ready_o
-lnt_comb    lnt_pwr         comb, top, pwr                       1101 busy_o to base_q
-lnt_white   lnt_pwr         white, top, pwr                      1136 state_q to base_q
-lnt_rpt     lnt_seq         rpt, top, det, seq                   1146 used_q to in_ready_o
-lnt_pwr     lnt_seq         pwr, top, det, seq                   1162 en_o to in_ready_o
-lnt_chol    lnt_pwr         chol, top, pwr                       1172 busy_o to base_q
+lnt_seq     lnt_ifft        seq, ifft                             418 slot_idx_q to mul_data_q
+lnt_rpt     lnt_det         rpt, top, det, seq                    695 used_q to bank_state_q
+lnt_rpt     lnt_ifft        rpt, top, det, seq, ifft             1001 used_q to u_meta_fifo count
+lnt_rpt     lnt_seq         rpt, top, det, seq                   1070 used_q to u_long_fifo count
+lnt_seq     lnt_comb        seq, comb                            1154 slot_idx_q to req_row_addr_q
 =========== =============== ============================== ========== ====================================
 
-Every path between units meets 425 MHz. The setup failures of the small build
-are at the ports of ``lnt_prach_top``, where the same 60% outside budget
-applies as to a unit: ``s_axis_tuser_i`` to ``s_axis_tready_o`` (-725 ps),
-``penable_i`` to ``pready_o`` (-549 ps), and ``penable_i``, ``paddr_i`` and
-``s_axis_tvalid_i`` into the gated-cycle counters of ``lnt_pwr`` and the read
-data register of ``lnt_regs`` (down to -217 ps).
+Every path between units meets 425 MHz. The only setup failures of the small
+build before placement are the four outputs that are ANDed with the
+synchronized reset (``s_axis_tready_o``, ``m_axi_awvalid_o``,
+``m_axi_wvalid_o`` and ``m_axi_bready_o``). That net also drives the
+asynchronous reset of every flop and is not buffered before placement, so
+these paths are reported at -38,409 ps. Every other path, the port paths
+included, has at least +379.8 ps (``paddr_i`` to the read data register of
+``lnt_regs``).

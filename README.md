@@ -192,7 +192,7 @@ reason.
 - The report writer proofs `rpt_ring`, `rpt_commit` and `rpt_order` are bounded at depth 16, where the ring does not wrap (that needs 66 records). Unbounded runs with abc pdr and with k-induction over 18 harness invariants did not finish within five minutes at the 20-bit ring index. Ring wrap is covered only by the full-size simulation of the same properties.
 - Report order and progress are proved for the report writer alone. A proof through the sequencer (`lnt_seq`) and the report writer together is not written.
 - The cover point `RootWait_C` of `lnt_corr` cannot be reached: the generator prepares the next root in at most about 222 cycles, shorter than one transform. It is excluded from the coverage goal with that reason, and the wait state stays as an interlock.
-- `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. They are listed with their slack in `doc/design.rst`.
+- `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
 - The `lnt_ifft` delay lines hold 1,788 words per lane (1,020 in the feedback lines and 768 in the output reorder lines), not the 1,024 planned, because each output beat carries four adjacent bins.
 - The correlation of the budget case takes 24,602 cycles against the 24,600 planned for that phase (`corr_large`). The occasion latency targets, which include it, are met with a wide margin.
 - With fewer streams than the build, the covariance accumulator uses half of its lanes per vector pair, so its time scales with the stream count rather than staying fixed.
