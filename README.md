@@ -188,7 +188,7 @@ reason.
 - `make synth-large` did not finish. Flat synthesis was stopped after 55 minutes in the coarse stage, and hierarchical synthesis with equal instance bodies merged was stopped after 102 minutes, in ABC mapping of `lnt_white`, so there is no cell count, area or timing of the large build.
 - `make synth-small` misses setup on 4 paths. `s_axis_tready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o` and `m_axi_bready_o` are ANDed with the synchronized reset, whose net also drives the asynchronous reset of every flop and is not buffered before placement, so these paths show -38,409 ps at WC. Every other setup path meets 425 MHz with at least +379.8 ps, and no output has a combinational path from an input other than the reset qualifiers. This is the second attempt at the figure (the first, before the registered ports, failed by -725 ps on `s_axis_tuser_i` to `s_axis_tready_o`). Driving the qualifiers from a register of their own is the next step. Hold at BC is -2.3 ps on 183 macro data pins before placement and is left to the layout repair.
 - `make pnr` has laid out 3 of the 14 units of the small build (`lnt_regs`, `lnt_rpt`, `lnt_pwr`, all passing). `lnt_desc_q` routes clean and meets setup but misses hold at the BC corner by 8.0 ps on 9 write pins of its root-list macros in its one complete run (a larger hold margin for this unit is the next step). `lnt_ifft` was stopped three times in synthesis because the machine's memory was needed by the other runs, and the other nine units were not run.
-- `make gls-smoke` did not complete. The 68 MB netlist of the small build was still in Verilator elaboration after 23 minutes (5.9 GB) and was stopped, so the netlist has not passed a top-level test. `make gls-reset` (Icarus, from unknown state) passes on the same netlist.
+- `make gls-smoke` did not complete. A 68 MB netlist of the small build (before the last RTL changes) was still in Verilator elaboration after 23 minutes (5.9 GB) and was stopped, and the netlist of the released RTL was not tried, so no netlist has passed a top-level test. `make gls-reset` (Icarus, from unknown state) passes on the netlist of the released RTL.
 - The report writer proofs `rpt_ring`, `rpt_commit` and `rpt_order` are bounded at depth 16, where the ring does not wrap (that needs 66 records). Unbounded runs with abc pdr and with k-induction over 18 harness invariants did not finish within five minutes at the 20-bit ring index. Ring wrap is covered only by the full-size simulation of the same properties.
 - Report order and progress are proved for the report writer alone. A proof through the sequencer (`lnt_seq`) and the report writer together is not written.
 - The cover point `RootWait_C` of `lnt_corr` cannot be reached: the generator prepares the next root in at most about 222 cycles, shorter than one transform. It is excluded from the coverage goal with that reason, and the wait state stays as an interlock.
