@@ -830,13 +830,16 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   // Handshake outputs and the interrupt are forced low in reset, independent
-  // of the state of the unit flops before the first clock edge.
+  // of the state of the unit flops before the first clock edge. The reset
+  // input qualifies them rather than the synchronized reset, whose net fans
+  // out to every flop. Until the synchronizer releases, the unit flops behind
+  // these outputs are still held at zero.
   assign pready_o        = pready_unit && rst_ni;
   assign irq_o           = irq_unit && rst_ni;
-  assign s_axis_tready_o = s_axis_tready_unit && rst_n;
-  assign m_axi_awvalid_o = m_axi_awvalid_unit && rst_n;
-  assign m_axi_wvalid_o  = m_axi_wvalid_unit && rst_n;
-  assign m_axi_bready_o  = m_axi_bready_unit && rst_n;
+  assign s_axis_tready_o = s_axis_tready_unit && rst_ni;
+  assign m_axi_awvalid_o = m_axi_awvalid_unit && rst_ni;
+  assign m_axi_wvalid_o  = m_axi_wvalid_unit && rst_ni;
+  assign m_axi_bready_o  = m_axi_bready_unit && rst_ni;
 
   // --------------------------------------------------------------------------
   // Assertions

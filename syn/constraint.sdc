@@ -73,7 +73,7 @@ if {[current_design] eq "lnt_prach_top"} {
   # rst_ni is asynchronous to clk_i, and no path from the port is timed. Its
   # assertion acts without a clock. Its release reaches the unit resets only
   # through the two synchronizer flops (rst_n is their output ANDed with
-  # rst_ni), and the port qualifiers (pready_o, irq_o) follow it while the
-  # unit outputs behind them are still held low by rst_n.
+  # rst_ni), and the port qualifiers of the handshake outputs and irq_o
+  # follow it while the unit outputs behind them are still held low by rst_n.
   set_false_path -from [get_ports rst_ni]
 }
