@@ -122,3 +122,16 @@ export CORE_UTILIZATION     ?= 40
 export CORE_ASPECT_RATIO    ?= 1
 export CORE_MARGIN          ?= 2
 export MACRO_PLACE_HALO     = 2 2
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+
+# Units with RAM macros have hold repaired to 20 ps instead of 0. In
+# lnt_desc_q the routed parasitics took up to 8.8 ps back from the hold
+# repaired after global routing, on the macro write pins.
+LNT_HOLD_MARGIN_UNITS := lnt_desc_q lnt_occ_buf lnt_det lnt_ifft
+
+ifneq ($(filter $(LNT_TOP),$(LNT_HOLD_MARGIN_UNITS)),)
+  export HOLD_SLACK_MARGIN = 20
+endif
