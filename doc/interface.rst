@@ -22,7 +22,7 @@ the following table.
 Parameter      Default   Meaning
 ============== ========= ==================================================
 NUM_STREAMS    16        Receive streams of the build, 16 (large) or 4 (small)
-AXI_ADDR_W     40        AXI4 address width
+AXI_ADDR_W     40        AXI4 address width, 33 to 64
 ============== ========= ==================================================
 
 The ports are listed in the following table. All signals are synchronous to
@@ -172,14 +172,15 @@ the next packet. After TIMEOUT the rest of the packet is discarded as above.
 A timeout of zero disables the check.
 
 The ingress takes the free buffer half with the lower index when a matched
-packet starts. TREADY is driven by a flop and never depends on TVALID or
-TUSER of the same cycle. Every beat is first taken into an input register and
-its tag is decided there, so a packet streams at one beat per cycle. The first
-beat of a packet (the beat after TLAST, or a beat whose tag differs from the
-open packet) waits in the input register while no half is free or while the
-previous packet is being closed, and TREADY is low meanwhile. TREADY is also
-low for one cycle when the ingress wakes from clock gating, and always low in
-reset.
+packet starts. TREADY is driven by a flop, ANDed only with ``rst_ni``, and
+never depends on TVALID or TUSER of the same cycle. Every beat is first taken
+into an input register and its tag is decided there, so a packet streams at
+one beat per cycle. The beat after TLAST is not accepted (TREADY is low)
+while no half is free or while the previous packet is being closed. A first
+beat that follows a tag change without TLAST is accepted and waits in the input
+register instead, and TREADY falls once one more beat has been taken behind
+it. TREADY is also low for one cycle when the ingress wakes from clock gating,
+and always low in reset.
 
 A half is released when the correlator has made its last read of the
 occasion, so the next packet can be stored while the previous occasion is
@@ -299,7 +300,7 @@ Offset  Name           Access Reset        Fields
 0x04C   RING_PROD      RO     0            [19:0] producer index
 0x050   RING_CONS      RW     0            [19:0] consumer index
 0x060   DISCARDS       RO     0            [15:0] packets discarded without a descriptor, saturating
-0x080   GATED[0..10]   RO     0            Gated cycles of power domain n at 0x080 + 4n
+0x080   GATED[0..10]   RO     0            [31:0] gated cycles of power domain n at 0x080 + 4n, wrapping
 0x100   ROOT[0..63]    WO     0            [9:0] root u of staging list entry n at 0x100 + 4n
 ======= ============== ====== ============ ==========================================================
 
@@ -377,15 +378,15 @@ interrupt bit in the same cycle.
 ----------------
 
 On a SLVERR or DECERR response the writer issues no further address or data
-beats beyond the burst in progress, collects every outstanding response, sets
-``STATUS.HALTED`` and ``IRQ_STATUS.BUS_ERROR`` and keeps the report. The
-producer index is not advanced. While halted, the ring base and size may be
-rewritten. Writing ``CMD.RESUME`` clears ``HALTED``, resets ``RING_PROD`` to
-zero if the base or size was rewritten, and writes the whole report again from
-its first record. A resume while the writer is not halted has no effect. A
-resume while the rewritten ring would cross the top of the address space is
-refused. The writer stays halted and ``IRQ_STATUS.RING_CFG``
-is set.
+beats beyond the bursts whose addresses were already issued, collects every
+outstanding response, sets ``STATUS.HALTED`` and ``IRQ_STATUS.BUS_ERROR`` and
+keeps the report. The producer index is not advanced. While halted, the ring
+base and size may be rewritten. Writing ``CMD.RESUME`` clears ``HALTED``,
+resets ``RING_PROD`` to zero if the base or size was rewritten, and writes the
+whole report again from its first record. A resume while the writer is not
+halted has no effect. A resume while the rewritten ring would cross the top of
+the address space is refused. The writer stays halted and
+``IRQ_STATUS.RING_CFG`` is set.
 
 5.5 Interrupt
 -------------
@@ -399,39 +400,45 @@ same bit of ``IRQ_ENABLE``.
 Where two requests can meet on one register or resource, the outcome is
 defined in the following table.
 
-=================================================== ====================================================
-Case                                                Outcome
-=================================================== ====================================================
-Push while 16 descriptors are queued                Rejected with QUEUE_FULL, staging slot unchanged
-Push in the cycle a report is committed             The commit frees its entry first, so the push is accepted
-Push with the TAG of the report committed that cycle The commit frees its entry first, so the TAG rule does not reject it
-Root write while the running occasion uses a slot   Never the same slot, because the staging slot is free
-Abort racing the start of the target's report       The report start is decided first, so the abort misses and sets ABORT_MISS
-Abort racing a phase end of the target              The occasion is aborted, its later phases never start
-Consumer write while the writer checks room         The check uses the value before the write
-Register write during an occasion start             Sampled values belong to the next push, never to a started occasion
-IRQ_STATUS write-one-to-clear with a new event      The event wins, the bit stays set
-Ring registers written while the writer is active   PSLVERR, no effect
-=================================================== ====================================================
+===================================================== ====================================================
+Case                                                  Outcome
+===================================================== ====================================================
+Push while 16 descriptors are queued                  Rejected with QUEUE_FULL, staging slot unchanged
+Push in the cycle a report is committed               The commit frees its entry first, so the push is accepted
+Push with the TAG of the report committed that cycle  The commit frees its entry first, so the TAG rule does not reject it
+Root write while the running occasion uses a slot     Never the same slot, because the staging slot is free
+Abort racing the start of the target's report         The report start is decided first, so the abort misses and sets ABORT_MISS
+Abort racing a phase end of the target                The occasion is aborted, its later phases never start
+Consumer write while the writer checks room           The check uses the value before the write
+Register write during an occasion start               Sampled values belong to the next push, never to a started occasion
+IRQ_STATUS write-one-to-clear with a new event        The event wins, the bit stays set
+Ring registers written while the writer is active     PSLVERR, no effect
+===================================================== ====================================================
 
 5.7 Reset
 ---------
 
 ``rst_ni`` clears every register to the reset value of section 4.2, empties
 the descriptor queue without reports, releases both buffer halves and
-abandons any write burst. While ``rst_ni`` is low, TREADY, PREADY, AWVALID,
-WVALID and BREADY are low and ``irq_o`` is low, so no port accepts a transfer.
-The reset is released inside the block at the second rising edge of
-``clk_i`` after ``rst_ni`` rises. An APB transfer whose setup phase lies in
-the first cycle after ``rst_ni`` rises completes normally, with PREADY low
-until that release, which adds at most two wait states. The block has one clock domain, so there is no partial reset.
+abandons any write burst. TREADY, PREADY, AWVALID, WVALID, BREADY and
+``irq_o`` are each ANDed with ``rst_ni`` itself, so they fall with ``rst_ni``
+without waiting for a clock edge and stay low while it is low, and no port
+accepts a transfer. With ``test_en_i`` low, the reset is released inside the
+block at the second rising edge of ``clk_i`` after ``rst_ni`` rises. The flops
+behind those outputs are held in reset until then, so the outputs stay low. An
+APB transfer whose setup phase lies in the first cycle after ``rst_ni`` rises
+completes normally, with PREADY low until that release, which adds at most two
+wait states. The block has one clock domain, so there is no partial reset.
 
 5.8 Power
 ---------
 
-Every unit has its clock behind a clock gate. The block gates a unit's clock
-whenever it has no work. The ``GATED[n]`` registers count the cycles in which
-domain ``n`` was gated, in the order of the following table.
+The block has eleven clock domains, each behind its own clock gate, and gates
+a domain's clock whenever the domain has no work. The sequencer, the power
+controller, the APB completer with the interrupt status, the queue pointers
+with the push decision and the buffer owner records run on the ungated clock.
+``GATED[n]`` counts the cycles in which the clock enable of domain ``n`` was
+low, in the order of the following table.
 
 == ======================== == ========================
 n  Domain                   n  Domain
@@ -466,8 +473,9 @@ Bits       Field
 ========== ===================================================================
 
 The status codes are given in the following table. Reports with a status other
-than OK carry no detection records and only the TAG, sequence number and status
-fields (the saturated beat count is kept for the dropped packet).
+than OK carry no detection records, and only the TAG, sequence number, status
+and saturated beat count fields. The count covers the beats of the occasion
+that arrived before it was dropped or aborted, and is zero when none did.
 
 ==== ================ ===========================================
 Code Name             Meaning
@@ -716,26 +724,27 @@ Reported powers use ``mant = fl(x, e)`` and ``e = max(0, bl(x) - 24)``, with
 8 Processing Time
 =================
 
-An occasion that finds every unit free is reported after the sum of its phase
-times, counted from its last beat. With ``n`` streams, ``S`` symbols, ``G``
-groups, ``R`` roots, sequence length ``L``, transform size ``N``, ``B`` row
-beats that hold sequence subcarriers, ``A`` Cholesky attempts (1 or 2) and
+An occasion that finds every unit free is reported after about the sum of its
+phase times, counted from its last beat. With ``n`` streams, ``S`` symbols,
+``G`` groups, ``R`` roots, sequence length ``L``, transform size ``N``, ``B``
+row beats that hold sequence subcarriers, ``A`` Cholesky attempts (1 or 2) and
 ``P = NUM_STREAMS``, the phase times in cycles are given in the following
-table. An occasion that follows another waits, in each unit, for the previous
-occasion to leave it.
+table. They are estimates, and each test named beside a phase runs in
+``make test`` and prints the cycles it measured. An occasion that follows
+another waits, in each unit, for the previous occasion to leave it.
 
-================= =========================================================== ===========
+================= =========================================================== ==================
 Phase             Cycles                                                      Measured by
-================= =========================================================== ===========
+================= =========================================================== ==================
 End of packet     20
 Covariance        S x L x max((n + 1) / 2, 1.5) + 200                         cov_large
 Cholesky          A x C(n), C = 32, 66, 147, 332, 1113 for n = 1, 2, 4, 8, 16 chol_large
 Whitening         G x ceil(B / (P / 2)) x (n (n + 1) + P / 2 + 4) + 600       white_large
 Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
 Transform latency 129 for N = 256, 469 for N = 1024                           ifft_latency_small
-Last scan, report 400 for N = 256, 1,400 for N = 1024                         det_budget
-================= =========================================================== ===========
+Last scan, report 400 for N = 256, 1,400 for N = 1024                         det_budget (N = 256)
+================= =========================================================== ==================
 
 The large build has two correlator lanes and the small build one. For the
 budget case in the large build (``n = 16``, ``S = G = 12``, ``L = 139``,
-``B = 35``, ``R = 4``, ``N = 256``) the sum is about 56,400 cycles.
+``B = 35``, ``R = 4``, ``N = 256``) the sum is about 58,500 cycles.
