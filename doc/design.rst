@@ -40,8 +40,11 @@ RTL through the top-level parameter ``NUM_STREAMS``.
 2 Units
 =======
 
-The units and their functions are listed in the following table. Every unit
-outside the always-on set has its own gated clock.
+The units and their functions are listed in the following table. ``lnt_seq``
+and ``lnt_pwr`` run on the ungated clock, as do the APB completer and
+interrupt status of ``lnt_regs``, the queue pointers of ``lnt_desc_q`` and the
+owner records of ``lnt_occ_buf``. The rest of every unit runs on a gated clock
+of its domain.
 
 ==================== ====================================================================
 Module               Function
@@ -102,9 +105,9 @@ second occasion run while the first is whitened or correlated. The ingress
 takes whichever half is free and holds TREADY low while neither is.
 
 Every stream beat enters a two-entry input register (a beat register and a
-skid register) before the tag is decided, so TREADY is a flop and never
-follows TUSER or TVALID of the same cycle, and a matched packet still streams
-at one beat per cycle.
+skid register) before the tag is decided, so TREADY comes from a flop (ANDed
+with ``rst_ni`` at the port) and never follows TUSER or TVALID of the same
+cycle, and a matched packet still streams at one beat per cycle.
 
 The configuration of an occasion is sampled when its descriptor is pushed and
 travels with it through every unit. A unit takes its copy at its start, so the
@@ -142,11 +145,11 @@ Correlation, 4 roots x 16 streams x 12 groups two lanes, one 256-point transform
 Last scan and report                                                                           600
 ============================================= ================================================ ======
 
-The first occasion of a pair is reported about 57,500 cycles after its last
-sample. The second arrives about 6,700 cycles later, runs its covariance once
-the first's covariance is done, is whitened after the first's whitening and is
-correlated after the first's correlation. It is reported about 75,400 cycles
-after its own last sample. A Cholesky retry adds 1,500 cycles. The measured
+By these budgets, the first occasion of a pair is reported about 57,500
+cycles after its last sample. The second arrives about 6,700 cycles later,
+runs its covariance once the first's covariance is done, is whitened after the
+first's whitening and is correlated after the first's correlation. It is
+reported about 75,400 cycles after its own last sample. A Cholesky retry adds 1,500 cycles. The measured
 figures are given in the README with the make target that produced them.
 
 5 Departures from the Thesis
@@ -220,16 +223,22 @@ event given in the table.
 7 Unit-to-Unit Timing
 =====================
 
+.. Replace every figure of this section with those of make synth-small on the
+   released RTL.
+
 Each unit is synthesized with a budget of 941 ps (40% of the 2,353 ps
 period) from an input to its first flop and from its last flop to an output.
 Inside ``lnt_prach_top`` a path may still pass through logic of two or more
 units before it reaches a flop. Such a path is timed whole, from flop to flop,
-by ``make synth`` at the WC corner. The paths with logic in more than one unit
-and less than half a period of slack in the small build are listed in the
-following table, one row for each pair of units with its slowest path. In the
-third column, top is the glue logic of ``lnt_prach_top`` (domain requests and
-port qualifiers). Paths that start or end at a port of ``lnt_prach_top`` are
-not listed.
+by ``make synth`` at the WC corner. The figures of this section come from
+``make synth-small`` on the RTL before the handshake outputs were qualified
+with ``rst_ni`` (``rtl/`` as of commit d6588a8), and are to be replaced by
+those of the released RTL. The paths with logic in more than one unit and less
+than half a period of slack in the small build are listed in the following
+table, one row for each pair of units with its slowest path. In the third
+column, top is the glue logic of ``lnt_prach_top`` (domain requests and port
+qualifiers). Paths that start or end at a port of ``lnt_prach_top`` are not
+listed.
 
 =========== =============== ============================== ========== ====================================
 From        To              Logic in                       Slack (ps) Slowest path
@@ -241,11 +250,13 @@ lnt_rpt     lnt_seq         rpt, top, det, seq                   1070 used_q to 
 lnt_seq     lnt_comb        seq, comb                            1154 slot_idx_q to req_row_addr_q
 =========== =============== ============================== ========== ====================================
 
-Every path between units meets 425 MHz. The only setup failures of the small
-build before placement are the four outputs that are ANDed with the
+Every path between units met 425 MHz in that run. Its only setup failures
+before placement were the four outputs that were then ANDed with the
 synchronized reset (``s_axis_tready_o``, ``m_axi_awvalid_o``,
 ``m_axi_wvalid_o`` and ``m_axi_bready_o``). That net also drives the
 asynchronous reset of every flop and is not buffered before placement, so
-these paths are reported at -38,409 ps. Every other path, the port paths
-included, has at least +379.8 ps (``paddr_i`` to the read data register of
-``lnt_regs``).
+these paths were reported at -38,409 ps. Every other path, the port paths
+included, had at least +379.8 ps (``paddr_i`` to the read data register of
+``lnt_regs``). In the released RTL the four outputs are ANDed with ``rst_ni``,
+as ``pready_o`` and ``irq_o`` are, and no path from ``rst_ni`` is timed, so
+those four paths no longer exist.
