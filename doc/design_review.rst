@@ -10,7 +10,7 @@ requirements and the plan. They worked concrete cases through it, recomputed
 its budgets and reported only faults they could show with a failing case. A
 second pass over the plan and the requirements added the cases of section 3.
 Every case is listed with its severity, the fix taken into the specification
-or the design, and the test or run that covers it. A test named here is in
+or the design, and the test or run that exercises it. A test named here is in
 ``dv/tests.list`` and runs in ``make test`` unless the entry says otherwise.
 
 2 First Review
@@ -36,7 +36,7 @@ The cases of the first review are given in the following table.
      - Ring full, occasion N past its last correlator read with its half reused by N+2, then abort of N frees N+2's half
      - critical
      - One owner record per half with the occasion, release only by the owner for that occasion, ownership assertion
-     - top_abort_*, top_abort_full_*, owner assertions
+     - top_abort_*, top_abort_full_*, owner assertions of lnt_occ_buf, make formal
    * - 3
      - Abort of an occasion with no beat yet swallows the next packet by discarding to TLAST
      - major
@@ -61,7 +61,7 @@ The cases of the first review are given in the following table.
      - Always-on and idle-enabled flip-flops give 87% to 92% gated against the 95% target
      - major
      - Ingress woken by TVALID, register bank clocked on writes, one cycle counter with per-domain accumulators
-     - top_power_*, power-ffs
+     - top_power_*, make power-ffs
    * - 8
      - 2,000 B4 occasions at 16 streams need about 159 million simulated cycles
      - major
@@ -91,24 +91,24 @@ The cases of the first review are given in the following table.
      - Occasions sent in the other order lose the real data
      - major
      - Occasions must arrive in push order, stated as a requirement on the source, with defined behavior otherwise
-     - op_errors_*
+     - top_errors_*
 
 A name ending in ``_*`` stands for the test in both builds. Case 2 is run
-with the next occasions queued and aborts at many points after the last
-correlator read (``top_abort_*``). In ``top_abort_full_*`` the ring is full,
-one report waits in the writer, and the target is aborted after its
-correlation while the packets of the next two occasions arrive, and again
-while the target is in its Cholesky retry. Case 4 also covers a resume
-that is refused because the new ring would cross the top of the address space,
-and case 18 covers ``RING_SIZE`` writes below 66 with the ring disabled and
-while the writer is halted (``top_ring_size_*``). The tag check at push that
+with the packet of the next occasion following the target's, and the target is
+aborted at six delays of 1 to 12,000 cycles after its last beat
+(``top_abort_*``). In ``top_abort_full_*`` the ring is full, one report waits
+in the writer, and the target is aborted after its correlation while the
+packets of the next two occasions arrive, and again while the target is in its
+Cholesky retry. Case 4 also includes a resume that is refused because the new
+ring would cross the top of the address space, and case 18 includes
+``RING_SIZE`` writes below 66 with the ring disabled, while the writer is
+halted and while it runs (``top_ring_size_*``). The tag check at push that
 case 19 relies on is run against waiting, open, processed and writer-held
-occasions in ``top_dup_tag_*``. Case 7 is
-checked in simulation, where every domain enable must be off while the block
-is idle, and the flop count behind each enable comes from ``make power-ffs``.
-Case 2 also has unbounded proofs in ``make formal``: a half changes owner only
-through a claim, handover or release that names its occasion, and only its
-owner writes it.
+occasions in ``top_dup_tag_*``. Case 7 is checked in simulation, where every
+domain enable must be off while the block is idle, and the flop count behind
+each enable comes from ``make power-ffs``. Case 2 also has unbounded proofs in
+``make formal`` (``occ_buf``): a half changes owner only through a claim,
+handover or release that names its occasion, and only its owner writes it.
 
 3 Second Review
 ===============
@@ -133,7 +133,7 @@ The cases of the second review are given in the following table.
      - The start of the second occasion copies new shadow values over the active set while the first still needs its retry loading
      - major
      - Configuration sampled at push and carried with the occasion
-     - op_corner_*
+     - top_corner_*
    * - 16
      - One packet with a corrupted tag completes every queued descriptor as missing and discards the good packets
      - major
