@@ -267,10 +267,12 @@ index has moved past its report.
 Registers are 32 bits wide at word-aligned byte addresses. The completer
 decodes a transfer in its setup phase and drives PREADY, PRDATA and PSLVERR
 from flops in the access phase, so it inserts no wait state. The one exception
-is a transfer whose setup phase falls into reset, described in section 5.7. A transfer to an unmapped or unaligned address, or a write to a
-read-only register, completes with PSLVERR and has no effect. Writes honor
-PSTRB byte by byte. Reserved bits read as zero. W1C bits are cleared by writing
-one. WO registers read as zero.
+is a transfer whose setup phase falls into reset, described in section 5.7. A
+transfer to an unmapped or unaligned address, or a write to a read-only
+register, completes with PSLVERR and has no effect. Writes honor PSTRB byte by
+byte, and a write to a WO register takes the bytes not strobed as zero.
+Reserved bits read as zero. W1C bits are cleared by writing one. WO registers
+read as zero.
 
 4.2 Map
 -------
