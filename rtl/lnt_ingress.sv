@@ -583,20 +583,20 @@ module lnt_ingress
   assign s1_beat = s1_start ? '0 : beat_q;
   assign s1_row_end = (s1_beat == row_beats(lra_q) - BeatW'(1));
 
-  // Once every row is in, any new row would also count as a duplicate, so the
-  // overrun check is made ahead of the duplicate check.
+  // Once every row is in, any further beat is an overrun, whatever its stream,
+  // symbol or TLAST, so that check comes first.
   always_comb begin
     s1_err = 1'b1;
     s1_status = ST_OK;
-    if (!(s1_stream_ok && s1_symbol_ok)) begin
+    if (s1_start && (rows_q == row_total_q)) begin
+      s1_status = ST_OVERRUN;
+    end else if (!(s1_stream_ok && s1_symbol_ok)) begin
       s1_status = ST_ROW_RANGE;
     end else if (!s1_start && ((s1_stream_q != row_stream_q)
                                || (s1_symbol_q != row_symbol_q))) begin
       s1_status = ST_ROW_LENGTH;
     end else if (s1_last_q && !s1_row_end) begin
       s1_status = ST_ROW_LENGTH;
-    end else if (s1_start && (rows_q == row_total_q)) begin
-      s1_status = ST_OVERRUN;
     end else if (s1_start && seen_q[s1_row]) begin
       s1_status = ST_ROW_DUP;
     end else if (s1_last_q && (rows_q + RowCountW'(1) != row_total_q)) begin

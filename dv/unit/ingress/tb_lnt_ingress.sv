@@ -479,10 +479,10 @@ module tb_lnt_ingress
       bit row_end = (t == rb - 1);
       int row = b.symbol * streams + b.stream;
       occ_status_e status = ST_OK;
-      if (b.stream >= streams || b.symbol >= cfg.symbols) status = ST_ROW_RANGE;
+      if (start && rows == total) status = ST_OVERRUN;
+      else if (b.stream >= streams || b.symbol >= cfg.symbols) status = ST_ROW_RANGE;
       else if (!start && (b.stream != cur_stream || b.symbol != cur_symbol)) status = ST_ROW_LENGTH;
       else if (b.last && !row_end) status = ST_ROW_LENGTH;
-      else if (start && rows == total) status = ST_OVERRUN;
       else if (start && seen[row]) status = ST_ROW_DUP;
       else if (b.last && rows + 1 != total) status = ST_ROWS_MISSING;
       if (status != ST_OK) begin
@@ -771,6 +771,24 @@ module tb_lnt_ingress
     beats[beats.size()-1].last = 1;
     send_matched(cfg, beats, ST_OK);
     good_occasion(8'h2b, LRA_139, 2, 0, 2);
+
+    // OVERRUN ahead of ROW_RANGE and of TLAST inside a row
+    cfg = cfg_of(8'h2e, LRA_139, 2, 0, 2, 400);
+    push_desc(8'h2e, LRA_139, 2, 0, 2, 400);
+    beats.delete();
+    make_row(beats, 8'h2e, LRA_139, 0, 0, 36);
+    make_row(beats, 8'h2e, LRA_139, 0, 1, 36);
+    make_row(beats, 8'h2e, LRA_139, 1, 0, 36);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
+    cfg = cfg_of(8'h2f, LRA_139, 2, 0, 2, 400);
+    push_desc(8'h2f, LRA_139, 2, 0, 2, 400);
+    beats.delete();
+    make_row(beats, 8'h2f, LRA_139, 0, 0, 36);
+    make_row(beats, 8'h2f, LRA_139, 0, 1, 36);
+    make_row(beats, 8'h2f, LRA_139, 0, 0, 1);
+    beats[beats.size()-1].last = 1;
+    send_matched(cfg, beats, ST_OK);
 
     // ROWS_MISSING
     cfg = cfg_of(8'h2c, LRA_139, 2, 1, 2, 400);
