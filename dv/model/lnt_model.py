@@ -845,7 +845,7 @@ class Block:
         if target.state == "open":
             self.packet["dropped"] = True
         target.state = "done"
-        target.result = Result(status=STATUS_ABORTED)
+        target.result = Result(status=STATUS_ABORTED, sat_beats=target.sat_beats)
         return target
 
     def mark_started(self, count):
@@ -930,6 +930,8 @@ class Block:
         elif stream >= desc.streams or symbol >= desc.symbols:
             status = STATUS_ROW_RANGE
         elif row is not None and (row[0], row[1]) != (stream, symbol):
+            status = STATUS_ROW_LENGTH
+        elif row is None and tlast and desc.row_beats > 1:
             status = STATUS_ROW_LENGTH
         elif row is None and (stream, symbol) in entry.rows:
             status = STATUS_ROW_DUP
