@@ -665,7 +665,7 @@ def phase_cycles(sc, desc):
     total += 2 * CHOL_CYCLES[n]
     total += desc.groups * -(-beats // half) * (n * (n + 1) + half + 4) + 600
     total += len(desc.roots) * desc.groups * -(-n // lanes) * points // 4 + 250
-    total += (333 if points == 256 else 477) + (400 if points == 256 else 1400)
+    total += (129 if points == 256 else 469) + (400 if points == 256 else 1400)
     return int(total)
 
 

@@ -166,7 +166,7 @@ RUNS = {
 }
 
 # Transform latency of section 8 of the interface specification
-LATENCY_LIMIT = {256: 333, 1024: 477}
+LATENCY_LIMIT = {256: 129, 1024: 469}
 
 
 def build_flags():
