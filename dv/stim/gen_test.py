@@ -26,6 +26,7 @@ SCENARIOS = {
     "dup_tag": scenarios.scenario_dup_tag,
     "half_release": scenarios.scenario_half_release,
     "abort_full": scenarios.scenario_abort_full,
+    "sweep": scenarios.scenario_sweep,
 }
 
 

@@ -1261,3 +1261,224 @@ def detection_truth(kind, desc, sig):
            for u in sig.ues if u.root_entry * desc.shifts + u.shift < desc.preambles]
     intfs = [dict(inr_db=i.inr_db, comb=i.comb) for i in sig.interferers]
     return dict(kind=kind, streams=desc.streams, ues=ues, interferers=intfs)
+
+
+# ----------------------------------------------------------------------------
+# Descriptor and data sweep
+# ----------------------------------------------------------------------------
+
+SWEEP_DATA = {"signal": 4, "near_far": 1, "full_scale": 1, "minimum": 1, "zero": 1,
+              "exponent_extremes": 1, "rank_deficient": 2, "identity": 1, "guard_full": 1,
+              "guard_exponent": 1, "sparse": 1, "strong": 1}
+SWEEP_MAX_CYCLES = 300_000
+
+
+def sweep_pick(rng, corners, low, high, chance=0.5):
+    """A corner value or a value drawn uniformly from low to high."""
+    corners = [c for c in corners if low <= c <= high]
+    if corners and rng.random() < chance:
+        return int(rng.choice(corners))
+    return int(rng.integers(low, high + 1))
+
+
+def sweep_symbol_limit(sc, lra, streams):
+    """Most symbols whose rows fit one buffer half."""
+    symbols = 12
+    while -(-symbols * streams // sc.num_streams) * lm.ROW_BEATS[lra] > lm.BANK_WORDS:
+        symbols -= 1
+    return symbols
+
+
+def sweep_desc(sc, rng, tag, case):
+    """Random descriptor that every push check accepts, drawn towards field limits."""
+    lra = int(rng.random() < case.get("lra839", 0.3))
+    length = lm.LRA_LENGTH[lra]
+    top = sc.num_streams.bit_length() - 1
+    log2 = sweep_pick(rng, [0, 1, top], 0, top, 0.7)
+    limit = sweep_symbol_limit(sc, lra, 1 << log2)
+    symbols = sweep_pick(rng, [1, limit], 1, limit, 0.5)
+    ncoh = int(rng.choice([d for d in range(1, symbols + 1) if symbols % d == 0]))
+
+    # roots, duplicates allowed, ends of the root range
+    count = sweep_pick(rng, [1, 2, 63, 64], 1, case.get("roots", 64), 0.6)
+    roots = [int(u) for u in rng.integers(1, length, count)]
+    if rng.random() < 0.3:
+        roots[0] = 1
+        roots[-1] = length - 1
+
+    # cyclic shifts
+    mode = str(rng.choice(["zero", "lra", "one", "random", "random", "wide"]))
+    if mode == "zero":
+        ncs = 0
+    elif mode == "lra":
+        ncs = length
+    elif mode == "one":
+        ncs = 1
+    elif mode == "wide":
+        ncs = int(rng.integers(length // 2, length))
+    else:
+        ncs = int(2.0 ** rng.uniform(0.0, math.log2(length)))
+    most = min(127, length // (ncs or length))
+    shifts = sweep_pick(rng, [1, most], 1, most, 0.5)
+    most = min(64, count * shifts)
+    preambles = sweep_pick(rng, [1, most], 1, most, 0.6)
+
+    load, retry = [(0, 0), (0, 4096), (16384, 0), (64, 2048), (0, 16384),
+                   (0, int(rng.integers(1, 9)))][int(rng.integers(0, 6))]
+    if rng.random() < 0.3:
+        load = int(rng.integers(0, 16385))
+        retry = int(rng.integers(0, 16385 - load))
+    desc = lm.Descriptor(tag=tag, lra=lra, kbar=sweep_pick(rng, [0, 5 if lra == 0 else 25], 0,
+                                                            5 if lra == 0 else 25, 0.6),
+                         streams_log2=log2, symbols=symbols, ncoh=ncoh,
+                         groups=symbols // ncoh, roots=roots, ncs=ncs, shifts=shifts,
+                         preambles=preambles, window=sweep_pick(rng, [0, 15], 0, 15, 0.4),
+                         load=load, retry_load=retry, bypass=int(rng.random() < 0.1),
+                         timeout=int(rng.choice([4096, 4096, 0, 0xFFFFF])))
+    desc.threshold = int(rng.choice([0, 0xFFFF, threshold_for(desc), threshold_for(desc),
+                                     int(rng.integers(0, 0x10000)), int(rng.integers(0, 1024))]))
+    return desc
+
+
+def sweep_identity(rng, desc):
+    """Streams on disjoint subcarriers of equal power, so the covariance is diagonal."""
+    n = desc.streams
+    row = desc.row_beats * 4
+    used = n * (desc.length // n)
+    level = int(rng.choice([1, 100, 4096, 16383]))
+
+    # Powers of two give a diagonal of exactly 8192 after normalization, so
+    # that the reciprocal rounds up to 65536 and takes the exponent increment
+    if rng.random() < 0.5:
+        used = n * (1 << ((desc.length // n).bit_length() - 1))
+        level = 1 << int(rng.integers(0, 14))
+    mant = np.zeros((n, desc.symbols, row, 2), dtype=np.int64)
+    for k in range(used):
+        a = k % n
+        part = rng.integers(0, 2, size=desc.symbols)
+        sign = rng.choice([-1, 1], size=desc.symbols)
+        mant[a, :, desc.kbar + k, 0] = np.where(part == 0, sign * level, 0)
+        mant[a, :, desc.kbar + k, 1] = np.where(part == 1, sign * level, 0)
+    exps = np.full((n, desc.symbols, row // 12), int(rng.integers(0, 16)), dtype=np.int64)
+    return st.pack_rows(desc, mant, exps)
+
+
+def sweep_rows(sc, rng, desc, kind):
+    """Beats of one occasion for a data kind; None when the kind does not apply."""
+    n = desc.streams
+    row = desc.row_beats * 4
+    shape = (n, desc.symbols, row, 2)
+    blocks = (n, desc.symbols, row // 12)
+    if kind == "signal":
+        intf = [None, 10.0, 20.0, 30.0][int(rng.integers(0, 4))]
+        sig = random_signal(rng, desc, intf, comb=bool(rng.random() < 0.3))
+        return st.make_rows(rng, desc, sig)
+    if kind == "near_far":
+        sig = random_signal(rng, desc, 40.0, ues=2)
+        sig.noise_rms = 2.0 ** float(rng.uniform(16, 25))
+        sig.mantissa_bits = 16
+        return st.make_rows(rng, desc, sig)
+    if kind == "full_scale":
+        mant = np.where(rng.integers(0, 2, size=shape) == 1, 32767, -32768)
+        return st.pack_rows(desc, mant, np.full(blocks, 15))
+    if kind == "minimum":
+        mant = rng.integers(-1, 2, size=shape)
+        return st.pack_rows(desc, mant, np.zeros(blocks, dtype=np.int64))
+    if kind == "zero":
+        return st.pack_rows(desc, np.zeros(shape, dtype=np.int64), rng.integers(0, 16, blocks))
+    if kind == "exponent_extremes":
+        mant = rng.integers(-32768, 32768, size=shape)
+        if rng.random() < 0.5:
+            mant >>= int(rng.integers(1, 15))
+        return st.pack_rows(desc, mant, 15 * rng.integers(0, 2, size=blocks))
+    if kind == "rank_deficient":
+        if n < 2:
+            return None
+        sig = Signal(ues=[Ue(int(rng.integers(0, len(desc.roots))), 0, 3.0, -6.0)],
+                     interferers=[Interferer(10.0)], noise_rms=2.0 ** float(rng.uniform(8, 14)),
+                     copy_stream=int(rng.integers(0, n - 1)))
+        return st.make_rows(rng, desc, sig)
+    if kind == "identity":
+        return sweep_identity(rng, desc)
+    if kind == "sparse":
+        # a few nonzero parts, down to a single one of magnitude one
+        mant = np.zeros(shape, dtype=np.int64)
+        lanes = desc.kbar + rng.integers(0, desc.length, size=int(rng.integers(1, 4)))
+        for k in lanes:
+            a = int(rng.integers(0, n))
+            s = int(rng.integers(0, desc.symbols))
+            mant[a, s, k, int(rng.integers(0, 2))] = int(rng.choice([-1, 1, 16383, -16384]))
+        return st.pack_rows(desc, mant, rng.integers(0, 2, size=blocks))
+    if kind == "strong":
+        sig = random_signal(rng, desc, None, ues=int(rng.integers(1, 4)))
+        for ue in sig.ues:
+            ue.snr_db = float(rng.uniform(10.0, 40.0))
+        sig.noise_rms = 2.0 ** float(rng.uniform(4, 12))
+        sig.mantissa_bits = 16
+        return st.make_rows(rng, desc, sig)
+    if kind == "guard_exponent":
+        # resource blocks without a sequence subcarrier at exponent 15 and full scale
+        mant = rng.integers(-16384, 16384, size=shape)
+        exps = rng.integers(0, 3, size=blocks)
+        first = desc.kbar // 12
+        last = (desc.kbar + desc.length - 1) // 12
+        guard = np.ones(row // 12, dtype=bool)
+        guard[first:last + 1] = False
+        exps[:, :, guard] = 15
+        full = np.where(rng.integers(0, 2, size=shape) == 1, 32767, -32768)
+        lanes = np.repeat(guard, 12)
+        mant[:, :, lanes, :] = full[:, :, lanes, :]
+        return st.pack_rows(desc, mant, exps)
+    sig = random_signal(rng, desc, None, ues=1)
+    sig.guard = "full"
+    return st.make_rows(rng, desc, sig)
+
+
+def sweep_threshold_edge(rng, desc, rows):
+    """Threshold at the decision edge of one zone: T x S just below or at P x n_out x 256."""
+    probe = lm.Descriptor(**{**desc.__dict__, "threshold": 0})
+    zones = lm.process_packet(probe, rows).detections
+    if not zones:
+        return
+    d = zones[int(rng.integers(0, len(zones)))]
+    if d.noise == 0:
+        return
+    edge = d.peak * d.n_out * 256 // d.noise
+    threshold = edge + int(rng.integers(0, 2))
+    if threshold <= 0xFFFF:
+        desc.threshold = threshold
+
+
+def scenario_sweep(sc, case):
+    """Random descriptors at their field limits under corner data, checked report by report."""
+    sc.setup(ring_size=2048)
+    rng = sc.rng
+    tags = Tags(int(rng.integers(1, 256)))
+    weights = case.get("data", SWEEP_DATA)
+    kinds = [k for k, w in weights.items() for _ in range(w)]
+    limit = case.get("max_cycles", SWEEP_MAX_CYCLES)
+    log = []
+    for i in range(case["occasions"]):
+        if i >= 12:
+            sc.wait_reports(len(sc.block.entries) - 12)
+        for _ in range(100):
+            desc = sweep_desc(sc, rng, tags.value, case)
+            if phase_cycles(sc, desc) <= limit:
+                break
+        kind = str(rng.choice(kinds))
+        rows = sweep_rows(sc, rng, desc, kind)
+        if rows is None:
+            kind = "signal"
+            rows = sweep_rows(sc, rng, desc, kind)
+        if rng.random() < case.get("edge", 0.3):
+            sweep_threshold_edge(rng, desc, rows)
+        tags.next()
+        occ = sc.push(kind, desc, rows=rows, expect_reason=0)
+        sc.send_occasion(occ, order=str(rng.choice(["random", "natural"])),
+                         gap_max=int(rng.choice([0, 3])))
+        res = occ.entry.result
+        log.append(dict(index=i, kind=kind, desc={k: v for k, v in desc.__dict__.items()},
+                        flags=res.flags, cov_exp=res.cov_exp, f_max=res.f_max,
+                        detections=len(res.detections), cycles=phase_cycles(sc, desc)))
+    sc.outputs["sweep.json"] = log
+    return 0
