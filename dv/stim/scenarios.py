@@ -1269,7 +1269,7 @@ def detection_truth(kind, desc, sig):
 
 SWEEP_DATA = {"signal": 4, "near_far": 1, "full_scale": 1, "minimum": 1, "zero": 1,
               "exponent_extremes": 1, "rank_deficient": 2, "identity": 1, "guard_full": 1,
-              "guard_exponent": 1, "sparse": 1, "strong": 1}
+              "guard_exponent": 1, "sparse": 1, "strong": 1, "stream_scales": 1}
 SWEEP_MAX_CYCLES = 300_000
 
 
@@ -1400,6 +1400,12 @@ def sweep_rows(sc, rng, desc, kind):
         return st.make_rows(rng, desc, sig)
     if kind == "identity":
         return sweep_identity(rng, desc)
+    if kind == "stream_scales":
+        # every stream at its own exponent, so rows and words differ widely in scale
+        mant = rng.integers(-32768, 32768, size=shape) >> int(rng.integers(0, 8))
+        base = rng.integers(0, 16, size=n)
+        exps = np.clip(base[:, None, None] - rng.integers(0, 3, size=blocks), 0, 15)
+        return st.pack_rows(desc, mant, exps)
     if kind == "sparse":
         # a few nonzero parts, down to a single one of magnitude one
         mant = np.zeros(shape, dtype=np.int64)
@@ -1435,7 +1441,7 @@ def sweep_rows(sc, rng, desc, kind):
 
 
 def sweep_threshold_edge(rng, desc, rows):
-    """Threshold at the decision edge of one zone: T x S just below or at P x n_out x 256."""
+    """Threshold at the decision edge of one zone, T x S within S of P x n_out x 256."""
     probe = lm.Descriptor(**{**desc.__dict__, "threshold": 0})
     zones = lm.process_packet(probe, rows).detections
     if not zones:
@@ -1449,22 +1455,98 @@ def sweep_threshold_edge(rng, desc, rows):
         desc.threshold = threshold
 
 
+def sweep_reject(sc, rng, tag, case, last_tag):
+    """Push a descriptor with one field just past its limit, reason from the model."""
+    for _ in range(100):
+        desc, roots_field, field = sweep_mutation(sc, rng, tag, case, last_tag)
+        nroots = len(desc.roots) if roots_field is None else roots_field
+        if lm.push_check(desc, sc.num_streams, 0, 1, None, nroots, sc.block.queued_tags()):
+            break
+    occ = sc.push(f"reject_{field}", desc, roots_field=roots_field)
+    assert occ.entry is None, f"mutated {field} accepted"
+    return desc
+
+
+def sweep_stale_roots(sc, desc, rejected):
+    """Take the leading roots written for a rejected push, write only the rest."""
+    keep = 0
+    while keep < min(len(desc.roots), len(rejected.roots)) and sc.root_written[keep] \
+            and 0 < rejected.roots[keep] < desc.length:
+        keep += 1
+    desc.roots[:keep] = rejected.roots[:keep]
+    for i in range(keep, len(desc.roots)):
+        sc.write(st.REG_ROOT + 4 * i, desc.roots[i])
+        sc.root_written[i] = True
+
+
+def sweep_mutation(sc, rng, tag, case, last_tag):
+    """Valid descriptor with one field moved just past the limit the push checks allow."""
+    desc = sweep_desc(sc, rng, tag, case)
+    length = desc.length
+    roots_field = None
+    field = str(rng.choice(["kbar", "streams", "symbols", "ncoh", "fit", "roots", "root_u",
+                            "ncs", "shifts", "preambles", "load", "retry_load", "tag"]))
+    if field == "kbar":
+        desc.kbar = int(rng.integers(6 if desc.lra == 0 else 26, 32))
+    elif field == "streams":
+        desc.streams_log2 = int(rng.integers(sc.num_streams.bit_length(), 8))
+    elif field == "symbols":
+        desc.symbols = int(rng.choice([0, 13, 14, 15]))
+        desc.ncoh, desc.groups = 1, desc.symbols
+    elif field == "ncoh":
+        desc.ncoh = int(rng.integers(0, 13))
+        desc.groups = int(rng.integers(0, 16))
+    elif field == "fit":
+        desc.lra = 1
+        desc.kbar = min(desc.kbar, 25)
+        desc.roots = [int(u) for u in rng.integers(1, 839, len(desc.roots))]
+        desc.streams_log2 = sc.num_streams.bit_length() - 1 - int(rng.integers(0, 3))
+        desc.symbols = sweep_symbol_limit(sc, 1, desc.streams) + 1
+        desc.ncoh, desc.groups = 1, desc.symbols
+    elif field == "roots":
+        roots_field = int(rng.integers(65, 128))
+    elif field == "root_u":
+        desc.roots[int(rng.integers(0, len(desc.roots)))] = int(rng.integers(length, 1024))
+    elif field == "ncs":
+        desc.ncs = int(rng.integers(length + 1, 1024))
+    elif field == "shifts":
+        desc.ncs = max(desc.ncs, 2 if desc.lra == 0 else 7)
+        desc.shifts = length // desc.ncs_eff + 1
+    elif field == "preambles":
+        desc.preambles = min(127, min(64, len(desc.roots) * desc.shifts) + 1)
+    elif field == "load":
+        desc.load = int(rng.integers(16385, 32768))
+    elif field == "retry_load":
+        desc.retry_load = 16385 - desc.load + int(rng.integers(0, 16))
+    else:
+        desc.tag = last_tag
+    return desc, roots_field, field
+
+
 def scenario_sweep(sc, case):
     """Random descriptors at their field limits under corner data, checked report by report."""
-    sc.setup(ring_size=2048)
+    sc.setup(ring_base=case.get("ring_base", 0x8000_0000), ring_size=case.get("ring_size", 2048))
     rng = sc.rng
     tags = Tags(int(rng.integers(1, 256)))
     weights = case.get("data", SWEEP_DATA)
     kinds = [k for k, w in weights.items() for _ in range(w)]
     limit = case.get("max_cycles", SWEEP_MAX_CYCLES)
+    depth = case.get("depth", 12)
     log = []
     for i in range(case["occasions"]):
-        if i >= 12:
-            sc.wait_reports(len(sc.block.entries) - 12)
+        if i >= depth:
+            sc.wait_reports(len(sc.block.entries) - depth)
+        rejected = None
+        if i and case.get("rejects") and rng.random() < case["rejects"]:
+            rejected = sweep_reject(sc, rng, tags.value, case, sc.block.entries[-1].desc.tag)
         for _ in range(100):
             desc = sweep_desc(sc, rng, tags.value, case)
             if phase_cycles(sc, desc) <= limit:
                 break
+        stale = rejected is not None and case.get("stale_roots") \
+            and rng.random() < case["stale_roots"]
+        if stale:
+            sweep_stale_roots(sc, desc, rejected)
         kind = str(rng.choice(kinds))
         rows = sweep_rows(sc, rng, desc, kind)
         if rows is None:
@@ -1473,7 +1555,7 @@ def scenario_sweep(sc, case):
         if rng.random() < case.get("edge", 0.3):
             sweep_threshold_edge(rng, desc, rows)
         tags.next()
-        occ = sc.push(kind, desc, rows=rows, expect_reason=0)
+        occ = sc.push(kind, desc, rows=rows, expect_reason=0, write_roots=not stale)
         sc.send_occasion(occ, order=str(rng.choice(["random", "natural"])),
                          gap_max=int(rng.choice([0, 3])))
         res = occ.entry.result
