@@ -1536,6 +1536,9 @@ def scenario_sweep(sc, case):
     for i in range(case["occasions"]):
         if i >= depth:
             sc.wait_reports(len(sc.block.entries) - depth)
+        if case.get("drain") and rng.random() < case["drain"]:
+            sc.wait_reports(len(sc.block.entries))
+            sc.wait(int(rng.integers(1, 400)))
         rejected = None
         if i and case.get("rejects") and rng.random() < case["rejects"]:
             rejected = sweep_reject(sc, rng, tags.value, case, sc.block.entries[-1].desc.tag)
@@ -1556,8 +1559,17 @@ def scenario_sweep(sc, case):
             sweep_threshold_edge(rng, desc, rows)
         tags.next()
         occ = sc.push(kind, desc, rows=rows, expect_reason=0, write_roots=not stale)
-        sc.send_occasion(occ, order=str(rng.choice(["random", "natural"])),
-                         gap_max=int(rng.choice([0, 3])))
+        order = str(rng.choice(["random", "natural"]))
+        gap_max = int(rng.choice([0, 3]))
+        beats = sc.beats_of(occ, order)
+        if case.get("long_gaps") and rng.random() < case["long_gaps"]:
+            # idle inside the packet, well below the timeout
+            cut = int(rng.integers(1, len(beats)))
+            longest = desc.timeout // 2 if desc.timeout else 3000
+            sc.send(beats[:cut], gap_max)
+            sc.source_gap(int(rng.integers(16, min(longest, 3000))))
+            beats = beats[cut:]
+        sc.send(beats, gap_max)
         res = occ.entry.result
         log.append(dict(index=i, kind=kind, desc={k: v for k, v in desc.__dict__.items()},
                         flags=res.flags, cov_exp=res.cov_exp, f_max=res.f_max,
