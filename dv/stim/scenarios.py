@@ -1406,6 +1406,13 @@ def sweep_rows(sc, rng, desc, kind):
         base = rng.integers(0, 16, size=n)
         exps = np.clip(base[:, None, None] - rng.integers(0, 3, size=blocks), 0, 15)
         return st.pack_rows(desc, mant, exps)
+    if kind == "beat_exponents":
+        # an exponent per beat rather than per resource block, outside the mix by default
+        mant = rng.integers(-32768, 32768, size=shape) >> int(rng.integers(0, 4))
+        rows = st.pack_rows(desc, mant, np.zeros(blocks, dtype=np.int64))
+        for key, beats in rows.items():
+            rows[key] = [(data, int(rng.integers(0, 16))) for data, _ in beats]
+        return rows
     if kind == "sparse":
         # a few nonzero parts, down to a single one of magnitude one
         mant = np.zeros(shape, dtype=np.int64)
