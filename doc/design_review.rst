@@ -76,12 +76,12 @@ The cases of the first review are given in the following table.
      - With kbar = 2, beats hold samples of two resource blocks
      - major
      - Rows aligned to resource blocks, kbar in the descriptor
-     - ingress_*
+     - ingress_*, top_sweep_*
    * - 11
      - The unused lane of a row's last word raises the noise floor
      - major
      - Every unit selects the sequence subcarriers and zeroes the rest
-     - corr_*, top_corner_*
+     - corr_*, top_corner_*, top_sweep_*
    * - 12
      - +32767 rounded to 15 bits wraps to -16384
      - major

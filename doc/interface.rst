@@ -250,8 +250,9 @@ Reason Name         Condition
 ====== ============ ===============================================================
 
 The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
-build, 2 symbols of LRA 839 at full stream count, and 4 symbols of LRA 839 on
-up to half of the streams.
+build. For LRA 839 it admits SYMBOLS x 2^STREAMS_LOG2 up to 2 x NUM_STREAMS,
+that is 2 symbols at full stream count, 4 on half of the streams, and so on up
+to 12 symbols.
 
 The TAG rule keeps the tags of all queued descriptors distinct, which the
 ingress matching of section 2.3 and the abort of section 5.2 rely on. The
@@ -698,8 +699,8 @@ exactly. The profile is in units of 2^(2 F_max) squared transform units.
 The sum cannot overflow 43 bits. Each part of ``X`` lies in [-2^17, 2^17 - 1],
 so a term is at most 2 x 2^34 = 2^35, and the shift of ``rnd`` never raises
 it. A root sums one transform per group and stream, at most 12 x 16 = 192 for
-LRA 139 (12 groups at 16 streams) and fewer for LRA 839 (at most 4 symbols on
-8 streams or 2 on 16). The profile is therefore at most 192 x 2^35 = 3 x 2^41,
+LRA 139 (12 groups at 16 streams) and at most 2 x NUM_STREAMS = 32 for LRA
+839, whose symbols and streams the FIT rule of section 3.2 bounds. The profile is therefore at most 192 x 2^35 = 3 x 2^41,
 below 2^43, and needs no saturation.
 
 7.9 Zones, Peaks and Threshold

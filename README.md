@@ -28,7 +28,7 @@ occasions the processing units have their clocks gated.
 - Up to 64 roots and 64 preambles per occasion, per-zone peak search with a noise floor outside the peak windows.
 - Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor queue with 17 root-list slots, duplicate tags refused at push, abort by tag, malformed-stream detection with error reports in order.
 - Report ring with producer and consumer indices, bus-error halt and resume, ring sizes below 66 records refused, one level interrupt.
-- Every output of `lnt_prach_top` driven by a flop: TREADY behind an input register, APB4 responses decoded in the setup phase.
+- Every output of `lnt_prach_top` driven by a flop, the handshake outputs and the interrupt ANDed only with `rst_ni`: TREADY behind an input register, APB4 responses decoded in the setup phase.
 - One clock gate per unit through `lnt_clk_gate`, mapped to `ICGx1_ASAP7_75t_R` in synthesis, and operand isolation on every multiplier array.
 
 The ports, registers, report format and exact arithmetic are specified in
