@@ -357,7 +357,7 @@ coverage-report:
 # properties run as concurrent assertions against random stimulus.
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q
+FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt
 FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 
 FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
@@ -365,6 +365,8 @@ FORMAL_SRC_lnt_occ_buf := rtl/lnt_prach_pkg.sv rtl/lnt_ram_sp.sv rtl/lnt_occ_buf
 FORMAL_SRC_lnt_rpt     := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_rpt_wdata.sv rtl/lnt_rpt.sv
 FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_q.sv
+FORMAL_SRC_lnt_seq_rpt := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
+                          rtl/lnt_seq_xf_pad.sv rtl/lnt_seq.sv rtl/lnt_rpt_wdata.sv rtl/lnt_rpt.sv
 
 FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
 FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))

@@ -1,0 +1,695 @@
+// ============================================================================
+// fv_lnt_seq_rpt.sv : formal harness for report order through lnt_seq and lnt_rpt
+// ============================================================================
+
+`include "lnt_assert.svh"
+
+module fv_lnt_seq_rpt
+  import lnt_prach_pkg::*;
+#(
+    parameter int unsigned NumStreams  = 4,
+    parameter int unsigned Lanes       = 1,
+    parameter int unsigned AxiAddrW    = 12,
+    parameter int unsigned QueueLimit  = 2,
+    parameter int unsigned TagBits     = 2,
+    parameter int unsigned ReportLimit = 2,
+    parameter int unsigned RingBase    = 0,
+    parameter int unsigned RingSize    = MinRingRecords
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    // host
+    input logic                         push_i,
+    input logic           [TagBits-1:0] push_tag_i,
+    input logic           [   TagW-1:0] stale_tag_i,
+    input logic                         abort_i,
+    input logic           [   TagW-1:0] abort_tag_i,
+    // ingress
+    input logic           [        1:0] ingress_op_i,
+    input logic                         ingress_half_i,
+    input logic                         ingress_good_i,
+    input logic                         ingress_aborted_i,
+    input logic                         ingress_active_i,
+    // processing units, in the order cov, chol, comb, white, corr
+    input logic           [        4:0] unit_busy_i,
+    input logic           [        4:0] unit_done_i,
+    input logic                         corr_read_done_i,
+    input logic                         factor_valid_i,
+    input logic                         factor_last_i,
+    input factor_status_t               factor_status_i,
+    input logic                         factor_ready_i,
+    input wexp_t                        white_exp_max_i,
+    input logic                         white_sat_i,
+    input domain_mask_t                 other_req_i,
+    // detector
+    input logic                         det_take_i,
+    input logic                         det_offer_i,
+    input logic           [        6:0] det_count_i,
+    input occ_status_e                  det_status_i,
+    // ring and memory
+    input logic                         ring_enable_i,
+    input logic                         resume_i,
+    input logic                         awready_i,
+    input logic                         wready_i,
+    input logic                         bvalid_i,
+    input logic           [        1:0] bresp_i
+);
+
+  localparam int unsigned PtrW = QueueIdxW + 1;
+  localparam int unsigned StoreW = $clog2(QueueLimit) > 0 ? $clog2(QueueLimit) : 1;
+  localparam int unsigned Stored = 1 << StoreW;
+  localparam int unsigned DetSlots = 4;
+  localparam int unsigned DetSlotW = $clog2(DetSlots);
+  localparam int unsigned OpenW = 4;
+  localparam int unsigned Units = 5;
+  localparam logic [1:0] OpResolve = 2'd1;
+  localparam logic [1:0] OpClaim = 2'd2;
+  localparam logic [1:0] OpClose = 2'd3;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespExOkay = 2'b01;
+
+  typedef enum logic [1:0] {
+    OwnerFree,
+    OwnerIngress,
+    OwnerProc
+  } owner_e;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  // The solver starts from an arbitrary state, so the first cycle is held in
+  // reset. This is the only register that relies on an initial value.
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  // Sequencer
+  domain_mask_t                   wake;
+  logic                           idle;
+  logic                           result_ready;
+  logic          [QueueDepth-1:0] aborted;
+  logic                           abort_miss;
+  logic          [           1:0] release_half;
+  logic          [      TagW-1:0] release_tag    [         2];
+  logic          [ QueueIdxW-1:0] release_index  [         2];
+  logic                           white_half;
+  logic                           corr_half;
+  logic          [     Units-1:0] unit_start;
+  logic          [     Units-1:0] unit_flush;
+  occ_ctx_t                       cov_ctx;
+  occ_ctx_t                       white_ctx;
+  occ_ctx_t                       corr_ctx;
+  logic                           cov_sel;
+  logic                           cov_half;
+  logic                           comb_sel;
+  logic                           corr_sel;
+  logic                           factor_pair;
+  logic                           xf_ready;
+  cplx18_t                        xf_data        [     Lanes] [SamplesPerBeat];
+  logic                           ifft_valid;
+  cplx18_t                        ifft_data      [     Lanes] [SamplesPerBeat];
+  xf_meta_t                       ifft_meta;
+  logic                           ifft_long;
+  logic                           ifft_first;
+  logic                           ifft_last;
+  logic                           pdp_long;
+  logic                           job_valid;
+  det_job_t                       job;
+  logic                           det_flush;
+  logic          [      TagW-1:0] det_flush_tag;
+
+  // Report writer
+  logic                           busy;
+  logic                           rec_valid;
+  logic                           rec_ready;
+  record_t                        rec;
+  logic          [  RingIdxW-1:0] prod;
+  logic                           ring_full;
+  logic                           halted;
+  logic                           bus_error;
+  logic                           report_done;
+  occ_status_e                    report_status;
+  logic          [    AxiIdW-1:0] awid;
+  logic          [  AxiAddrW-1:0] awaddr;
+  logic          [           7:0] awlen;
+  logic          [           2:0] awsize;
+  logic          [           1:0] awburst;
+  logic          [           3:0] awcache;
+  logic          [           2:0] awprot;
+  logic                           awvalid;
+  logic          [  AxiDataW-1:0] wdata;
+  logic          [  AxiStrbW-1:0] wstrb;
+  logic                           wlast;
+  logic                           wvalid;
+  logic                           bready;
+
+  // Environment
+  occ_cfg_t                       entry_cfg      [QueueDepth];
+  logic          [      PtrW-1:0] wr_ptr_q;
+  logic          [      PtrW-1:0] rd_ptr_q;
+  logic          [      PtrW-1:0] count;
+  logic                           result_valid_q;
+  ingress_done_t                  result_q;
+  logic          [           1:0] half_proc;
+  logic          [ QueueIdxW-1:0] half_index     [         2];
+  logic          [     Units-1:0] unit_busy;
+  logic          [     Units-1:0] unit_done;
+  logic                           read_done;
+  domain_mask_t                   domain_en_q;
+  logic                           job_ready;
+  logic                           header_accept;
+  logic                           ring_bvalid;
+  logic          [           1:0] ring_bresp;
+  logic          [  RingIdxW-1:0] cons_q;
+
+  assign xf_data = '{default: '{default: '0}};
+
+  // --------------------------------------------------------------------------
+  // Units under proof
+  // --------------------------------------------------------------------------
+
+  // The transform path is tied off, since no beat of it reaches the report
+  // order. The writer runs on the ungated clock.
+  lnt_seq #(
+      .NumStreams(NumStreams),
+      .Lanes     (Lanes)
+  ) u_seq (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .domain_en_i         (domain_en_q),
+      .wake_o              (wake),
+      .idle_o              (idle),
+      .result_valid_i      (result_valid_q),
+      .result_ready_o      (result_ready),
+      .result_i            (result_q),
+      .ingress_active_i    (ingress_active_i),
+      .entry_cfg_i         (entry_cfg),
+      .wr_ptr_i            (wr_ptr_q),
+      .rd_index_i          (rd_ptr_q[QueueIdxW-1:0]),
+      .queue_count_i       (count),
+      .aborted_o           (aborted),
+      .abort_i             (abort_i),
+      .abort_tag_i         (abort_tag_i),
+      .abort_miss_o        (abort_miss),
+      .report_start_i      (header_accept),
+      .report_done_i       (report_done),
+      .writer_busy_i       (busy),
+      .release_o           (release_half),
+      .release_tag_o       (release_tag),
+      .release_index_o     (release_index),
+      .half_proc_i         (half_proc),
+      .half_index_i        (half_index),
+      .white_half_o        (white_half),
+      .corr_half_o         (corr_half),
+      .cov_start_o         (unit_start[0]),
+      .cov_flush_o         (unit_flush[0]),
+      .cov_ctx_o           (cov_ctx),
+      .cov_busy_i          (unit_busy[0]),
+      .cov_done_i          (unit_done[0]),
+      .cov_sel_o           (cov_sel),
+      .cov_half_o          (cov_half),
+      .chol_start_o        (unit_start[1]),
+      .chol_flush_o        (unit_flush[1]),
+      .chol_busy_i         (unit_busy[1]),
+      .chol_done_i         (unit_done[1]),
+      .chol_factor_valid_i (factor_valid_i),
+      .factor_pair_o       (factor_pair),
+      .chol_factor_last_i  (factor_last_i),
+      .chol_status_i       (factor_status_i),
+      .comb_start_o        (unit_start[2]),
+      .comb_flush_o        (unit_flush[2]),
+      .white_ctx_o         (white_ctx),
+      .comb_busy_i         (unit_busy[2]),
+      .comb_done_i         (unit_done[2]),
+      .comb_sel_o          (comb_sel),
+      .white_start_o       (unit_start[3]),
+      .white_flush_o       (unit_flush[3]),
+      .white_busy_i        (unit_busy[3]),
+      .white_done_i        (unit_done[3]),
+      .white_factor_ready_i(factor_ready_i),
+      .white_exp_max_i     (white_exp_max_i),
+      .white_sat_i         (white_sat_i),
+      .corr_start_o        (unit_start[4]),
+      .corr_flush_o        (unit_flush[4]),
+      .corr_ctx_o          (corr_ctx),
+      .corr_busy_i         (unit_busy[4]),
+      .corr_done_i         (unit_done[4]),
+      .corr_read_done_i    (read_done),
+      .corr_sel_o          (corr_sel),
+      .xf_valid_i          (1'b0),
+      .xf_ready_o          (xf_ready),
+      .xf_data_i           (xf_data),
+      .xf_meta_i           ('0),
+      .xf_long_i           (1'b0),
+      .xf_first_i          (1'b0),
+      .xf_last_i           (1'b0),
+      .ifft_valid_o        (ifft_valid),
+      .ifft_ready_i        (1'b1),
+      .ifft_data_o         (ifft_data),
+      .ifft_meta_o         (ifft_meta),
+      .ifft_long_o         (ifft_long),
+      .ifft_first_o        (ifft_first),
+      .ifft_last_o         (ifft_last),
+      .pdp_fire_i          (1'b0),
+      .pdp_last_i          (1'b0),
+      .pdp_long_o          (pdp_long),
+      .job_valid_o         (job_valid),
+      .job_ready_i         (job_ready),
+      .job_o               (job),
+      .det_flush_o         (det_flush),
+      .det_flush_tag_o     (det_flush_tag)
+  );
+
+  // Ring registers are not rewritten, so the reload input stays low
+  lnt_rpt #(
+      .AxiAddrW(AxiAddrW)
+  ) u_rpt (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .busy_o         (busy),
+      .rec_valid_i    (rec_valid),
+      .rec_ready_o    (rec_ready),
+      .rec_i          (rec),
+      .ring_enable_i  (ring_enable_i),
+      .ring_base_i    (AxiAddrW'(RingBase)),
+      .ring_size_i    (RingIdxW'(RingSize)),
+      .ring_cons_i    (cons_q),
+      .ring_reload_i  (1'b0),
+      .resume_i       (resume_i),
+      .ring_prod_o    (prod),
+      .ring_full_o    (ring_full),
+      .halted_o       (halted),
+      .bus_error_o    (bus_error),
+      .report_done_o  (report_done),
+      .report_status_o(report_status),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready_i),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready_i),
+      .m_axi_bid_i    ('0),
+      .m_axi_bresp_i  (ring_bresp),
+      .m_axi_bvalid_i (ring_bvalid),
+      .m_axi_bready_o (bready)
+  );
+
+  // --------------------------------------------------------------------------
+  // Descriptor queue
+  // --------------------------------------------------------------------------
+
+  // At most QueueLimit descriptors are queued, each with a tag that no other
+  // queued descriptor has. The sequence number of a descriptor is its write
+  // pointer, so it counts accepted pushes modulo twice the queue size. The
+  // commit frees its entry before a push in the same cycle is checked.
+  logic [TagBits-1:0] tag_q            [Stored];
+  logic [   PtrW-1:0] count_after_free;
+  logic               tag_taken;
+  logic               push_accept;
+
+  assign count = wr_ptr_q - rd_ptr_q;
+  assign count_after_free = count - PtrW'(report_done && count != '0);
+
+  always_comb begin
+    tag_taken = 1'b0;
+    for (int e = 0; e < QueueLimit; e++) begin
+      logic [PtrW-1:0] ptr;
+      ptr = rd_ptr_q + PtrW'(e) + PtrW'(report_done);
+      if (PtrW'(e) < count_after_free && tag_q[ptr[StoreW-1:0]] == push_tag_i) begin
+        tag_taken = 1'b1;
+      end
+    end
+  end
+
+  assign push_accept = push_i && count_after_free < PtrW'(QueueLimit) && !tag_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_q + PtrW'(push_accept);
+      rd_ptr_q <= rd_ptr_q + PtrW'(report_done && count != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_accept) begin
+      tag_q[wr_ptr_q[StoreW-1:0]] <= push_tag_i;
+    end
+  end
+
+  // Entries outside the queue show a free stale tag
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      logic [QueueIdxW-1:0] offset;
+      logic [     PtrW-1:0] ptr;
+      offset       = QueueIdxW'(e) - rd_ptr_q[QueueIdxW-1:0];
+      ptr          = rd_ptr_q + PtrW'(offset);
+      entry_cfg[e] = '0;
+      if (PtrW'(offset) < count) begin
+        entry_cfg[e].tag = TagW'(tag_q[ptr[StoreW-1:0]]);
+        entry_cfg[e].seq = SeqW'(ptr);
+      end else begin
+        entry_cfg[e].tag = stale_tag_i;
+        entry_cfg[e].seq = SeqW'(ptr);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ingress and buffer owner records
+  // --------------------------------------------------------------------------
+
+  // The ingress takes the waiting descriptors in queue order. Each one either
+  // gets a result without data (missing or aborted), or claims a free half for
+  // its packet, which is closed later as a good occasion handed to processing
+  // or as a dropped one whose half is freed. One packet is open at a time,
+  // and one result register holds a result until the sequencer takes it.
+  owner_e                 owner_q      [2];
+  logic   [QueueIdxW-1:0] owner_index_q[2];
+  logic   [     TagW-1:0] owner_tag_q  [2];
+  logic   [     PtrW-1:0] data_ptr_q;
+  logic                   open_q;
+  logic                   open_half_q;
+  logic   [QueueIdxW-1:0] open_index_q;
+  logic                   result_free;
+  logic                   waiting;
+  logic                   do_resolve;
+  logic                   do_claim;
+  logic                   do_close;
+  logic   [     TagW-1:0] data_tag;
+  logic   [     TagW-1:0] open_tag;
+
+  assign result_free = !result_valid_q || result_ready;
+  assign waiting = data_ptr_q != wr_ptr_q;
+  assign data_tag = entry_cfg[data_ptr_q[QueueIdxW-1:0]].tag;
+  assign open_tag = entry_cfg[open_index_q].tag;
+  assign do_resolve = ingress_op_i == OpResolve && !open_q && waiting && result_free;
+  assign do_claim    = ingress_op_i == OpClaim && !open_q && waiting
+      && owner_q[ingress_half_i] == OwnerFree;
+  assign do_close = ingress_op_i == OpClose && open_q && result_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_ptr_q     <= '0;
+      open_q         <= 1'b0;
+      open_half_q    <= 1'b0;
+      open_index_q   <= '0;
+      result_valid_q <= 1'b0;
+      result_q       <= '0;
+    end else begin
+      if (result_ready) begin
+        result_valid_q <= 1'b0;
+      end
+      if (do_resolve) begin
+        data_ptr_q      <= data_ptr_q + PtrW'(1);
+        result_valid_q  <= 1'b1;
+        result_q        <= '0;
+        result_q.tag    <= data_tag;
+        result_q.status <= ingress_aborted_i ? ST_ABORTED : ST_MISSING_DATA;
+      end
+      if (do_claim) begin
+        data_ptr_q   <= data_ptr_q + PtrW'(1);
+        open_q       <= 1'b1;
+        open_half_q  <= ingress_half_i;
+        open_index_q <= data_ptr_q[QueueIdxW-1:0];
+      end
+      if (do_close) begin
+        open_q <= 1'b0;
+        result_valid_q <= 1'b1;
+        result_q <= '0;
+        result_q.tag <= open_tag;
+        result_q.half <= open_half_q;
+        result_q.status <= ingress_good_i ? ST_OK : (ingress_aborted_i ? ST_ABORTED : ST_TRUNCATED);
+      end
+    end
+  end
+
+  // A half is freed by its owner only, and the sequencer names the occasion
+  for (genvar h = 0; h < 2; h++) begin : gen_owner
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owner_q[h]       <= OwnerFree;
+        owner_index_q[h] <= '0;
+        owner_tag_q[h]   <= '0;
+      end else begin
+        if (release_half[h] && owner_q[h] == OwnerProc && owner_index_q[h] == release_index[h]
+            && owner_tag_q[h] == release_tag[h]) begin
+          owner_q[h] <= OwnerFree;
+        end
+        if (do_claim && ingress_half_i == 1'(h)) begin
+          owner_q[h]       <= OwnerIngress;
+          owner_index_q[h] <= data_ptr_q[QueueIdxW-1:0];
+          owner_tag_q[h]   <= data_tag;
+        end
+        if (do_close && open_half_q == 1'(h)) begin
+          owner_q[h] <= ingress_good_i ? OwnerProc : OwnerFree;
+        end
+      end
+    end
+
+    assign half_proc[h]  = owner_q[h] == OwnerProc;
+    assign half_index[h] = owner_index_q[h];
+  end
+
+  // --------------------------------------------------------------------------
+  // Processing units and clock enables
+  // --------------------------------------------------------------------------
+
+  // A unit runs from its start to its done or flush and is busy meanwhile.
+  // It may stay busy for a while after that, but once idle it stays idle up
+  // to its next start. The correlator makes its last read before or with its
+  // done.
+  logic [Units-1:0] run_q;
+  logic [Units-1:0] linger_q;
+  logic             read_seen_q;
+
+  assign unit_busy = run_q | (unit_busy_i & linger_q);
+  assign unit_done = unit_done_i & run_q & {read_seen_q || read_done, 4'b1111};
+  assign read_done = corr_read_done_i && run_q[4] && !read_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q       <= '0;
+      linger_q    <= '0;
+      read_seen_q <= 1'b0;
+    end else begin
+      run_q    <= (run_q & ~unit_done & ~unit_flush) | unit_start;
+      linger_q <= unit_busy;
+      if (unit_start[4] || unit_done[4] || unit_flush[4]) begin
+        read_seen_q <= 1'b0;
+      end else if (read_done) begin
+        read_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // Every enable follows its request by one cycle, as in the power unit. The
+  // requests of the units outside the harness are free.
+  domain_mask_t request;
+
+  always_comb begin
+    request            = wake | other_req_i;
+    request[DOM_COV]   = request[DOM_COV] || unit_busy[0];
+    request[DOM_CHOL]  = request[DOM_CHOL] || unit_busy[1];
+    request[DOM_WHITE] = request[DOM_WHITE] || unit_busy[2] || unit_busy[3];
+    request[DOM_CORR]  = request[DOM_CORR] || unit_busy[4];
+    request[DOM_DESC]  = request[DOM_DESC] || unit_busy[4];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      domain_en_q <= '0;
+    end else begin
+      domain_en_q <= request;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Detector
+  // --------------------------------------------------------------------------
+
+  // Jobs are kept in arrival order. The head job is reported as a header with
+  // the tag and sequence number of the job and any status and record count,
+  // followed by that many detection records. The header may change while it
+  // waits, as it does when a flush turns it into an aborted report.
+  logic [    TagW-1:0] det_tag_q  [DetSlots];
+  logic [    SeqW-1:0] det_seq_q  [DetSlots];
+  logic [DetSlotW-1:0] det_head_q;
+  logic [DetSlotW-1:0] det_tail_q;
+  logic [  DetSlotW:0] det_jobs_q;
+  logic                det_body_q;
+  logic [         6:0] det_left_q;
+  logic [         6:0] det_count;
+  logic                job_accept;
+  logic                rec_accept;
+  logic                det_pop;
+  logic [ RecordW-1:0] header;
+
+  assign job_ready  = det_take_i && domain_en_q[DOM_DET] && det_jobs_q != (DetSlotW + 1)'(DetSlots);
+  assign job_accept = job_valid && job_ready;
+  assign det_count  = (32'(det_count_i) < ReportLimit) ? det_count_i : '0;
+
+  always_comb begin
+    header        = '0;
+    header[3:0]   = REC_HEADER;
+    header[7:4]   = det_status_i;
+    header[15:8]  = det_tag_q[det_head_q];
+    header[31:16] = det_seq_q[det_head_q];
+    header[38:32] = det_count;
+  end
+
+  assign rec_valid = det_offer_i && det_jobs_q != '0;
+  assign rec.data = det_body_q ? RecordW'(REC_DETECTION) : header;
+  assign rec.last = det_body_q ? det_left_q == 7'd1 : det_count == '0;
+  assign rec_accept = rec_valid && rec_ready;
+  assign header_accept = rec_accept && !det_body_q;
+  assign det_pop = rec_accept && rec.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      det_head_q <= '0;
+      det_tail_q <= '0;
+      det_jobs_q <= '0;
+      det_body_q <= 1'b0;
+      det_left_q <= '0;
+    end else begin
+      if (job_accept) begin
+        det_tail_q <= det_tail_q + DetSlotW'(1);
+      end
+      if (det_pop) begin
+        det_head_q <= det_head_q + DetSlotW'(1);
+      end
+      det_jobs_q <= det_jobs_q + (DetSlotW + 1)'(job_accept) - (DetSlotW + 1)'(det_pop);
+      if (header_accept && !rec.last) begin
+        det_body_q <= 1'b1;
+        det_left_q <= det_count;
+      end else if (rec_accept && det_body_q) begin
+        det_body_q <= !rec.last;
+        det_left_q <= det_left_q - 7'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_accept) begin
+      det_tag_q[det_tail_q] <= job.cfg.tag;
+      det_seq_q[det_tail_q] <= job.cfg.seq;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ring and memory
+  // --------------------------------------------------------------------------
+
+  // The ring is fixed by the parameters and the host reads every record as
+  // soon as it is committed, so a report waits for the ring only while the
+  // ring enable is low. The memory answers a burst only after its address
+  // and last data beat.
+  logic [OpenW-1:0] aw_open_q;
+  logic [OpenW-1:0] w_open_q;
+  logic             aw_accept;
+  logic             w_accept;
+  logic             b_accept;
+
+  assign aw_accept   = awvalid && awready_i;
+  assign w_accept    = wvalid && wready_i;
+  assign ring_bvalid = bvalid_i && aw_open_q != '0 && w_open_q != '0;
+  assign ring_bresp  = (bresp_i == RespExOkay) ? RespOkay : bresp_i;
+  assign b_accept    = ring_bvalid && bready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cons_q    <= '0;
+      aw_open_q <= '0;
+      w_open_q  <= '0;
+    end else begin
+      cons_q    <= prod;
+      aw_open_q <= aw_open_q + OpenW'(aw_accept) - OpenW'(b_accept);
+      w_open_q  <= w_open_q + OpenW'(w_accept && wlast) - OpenW'(b_accept);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Report order
+  // --------------------------------------------------------------------------
+
+  // The first data beat of every write attempt is the header of the oldest
+  // queued descriptor. An attempt ends with the commit of its report, or with
+  // a halt after which the resume writes the report again.
+  logic            header_next_q;
+  logic            header_beat;
+  logic            header_checked;
+  logic [TagW-1:0] head_tag;
+  logic [PtrW-1:0] head_seq;
+
+  assign head_tag    = TagW'(tag_q[rd_ptr_q[StoreW-1:0]]);
+  assign head_seq    = rd_ptr_q;
+  assign header_beat = w_accept && header_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_next_q <= 1'b1;
+    end else if (report_done || halted) begin
+      header_next_q <= 1'b1;
+    end else if (w_accept) begin
+      header_next_q <= 1'b0;
+    end
+  end
+
+  // With the tracked RAM stand-in only the header stored at the tracked
+  // address has known data, and in simulation every header is checked
+`ifdef FV_RAM_TRACKED
+  assign header_checked = u_rpt.drain_base == u_rpt.u_buffer.tracked;
+`else
+  assign header_checked = 1'b1;
+`endif
+
+  logic header_in_order;
+  logic commit_queued;
+  logic commit_written;
+
+  assign header_in_order = !(header_beat && header_checked) || (count != '0
+      && wdata[3:0] == REC_HEADER && wdata[15:8] == head_tag
+      && wdata[16+:PtrW] == head_seq);
+  assign commit_queued = !report_done || count != '0;
+  assign commit_written = !report_done || !header_next_q;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      assert (header_in_order);
+      assert (commit_queued);
+      assert (commit_written);
+    end
+  end
+
+  `LNT_ASSERT_INIT(
+      RingLegal_A,
+      RingSize >= MinRingRecords && RingBase % 16 == 0 && 64'(RingBase) + 64'(16 * RingSize) <= 64'(1) << AxiAddrW)
+  `LNT_ASSERT(HeaderInOrder_A, header_in_order)
+  `LNT_ASSERT(CommitQueued_A, commit_queued)
+  `LNT_ASSERT(CommitWritten_A, commit_written)
+
+endmodule
