@@ -11,7 +11,10 @@ module fv_lnt_rpt
     parameter int unsigned Checks      = 31,
     parameter bit          Responsive  = 1'b0,
     parameter int unsigned ReportLimit = MaxReportRecords,
-    parameter int unsigned Bound       = 127
+    parameter int unsigned Bound       = 127,
+    parameter bit          IdleStart   = 1'b0,
+    parameter int unsigned FixedSize   = 0,
+    parameter int unsigned FixedBase   = 0
 ) (
     input logic                clk_i,
     input logic                rst_ni,
@@ -36,29 +39,36 @@ module fv_lnt_rpt
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExOkay = 2'b01;
 
-  logic                    busy;
-  logic                    rec_ready;
-  record_t                 rec;
-  logic     [RingIdxW-1:0] prod;
-  logic                    ring_full;
-  logic                    halted;
-  logic                    bus_error;
-  logic                    report_done;
-  occ_status_e             report_status;
-  logic     [  AxiIdW-1:0] awid;
-  logic     [AxiAddrW-1:0] awaddr;
-  logic     [         7:0] awlen;
-  logic     [         2:0] awsize;
-  logic     [         1:0] awburst;
-  logic     [         3:0] awcache;
-  logic     [         2:0] awprot;
-  logic                    awvalid;
-  logic     [AxiDataW-1:0] wdata;
-  logic     [AxiStrbW-1:0] wstrb;
-  logic                    wlast;
-  logic                    wvalid;
-  logic                    bready;
-  logic     [RingIdxW-1:0] cons_q;
+  // A nonzero FixedSize fixes the ring at FixedBase with that size
+  logic [AxiAddrW-1:0] ring_base;
+  logic [RingIdxW-1:0] ring_size;
+
+  assign ring_base = (FixedSize != 0) ? AxiAddrW'(FixedBase) : ring_base_i;
+  assign ring_size = (FixedSize != 0) ? RingIdxW'(FixedSize) : ring_size_i;
+
+  logic                       busy;
+  logic                       rec_ready;
+  record_t                    rec;
+  logic        [RingIdxW-1:0] prod;
+  logic                       ring_full;
+  logic                       halted;
+  logic                       bus_error;
+  logic                       report_done;
+  occ_status_e                report_status;
+  logic        [  AxiIdW-1:0] awid;
+  logic        [AxiAddrW-1:0] awaddr;
+  logic        [         7:0] awlen;
+  logic        [         2:0] awsize;
+  logic        [         1:0] awburst;
+  logic        [         3:0] awcache;
+  logic        [         2:0] awprot;
+  logic                       awvalid;
+  logic        [AxiDataW-1:0] wdata;
+  logic        [AxiStrbW-1:0] wstrb;
+  logic                       wlast;
+  logic                       wvalid;
+  logic                       bready;
+  logic        [RingIdxW-1:0] cons_q;
 
   assign rec.data = rec_data_i;
   assign rec.last = rec_last_i;
@@ -74,8 +84,8 @@ module fv_lnt_rpt
       .rec_ready_o    (rec_ready),
       .rec_i          (rec),
       .ring_enable_i  (ring_enable_i),
-      .ring_base_i    (ring_base_i),
-      .ring_size_i    (ring_size_i),
+      .ring_base_i    (ring_base),
+      .ring_size_i    (ring_size),
       .ring_cons_i    (cons_q),
       .ring_reload_i  (1'b0),
       .resume_i       (resume_i),
@@ -118,7 +128,7 @@ module fv_lnt_rpt
   end
 
   always_comb begin
-    if (first_q) begin
+    if (first_q && !IdleStart) begin
       assume (!rst_ni);
     end
   end
@@ -173,16 +183,16 @@ module fv_lnt_rpt
 
   // The ring is fixed after reset and fits below the top of the address
   // space. The consumer reads any number of the records written so far.
-  logic                    past_valid_q;
-  logic                    settled_q;
-  logic [AxiAddrW-1:0]     base_q;
-  logic [RingIdxW-1:0]     size_q;
-  logic [  AxiAddrW:0]     ring_end;
-  logic [RingIdxW-1:0]     unread;
-  logic [  RingIdxW:0]     cons_sum;
+  logic                past_valid_q;
+  logic                settled_q;
+  logic [AxiAddrW-1:0] base_q;
+  logic [RingIdxW-1:0] size_q;
+  logic [  AxiAddrW:0] ring_end;
+  logic [RingIdxW-1:0] unread;
+  logic [  RingIdxW:0] cons_sum;
 
-  assign ring_end = {1'b0, ring_base_i} + ((AxiAddrW + 1)'(ring_size_i) << 4);
-  assign unread = (prod >= cons_q) ? prod - cons_q : prod + ring_size_i - cons_q;
+  assign ring_end = {1'b0, ring_base} + ((AxiAddrW + 1)'(ring_size) << 4);
+  assign unread   = (prod >= cons_q) ? prod - cons_q : prod + ring_size - cons_q;
   assign cons_sum = {1'b0, cons_q} + {1'b0, consume_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,11 +204,11 @@ module fv_lnt_rpt
       cons_q       <= '0;
     end else begin
       past_valid_q <= 1'b1;
-      settled_q    <= past_valid_q;
-      base_q       <= ring_base_i;
-      size_q       <= ring_size_i;
-      cons_q       <= (cons_sum >= {1'b0, ring_size_i}) ?
-          RingIdxW'(cons_sum - {1'b0, ring_size_i}) : RingIdxW'(cons_sum);
+      settled_q <= past_valid_q;
+      base_q <= ring_base;
+      size_q <= ring_size;
+      cons_q       <= (cons_sum >= {1'b0, ring_size}) ?
+          RingIdxW'(cons_sum - {1'b0, ring_size}) : RingIdxW'(cons_sum);
     end
   end
 
@@ -227,10 +237,10 @@ module fv_lnt_rpt
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assume (!rec_accept || rec_legal);
-      assume (ring_size_i >= RingIdxW'(MinRingRecords));
-      assume (ring_base_i[3:0] == '0);
+      assume (ring_size >= RingIdxW'(MinRingRecords));
+      assume (ring_base[3:0] == '0);
       assume (ring_end <= (AxiAddrW + 1)'(1) << AxiAddrW);
-      assume (!past_valid_q || (ring_base_i == base_q && ring_size_i == size_q));
+      assume (!past_valid_q || (ring_base == base_q && ring_size == size_q));
       assume (consume_i <= unread);
       assume (!bvalid_i || (aw_open_q != '0 && w_open_q != '0));
       assume (bresp_i != RespExOkay);
@@ -265,7 +275,7 @@ module fv_lnt_rpt
   logic [  RingIdxW-1:0] advance;
 
   assign moved   = past_valid_q && prod != prod_q;
-  assign advance = (prod >= prod_q) ? prod - prod_q : prod + ring_size_i - prod_q;
+  assign advance = (prod >= prod_q) ? prod - prod_q : prod + ring_size - prod_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,29 +373,29 @@ module fv_lnt_rpt
 
   // A burst lies inside the ring, between the producer index and the slot
   // before the consumer index
-  logic [  AxiAddrW-1:0] offset;
-  logic [    RingIdxW:0] beats;
-  logic [    RingIdxW:0] relative;
-  logic [    RingIdxW:0] room;
-  logic                  burst_in_ring;
-  logic                  burst_free;
-  logic                  commit_clean;
-  logic                  commit_length;
-  logic                  commit_data;
+  logic [AxiAddrW-1:0] offset;
+  logic [  RingIdxW:0] beats;
+  logic [  RingIdxW:0] relative;
+  logic [  RingIdxW:0] room;
+  logic                burst_in_ring;
+  logic                burst_free;
+  logic                commit_clean;
+  logic                commit_length;
+  logic                commit_data;
 
-  assign offset = (awaddr - ring_base_i) >> 4;
+  assign offset = (awaddr - ring_base) >> 4;
   assign beats = (RingIdxW + 1)'(awlen) + (RingIdxW + 1)'(1);
   assign relative = (RingIdxW'(offset) >= prod) ? (RingIdxW + 1)'(RingIdxW'(offset) - prod) :
-      (RingIdxW + 1)'(RingIdxW'(offset) + ring_size_i - prod);
+      (RingIdxW + 1)'(RingIdxW'(offset) + ring_size - prod);
   assign room = (cons_q > prod) ? (RingIdxW + 1)'(cons_q - prod - RingIdxW'(1)) :
-      (RingIdxW + 1)'(cons_q + ring_size_i - prod - RingIdxW'(1));
+      (RingIdxW + 1)'(cons_q + ring_size - prod - RingIdxW'(1));
 
-  assign burst_in_ring = !awvalid || (awaddr[3:0] == '0 && offset < AxiAddrW'(ring_size_i)
-      && offset + AxiAddrW'(beats) <= AxiAddrW'(ring_size_i));
+  assign burst_in_ring = !awvalid || (awaddr[3:0] == '0 && offset < AxiAddrW'(ring_size)
+      && offset + AxiAddrW'(beats) <= AxiAddrW'(ring_size));
   assign burst_free = !awvalid || relative + beats <= room;
   assign commit_clean = !moved || (aw_open_q == '0 && !error_q);
   assign commit_length = !moved || RingIdxW'(aw_beats_q) == advance;
-  assign commit_data   = !moved || RingIdxW'(beats_q) == advance;
+  assign commit_data = !moved || RingIdxW'(beats_q) == advance;
 
   logic commit_pending;
   logic commit_in_order;
@@ -411,15 +421,13 @@ module fv_lnt_rpt
   localparam logic [2:0] StateCommit = 3'd5;
   localparam logic [2:0] StateHalt = 3'd6;
 
-  function automatic logic [RingIdxW-1:0] ring_distance(logic [RingIdxW-1:0] from,
-                                                        logic [RingIdxW-1:0] to,
-                                                        logic [RingIdxW-1:0] size);
+  function automatic logic [RingIdxW-1:0] ring_distance(
+      logic [RingIdxW-1:0] from, logic [RingIdxW-1:0] to, logic [RingIdxW-1:0] size);
     return (to >= from) ? to - from : to + size - from;
   endfunction
 
-  function automatic logic [RingIdxW-1:0] ring_add(logic [RingIdxW-1:0] index,
-                                                   logic [RingIdxW-1:0] step,
-                                                   logic [RingIdxW-1:0] size);
+  function automatic logic [RingIdxW-1:0] ring_add(
+      logic [RingIdxW-1:0] index, logic [RingIdxW-1:0] step, logic [RingIdxW-1:0] size);
     logic [RingIdxW:0] sum;
     sum = {1'b0, index} + {1'b0, step};
     return (sum >= {1'b0, size}) ? RingIdxW'(sum - {1'b0, size}) : RingIdxW'(sum);
@@ -440,32 +448,33 @@ module fv_lnt_rpt
   logic [         2:0] fifo_count;
   logic [         1:0] fifo_write;
   logic [         1:0] fifo_ahead;
-  logic [    LenW-1:0] fifo_len    [4];
-  logic [         3:0] fifo_status [4];
+  logic [    LenW-1:0] fifo_len      [4];
+  logic [         3:0] fifo_status   [4];
   logic                lengths_legal;
   logic [        17:0] invariant;
 
-  assign state      = 3'(u_rpt.state_q);
-  assign active     = state inside {StatePlan, StateIssue, StateDrain, StateCommit};
-  assign drain_len  = u_rpt.drain_len;
-  assign plan_left  = u_rpt.plan_left_q;
-  assign plan_index = u_rpt.plan_index_q;
-  assign plan_beats = u_rpt.plan_beats_q;
-  assign plan_offset = RingIdxW'((u_rpt.plan_addr_q - ring_base_i) >> 4);
-  assign aw_offset  = RingIdxW'(offset);
-  assign aw_count   = u_rpt.aw_beats_q;
-  assign room_now   = ring_size_i - RingIdxW'(1) - unread;
-  assign room_copy  = ring_size_i - RingIdxW'(1) - ring_distance(u_rpt.cons_q, prod, ring_size_i);
-  assign fifo_read  = u_rpt.u_reports.read_ptr_q;
-  assign fifo_write = u_rpt.u_reports.write_ptr_q;
-  assign fifo_count = u_rpt.u_reports.count_q;
-  assign fifo_ahead = fifo_read + 2'(ahead_q);
+  assign state       = 3'(u_rpt.state_q);
+  assign active      = state inside {StatePlan, StateIssue, StateDrain, StateCommit};
+  assign drain_len   = u_rpt.drain_len;
+  assign plan_left   = u_rpt.plan_left_q;
+  assign plan_index  = u_rpt.plan_index_q;
+  assign plan_beats  = u_rpt.plan_beats_q;
+  assign plan_offset = RingIdxW'((u_rpt.plan_addr_q - ring_base) >> 4);
+  assign aw_offset   = RingIdxW'(offset);
+  assign aw_count    = u_rpt.aw_beats_q;
+  assign room_now    = ring_size - RingIdxW'(1) - unread;
+  assign room_copy   = ring_size - RingIdxW'(1) - ring_distance(u_rpt.cons_q, prod, ring_size);
+  assign fifo_read   = u_rpt.u_reports.read_ptr_q;
+  assign fifo_write  = u_rpt.u_reports.write_ptr_q;
+  assign fifo_count  = u_rpt.u_reports.count_q;
+  assign fifo_ahead  = fifo_read + 2'(ahead_q);
 
   always_comb begin
     lengths_legal = 1'b1;
     for (int e = 0; e < 4; e++) begin
-      {fifo_len[e], fifo_status[e]} = {u_rpt.u_reports.storage_q[e][LenW+3:4],
-                                       u_rpt.u_reports.storage_q[e][3:0]};
+      {fifo_len[e], fifo_status[e]} = {
+        u_rpt.u_reports.storage_q[e][LenW+3:4], u_rpt.u_reports.storage_q[e][3:0]
+      };
       if (2'(e) - fifo_read < 2'(fifo_count) || fifo_count == 3'd4) begin
         lengths_legal &= fifo_len[e] != '0 && 32'(fifo_len[e]) <= MaxReportRecords;
       end
@@ -476,9 +485,9 @@ module fv_lnt_rpt
     invariant = '1;
 
     // Ring copies, indices and the consumer behind its copy
-    invariant[0] = !past_valid_q || (u_rpt.size_q == ring_size_i && u_rpt.base_q == ring_base_i);
-    invariant[1] = prod < ring_size_i && cons_q < ring_size_i && u_rpt.cons_q < ring_size_i
-        && ring_distance(u_rpt.cons_q, prod, ring_size_i) >= unread;
+    invariant[0] = !past_valid_q || (u_rpt.size_q == ring_size && u_rpt.base_q == ring_base);
+    invariant[1] = prod < ring_size && cons_q < ring_size && u_rpt.cons_q < ring_size
+        && ring_distance(u_rpt.cons_q, prod, ring_size) >= unread;
     invariant[2] = !u_rpt.fresh_q || !settled_q || u_rpt.room_q <= room_copy;
 
     // Report intake and the report queue
@@ -492,13 +501,12 @@ module fv_lnt_rpt
         && (state == StateIdle || fifo_count != '0) && state <= StateHalt;
 
     // Report in progress
-    invariant[6] = !active || (RingIdxW'(drain_len) <= room_now && 32'(room_now) < 32'(ring_size_i)
+    invariant[6] = !active || (RingIdxW'(drain_len) <= room_now && 32'(room_now) < 32'(ring_size)
         && 32'(plan_left) + 32'(plan_index) == 32'(drain_len)
-        && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size_i)
-        && u_rpt.plan_addr_q[3:0] == '0
-        && u_rpt.plan_addr_q - ring_base_i < AxiAddrW'(ring_size_i) << 4
-        && plan_offset == ring_add(prod, RingIdxW'(plan_index), ring_size_i)
-        && u_rpt.plan_to_end_q == ring_size_i - plan_offset);
+        && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size) &&
+        u_rpt.plan_addr_q[3:0] == '0 && u_rpt.plan_addr_q - ring_base < AxiAddrW'(ring_size) << 4 &&
+        plan_offset == ring_add(prod, RingIdxW'(plan_index), ring_size) &&
+        u_rpt.plan_to_end_q == ring_size - plan_offset);
     invariant[7] = !(state inside {StatePlan, StateIssue}) || plan_left != '0;
     invariant[8] = state != StateIssue || (plan_beats != '0 && plan_beats <= 5'd16
         && LenW'(plan_beats) <= plan_left
@@ -510,7 +518,7 @@ module fv_lnt_rpt
     invariant[10] = !awvalid || (active && state != StateCommit && aw_count != '0 && aw_count <= 5'd16
         && awlen == 8'(aw_count - 5'd1) && LenW'(aw_count) <= plan_index
         && burst_in_ring
-        && aw_offset == ring_add(prod, RingIdxW'(plan_index - LenW'(aw_count)), ring_size_i));
+        && aw_offset == ring_add(prod, RingIdxW'(plan_index - LenW'(aw_count)), ring_size));
     invariant[11] = 32'(u_rpt.outstanding_q) == 32'(aw_open_q) + 32'(awvalid)
         && u_rpt.outstanding_q <= 3'd4
         && (active && state != StateCommit || u_rpt.outstanding_q == '0);
@@ -530,9 +538,9 @@ module fv_lnt_rpt
 
     // Start values, registered every cycle from an unchanged producer index
     invariant[16] = state != StateWait || !u_rpt.fresh_q || !settled_q
-        || (u_rpt.start_addr_q == ring_base_i + (AxiAddrW'(prod) << 4)
-            && u_rpt.start_to_end_q == ring_size_i - prod
-            && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size_i));
+        || (u_rpt.start_addr_q == ring_base + (AxiAddrW'(prod) << 4)
+            && u_rpt.start_to_end_q == ring_size - prod
+            && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size));
 
     // First two cycles after reset
     invariant[17] = (!settled_q || past_valid_q) && (settled_q || (state == StateIdle && fifo_count == '0 && prod == '0
@@ -541,11 +549,63 @@ module fv_lnt_rpt
             && !u_rpt.live_q))));
   end
 
+  // --------------------------------------------------------------------------
+  // Idle start
+  // --------------------------------------------------------------------------
+
+  // With IdleStart the run begins in a writer state between reports, with
+  // the producer index within ReportLimit records of the ring end and the
+  // consumer index anywhere behind it, so that a short run reaches the wrap.
+  // Every such state is reachable: commits of one-record reports move the
+  // producer index to any value, the host reads up to any consumer index,
+  // and the writer then waits with its queues empty. The room and start
+  // values are those registered from the current indices, as invariant 16
+  // states for a waiting writer. Queue pointers, the buffer write pointer and
+  // the next producer index are left free, because the stand-in RAM returns
+  // free data, only pointer differences matter and the next producer index
+  // is registered again before any commit.
+  logic start_quiet;
+  logic start_ring;
+  logic start_harness;
+
+  always_comb begin
+    start_quiet = state == StateIdle && u_rpt.live_q && u_rpt.used_q == '0
+        && u_rpt.fill_index_q == '0 && !u_rpt.reload_pending_q && !u_rpt.ring_full_q
+        && !u_rpt.awvalid_q && u_rpt.outstanding_q == '0 && !u_rpt.error_q
+        && !u_rpt.bus_error_q && u_rpt.u_reports.count_q == '0
+        && fifo_read == fifo_write && u_rpt.u_reports.ready_q
+        && u_rpt.u_wdata.u_cmd_fifo.count_q == '0
+        && u_rpt.u_wdata.u_cmd_fifo.read_ptr_q == u_rpt.u_wdata.u_cmd_fifo.write_ptr_q
+        && u_rpt.u_wdata.u_cmd_fifo.ready_q && u_rpt.u_wdata.u_beat_fifo.count_q == '0
+        && u_rpt.u_wdata.u_beat_fifo.read_ptr_q == u_rpt.u_wdata.u_beat_fifo.write_ptr_q
+        && u_rpt.u_wdata.u_beat_fifo.ready_q && u_rpt.u_wdata.beat_q == '0
+        && !u_rpt.u_wdata.read_valid_q && !u_rpt.u_wdata.wvalid_q;
+    start_ring = u_rpt.base_q == ring_base && u_rpt.size_q == ring_size
+        && prod < ring_size && cons_q < ring_size && u_rpt.cons_q == cons_q
+        && u_rpt.fresh_q && u_rpt.room_q == room_now
+        && u_rpt.start_to_end_q == ring_size - prod
+        && u_rpt.start_addr_q == ring_base + (AxiAddrW'(prod) << 4);
+    start_harness = rec_index_q == '0 && past_valid_q && settled_q && base_q == ring_base
+        && size_q == ring_size && aw_open_q == '0 && w_open_q == '0 && prod_q == prod
+        && beats_q == '0 && aw_beats_q == '0 && !error_q && pending_q == '0 && !tracked_q
+        && ahead_q == '0 && queued_q == '0 && wait_q == '0;
+  end
+
+  if (IdleStart) begin : gen_idle_start
+    always_comb begin
+      if (first_q) begin
+        assume (rst_ni);
+        assume (start_quiet && start_ring && start_harness);
+        assume (32'(prod) + ReportLimit >= 32'(ring_size));
+      end
+    end
+  end
+
   // Checks selects the proof: 1 ring room, 2 producer index, 4 report
   // order, 8 progress bound, 16 the invariants. The checks are
   // combinational so that induction sees the values of the same step.
   always_comb begin
-    if (rst_ni && !first_q) begin
+    if (rst_ni && (!first_q || IdleStart)) begin
       if (Checks[0]) begin
         assert (burst_in_ring);
         assert (burst_free);

@@ -1,0 +1,25 @@
+# ============================================================================
+# rpt_order_wrap.sby : lnt_rpt report order proof across the ring end
+# ============================================================================
+
+[options]
+mode bmc
+depth 20
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=20 -G IdleStart=1 -G FixedSize=66 -G FixedBase=3072 -G AxiAddrW=13 -G ReportLimit=4
+prep -top fv_lnt_rpt
+setundef -undriven -anyseq
+
+[files]
+rtl/lnt_assert.svh
+rtl/lnt_prach_pkg.sv
+rtl/lnt_fifo.sv
+rtl/lnt_rpt_wdata.sv
+rtl/lnt_rpt.sv
+dv/formal/fv_ram_free.sv
+dv/formal/fv_lnt_rpt.sv
