@@ -685,9 +685,8 @@ module fv_lnt_seq_rpt
     end
   end
 
-  `LNT_ASSERT_INIT(
-      RingLegal_A,
-      RingSize >= MinRingRecords && RingBase % 16 == 0 && 64'(RingBase) + 64'(16 * RingSize) <= 64'(1) << AxiAddrW)
+  `LNT_ASSERT_INIT(RingSized_A, RingSize >= MinRingRecords && RingBase % 16 == 0)
+  `LNT_ASSERT_INIT(RingFits_A, 64'(RingBase) + 64'(16 * RingSize) <= 64'(1) << AxiAddrW)
   `LNT_ASSERT(HeaderInOrder_A, header_in_order)
   `LNT_ASSERT(CommitQueued_A, commit_queued)
   `LNT_ASSERT(CommitWritten_A, commit_written)
