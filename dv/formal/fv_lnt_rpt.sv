@@ -46,6 +46,12 @@ module fv_lnt_rpt
   assign ring_base = (FixedSize != 0) ? AxiAddrW'(FixedBase) : ring_base_i;
   assign ring_size = (FixedSize != 0) ? RingIdxW'(FixedSize) : ring_size_i;
 
+  // A fixed ring outside the port contracts would leave the proof vacuous
+  if (FixedSize != 0 && (FixedSize < MinRingRecords || FixedBase % 16 != 0
+      || 64'(FixedBase) + 64'(16 * FixedSize) > 64'(1) << AxiAddrW)) begin : gen_bad_ring
+    $error("fixed ring breaks the port contracts");
+  end
+
   logic                       busy;
   logic                       rec_ready;
   record_t                    rec;
