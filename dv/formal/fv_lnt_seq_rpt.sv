@@ -14,7 +14,8 @@ module fv_lnt_seq_rpt
     parameter int unsigned TagBits     = 2,
     parameter int unsigned ReportLimit = 2,
     parameter int unsigned RingBase    = 0,
-    parameter int unsigned RingSize    = MinRingRecords
+    parameter int unsigned RingSize    = MinRingRecords,
+    parameter int unsigned Checks      = 3
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -45,7 +46,6 @@ module fv_lnt_seq_rpt
     input logic                         det_take_i,
     input logic                         det_offer_i,
     input logic           [        6:0] det_count_i,
-    input occ_status_e                  det_status_i,
     // ring and memory
     input logic                         ring_enable_i,
     input logic                         resume_i,
@@ -157,6 +157,7 @@ module fv_lnt_seq_rpt
   logic                           bready;
 
   // Environment
+  logic                           abort;
   occ_cfg_t                       entry_cfg      [QueueDepth];
   logic          [      PtrW-1:0] wr_ptr_q;
   logic          [      PtrW-1:0] rd_ptr_q;
@@ -201,7 +202,7 @@ module fv_lnt_seq_rpt
       .rd_index_i          (rd_ptr_q[QueueIdxW-1:0]),
       .queue_count_i       (count),
       .aborted_o           (aborted),
-      .abort_i             (abort_i),
+      .abort_i             (abort),
       .abort_tag_i         (abort_tag_i),
       .abort_miss_o        (abort_miss),
       .report_start_i      (header_accept),
@@ -344,6 +345,40 @@ module fv_lnt_seq_rpt
 
   assign push_accept = push_i && count_after_free < PtrW'(QueueLimit) && !tag_taken;
 
+  // An abort takes the oldest descriptor whose header has not left the
+  // detector, counting a header that leaves in the same cycle, and only if
+  // the tags are equal. Otherwise it misses. Aborts come from register
+  // writes, so two of them are at least two cycles apart.
+  logic              abort_last_q;
+  logic [Stored-1:0] aborted_q;
+  logic [  PtrW-1:0] started_q;
+  logic [  PtrW-1:0] target;
+  logic              abort_hit;
+  logic              miss_q;
+
+  assign target = started_q + PtrW'(header_accept);
+  assign abort = abort_i && !abort_last_q;
+  assign abort_hit = abort && target != wr_ptr_q && TagW'(tag_q[target[StoreW-1:0]]) == abort_tag_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_last_q <= 1'b0;
+      aborted_q    <= '0;
+      started_q    <= '0;
+      miss_q       <= 1'b0;
+    end else begin
+      abort_last_q <= abort;
+      started_q    <= started_q + PtrW'(header_accept);
+      miss_q       <= abort && !abort_hit;
+      if (push_accept) begin
+        aborted_q[wr_ptr_q[StoreW-1:0]] <= 1'b0;
+      end
+      if (abort_hit) begin
+        aborted_q[target[StoreW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
@@ -401,11 +436,15 @@ module fv_lnt_seq_rpt
   logic                   do_close;
   logic   [     TagW-1:0] data_tag;
   logic   [     TagW-1:0] open_tag;
+  logic                   data_aborted;
+  logic                   open_aborted;
 
   assign result_free = !result_valid_q || result_ready;
   assign waiting = data_ptr_q != wr_ptr_q;
   assign data_tag = entry_cfg[data_ptr_q[QueueIdxW-1:0]].tag;
   assign open_tag = entry_cfg[open_index_q].tag;
+  assign data_aborted = ingress_aborted_i && aborted_q[data_ptr_q[StoreW-1:0]];
+  assign open_aborted = ingress_aborted_i && aborted_q[open_index_q[StoreW-1:0]];
   assign do_resolve = ingress_op_i == OpResolve && !open_q && waiting && result_free;
   assign do_claim    = ingress_op_i == OpClaim && !open_q && waiting
       && owner_q[ingress_half_i] == OwnerFree;
@@ -428,7 +467,7 @@ module fv_lnt_seq_rpt
         result_valid_q  <= 1'b1;
         result_q        <= '0;
         result_q.tag    <= data_tag;
-        result_q.status <= ingress_aborted_i ? ST_ABORTED : ST_MISSING_DATA;
+        result_q.status <= data_aborted ? ST_ABORTED : ST_MISSING_DATA;
       end
       if (do_claim) begin
         data_ptr_q   <= data_ptr_q + PtrW'(1);
@@ -442,7 +481,7 @@ module fv_lnt_seq_rpt
         result_q <= '0;
         result_q.tag <= open_tag;
         result_q.half <= open_half_q;
-        result_q.status <= ingress_good_i ? ST_OK : (ingress_aborted_i ? ST_ABORTED : ST_TRUNCATED);
+        result_q.status <= ingress_good_i ? ST_OK : (open_aborted ? ST_ABORTED : ST_TRUNCATED);
       end
     end
   end
@@ -507,8 +546,11 @@ module fv_lnt_seq_rpt
   end
 
   // Every enable follows its request by one cycle, as in the power unit. The
-  // requests of the units outside the harness are free.
+  // requests of the units outside the harness are free, except that the
+  // detector requests its clock while it holds a job, as its busy output
+  // does at the top level.
   domain_mask_t request;
+  logic         det_busy_q;
 
   always_comb begin
     request            = wake | other_req_i;
@@ -517,6 +559,7 @@ module fv_lnt_seq_rpt
     request[DOM_WHITE] = request[DOM_WHITE] || unit_busy[2] || unit_busy[3];
     request[DOM_CORR]  = request[DOM_CORR] || unit_busy[4];
     request[DOM_DESC]  = request[DOM_DESC] || unit_busy[4];
+    request[DOM_DET]   = request[DOM_DET] || det_busy_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -532,36 +575,60 @@ module fv_lnt_seq_rpt
   // --------------------------------------------------------------------------
 
   // Jobs are kept in arrival order. The head job is reported as a header with
-  // the tag and sequence number of the job and any status and record count,
-  // followed by that many detection records. The header may change while it
-  // waits, as it does when a flush turns it into an aborted report.
-  logic [    TagW-1:0] det_tag_q  [DetSlots];
-  logic [    SeqW-1:0] det_seq_q  [DetSlots];
-  logic [DetSlotW-1:0] det_head_q;
-  logic [DetSlotW-1:0] det_tail_q;
-  logic [  DetSlotW:0] det_jobs_q;
-  logic                det_body_q;
-  logic [         6:0] det_left_q;
-  logic [         6:0] det_count;
-  logic                job_accept;
-  logic                rec_accept;
-  logic                det_pop;
-  logic [ RecordW-1:0] header;
+  // the tag, sequence number and status of the job, followed by any number
+  // of detection records if the status is OK. A flush marks the oldest job
+  // whose header has not been taken, counting a header taken in the same
+  // cycle, if its tag is the flush tag. With no such job the flush waits for
+  // the next job and marks it if the tags are equal. A marked job is
+  // reported as aborted, and its header may change while it waits. Jobs and
+  // records move only while the detector clock runs.
+  logic        [    TagW-1:0] det_tag_q     [DetSlots];
+  logic        [    SeqW-1:0] det_seq_q     [DetSlots];
+  occ_status_e                det_status_q  [DetSlots];
+  logic        [DetSlots-1:0] det_flushed_q;
+  logic        [DetSlotW-1:0] det_head_q;
+  logic        [DetSlotW-1:0] det_tail_q;
+  logic        [  DetSlotW:0] det_jobs_q;
+  logic                       det_body_q;
+  logic        [         6:0] det_left_q;
+  logic                       wait_flush_q;
+  logic        [    TagW-1:0] wait_tag_q;
+  occ_status_e                head_status;
+  logic        [         6:0] det_count;
+  logic                       job_accept;
+  logic                       rec_accept;
+  logic                       det_pop;
+  logic                       started_now;
+  logic                       flush_target;
+  logic        [DetSlotW-1:0] flush_slot;
+  logic                       flush_now;
+  logic                       flush_waits;
+  logic                       push_flushed;
+  logic        [ RecordW-1:0] header;
 
-  assign job_ready  = det_take_i && domain_en_q[DOM_DET] && det_jobs_q != (DetSlotW + 1)'(DetSlots);
+  assign job_ready = det_take_i && domain_en_q[DOM_DET] && det_jobs_q != (DetSlotW + 1)'(DetSlots);
   assign job_accept = job_valid && job_ready;
-  assign det_count  = (32'(det_count_i) < ReportLimit) ? det_count_i : '0;
+  assign head_status = det_flushed_q[det_head_q] ? ST_ABORTED : det_status_q[det_head_q];
+  assign det_count = (head_status == ST_OK && 32'(det_count_i) < ReportLimit) ? det_count_i : '0;
+
+  assign started_now = det_body_q || header_accept;
+  assign flush_target = det_jobs_q > (DetSlotW + 1)'(started_now);
+  assign flush_slot = det_head_q + DetSlotW'(started_now);
+  assign flush_now = det_flush && flush_target && det_tag_q[flush_slot] == det_flush_tag;
+  assign flush_waits = det_flush && !flush_target;
+  assign push_flushed = (wait_flush_q && job.cfg.tag == wait_tag_q)
+      || (flush_waits && job.cfg.tag == det_flush_tag);
 
   always_comb begin
     header        = '0;
     header[3:0]   = REC_HEADER;
-    header[7:4]   = det_status_i;
+    header[7:4]   = head_status;
     header[15:8]  = det_tag_q[det_head_q];
     header[31:16] = det_seq_q[det_head_q];
     header[38:32] = det_count;
   end
 
-  assign rec_valid = det_offer_i && det_jobs_q != '0;
+  assign rec_valid = det_offer_i && det_jobs_q != '0 && domain_en_q[DOM_DET];
   assign rec.data = det_body_q ? RecordW'(REC_DETECTION) : header;
   assign rec.last = det_body_q ? det_left_q == 7'd1 : det_count == '0;
   assign rec_accept = rec_valid && rec_ready;
@@ -570,14 +637,21 @@ module fv_lnt_seq_rpt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      det_head_q <= '0;
-      det_tail_q <= '0;
-      det_jobs_q <= '0;
-      det_body_q <= 1'b0;
-      det_left_q <= '0;
+      det_head_q    <= '0;
+      det_tail_q    <= '0;
+      det_jobs_q    <= '0;
+      det_body_q    <= 1'b0;
+      det_left_q    <= '0;
+      det_flushed_q <= '0;
+      wait_flush_q  <= 1'b0;
+      wait_tag_q    <= '0;
     end else begin
       if (job_accept) begin
         det_tail_q <= det_tail_q + DetSlotW'(1);
+        det_flushed_q[det_tail_q] <= push_flushed;
+      end
+      if (flush_now) begin
+        det_flushed_q[flush_slot] <= 1'b1;
       end
       if (det_pop) begin
         det_head_q <= det_head_q + DetSlotW'(1);
@@ -590,13 +664,28 @@ module fv_lnt_seq_rpt
         det_body_q <= !rec.last;
         det_left_q <= det_left_q - 7'd1;
       end
+      if (job_accept) begin
+        wait_flush_q <= 1'b0;
+      end else if (flush_waits) begin
+        wait_flush_q <= 1'b1;
+        wait_tag_q   <= det_flush_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      det_busy_q <= 1'b0;
+    end else begin
+      det_busy_q <= det_jobs_q != '0 || (job_valid && domain_en_q[DOM_DET]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (job_accept) begin
-      det_tag_q[det_tail_q] <= job.cfg.tag;
-      det_seq_q[det_tail_q] <= job.cfg.seq;
+      det_tag_q[det_tail_q]    <= job.cfg.tag;
+      det_seq_q[det_tail_q]    <= job.cfg.seq;
+      det_status_q[det_tail_q] <= job.status;
     end
   end
 
@@ -668,26 +757,40 @@ module fv_lnt_seq_rpt
 `endif
 
   logic header_in_order;
+  logic header_status;
+  logic abort_answered;
   logic commit_queued;
   logic commit_written;
 
   assign header_in_order = !(header_beat && header_checked) || (count != '0
       && wdata[3:0] == REC_HEADER && wdata[15:8] == head_tag
       && wdata[16+:PtrW] == head_seq);
+  assign header_status = !(header_beat && header_checked)
+      || (wdata[7:4] == ST_ABORTED) == aborted_q[rd_ptr_q[StoreW-1:0]];
+  assign abort_answered = abort_miss == miss_q;
   assign commit_queued = !report_done || count != '0;
   assign commit_written = !report_done || !header_next_q;
 
+  // Checks selects the proof: 1 report order, 2 abort outcome
   always @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
-      assert (header_in_order);
-      assert (commit_queued);
-      assert (commit_written);
+      if (Checks[0]) begin
+        assert (header_in_order);
+        assert (commit_queued);
+        assert (commit_written);
+      end
+      if (Checks[1]) begin
+        assert (header_status);
+        assert (abort_answered);
+      end
     end
   end
 
   `LNT_ASSERT_INIT(RingSized_A, RingSize >= MinRingRecords && RingBase % 16 == 0)
   `LNT_ASSERT_INIT(RingFits_A, 64'(RingBase) + 64'(16 * RingSize) <= 64'(1) << AxiAddrW)
   `LNT_ASSERT(HeaderInOrder_A, header_in_order)
+  `LNT_ASSERT(HeaderStatus_A, header_status)
+  `LNT_ASSERT(AbortAnswered_A, abort_answered)
   `LNT_ASSERT(CommitQueued_A, commit_queued)
   `LNT_ASSERT(CommitWritten_A, commit_written)
 

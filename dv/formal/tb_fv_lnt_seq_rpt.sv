@@ -41,7 +41,6 @@ module tb_fv_lnt_seq_rpt
   logic                       det_take       [Harnesses];
   logic                       det_offer      [Harnesses];
   logic           [      6:0] det_count      [Harnesses];
-  occ_status_e                det_status     [Harnesses];
   logic                       ring_enable    [Harnesses];
   logic                       resume         [Harnesses];
   logic                       awready        [Harnesses];
@@ -86,7 +85,6 @@ module tb_fv_lnt_seq_rpt
       .det_take_i       (det_take[0]),
       .det_offer_i      (det_offer[0]),
       .det_count_i      (det_count[0]),
-      .det_status_i     (det_status[0]),
       .ring_enable_i    (ring_enable[0]),
       .resume_i         (resume[0]),
       .awready_i        (awready[0]),
@@ -121,7 +119,6 @@ module tb_fv_lnt_seq_rpt
       .det_take_i       (det_take[1]),
       .det_offer_i      (det_offer[1]),
       .det_count_i      (det_count[1]),
-      .det_status_i     (det_status[1]),
       .ring_enable_i    (ring_enable[1]),
       .resume_i         (resume[1]),
       .awready_i        (awready[1]),
@@ -163,7 +160,6 @@ module tb_fv_lnt_seq_rpt
     det_take[h]        = chance(60);
     det_offer[h]       = chance(60);
     det_count[h]       = chance(50) ? 7'd0 : 7'($urandom_range(MaxReportRecords));
-    det_status[h]      = occ_status_e'($urandom_range(9));
     ring_enable[h]     = chance(95);
     resume[h]          = chance(5);
     awready[h]         = chance(70);
@@ -176,7 +172,11 @@ module tb_fv_lnt_seq_rpt
     int unsigned commits[Harnesses];
     int unsigned kills  [Harnesses];
     int unsigned hits   [Harnesses];
+    logic [QueueDepth-1:0] full_aborted;
+    logic [1:0] small_aborted;
     int unsigned halts  [Harnesses];
+    full_aborted  = '0;
+    small_aborted = '0;
     for (int h = 0; h < Harnesses; h++) begin
       commits[h] = 0;
       kills[h]   = 0;
@@ -194,8 +194,10 @@ module tb_fv_lnt_seq_rpt
       commits[1] += int'(u_small.report_done);
       kills[0] += $countones(u_full.u_seq.kill);
       kills[1] += $countones(u_small.u_seq.kill);
-      hits[0] += int'(u_full.u_seq.abort_hit);
-      hits[1] += int'(u_small.u_seq.abort_hit);
+      hits[0] += $countones(u_full.aborted_q & ~full_aborted);
+      hits[1] += $countones(u_small.aborted_q & ~small_aborted);
+      full_aborted  = u_full.aborted_q;
+      small_aborted = u_small.aborted_q;
       halts[0] += int'(u_full.bus_error);
       halts[1] += int'(u_small.bus_error);
       drive(0, u_full.entry_cfg[QueueIdxW'(u_full.u_seq.start_ptr_q)+QueueIdxW'($urandom_range(1

@@ -1,0 +1,27 @@
+# ============================================================================
+# seq_rpt_abort_d2.sby : lnt_seq to lnt_rpt abort outcome, queue depth 2
+# ============================================================================
+
+[options]
+mode bmc
+depth 24
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFV_RAM_TRACKED lnt_prach_pkg.sv lnt_fifo.sv lnt_seq_xf_pad.sv lnt_seq.sv fv_ram_tracked.sv lnt_rpt_wdata.sv lnt_rpt.sv fv_lnt_seq_rpt.sv --top fv_lnt_seq_rpt -G Checks=2
+prep -top fv_lnt_seq_rpt
+setundef -undriven -anyseq
+
+[files]
+rtl/lnt_assert.svh
+rtl/lnt_prach_pkg.sv
+rtl/lnt_fifo.sv
+rtl/lnt_seq_xf_pad.sv
+rtl/lnt_seq.sv
+rtl/lnt_rpt_wdata.sv
+rtl/lnt_rpt.sv
+dv/formal/fv_ram_tracked.sv
+dv/formal/fv_lnt_seq_rpt.sv
