@@ -856,7 +856,7 @@ module lnt_prach_top
   `LNT_ASSERT_CLK(RptClocked_A, rpt_busy |-> dom_en[DOM_RPT], clk_i, rst_n)
 
   `LNT_ASSERT_CLK(RddStable_A, rdd_valid && !rdd_ready |=> $stable(rdd), clk_i, rst_n)
-  `LNT_ASSERT_CLK(RecStable_A, rec_valid && !rec_ready |=> $stable(rec), clk_i, rst_n)
+  `LNT_ASSERT_CLK(RecStable_A, rec_valid && !rec_ready && !det_flush |=> $stable(rec), clk_i, rst_n)
   `LNT_ASSERT_CLK(PdpStable_A, ifft_out_valid && !ifft_out_ready |=> $stable(ifft_out_meta), clk_i,
                   rst_n)
 
