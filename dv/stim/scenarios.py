@@ -995,6 +995,8 @@ def corrupt(sc, kind, beats, row_beats):
 
 def scenario_mixed(sc, case):
     """Good and malformed occasions back to back, reports checked in order."""
+    if "episodes" in case:
+        return scenario_control(sc, case)
     sc.setup(ring_size=1024)
     tags = Tags(0x80)
     rng = sc.rng
@@ -1261,3 +1263,529 @@ def detection_truth(kind, desc, sig):
            for u in sig.ues if u.root_entry * desc.shifts + u.shift < desc.preambles]
     intfs = [dict(inr_db=i.inr_db, comb=i.comb) for i in sig.interferers]
     return dict(kind=kind, streams=desc.streams, ues=ues, interferers=intfs)
+
+
+# ----------------------------------------------------------------------------
+# Control soak
+# ----------------------------------------------------------------------------
+
+CONTROL_EPISODES = ("traffic", "abort_waiting", "abort_open", "abort_race", "blocked",
+                    "bus_error_partial", "queue_full", "ring_geometry", "reset_open")
+CONTROL_FAULTS = ("row_length", "tlast_inside", "range", "duplicate", "missing", "overrun",
+                  "truncated", "lost_tlast", "timeout", "stray", "swap")
+STRAY_TAG = 0
+PAGE = 0x1000
+CONTROL_MASK = (st.IRQ_REPORT | st.IRQ_OCC_ERROR | st.IRQ_DISCARD | st.IRQ_PUSH_REJECT
+                | st.IRQ_BUS_ERROR | st.IRQ_RING_CFG)
+
+
+class Control:
+    """Random episodes of pushes, refusals, aborts, faults, bus errors and resets.
+
+    Every episode starts and ends with the block drained, so that the model
+    knows which reports are committed whenever an abort or a push check
+    depends on it. An abort that can race the start of its target's report is
+    given the processed report as the alternative.
+    """
+
+    def __init__(self, sc, case):
+        self.sc = sc
+        self.rng = sc.rng
+        self.case = case
+        self.tags = Tags(1)
+        self.mark = 0
+        self.irq = 0
+        self.irq_unsure = 0
+        self.lra839 = case.get("lra839", 0.05)
+
+    # shapes and pushes
+
+    def shape(self, big=False, length=None):
+        rng = self.rng
+        n = self.sc.num_streams
+        if big:
+            spec = dict(streams="full", symbols=int(rng.choice([4, 8, 12])),
+                        roots=[int(u) for u in rng.integers(1, 139, int(rng.integers(2, 6)))],
+                        ncs=17, shifts=8)
+        elif rng.random() < self.lra839:
+            spec = dict(lra=1, kbar=int(rng.integers(0, 26)), streams=1,
+                        symbols=int(rng.choice([1, 2])), roots=[int(rng.integers(1, 839))],
+                        ncs=64, shifts=13)
+        else:
+            spec = dict(streams=int(rng.choice([s for s in (1, 2, 4) if s <= n])),
+                        symbols=int(rng.choice([1, 2, 4])), kbar=int(rng.integers(0, 6)),
+                        roots=[int(u) for u in rng.integers(1, 139, int(rng.integers(1, 3)))],
+                        ncs=int(rng.choice([13, 17, 23])))
+            spec["shifts"] = 139 // spec["ncs"] if rng.random() < 0.5 else 4
+        if length is not None:
+            # every zone detected, so the report has exactly length records
+            spec.update(threshold=0, window=0)
+            spec["preambles"] = length - 1
+            while len(spec["roots"]) * spec["shifts"] < length - 1:
+                spec["roots"].append(int(rng.integers(1, 139 if spec.get("lra", 0) == 0 else 839)))
+        elif rng.random() < 0.3:
+            spec.update(threshold=0, window=int(rng.integers(0, 3)))
+        return spec
+
+    def push(self, spec=None, name="control", tag=None, **kw):
+        sc = self.sc
+        spec = dict(spec or self.shape(), **kw)
+        desc = build_desc(sc, spec, self.tags.next() if tag is None else tag)
+        occ = sc.push(name, desc, random_signal(self.rng, desc, float(self.rng.uniform(0, 20))),
+                      expect_reason=0)
+        return occ
+
+    def refuse(self, reason=None, tag=None):
+        """A push refused for one reason, the model deciding the expected result."""
+        sc = self.sc
+        n = sc.num_streams
+        choices = [3, 4, 5, 6, 7, 8, 9, 10]
+        reason = reason or int(self.rng.choice(choices))
+        base = dict(streams=1, symbols=1, roots=[int(self.rng.integers(1, 139))], ncs=17, shifts=8)
+        bad = {3: dict(kbar=6), 4: dict(streams=2 * n), 5: dict(symbols=4, ncoh=3, groups=1),
+               6: dict(lra=1, kbar=0, symbols=4, ncs=26, shifts=8, roots=[11], streams="full"),
+               7: dict(roots=[11, 139]), 8: dict(ncs=20, shifts=7), 9: dict(preambles=9),
+               10: dict(load=16000, retry_load=385)}.get(reason, {})
+        if reason == 6 and n == 4:
+            bad = dict(lra=1, kbar=0, symbols=8, ncs=26, shifts=8, roots=[11], streams="full")
+        spec = dict(base, **bad)
+        desc = build_desc(sc, spec, self.tags.next() if tag is None else tag)
+        if reason == 2:
+            sc.write(st.REG_CTRL, 2 | 0)
+            sc.block.enable = 0
+        occ = sc.push(f"refused_{lm.REJECT_NAMES[reason]}", desc)
+        got = occ.entry is None
+        if reason == 2:
+            sc.write(st.REG_CTRL, 1 | (sc.ring.enable << 1))
+            sc.block.enable = 1
+        if got:
+            self.irq |= st.IRQ_PUSH_REJECT
+        return occ
+
+    # synchronisation
+
+    def drain(self, check=True):
+        sc = self.sc
+        sc.wait_reports(len(sc.block.entries))
+        if not check:
+            return
+        sc.poll(st.REG_STATUS, st.STATUS_IDLE, st.STATUS_IDLE)
+        sc.read(st.REG_DISCARDS, sc.block.discards)
+        recent = sc.block.entries[self.reported_before:]
+        if recent:
+            self.irq |= st.IRQ_REPORT
+        if any(e.result.status != lm.STATUS_OK for e in recent):
+            self.irq |= st.IRQ_OCC_ERROR
+        if sc.block.discards != self.discards_before:
+            self.irq |= st.IRQ_DISCARD
+        mask = CONTROL_MASK & ~self.irq_unsure
+        sc.read(st.REG_IRQ_STATUS, self.irq & mask, mask)
+        sc.write(st.REG_IRQ_STATUS, 0xFF)
+        self.irq = 0
+        self.irq_unsure = 0
+        self.clear_counts()
+
+    def clear_counts(self):
+        """Forget the reports of the episode for the interrupt bits of the next one."""
+        self.reported_before = len(self.sc.block.entries)
+        self.discards_before = self.sc.block.discards
+
+    def next_mark(self):
+        self.mark += 1
+        return self.mark
+
+    # faults
+
+    def send(self, occ, fault="good"):
+        """Send an occasion's packet, malformed by fault; return False when it stays open."""
+        sc = self.sc
+        desc = occ.desc
+        beats = sc.beats_of(occ, str(self.rng.choice(["natural", "random"])))
+        gap = int(self.rng.choice([0, 0, 3, 12]))
+        if fault == "good":
+            sc.send(beats, gap_max=gap)
+        elif fault == "stray":
+            stray = lm.Descriptor(**{**desc.__dict__, "tag": STRAY_TAG})
+            sc.send(sc.beats_of(st.Occasion("stray", stray, occ.rows), "natural"), gap_max=gap)
+            sc.send(beats, gap_max=gap)
+        elif fault == "timeout":
+            cut = int(self.rng.integers(1, len(beats)))
+            sc.send(beats[:cut], gap_max=0)
+            sc.source_gap(2 * desc.timeout + 50)
+            sc.send(beats[cut:], gap_max=0)
+        elif fault == "lost_tlast":
+            beats[-1][2] = 0
+            sc.send(beats, gap_max=gap)
+            return False
+        elif fault == "truncated":
+            sc.send(corrupt(sc, "truncated", beats, desc.row_beats), gap_max=gap)
+            return False
+        else:
+            sc.send(corrupt(sc, fault, beats, desc.row_beats), gap_max=gap)
+        return True
+
+    # episodes
+
+    def traffic(self):
+        """Good and malformed occasions with refused pushes in between."""
+        sc = self.sc
+        rng = self.rng
+        count = int(rng.integers(2, 9))
+        open_packet = False
+        pending_swap = None
+        for i in range(count):
+            if len(sc.block.entries) - self.reported_before >= 12 and not open_packet:
+                sc.wait_reports(len(sc.block.entries) - 10)
+            if rng.random() < 0.15:
+                self.refuse(int(rng.choice([2, 3, 4, 5, 6, 7, 8, 9, 10])))
+            fault = "good" if rng.random() < 0.5 else str(rng.choice(CONTROL_FAULTS))
+            if open_packet and fault in ("stray", "swap"):
+                fault = "good"
+            if i == count - 1 and fault in ("truncated", "lost_tlast", "swap"):
+                fault = "good"
+            timeout = 0 if fault in ("truncated", "lost_tlast") else \
+                int(rng.choice([0, 300, 4096])) if fault != "timeout" else int(rng.integers(64, 600))
+            occ = self.push(timeout=timeout)
+            if rng.random() < 0.1 and not open_packet:
+                # refused for a TAG still waiting for its packet
+                self.refuse(11, tag=occ.desc.tag)
+            if fault == "swap":
+                second = self.push(timeout=timeout)
+                self.send(second)
+                pending_swap = occ
+                occ = second
+            else:
+                open_packet = not self.send(occ, fault)
+            if pending_swap is not None and not open_packet and rng.random() < 0.5:
+                # the packet of the skipped descriptor arrives late and is discarded
+                self.send(pending_swap)
+                pending_swap = None
+
+    def abort_waiting(self):
+        """Abort of the oldest descriptor before any beat, its packet sent afterwards or not."""
+        sc = self.sc
+        target = self.push()
+        nxt = self.push()
+        sc.wait_reports(len(sc.block.entries) - 2)
+        if self.rng.random() < 0.3:
+            sc.abort(nxt.desc.tag, expect_hit=False)
+            self.irq |= st.IRQ_ABORT_MISS
+        sc.abort(target.desc.tag)
+        if self.rng.random() < 0.5:
+            self.send(target)
+        self.send(nxt, str(self.rng.choice(["good", "good", "missing", "duplicate"])))
+
+    def abort_open(self):
+        """Abort with the target's packet open at the ingress."""
+        sc = self.sc
+        target = self.push(timeout=0)
+        nxt = self.push()
+        beats = sc.beats_of(target, "natural")
+        cut = int(self.rng.integers(1, len(beats)))
+        sc.send(beats[:cut], gap_max=3)
+        key = hold_source(sc, self.next_mark())
+        sc.wait_source(self.mark)
+        sc.wait(int(self.rng.integers(0, 100)))
+        sc.abort(target.desc.tag)
+        sc.host.append(f"SIGNAL {key}")
+        if self.rng.random() < 0.7:
+            sc.send(beats[cut:], gap_max=3)
+        self.send(nxt)
+
+    def abort_race(self):
+        """Abort at a random time after the target's last beat, either outcome taken."""
+        sc = self.sc
+        rng = self.rng
+        spec = self.shape(big=rng.random() < 0.3)
+        target = self.push(spec)
+        nxt = self.push()
+        fault = "good" if rng.random() < 0.8 else str(rng.choice(["missing", "overrun", "range"]))
+        self.send(target, fault)
+        sc.source_mark(self.next_mark())
+        self.send(nxt)
+        sc.wait_source(self.mark)
+        span = phase_cycles(sc, target.desc) + 1500
+        sc.wait(int(rng.integers(0, span)))
+        sc.abort_either(target, target.desc.tag)
+        self.irq_unsure |= st.IRQ_ABORT_MISS | st.IRQ_OCC_ERROR
+
+    def fill(self, room):
+        """Committed reports that leave room records free, the consumer stalled."""
+        sc = self.sc
+        while room > 0:
+            length = min(65, room)
+            if room - length == 1:
+                length -= 1
+            occ = self.push(self.shape(length=length))
+            self.send(occ)
+            assert report_length(occ) == length
+            room -= length
+        sc.wait_reports(len(sc.block.entries))
+
+    def blocked(self):
+        """Occasions behind a report held by a full ring or a halted writer."""
+        sc = self.sc
+        rng = self.rng
+        halt = rng.random() < 0.5
+        size = sc.ring_size
+        sc.host.append("STALL 1")
+        if halt:
+            resp = int(rng.choice([2, 3]))
+            sc.host.append(f"MEMERR 2 {sc.ring_base:x} {16 * size:x} {resp}")
+            held = self.push()
+            self.send(held)
+        else:
+            free = int(rng.integers(0, 66))
+            if size - 1 - free == 1:
+                free -= 1
+            self.fill(size - 1 - free)
+            held = self.push(self.shape(length=min(65, free + 1 + int(rng.integers(0, 10)))))
+            self.send(held)
+        index = sc.block.entries.index(held.entry)
+        behind = []
+        for _ in range(int(rng.integers(1, 4))):
+            occ = self.push()
+            fault = "good" if rng.random() < 0.7 else str(rng.choice(["missing", "range", "swap"]))
+            if fault == "swap":
+                fault = "good"
+                skipped = occ
+                occ = self.push()
+                behind.append(skipped)
+            self.send(occ, fault)
+            behind.append(occ)
+        sc.source_mark(self.next_mark())
+        if halt:
+            sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+            sc.ring.halt()
+            self.irq |= st.IRQ_BUS_ERROR
+        else:
+            sc.poll(st.REG_STATUS, st.STATUS_RING_FULL, st.STATUS_RING_FULL)
+            sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_FULL, st.IRQ_RING_FULL)
+        sc.wait_reports(index)
+        sc.block.mark_started(index + 1)
+        sc.wait_source(self.mark)
+        sc.wait(int(rng.integers(0, 3000)))
+        action = rng.random()
+        if action < 0.5:
+            # A finished report may already have left the detector for the
+            # writer, so the abort may miss
+            sc.abort_either(behind[0], behind[0].desc.tag)
+            self.irq_unsure |= st.IRQ_ABORT_MISS | st.IRQ_OCC_ERROR
+        elif action < 0.7:
+            sc.abort(held.desc.tag, expect_hit=False)
+            self.irq |= st.IRQ_ABORT_MISS
+        if rng.random() < self.case.get("reset", 0.3):
+            self.reset(index)
+            return
+        if halt:
+            sc.host.append("MEMERR 2 0 0 0")
+            produced = ring_prod_expected(sc)
+            if produced is not None:
+                sc.read(st.REG_RING_PROD, produced % size)
+            if rng.random() < 0.5:
+                self.relocate_halted()
+            else:
+                sc.write(st.REG_CMD, 4)
+                sc.ring.resume()
+        sc.host.append("STALL 0")
+        self.irq_unsure |= st.IRQ_RING_FULL
+
+    def relocate_halted(self):
+        sc = self.sc
+        base, size = self.geometry()
+        sc.host.append(f"RING {base:010x} {size}")
+        sc.write_ring(st.REG_RING_BASE_LO, base & 0xFFFFFFFF)
+        sc.write_ring(st.REG_RING_BASE_HI, base >> 32)
+        sc.write_ring(st.REG_RING_SIZE, size)
+        sc.write(st.REG_RING_CONS, 0)
+        sc.write(st.REG_CMD, 4)
+        resumed, _ = sc.ring.resume()
+        assert resumed
+        sc.ring_base, sc.ring_size = base, size
+        sc.ring_origin = len(sc.block.entries) - sum(1 for e in sc.block.entries if not e.reported)
+        sc.host.append("RINGGO")
+
+    def geometry(self):
+        rng = self.rng
+        size = int(rng.choice([66, 67, 80, 100, 130, 200, 257, 512]))
+        where = rng.random()
+        if where < 0.2:
+            base = (1 << 40) - 16 * size
+        elif where < 0.6:
+            base = 0x8000_0000 + PAGE * int(rng.integers(1, 16)) - 16 * int(rng.integers(1, size))
+        else:
+            base = 0x8000_0000 + PAGE * int(rng.integers(16, 64)) + 16 * int(rng.integers(0, 256))
+        return base, size
+
+    def bus_error_partial(self):
+        """Error region from a 4 KB boundary inside the ring, crossed by a later report."""
+        sc = self.sc
+        rng = self.rng
+        self.ring_geometry(straddle=True)
+        boundary = (sc.ring_base // PAGE + 1) * PAGE
+        first = (boundary - sc.ring_base) // 16
+        resp = int(rng.choice([2, 3]))
+        sc.host.append(f"MEMERR 3 {boundary:x} {PAGE:x} {resp}")
+        prod = 0
+        hit = None
+        for _ in range(int(rng.integers(1, 6))):
+            occ = self.push(self.shape(length=int(rng.integers(1, 66))))
+            self.send(occ)
+            length = report_length(occ)
+            slots = {(prod + i) % sc.ring_size for i in range(length)}
+            if any(first <= s < first + PAGE // 16 for s in slots):
+                hit = occ
+                break
+            prod = (prod + length) % sc.ring_size
+        if hit is None:
+            sc.host.append("MEMERR 3 0 0 0")
+            return
+        index = sc.block.entries.index(hit.entry)
+        nxt = self.push()
+        self.send(nxt)
+        sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+        sc.ring.halt()
+        self.irq |= st.IRQ_BUS_ERROR
+        sc.wait_reports(index)
+        sc.read(st.REG_RING_PROD, prod)
+        sc.block.mark_started(index + 1)
+        if rng.random() < 0.5:
+            sc.abort_either(nxt, nxt.desc.tag)
+            self.irq_unsure |= st.IRQ_ABORT_MISS | st.IRQ_OCC_ERROR
+        sc.host.append("MEMERR 3 0 0 0")
+        if rng.random() < 0.3:
+            sc.write(st.REG_CMD, 4)
+            sc.ring.resume()
+        else:
+            self.relocate_halted()
+
+    def queue_full(self):
+        """Sixteen descriptors waiting, refusals at the boundary, then the packets."""
+        sc = self.sc
+        rng = self.rng
+        occs = [self.push(dict(streams=1, symbols=1, roots=[int(rng.integers(1, 139))], ncs=17,
+                               shifts=8)) for _ in range(16)]
+        sc.read(st.REG_STATUS, (16 << 4) | (1 << 3), 0x1F9)
+        for reason in rng.choice([2, 3, 7, 11], 2):
+            tag = occs[3].desc.tag if reason == 11 else None
+            occ = self.refuse(int(reason), tag=tag)
+            assert occ.entry is None
+        if rng.random() < 0.5:
+            sc.abort(occs[0].desc.tag)
+            sc.wait_reports(len(sc.block.entries) - 15)
+            again = self.push(dict(streams=1, symbols=1, roots=[5], ncs=17, shifts=8),
+                              tag=occs[0].desc.tag)
+            occs = occs[1:] + [again]
+            sc.read(st.REG_STATUS, (16 << 4) | (1 << 3), 0x1F8)
+        # the source waits until the refusals are done, because the error
+        # reports of skipped descriptors would free entries
+        sc.sync()
+        start = int(rng.integers(0, 4))
+        for occ in occs[start:]:
+            self.send(occ)
+
+    def ring_geometry(self, straddle=False):
+        """New ring base and size with the writer idle, refused settings on the way."""
+        sc = self.sc
+        rng = self.rng
+        self.drain()
+        sc.host.append("PAUSE")
+        sc.write_ring(st.REG_CTRL, 1)
+        if rng.random() < 0.3:
+            sc.write_ring(st.REG_RING_SIZE, int(rng.integers(0, 66)))
+            self.irq |= st.IRQ_RING_CFG
+        base, size = self.geometry()
+        if straddle:
+            size = max(size, 130)
+            base = 0x8000_0000 + PAGE * int(rng.integers(1, 16)) - 16 * int(rng.integers(1, 64))
+        if rng.random() < 0.2:
+            top = (1 << 40) - 16 * 66 + 16
+            sc.write_ring(st.REG_RING_BASE_LO, top & 0xFFFFFFFF)
+            sc.write_ring(st.REG_RING_BASE_HI, top >> 32)
+            sc.write_ring(st.REG_RING_SIZE, 66)
+            sc.write_ring(st.REG_CTRL, 3)
+            assert not sc.ring.enable
+            self.irq |= st.IRQ_RING_CFG
+        sc.host.append(f"RING {base:010x} {size}")
+        sc.write_ring(st.REG_RING_BASE_LO, base & 0xFFFFFFFF)
+        sc.write_ring(st.REG_RING_BASE_HI, base >> 32)
+        sc.write_ring(st.REG_RING_SIZE, size)
+        sc.write(st.REG_RING_CONS, 0)
+        sc.write_ring(st.REG_CTRL, 3)
+        assert sc.ring.enable
+        sc.ring_base, sc.ring_size = base, size
+        sc.ring_origin = len(sc.block.entries)
+        if not self.case.get("prod_back_to_back", False):
+            sc.wait(1)
+        sc.read(st.REG_RING_PROD, 0)
+        sc.host.append("RINGGO")
+        sc.host.append(f"CONSDELAY {int(rng.choice([0, 0, 200, 3000]))}")
+        self.drain()
+
+    def reset(self, keep):
+        """Reset with the first keep reports of the section committed."""
+        sc = self.sc
+        rng = self.rng
+        cycles = int(rng.choice([1, 2, 3, 20]))
+        mode = int(rng.integers(0, 4))
+        sc.reset(keep, cycles)
+        sc.host[-1] = f"RESET {cycles} {mode}"
+        sc.host.append("STALL 0")
+        sc.host.append("CONSDELAY 0")
+        for region in range(4):
+            sc.host.append(f"MEMERR {region} 0 0 0")
+        base, size = self.geometry()
+        sc.setup(ring_base=base, ring_size=size, irq_enable=int(rng.integers(0, 256)))
+        sc.ring_origin = 0
+        self.irq = 0
+        self.irq_unsure = 0
+        sc.read(st.REG_IRQ_STATUS, 0, 0xFF)
+        self.clear_counts()
+
+    def reset_open(self):
+        """Reset with a packet held open and later descriptors waiting."""
+        sc = self.sc
+        rng = self.rng
+        target = self.push(timeout=0)
+        for _ in range(int(rng.integers(0, 4))):
+            self.push()
+        keep = sc.block.entries.index(target.entry)
+        beats = sc.beats_of(target, "natural")
+        sc.send(beats[:int(rng.integers(1, len(beats)))], gap_max=3)
+        hold_source(sc, self.next_mark())
+        sc.wait_source(self.mark)
+        sc.wait(int(rng.integers(0, 200)))
+        self.reset(keep)
+
+    def run(self):
+        sc = self.sc
+        rng = self.rng
+        base, size = self.geometry()
+        sc.setup(ring_base=base, ring_size=size, irq_enable=int(rng.integers(0, 256)))
+        sc.ring_origin = 0
+        self.clear_counts()
+        weights = self.case.get("weights", {})
+        kinds = list(CONTROL_EPISODES)
+        p = np.array([float(weights.get(k, 1.0)) for k in kinds])
+        for _ in range(self.case["episodes"]):
+            kind = str(rng.choice(kinds, p=p / p.sum()))
+            sc.comment(f"episode {kind}")
+            getattr(self, kind)()
+            self.drain()
+        return 0
+
+
+def ring_prod_expected(sc):
+    """Producer index from the committed report lengths since the ring was last reset."""
+    total = 0
+    for entry, records in sc.block.reports()[sc.ring_origin:]:
+        alternative = sc.alternatives.get(id(entry))
+        if alternative is not None and len(alternative) != len(records):
+            return None
+        if entry.reported:
+            total += len(records)
+    return total
+
+
+def scenario_control(sc, case):
+    return Control(sc, case).run()

@@ -152,11 +152,19 @@ module tb_lnt_prach #(
   else $fatal(1, "a port is active in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
-                   m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen))
+                   m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ))
   else $fatal(1, "AW changed before its handshake");
 
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
-                   m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wlast))
+                   m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ))
   else $fatal(1, "W changed before its handshake");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -183,19 +191,52 @@ module tb_lnt_prach #(
   initial trace_beats = $test$plusargs("trace_beats");
   always @(posedge clk) begin
     if (trace_beats && rst_n && s_axis_tvalid && $sampled(s_axis_tready))
-      $display("beat %0d stream %0d symbol %0d tag %0d exp %0d last %0d", cycle,
-               s_axis_tuser[3:0], s_axis_tuser[7:4], s_axis_tuser[15:8], s_axis_tuser[19:16],
-               s_axis_tlast);
+      $display(
+          "beat %0d stream %0d symbol %0d tag %0d exp %0d last %0d",
+          cycle,
+          s_axis_tuser[3:0],
+          s_axis_tuser[7:4],
+          s_axis_tuser[15:8],
+          s_axis_tuser[19:16],
+          s_axis_tlast
+      );
   end
 
   bit trace_axi = 0;
   initial trace_axi = $test$plusargs("trace_axi");
   always @(posedge clk) begin
-    if (trace_axi && rst_n && ($sampled(m_axi_awvalid) || $sampled(m_axi_wvalid) ||
-                               $sampled(m_axi_bvalid)))
-      $display("port %0d aw %b%b w %b%b%b b %b%b", cycle, $sampled(m_axi_awvalid),
-               $sampled(m_axi_awready), $sampled(m_axi_wvalid), $sampled(m_axi_wready),
-               $sampled(m_axi_wlast), $sampled(m_axi_bvalid), $sampled(m_axi_bready));
+    if (trace_axi && rst_n && ($sampled(
+            m_axi_awvalid
+        ) || $sampled(
+            m_axi_wvalid
+        ) || $sampled(
+            m_axi_bvalid
+        )))
+      $display(
+          "port %0d aw %b%b w %b%b%b b %b%b",
+          cycle,
+          $sampled(
+              m_axi_awvalid
+          ),
+          $sampled(
+              m_axi_awready
+          ),
+          $sampled(
+              m_axi_wvalid
+          ),
+          $sampled(
+              m_axi_wready
+          ),
+          $sampled(
+              m_axi_wlast
+          ),
+          $sampled(
+              m_axi_bvalid
+          ),
+          $sampled(
+              m_axi_bready
+          )
+      );
   end
 
   // ==========================================================================
@@ -247,6 +288,9 @@ module tb_lnt_prach #(
   // percentage of transfers started right after the previous one
   int unsigned apb_back_to_back = 30;
 
+  // wait states allowed on the next transfer, two only for the one after reset
+  int unsigned apb_wait_limit = 0;
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -262,6 +306,7 @@ module tb_lnt_prach #(
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                               output logic [31:0] rdata, output bit error,
                               input logic [3:0] strobe = 4'hF);
+    int unsigned waits;
     if ($realtime != apb_free_at || $urandom_range(99, 0) >= apb_back_to_back) begin
       @(apb_cb);
       #(DriveSkew);
@@ -276,17 +321,27 @@ module tb_lnt_prach #(
     @(apb_cb);
     #(DriveSkew);
     penable = 1'b1;
+    waits   = 0;
     forever begin
       @(apb_cb);
       if (apb_cb.pready) break;
+      waits++;
+      if (waits > apb_wait_limit)
+        $fatal(1, "APB %s of %h: %0d wait states", write ? "write" : "read", addr, waits);
     end
+    apb_wait_limit = 0;
     rdata = apb_cb.prdata;
     error = apb_cb.pslverr;
 
     // the interrupt line follows IRQ_STATUS and IRQ_ENABLE
     if (!write && addr == 12'h014 && !error && apb_cb.irq != |(rdata[7:0] & irq_enable_shadow))
-      $fatal(1, "irq_o %0d with IRQ_STATUS %h and IRQ_ENABLE %h", apb_cb.irq, rdata[7:0],
-             irq_enable_shadow);
+      $fatal(
+          1,
+          "irq_o %0d with IRQ_STATUS %h and IRQ_ENABLE %h",
+          apb_cb.irq,
+          rdata[7:0],
+          irq_enable_shadow
+      );
     if (write && addr == 12'h018 && !error && strobe[0]) irq_enable_shadow = wdata[7:0];
 
     // accepted pushes, counted from the result read that follows every push
@@ -345,7 +400,9 @@ module tb_lnt_prach #(
     section = -1;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       report_t r;
       if ($sscanf(line, "%s", op) != 1) continue;
       if (op == "X") break;
@@ -354,7 +411,7 @@ module tb_lnt_prach #(
         section_start.push_back(expected.size());
         continue;
       end
-      r.section = section;
+      r.section   = section;
       r.alt_count = 0;
       if (op == "E") void'($sscanf(line, "E %d %d", r.count, r.packet));
       else if (op == "A") void'($sscanf(line, "A %d %d %d", r.count, r.alt_count, r.packet));
@@ -413,9 +470,11 @@ module tb_lnt_prach #(
 
     got[0] = memory.peek(ring_base + 16 * start);
     length = 1 + int'(got[0][38:32]);
-    if (got[0][3:0] != 4'd1) $fatal(1, "record at slot %0d is no header: %s", start, hex128(got[0]));
+    if (got[0][3:0] != 4'd1)
+      $fatal(1, "record at slot %0d is no header: %s", start, hex128(got[0]));
     if (length > MaxRecords) $fatal(1, "report of %0d records", length);
-    for (int i = 1; i < length; i++) got[i] = memory.peek(ring_base + 16 * ((start + i) % ring_size));
+    for (int i = 1; i < length; i++)
+      got[i] = memory.peek(ring_base + 16 * ((start + i) % ring_size));
 
     global_index = section_start[current_section] + section_seen;
     if (global_index >= section_start[current_section+1])
@@ -436,7 +495,7 @@ module tb_lnt_prach #(
       end
       if (exp.alt_count != 0) begin
         for (int i = 0; i < exp.alt_count; i++)
-          $display("  record %2d  alternative %s", i, hex128(exp.alt_records[i]));
+        $display("  record %2d  alternative %s", i, hex128(exp.alt_records[i]));
       end
       mismatches++;
       if (!keep_going) $fatal(1, "report %0d differs from the model", total_seen);
@@ -536,9 +595,14 @@ module tb_lnt_prach #(
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
-  task automatic do_reset(input int cycles);
+  // The first transfer after reset has its setup phase in the first cycle:
+  // mode 0 writes CTRL, 1 reads ID, 2 writes the read-only ID, 3 reads STATUS.
+  task automatic do_reset(input int cycles, input int mode = 0);
     logic [31:0] data;
     bit error;
+    bit first_write;
+    logic [11:0] first_addr;
+    logic [31:0] first_data;
     int unsigned apb_back_to_back_saved;
     poll_pause = 1;
     apb_lock.get(1);
@@ -562,9 +626,22 @@ module tb_lnt_prach #(
     apb_free_at = $realtime;
     apb_back_to_back_saved = apb_back_to_back;
     apb_back_to_back = 100;
-    apb_transfer(1'b1, 12'h008, 32'h1, data, error);
+    apb_wait_limit = 2;
+    case (mode)
+      1: {first_write, first_addr, first_data} = {1'b0, 12'h000, 32'h4C4E5450};
+      2: {first_write, first_addr, first_data} = {1'b1, 12'h000, 32'hFFFFFFFF};
+      3: {first_write, first_addr, first_data} = {1'b0, RegStatus, 32'h1};
+      default: {first_write, first_addr, first_data} = {1'b1, 12'h008, 32'h1};
+    endcase
+    apb_transfer(first_write, first_addr, first_write ? first_data : 32'h0, data, error);
     apb_back_to_back = apb_back_to_back_saved;
-    if (error) $fatal(1, "first write after reset failed");
+    if (error != (mode == 2)) $fatal(1, "first transfer after reset: PSLVERR %0d", error);
+    if (!first_write && data != first_data)
+      $fatal(1, "first read of %h after reset: %h, expected %h", first_addr, data, first_data);
+    if (mode != 0) begin
+      apb_transfer(1'b1, 12'h008, 32'h1, data, error);
+      if (error) $fatal(1, "CTRL write after reset failed");
+    end
     apb_transfer(1'b0, 12'h008, 32'h0, data, error);
     if (error || data != 32'h1) $fatal(1, "CTRL reads %h after reset write", data);
     apb_transfer(1'b0, 12'h000, 32'h0, data, error);
@@ -595,7 +672,9 @@ module tb_lnt_prach #(
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if ($sscanf(line, "%s", op) != 1) continue;
       if (trace_host && op != "#") $write("host %0d %s", cycle, line);
       case (op)
@@ -689,7 +768,9 @@ module tb_lnt_prach #(
           void'($sscanf(line, "COVERED %s", text));
           if (text != "chol_reset") $fatal(1, "unknown cover point %s", text);
           if (chol_reset_hits == 0)
-            $fatal(1, "cover point not reached: reset in the Cholesky with the next occasion queued");
+            $fatal(
+                1, "cover point not reached: reset in the Cholesky with the next occasion queued"
+            );
           $display("cover chol_reset reached %0d times", chol_reset_hits);
         end
         "MEMERR": begin
@@ -699,8 +780,9 @@ module tb_lnt_prach #(
           memory.error_resp[key] = count[1:0];
         end
         "RESET": begin
-          void'($sscanf(line, "RESET %d", count));
-          do_reset(count);
+          key = 0;
+          void'($sscanf(line, "RESET %d %d", count, key));
+          do_reset(count, key);
         end
         "END": begin
           void'($sscanf(line, "END %d %d", count, limit));
@@ -716,15 +798,16 @@ module tb_lnt_prach #(
                      latency[i]);
             if (latency[i] > worst) worst = latency[i];
             if (limit > 0 && latency[i] > limit)
-              $fatal(1, "report %0d latency %0d above %0d cycles", latency_report[i], latency[i],
-                     limit);
+              $fatal(
+                  1, "report %0d latency %0d above %0d cycles", latency_report[i], latency[i], limit
+              );
           end
-          $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles", total_seen,
-                   worst, cycle);
+          $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles",
+                   total_seen, worst, cycle);
           if (tready_report) begin
             $display("TREADY low %0d cycles in total", source.stall_total);
             foreach (source.packet_stall[i])
-              $display("TREADY packet %0d low %0d cycles", i, source.packet_stall[i]);
+            $display("TREADY packet %0d low %0d cycles", i, source.packet_stall[i]);
           end
           if (mismatches != 0) $fatal(1, "%0d reports differ from the model", mismatches);
           $fclose(fd);
@@ -749,14 +832,18 @@ module tb_lnt_prach #(
 
     // vectors from the case description
     if ($value$plusargs("case=%s", case_name)) begin
-      command = $sformatf("python3 -m dv.stim.gen_test dv/tests/cases/%s.json --streams %0d --out %s",
-                          case_name, NUM_STREAMS, dir);
+      command = $sformatf(
+          "python3 -m dv.stim.gen_test dv/tests/cases/%s.json --streams %0d --out %s",
+          case_name,
+          NUM_STREAMS,
+          dir
+      );
       if ($value$plusargs("shard=%d", shard)) command = $sformatf("%s --shard %0d", command, shard);
       if ($value$plusargs("per_shard=%d", per_shard))
         command = $sformatf("%s --per-shard %0d", command, per_shard);
       if ($system(command) != 0) $fatal(1, "vector generation failed: %s", command);
     end
-    source.dir = dir;
+    source.dir   = dir;
     source.start = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("apb_b2b=%d", apb_back_to_back));
