@@ -1001,6 +1001,7 @@ def scenario_mixed(sc, case):
     tags = Tags(0x80)
     rng = sc.rng
     kinds = case["kinds"]
+    truncated = []
     for i in range(case["occasions"]):
         if i >= 12:
             sc.wait_reports(len(sc.block.entries) - 12)
@@ -1029,6 +1030,17 @@ def scenario_mixed(sc, case):
         else:
             beats = corrupt(sc, kind, sc.beats_of(occ, "random"), desc.row_beats)
             sc.send(beats)
+            if kind == "truncated":
+                truncated.append(occ.entry)
+
+    # A truncated packet waits for the next tag while the host may be held
+    # behind earlier reports, so its timeout can end it first
+    for entry in truncated:
+        if entry.result is not None and entry.result.status == lm.STATUS_TRUNCATED:
+            timed_out = lm.Result(status=lm.STATUS_TIMEOUT, sat_beats=entry.result.sat_beats)
+            sc.alternatives[id(entry)] = lm.report_records(timed_out, entry.desc.tag, entry.seq)
+    if sc.block.packet is not None and not sc.block.packet["dropped"]:
+        sc.source_gap(sc.block.packet["entry"].desc.timeout + 100)
     return 0
 
 

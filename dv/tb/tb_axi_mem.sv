@@ -65,6 +65,8 @@ module tb_axi_mem #(
   int unsigned unread_count;
 
   bit halted;
+  // an address already valid at the error response must still complete
+  bit aw_grace;
   bit trace = 0;
   int unsigned outstanding;
   longint unsigned cycle;
@@ -86,6 +88,7 @@ module tb_axi_mem #(
     unread_first = 0;
     unread_count = 0;
     halted = 0;
+    aw_grace = 0;
     bursts = 0;
     error_bursts = 0;
   end
@@ -117,8 +120,14 @@ module tb_axi_mem #(
     if ((b.addr >> 12) != (last_byte >> 12)) $fatal(1, "AW burst at %h crosses 4 KB", b.addr);
     if (ring_size != 0) begin
       if (b.addr < ring_base || last_byte >= ring_base + 16 * ring_size)
-        $fatal(1, "AW burst at %h len %0d outside the ring %h size %0d", b.addr, b.len, ring_base,
-               ring_size);
+        $fatal(
+            1,
+            "AW burst at %h len %0d outside the ring %h size %0d",
+            b.addr,
+            b.len,
+            ring_base,
+            ring_size
+        );
       for (int i = 0; i <= b.len; i++) begin
         offset = (b.addr - ring_base) / 16 + i;
         index  = (int'(offset) + ring_size - unread_first) % ring_size;
@@ -160,6 +169,7 @@ module tb_axi_mem #(
       b_queue.delete();
       outstanding = 0;
       halted = 0;
+      aw_grace = 0;
       cycle = 0;
     end else begin
       cycle++;
@@ -167,19 +177,26 @@ module tb_axi_mem #(
       // address
       if (cb.awvalid_i && awready_o) begin
         burst_t b;
-        if (halted) $fatal(1, "AW issued after an error response before resume");
+        if (halted && !aw_grace) $fatal(1, "AW issued after an error response before resume");
+        aw_grace = 0;
         if (cb.awid_i != 0 || cb.awsize_i != 3'd4 || cb.awburst_i != 2'b01 ||
             cb.awcache_i != 4'b0011 || cb.awprot_i != 3'b000)
-          $fatal(1, "AW attributes id %0d size %0d burst %0d cache %b prot %b", cb.awid_i,
-                 cb.awsize_i, cb.awburst_i, cb.awcache_i, cb.awprot_i);
+          $fatal(
+              1,
+              "AW attributes id %0d size %0d burst %0d cache %b prot %b",
+              cb.awid_i,
+              cb.awsize_i,
+              cb.awburst_i,
+              cb.awcache_i,
+              cb.awprot_i
+          );
         b.addr = 64'(cb.awaddr_i);
         b.len  = cb.awlen_i;
         if (trace) $display("axi %0d AW addr %h len %0d", cycle, b.addr, b.len);
         check_burst(b);
         aw_queue.push_back(b);
         outstanding++;
-        if (outstanding > MaxOutstanding)
-          $fatal(1, "%0d bursts outstanding", outstanding);
+        if (outstanding > MaxOutstanding) $fatal(1, "%0d bursts outstanding", outstanding);
       end
 
       // data
@@ -201,7 +218,8 @@ module tb_axi_mem #(
         for (int i = 0; i <= b.len; i++) begin
           beat_t w;
           w = w_queue.pop_front();
-          if (w.last != (i == b.len)) $fatal(1, "WLAST on beat %0d of a %0d-beat burst", i, b.len + 1);
+          if (w.last != (i == b.len))
+            $fatal(1, "WLAST on beat %0d of a %0d-beat burst", i, b.len + 1);
           if (r.resp == 2'b00) mem[(b.addr>>4)+i] = w.data;
         end
         r.due = cycle + $urandom_range(b_delay_max, 1);
@@ -213,7 +231,10 @@ module tb_axi_mem #(
       // response
       if (bvalid_o && cb.bready_i) begin
         if (trace) $display("axi %0d B resp %0d", cycle, bresp_o);
-        if (bresp_o != 2'b00) halted = 1;
+        if (bresp_o != 2'b00 && !halted) begin
+          halted   = 1;
+          aw_grace = cb.awvalid_i && !awready_o;
+        end
         void'(b_queue.pop_front());
         outstanding--;
         bvalid_o = 1'b0;
