@@ -990,6 +990,9 @@ def corrupt(sc, kind, beats, row_beats):
     elif kind == "truncated":
         del beats[len(beats) // 2:]
         beats[-1][2] = 0
+    # a cut that takes the last row of a short packet must not leave it open
+    if kind != "truncated":
+        beats[-1][2] = 1
     return beats
 
 
@@ -1378,6 +1381,8 @@ class Control:
 
     def drain(self, check=True):
         sc = self.sc
+        packet = sc.block.packet
+        assert packet is None or packet["dropped"], "episode ends with a packet open"
         sc.wait_reports(len(sc.block.entries))
         if not check:
             return
