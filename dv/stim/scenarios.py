@@ -998,7 +998,7 @@ def corrupt(sc, kind, beats, row_beats):
 
 def scenario_mixed(sc, case):
     """Good and malformed occasions back to back, reports checked in order."""
-    if "episodes" in case:
+    if "episodes" in case or "sequence" in case:
         return scenario_control(sc, case)
     sc.setup(ring_size=1024)
     tags = Tags(0x80)
@@ -1285,7 +1285,8 @@ def detection_truth(kind, desc, sig):
 # ----------------------------------------------------------------------------
 
 CONTROL_EPISODES = ("traffic", "abort_waiting", "abort_open", "abort_race", "blocked",
-                    "bus_error_partial", "queue_full", "ring_geometry", "reset_open")
+                    "bus_error_partial", "queue_full", "ring_geometry", "reset_open",
+                    "reset_random")
 CONTROL_FAULTS = ("row_length", "tlast_inside", "range", "duplicate", "missing", "overrun",
                   "truncated", "lost_tlast", "timeout", "stray", "swap")
 STRAY_TAG = 0
@@ -1455,6 +1456,10 @@ class Control:
                 sc.wait_reports(len(sc.block.entries) - 10)
             if rng.random() < 0.15:
                 self.refuse(int(rng.choice([2, 3, 4, 5, 6, 7, 8, 9, 10])))
+            if rng.random() < 0.05:
+                # resume while the writer is not halted
+                sc.write(st.REG_CMD, 4)
+                assert sc.ring.resume() == (False, False)
             fault = "good" if rng.random() < 0.5 else str(rng.choice(CONTROL_FAULTS))
             if open_packet and fault in ("stray", "swap"):
                 fault = "good"
@@ -1481,6 +1486,10 @@ class Control:
     def abort_waiting(self):
         """Abort of the oldest descriptor before any beat, its packet sent afterwards or not."""
         sc = self.sc
+        if self.rng.random() < 0.2:
+            # nothing queued
+            sc.abort(STRAY_TAG, expect_hit=False)
+            self.irq |= st.IRQ_ABORT_MISS
         target = self.push()
         nxt = self.push()
         sc.wait_reports(len(sc.block.entries) - 2)
@@ -1521,8 +1530,13 @@ class Control:
         sc.source_mark(self.next_mark())
         self.send(nxt)
         sc.wait_source(self.mark)
-        span = phase_cycles(sc, target.desc) + 1500
-        sc.wait(int(rng.integers(0, span)))
+        # phase_cycles is a little above the time to the report start, so the
+        # narrow window lands on the race most often
+        span = phase_cycles(sc, target.desc)
+        if rng.random() < 0.5:
+            sc.wait(int(rng.integers(span * 5 // 10, span * 11 // 10)))
+        else:
+            sc.wait(int(rng.integers(0, span + 1500)))
         sc.abort_either(target, target.desc.tag)
         self.irq_unsure |= st.IRQ_ABORT_MISS | st.IRQ_OCC_ERROR
 
@@ -1545,6 +1559,8 @@ class Control:
         rng = self.rng
         halt = rng.random() < 0.5
         size = sc.ring_size
+        sc.host.append("CONSDELAY 0")
+        sc.host.append("DRAINCONS")
         sc.host.append("STALL 1")
         if halt:
             resp = int(rng.choice([2, 3]))
@@ -1580,6 +1596,12 @@ class Control:
             sc.read(st.REG_IRQ_STATUS, st.IRQ_RING_FULL, st.IRQ_RING_FULL)
         sc.wait_reports(index)
         sc.block.mark_started(index + 1)
+        if rng.random() < 0.3:
+            # the writer holds a report, so the ring stays enabled
+            sc.write(st.REG_CTRL, 1)
+            sc.read(st.REG_CTRL, 3)
+            if not halt:
+                sc.write_ring(st.REG_RING_SIZE, size + 1)
         sc.wait_source(self.mark)
         sc.wait(int(rng.integers(0, 3000)))
         action = rng.random()
@@ -1759,6 +1781,19 @@ class Control:
         sc.read(st.REG_IRQ_STATUS, 0, 0xFF)
         self.clear_counts()
 
+    def reset_random(self):
+        """Reset at a random time with occasions in processing and reports committing."""
+        sc = self.sc
+        rng = self.rng
+        occs = [self.push() for _ in range(int(rng.integers(1, 5)))]
+        for occ in occs:
+            self.send(occ, "good" if rng.random() < 0.8 else "missing")
+        sc.source_mark(self.next_mark())
+        sc.wait_source(self.mark)
+        sc.wait(int(rng.integers(0, sum(phase_cycles(sc, o.desc) for o in occs))))
+        # The testbench takes any prefix of the kept reports before the reset
+        self.reset(len(sc.block.entries))
+
     def reset_open(self):
         """Reset with a packet held open and later descriptors waiting."""
         sc = self.sc
@@ -1783,9 +1818,10 @@ class Control:
         self.clear_counts()
         weights = self.case.get("weights", {})
         kinds = list(CONTROL_EPISODES)
-        p = np.array([float(weights.get(k, 1.0)) for k in kinds])
-        for _ in range(self.case["episodes"]):
-            kind = str(rng.choice(kinds, p=p / p.sum()))
+        p = np.array([float(weights.get(k, 0.0 if weights else 1.0)) for k in kinds])
+        sequence = self.case.get("sequence")
+        for index in range(len(sequence) if sequence else self.case["episodes"]):
+            kind = sequence[index] if sequence else str(rng.choice(kinds, p=p / p.sum()))
             sc.comment(f"episode {kind}")
             getattr(self, kind)()
             self.drain()

@@ -155,10 +155,16 @@ module tb_axi_mem #(
     bid_o     = 4'd0;
   end
 
+  // A reset released at the sampling point would be missed, so every falling
+  // edge is remembered.
+  bit reset_seen = 0;
+  always @(negedge rst_ni) reset_seen = 1;
+
   // Outputs change 100 ps after the edge, so no DUT clock sees them early.
   always @(cb) begin
     #100ps;
-    if (!rst_ni) begin
+    if (!rst_ni || reset_seen) begin
+      reset_seen = 0;
       awready_o = 1'b0;
       wready_o = 1'b0;
       bvalid_o = 1'b0;

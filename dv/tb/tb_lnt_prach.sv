@@ -390,6 +390,8 @@ module tb_lnt_prach #(
   int next_report = 0;
   int section_seen = 0;
   int total_seen = 0;
+  // expected reports of a section that a reset cut off
+  int total_skipped = 0;
 
   task automatic load_expected(input string path);
     int fd;
@@ -648,6 +650,8 @@ module tb_lnt_prach #(
     if (error || data != 32'h4C4E5450) $fatal(1, "ID reads %h after reset", data);
     apb_lock.put(1);
 
+    total_skipped += section_start[current_section+1] - section_start[current_section] -
+        section_seen;
     current_section++;
     section_seen = 0;
     ring_setup(0, 0);
@@ -746,6 +750,10 @@ module tb_lnt_prach #(
           poll_pause = 1;
           while (poller_busy) @(posedge clk);
         end
+        "DRAINCONS": begin
+          // every report seen so far released to the design
+          while (consumed != parsed || release_due.size() != 0) @(posedge clk);
+        end
         "CONSDELAY": begin
           void'($sscanf(line, "CONSDELAY %d", count));
           consumer_delay = count;
@@ -786,7 +794,7 @@ module tb_lnt_prach #(
         end
         "END": begin
           void'($sscanf(line, "END %d %d", count, limit));
-          while (total_seen < count) @(posedge clk);
+          while (total_seen + total_skipped < count) @(posedge clk);
           repeat (200) @(posedge clk);
           poll_pause = 1;
           repeat (4) @(posedge clk);
@@ -804,6 +812,7 @@ module tb_lnt_prach #(
           end
           $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles",
                    total_seen, worst, cycle);
+          if (total_skipped != 0) $display("reports cut off by reset %0d", total_skipped);
           if (tready_report) begin
             $display("TREADY low %0d cycles in total", source.stall_total);
             foreach (source.packet_stall[i])
