@@ -1444,7 +1444,7 @@ class Control:
 
     # episodes
 
-    def traffic(self):
+    def traffic(self, *options):
         """Good and malformed occasions with refused pushes in between."""
         sc = self.sc
         rng = self.rng
@@ -1465,8 +1465,12 @@ class Control:
                 fault = "good"
             if i == count - 1 and fault in ("truncated", "lost_tlast", "swap"):
                 fault = "good"
-            timeout = 0 if fault in ("truncated", "lost_tlast") else \
-                int(rng.choice([0, 300, 4096])) if fault != "timeout" else int(rng.integers(64, 600))
+            if fault in ("truncated", "lost_tlast"):
+                timeout = 0
+            elif fault == "timeout":
+                timeout = int(rng.integers(64, 600))
+            else:
+                timeout = int(rng.choice([0, 300, 4096]))
             occ = self.push(timeout=timeout)
             if rng.random() < 0.1 and not open_packet:
                 # refused for a TAG still waiting for its packet
@@ -1483,7 +1487,7 @@ class Control:
                 self.send(pending_swap)
                 pending_swap = None
 
-    def abort_waiting(self):
+    def abort_waiting(self, *options):
         """Abort of the oldest descriptor before any beat, its packet sent afterwards or not."""
         sc = self.sc
         if self.rng.random() < 0.2:
@@ -1501,7 +1505,7 @@ class Control:
             self.send(target)
         self.send(nxt, str(self.rng.choice(["good", "good", "missing", "duplicate"])))
 
-    def abort_open(self):
+    def abort_open(self, *options):
         """Abort with the target's packet open at the ingress."""
         sc = self.sc
         target = self.push(timeout=0)
@@ -1518,7 +1522,7 @@ class Control:
             sc.send(beats[cut:], gap_max=3)
         self.send(nxt)
 
-    def abort_race(self):
+    def abort_race(self, *options):
         """Abort at a random time after the target's last beat, either outcome taken."""
         sc = self.sc
         rng = self.rng
@@ -1553,11 +1557,13 @@ class Control:
             room -= length
         sc.wait_reports(len(sc.block.entries))
 
-    def blocked(self):
+    def blocked(self, *options):
         """Occasions behind a report held by a full ring or a halted writer."""
         sc = self.sc
         rng = self.rng
         halt = rng.random() < 0.5
+        if "halt" in options or "full" in options:
+            halt = "halt" in options
         size = sc.ring_size
         sc.host.append("CONSDELAY 0")
         sc.host.append("DRAINCONS")
@@ -1572,7 +1578,8 @@ class Control:
             if size - 1 - free == 1:
                 free -= 1
             self.fill(size - 1 - free)
-            held = self.push(self.shape(length=min(65, free + 1 + int(rng.integers(0, 10)))))
+            length = max(2, min(65, free + 1 + int(rng.integers(0, 10))))
+            held = self.push(self.shape(length=length))
             self.send(held)
         index = sc.block.entries.index(held.entry)
         behind = []
@@ -1613,7 +1620,14 @@ class Control:
         elif action < 0.7:
             sc.abort(held.desc.tag, expect_hit=False)
             self.irq |= st.IRQ_ABORT_MISS
-        if rng.random() < self.case.get("reset", 0.3):
+        if rng.random() < 0.3:
+            # the held report and the ones behind it still own their tags
+            self.refuse(11, tag=held.desc.tag)
+            self.refuse(11, tag=behind[0].desc.tag)
+        reset = rng.random() < self.case.get("reset", 0.3)
+        if "reset" in options or "run" in options:
+            reset = "reset" in options
+        if reset:
             self.reset(index)
             return
         if halt:
@@ -1656,7 +1670,7 @@ class Control:
             base = 0x8000_0000 + PAGE * int(rng.integers(16, 64)) + 16 * int(rng.integers(0, 256))
         return base, size
 
-    def bus_error_partial(self):
+    def bus_error_partial(self, *options):
         """Error region from a 4 KB boundary inside the ring, crossed by a later report."""
         sc = self.sc
         rng = self.rng
@@ -1668,7 +1682,7 @@ class Control:
         prod = 0
         hit = None
         for _ in range(int(rng.integers(1, 6))):
-            occ = self.push(self.shape(length=int(rng.integers(1, 66))))
+            occ = self.push(self.shape(length=int(rng.integers(2, 66))))
             self.send(occ)
             length = report_length(occ)
             slots = {(prod + i) % sc.ring_size for i in range(length)}
@@ -1698,12 +1712,19 @@ class Control:
         else:
             self.relocate_halted()
 
-    def queue_full(self):
+    def queue_full(self, *options):
         """Sixteen descriptors waiting, refusals at the boundary, then the packets."""
         sc = self.sc
         rng = self.rng
         occs = [self.push(dict(streams=1, symbols=1, roots=[int(rng.integers(1, 139))], ncs=17,
-                               shifts=8)) for _ in range(16)]
+                               shifts=8)) for _ in range(15)]
+        if rng.random() < 0.5:
+            # one below the boundary the field reason is stored
+            reason = int(rng.choice([3, 5, 9, 11]))
+            occ = self.refuse(reason, tag=occs[2].desc.tag if reason == 11 else None)
+            assert occ.entry is None
+        occs.append(self.push(dict(streams=1, symbols=1, roots=[int(rng.integers(1, 139))],
+                                   ncs=17, shifts=8)))
         sc.read(st.REG_STATUS, (16 << 4) | (1 << 3), 0x1F9)
         for reason in rng.choice([2, 3, 7, 11], 2):
             tag = occs[3].desc.tag if reason == 11 else None
@@ -1723,7 +1744,7 @@ class Control:
         for occ in occs[start:]:
             self.send(occ)
 
-    def ring_geometry(self, straddle=False):
+    def ring_geometry(self, *options, straddle=False):
         """New ring base and size with the writer idle, refused settings on the way."""
         sc = self.sc
         rng = self.rng
@@ -1781,7 +1802,7 @@ class Control:
         sc.read(st.REG_IRQ_STATUS, 0, 0xFF)
         self.clear_counts()
 
-    def reset_random(self):
+    def reset_random(self, *options):
         """Reset at a random time with occasions in processing and reports committing."""
         sc = self.sc
         rng = self.rng
@@ -1794,7 +1815,7 @@ class Control:
         # The testbench takes any prefix of the kept reports before the reset
         self.reset(len(sc.block.entries))
 
-    def reset_open(self):
+    def reset_open(self, *options):
         """Reset with a packet held open and later descriptors waiting."""
         sc = self.sc
         rng = self.rng
@@ -1821,9 +1842,11 @@ class Control:
         p = np.array([float(weights.get(k, 0.0 if weights else 1.0)) for k in kinds])
         sequence = self.case.get("sequence")
         for index in range(len(sequence) if sequence else self.case["episodes"]):
-            kind = sequence[index] if sequence else str(rng.choice(kinds, p=p / p.sum()))
-            sc.comment(f"episode {kind}")
-            getattr(self, kind)()
+            # a listed episode may carry options after its name
+            kind, *options = (sequence[index] if sequence
+                              else str(rng.choice(kinds, p=p / p.sum()))).split()
+            sc.comment(f"episode {kind} {' '.join(options)}")
+            getattr(self, kind)(*options)
             self.drain()
         return 0
 
