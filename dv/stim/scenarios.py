@@ -1574,7 +1574,8 @@ class Control:
             held = self.push()
             self.send(held)
         else:
-            free = int(rng.integers(0, 66))
+            # a held report is at most 65 records, so it must exceed the room
+            free = int(rng.integers(0, 64))
             if size - 1 - free == 1:
                 free -= 1
             self.fill(size - 1 - free)

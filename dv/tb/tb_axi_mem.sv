@@ -65,9 +65,11 @@ module tb_axi_mem #(
   int unsigned unread_count;
 
   bit halted;
-  // an address already valid at the error response must still complete
+  // The burst in progress at an error response must still complete: its
+  // address may be waiting, or its data may have started ahead of it.
   bit aw_grace;
   bit trace = 0;
+  bit late_aw_ok = 0;
   int unsigned outstanding;
   longint unsigned cycle;
   longint unsigned bursts;
@@ -76,6 +78,7 @@ module tb_axi_mem #(
   initial begin
     void'($value$plusargs("aw_stall=%d", aw_stall));
     trace = $test$plusargs("trace_axi");
+    late_aw_ok = $test$plusargs("late_aw_ok");
     void'($value$plusargs("w_stall=%d", w_stall));
     void'($value$plusargs("b_delay=%d", b_delay_max));
     foreach (error_size[i]) begin
@@ -104,6 +107,13 @@ module tb_axi_mem #(
         return error_resp[i];
     end
     return 2'b00;
+  endfunction
+
+  // Data beats taken or offered beyond those of the accepted addresses
+  function automatic bit w_ahead(bit wvalid);
+    int needed = 0;
+    foreach (aw_queue[i]) needed += aw_queue[i].len + 1;
+    return w_queue.size() > needed || (w_queue.size() == needed && wvalid);
   endfunction
 
   // ==========================================================================
@@ -183,7 +193,11 @@ module tb_axi_mem #(
       // address
       if (cb.awvalid_i && awready_o) begin
         burst_t b;
-        if (halted && !aw_grace) $fatal(1, "AW issued after an error response before resume");
+        if (halted && !aw_grace) begin
+          // debug only: lets a run continue past a late address to see the rest
+          if (late_aw_ok) $display("axi %0d AW after an error response", cycle);
+          else $fatal(1, "AW issued after an error response before resume");
+        end
         aw_grace = 0;
         if (cb.awid_i != 0 || cb.awsize_i != 3'd4 || cb.awburst_i != 2'b01 ||
             cb.awcache_i != 4'b0011 || cb.awprot_i != 3'b000)
@@ -239,7 +253,7 @@ module tb_axi_mem #(
         if (trace) $display("axi %0d B resp %0d", cycle, bresp_o);
         if (bresp_o != 2'b00 && !halted) begin
           halted   = 1;
-          aw_grace = cb.awvalid_i && !awready_o;
+          aw_grace = (cb.awvalid_i && !awready_o) || w_ahead(cb.wvalid_i);
         end
         void'(b_queue.pop_front());
         outstanding--;
