@@ -1655,6 +1655,8 @@ class Control:
         sc.write(st.REG_CMD, 4)
         resumed, _ = sc.ring.resume()
         assert resumed
+        if self.case.get("prod_back_to_back", False):
+            sc.read(st.REG_RING_PROD, 0)
         sc.ring_base, sc.ring_size = base, size
         sc.ring_origin = len(sc.block.entries) - sum(1 for e in sc.block.entries if not e.reported)
         sc.host.append("RINGGO")
@@ -1707,11 +1709,14 @@ class Control:
             sc.abort_either(nxt, nxt.desc.tag)
             self.irq_unsure |= st.IRQ_ABORT_MISS | st.IRQ_OCC_ERROR
         sc.host.append("MEMERR 3 0 0 0")
-        if rng.random() < 0.3:
+        relocate = rng.random() >= 0.3
+        if "relocate" in options or "resume" in options:
+            relocate = "relocate" in options
+        if relocate:
+            self.relocate_halted()
+        else:
             sc.write(st.REG_CMD, 4)
             sc.ring.resume()
-        else:
-            self.relocate_halted()
 
     def queue_full(self, *options):
         """Sixteen descriptors waiting, refusals at the boundary, then the packets."""
