@@ -1292,7 +1292,7 @@ CONTROL_FAULTS = ("row_length", "tlast_inside", "range", "duplicate", "missing",
 STRAY_TAG = 0
 PAGE = 0x1000
 CONTROL_MASK = (st.IRQ_REPORT | st.IRQ_OCC_ERROR | st.IRQ_DISCARD | st.IRQ_PUSH_REJECT
-                | st.IRQ_BUS_ERROR | st.IRQ_RING_CFG)
+                | st.IRQ_ABORT_MISS | st.IRQ_BUS_ERROR | st.IRQ_RING_CFG)
 
 
 class Control:
@@ -1367,7 +1367,7 @@ class Control:
         spec = dict(base, **bad)
         desc = build_desc(sc, spec, self.tags.next() if tag is None else tag)
         if reason == 2:
-            sc.write(st.REG_CTRL, 2 | 0)
+            sc.write(st.REG_CTRL, sc.ring.enable << 1)
             sc.block.enable = 0
         occ = sc.push(f"refused_{lm.REJECT_NAMES[reason]}", desc)
         got = occ.entry is None
@@ -1378,7 +1378,7 @@ class Control:
             self.irq |= st.IRQ_PUSH_REJECT
         return occ
 
-    # synchronisation
+    # synchronization
 
     def drain(self, check=True):
         sc = self.sc
@@ -1472,8 +1472,9 @@ class Control:
             else:
                 timeout = int(rng.choice([0, 300, 4096]))
             occ = self.push(timeout=timeout)
-            if rng.random() < 0.1 and not open_packet:
-                # refused for a TAG still waiting for its packet
+            if rng.random() < 0.1 and not open_packet and fault == "good":
+                # Refused for a TAG still queued. A malformed packet could be
+                # reported before the refusal, so only a good one is used.
                 self.refuse(11, tag=occ.desc.tag)
             if fault == "swap":
                 second = self.push(timeout=timeout)
