@@ -468,6 +468,7 @@ module tb_lnt_prach #(
     report_t exp;
     bit match_main;
     bit match_alt;
+    string outcome;
     int global_index;
 
     got[0] = memory.peek(ring_base + 16 * start);
@@ -487,13 +488,10 @@ module tb_lnt_prach #(
     for (int i = 0; i < length && match_main; i++) match_main = (got[i] === exp.records[i]);
     match_alt = (exp.alt_count != 0) && (length == exp.alt_count);
     for (int i = 0; i < length && match_alt; i++) match_alt = (got[i] === exp.alt_records[i]);
-    if (exp.alt_count != 0)
-      $display(
-          "report %0d tag %0d took the %s outcome",
-          total_seen,
-          int'(got[0][15:8]),
-          match_main ? "first" : match_alt ? "alternative" : "neither"
-      );
+    if (exp.alt_count != 0) begin
+      outcome = match_main ? "first" : match_alt ? "alternative" : "neither";
+      $display("report %0d tag %0d took the %0s outcome", total_seen, int'(got[0][15:8]), outcome);
+    end
 
     if (!match_main && !match_alt) begin
       $display("MISMATCH report %0d (section %0d entry %0d)", total_seen, current_section,
