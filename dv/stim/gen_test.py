@@ -27,6 +27,7 @@ SCENARIOS = {
     "half_release": scenarios.scenario_half_release,
     "abort_full": scenarios.scenario_abort_full,
     "sweep": scenarios.scenario_sweep,
+    "control": scenarios.scenario_control,
 }
 
 

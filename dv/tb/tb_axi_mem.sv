@@ -65,7 +65,11 @@ module tb_axi_mem #(
   int unsigned unread_count;
 
   bit halted;
+  // The burst in progress at an error response must still complete: its
+  // address may be waiting, or its data may have started ahead of it.
+  bit aw_grace;
   bit trace = 0;
+  bit late_aw_ok = 0;
   int unsigned outstanding;
   longint unsigned cycle;
   longint unsigned bursts;
@@ -74,6 +78,7 @@ module tb_axi_mem #(
   initial begin
     void'($value$plusargs("aw_stall=%d", aw_stall));
     trace = $test$plusargs("trace_axi");
+    late_aw_ok = $test$plusargs("late_aw_ok");
     void'($value$plusargs("w_stall=%d", w_stall));
     void'($value$plusargs("b_delay=%d", b_delay_max));
     foreach (error_size[i]) begin
@@ -86,6 +91,7 @@ module tb_axi_mem #(
     unread_first = 0;
     unread_count = 0;
     halted = 0;
+    aw_grace = 0;
     bursts = 0;
     error_bursts = 0;
   end
@@ -103,6 +109,13 @@ module tb_axi_mem #(
     return 2'b00;
   endfunction
 
+  // Data beats taken or offered beyond those of the accepted addresses
+  function automatic bit w_ahead(bit wvalid);
+    int needed = 0;
+    foreach (aw_queue[i]) needed += aw_queue[i].len + 1;
+    return w_queue.size() > needed || (w_queue.size() == needed && wvalid);
+  endfunction
+
   // ==========================================================================
   // Burst checks
   // ==========================================================================
@@ -117,8 +130,14 @@ module tb_axi_mem #(
     if ((b.addr >> 12) != (last_byte >> 12)) $fatal(1, "AW burst at %h crosses 4 KB", b.addr);
     if (ring_size != 0) begin
       if (b.addr < ring_base || last_byte >= ring_base + 16 * ring_size)
-        $fatal(1, "AW burst at %h len %0d outside the ring %h size %0d", b.addr, b.len, ring_base,
-               ring_size);
+        $fatal(
+            1,
+            "AW burst at %h len %0d outside the ring %h size %0d",
+            b.addr,
+            b.len,
+            ring_base,
+            ring_size
+        );
       for (int i = 0; i <= b.len; i++) begin
         offset = (b.addr - ring_base) / 16 + i;
         index  = (int'(offset) + ring_size - unread_first) % ring_size;
@@ -146,10 +165,16 @@ module tb_axi_mem #(
     bid_o     = 4'd0;
   end
 
+  // A reset released at the sampling point would be missed, so every falling
+  // edge is remembered.
+  bit reset_seen = 0;
+  always @(negedge rst_ni) reset_seen = 1;
+
   // Outputs change 100 ps after the edge, so no DUT clock sees them early.
   always @(cb) begin
     #100ps;
-    if (!rst_ni) begin
+    if (!rst_ni || reset_seen) begin
+      reset_seen = 0;
       awready_o = 1'b0;
       wready_o = 1'b0;
       bvalid_o = 1'b0;
@@ -160,6 +185,7 @@ module tb_axi_mem #(
       b_queue.delete();
       outstanding = 0;
       halted = 0;
+      aw_grace = 0;
       cycle = 0;
     end else begin
       cycle++;
@@ -167,19 +193,30 @@ module tb_axi_mem #(
       // address
       if (cb.awvalid_i && awready_o) begin
         burst_t b;
-        if (halted) $fatal(1, "AW issued after an error response before resume");
+        if (halted && !aw_grace) begin
+          // debug only: lets a run continue past a late address to see the rest
+          if (late_aw_ok) $display("axi %0d AW after an error response", cycle);
+          else $fatal(1, "AW issued after an error response before resume");
+        end
+        aw_grace = 0;
         if (cb.awid_i != 0 || cb.awsize_i != 3'd4 || cb.awburst_i != 2'b01 ||
             cb.awcache_i != 4'b0011 || cb.awprot_i != 3'b000)
-          $fatal(1, "AW attributes id %0d size %0d burst %0d cache %b prot %b", cb.awid_i,
-                 cb.awsize_i, cb.awburst_i, cb.awcache_i, cb.awprot_i);
+          $fatal(
+              1,
+              "AW attributes id %0d size %0d burst %0d cache %b prot %b",
+              cb.awid_i,
+              cb.awsize_i,
+              cb.awburst_i,
+              cb.awcache_i,
+              cb.awprot_i
+          );
         b.addr = 64'(cb.awaddr_i);
         b.len  = cb.awlen_i;
         if (trace) $display("axi %0d AW addr %h len %0d", cycle, b.addr, b.len);
         check_burst(b);
         aw_queue.push_back(b);
         outstanding++;
-        if (outstanding > MaxOutstanding)
-          $fatal(1, "%0d bursts outstanding", outstanding);
+        if (outstanding > MaxOutstanding) $fatal(1, "%0d bursts outstanding", outstanding);
       end
 
       // data
@@ -201,7 +238,8 @@ module tb_axi_mem #(
         for (int i = 0; i <= b.len; i++) begin
           beat_t w;
           w = w_queue.pop_front();
-          if (w.last != (i == b.len)) $fatal(1, "WLAST on beat %0d of a %0d-beat burst", i, b.len + 1);
+          if (w.last != (i == b.len))
+            $fatal(1, "WLAST on beat %0d of a %0d-beat burst", i, b.len + 1);
           if (r.resp == 2'b00) mem[(b.addr>>4)+i] = w.data;
         end
         r.due = cycle + $urandom_range(b_delay_max, 1);
@@ -213,7 +251,10 @@ module tb_axi_mem #(
       // response
       if (bvalid_o && cb.bready_i) begin
         if (trace) $display("axi %0d B resp %0d", cycle, bresp_o);
-        if (bresp_o != 2'b00) halted = 1;
+        if (bresp_o != 2'b00 && !halted) begin
+          halted   = 1;
+          aw_grace = (cb.awvalid_i && !awready_o) || w_ahead(cb.wvalid_i);
+        end
         void'(b_queue.pop_front());
         outstanding--;
         bvalid_o = 1'b0;
