@@ -332,7 +332,8 @@ module lnt_rpt #(
   // --------------------------------------------------------------------------
 
   assign aw_free = !awvalid_q || m_axi_awready_i;
-  assign issue = state_q == S_ISSUE && !error_q && aw_free &&
+  // No new address in the cycle that takes an error response
+  assign issue = state_q == S_ISSUE && !error_q && !b_error && aw_free &&
       outstanding_q < OutstandingW'(MaxBursts);
 
   always_comb begin
@@ -525,7 +526,9 @@ module lnt_rpt #(
   // --------------------------------------------------------------------------
 
   assign busy_o = state_q != S_IDLE || used_q != '0;
-  assign ring_prod_o = prod_q;
+  // A cleared index reads as zero in the cycle it is cleared, so a read right
+  // after the ring enable or resume never returns the old index.
+  assign ring_prod_o = (prod_write && state_q != S_COMMIT) ? '0 : prod_q;
   assign ring_full_o = ring_full_q;
   assign halted_o = state_q == S_HALT;
   assign bus_error_o = bus_error_q;
