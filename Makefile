@@ -112,12 +112,27 @@ SYN_WORK      = $(SYN_DIR)/$(1)/asap7/$(2)/$(3)
 # The units of the small build add up to more than 320,000 cells after
 # synthesis, far past the 40,000 cells that lay out in about an hour. make pnr
 # therefore lays out each unit of the small build on its own, and the top-level
-# glue is only synthesized. lnt_corr (with lnt_zc, which it instantiates) and
-# lnt_det are above 40,000 cells even alone and take longer.
+# glue is only synthesized. lnt_white, lnt_ifft, lnt_det and lnt_corr are past
+# 40,000 cells alone and have no smaller legal stream or lane count, so make
+# pnr lays out blocks they instantiate instead (PNR_PARTS). Their own targets
+# are kept for a full-size run.
 PNR_BUILD    := small
-PNR_UNITS    := lnt_pwr lnt_regs lnt_desc_q lnt_ingress lnt_occ_buf lnt_seq \
-                lnt_cov lnt_chol lnt_comb lnt_white lnt_corr lnt_ifft lnt_det lnt_rpt
-PNR_DEPS_lnt_corr := lnt_zc
+PNR_WHOLE    := lnt_pwr lnt_regs lnt_desc_q lnt_ingress lnt_occ_buf lnt_seq \
+                lnt_cov lnt_chol lnt_comb lnt_rpt
+PNR_PARTS    := lnt_white_lane lnt_white_out lnt_ifft_sdf lnt_det_acc lnt_det_thresh lnt_zc
+PNR_SPLIT    := lnt_white lnt_ifft lnt_det lnt_corr
+PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
+
+# Blocks below a unit are given the parameters of their instance in the
+# small build. Only the last stage of lnt_ifft is laid out, as stages 1, 3 and
+# 5 are past 40,000 cells each.
+PNR_DEPS_lnt_corr          := lnt_zc
+PNR_DEPS_lnt_ifft_sdf      := lnt_ifft_delay lnt_ifft_twiddle
+PNR_DEPS_lnt_det_thresh    := lnt_det_mult lnt_det_norm
+PNR_PARAMS_lnt_white_lane  := NumStreams 4 XWidth 30
+PNR_PARAMS_lnt_white_out   := NumStreams 4 XWidth 30
+PNR_PARAMS_lnt_ifft_sdf    := Lanes 1 Stage 7
+PNR_PARAMS_lnt_det_acc     := Lanes 1
 
 # ----------------------------------------------------------------------------
 # Timing queries
@@ -202,7 +217,9 @@ $(SYNTH_TARGETS): synth-%: syn-flow-home | $(SYN_DIR)
 # Layout of the small build, unit by unit
 # ----------------------------------------------------------------------------
 
-PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
+PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS) $(PNR_SPLIT))
+PNR_UNIT_VARS = LNT_BUILD=$(PNR_BUILD) LNT_TOP=$(1) LNT_UNIT_DEPS="$(PNR_DEPS_$(1))" \
+                LNT_UNIT_PARAMS="$(PNR_PARAMS_$(1))"
 
 .PHONY: $(PNR_TARGETS)
 
@@ -216,10 +233,9 @@ pnr: syn-flow-home
 	echo "pnr: PASS ($(words $(PNR_UNITS)) units)"
 
 $(PNR_TARGETS): pnr-%: syn-flow-home | $(SYN_DIR)
-	$(SYN_FLOW) LNT_BUILD=$(PNR_BUILD) LNT_TOP=$* LNT_UNIT_DEPS="$(PNR_DEPS_$*)" finish
+	$(SYN_FLOW) $(call PNR_UNIT_VARS,$*) finish
 	echo '$(call SYN_STA,1) $(SYN_UNROUTED) exit' | \
-	  $(SYN_FLOW) LNT_BUILD=$(PNR_BUILD) LNT_TOP=$* LNT_UNIT_DEPS="$(PNR_DEPS_$*)" \
-	  GUI_TIMING=1 open_final > $(SYN_DIR)/pnr_$*_sta.log 2>&1
+	  $(SYN_FLOW) $(call PNR_UNIT_VARS,$*) GUI_TIMING=1 open_final > $(SYN_DIR)/pnr_$*_sta.log 2>&1
 	$(SYN_REPORT) pnr --top $* --build $(PNR_BUILD) \
 	  --route-metrics $(call SYN_WORK,logs,$*,$(PNR_BUILD))/5_2_route.json \
 	  --final-metrics $(call SYN_WORK,logs,$*,$(PNR_BUILD))/6_report.json \

@@ -34,8 +34,11 @@ LNT_INCDIRS  := $(patsubst +incdir+%,%,$(filter +incdir+%,$(LNT_ENTRIES)))
 LNT_SOURCES  := $(addprefix $(LNT_ROOT)/,$(filter-out +% -%,$(LNT_ENTRIES)))
 
 # A unit run reads the packages, the wrappers and the unit's own files, plus
-# the units named in LNT_UNIT_DEPS (lnt_zc under lnt_corr, for example).
-LNT_UNIT_DEPS ?=
+# the units named in LNT_UNIT_DEPS (lnt_zc under lnt_corr, for example). A
+# block below a unit takes the parameters its parent gives it from
+# LNT_UNIT_PARAMS in place of the stream and lane counts of the build.
+LNT_UNIT_DEPS   ?=
+LNT_UNIT_PARAMS ?=
 LNT_WRAPPERS  := lnt_fifo lnt_ram_sp lnt_ram_1r1w lnt_clk_gate lnt_rst_sync
 
 ifeq ($(LNT_TOP),lnt_prach_top)
@@ -48,7 +51,7 @@ else
                  $(foreach name,$(LNT_TOP) $(LNT_UNIT_DEPS), \
                    $(filter-out %_pkg.sv,$(wildcard $(LNT_ROOT)/rtl/$(name).sv \
                                                     $(LNT_ROOT)/rtl/$(name)_*.sv)))
-  LNT_PARAMS  := NumStreams $(LNT_STREAMS) Lanes $(LNT_LANES)
+  LNT_PARAMS  := $(or $(LNT_UNIT_PARAMS),NumStreams $(LNT_STREAMS) Lanes $(LNT_LANES))
   LNT_NICK    := $(LNT_TOP)
 endif
 
