@@ -233,15 +233,30 @@ $(PNR_TARGETS): pnr-%: syn-flow-home | $(SYN_DIR)
 # The netlist of make synth-small is simulated with the platform cell models
 # and the own macro and clock gate models of dv/asap7. A copy of the netlist
 # gets back the top-level parameters and the domain enable vector that the
-# testbench reads. The platform model of ICGx1_ASAP7_75t_R is left out of a
-# merged copy of the cell files, because dv/asap7 holds the one to be used.
+# testbench reads, with short local names. Merged copies of the platform cell
+# files leave out the cells that have a model of the project.
 GLS_DIR      := $(BUILD_DIR)/gls
 GLS_NETLIST  := $(call SYN_WORK,results,lnt_prach,small)/1_2_yosys.v
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_SOURCES   = $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells.v $(GLS_CELL_DIR)/empty.v \
-                $(wildcard dv/asap7/*.sv)
+GLS_MODELS   := $(GLS_DIR)/asap7_cells.v $(GLS_CELL_DIR)/empty.v $(wildcard dv/asap7/*.sv)
+GLS_SOURCES   = $(GLS_DIR)/lnt_prach_small.v $(GLS_MODELS)
+GLS_FLOPS    := dv/gls/DFFHQx4_ASAP7_75t_R.sv dv/gls/DFFASRHQNx1_ASAP7_75t_R.sv
+GLS_VL_MODELS = $(GLS_DIR)/asap7_cells_vl.v $(GLS_CELL_DIR)/empty.v $(wildcard dv/asap7/*.sv) $(GLS_FLOPS)
 GLS_SMOKE_TB := dv/tb/tb_lnt_prach.sv dv/tb/tb_ru_source.sv dv/tb/tb_axi_mem.sv
-GLS_WAIVERS  := -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-UNOPTFLAT
+GLS_WAIVERS  := -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -Wno-SPECIFYIGN
+GLS_JOBS     ?= 2
+
+# Verilator cannot build the whole netlist in one model within 6 GB, so each
+# large unit becomes a library of its own (--lib-create) and the top model
+# links them. The C++ code is compiled without optimization, which is three
+# times faster to build. Verilator builds the sequential UDPs of the platform
+# flop models as blocking assignments, which race between the gated clock
+# domains, so the Verilator runs take the flop models of dv/gls instead.
+GLS_UNITS    := lnt_chol lnt_comb lnt_corr lnt_cov lnt_desc_q lnt_det lnt_ifft_sdf \
+                lnt_ingress lnt_occ_buf lnt_rpt lnt_seq lnt_white_lane lnt_white_out
+GLS_VERILATE := verilator --x-initial unique --x-assign unique $(GLS_WAIVERS) \
+                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+GLS_LIBS      = $(basename $(notdir $(filter-out %/top.v,$(wildcard $(GLS_DIR)/units/*.v))))
 
 .PHONY: gls gls-smoke gls-reset
 
@@ -249,21 +264,38 @@ gls: gls-smoke gls-reset
 
 $(GLS_DIR)/lnt_prach_small.v: $(GLS_NETLIST) dv/gls/lnt_gls_netlist.py | $(GLS_DIR)
 	python3 dv/gls/lnt_gls_netlist.py $< $@ --param NUM_STREAMS=4 --param AXI_ADDR_W=40 \
-	  --vector dom_en
+	  --vector dom_en $(addprefix --unit ,$(GLS_UNITS)) --split $(GLS_DIR)/units
 
-$(GLS_DIR)/asap7_cells.v: syn-flow-home | $(GLS_DIR)
-	awk '/^module ICGx1_ASAP7_75t_R /{skip=1} !skip{print} /^endmodule/{skip=0}' \
-	  $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) > $@
+GLS_CELL_COPY = awk -v own="$(basename $(notdir $(1)))" 'BEGIN { split(own, names, " "); \
+	  for (i in names) skipped[names[i]] = 1 } /^module / { skip = ($$2 in skipped) } \
+	  !skip { print } /^endmodule/ { skip = 0 }' $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) > $@
+
+$(GLS_DIR)/asap7_cells.v: | syn-flow-home $(GLS_DIR)
+	$(call GLS_CELL_COPY,dv/asap7/ICGx1_ASAP7_75t_R.sv)
+
+$(GLS_DIR)/asap7_cells_vl.v: | syn-flow-home $(GLS_DIR)
+	$(call GLS_CELL_COPY,dv/asap7/ICGx1_ASAP7_75t_R.sv $(GLS_FLOPS))
 
 $(GLS_NETLIST):
 	@echo "no netlist of the small build, run make synth-small first"; exit 1
 
+# one library per unit
+$(GLS_DIR)/lib/%.built: $(GLS_DIR)/units/%.v $(GLS_VL_MODELS) | $(GLS_DIR)/lib
+	$(GLS_VERILATE) --cc --build -j 1 --lib-create $* --top-module $* -Mdir $(GLS_DIR)/lib/$* \
+	  $< $(GLS_VL_MODELS) > $(GLS_DIR)/lib/$*.log 2>&1 || { tail -20 $(GLS_DIR)/lib/$*.log; exit 1; }
+	touch $@
+
 # top_smoke_small on the netlist, built as dv/run_tests.py builds it
-gls-smoke: $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells.v
-	verilator --binary --timing -j $(JOBS) --x-initial unique --x-assign unique $(GLS_WAIVERS) \
-	  -Irtl --top-module tb_lnt_prach -Mdir $(GLS_DIR)/smoke -o sim -GNUM_STREAMS=4 \
-	  $(GLS_SMOKE_TB) $(GLS_SOURCES) > $(GLS_DIR)/smoke_build.log 2>&1 || \
-	  { tail -20 $(GLS_DIR)/smoke_build.log; exit 1; }
+$(GLS_DIR)/smoke/sim: $(GLS_LIBS:%=$(GLS_DIR)/lib/%.built) $(GLS_DIR)/units/top.v $(GLS_VL_MODELS) \
+                      $(GLS_SMOKE_TB)
+	$(GLS_VERILATE) --binary --timing --assert -j $(GLS_JOBS) -Irtl --top-module tb_lnt_prach \
+	  -Mdir $(@D) -o sim -GNUM_STREAMS=4 $(GLS_SMOKE_TB) $(GLS_DIR)/units/top.v $(GLS_VL_MODELS) \
+	  $(foreach lib,$(GLS_LIBS),$(GLS_DIR)/lib/$(lib)/$(lib).sv $(abspath $(GLS_DIR)/lib/$(lib)/lib$(lib).a)) \
+	  > $(GLS_DIR)/smoke_build.log 2>&1 || { tail -20 $(GLS_DIR)/smoke_build.log; exit 1; }
+
+# The libraries are listed only once the netlist is split, hence the second make
+gls-smoke: $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells_vl.v
+	$(MAKE) --no-print-directory -j $(GLS_JOBS) $(GLS_DIR)/smoke/sim
 	$(GLS_DIR)/smoke/sim +verilator+rand+reset+2 +test_name=top_smoke_small \
 	  +test_dir=$(GLS_DIR)/smoke_run +case=smoke > $(GLS_DIR)/smoke.log 2>&1; \
 	  status=$$?; tail -5 $(GLS_DIR)/smoke.log; \
@@ -280,7 +312,7 @@ gls-reset: $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells.v
 	  test $$status -eq 0 && grep -q '^PASS gls_reset_small$$' $(GLS_DIR)/reset.log
 	@echo "gls-reset: PASS (control outputs known after reset from X)"
 
-$(GLS_DIR):
+$(GLS_DIR) $(GLS_DIR)/lib:
 	mkdir -p $@
 
 # ----------------------------------------------------------------------------
