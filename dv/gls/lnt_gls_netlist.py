@@ -16,7 +16,7 @@ TOP = "lnt_prach_top"
 
 
 def short_module_names(names):
-    """Gives each unit body a plain name from its RTL module and a number."""
+    """Names each unit body after its RTL module and its position."""
     short = {}
     for index, name in enumerate(names):
         if name.startswith("\\"):
@@ -84,13 +84,20 @@ def split(bodies, units, folder, netlist):
     if missing:
         sys.exit(f"{netlist}: no unit {', '.join(sorted(missing))} below {TOP}")
 
-    os.makedirs(folder, exist_ok=True)
-    for old in os.listdir(folder):
-        os.remove(os.path.join(folder, old))
-    open(os.path.join(folder, "top.v"), "w").write("".join(bodies[name] for name in top))
-    for unit in sorted(set(outermost)):
+    files = {"top.v": "".join(bodies[name] for name in top)}
+    for unit in set(outermost):
         names, _ = below(unit, children, set())
-        open(os.path.join(folder, f"{unit}.v"), "w").write("".join(bodies[name] for name in names))
+        files[f"{unit}.v"] = "".join(bodies[name] for name in names)
+
+    # A file is written only when its text changes, so that make rebuilds
+    # only the libraries of units that synthesis changed
+    os.makedirs(folder, exist_ok=True)
+    for old in set(os.listdir(folder)) - set(files):
+        os.remove(os.path.join(folder, old))
+    for name, text in files.items():
+        path = os.path.join(folder, name)
+        if not os.path.exists(path) or open(path).read() != text:
+            open(path, "w").write(text)
 
 
 def main():
@@ -111,8 +118,8 @@ def main():
     if TOP not in [head.group(1) for head in heads]:
         sys.exit(f"{args.netlist}: no module {TOP}")
 
-    # Local names are shortened because Verilator prefixes every C++ variable
-    # with them, which doubles the generated code of a gate netlist
+    # Local names are shortened, because Verilator prefixes every C++ variable
+    # with them. The generated code of a unit shrinks by about 40 %.
     parts = {}
     text_parts = []
     position = 0
