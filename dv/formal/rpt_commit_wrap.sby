@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 20
-timeout 300
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 48
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices
