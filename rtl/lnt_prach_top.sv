@@ -97,6 +97,8 @@ module lnt_prach_top
   logic                                     ring_reload;
   logic                                     resume;
   logic           [           RingIdxW-1:0] ring_prod;
+  logic                                     reload_clears;
+  logic                                     resume_clears;
   logic                                     ring_full;
   logic                                     halted;
   logic                                     bus_error;
@@ -360,6 +362,8 @@ module lnt_prach_top
       .ring_reload_o  (ring_reload),
       .resume_o       (resume),
       .ring_prod_i    (ring_prod),
+      .reload_clears_i(reload_clears),
+      .resume_clears_i(resume_clears),
       .ring_full_i    (ring_full),
       .halted_i       (halted),
       .bus_error_i    (bus_error),
@@ -800,6 +804,8 @@ module lnt_prach_top
       .ring_reload_i  (ring_reload),
       .resume_i       (resume),
       .ring_prod_o    (ring_prod),
+      .reload_clears_o(reload_clears),
+      .resume_clears_o(resume_clears),
       .ring_full_o    (ring_full),
       .halted_o       (halted),
       .bus_error_o    (bus_error),

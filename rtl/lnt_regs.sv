@@ -47,6 +47,8 @@ module lnt_regs #(
     output logic ring_reload_o,
     output logic resume_o,
     input logic [lnt_prach_pkg::RingIdxW-1:0] ring_prod_i,
+    input logic reload_clears_i,
+    input logic resume_clears_i,
     input logic ring_full_i,
     input logic halted_i,
     input logic bus_error_i,
@@ -159,6 +161,7 @@ module lnt_regs #(
   logic                setup_err;
   logic                setup_size_low;
   logic [        31:0] setup_rdata;
+  logic                prod_clearing;
   logic [   RootW-1:0] setup_root;
   logic [RingIdxW-1:0] setup_size;
   logic                ring_locked;
@@ -295,6 +298,9 @@ module lnt_regs #(
     endcase
   end
 
+  // The producer index clears at the end of the cycle of a reload or resume
+  assign prod_clearing = (ring_reload_q && reload_clears_i) || (resume_q && resume_clears_i);
+
   // Status words are read with the events of the setup cycle already applied,
   // which lets a push result be read in the cycle after it returns
   always_comb begin
@@ -332,7 +338,7 @@ module lnt_regs #(
       REG_RING_BASE_LO: setup_rdata = {ring_base_lo_q, 4'd0};
       REG_RING_BASE_HI: setup_rdata = 32'(ring_base_hi_q);
       REG_RING_SIZE:    setup_rdata = 32'(ring_size_q);
-      REG_RING_PROD:    setup_rdata = 32'(ring_prod_i);
+      REG_RING_PROD:    setup_rdata = prod_clearing ? '0 : 32'(ring_prod_i);
       REG_RING_CONS:    setup_rdata = 32'(ring_cons_q);
       REG_DISCARDS:     setup_rdata = 32'(discards_q);
       REG_GATED: begin

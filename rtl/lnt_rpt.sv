@@ -20,6 +20,8 @@ module lnt_rpt #(
     input  logic                                                     ring_reload_i,
     input  logic                                                     resume_i,
     output logic                       [lnt_prach_pkg::RingIdxW-1:0] ring_prod_o,
+    output logic                                                     reload_clears_o,
+    output logic                                                     resume_clears_o,
     output logic                                                     ring_full_o,
     output logic                                                     halted_o,
     output logic                                                     bus_error_o,
@@ -526,9 +528,13 @@ module lnt_rpt #(
   // --------------------------------------------------------------------------
 
   assign busy_o = state_q != S_IDLE || used_q != '0;
-  // A cleared index reads as zero in the cycle it is cleared, so a read right
-  // after the ring enable or resume never returns the old index.
-  assign ring_prod_o = (prod_write && state_q != S_COMMIT) ? '0 : prod_q;
+  assign ring_prod_o = prod_q;
+
+  // Whether a reload or a resume in this cycle clears the producer index. The
+  // register bank reads the index as zero in that cycle, so a read right after
+  // the ring enable or the resume never returns the old index.
+  assign reload_clears_o = state_q != S_HALT && state_q != S_COMMIT;
+  assign resume_clears_o = state_q == S_HALT && reload_pending_q;
   assign ring_full_o = ring_full_q;
   assign halted_o = state_q == S_HALT;
   assign bus_error_o = bus_error_q;

@@ -183,6 +183,8 @@ module tb_lnt_regs #(
       .ring_reload_o  (ring_reload),
       .resume_o       (resume),
       .ring_prod_i    (ring_prod),
+      .reload_clears_i(1'b0),
+      .resume_clears_i(1'b0),
       .ring_full_i    (ring_full),
       .halted_i       (halted),
       .bus_error_i    (bus_error),
