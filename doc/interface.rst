@@ -345,8 +345,11 @@ Writing ``CMD.ABORT`` with ``ABORT_TAG`` aborts the oldest accepted descriptor
 whose report has not started, but only if its tag equals ``ABORT_TAG``. If the
 tags differ, or no such descriptor exists, the request is ignored and
 ``IRQ_STATUS.ABORT_MISS`` is set. A report has started once its header record
-has left the detector. The target can be an occasion that the ingress already
-dropped, whose error report then becomes an ABORTED report.
+has left the detector. The report writer buffers 128 records, so while a full
+ring or a halted writer holds one report, the header of the next occasion
+leaves the detector as soon as that occasion finishes, if the buffer has room,
+and an abort of it then misses. The target can be an occasion that the
+ingress already dropped, whose error report then becomes an ABORTED report.
 
 An aborted occasion receives a report with status ``ABORTED`` in its place in
 the report order and no detection records. Its buffer half is released within
