@@ -223,19 +223,17 @@ event given in the table.
 7 Unit-to-Unit Timing
 =====================
 
-.. Replace every figure of this section with those of make synth-small on the
-   released RTL.
-
 Each unit is synthesized with a budget of 941 ps (40% of the 2,353 ps
 period) from an input to its first flop and from its last flop to an output.
 Inside ``lnt_prach_top`` a path may still pass through logic of two or more
 units before it reaches a flop. Such a path is timed whole, from flop to flop,
 by ``make synth`` at the WC corner. The figures of this section come from
-``make synth-small`` on the RTL before the handshake outputs were qualified
-with ``rst_ni`` (``rtl/`` as of commit d6588a8), and are to be replaced by
-those of the released RTL. The paths with logic in more than one unit and less
-than half a period of slack in the small build are listed in the following
-table, one row for each pair of units with its slowest path. In the third
+``make synth-small`` on ``rtl/`` as of commit 75707cf. The later changes to
+``lnt_rpt`` and ``lnt_regs`` (no write address in the cycle of an error
+response, and the two flags that let the register bank read a clearing
+producer index as zero) were not synthesized. The paths with logic in more
+than one unit and less than half a period of slack in the small build are
+listed in the following table, one row for each pair of units with its slowest path. In the third
 column, top is the glue logic of ``lnt_prach_top`` (domain requests and port
 qualifiers). Paths that start or end at a port of ``lnt_prach_top`` are not
 listed.
@@ -250,13 +248,7 @@ lnt_rpt     lnt_seq         rpt, top, det, seq                   1070 used_q to 
 lnt_seq     lnt_comb        seq, comb                            1154 slot_idx_q to req_row_addr_q
 =========== =============== ============================== ========== ====================================
 
-Every path between units met 425 MHz in that run. Its only setup failures
-before placement were the four outputs that were then ANDed with the
-synchronized reset (``s_axis_tready_o``, ``m_axi_awvalid_o``,
-``m_axi_wvalid_o`` and ``m_axi_bready_o``). That net also drives the
-asynchronous reset of every flop and is not buffered before placement, so
-these paths were reported at -38,409 ps. Every other path, the port paths
-included, had at least +379.8 ps (``paddr_i`` to the read data register of
-``lnt_regs``). In the released RTL the four outputs are ANDed with ``rst_ni``,
-as ``pready_o`` and ``irq_o`` are, and no path from ``rst_ni`` is timed, so
-those four paths no longer exist.
+Every path between units met 425 MHz in that run, and so did every port
+path, with at least +379.8 ps (``paddr_i`` to the read data register of
+``lnt_regs``). Hold before placement was -2.3 ps at the BC corner on 183 data
+pins of macros, which is left to the hold repair of the layout.
