@@ -233,10 +233,10 @@ by ``make synth`` at the WC corner. The figures of this section come from
 response, and the two flags that let the register bank read a clearing
 producer index as zero) were not synthesized. The paths with logic in more
 than one unit and less than half a period of slack in the small build are
-listed in the following table, one row for each pair of units with its slowest path. In the third
-column, top is the glue logic of ``lnt_prach_top`` (domain requests and port
-qualifiers). Paths that start or end at a port of ``lnt_prach_top`` are not
-listed.
+listed in the following table, one row for each pair of units with its
+slowest path. In the third column, top is the glue logic of ``lnt_prach_top``
+(domain requests and port qualifiers). Paths that start or end at a port of
+``lnt_prach_top`` are not listed.
 
 =========== =============== ============================== ========== ====================================
 From        To              Logic in                       Slack (ps) Slowest path
