@@ -160,10 +160,8 @@ def quantize(rng, desc, full, guard, sig):
     return mant, exps
 
 
-def make_rows(rng, desc, sig):
-    """Beats of every row: rows[(stream, symbol)] = [(data, exponent), ...]."""
-    full, guard = synthesize(rng, desc, sig)
-    mant, exps = quantize(rng, desc, full, guard, sig)
+def pack_rows(desc, mant, exps):
+    """Beats of every row from mantissas (streams, symbols, row, 2) and RB exponents."""
     rows = {}
     for a in range(desc.streams):
         for s in range(desc.symbols):
@@ -177,6 +175,13 @@ def make_rows(rng, desc, sig):
                 beats.append((data, int(exps[a, s, b // 3])))
             rows[(a, s)] = beats
     return rows
+
+
+def make_rows(rng, desc, sig):
+    """Beats of every row: rows[(stream, symbol)] = [(data, exponent), ...]."""
+    full, guard = synthesize(rng, desc, sig)
+    mant, exps = quantize(rng, desc, full, guard, sig)
+    return pack_rows(desc, mant, exps)
 
 
 # ----------------------------------------------------------------------------
@@ -421,25 +426,3 @@ class Scenario:
             with open(os.path.join(outdir, name), "w") as f:
                 json.dump(value, f, indent=1)
         return count
-
-
-# ----------------------------------------------------------------------------
-# Rows from given mantissas and exponents
-# ----------------------------------------------------------------------------
-
-
-def pack_rows(desc, mant, exps):
-    """Beats of every row from mantissas (streams, symbols, row, 2) and RB exponents."""
-    rows = {}
-    for a in range(desc.streams):
-        for s in range(desc.symbols):
-            beats = []
-            for b in range(desc.row_beats):
-                data = 0
-                for j in range(4):
-                    i_part = int(mant[a, s, 4 * b + j, 0]) & 0xFFFF
-                    q_part = int(mant[a, s, 4 * b + j, 1]) & 0xFFFF
-                    data |= (i_part | (q_part << 16)) << (32 * j)
-                beats.append((data, int(exps[a, s, b // 3])))
-            rows[(a, s)] = beats
-    return rows
