@@ -124,8 +124,10 @@ PNR_SPLIT    := lnt_white lnt_ifft lnt_det lnt_corr
 PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 
 # Blocks below a unit are given the parameters of their instance in the
-# small build. Only the last stage of lnt_ifft is laid out, as stages 1, 3 and
-# 5 are past 40,000 cells each.
+# small build. lnt_ifft is represented by its last stage, as stages 1, 3 and 5
+# are past 40,000 cells each, and lnt_det by its accumulator and threshold
+# blocks, as lnt_det_scan is past 40,000 cells too. Of lnt_corr only lnt_zc is
+# laid out.
 PNR_DEPS_lnt_corr          := lnt_zc
 PNR_DEPS_lnt_ifft_sdf      := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_det_thresh    := lnt_det_mult lnt_det_norm
