@@ -18,6 +18,15 @@ occasions the processing units have their clocks gated.
                            Cholesky ──► factor    inverse FFT ─► detector ─► report writer ─► AXI4
 ```
 
+## Release
+
+This is release 1.0 of Lunette-PRACH. It has every feature listed below, and
+its known issues hold no missing feature, no known data corruption and no
+hang. The release was checked with the CI targets on the released RTL, with
+`make synth-small` and `make gls` on the netlist of the small build, and with
+`make pnr` unit by unit. The measured results, the layout table, the known
+issues and the checks that were not run are given in the sections below.
+
 ## Features
 
 - One RTL, two builds: 16 receive streams (`NUM_STREAMS=16`) or 4 (`NUM_STREAMS=4`).
@@ -74,7 +83,7 @@ small build), `make gls` (`gls-smoke` and `gls-reset` on the netlist of
 `make synth-small`) and `make power-ffs`.
 
 Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with
-Yices, Python 3.11 with NumPy and SciPy, and for the release targets Icarus
+Yices and Bitwuzla, Python 3.11 with NumPy and SciPy, and for the release targets Icarus
 Verilog 13 and the OpenROAD flow scripts with the ASAP7 platform are expected
 on the machine.
 
@@ -91,7 +100,7 @@ from an occasion's last beat to its committed report.
 | Whitened output EVM against SciPy float64, loaded condition number up to 10^4, RTL | below -45 dB | -54.8 dB worst (one direction, 9.75e3) | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model over its sweep (up to a condition number of 1.1e5) | below -45 dB | -47.3 dB worst, -52.1 dB up to 10^4 | `make test` (`model_accuracy`) |
 | Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions (20,138 decisions) | 99% | 99.945% (11 differ), no timing off by more than one sample | `make detection` (211 s on 3 jobs) |
+| Detection decisions equal to the floating-point model, 2,000 occasions (20,138 decisions) | 99% | 99.945% (11 differ), no timing off by more than one sample | `make detection` (283 s on 3 jobs) |
 | Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 96.7% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
 | Cholesky attempt, 16 streams | 1,500 cycles | 1,110 | `make test` (`chol_large`) |
@@ -99,11 +108,12 @@ from an occasion's last beat to its committed report.
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,602 | `make test` (`corr_large`) |
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
-| Line / branch coverage of every RTL file | 90% | 99.4% / 98.0% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (760 s on 8 jobs) |
-| Synthesis of the small build, ASAP7, WC corner, before placement | no negative setup slack | 701,298 cells, 120,278 um2, 56 macros, 57,944 flip-flops. Worst setup -38,409 ps on the 4 outputs qualified by the synchronized reset (see known issues), every other path +379.8 ps or more (`paddr_i` to the read data register) | `make synth-small` (47 min, 1.9 GB) |
+| Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (104 tests, 884 s on 4 jobs) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit 75707cf | no negative setup slack | 701,257 cells, 120,280 um2, 56 macros, 57,944 flip-flops. Worst setup +379.8 ps at WC and +675.6 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (87 min on a loaded machine, 1.9 GB) |
 | Synthesis of the large build | no negative setup slack | not finished | `make synth-large` |
-| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` |
-| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 3 of 14 units pass, see the layout table | `make pnr-<unit>` |
+| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` (7 min, 7.2 GB) |
+| `top_smoke_small` on the netlist of `make synth-small` | passes | passes, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles | `make gls-smoke` (12 min from an empty build folder, 2.3 GB) |
+| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 5 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and 3 blocks of larger units pass, the others are listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
 simulation that every domain enable is off once the block is idle, and
@@ -119,10 +129,10 @@ lines and `lnt_white_lane` at 90.0% of branches.
 |---|---|---|---|
 | ingress | 148/150 (98.7%) | 98/100 (98.0%) | 8/8 |
 | occ_buf | 21/21 (100.0%) | 16/16 (100.0%) | 1/1 |
-| regs | 152/152 (100.0%) | 44/44 (100.0%) | 3/3 |
+| regs | 152/152 (100.0%) | 46/46 (100.0%) | 3/3 |
 | desc_q | 112/112 (100.0%) | 56/58 (96.6%) | 3/3 |
 | seq | 81/81 (100.0%) | 107/108 (99.1%) | 14/14 |
-| cov | 205/209 (98.1%) | 83/88 (94.3%) | 1/1 |
+| cov | 205/209 (98.1%) | 84/88 (95.5%) | 1/1 |
 | chol | 323/331 (97.6%) | 103/106 (97.2%) | 3/3 |
 | comb | 179/179 (100.0%) | 49/52 (94.2%) | 1/1 |
 | white | 297/297 (100.0%) | 112/116 (96.6%) | 3/3 |
@@ -138,8 +148,8 @@ lines and `lnt_white_lane` at 90.0% of branches.
 Verilator counts lines inside procedural blocks only, so continuous
 assignments are not part of the line figure. The cover points are the
 `LNT_COVER` points of the RTL. The top-level reset test also fails unless it
-reaches a reset during the factorization with the next occasion queued. The coverage exclusions and
-their reasons are in `dv/coverage_exclusions.txt`.
+reaches a reset during the factorization with the next occasion queued. The
+coverage exclusions and their reasons are in `dv/coverage_exclusions.txt`.
 
 The detection set is a documented mix (`dv/tests/cases/detection.json`). Of
 the 2,000 occasions, 54% run at the full stream count of their build, with
@@ -155,20 +165,38 @@ build.
 
 `make pnr` lays out each unit of the small build alone through the stock
 OpenROAD flow, from `syn/config.mk` and `syn/constraint.sdc`, at 425 MHz with
-minimum and maximum delays on every port. The units below were run. Slack is
-in picoseconds, and the run times were taken on a shared machine.
+minimum and maximum delays on every port. `lnt_white`, `lnt_ifft`, `lnt_det`
+and `lnt_corr` are past 40,000 cells alone and have no smaller legal stream or
+lane count, so they are laid out as the blocks they instantiate, with the
+parameters of their instance in the small build: `lnt_white_lane` and
+`lnt_white_out` for `lnt_white`, the last stage `lnt_ifft_sdf` for `lnt_ifft`,
+`lnt_det_acc` and `lnt_det_thresh` for `lnt_det`, and `lnt_zc` for `lnt_corr`.
+Units with RAM macros are repaired for hold to 20 ps, and `lnt_ingress` is
+placed at 20% utilization so that its 2,900 port bits fit on the die edge. The
+runs below were made. Slack is in picoseconds, and the run times were taken on
+a shared machine.
 
-| Unit | Cells | Cell area (um2) | Setup WC / BC | Hold WC / BC | Router violations, unrouted nets | Result |
+| Unit or block | Cells | Cell area (um2) | Setup WC / BC | Hold WC / BC | Router violations, unrouted nets | Result |
 |---|---|---|---|---|---|---|
-| `lnt_regs` | 3,781 | 416.9 | +274.9 / +644.2 | +79.6 / +36.4 | 0, 0 | pass (22 min) |
-| `lnt_rpt` | 8,750 | 1,699.2 | +268.1 / +613.8 | +68.0 / +27.2 | 0, 0 | pass (27 min) |
 | `lnt_pwr` | 2,594 | 316.5 | +514.4 / +742.7 | +90.8 / +40.8 | 0, 0 | pass (17 min) |
-| `lnt_desc_q` | 25,950 | 3,623.5 | +98.0 / +442.5 | +41.1 / -8.0 | 0, 0 | fail, hold at BC |
+| `lnt_regs` | 3,816 | 420.9 | +239.8 / +639.3 | +77.1 / +35.8 | 0, 0 | pass (22 min, 3.0 GB) |
+| `lnt_desc_q` | 26,002 | 3,627.3 | +106.5 / +443.2 | +81.9 / +12.1 | 0, 0 | pass (1 h 58 min, 8.2 GB) |
+| `lnt_ingress` | 10,379 | 1,249.4 | +184.1 / +590.3 | +82.4 / +36.9 | 0, 0 | pass (1 h 13 min, 5.0 GB) |
+| `lnt_rpt` | 8,655 | 1,688.7 | +358.8 / +661.8 | +68.9 / +22.9 | 0, 0 | pass (29 min, 3.9 GB) |
+| `lnt_det_acc` (block of `lnt_det`) | 17,531 | 2,492.0 | +181.6 / +607.5 | +51.3 / +24.3 | 0, 0 | pass (37 min, 6.1 GB) |
+| `lnt_det_thresh` (block of `lnt_det`) | 11,419 | 1,557.9 | +546.9 / +743.8 | +57.8 / +24.6 | 0, 0 | pass (23 min, 4.3 GB) |
+| `lnt_zc` (block of `lnt_corr`) | 15,849 | 1,739.8 | +494.4 / +712.7 | +101.3 / +48.1 | 0, 0 | pass (1 h 11 min, 13.9 GB) |
+| `lnt_comb` | 41,049 after global routing | | +25.7 after global routing | +42.1 after global routing | | not finished, detailed routing stopped by the kernel at 12.1 GB |
+| `lnt_cov` | 26,895 after synthesis | | | | | not finished, stopped in placement to free a slot |
 
+`lnt_pwr` was laid out in an earlier run, and its RTL has not changed since.
+The other rows are runs on the released RTL.
 
 `make formal` runs the proofs in the following table. Each property is also a
 concurrent assertion that runs in a Verilator simulation of the same harness
-at full size.
+at full size. In the proofs through the sequencer and the writer, the other
+units are free environments that keep to their handshakes, and the
+assumptions are written out in `dv/formal/fv_lnt_seq_rpt.sv`.
 
 | Proof | Property | Engine | Result |
 |---|---|---|---|
@@ -179,21 +207,32 @@ at full size.
 | `rpt_commit` | The producer index moves only with no response outstanding and no error in the attempt, by exactly the report length | smtbmc (Yices) | bounded, depth 16 |
 | `rpt_order` | Reports commit in push order, none lost or duplicated, in the report writer | smtbmc (Yices) | bounded, depth 16 |
 | `rpt_progress` | A queued report of up to 4 records commits within 40 cycles when the ring has room and memory answers at once | smtbmc (Yices) | bounded, depth 48 |
+| `rpt_ring_wrap`, `rpt_commit_wrap`, `rpt_order_wrap` | The three properties above and 18 harness invariants across the ring end, from an idle writer whose producer index is within 4 records of the end of a 66-record ring | smtbmc (Bitwuzla) | bounded, depth 20 |
+| `seq_rpt_order_d2`, `seq_rpt_order_d3` | Through `lnt_seq` and `lnt_rpt` at queue depth 2 and 3, every write attempt starts with the header of the oldest queued descriptor, and every commit has a queued descriptor, with aborts, dropped occasions, bus errors and resumes | smtbmc (Bitwuzla) | bounded, depth 29 |
+| `seq_rpt_abort_d2`, `seq_rpt_abort_d3` | Through `lnt_seq` and `lnt_rpt`, a report says ABORTED exactly when an abort hit its descriptor, and ABORT_MISS is raised exactly for the aborts that miss | smtbmc (Bitwuzla) | bounded, depth 24 |
 
 ## Known Issues
 
-Each line is a check that is unmet, not run or not yet built, with its
+Each line is a check that is unmet or a limit of the release, with its
 reason.
 
-- `make synth-large` did not finish. Flat synthesis was stopped after 55 minutes in the coarse stage, and hierarchical synthesis with equal instance bodies merged was stopped after 102 minutes, in ABC mapping of `lnt_white`, so there is no cell count, area or timing of the large build.
-- `make synth-small` misses setup on 4 paths. `s_axis_tready_o`, `m_axi_awvalid_o`, `m_axi_wvalid_o` and `m_axi_bready_o` are ANDed with the synchronized reset, whose net also drives the asynchronous reset of every flop and is not buffered before placement, so these paths show -38,409 ps at WC. Every other setup path meets 425 MHz with at least +379.8 ps, and no output has a combinational path from an input other than the reset qualifiers. This is the second attempt at the figure (the first, before the registered ports, failed by -725 ps on `s_axis_tuser_i` to `s_axis_tready_o`). Driving the qualifiers from a register of their own is the next step. Hold at BC is -2.3 ps on 183 macro data pins before placement and is left to the layout repair.
-- `make pnr` has laid out 3 of the 14 units of the small build (`lnt_regs`, `lnt_rpt`, `lnt_pwr`, all passing). `lnt_desc_q` routes clean and meets setup but misses hold at the BC corner by 8.0 ps on 9 write pins of its root-list macros in its one complete run (a larger hold margin for this unit is the next step). `lnt_ifft` was stopped three times in synthesis because the machine's memory was needed by the other runs, and the other nine units were not run.
-- `make gls-smoke` did not complete. A 68 MB netlist of the small build (before the last RTL changes) was still in Verilator elaboration after 23 minutes (5.9 GB) and was stopped, and the netlist of the released RTL was not tried, so no netlist has passed a top-level test. `make gls-reset` (Icarus, from unknown state) passes on the netlist of the released RTL.
-- The report writer proofs `rpt_ring`, `rpt_commit` and `rpt_order` are bounded at depth 16, where the ring does not wrap (that needs 66 records). Unbounded runs with abc pdr and with k-induction over 18 harness invariants did not finish within five minutes at the 20-bit ring index. Ring wrap is covered only by the full-size simulation of the same properties.
-- Report order and progress are proved for the report writer alone. A proof through the sequencer (`lnt_seq`) and the report writer together is not written.
+- `make pnr` passes for 5 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb` did not finish in its one attempt: its detailed routing needs about 12 GB and was stopped by the kernel while other runs shared the memory, and its best figures, after global routing, are +25.7 ps of setup and +42.1 ps of hold at WC. `lnt_cov` (+362.2 ps at synthesis) was stopped in placement to free a slot, and `lnt_chol` (39,216 cells, +465.7 ps at synthesis) and `lnt_occ_buf` were not run for lack of time and memory.
+- `lnt_seq`, and the blocks that would stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det`, cannot meet the unit budget of 40% of the period alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis are `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`, and 44,971 cells) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`), so they were not laid out. Inside `lnt_prach_top` the same paths are timed from flop to flop by `make synth-small` and meet 425 MHz (`doc/design.rst` section 7). Laying them out alone needs registered ports or a budget per path. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
+- Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes.
+- `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
+- `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the 700,000 cell instances, so it is run alone or where 8 GB are free.
 - The cover point `RootWait_C` of `lnt_corr` cannot be reached: the generator prepares the next root in at most about 222 cycles, shorter than one transform. It is excluded from the coverage goal with that reason, and the wait state stays as an interlock.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
 - The `lnt_ifft` delay lines hold 1,788 words per lane (1,020 in the feedback lines and 768 in the output reorder lines), not the 1,024 planned, because each output beat carries four adjacent bins.
 - The correlation of the budget case takes 24,602 cycles against the 24,600 planned for that phase (`corr_large`). The occasion latency targets, which include it, are met with a wide margin.
 - With fewer streams than the build, the covariance accumulator uses half of its lanes per vector pair, so its time scales with the stream count rather than staying fixed.
 - `top_power_*` looks inside the design for the domain enables, since the enables are not visible at the ports.
+
+## Not Run
+
+The following checks were not run on the released RTL, or not run at all.
+
+- `make synth-large` did not finish. Flat synthesis was stopped after 55 minutes in the coarse stage, and hierarchical synthesis with equal instance bodies merged was stopped after 102 minutes in ABC mapping of `lnt_white`, so there is no cell count, area or timing of the large build, and no netlist of it was simulated.
+- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 75707cf. Three later changes were not synthesized: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Each is covered by the RTL tests (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
+- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov` and `lnt_comb`, nor for the units and blocks that cannot meet the unit budget alone (see Known Issues). No unit was laid out at the size of the large build.
