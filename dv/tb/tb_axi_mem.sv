@@ -69,7 +69,6 @@ module tb_axi_mem #(
   // address may be waiting, or its data may have started ahead of it.
   bit aw_grace;
   bit trace = 0;
-  bit late_aw_ok = 0;
   int unsigned outstanding;
   longint unsigned cycle;
   longint unsigned bursts;
@@ -78,7 +77,6 @@ module tb_axi_mem #(
   initial begin
     void'($value$plusargs("aw_stall=%d", aw_stall));
     trace = $test$plusargs("trace_axi");
-    late_aw_ok = $test$plusargs("late_aw_ok");
     void'($value$plusargs("w_stall=%d", w_stall));
     void'($value$plusargs("b_delay=%d", b_delay_max));
     foreach (error_size[i]) begin
@@ -193,11 +191,7 @@ module tb_axi_mem #(
       // address
       if (cb.awvalid_i && awready_o) begin
         burst_t b;
-        if (halted && !aw_grace) begin
-          // debug only: lets a run continue past a late address to see the rest
-          if (late_aw_ok) $display("axi %0d AW after an error response", cycle);
-          else $fatal(1, "AW issued after an error response before resume");
-        end
+        if (halted && !aw_grace) $fatal(1, "AW issued after an error response before resume");
         aw_grace = 0;
         if (cb.awid_i != 0 || cb.awsize_i != 3'd4 || cb.awburst_i != 2'b01 ||
             cb.awcache_i != 4'b0011 || cb.awprot_i != 3'b000)
