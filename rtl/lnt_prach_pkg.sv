@@ -143,6 +143,12 @@ package lnt_prach_pkg;
     LRA_839 = 1'b1
   } lra_e;
 
+  // Covariance source of an occasion
+  typedef enum logic [0:0] {
+    COV_SEQUENCE = 1'b0,
+    COV_FREE     = 1'b1
+  } cov_src_e;
+
   typedef struct packed {
     logic [SeqW-1:0]       seq;
     logic [TagW-1:0]       tag;
@@ -162,6 +168,7 @@ package lnt_prach_pkg;
     logic [LoadW-1:0]      retry_load;
     logic [WindowW-1:0]    window;
     logic                  irc_bypass;
+    cov_src_e              cov_src;
     logic [TimeoutW-1:0]   timeout;
   } occ_cfg_t;
 
