@@ -100,8 +100,13 @@ one resource block and carries that block's exponent. The beats of a row are
 contiguous and in subcarrier order. Rows may arrive in any order. The
 Zadoff-Chu sequence occupies subcarriers ``kbar`` to ``kbar + LRA - 1`` of the
 row, where ``kbar`` is a descriptor field. All other subcarriers are guard
-subcarriers: their values are accepted and stored but never used, and every
-result is independent of them.
+subcarriers, the preamble-free bins of the row: subcarriers 0 to ``kbar - 1`` and
+``kbar + LRA`` to the end of the row, 5 per row for LRA 139 and 25 per row for
+LRA 839 at every ``kbar``. Their values are accepted and stored. With the
+sequence covariance source (section 3.1) they are never used, and every result
+is independent of them. With the preamble-free source the covariance of
+section 7.2 is taken over them and over nothing else, and every other result
+is independent of them apart from the stream exponent of section 2.2.
 
 An occasion is one packet: all its rows, with the same tag on every beat, ending
 with TLAST on the last beat. The source must send occasions whole and in the
@@ -111,18 +116,37 @@ order in which their descriptors were pushed.
 ------------------
 
 Every beat is stored as one 128-bit buffer word holding four 15-bit I and Q
-mantissas and one 5-bit word exponent. If every mantissa of the beat's sequence
-subcarriers lies in [-16384, 16383], each part ``v`` is stored as ``sat15(v)``
-and the word exponent equals the TUSER exponent. Otherwise each part becomes
-``sat15(rnd(v, 1))`` and the word exponent is the TUSER exponent plus one.
-Guard subcarriers take part in neither decision, so their stored values are
-meaningless and every later unit reads them as zero. The operators are defined
-in section 7.1.
+mantissas and one 5-bit word exponent. The fit set of the beat is the set of
+mantissas that decide its storage. If every mantissa of the fit set lies in
+[-16384, 16383], each part ``v`` of the beat is stored as ``sat15(v)`` and the
+word exponent equals the TUSER exponent. Otherwise each part becomes
+``sat15(rnd(v, 1))`` and the word exponent is the TUSER exponent plus one. The
+operators are defined in section 7.1.
 
-The stream exponent of stream ``a`` is the largest word exponent over all words
-of that stream in the occasion that hold at least one sequence subcarrier. The aligned value of a mantissa ``m`` in a word
-with exponent ``e`` of stream ``a`` is ``rnd(m, E_a - e)``. Every unit works on
-aligned values.
+The fit set and the stream exponent depend on the covariance source of the
+occasion's descriptor, as given in the following table. The stream exponent
+``E_a`` of stream ``a`` is the largest word exponent over the words of that
+stream in the occasion that the table names.
+
+=============== ================================================ ===================================================
+Source          Fit set of a beat                                Words that set the stream exponent
+=============== ================================================ ===================================================
+Sequence        I and Q of the beat's sequence subcarriers       Words holding at least one sequence subcarrier
+Preamble-free   All eight mantissas of the beat                  Every word of the stream
+=============== ================================================ ===================================================
+
+With the sequence source, a beat without a sequence subcarrier has an empty fit
+set and is stored with its TUSER exponent, and the stored values of guard
+subcarriers are meaningless, so every later unit reads them as zero. This is
+the storage of the first release, unchanged. With the preamble-free source
+every stored value is faithful, and a guard-only resource block hotter than
+every sequence resource block sets the stream exponent, so it is aligned
+without clipping.
+
+The aligned value of a mantissa ``m`` in a word with exponent ``e`` of stream
+``a`` is ``rnd(m, E_a - e)``. Every unit works on aligned values. With the
+sequence source ``E_a - e`` can be negative for a word without a sequence
+subcarrier, whose values every unit treats as zero.
 
 A beat is counted as saturated when its TUSER exponent is 15 and one of its
 eight mantissas is -32768 or 32767. Saturated beats are processed normally, and
@@ -215,6 +239,7 @@ THRESHOLD    16     Detection threshold relative to the noise floor, unsigned Q8
 WINDOW       4      Half width of the peak window in bins
 LOAD         15     Diagonal loading, unsigned Q1.15 of the normalized covariance
 RETRY_LOAD   15     Loading added on the retry, unsigned Q1.15
+COV_SRC      1      Covariance source, 0 for the sequence subcarriers, 1 for the preamble-free bins
 ROOT[i]      10     Physical root index u of list entry i
 ============ ====== =============================================================
 
@@ -247,12 +272,19 @@ Reason Name         Condition
 9      PREAMBLES    PREAMBLES is 0 or above ROOTS x SHIFTS or above 64
 10     LOAD         LOAD above 16384 or LOAD + RETRY_LOAD above 16384
 11     TAG          TAG equals the TAG of an accepted descriptor whose report is not yet committed
+12     FREE_COUNT   COV_SRC is 1 and F x SYMBOLS is below 2 x 2^STREAMS_LOG2, where F is 5 for LRA 139 and 25 for LRA 839
 ====== ============ ===============================================================
 
 The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
 build. For LRA 839 it admits SYMBOLS x 2^STREAMS_LOG2 up to 2 x NUM_STREAMS,
 that is 2 symbols at full stream count, 4 on half of the streams, and so on up
 to 12 symbols.
+
+The FREE_COUNT rule asks for at least twice as many preamble-free vectors as
+streams. ``F x SYMBOLS`` is the free vector count of the occasion, because every
+row holds ``F`` free subcarriers. At 16 streams LRA 139 needs 7 symbols or more
+(a 12-symbol B4 occasion has 60 free vectors) and LRA 839 needs 2. At 4 streams
+LRA 139 needs 2 symbols and LRA 839 one.
 
 The TAG rule keeps the tags of all queued descriptors distinct, which the
 ingress matching of section 2.3 and the abort of section 5.2 rely on. The
@@ -284,14 +316,14 @@ The register map is given in the following table.
 Offset  Name           Access Reset        Fields
 ======= ============== ====== ============ ==========================================================
 0x000   ID             RO     0x4C4E5450   Block identifier
-0x004   CAPS           RO     see fields   [7:0] version 1, [12:8] NUM_STREAMS, [20:16] queue depth 16
+0x004   CAPS           RO     see fields   [7:0] version 2, [12:8] NUM_STREAMS, [20:16] queue depth 16
 0x008   CTRL           RW     0            [0] ENABLE, [1] RING_ENABLE
 0x00C   CMD            WO     0            [0] PUSH, [1] ABORT, [2] RESUME, [15:8] ABORT_TAG
 0x010   STATUS         RO     0x1          [0] IDLE, [1] RING_FULL, [2] HALTED, [3] QUEUE_FULL, [8:4] QUEUE_COUNT, [9] WRITER_BUSY
 0x014   IRQ_STATUS     W1C    0            [0] REPORT, [1] PUSH_REJECT, [2] OCC_ERROR, [3] DISCARD, [4] ABORT_MISS, [5] BUS_ERROR, [6] RING_FULL, [7] RING_CFG
 0x018   IRQ_ENABLE     RW     0            Same bits as IRQ_STATUS
 0x01C   PUSH_RESULT    RO     0            [0] ACCEPTED, [7:4] reject reason, [15:8] TAG of the last push
-0x020   DESC0          RW     0            [7:0] TAG, [8] LRA, [13:9] KBAR, [16:14] STREAMS_LOG2, [20:17] SYMBOLS, [24:21] NCOH, [28:25] GROUPS
+0x020   DESC0          RW     0            [7:0] TAG, [8] LRA, [13:9] KBAR, [16:14] STREAMS_LOG2, [20:17] SYMBOLS, [24:21] NCOH, [28:25] GROUPS, [29] COV_SRC
 0x024   DESC1          RW     0            [6:0] ROOTS, [16:7] NCS, [23:17] SHIFTS, [30:24] PREAMBLES
 0x028   DESC2          RW     0            [15:0] THRESHOLD, [19:16] WINDOW
 0x02C   DESC3          RW     0            [14:0] LOAD, [30:16] RETRY_LOAD
@@ -476,9 +508,14 @@ Bits       Field
 [63:48]    saturated beat count, saturating
 [71:64]    covariance exponent s (signed)
 [76:72]    largest whitened word exponent
+[77]       covariance source used, COV_SRC of the descriptor
+[103:80]   occasion noise sum mantissa
+[109:104]  occasion noise sum exponent
+[127:112]  occasion noise bin count
 ========== ===================================================================
 
-The status codes are given in the following table. Reports with a status other
+The occasion noise sum and bin count are defined in section 7.10. The status
+codes are given in the following table. Reports with a status other
 than OK carry no detection records, and only the TAG, sequence number, status
 and saturated beat count fields. The count covers the beats of the occasion
 that arrived before it was dropped or aborted, and is zero when none did.
@@ -545,7 +582,12 @@ With ``n`` streams, the accumulated lower triangle is
     A(i, j) = sum over s and k of y_i(s, k) x conj(y_j(s, k)),   i >= j,
 
 taken exactly over every sequence subcarrier of every symbol. The diagonal is
-real. Let ``D`` be the largest ``A(i, i)``. The covariance exponent is
+real. With the preamble-free source, ``k`` runs instead over the free
+subcarriers of the row, row subcarriers 0 to ``kbar - 1`` and ``kbar + LRA`` to
+143 (LRA 139) or 863 (LRA 839), and ``s`` over every symbol of the occasion,
+before any combining. ``y`` is again the aligned value of section 2.2, which
+for this source is faithful on every subcarrier. The sum has ``F x SYMBOLS``
+terms (section 3.2) instead of ``LRA x SYMBOLS``. Let ``D`` be the largest ``A(i, i)``. The covariance exponent is
 ``s = bl(D) - 14`` when ``D > 0`` and 0 otherwise (``s`` may be negative).
 Each part of every entry becomes
 
@@ -727,6 +769,25 @@ the bins outside the window set, whether or not they belong to a zone, and
 Reported powers use ``mant = fl(x, e)`` and ``e = max(0, bl(x) - 24)``, with
 ``e = 0`` for ``x = 0``.
 
+7.10 Occasion Noise Floor
+-------------------------
+
+Every report with status OK gives a noise figure of the whole occasion in its
+header, in both covariance sources. With ``S_r`` and ``n_out_r`` the noise sum
+and noise bin count of root list entry ``r`` (section 7.9), the occasion noise
+sum is ``NS = sum over r < ROOTS of S_r`` and the occasion noise bin count is
+``NB = sum over r < ROOTS of n_out_r``, both exact. The header carries ``NB``
+(below 2^16, because ``n_out_r`` is below 1,024 and there are at most 64
+roots) and ``NS`` as a mantissa and exponent by the rule of section 7.9
+(``NS`` is below 2^59, so the exponent is at most 35).
+
+The floor ``NS / NB`` is the mean power of a profile bin outside the peak
+windows, in the unit of the profile of that occasion, 2^(2 F_max) squared
+transform units (section 7.8). ``NB`` is zero only when the windows cover every
+bin of every root, and ``NS`` is then zero too. Software can compare the two
+covariance sources on its own traffic through this floor and through the ratio
+of each detected peak power to it.
+
 8 Processing Time
 =================
 
@@ -734,7 +795,8 @@ An occasion that finds every unit free is reported after about the sum of its
 phase times, counted from its last beat. With ``n`` streams, ``S`` symbols,
 ``G`` groups, ``R`` roots, sequence length ``L``, transform size ``N``, ``B``
 row beats that hold sequence subcarriers, ``A`` Cholesky attempts (1 or 2) and
-``P = NUM_STREAMS``, the phase times in cycles are given in the following
+``P = NUM_STREAMS`` and ``B_f`` row beats that hold a free subcarrier (2 for
+LRA 139 and 7 for LRA 839 at every ``kbar``), the phase times in cycles are given in the following
 table. They are estimates, and each test named beside a phase runs in
 ``make test`` and prints the cycles it measured. An occasion that follows
 another waits, in each unit, for the previous occasion to leave it.
@@ -743,7 +805,8 @@ another waits, in each unit, for the previous occasion to leave it.
 Phase             Cycles                                                      Measured by
 ================= =========================================================== ==================
 End of packet     20
-Covariance        S x L x max((n + 1) / 2, 1.5) + 200                         cov_large
+Covariance        S x L x max((n + 1) / 2, 1.5) + 200, sequence source        cov_large
+Covariance        S x 4 B_f x max((n + 1) / 2, 1.5) + 200, preamble-free      cov_free_large
 Cholesky          A x C(n), C = 32, 66, 147, 332, 1113 for n = 1, 2, 4, 8, 16 chol_large
 Whitening         G x ceil(B / (P / 2)) x (n (n + 1) + P / 2 + 4) + 600       white_large
 Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
@@ -753,4 +816,35 @@ Last scan, report 400 for N = 256, 1,400 for N = 1024                         de
 
 The large build has two correlator lanes and the small build one. For the
 budget case in the large build (``n = 16``, ``S = G = 12``, ``L = 139``,
-``B = 35``, ``R = 4``, ``N = 256``) the sum is about 58,500 cycles.
+``B = 35``, ``R = 4``, ``N = 256``) the sum is about 58,500 cycles. With the
+preamble-free source the covariance phase of that occasion takes about 1,000
+cycles instead of 14,400, so the same occasion is reported about 13,400 cycles
+earlier when it finds every unit free.
+
+9 Limits of the Preamble-Free Source
+====================================
+
+The preamble-free source estimates the covariance of interference and noise
+alone, so a user whose preamble is strong at every stream no longer whitens
+away itself or a weaker user with a similar spatial signature. It has the
+following limits, which the measured figures of the README quantify for each
+case.
+
+* It sees only the disturbance present in the 5 or 25 subcarriers at the edges
+  of the allocation. A preamble of another root from a neighbour cell on the
+  same occasion, and interference on interior resource blocks only, are absent
+  from the estimate and pass the whitening, where the sequence source
+  suppresses them.
+* It over-weights leakage from the resource blocks next to the allocation.
+  Own-cell PUSCH next to the allocation puts far more power into the edge bins
+  than into the sequence band, so the whitening suppresses directions that the
+  sequence band hardly contains.
+* A frequency error leaks each preamble into the nearest free bins. At 1.25 kHz
+  spacing (LRA 839) an error of 0.16 of the spacing, which 0.1 ppm at 2 GHz
+  gives, puts about -13 dB of the preamble into the nearest free bin, so a
+  strong user at 16 streams still partly suppresses itself.
+* The estimate rests on ``F x SYMBOLS`` vectors, 60 for a B4 occasion of LRA
+  139. Pushes with fewer than twice the stream count are refused (section
+  3.2), and with few vectors more loading (LOAD) is needed to keep the
+  whitening from following the noise of the estimate.
+
