@@ -10,6 +10,7 @@ import numpy as np
 LRA_LENGTH = (139, 839)
 FFT_SIZE = (256, 1024)
 ROW_BEATS = (36, 216)
+FREE_BINS = (5, 25)
 QUEUE_DEPTH = 16
 BANK_WORDS = 432
 
@@ -24,11 +25,15 @@ STATUS_TRUNCATED = 7
 STATUS_TIMEOUT = 8
 STATUS_ABORTED = 9
 
+COV_SEQUENCE = 0
+COV_FREE = 1
+
 STATUS_NAMES = ("OK", "MISSING_DATA", "ROW_LENGTH", "ROW_RANGE", "ROW_DUP",
                 "ROWS_MISSING", "OVERRUN", "TRUNCATED", "TIMEOUT", "ABORTED")
 
 REJECT_NAMES = ("ACCEPTED", "QUEUE_FULL", "DISABLED", "KBAR", "STREAMS",
-                "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD", "TAG")
+                "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD", "TAG",
+                "FREE_COUNT")
 
 FLAG_INPUT_SAT = 1 << 0
 FLAG_BYPASS = 1 << 1
@@ -115,6 +120,7 @@ class Descriptor:
     retry_load: int = 0
     bypass: int = 0
     timeout: int = 0
+    cov_src: int = COV_SEQUENCE
 
     @property
     def length(self):
@@ -129,6 +135,10 @@ class Descriptor:
         return ROW_BEATS[self.lra]
 
     @property
+    def free_bins(self):
+        return FREE_BINS[self.lra]
+
+    @property
     def streams(self):
         return 1 << self.streams_log2
 
@@ -139,7 +149,7 @@ class Descriptor:
     def registers(self):
         desc0 = (self.tag & 0xFF) | (self.lra << 8) | (self.kbar << 9) \
             | (self.streams_log2 << 14) | (self.symbols << 17) \
-            | (self.ncoh << 21) | (self.groups << 25)
+            | (self.ncoh << 21) | (self.groups << 25) | ((self.cov_src & 1) << 29)
         desc1 = (len(self.roots) & 0x7F) | (self.ncs << 7) \
             | (self.shifts << 17) | (self.preambles << 24)
         desc2 = self.threshold | (self.window << 16)
@@ -188,6 +198,9 @@ def push_check(desc, num_streams, queued, enable, root_written=None,
         return 10
     if (desc.tag & 0xFF) in queued_tags:
         return 11
+    if desc.cov_src == COV_FREE \
+            and FREE_BINS[desc.lra] * desc.symbols < 2 * (1 << desc.streams_log2):
+        return 12
     return 0
 
 
@@ -210,11 +223,18 @@ def sequence_lanes(desc, beat):
     return [desc.kbar <= 4 * beat + j < desc.kbar + desc.length for j in range(4)]
 
 
-def store_beat(data, exponent, in_sequence=(True, True, True, True)):
-    """Section 2.2: only sequence lanes decide the one-bit renormalization."""
+def fit_lanes(desc, beat):
+    """Subcarriers of a row beat in the fit set of section 2.2."""
+    if desc.cov_src == COV_FREE:
+        return [True] * 4
+    return sequence_lanes(desc, beat)
+
+
+def store_beat(data, exponent, fit=(True, True, True, True)):
+    """Section 2.2: the lanes of the fit set decide the one-bit renormalization."""
     parts = beat_samples(data)
     saturated = exponent == 15 and any(p in (-32768, 32767) for p in parts)
-    checked = [p for j in range(4) if in_sequence[j] for p in parts[2 * j:2 * j + 2]]
+    checked = [p for j in range(4) if fit[j] for p in parts[2 * j:2 * j + 2]]
     if all(-16384 <= p <= 16383 for p in checked):
         return [sat(p, 15) for p in parts], exponent, saturated
     return [sat(rnd(p, 1), 15) for p in parts], exponent + 1, saturated
@@ -527,6 +547,9 @@ class Result:
     sat_beats: int = 0
     cov_exp: int = 0
     f_max: int = 0
+    cov_src: int = COV_SEQUENCE
+    noise_sum: int = 0
+    noise_bins: int = 0
     detections: list = field(default_factory=list)
     profiles: list = field(default_factory=list)
     debug: dict = field(default_factory=dict)
@@ -539,6 +562,11 @@ def power_fields(x):
 
 def detect(desc, profile, root_entry):
     """Zones, peaks, noise floor and threshold of one root."""
+    return detect_root(desc, profile, root_entry)[0]
+
+
+def detect_root(desc, profile, root_entry):
+    """Detections of one root with its noise sum and noise bin count."""
     length = desc.length
     nfft = desc.nfft
     ncs = desc.ncs_eff
@@ -569,7 +597,7 @@ def detect(desc, profile, root_entry):
         peak = key[0]
         if peak * n_out * 256 > desc.threshold * noise:
             found.append(Detection(p, root_entry, v, wv, n_out, peak, noise))
-    return found
+    return found, noise, n_out
 
 
 def process_occasion(desc, rows, keep_profiles=False):
@@ -579,7 +607,7 @@ def process_occasion(desc, rows, keep_profiles=False):
     nfft = desc.nfft
     row_sc = desc.row_beats * 4
     kbar = desc.kbar
-    res = Result()
+    res = Result(cov_src=desc.cov_src)
 
     # stored words
     mant_re = np.zeros((n, desc.symbols, row_sc), dtype=np.int64)
@@ -594,13 +622,28 @@ def process_occasion(desc, rows, keep_profiles=False):
 
     # alignment
     seq = slice(kbar, kbar + length)
-    stream_exp = wexp[:, :, seq].reshape(n, -1).max(axis=1)
+    free = np.ones(row_sc, dtype=bool)
+    free[seq] = False
+    if desc.cov_src == COV_FREE:
+        stream_exp = wexp.reshape(n, -1).max(axis=1)
+    else:
+        stream_exp = wexp[:, :, seq].reshape(n, -1).max(axis=1)
     shift = stream_exp[:, None, None] - wexp
-    y_re = rnd_np(mant_re, shift)[:, :, seq]
-    y_im = rnd_np(mant_im, shift)[:, :, seq]
+    if desc.cov_src == COV_FREE:
+        all_re = rnd_np(mant_re, shift)
+        all_im = rnd_np(mant_im, shift)
+        y_re = all_re[:, :, seq]
+        y_im = all_im[:, :, seq]
+        cov_re = all_re[:, :, free].reshape(n, -1)
+        cov_im = all_im[:, :, free].reshape(n, -1)
+    else:
+        y_re = rnd_np(mant_re, shift)[:, :, seq]
+        y_im = rnd_np(mant_im, shift)[:, :, seq]
+        cov_re = y_re.reshape(n, -1)
+        cov_im = y_im.reshape(n, -1)
 
     # covariance
-    acc_re, acc_im = covariance(y_re.reshape(n, -1), y_im.reshape(n, -1))
+    acc_re, acc_im = covariance(cov_re, cov_im)
     s, r_re, r_im = normalize(acc_re, acc_im)
     res.cov_exp = s
     fac, flags, identity = factorize(r_re, r_im, desc.load, desc.retry_load, desc.bypass)
@@ -656,7 +699,10 @@ def process_occasion(desc, rows, keep_profiles=False):
         profile = power.sum(axis=(0, 1))
         if keep_profiles:
             res.profiles.append(profile)
-        res.detections.extend(detect(desc, profile, r))
+        found, noise, n_out = detect_root(desc, profile, r)
+        res.detections.extend(found)
+        res.noise_sum += noise
+        res.noise_bins += n_out
     res.detections.sort(key=lambda d: d.preamble)
     return res
 
@@ -668,7 +714,7 @@ def process_packet(desc, beats):
     for key, words in beats.items():
         stored = []
         for beat, (data, exponent) in enumerate(words):
-            parts, wexp, sat_beat = store_beat(data, exponent, sequence_lanes(desc, beat))
+            parts, wexp, sat_beat = store_beat(data, exponent, fit_lanes(desc, beat))
             stored.append((parts, wexp))
             saturated += sat_beat
         rows[key] = stored
@@ -684,13 +730,20 @@ def process_packet(desc, beats):
 # ----------------------------------------------------------------------------
 
 
-def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_max=0):
+def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_max=0,
+                  cov_src=0, noise_sum=0, noise_bins=0):
+    nm, ne = power_fields(noise_sum)
+    assert ne < 64 and noise_bins < (1 << 16), (noise_sum, noise_bins)
     rec = 1 | (status << 4) | ((tag & 0xFF) << 8) | ((seq & 0xFFFF) << 16)
     rec |= (ndet & 0x7F) << 32
     rec |= (flags & 0x2F) << 40
     rec |= min(sat_beats, 0xFFFF) << 48
     rec |= (cov_exp & 0xFF) << 64
     rec |= (f_max & 0x1F) << 72
+    rec |= (cov_src & 1) << 77
+    rec |= nm << 80
+    rec |= ne << 104
+    rec |= noise_bins << 112
     return rec
 
 
@@ -711,7 +764,8 @@ def report_records(result, tag, seq):
     if result.status != STATUS_OK:
         return [header_record(result.status, tag, seq, sat_beats=result.sat_beats)]
     recs = [header_record(STATUS_OK, tag, seq, len(result.detections), result.flags,
-                          result.sat_beats, result.cov_exp, result.f_max)]
+                          result.sat_beats, result.cov_exp, result.f_max, result.cov_src,
+                          result.noise_sum, result.noise_bins)]
     recs.extend(detection_record(d) for d in result.detections)
     return recs
 
@@ -940,7 +994,7 @@ class Block:
                 row = [stream, symbol]
                 entry.rows[(stream, symbol)] = []
             words = entry.rows[(stream, symbol)]
-            parts, wexp, _ = store_beat(data, exponent, sequence_lanes(desc, len(words)))
+            parts, wexp, _ = store_beat(data, exponent, fit_lanes(desc, len(words)))
             words.append((parts, wexp))
             done = len(words) == desc.row_beats
             if tlast and not done:

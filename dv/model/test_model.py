@@ -158,6 +158,174 @@ def check_header_flags():
     print("report header: flag bit 4 reads zero")
 
 
+def check_push_free_count():
+    cases = (
+        # lra, streams_log2, symbols, ncoh, groups, expected reason
+        (0, 4, 6, 6, 1, 12),
+        (0, 4, 7, 7, 1, 0),
+        (0, 4, 12, 12, 1, 0),
+        (1, 4, 1, 1, 1, 12),
+        (1, 4, 2, 2, 1, 0),
+        (0, 2, 1, 1, 1, 12),
+        (0, 2, 2, 2, 1, 0),
+        (1, 2, 1, 1, 1, 0),
+        (0, 0, 1, 1, 1, 0),
+    )
+    for lra, log2, symbols, ncoh, groups, reason in cases:
+        desc = lm.Descriptor(tag=3, lra=lra, streams_log2=log2, symbols=symbols, ncoh=ncoh,
+                             groups=groups, roots=[5], cov_src=lm.COV_FREE)
+        assert lm.push_check(desc, 16, 0, 1) == reason, (lra, log2, symbols, reason)
+        desc.cov_src = lm.COV_SEQUENCE
+        assert lm.push_check(desc, 16, 0, 1) == 0
+
+    # every other reason comes first
+    desc = lm.Descriptor(tag=3, streams_log2=4, symbols=1, roots=[5], cov_src=lm.COV_FREE)
+    assert lm.push_check(desc, 16, 0, 1, queued_tags={3}) == 11
+    assert lm.push_check(desc, 4, 0, 1) == 4
+    assert lm.push_check(desc, 16, 0, 1) == 12
+    assert lm.REJECT_NAMES[12] == "FREE_COUNT" and len(lm.REJECT_NAMES) == 13
+
+    assert desc.registers()[0] >> 29 == 1
+    desc.cov_src = lm.COV_SEQUENCE
+    assert desc.registers()[0] >> 29 == 0
+    print("push check: FREE_COUNT at F x SYMBOLS below twice the stream count, checked last")
+
+
+def check_header_noise():
+    record = lm.header_record(lm.STATUS_OK, 1, 0, cov_src=1, noise_sum=(1 << 58) + 12345,
+                              noise_bins=64 * 1023)
+    assert (record >> 77) & 1 == 1
+    assert (record >> 80) & 0xFFFFFF == ((1 << 58) + 12345) >> 35
+    assert (record >> 104) & 0x3F == 35
+    assert record >> 112 == 64 * 1023
+    assert (record >> 78) & 0x3 == 0 and (record >> 110) & 0x3 == 0
+    record = lm.header_record(lm.STATUS_OK, 1, 0, noise_sum=(1 << 24) - 1, noise_bins=3)
+    assert (record >> 80) & 0xFFFFFF == (1 << 24) - 1 and (record >> 104) & 0x3F == 0
+
+    dropped = lm.Result(status=lm.STATUS_TIMEOUT, cov_src=1, noise_sum=99, noise_bins=7)
+    header = lm.report_records(dropped, 5, 2)[0]
+    assert header >> 77 == 0
+    print("report header: source bit and occasion noise figure, zero in error reports")
+
+
+def random_rows(rng, desc, hot_guard=0):
+    """Raw beats of every row with an optional guard-only block hotter than the rest."""
+    rows = {}
+    for a in range(desc.streams):
+        for s in range(desc.symbols):
+            beats = []
+            for b in range(desc.row_beats):
+                parts = rng.integers(-32768, 32768, 8)
+                exponent = int(rng.integers(0, 4))
+                if hot_guard and b == 0:
+                    exponent = 4 + hot_guard
+                data = 0
+                for j, p in enumerate(parts):
+                    data |= (int(p) & 0xFFFF) << (16 * j)
+                beats.append((data, exponent))
+            rows[(a, s)] = beats
+    return rows
+
+
+def free_reference(desc, rows):
+    """Free-bin covariance straight from section 2.2 and 7.2."""
+    n = desc.streams
+    row_sc = 4 * desc.row_beats
+    free = [k for k in range(row_sc) if not desc.kbar <= k < desc.kbar + desc.length]
+    assert len(free) == desc.free_bins
+    stored = {}
+    for key, beats in rows.items():
+        words = []
+        for data, exponent in beats:
+            parts = [((data >> (16 * j)) & 0xFFFF) for j in range(8)]
+            parts = [p - 0x10000 if p >= 0x8000 else p for p in parts]
+            if all(-16384 <= p <= 16383 for p in parts):
+                words.append(([max(-16384, min(16383, p)) for p in parts], exponent))
+            else:
+                words.append(([max(-16384, min(16383, (p + 1) >> 1)) for p in parts],
+                              exponent + 1))
+        stored[key] = words
+    top = [max(e for s in range(desc.symbols) for _, e in stored[(a, s)]) for a in range(n)]
+    vectors = []
+    for s in range(desc.symbols):
+        for k in free:
+            vec = []
+            for a in range(n):
+                parts, e = stored[(a, s)][k // 4]
+                d = top[a] - e
+                half = (1 << (d - 1)) if d else 0
+                vec.append(complex((parts[2 * (k % 4)] + half) >> d,
+                                   (parts[2 * (k % 4) + 1] + half) >> d))
+            vectors.append(vec)
+    y = np.array(vectors, dtype=complex).T
+    a_full = y @ y.conj().T
+    return top, a_full
+
+
+def check_free_covariance():
+    rng = np.random.default_rng(29)
+    for lra, log2, symbols, kbar, hot in ((0, 2, 2, 0, 3), (0, 3, 4, 5, 0), (1, 1, 1, 25, 2),
+                                          (1, 2, 2, 7, 0)):
+        desc = lm.Descriptor(tag=1, lra=lra, kbar=kbar, streams_log2=log2, symbols=symbols,
+                             ncoh=symbols, groups=1, roots=[5], load=400, retry_load=800,
+                             cov_src=lm.COV_FREE, window=2)
+        raw = random_rows(rng, desc, hot)
+        res = lm.process_packet(desc, raw)
+        top, a_full = free_reference(desc, raw)
+        assert list(res.debug["stream_exp"]) == top
+        n = desc.streams
+        for i in range(n):
+            for j in range(i + 1):
+                assert res.debug["acc_re"][i][j] == int(round(a_full[i, j].real))
+                assert res.debug["acc_im"][i][j] == int(round(a_full[i, j].imag))
+
+        assert res.cov_src == 1
+
+        # with the sequence source the guard lanes decide nothing
+        desc.cov_src = lm.COV_SEQUENCE
+        seq_res = lm.process_packet(desc, raw)
+        quiet = {}
+        for key, beats in raw.items():
+            words = []
+            for b, (data, exponent) in enumerate(beats):
+                lanes = lm.sequence_lanes(desc, b)
+                for j in range(4):
+                    if not lanes[j]:
+                        data &= ~(0xFFFFFFFF << (32 * j))
+                words.append((data, exponent if any(lanes) else 0))
+            quiet[key] = words
+        quiet_res = lm.process_packet(desc, quiet)
+        assert lm.report_records(seq_res, 1, 0) == lm.report_records(quiet_res, 1, 0)
+        assert seq_res.cov_src == 0
+    print("free-bin covariance matches a direct sum over the guard subcarriers")
+
+
+def check_noise_figure():
+    rng = np.random.default_rng(31)
+    desc = lm.Descriptor(tag=1, streams_log2=1, symbols=2, ncoh=2, groups=1, roots=[5, 7, 11],
+                         shifts=2, ncs=60, preambles=6, window=3, threshold=1 << 12)
+    raw = random_rows(rng, desc)
+    stored = {}
+    for key, beats in raw.items():
+        stored[key] = [lm.store_beat(d, e, lm.fit_lanes(desc, b))[:2]
+                       for b, (d, e) in enumerate(beats)]
+    res = lm.process_occasion(desc, stored, keep_profiles=True)
+    total_sum, total_bins = 0, 0
+    for profile in res.profiles:
+        inside = np.zeros(desc.nfft, dtype=bool)
+        for v in range(desc.shifts):
+            w = (np.arange(desc.nfft) * desc.length + v * desc.ncs_eff * desc.nfft) \
+                % (desc.length * desc.nfft)
+            zone = np.nonzero(w < desc.ncs_eff * desc.nfft)[0]
+            peak = max(zone, key=lambda k: (int(profile[k]), -int(w[k])))
+            for d in range(-desc.window, desc.window + 1):
+                inside[(peak + d) % desc.nfft] = True
+        total_sum += int(profile[~inside].sum())
+        total_bins += int((~inside).sum())
+    assert (res.noise_sum, res.noise_bins) == (total_sum, total_bins)
+    print(f"occasion noise figure: NS {total_sum}, NB {total_bins} over {len(desc.roots)} roots")
+
+
 def check_ring_registers():
     ring = lm.RingRegisters(40)
     assert not ring.write_size(65) and ring.size == 0 and ring.ring_cfg
@@ -289,6 +457,10 @@ def main():
     check_identity()
     check_push_tag()
     check_header_flags()
+    check_push_free_count()
+    check_header_noise()
+    check_free_covariance()
+    check_noise_figure()
     check_ring_registers()
     worst = accuracy_sweep(trials=args.trials)
     ok = worst["white"] < EVM_LIMIT_DB and worst["factor"] < EVM_LIMIT_DB \
