@@ -49,6 +49,7 @@ STATUS_RING_FULL = 1 << 1
 STATUS_HALTED = 1 << 2
 
 ID_VALUE = 0x4C4E5450
+CAPS_VERSION = 2
 
 # ----------------------------------------------------------------------------
 # Signal synthesis
@@ -253,7 +254,7 @@ class Scenario:
         self.ring_base = ring_base
         self.ring_size = ring_size
         self.read(REG_ID, ID_VALUE)
-        self.read(REG_CAPS, 1 | (self.num_streams << 8) | (16 << 16))
+        self.read(REG_CAPS, CAPS_VERSION | (self.num_streams << 8) | (16 << 16))
         self.host.append(f"RING {ring_base:010x} {ring_size}")
         self.write_ring(REG_RING_BASE_LO, ring_base & 0xFFFFFFF0)
         self.write_ring(REG_RING_BASE_HI, ring_base >> 32)

@@ -1047,7 +1047,7 @@ def scenario_mixed(sc, case):
 
 def scenario_regs(sc, case):
     """Register map, access rules and reset values."""
-    reset_values = [(st.REG_ID, st.ID_VALUE), (st.REG_CAPS, 1 | (sc.num_streams << 8) | (16 << 16)),
+    reset_values = [(st.REG_ID, st.ID_VALUE), (st.REG_CAPS, st.CAPS_VERSION | (sc.num_streams << 8) | (16 << 16)),
                     (st.REG_CTRL, 0), (st.REG_STATUS, 1), (st.REG_IRQ_STATUS, 0),
                     (st.REG_IRQ_ENABLE, 0), (st.REG_PUSH_RESULT, 0), (st.REG_DESC0, 0),
                     (st.REG_DESC0 + 4, 0), (st.REG_DESC0 + 8, 0), (st.REG_DESC0 + 12, 0),
