@@ -39,7 +39,8 @@ def build_desc(sc, spec, tag):
                          preambles=spec.pop("preambles", min(64, len(roots) * shifts)),
                          window=spec.pop("window", 2), load=spec.pop("load", 64),
                          retry_load=spec.pop("retry_load", 2048),
-                         bypass=spec.pop("bypass", 0), timeout=spec.pop("timeout", 4096))
+                         bypass=spec.pop("bypass", 0), timeout=spec.pop("timeout", 4096),
+                         cov_src=spec.pop("cov_src", 0))
     desc.threshold = spec.pop("threshold", threshold_for(desc))
     assert not spec, f"unknown descriptor fields {sorted(spec)}"
     return desc
@@ -486,6 +487,8 @@ def scenario_push_rejects(sc, tags):
     reject(9, preambles=9)
     reject(10, load=16385)
     reject(10, load=16000, retry_load=385)
+    limit = -(-2 * sc.num_streams // lm.FREE_BINS[0])
+    reject(12, streams="full", symbols=limit - 1, ncoh=limit - 1, cov_src=1)
 
     # the same fields accepted
     desc = build_desc(sc, dict(base, load=16000, retry_load=384), tags.next())
@@ -1079,7 +1082,7 @@ def scenario_regs(sc, case):
 
     # writable fields and reserved bits
     top_bits = (1 << (40 - 32)) - 1
-    fields = [(st.REG_DESC0, 0x1FFFFFFF), (st.REG_DESC0 + 4, 0x7FFFFFFF),
+    fields = [(st.REG_DESC0, 0x3FFFFFFF), (st.REG_DESC0 + 4, 0x7FFFFFFF),
               (st.REG_DESC0 + 8, 0x000FFFFF), (st.REG_DESC0 + 12, 0x7FFF7FFF),
               (st.REG_CFG, 0x1), (st.REG_TIMEOUT, 0xFFFFF), (st.REG_RING_BASE_LO, 0xFFFFFFF0),
               (st.REG_RING_BASE_HI, top_bits), (st.REG_IRQ_ENABLE, 0xFF)]
