@@ -28,6 +28,12 @@ SCENARIOS = {
     "abort_full": scenarios.scenario_abort_full,
     "sweep": scenarios.scenario_sweep,
     "control": scenarios.scenario_control,
+    "free_alternate": scenarios.scenario_free_alternate,
+    "free_rank": scenarios.scenario_free_rank,
+    "free_abort": scenarios.scenario_free_abort,
+    "free_reset": scenarios.scenario_free_reset,
+    "free_lra839": scenarios.scenario_free_lra839,
+    "free_guard": scenarios.scenario_free_guard,
 }
 
 

@@ -54,7 +54,7 @@ def build_signal(spec):
     return sig
 
 
-def random_signal(rng, desc, interferer_db=None, ues=None, comb=False):
+def random_signal(rng, desc, interferer_db=None, ues=None, comb=False, guard="random"):
     count = int(rng.integers(0, 4)) if ues is None else ues
     out = []
     for _ in range(count):
@@ -67,7 +67,7 @@ def random_signal(rng, desc, interferer_db=None, ues=None, comb=False):
     if interferer_db is not None:
         intfs.append(Interferer(inr_db=interferer_db, comb=comb))
     return Signal(ues=out, interferers=intfs, noise_rms=2.0 ** float(rng.uniform(9, 14)),
-                  mantissa_bits=int(rng.choice([9, 12, 14, 16])))
+                  mantissa_bits=int(rng.choice([9, 12, 14, 16])), guard=guard)
 
 
 class Tags:
@@ -113,8 +113,8 @@ def scenario_pairs(sc, case):
         occs = []
         for _ in range(2):
             desc = build_desc(sc, case["desc"], tags.next())
-            occs.append(sc.push("pair", desc, random_signal(sc.rng, desc, 20.0, ues=2),
-                                expect_reason=0))
+            sig = random_signal(sc.rng, desc, 20.0, ues=2, guard=case.get("guard", "random"))
+            occs.append(sc.push("pair", desc, sig, expect_reason=0))
         for occ in occs:
             sc.send(sc.beats_of(occ, "natural"), gap_max=0)
     return case["latency_limit"]
@@ -487,7 +487,7 @@ def scenario_push_rejects(sc, tags):
     reject(9, preambles=9)
     reject(10, load=16385)
     reject(10, load=16000, retry_load=385)
-    limit = -(-2 * sc.num_streams // lm.FREE_BINS[0])
+    limit = free_symbol_limit(sc, 0)
     reject(12, streams="full", symbols=limit - 1, ncoh=limit - 1, cov_src=1)
 
     # the same fields accepted
@@ -2195,3 +2195,240 @@ def ring_prod_expected(sc):
 
 def scenario_control(sc, case):
     return Control(sc, case).run()
+
+
+# ----------------------------------------------------------------------------
+# Preamble-free covariance source
+# ----------------------------------------------------------------------------
+
+REJECT_FREE_COUNT = 12
+FREE_SPEC = dict(roots=[3, 4], ncs=17, shifts=8, cov_src=1)
+
+
+def band_signal(rng, desc, interferer_db=15.0, ues=2, comb=False):
+    """Random preambles with noise and interferers over the whole row."""
+    return random_signal(rng, desc, interferer_db, ues=ues, comb=comb, guard="band")
+
+
+def free_symbol_limit(sc, lra):
+    """Fewest symbols that FREE_COUNT admits at the full stream count of the build."""
+    return -(-2 * sc.num_streams // lm.FREE_BINS[lra])
+
+
+def free_count_refusals(sc, tags, lra, queued_tag=None):
+    """Pushes refused at the FREE_COUNT limit, and the reasons checked ahead of it."""
+    limit = free_symbol_limit(sc, lra)
+    base = dict(FREE_SPEC, lra=lra, kbar=lm.FREE_BINS[lra] // 2)
+    cases = []
+    if limit > 1:
+        cases.append(("free_count", dict(base, symbols=limit - 1, ncoh=limit - 1), REJECT_FREE_COUNT))
+        cases.append(("free_count_symbols", dict(base, symbols=limit - 1, ncoh=limit), 5))
+    if limit > 1 and queued_tag is not None:
+        cases.append(("free_count_tag", dict(base, symbols=limit - 1, ncoh=limit - 1), REJECT_TAG))
+    for name, spec, reason in cases:
+        tag = queued_tag if reason == REJECT_TAG else tags.value
+        desc = build_desc(sc, spec, tag)
+        sc.push(f"refused_{name}", desc, expect_reason=reason)
+    return len(cases)
+
+
+def scenario_free_alternate(sc, case):
+    """Back-to-back occasions alternating the two sources, the same rows for both."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0x50)
+    occs = []
+    for item in case["occasions"]:
+        rows = None
+        for source in (0, 1):
+            desc = build_desc(sc, dict(item, cov_src=source), tags.next())
+            if rows is None:
+                rows = st.make_rows(sc.rng, desc, band_signal(sc.rng, desc))
+            occs.append(sc.push(f"alternate_{source}", desc, rows=rows, expect_reason=0))
+
+    # at the FREE_COUNT limit, refused one symbol below it
+    limit = free_symbol_limit(sc, 0)
+    free_count_refusals(sc, tags, 0, queued_tag=occs[0].desc.tag)
+    spec = dict(FREE_SPEC, streams="full", symbols=limit, ncoh=limit, kbar=4)
+    desc = build_desc(sc, spec, tags.next())
+    occs.append(sc.push("free_count_limit", desc, band_signal(sc.rng, desc), expect_reason=0))
+    for occ in occs:
+        sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+    return 0
+
+
+def scenario_free_rank(sc, case):
+    """Two identical streams, guard subcarriers included, through retry and fallback."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0x60)
+    wanted = {"retry": lm.FLAG_RETRY, "fallback": lm.FLAG_RETRY | lm.FLAG_FALLBACK}
+    for want in ("retry", "fallback"):
+        retry_load = 4096 if want == "retry" else 0
+        spec = dict(streams="full", symbols=case["symbols"], ncoh=case["symbols"], roots=[29],
+                    ncs=17, shifts=8, load=0, retry_load=retry_load, cov_src=1)
+        for _ in range(200):
+            desc = build_desc(sc, spec, tags.value)
+            sig = Signal(ues=[Ue(0, 2, 3.0, -6.0)], interferers=[Interferer(10.0)],
+                         noise_rms=2.0 ** 11, copy_stream=0, guard="band")
+            rows = st.make_rows(sc.rng, desc, sig)
+            res = lm.process_packet(desc, rows)
+            if res.flags & (lm.FLAG_RETRY | lm.FLAG_FALLBACK) == wanted[want]:
+                break
+        else:
+            raise RuntimeError(f"no stimulus gives a Cholesky {want}")
+        assert rows[(0, 0)] == rows[(1, 0)]
+        tags.next()
+        occ = sc.push(f"free_rank_{want}", desc, rows=rows, expect_reason=0)
+        sc.send_occasion(occ)
+    return 0
+
+
+def free_rank_rows(sc, spec, tag):
+    """Rows of a preamble-free occasion whose first Cholesky attempt fails."""
+    for _ in range(200):
+        desc = build_desc(sc, spec, tag)
+        sig = Signal(ues=[Ue(0, 2, 3.0, -6.0)], interferers=[Interferer(10.0)],
+                     noise_rms=2.0 ** 11, copy_stream=0, guard="band")
+        rows = st.make_rows(sc.rng, desc, sig)
+        if lm.process_packet(desc, rows).flags & lm.FLAG_RETRY:
+            return desc, rows
+    raise RuntimeError("no stimulus gives a Cholesky retry")
+
+
+def scenario_free_abort(sc, case):
+    """Abort of a preamble-free occasion in its Cholesky, a sequence-source occasion queued."""
+    sc.setup(ring_size=256)
+    tags = Tags(0x78)
+    symbols = free_symbol_limit(sc, 0) + 1
+    spec = dict(FREE_SPEC, streams="full", symbols=symbols, ncoh=symbols, load=0,
+                retry_load=4096)
+    queued = dict(streams="full", symbols=4, roots=[5], ncs=17, shifts=8)
+    for fraction, rank in case["delays"]:
+        delay = int(fraction * CHOL_CYCLES[sc.num_streams])
+        sc.wait_reports(len(sc.block.entries))
+        if rank:
+            desc, rows = free_rank_rows(sc, spec, tags.next())
+            target = sc.push("free_abort_retry", desc, rows=rows, expect_reason=0)
+        else:
+            desc = build_desc(sc, spec, tags.next())
+            target = sc.push("free_abort", desc, band_signal(sc.rng, desc), expect_reason=0)
+        desc = build_desc(sc, queued, tags.next())
+        nxt = sc.push("queued_sequence", desc, band_signal(sc.rng, desc, ues=1), expect_reason=0)
+        sc.send_occasion(target)
+        sc.send_occasion(nxt)
+        sc.host.append("WAITCHOL")
+        sc.wait(delay)
+        sc.abort(target.desc.tag)
+    return 0
+
+
+def scenario_free_reset(sc, case):
+    """Reset in the Cholesky of a preamble-free occasion, a sequence-source occasion queued."""
+    sc.setup(ring_size=256)
+    tags = Tags(0x88)
+    symbols = free_symbol_limit(sc, 0) + 1
+    spec = dict(FREE_SPEC, streams="full", symbols=symbols, ncoh=symbols)
+    queued = dict(streams="full", symbols=4, roots=[5], ncs=17, shifts=8)
+
+    desc = build_desc(sc, spec, tags.next())
+    occ = sc.push("before_reset", desc, band_signal(sc.rng, desc), expect_reason=0)
+    sc.send_occasion(occ)
+    sc.wait_reports(len(sc.block.entries))
+    kept = len(sc.block.entries)
+
+    desc = build_desc(sc, spec, tags.next())
+    target = sc.push("reset_in_cholesky", desc, band_signal(sc.rng, desc), expect_reason=0)
+    desc = build_desc(sc, queued, tags.next())
+    nxt = sc.push("queued_sequence", desc, band_signal(sc.rng, desc, ues=1), expect_reason=0)
+    sc.send_occasion(target)
+    beats = sc.beats_of(nxt, "natural")
+    sc.send(beats[:len(beats) // 2])
+    sc.host.append("WAITCHOL")
+    sc.wait(int(case["delay"] * CHOL_CYCLES[sc.num_streams]))
+    sc.reset(keep=kept)
+    sc.host.append("COVERED chol_reset")
+
+    # both sources after the reset
+    sc.setup(ring_size=128, ring_base=0x8000_8000)
+    for source in (1, 0):
+        desc = build_desc(sc, dict(spec, cov_src=source), tags.next())
+        occ = sc.push("after_reset", desc, band_signal(sc.rng, desc), expect_reason=0)
+        sc.send_occasion(occ)
+    return 0
+
+
+def scenario_free_lra839(sc, case):
+    """LRA 839 with the preamble-free source, refusals at the FREE_COUNT limit first."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0x98)
+    free_count_refusals(sc, tags, 1)
+    for item in case["occasions"]:
+        desc = build_desc(sc, dict(item["desc"], lra=1, cov_src=1), tags.next())
+        if sc.num_streams < desc.streams:
+            continue
+        occ = sc.push(item["name"], desc, build_signal(dict(item["signal"], guard="band")),
+                      expect_reason=0)
+        sc.send_occasion(occ)
+    return 0
+
+
+def heat_guard(rng, desc, mant, exps):
+    """Guard parts above 16,383 and guard-only blocks one exponent above the rest.
+
+    Guard parts that share a beat with sequence subcarriers get magnitudes of
+    16,384 or more, so only the preamble-free fit set renormalizes their beat.
+    A resource block without sequence subcarriers takes the exponent one above
+    every sequence block of its stream, with 15-bit parts so that it is stored
+    at that exponent.
+    """
+    row = mant.shape[2]
+    guard = np.ones(row, dtype=bool)
+    guard[desc.kbar:desc.kbar + desc.length] = False
+    guard_only = guard.reshape(-1, 12).all(axis=1)
+    for a in range(desc.streams):
+        size = (desc.symbols, int(guard.sum()), 2)
+        magnitude = rng.integers(16384, 32768, size=size)
+        sign = rng.choice([-1, 1], size=size)
+        mant[a][:, guard] = np.clip(magnitude * sign, -32768, 32767)
+        if guard_only.any():
+            exps[a][:, guard_only] = int(exps[a][:, ~guard_only].max()) + 1
+            cold = np.repeat(guard_only, 12)
+            mant[a][:, cold] = rng.integers(-16384, 16384, size=(desc.symbols, int(cold.sum()), 2))
+    return mant, exps, guard_only.any()
+
+
+def scenario_free_guard(sc, case):
+    """Hot guard subcarriers and guard blocks under both sources and every edge of kbar."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0xB0)
+    for lra, kbars in ((0, case["kbar_139"]), (1, case["kbar_839"])):
+        for kbar in kbars:
+            symbols = 2 if lra == 0 else 1
+            spec = dict(lra=lra, kbar=kbar, streams=4, symbols=symbols, ncoh=1, roots=[13],
+                        ncs=17, shifts=8)
+            probe = build_desc(sc, spec, 0)
+            sig = Signal(ues=[Ue(0, 3, 2.5, -6.0)], interferers=[Interferer(12.0)],
+                         noise_rms=2.0 ** 11, mantissa_bits=15, guard="band")
+            full, guard = st.synthesize_band(sc.rng, probe, sig)
+            mant, exps = st.quantize(sc.rng, probe, full, guard, sig)
+            mant, exps, hot_block = heat_guard(sc.rng, probe, mant, exps)
+            rows = st.pack_rows(probe, mant, exps)
+
+            # the sequence source must not see the guard subcarriers at all
+            quiet = mant.copy()
+            quiet[:, :, guard] = 0
+            seq_res = lm.process_packet(probe, rows)
+            quiet_res = lm.process_packet(probe, st.pack_rows(probe, quiet, exps))
+            assert lm.report_records(seq_res, 0, 0) == lm.report_records(quiet_res, 0, 0)
+
+            # the preamble-free source takes its stream exponents from the hot blocks
+            free_desc = build_desc(sc, dict(spec, cov_src=1), 0)
+            free_res = lm.process_packet(free_desc, rows)
+            raised = free_res.debug["stream_exp"] - seq_res.debug["stream_exp"]
+            assert all(raised == 1) if hot_block else all(raised >= 0), raised
+
+            for source in (0, 1):
+                desc = build_desc(sc, dict(spec, cov_src=source), tags.next())
+                occ = sc.push(f"hot_guard_{lra}_{kbar}_{source}", desc, rows=rows,
+                              expect_reason=0)
+                sc.send_occasion(occ)
+    return 0
