@@ -2371,64 +2371,70 @@ def scenario_free_lra839(sc, case):
     return 0
 
 
-def heat_guard(rng, desc, mant, exps):
-    """Guard parts above 16,383 and guard-only blocks one exponent above the rest.
+def heat_guard(rng, desc, mant, exps, kind):
+    """Hot guard parts or a hot guard-only block, from rows of 15-bit parts.
 
-    Guard parts that share a beat with sequence subcarriers get magnitudes of
-    16,384 or more, so only the preamble-free fit set renormalizes their beat.
-    A resource block without sequence subcarriers takes the exponent one above
-    every sequence block of its stream, with 15-bit parts so that it is stored
-    at that exponent.
+    Kind "parts" gives the guard parts that share a beat with sequence
+    subcarriers magnitudes of 16,384 or more, so only the preamble-free fit set
+    renormalizes their beat. Kind "block" raises every resource block without
+    sequence subcarriers to one exponent above every sequence block of its
+    stream and leaves every part within 15 bits, so the block alone moves the
+    preamble-free stream exponent.
     """
     row = mant.shape[2]
     guard = np.ones(row, dtype=bool)
     guard[desc.kbar:desc.kbar + desc.length] = False
     guard_only = guard.reshape(-1, 12).all(axis=1)
+    mixed = guard & ~np.repeat(guard_only, 12)
     for a in range(desc.streams):
-        size = (desc.symbols, int(guard.sum()), 2)
-        magnitude = rng.integers(16384, 32768, size=size)
-        sign = rng.choice([-1, 1], size=size)
-        mant[a][:, guard] = np.clip(magnitude * sign, -32768, 32767)
-        if guard_only.any():
+        if kind == "parts":
+            size = (desc.symbols, int(mixed.sum()), 2)
+            magnitude = rng.integers(16384, 32768, size=size)
+            sign = rng.choice([-1, 1], size=size)
+            mant[a][:, mixed] = np.clip(magnitude * sign, -32768, 32767)
+        else:
             exps[a][:, guard_only] = int(exps[a][:, ~guard_only].max()) + 1
             cold = np.repeat(guard_only, 12)
             mant[a][:, cold] = rng.integers(-16384, 16384, size=(desc.symbols, int(cold.sum()), 2))
-    return mant, exps, guard_only.any()
+    return mant, exps
 
 
 def scenario_free_guard(sc, case):
-    """Hot guard subcarriers and guard blocks under both sources and every edge of kbar."""
+    """Hot guard parts and hot guard-only blocks under both sources at the edges of kbar."""
     sc.setup(ring_size=1024)
     tags = Tags(0xB0)
     for lra, kbars in ((0, case["kbar_139"]), (1, case["kbar_839"])):
+        sc.wait_reports(len(sc.block.entries))
+        kinds = ("parts",) if lra == 0 else ("parts", "block")
         for kbar in kbars:
-            symbols = 2 if lra == 0 else 1
-            spec = dict(lra=lra, kbar=kbar, streams=4, symbols=symbols, ncoh=1, roots=[13],
-                        ncs=17, shifts=8)
-            probe = build_desc(sc, spec, 0)
-            sig = Signal(ues=[Ue(0, 3, 2.5, -6.0)], interferers=[Interferer(12.0)],
-                         noise_rms=2.0 ** 11, mantissa_bits=15, guard="band")
-            full, guard = st.synthesize_band(sc.rng, probe, sig)
-            mant, exps = st.quantize(sc.rng, probe, full, guard, sig)
-            mant, exps, hot_block = heat_guard(sc.rng, probe, mant, exps)
-            rows = st.pack_rows(probe, mant, exps)
+            for kind in kinds:
+                symbols = 2 if lra == 0 else 1
+                spec = dict(lra=lra, kbar=kbar, streams=4, symbols=symbols, ncoh=1, roots=[13],
+                            ncs=17, shifts=8)
+                probe = build_desc(sc, spec, 0)
+                sig = Signal(ues=[Ue(0, 3, 2.5, -6.0)], interferers=[Interferer(12.0)],
+                             noise_rms=2.0 ** 11, mantissa_bits=15, guard="band")
+                full, guard = st.synthesize_band(sc.rng, probe, sig)
+                mant, exps = st.quantize(sc.rng, probe, full, guard, sig)
+                mant, exps = heat_guard(sc.rng, probe, mant, exps, kind)
+                rows = st.pack_rows(probe, mant, exps)
 
-            # the sequence source must not see the guard subcarriers at all
-            quiet = mant.copy()
-            quiet[:, :, guard] = 0
-            seq_res = lm.process_packet(probe, rows)
-            quiet_res = lm.process_packet(probe, st.pack_rows(probe, quiet, exps))
-            assert lm.report_records(seq_res, 0, 0) == lm.report_records(quiet_res, 0, 0)
+                # the sequence source must not see the guard subcarriers at all
+                quiet = mant.copy()
+                quiet[:, :, guard] = 0
+                seq_res = lm.process_packet(probe, rows)
+                quiet_res = lm.process_packet(probe, st.pack_rows(probe, quiet, exps))
+                assert lm.report_records(seq_res, 0, 0) == lm.report_records(quiet_res, 0, 0)
 
-            # the preamble-free source takes its stream exponents from the hot blocks
-            free_desc = build_desc(sc, dict(spec, cov_src=1), 0)
-            free_res = lm.process_packet(free_desc, rows)
-            raised = free_res.debug["stream_exp"] - seq_res.debug["stream_exp"]
-            assert all(raised == 1) if hot_block else all(raised >= 0), raised
+                # a hot block raises the preamble-free stream exponent by exactly one
+                free_desc = build_desc(sc, dict(spec, cov_src=1), 0)
+                free_res = lm.process_packet(free_desc, rows)
+                raised = free_res.debug["stream_exp"] - seq_res.debug["stream_exp"]
+                assert all(raised == 1) if kind == "block" else all(raised >= 0), raised
 
-            for source in (0, 1):
-                desc = build_desc(sc, dict(spec, cov_src=source), tags.next())
-                occ = sc.push(f"hot_guard_{lra}_{kbar}_{source}", desc, rows=rows,
-                              expect_reason=0)
-                sc.send_occasion(occ)
+                for source in (0, 1):
+                    desc = build_desc(sc, dict(spec, cov_src=source), tags.next())
+                    occ = sc.push(f"hot_guard_{kind}_{lra}_{kbar}_{source}", desc, rows=rows,
+                                  expect_reason=0)
+                    sc.send_occasion(occ)
     return 0
