@@ -97,6 +97,8 @@ from an occasion's last beat to its committed report.
 |---|---|---|---|
 | Latency of a back-to-back B4 pair every 212,500 cycles, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | `make test` (`top_pair_latency_large`) |
 | Latency of the same pair, small build (first / second) | 106,000 cycles | 22,856 / 33,432 worst over three pairs | `make test` (`top_pair_latency_small`) |
+| Latency of the same pair with the preamble-free source, large build (first / second) | 106,000 cycles | 42,498 / 60,168 worst over three pairs | `make test` (`top_pair_latency_free_large`) |
+| Latency of the same pair with the preamble-free source, small build (first / second) | 106,000 cycles | 18,831 / 29,413 worst over three pairs | `make test` (`top_pair_latency_free_small`) |
 | Whitened output EVM against SciPy float64, loaded condition number up to 10^4, RTL | below -45 dB | -54.8 dB worst (one direction, 9.75e3) | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model over its sweep (up to a condition number of 1.1e5) | below -45 dB | -47.3 dB worst, -52.1 dB up to 10^4 | `make test` (`model_accuracy`) |
 | Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst | `make test` (`model_accuracy`) |
