@@ -2404,9 +2404,9 @@ def scenario_free_guard(sc, case):
     sc.setup(ring_size=1024)
     tags = Tags(0xB0)
     for lra, kbars in ((0, case["kbar_139"]), (1, case["kbar_839"])):
-        sc.wait_reports(len(sc.block.entries))
         kinds = ("parts",) if lra == 0 else ("parts", "block")
         for kbar in kbars:
+            sc.wait_reports(len(sc.block.entries))
             for kind in kinds:
                 symbols = 2 if lra == 0 else 1
                 spec = dict(lra=lra, kbar=kbar, streams=4, symbols=symbols, ncoh=1, roots=[13],
@@ -2432,9 +2432,12 @@ def scenario_free_guard(sc, case):
                 raised = free_res.debug["stream_exp"] - seq_res.debug["stream_exp"]
                 assert all(raised == 1) if kind == "block" else all(raised >= 0), raised
 
-                for source in (0, 1):
-                    desc = build_desc(sc, dict(spec, cov_src=source), tags.next())
-                    occ = sc.push(f"hot_guard_{kind}_{lra}_{kbar}_{source}", desc, rows=rows,
-                                  expect_reason=0)
-                    sc.send_occasion(occ)
+                # in bypass the hot block sets the word exponents of the whitened rows
+                for bypass in ((0, 1) if kind == "block" else (0,)):
+                    for source in (0, 1):
+                        desc = build_desc(sc, dict(spec, cov_src=source, bypass=bypass),
+                                          tags.next())
+                        occ = sc.push(f"hot_guard_{kind}_{lra}_{kbar}_{source}", desc,
+                                      rows=rows, expect_reason=0)
+                        sc.send_occasion(occ)
     return 0
