@@ -56,6 +56,7 @@ module lnt_desc_q #(
   localparam int unsigned RowCountW = SymbolW + 7;
   localparam int unsigned ShiftSpanW = RootCountW + LraW;
   localparam int unsigned SearchW = 2 * RootCountW;
+  localparam int unsigned FreeCountW = 9;
 
   localparam logic [PtrW-1:0] FullCount = PtrW'(Depth);
   localparam logic [IdxW-1:0] LastIndex = IdxW'(Depth - 1);
@@ -63,6 +64,8 @@ module lnt_desc_q #(
   localparam logic [RowCountW-1:0] RowsLongMax = RowCountW'(BankDepth / RowBeatsLong);
   localparam logic [LoadW:0] LoadMax = 16'd16384;
   localparam logic [RootW-1:0] RootShortMax = RootW'(LraShort - 1);
+  localparam int unsigned FreeShort = RowBeatsShort * SamplesPerBeat - LraShort;
+  localparam int unsigned FreeLong = RowBeatsLong * SamplesPerBeat - LraLong;
 
   typedef enum logic [ReasonW-1:0] {
     PUSH_ACCEPTED   = 4'd0,
@@ -76,12 +79,14 @@ module lnt_desc_q #(
     PUSH_SHIFTS     = 4'd8,
     PUSH_PREAMBLES  = 4'd9,
     PUSH_LOAD       = 4'd10,
-    PUSH_TAG        = 4'd11
+    PUSH_TAG        = 4'd11,
+    PUSH_FREE_COUNT = 4'd12
   } push_reason_e;
 
   // Field checks that depend on the staging registers alone. The roots flag
   // covers the count, the list marks are checked at the decision.
   typedef struct packed {
+    logic free_count;
     logic load;
     logic preambles;
     logic shifts;
@@ -156,6 +161,8 @@ module lnt_desc_q #(
   // Push decision
   field_fail_t field_fail;
   field_fail_t field_fail_q;
+  logic [FreeCountW-1:0] free_count;
+  logic [FreeCountW-1:0] free_needed;
   logic [RootCountW-1:0] list_roots_q;
   lra_e list_lra_q;
   logic [MaxRoots-1:0] listed;
@@ -190,6 +197,12 @@ module lnt_desc_q #(
   // --------------------------------------------------------------------------
   // Field checks
   // --------------------------------------------------------------------------
+
+  // Preamble-free vectors of the occasion against twice the stream count
+  assign free_count = (push_cfg_i.lra == LRA_839) ?
+      FreeCountW'(push_cfg_i.symbols) * FreeCountW'(FreeLong) :
+      FreeCountW'(push_cfg_i.symbols) * FreeCountW'(FreeShort);
+  assign free_needed = FreeCountW'(2) << push_cfg_i.streams_log2;
 
   // The staging registers change only at the end of an APB write, so they
   // already hold the pushed values in the access phase of the CMD write. The
@@ -230,6 +243,7 @@ module lnt_desc_q #(
         (SearchW'(push_cfg_i.preambles) > search_size) ||
         (push_cfg_i.preambles > PreambleW'(MaxPreambles));
     field_fail.load = ({1'b0, push_cfg_i.load} > LoadMax) || (load_sum > LoadMax);
+    field_fail.free_count = push_cfg_i.cov_src == COV_FREE && free_count < free_needed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,6 +310,8 @@ module lnt_desc_q #(
       reason = PUSH_LOAD;
     end else if (tag_taken) begin
       reason = PUSH_TAG;
+    end else if (field_fail_q.free_count) begin
+      reason = PUSH_FREE_COUNT;
     end
   end
 
@@ -492,6 +508,8 @@ module lnt_desc_q #(
   `LNT_ASSERT_INIT(DepthRange_A, Depth >= 2 && Depth <= QueueDepth)
   `LNT_ASSERT_INIT(SlotWidth_A, Slots <= 2 ** RootSlotW)
   `LNT_ASSERT_INIT(DefaultSlots_A, Depth != QueueDepth || Slots == RootSlots)
+  `LNT_ASSERT_INIT(FreeCountWidth_A,
+                   (2 ** SymbolW - 1) * FreeLong < 2 ** FreeCountW && (2 << 7) < 2 ** FreeCountW)
   `LNT_ASSERT(RootReadSlot_A, root_re_i |-> 32'(root_slot_i) < Slots)
   `LNT_ASSERT(PointerOrder_A, ptr_distance(data_ptr_q, rd_ptr_q) <= count && count <= FullCount)
   `LNT_ASSERT(FreeOnlyPastIngress_A, free_i |-> rd_ptr_q != data_ptr_q)
@@ -507,6 +525,7 @@ module lnt_desc_q #(
   `LNT_COVER(PushRejectTag_C, push_i && reason == PUSH_TAG)
   `LNT_COVER(PushTagFreed_C,
              push_i && reason == PUSH_ACCEPTED && (tag_match & live_q & freeing) != '0)
+  `LNT_COVER(PushRejectFreeCount_C, push_i && reason == PUSH_FREE_COUNT)
 
 `ifndef SYNTHESIS
   logic [Slots-1:0] owned_mask;
@@ -544,6 +563,16 @@ module lnt_desc_q #(
   `LNT_ASSERT(SlotsDisjoint_A, (owned_mask & free_mask_q) == '0)
   `LNT_ASSERT(SlotsCovered_A, (owned_mask | free_mask_q | (Slots'(1) << staging_q)) == '1)
   `LNT_ASSERT(TagsDistinct_A, tags_twice == '0)
+
+  // No free count equals the limit, so the limit case is the smallest
+  // accepted symbol count: one symbol fewer would be refused
+  logic [FreeCountW-1:0] free_per_row;
+  logic free_at_limit;
+
+  assign free_per_row  = FreeCountW'((push_cfg_i.lra == LRA_839) ? FreeLong : FreeShort);
+  assign free_at_limit = push_cfg_i.cov_src == COV_FREE && free_count - free_per_row < free_needed;
+
+  `LNT_COVER(PushFreeAtLimit_C, push_i && reason == PUSH_ACCEPTED && free_at_limit)
 `endif
 
 endmodule

@@ -371,7 +371,16 @@ module tb_lnt_regs #(
 
   task automatic write_desc(occ_cfg_t cfg);
     wr(A_DESC0, {
-       3'd0, cfg.groups, cfg.ncoh, cfg.symbols, cfg.streams_log2, cfg.kbar, cfg.lra, cfg.tag});
+       2'd0,
+       cfg.cov_src,
+       cfg.groups,
+       cfg.ncoh,
+       cfg.symbols,
+       cfg.streams_log2,
+       cfg.kbar,
+       cfg.lra,
+       cfg.tag
+       });
     wr(A_DESC1, {1'b0, cfg.preambles, cfg.shifts, cfg.ncs, cfg.roots});
     wr(A_DESC2, {12'd0, cfg.window, cfg.threshold});
     wr(A_DESC3, {1'b0, cfg.retry_load, 1'b0, cfg.load});
@@ -465,7 +474,7 @@ module tb_lnt_regs #(
 
   task automatic test_reset_values();
     check(A_ID, 32'h4C4E_5450);
-    check(A_CAPS, {11'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd1});
+    check(A_CAPS, {11'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd2});
     check(A_CTRL, 0);
     check(A_CMD, 0);
     check(A_STATUS, 32'h1);
@@ -544,11 +553,11 @@ module tb_lnt_regs #(
   task automatic test_pstrb();
     wr(A_DESC0, 32'h1234_5678);
     wr(A_DESC0, 32'hAABB_CCDD, 0, 4'b0101);
-    check(A_DESC0, 32'h12BB_56DD & 32'h1FFF_FFFF);
+    check(A_DESC0, 32'h12BB_56DD & 32'h3FFF_FFFF);
     wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b0000);
-    check(A_DESC0, 32'h12BB_56DD & 32'h1FFF_FFFF);
+    check(A_DESC0, 32'h12BB_56DD & 32'h3FFF_FFFF);
     wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b1000);
-    check(A_DESC0, 32'h1FBB_56DD);
+    check(A_DESC0, 32'h3FBB_56DD);
     wr(A_TIMEOUT, 32'hFFFF_FFFF, 0, 4'b0100);
     check(A_TIMEOUT, 32'h000F_0000);
     wr(A_DESC3, 32'hFFFF_FFFF);
@@ -1074,6 +1083,118 @@ module tb_lnt_regs #(
     $display("PASS tag_checks");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Preamble-free source
+  // --------------------------------------------------------------------------
+
+  // Reasons 4, 5, 6 and 12 of the push check table, for a descriptor whose
+  // other fields are legal and whose tag is not queued
+  function automatic int unsigned free_source_reason(occ_cfg_t cfg);
+    int unsigned streams = 1 << cfg.streams_log2;
+    int unsigned symbols = int'(cfg.symbols);
+    int unsigned row_beats = (cfg.lra == LRA_839) ? 216 : 36;
+    int unsigned free_per_row = (cfg.lra == LRA_839) ? 25 : 5;
+    if (streams > NumStreams) return 4;
+    if (symbols == 0 || symbols > 12 || cfg.ncoh == 0 || int'(cfg.ncoh) * int'(cfg.groups) != symbols)
+      return 5;
+    if ((symbols * streams + NumStreams - 1) / NumStreams * row_beats > 432) return 6;
+    if (cfg.cov_src == COV_FREE && free_per_row * symbols < 2 * streams) return 12;
+    return 0;
+  endfunction
+
+  function automatic occ_cfg_t free_cfg(logic [7:0] tag, lra_e lra, int unsigned streams_log2,
+                                        int unsigned symbols, cov_src_e cov_src);
+    occ_cfg_t cfg = base_cfg(tag);
+    cfg.lra = lra;
+    cfg.streams_log2 = 3'(streams_log2);
+    cfg.symbols = 4'(symbols);
+    cfg.ncoh = 4'(symbols);
+    cfg.groups = 4'd1;
+    cfg.cov_src = cov_src;
+    return cfg;
+  endfunction
+
+  // Pushes and checks one descriptor, and retires it when it was accepted
+  task automatic free_push(occ_cfg_t cfg, int unsigned reason);
+    if (u_desc_q.written_q[3:0] != 4'hF) write_roots(4, 100);
+    do_push(cfg, reason, 100);
+    if (reason == 0) retire(1);
+  endtask
+
+  task automatic test_free_count();
+    // Smallest symbol count at the full stream count, by LRA 139 and 839
+    int unsigned limit[2] = (NumStreams == 16) ? '{7, 2} : '{2, 1};
+    int unsigned pushes = 0;
+    int unsigned refused = 0;
+    logic [7:0] tag = 8'hC0;
+    occ_cfg_t cfg;
+    wr(A_IRQ_STATUS, '1);
+    if (queue_count != 0) fail("queue not empty before the free count checks");
+    wr(A_CTRL, 32'h1);
+
+    // COV_SRC is DESC0 bit 29 and reaches the staged configuration
+    wr(A_DESC0, 32'hE000_0000);
+    check(A_DESC0, 32'h2000_0000);
+    if (stage_cfg.cov_src != COV_FREE) fail("COV_SRC not staged");
+    wr(A_DESC0, 32'h0000_0000, 0, 4'b0111);
+    check(A_DESC0, 32'h2000_0000);
+    wr(A_DESC0, 32'hDFFF_FFFF, 0, 4'b1000);
+    check(A_DESC0, 32'h1F00_0000);
+    if (stage_cfg.cov_src != COV_SEQUENCE) fail("COV_SRC not cleared");
+    wr(A_DESC0, 0);
+
+    // One below, at and one above the limit at the full stream count. The
+    // counts come from the worked figures of the push check section and the
+    // reasons from the table rule.
+    for (int lra = 0; lra < 2; lra++) begin
+      for (int symbols = int'(limit[lra]) - 1; symbols <= int'(limit[lra]) + 1; symbols++) begin
+        int unsigned reason;
+        cfg = free_cfg(tag++, lra_e'(lra), StreamsLog2, symbols, COV_FREE);
+        reason = free_source_reason(cfg);
+        if (symbols == int'(limit[lra]) - 1 && symbols > 0 && reason != 12)
+          fail("reference rule disagrees with the worked limit");
+        if (symbols == int'(limit[lra]) && reason != 0)
+          fail("reference rule disagrees with the worked limit");
+        free_push(cfg, reason);
+        $display("  free count LRA %0d streams %0d symbols %2d reason %0d", lra ? 839 : 139,
+                 NumStreams, symbols, reason);
+        // The sequence source is not subject to the rule
+        if (reason == 12)
+          free_push(free_cfg(tag++, lra_e'(lra), StreamsLog2, symbols, COV_SEQUENCE), 0);
+      end
+    end
+
+    // Every stream count, symbol count, LRA and source of the build
+    for (int lra = 0; lra < 2; lra++) begin
+      for (int source = 0; source < 2; source++) begin
+        for (int streams_log2 = 0; streams_log2 <= int'(StreamsLog2) + 1; streams_log2++) begin
+          for (int symbols = 0; symbols <= 13; symbols++) begin
+            int unsigned reason;
+            cfg = free_cfg(tag++, lra_e'(lra), streams_log2, symbols, cov_src_e'(source));
+            reason = free_source_reason(cfg);
+            free_push(cfg, reason);
+            pushes++;
+            if (reason == 12) refused++;
+          end
+        end
+      end
+    end
+    if (refused == 0) fail("sweep refused nothing with FREE_COUNT");
+
+    // FREE_COUNT is last in table order, after LOAD and TAG
+    cfg = free_cfg(8'hE0, LRA_139, StreamsLog2, 1, COV_FREE);
+    cfg.load = 16385;
+    free_push(cfg, 10);
+    write_roots(4, 100);
+    do_push(free_cfg(8'hE2, LRA_139, StreamsLog2, 12, COV_FREE), 0, 100);
+    free_push(free_cfg(8'hE2, LRA_139, StreamsLog2, 1, COV_FREE), 11);
+    free_push(free_cfg(8'hE3, LRA_139, StreamsLog2, 1, COV_FREE), 12);
+    if (entry_cfg[(wr_ptr-1)%16].cov_src != COV_FREE) fail("COV_SRC of the queued entry");
+    retire(1);
+    wr(A_IRQ_STATUS, '1);
+    $display("PASS free_count (%0d sweep pushes, %0d refused with reason 12)", pushes, refused);
+  endtask
+
   task automatic test_ring_size();
     int unsigned reloads;
     int unsigned resumes;
@@ -1217,6 +1338,7 @@ module tb_lnt_regs #(
     test_queue_full();
     test_commands();
     test_tag_checks();
+    test_free_count();
     test_back_to_back();
     test_irq();
     test_ring();
