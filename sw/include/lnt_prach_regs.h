@@ -21,7 +21,7 @@
 // ----------------------------------------------------------------------------
 
 #define LNT_ID_VALUE              0x4C4E5450u
-#define LNT_VERSION               1u
+#define LNT_VERSION               2u
 #define LNT_QUEUE_DEPTH           16u
 #define LNT_MAX_ROOTS             64u
 #define LNT_MAX_PREAMBLES         64u
@@ -32,6 +32,8 @@
 #define LNT_MAX_REPORT_RECORDS    65u
 #define LNT_RING_MIN_RECORDS      66u
 #define LNT_NUM_DOMAINS           11u
+#define LNT_FREE_BINS_LRA139      5u
+#define LNT_FREE_BINS_LRA839      25u
 
 // ----------------------------------------------------------------------------
 // Register offsets
@@ -132,6 +134,7 @@
 #define LNT_REASON_PREAMBLES      9u
 #define LNT_REASON_LOAD           10u
 #define LNT_REASON_TAG            11u
+#define LNT_REASON_FREE_COUNT     12u
 
 // ----------------------------------------------------------------------------
 // Descriptor staging registers
@@ -151,6 +154,8 @@
 #define LNT_DESC0_NCOH_MASK           0x01E00000u
 #define LNT_DESC0_GROUPS_SHIFT        25u
 #define LNT_DESC0_GROUPS_MASK         0x1E000000u
+#define LNT_DESC0_COV_SRC_SHIFT       29u
+#define LNT_DESC0_COV_SRC_MASK        0x20000000u
 
 #define LNT_DESC1_ROOTS_SHIFT         0u
 #define LNT_DESC1_ROOTS_MASK          0x0000007Fu
@@ -173,6 +178,9 @@
 
 #define LNT_LRA_139                   0u
 #define LNT_LRA_839                   1u
+
+#define LNT_COV_SRC_SEQUENCE          0u
+#define LNT_COV_SRC_FREE              1u
 
 #define LNT_CFG_IRC_BYPASS            0x00000001u
 
@@ -247,6 +255,11 @@
 #define LNT_HDR_SAT_COUNT(rec)        LNT_REC_BITS(rec, 1, 16, 16)
 #define LNT_HDR_COV_EXP(rec)          ((int32_t)(int8_t)LNT_REC_BITS(rec, 2, 0, 8))
 #define LNT_HDR_WHITE_EXP(rec)        LNT_REC_BITS(rec, 2, 8, 5)
+#define LNT_HDR_COV_SRC(rec)          LNT_REC_BITS(rec, 2, 13, 1)
+#define LNT_HDR_NOISE_MANT(rec) \
+  (LNT_REC_BITS(rec, 2, 16, 16) | (LNT_REC_BITS(rec, 3, 0, 8) << 16))
+#define LNT_HDR_NOISE_EXP(rec)        LNT_REC_BITS(rec, 3, 8, 6)
+#define LNT_HDR_NOISE_BINS(rec)       LNT_REC_BITS(rec, 3, 16, 16)
 #define LNT_HDR_RECORDS(rec)          (LNT_HDR_COUNT(rec) + 1u)
 
 #define LNT_FLAG_INPUT_SAT            0x01u
