@@ -218,7 +218,10 @@ lnt_desc_q      Push checks and root list address     5     7 x 10     Staging r
 
 The address and count products in the lower rows are a few gates each. Where
 no assertion is listed, their operands are registers that change only with the
-event given in the table.
+event given in the table. The free vector count of the FREE_COUNT push check
+multiplies SYMBOLS by the constant 5 or 25. It is built from adders rather than
+a multiplier array and is registered with the other push checks, so only its
+flag reaches the push decision.
 
 7 Unit-to-Unit Timing
 =====================
