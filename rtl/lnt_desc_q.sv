@@ -198,7 +198,7 @@ module lnt_desc_q #(
   // Field checks
   // --------------------------------------------------------------------------
 
-  // Preamble-free vectors of the occasion against twice the stream count
+  // Free vector count and its limit
   assign free_count = (push_cfg_i.lra == LRA_839) ?
       FreeCountW'(push_cfg_i.symbols) * FreeCountW'(FreeLong) :
       FreeCountW'(push_cfg_i.symbols) * FreeCountW'(FreeShort);
