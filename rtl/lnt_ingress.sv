@@ -112,16 +112,17 @@ module lnt_ingress
 
   // Packet state
   state_e state_d, state_q;
-  logic [     TagW-1:0] tag_d;
-  logic [     TagW-1:0] tag_q;
-  logic [QueueIdxW-1:0] pkt_idx_q;
-  logic                 pkt_half_q;
-  logic [          2:0] streams_log2_q;
-  logic [  SymbolW-1:0] symbols_q;
-  lra_e                 lra_q;
-  logic [    KbarW-1:0] kbar_q;
-  logic [ TimeoutW-1:0] timeout_q;
-  logic [RowCountW-1:0] row_total_q;
+  logic     [     TagW-1:0] tag_d;
+  logic     [     TagW-1:0] tag_q;
+  logic     [QueueIdxW-1:0] pkt_idx_q;
+  logic                     pkt_half_q;
+  logic     [          2:0] streams_log2_q;
+  logic     [  SymbolW-1:0] symbols_q;
+  lra_e                     lra_q;
+  logic     [    KbarW-1:0] kbar_q;
+  cov_src_e                 cov_src_q;
+  logic     [ TimeoutW-1:0] timeout_q;
+  logic     [RowCountW-1:0] row_total_q;
   logic good_d, good_q;
   logic truncate_d, truncate_q;
   logic [TimeoutW-1:0] timer_d, timer_q;
@@ -166,6 +167,9 @@ module lnt_ingress
   iq15_t       [SamplesPerBeat-1:0] s1_mant;
   logic                             s1_fits;
   logic        [SamplesPerBeat-1:0] s1_in_seq;
+  logic        [SamplesPerBeat-1:0] s1_in_fit;
+  logic        [SamplesPerBeat-1:0] s1_wide;
+  logic                             s1_sets_exp;
   logic                             s1_sat;
   wexp_t                            s1_wexp;
   logic        [     BankAddrW-1:0] s1_addr;
@@ -477,6 +481,7 @@ module lnt_ingress
       symbols_q      <= '0;
       lra_q          <= LRA_139;
       kbar_q         <= '0;
+      cov_src_q      <= COV_SEQUENCE;
       timeout_q      <= '0;
       row_total_q    <= '0;
     end else begin
@@ -494,6 +499,7 @@ module lnt_ingress
         symbols_q <= entry_cfg_i[head_idx].symbols;
         lra_q <= entry_cfg_i[head_idx].lra;
         kbar_q <= entry_cfg_i[head_idx].kbar;
+        cov_src_q <= entry_cfg_i[head_idx].cov_src;
         timeout_q <= entry_cfg_i[head_idx].timeout;
         row_total_q    <= RowCountW'(entry_cfg_i[head_idx].symbols)
                           << entry_cfg_i[head_idx].streams_log2;
@@ -670,19 +676,23 @@ module lnt_ingress
     end
   end
 
-  // Guard lanes take no part in the scaling decision
+  // Fit set and exponent words per covariance source. Guard lanes decide
+  // nothing with the sequence source, whose later units read them as zero.
+  assign s1_in_fit   = (cov_src_q == COV_FREE) ? '1 : s1_in_seq;
+  assign s1_sets_exp = (cov_src_q == COV_FREE) || (|s1_in_seq);
+
   always_comb begin
-    s1_fits = 1'b1;
-    s1_sat  = 1'b0;
+    s1_sat = 1'b0;
     for (int j = 0; j < SamplesPerBeat; j++) begin
-      s1_fits = s1_fits && (!s1_in_seq[j]
-                            || ((s1_in[j].i[InSampleW-1] == s1_in[j].i[InSampleW-2])
-                                && (s1_in[j].q[InSampleW-1] == s1_in[j].q[InSampleW-2])));
+      s1_wide[j] = (s1_in[j].i[InSampleW-1] != s1_in[j].i[InSampleW-2])
+                   || (s1_in[j].q[InSampleW-1] != s1_in[j].q[InSampleW-2]);
       s1_sat = s1_sat || (s1_in[j].i == 16'sh7fff) || (s1_in[j].i == 16'sh8000)
                       || (s1_in[j].q == 16'sh7fff) || (s1_in[j].q == 16'sh8000);
     end
     s1_sat = s1_sat && (s1_exp_q == ExpMax);
   end
+
+  assign s1_fits = !(|(s1_wide & s1_in_fit));
 
   // Half-up rounding by one bit saturates only at +32767
   function automatic logic signed [MantW-1:0] halve(logic signed [InSampleW-1:0] value);
@@ -731,7 +741,7 @@ module lnt_ingress
       stream_exp_d = '0;
       sat_count_d  = '0;
     end else if (s1_work) begin
-      if (s1_write && (|s1_in_seq) && (s1_wexp > stream_exp_q[s1_stream_q])) begin
+      if (s1_write && s1_sets_exp && (s1_wexp > stream_exp_q[s1_stream_q])) begin
         stream_exp_d[s1_stream_q] = s1_wexp;
       end
       if (s1_sat && (sat_count_q != '1)) begin
@@ -858,6 +868,11 @@ module lnt_ingress
       LongOneStream_C,
       start_pkt && (entry_cfg_i[head_idx].lra == LRA_839) && (entry_cfg_i[head_idx].streams_log2 == '0))
   `LNT_COVER(SkidUsed_C, skid_valid_q && pop)
+  `LNT_COVER(FreeGuardShift_C,
+             s1_write && (cov_src_q == COV_FREE) && !s1_fits && !(|(s1_wide & s1_in_seq)))
+  `LNT_COVER(
+      FreeGuardSetsExp_C,
+      s1_write && (cov_src_q == COV_FREE) && !(|s1_in_seq) && (s1_wexp > stream_exp_q[s1_stream_q]))
   `LNT_COVER(FirstBeatHeld_C, s_axis_tvalid_i && !s_axis_tready_o && port_first_q && !half_avail)
 
 endmodule

@@ -222,6 +222,8 @@ module tb_lnt_ingress
   bit                          release_pending   [2];
   int unsigned                 saturated_seen;
   int unsigned                 renorm_seen;
+  int unsigned                 guard_shift_seen;
+  int unsigned                 guard_exp_seen;
 
   // --------------------------------------------------------------------------
   // Watchdog
@@ -319,7 +321,8 @@ module tb_lnt_ingress
   end
 
   task automatic push_desc(input logic [TagW-1:0] tag, input lra_e lra, input int kbar,
-                           input int streams_log2, input int symbols, input int timeout);
+                           input int streams_log2, input int symbols, input int timeout,
+                           input cov_src_e cov_src = COV_SEQUENCE);
     occ_cfg_t cfg;
     if ((QueueIdxW + 1)'(wr_ptr - rd_ptr) >= QueueDepth) begin
       $fatal(1, "testbench pushed into a full queue");
@@ -333,6 +336,7 @@ module tb_lnt_ingress
     cfg.ncoh = 1;
     cfg.groups = SymbolW'(symbols);
     cfg.timeout = TimeoutW'(timeout);
+    cfg.cov_src = cov_src;
     entry_cfg[wr_ptr[QueueIdxW-1:0]] = cfg;
     aborted[wr_ptr[QueueIdxW-1:0]] = 1'b0;
     wr_ptr = wr_ptr + 1'b1;
@@ -425,8 +429,8 @@ module tb_lnt_ingress
     return (lra == LRA_839) ? 216 : 36;
   endfunction
 
-  // Storage format of section 2.2 from integers
-  function automatic buf_word_t model_word(beat_t beat, bit [3:0] in_seq, output bit renorm,
+  // Storage format of section 2.2 from integers, over the lanes of the fit set
+  function automatic buf_word_t model_word(beat_t beat, bit [3:0] in_fit, output bit renorm,
                                            output bit sat);
     buf_word_t word;
     int value[8];
@@ -435,7 +439,7 @@ module tb_lnt_ingress
     sat  = 1'b0;
     for (int k = 0; k < 8; k++) begin
       value[k] = $signed(beat.data[16*k+:16]);
-      if (in_seq[k/2] && (value[k] < -16384 || value[k] > 16383)) fits = 1'b0;
+      if (in_fit[k/2] && (value[k] < -16384 || value[k] > 16383)) fits = 1'b0;
       if (value[k] == 32767 || value[k] == -32768) sat = 1'b1;
     end
     sat = sat && (beat.exponent == 15);
@@ -513,11 +517,15 @@ module tb_lnt_ingress
     int rb = row_beats_of(cfg.lra);
     int t = 0;
     int prev_row = -1;
+    bit free = (cfg.cov_src == COV_FREE);
+    wexp_t seq_exp[MaxStreams];
     stream_exp = '0;
     sat_count  = 0;
+    foreach (seq_exp[i]) seq_exp[i] = '0;
     for (int k = 0; k < upto; k++) begin
       write_t w;
       bit renorm;
+      bit seq_renorm;
       bit sat;
       bit [3:0] in_seq;
       int row = beats[k].symbol * streams + beats[k].stream;
@@ -526,18 +534,26 @@ module tb_lnt_ingress
         int subcarrier = 4 * t + j;
         in_seq[j] = subcarrier >= cfg.kbar && subcarrier < cfg.kbar + ((cfg.lra == LRA_839) ? 839 : 139);
       end
-      w.word = model_word(beats[k], in_seq, renorm, sat);
+      w.word = model_word(beats[k], free ? 4'hf : in_seq, renorm, sat);
       w.bank = BankSelW'(row % NumStreams);
       w.addr = BankAddrW'((row / NumStreams) * rb + t);
       write_q.push_back(w);
-      if (|in_seq && w.word.exponent > stream_exp[beats[k].stream]) begin
+      if ((free || |in_seq) && w.word.exponent > stream_exp[beats[k].stream]) begin
         stream_exp[beats[k].stream] = w.word.exponent;
       end
+      if (|in_seq && w.word.exponent > seq_exp[beats[k].stream]) begin
+        seq_exp[beats[k].stream] = w.word.exponent;
+      end
+      void'(model_word(beats[k], in_seq, seq_renorm, sat));
+      if (free && renorm && !seq_renorm) guard_shift_seen++;
       if (sat) sat_count++;
       if (renorm) renorm_seen++;
       if (sat) saturated_seen++;
       prev_row = row;
       t++;
+    end
+    for (int a = 0; a < streams; a++) begin
+      if (free && stream_exp[a] > seq_exp[a]) guard_exp_seen++;
     end
   endtask
 
@@ -593,8 +609,57 @@ module tb_lnt_ingress
     beats[beats.size()-1].last = 1;
   endtask
 
+  // Rows for the two covariance sources. Per stream, resource blocks that
+  // hold a guard subcarrier sit at the top exponent of the stream and
+  // guard-only blocks one above it. Guard parts often lie outside 15 bits.
+  task automatic make_guard_packet(ref beat_t beats[$], input occ_cfg_t cfg);
+    int streams = 1 << cfg.streams_log2;
+    int rb = row_beats_of(cfg.lra);
+    int length = (cfg.lra == LRA_839) ? 839 : 139;
+    int order[$];
+    for (int r = 0; r < streams * cfg.symbols; r++) order.push_back(r);
+    order.shuffle();
+    foreach (order[i]) begin
+      int stream = order[i] % streams;
+      int symbol = order[i] / streams;
+      int top = 8 + (stream % 5);
+      for (int t = 0; t < rb; t++) begin
+        beat_t b;
+        int block = t / 3;
+        int guards = 0;
+        int block_exp;
+        for (int c = 12 * block; c < 12 * block + 12; c++) begin
+          if (c < cfg.kbar || c >= cfg.kbar + length) guards++;
+        end
+        block_exp = (guards == 12) ? top + 1 : (guards != 0) ? top : (block * 7 + symbol) % (top + 1);
+        for (int k = 0; k < 8; k++) begin
+          int subcarrier = 4 * t + k / 2;
+          bit guard = (subcarrier < cfg.kbar) || (subcarrier >= cfg.kbar + length);
+          int value;
+          if (guard && $urandom_range(2) == 0) begin
+            value = 16384 + $urandom_range(16383);
+            if ($urandom_range(1) != 0) value = -value - 1;
+          end else if (!guard && $urandom_range(49) == 0) begin
+            value = $signed(16'($urandom));
+          end else begin
+            value = $urandom_range(32767) - 16384;
+          end
+          b.data[16*k+:16] = 16'(value);
+        end
+        b.stream = StreamW'(stream);
+        b.symbol = SymbolW'(symbol);
+        b.exponent = InExpW'(block_exp);
+        b.tag = cfg.tag;
+        b.last = 0;
+        b.gap = 0;
+        beats.push_back(b);
+      end
+    end
+    beats[beats.size()-1].last = 1;
+  endtask
+
   function automatic occ_cfg_t cfg_of(logic [TagW-1:0] tag, lra_e lra, int kbar, int streams_log2,
-                                      int symbols, int timeout);
+                                      int symbols, int timeout, cov_src_e cov_src = COV_SEQUENCE);
     occ_cfg_t cfg = '0;
     cfg.tag = tag;
     cfg.lra = lra;
@@ -602,6 +667,7 @@ module tb_lnt_ingress
     cfg.streams_log2 = 3'(streams_log2);
     cfg.symbols = SymbolW'(symbols);
     cfg.timeout = TimeoutW'(timeout);
+    cfg.cov_src = cov_src;
     return cfg;
   endfunction
 
@@ -645,6 +711,15 @@ module tb_lnt_ingress
     beat_t beats[$];
     push_desc(tag, lra, kbar, streams_log2, symbols, 400);
     make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+  endtask
+
+  task automatic source_occasion(logic [TagW-1:0] tag, lra_e lra, int kbar, int streams_log2,
+                                 int symbols, cov_src_e cov_src);
+    occ_cfg_t cfg = cfg_of(tag, lra, kbar, streams_log2, symbols, 400, cov_src);
+    beat_t beats[$];
+    push_desc(tag, lra, kbar, streams_log2, symbols, 400, cov_src);
+    make_guard_packet(beats, cfg);
     send_matched(cfg, beats, ST_OK);
   endtask
 
@@ -702,6 +777,22 @@ module tb_lnt_ingress
     good_occasion(8'h13, LRA_839, 7, 0, 2);
     good_occasion(8'h14, LRA_139, 0, BankSelW, 2);
     drain("formats");
+  endtask
+
+  task automatic scenario_sources();
+    int kbars[6] = '{0, 2, 5, 1, 7, 25};
+    int log2 = (BankSelW > 1) ? 1 : BankSelW;
+    // Both sources at the low, middle and high KBAR of each length
+    for (int i = 0; i < 6; i++) begin
+      lra_e lra = (i < 3) ? LRA_139 : LRA_839;
+      for (int source = 0; source < 2; source++) begin
+        source_occasion(8'hc0 + 8'(2 * i + source), lra, kbars[i], log2, 2, cov_src_e'(source));
+      end
+      drain($sformatf("sources kbar %0d", kbars[i]));
+    end
+    // The sequence source after the preamble-free one reads like release 1.0
+    good_occasion(8'hcf, LRA_839, 7, log2, 2);
+    drain("sources");
   endtask
 
   task automatic scenario_malformed();
@@ -1049,6 +1140,8 @@ module tb_lnt_ingress
     stale_half = 0;
     saturated_seen = 0;
     renorm_seen = 0;
+    guard_shift_seen = 0;
+    guard_exp_seen = 0;
     reset_all();
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -1056,9 +1149,11 @@ module tb_lnt_ingress
     repeat (4) @(posedge clk);
 
     scenario_formats();
+    scenario_sources();
     gap_percent   = 0;
     packet_stalls = 0;
     scenario_formats();
+    scenario_sources();
     if (packet_stalls != 0) $fatal(1, "%0d stalls inside packets at full rate", packet_stalls);
     gap_percent = 30;
     scenario_malformed();
@@ -1075,8 +1170,15 @@ module tb_lnt_ingress
       $fatal(1, "weak coverage: %0d saturated and %0d renormalized beats", saturated_seen,
              renorm_seen);
     end
+    if (guard_shift_seen < 100 || guard_exp_seen < 4) begin
+      $fatal(1,
+             "weak coverage: %0d beats shifted by a guard part, %0d stream exponents set by guards",
+             guard_shift_seen, guard_exp_seen);
+    end
     $display("beats %0d writes %0d results %0d discards checked", beats_sent, writes_seen,
              results_seen);
+    $display("%0d beats shifted by a guard part, %0d stream exponents set by guard words",
+             guard_shift_seen, guard_exp_seen);
     $display("PASS %s", test_name);
     $finish;
   end
