@@ -46,6 +46,11 @@ module lnt_det #(
   localparam int unsigned ReportCountW = ReportIdxW + 1;
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned RootNoiseW = PdpW + BinW;
+  localparam int unsigned OccNoiseW = RootNoiseW + RootCountW - 1;
+  localparam int unsigned OccLowW = 30;
+  localparam int unsigned OccHighW = OccNoiseW - OccLowW;
+  localparam int unsigned OccCountW = 16;
 
   typedef enum logic [1:0] {
     BankFree,
@@ -137,6 +142,24 @@ module lnt_det #(
   logic [RecordW-1:0] scan_rec;
   logic head_complete_q;
   logic [ReportCountW-1:0] det_count_q;
+  logic head_clear;
+
+  // Occasion noise figure
+  logic root_noise_valid;
+  logic [RootNoiseW-1:0] root_noise;
+  logic [CountW-1:0] root_count;
+  logic [OccLowW:0] occ_low_sum;
+  logic [OccLowW-1:0] occ_noise_low_q;
+  logic [OccHighW-1:0] occ_noise_high_q;
+  logic occ_carry_q;
+  logic [OccCountW-1:0] occ_count_q;
+  logic occ_fold_q;
+  logic occ_final_q;
+  logic occ_pending_q;
+  logic occ_norm_valid;
+  logic occ_busy;
+  logic [PowerMantW-1:0] occ_noise_mant;
+  logic [PowerExpW-1:0] occ_noise_exp;
 
   // Report
   rpt_state_e rpt_state_q;
@@ -400,32 +423,37 @@ module lnt_det #(
   end
 
   lnt_det_scan u_scan (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (scan_start),
-      .kill_i     (scan_kill),
-      .lra_i      (head_job.cfg.lra),
-      .ncs_i      (head_job.cfg.ncs),
-      .shifts_i   (head_job.cfg.shifts),
-      .preambles_i(head_job.cfg.preambles),
-      .threshold_i(head_job.cfg.threshold),
-      .window_i   (head_job.cfg.window),
-      .root_i     (bank_info_q[scan_sel].root),
-      .busy_o     (scan_busy),
-      .done_o     (scan_done),
-      .ram_re_o   (scan_re),
-      .ram_raddr_o(scan_raddr),
-      .ram_rdata_i(bank_rdata[scan_bank_q]),
-      .rec_valid_o(scan_rec_valid),
-      .rec_o      (scan_rec)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (scan_start),
+      .kill_i       (scan_kill),
+      .lra_i        (head_job.cfg.lra),
+      .ncs_i        (head_job.cfg.ncs),
+      .shifts_i     (head_job.cfg.shifts),
+      .preambles_i  (head_job.cfg.preambles),
+      .threshold_i  (head_job.cfg.threshold),
+      .window_i     (head_job.cfg.window),
+      .root_i       (bank_info_q[scan_sel].root),
+      .busy_o       (scan_busy),
+      .done_o       (scan_done),
+      .ram_re_o     (scan_re),
+      .ram_raddr_o  (scan_raddr),
+      .ram_rdata_i  (bank_rdata[scan_bank_q]),
+      .noise_valid_o(root_noise_valid),
+      .noise_o      (root_noise),
+      .count_o      (root_count),
+      .rec_valid_o  (scan_rec_valid),
+      .rec_o        (scan_rec)
   );
 
   // Results of the head job
+  assign head_clear = job_pop || (abort_now && target_slot == head_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_complete_q <= 1'b0;
       det_count_q     <= '0;
-    end else if (job_pop || (abort_now && target_slot == head_q)) begin
+    end else if (head_clear) begin
       head_complete_q <= 1'b0;
       det_count_q     <= '0;
     end else begin
@@ -437,6 +465,68 @@ module lnt_det #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Occasion noise figure
+  // --------------------------------------------------------------------------
+
+  // A scan killed in its noise strobe cycle still raises the strobe. The kill
+  // always comes from an abort of the head job, whose clear takes priority.
+  assign occ_low_sum = {1'b0, occ_noise_low_q} + (OccLowW + 1)'(root_noise[OccLowW-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_noise_low_q  <= '0;
+      occ_noise_high_q <= '0;
+      occ_carry_q      <= 1'b0;
+      occ_count_q      <= '0;
+    end else if (head_clear) begin
+      occ_noise_low_q  <= '0;
+      occ_noise_high_q <= '0;
+      occ_carry_q      <= 1'b0;
+      occ_count_q      <= '0;
+    end else if (root_noise_valid) begin
+      occ_noise_low_q <= occ_low_sum[OccLowW-1:0];
+      occ_carry_q <= occ_low_sum[OccLowW];
+      occ_noise_high_q <= occ_noise_high_q + OccHighW'(root_noise[RootNoiseW-1:OccLowW])
+          + OccHighW'(occ_carry_q);
+      occ_count_q <= occ_count_q + OccCountW'(root_count);
+    end else if (occ_carry_q) begin
+      occ_noise_high_q <= occ_noise_high_q + OccHighW'(1);
+      occ_carry_q      <= 1'b0;
+    end
+  end
+
+  // Carry fold, then two normalization cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_fold_q    <= 1'b0;
+      occ_final_q   <= 1'b0;
+      occ_pending_q <= 1'b0;
+    end else begin
+      occ_fold_q  <= root_noise_valid;
+      occ_final_q <= occ_fold_q;
+      if (root_noise_valid) begin
+        occ_pending_q <= 1'b1;
+      end else if (occ_norm_valid) begin
+        occ_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  lnt_det_norm #(
+      .ValueW(OccNoiseW)
+  ) u_occ_norm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(occ_final_q),
+      .value_i({occ_noise_high_q, occ_noise_low_q}),
+      .valid_o(occ_norm_valid),
+      .mant_o (occ_noise_mant),
+      .exp_o  (occ_noise_exp)
+  );
+
+  assign occ_busy = root_noise_valid || (occ_pending_q && !occ_norm_valid);
 
   // --------------------------------------------------------------------------
   // Report buffer
@@ -459,7 +549,7 @@ module lnt_det #(
   // --------------------------------------------------------------------------
   assign head_status = aborted_q[head_q] ? ST_ABORTED : head_job.status;
   assign head_passed = !(acc_valid && (acc_q == head_q));
-  assign report_ready = (count_q != '0) && head_passed &&
+  assign report_ready = (count_q != '0) && head_passed && !occ_busy &&
       ((head_status != ST_OK) || head_complete_q);
   assign header_last = (head_status != ST_OK) || (det_count_q == '0);
   assign header_accept = (rpt_state_q == RptHeader) && rec_ready_i;
@@ -494,6 +584,10 @@ module lnt_det #(
       header[45:40] = header_flags;
       header[71:64] = head_job.rdd_exp;
       header[76:72] = head_job.white_exp_max;
+      header[77] = head_job.cfg.cov_src;
+      header[103:80] = occ_noise_mant;
+      header[109:104] = occ_noise_exp;
+      header[127:112] = occ_count_q;
     end
   end
 
@@ -570,7 +664,12 @@ module lnt_det #(
   `LNT_ASSERT(ExponentOrder_A, take |-> in_meta_i.exp_lane0 <= acc_exp_max)
   `LNT_ASSERT(LongMatchesJob_A, take |-> in_long_i == (acc_lra == LRA_839))
   `LNT_ASSERT(RootStartsTransform_A, take && !acc_open_q |-> in_first_i)
+  `LNT_ASSERT(NoiseFigureSettled_A, rpt_state_q == RptHeader |-> !occ_busy)
+  `LNT_ASSERT(
+      NoiseCountFits_A,
+      root_noise_valid |-> (OccCountW + 1)'(occ_count_q) + (OccCountW + 1)'(root_count) < (OccCountW + 1)'(1 << OccCountW))
   `LNT_COVER(FlushWhileScanning_C, scan_kill)
+  `LNT_COVER(HeaderNoNoiseBins_C, header_accept && (head_status == ST_OK) && (occ_count_q == '0))
   `LNT_COVER(FlushPending_C, job_push && push_aborted)
   `LNT_COVER(LeftoverDropped_C, in_valid_i && drop_ready)
 

@@ -25,6 +25,9 @@ module lnt_det_scan
     output logic                  ram_re_o,
     output logic [  PdpWordW-1:0] ram_raddr_o,
     input  logic [ BankWordW-1:0] ram_rdata_i,
+    output logic                  noise_valid_o,
+    output logic [ PdpW+BinW-1:0] noise_o,
+    output logic [    CountW-1:0] count_o,
     output logic                  rec_valid_o,
     output logic [   RecordW-1:0] rec_o
 );
@@ -506,9 +509,14 @@ module lnt_det_scan
       .rdata_o(table_rdata)
   );
 
-  assign table_re    = (state_q == ScanTest);
-  assign table_raddr = TableIdxW'(test_zone_q);
-  assign right_start = (state_q == ScanNoiseEnd) && (state_d == ScanRight);
+  assign table_re      = (state_q == ScanTest);
+  assign table_raddr   = TableIdxW'(test_zone_q);
+  assign right_start   = (state_q == ScanNoiseEnd) && (state_d == ScanRight);
+
+  // Root noise figure, final from here to the next ScanPeakEnd
+  assign noise_valid_o = (state_q == ScanNoiseEnd) && (tail_q == 2'd1);
+  assign noise_o       = {noise_high_q, noise_low_q};
+  assign count_o       = count_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q != ScanTest) begin

@@ -68,7 +68,8 @@ def zone_members(n_fft, length, ncs_prime, shift):
 
 
 def scan_root(profile, job, root_index):
-    """Returns the detection records of one root, each as a dict."""
+    """Returns the zone records of one root, each as a dict, with the root's
+    noise sum and noise bin count."""
     lra = job["lra"]
     length, n_fft = LRA[lra], NFFT[lra]
     ncs_prime = length if job["ncs"] == 0 else job["ncs"]
@@ -102,22 +103,29 @@ def scan_root(profile, job, root_index):
             "noise": noise,
             "detected": detected,
         })
-    return records
+    return records, noise, count
 
 
 # ----------------------------------------------------------------------------
 # Record formats
 # ----------------------------------------------------------------------------
-def header_record(job, count):
+def header_record(job, count, noise_sum=0, noise_bins=0):
     status = job["status"]
     word = 1 | (status << 4) | (job["tag"] << 8) | (job["seq"] << 16)
     word |= job["sat_count"] << 48
     if status == ST_OK:
+        if noise_sum >= 1 << 59 or noise_bins >= 1 << 16:
+            raise ValueError("occasion noise figure of tag %d out of range" % job["tag"])
         flags = job["flags"] & ~FLAG_RESERVED
+        mant, exp = power_fields(noise_sum)
         word |= count << 32
         word |= flags << 40
         word |= (job["rdd_exp"] & 0xFF) << 64
         word |= job["wmax"] << 72
+        word |= job["cov_src"] << 77
+        word |= mant << 80
+        word |= exp << 104
+        word |= noise_bins << 112
     return word
 
 
@@ -159,6 +167,7 @@ class Builder:
             "sat_count": self.rng.randrange(1 << 16),
             "rdd_exp": self.rng.randrange(-20, 20),
             "wmax": self.rng.randrange(4, 28),
+            "cov_src": self.rng.randrange(2),
             "roots": [],
             "flush": None,
             "hold": 0,
@@ -208,7 +217,7 @@ class Builder:
         for root_index, transforms in enumerate(job["roots"]):
             profile = self.profile(job, transforms)
             probe = dict(job, threshold=0)
-            for rec in scan_root(profile, probe, root_index):
+            for rec in scan_root(profile, probe, root_index)[0]:
                 if rec["noise"] > 0:
                     ratios.append(rec["power"] * rec["count"] * 256 // rec["noise"])
         if not ratios:
@@ -229,10 +238,18 @@ class Builder:
             if job["threshold"] is None:
                 job["threshold"] = self.auto_threshold(job)
             detections = []
+            noise_sum = 0
+            noise_bins = 0
             for root_index, transforms in enumerate(job["roots"]):
                 profile = self.profile(job, transforms)
-                detections += [r for r in scan_root(profile, job, root_index) if r["detected"]]
-            records.append((int(not detections), header_record(job, len(detections))))
+                zones, noise, count = scan_root(profile, job, root_index)
+                detections += [r for r in zones if r["detected"]]
+                noise_sum += noise
+                noise_bins += count
+            job["noise_sum"] = noise_sum
+            job["noise_bins"] = noise_bins
+            records.append((int(not detections),
+                            header_record(job, len(detections), noise_sum, noise_bins)))
             for index, rec in enumerate(detections):
                 records.append((int(index == len(detections) - 1), detection_record(rec)))
         return records
@@ -246,10 +263,11 @@ class Builder:
         for job in self.jobs:
             if job["threshold"] is None:
                 job["threshold"] = 0
-            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
                 job["tag"], job["seq"], job["lra"], job["ncs"], job["shifts"],
                 job["preambles"], job["threshold"], job["window"], job["status"],
-                job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"]))
+                job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"],
+                job["cov_src"]))
         beats = []
         for job_index, job in enumerate(self.jobs):
             if job["status"] != ST_OK:
@@ -380,6 +398,22 @@ def scenario(name, seed, lanes):
         full = [(n, XF_MIN, XF_MIN) for n in range(NFFT[0])]
         b.root(job, pairs=192 // lanes, peaks=full, deltas=(0,))
         b.root(job, pairs=2, peaks=[place(b, job, 3, "any")])
+    elif name == "noise_figure":
+        # Occasion noise figure: 64 roots with every bin but the peak outside
+        # the window, windows covering every bin, and a failed occasion
+        job = b.job(lra=1, ncs=0, shifts=1, preambles=1, window=0, cov_src=1)
+        for _ in range(64):
+            b.root(job, pairs=1, peaks=[place(b, job, 0, "any", XF_MAX)], noise=XF_MAX,
+                   deltas=(0, 0, 1))
+        job = b.job(lra=0, ncs=2, shifts=64, preambles=64, window=15, cov_src=1)
+        for _ in range(2):
+            b.root(job, pairs=2, noise=3000)
+        b.job(status=ST_TIMEOUT, cov_src=1)
+        random_jobs(b, 2, 0, 5, 2)
+        job = b.job(lra=0, ncs=13, shifts=8, preambles=64, window=2, threshold=255, cov_src=0)
+        full = [(n, XF_MIN, XF_MIN) for n in range(NFFT[0])]
+        for _ in range(3):
+            b.root(job, pairs=192 // lanes, peaks=full, deltas=(0,))
     elif name == "budget":
         for _ in range(2):
             job = b.job(lra=0, ncs=8, shifts=16, preambles=64, window=4)
@@ -402,8 +436,14 @@ def main():
     builder = scenario(args.scenario, args.seed, args.lanes)
     expected = builder.write(args.stim, args.expect)
     detections = sum(1 for _, word in expected if word & 0xF == 2)
-    print("%s: %d jobs, %d records, %d detections" % (
-        args.scenario, len(builder.jobs), len(expected), detections))
+    headers = [word for _, word in expected if word & 0xF == 1 and (word >> 4) & 0xF == ST_OK]
+    no_bins = sum(1 for word in headers if word >> 112 == 0)
+    wide = sum(1 for word in headers if (word >> 104) & 0x3F != 0)
+    print("%s: %d jobs, %d records, %d detections, %d OK headers, %d with no noise bin,"
+          " %d with a noise exponent" % (args.scenario, len(builder.jobs), len(expected),
+                                         detections, len(headers), no_bins, wide))
+    if args.scenario == "noise_figure" and (no_bins == 0 or wide == 0):
+        raise SystemExit("noise_figure: stimulus misses its header cases")
 
 
 if __name__ == "__main__":

@@ -109,7 +109,7 @@ module tb_lnt_det #(
   task automatic load_files();
     int fd;
     string kind;
-    int values[14];
+    int values[15];
     int code;
 
     fd = $fopen(stim_path, "r");
@@ -119,7 +119,7 @@ module tb_lnt_det #(
       if (code != 1 || kind == "E") break;
       if (kind == "J") begin
         job_item_t item;
-        for (int i = 0; i < 14; i++) code = $fscanf(fd, "%d", values[i]);
+        for (int i = 0; i < 15; i++) code = $fscanf(fd, "%d", values[i]);
         item.job = '0;
         item.job.cfg.tag = TagW'(values[0]);
         item.job.cfg.seq = SeqW'(values[1]);
@@ -135,6 +135,7 @@ module tb_lnt_det #(
         item.job.rdd_exp = RddExpW'(values[11]);
         item.job.white_exp_max = wexp_t'(values[12]);
         item.job.cfg.roots = RootCountW'($urandom_range(1, 64));
+        item.job.cfg.cov_src = cov_src_e'(values[14]);
         item.hold = values[13];
         jobs.push_back(item);
       end else if (kind == "F") begin
