@@ -167,7 +167,7 @@ class Builder:
             "sat_count": self.rng.randrange(1 << 16),
             "rdd_exp": self.rng.randrange(-20, 20),
             "wmax": self.rng.randrange(4, 28),
-            "cov_src": self.rng.randrange(2),
+            "cov_src": len(self.jobs) % 2,
             "roots": [],
             "flush": None,
             "hold": 0,
