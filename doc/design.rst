@@ -49,7 +49,7 @@ of its domain.
 ==================== ====================================================================
 Module               Function
 ==================== ====================================================================
-lnt_ingress          AXI4-Stream sink, storage format, row and packet checks, tag matching
+lnt_ingress          AXI4-Stream sink, storage format per source, row and packet checks, tag matching
 lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner records, row exponents
 lnt_regs             APB4 completer, register map, interrupt status
 lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
@@ -61,7 +61,7 @@ lnt_white            Forward substitution of every combined vector, written back
 lnt_zc               Frequency-domain Zadoff-Chu reference from u and LRA
 lnt_corr             Conjugate multiply, zero padding, one or two lanes
 lnt_ifft             Radix-2^2 inverse FFT of 256 or 1024 points, four samples per lane and cycle
-lnt_det              Power delay profile, zone peaks, noise floor, threshold, report records
+lnt_det              Power delay profile, zone peaks, noise floor, threshold, occasion noise figure, report records
 lnt_rpt              AXI4 write manager into the report ring
 lnt_pwr              Clock enables, clock gates and gated-cycle counters
 ==================== ====================================================================
@@ -96,6 +96,15 @@ stored while the previous occasion is still in detection or waits for ring
 room. An aborted occasion gives its half back through the owner record within
 a few cycles, whatever state its detector job is in.
 
+The ingress takes the covariance source from the matched descriptor together
+with the other row parameters. In its first stage a lane mask selects the
+parts that decide the one-bit storage shift of a word. With the sequence source
+the mask holds the sequence lanes of the beat, and only words with a sequence
+subcarrier raise the stream exponent. With the preamble-free source the mask
+holds all four lanes and every word raises it. The mask comes from registers
+and the beat index, so the source adds no stage and leaves the input register
+and TREADY timing as they were.
+
 3.2 Two Occasions in Flight
 ---------------------------
 
@@ -124,6 +133,17 @@ emits each transform as words of four bins in an order of its own, and the
 detector accumulates each word at its address in the power delay profile, so
 no reorder buffer is needed after the transform. The profile is double
 buffered, so the scan of one root overlaps the accumulation of the next.
+
+The occasion noise figure of the header is accumulated root by root. The scan
+hands over the noise sum and bin count of a root when its noise pass ends,
+before the threshold tests of that root. The detector adds the sum into a
+59-bit register split at bit 30, with the carry of the lower half folded into
+the upper half in the next cycle, and the count into a 16-bit register. The
+sum is normalized in two further cycles by the same circuit as the record
+powers. Both registers are cleared when the last record of the report is
+accepted or the job is aborted. The header waits until the normalization is
+done. The threshold tests of the last root take longer than these four cycles,
+so the wait does not delay a report.
 
 4 Processing Budget
 ===================
