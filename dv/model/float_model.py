@@ -36,9 +36,10 @@ def factor(r_loaded):
 def occasion_samples(desc, rows):
     """True-scale samples and stream exponents from the beats of a packet.
 
-    A beat is stored one exponent up when a part of its sequence subcarriers
-    needs 16 bits, and the stream exponent is the largest stored exponent over
-    words that hold a sequence subcarrier.
+    With the sequence source a beat is stored one exponent up when a part of
+    its sequence subcarriers needs 16 bits, and the stream exponent is the
+    largest stored exponent over words that hold a sequence subcarrier. With
+    the preamble-free source every part of the beat decides, over every word.
     """
     n = desc.streams
     length = LRA_LENGTH[desc.lra]
@@ -47,20 +48,33 @@ def occasion_samples(desc, rows):
     stream_exp = np.full(n, -1, dtype=np.int64)
     lane = np.arange(4 * beats).reshape(beats, 4)
     in_sequence = (lane >= desc.kbar) & (lane < desc.kbar + length)
+    fit_set = np.ones_like(in_sequence) if cov_source(desc) else in_sequence
     for (a, s), words in rows.items():
         raw = b"".join(data.to_bytes(16, "little") for data, _ in words)
         parts = np.frombuffer(raw, dtype="<i2").astype(np.int64).reshape(beats, 4, 2)
         exponent = np.array([e for _, e in words], dtype=np.int64)
         scale = 2.0 ** exponent[:, None]
         x[a, s] = ((parts[..., 0] + 1j * parts[..., 1]) * scale).reshape(-1)
-        wide = ((parts < -16384) | (parts > 16383)).any(axis=2) & in_sequence
+        wide = ((parts < -16384) | (parts > 16383)).any(axis=2) & fit_set
         stored = exponent + wide.any(axis=1)
-        used = in_sequence.any(axis=1)
+        used = fit_set.any(axis=1)
         stream_exp[a] = max(stream_exp[a], int(stored[used].max()))
     return x, stream_exp
 
 
-def detect(desc, profile, root_entry):
+def cov_source(desc):
+    """COV_SRC of the descriptor, 0 for a descriptor without the field."""
+    return int(getattr(desc, "cov_src", 0))
+
+
+def free_bins(desc, row):
+    """Row subcarriers outside the sequence, 5 or 25 per row."""
+    mask = np.ones(row, dtype=bool)
+    mask[desc.kbar:desc.kbar + LRA_LENGTH[desc.lra]] = False
+    return mask
+
+
+def detect(desc, profile, root_entry, floors=None):
     length = desc.length
     nfft = desc.nfft
     ncs = desc.ncs_eff
@@ -77,6 +91,8 @@ def detect(desc, profile, root_entry):
             window[(n + d) % nfft] = True
     n_out = int(np.count_nonzero(~window))
     noise = float(profile[~window].sum())
+    if floors is not None:
+        floors.append(noise / n_out if n_out else 0.0)
     out = {}
     for v, (n, wv) in enumerate(peaks):
         p = root_entry * desc.shifts + v
@@ -86,21 +102,26 @@ def detect(desc, profile, root_entry):
     return out
 
 
-def process_occasion(desc, rows, bypass=None, samples=None):
+def process_occasion(desc, rows, bypass=None, samples=None, floors=None):
     """Return ({preamble: (detected, timing, peak)}, flags).
 
-    bypass overrides CFG.IRC_BYPASS of the descriptor when it is not None, and
-    samples can hold the result of occasion_samples.
+    bypass overrides CFG.IRC_BYPASS of the descriptor when it is not None,
+    samples can hold the result of occasion_samples, and floors, when a list,
+    receives the noise floor S / n_out of every root.
     """
     bypass = desc.bypass if bypass is None else bypass
     x, stream_exp = occasion_samples(desc, rows) if samples is None else samples
     n = desc.streams
     length = LRA_LENGTH[desc.lra]
     seq = slice(desc.kbar, desc.kbar + length)
-    y = x[:, :, seq] / (2.0 ** stream_exp)[:, None, None]
+    aligned = x / (2.0 ** stream_exp)[:, None, None]
+    y = aligned[:, :, seq]
 
     # covariance
-    flat = y.reshape(n, -1)
+    if cov_source(desc):
+        flat = aligned[:, :, free_bins(desc, x.shape[2])].reshape(n, -1)
+    else:
+        flat = y.reshape(n, -1)
     acc = flat @ flat.conj().T
     diag_max = float(np.max(np.real(np.diag(acc))))
     s = (math.frexp(diag_max)[1] - 14) if diag_max > 0 else 0
@@ -136,7 +157,7 @@ def process_occasion(desc, rows, bypass=None, samples=None):
         padded = np.zeros((n, desc.groups, desc.nfft), dtype=complex)
         padded[:, :, :length] = white * np.conj(ref)
         profile = (np.abs(np.fft.ifft(padded, axis=-1)) ** 2).sum(axis=(0, 1))
-        decisions.update(detect(desc, profile, r))
+        decisions.update(detect(desc, profile, r, floors))
     return decisions, flags
 
 
