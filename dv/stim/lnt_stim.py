@@ -62,12 +62,19 @@ class Ue:
     delay: float = 0.0
     snr_db: float = 0.0
     taps: int = 1
+    freq_error: float = 0.0
+    steer: object = None
 
 
 @dataclass
 class Interferer:
     inr_db: float = 20.0
     comb: bool = False
+    band: tuple = None
+    scs_ratio: int = 1
+    root: int = 0
+    delay: float = 0.0
+    freq_error: float = 0.0
 
 
 @dataclass
@@ -91,6 +98,9 @@ def ue_signal(rng, desc, ue):
     cv = ue.shift * desc.ncs_eff
     phase = np.exp(2j * np.pi * k * (cv - ue.delay) / length)
     gains = np.zeros((desc.streams, length), dtype=complex)
+    if ue.steer is not None:
+        base = ref * phase
+        return np.asarray(ue.steer)[:, None, None] * base[None, None, :]
     for tap in range(ue.taps):
         spread = rng.uniform(0.0, 0.4) if tap else 0.0
         weight = (rng.normal(size=desc.streams) + 1j * rng.normal(size=desc.streams))
@@ -102,6 +112,8 @@ def ue_signal(rng, desc, ue):
 
 def synthesize(rng, desc, sig):
     """True-scale complex samples of every row, shape (streams, symbols, row)."""
+    if sig.guard == "signal":
+        return synthesize_row(rng, desc, sig)
     n = desc.streams
     length = desc.length
     row = desc.row_beats * 4
@@ -130,6 +142,117 @@ def synthesize(rng, desc, sig):
         g = sig.noise_rms * 4 * (rng.normal(size=(n, desc.symbols, row)) + 1j * rng.normal(size=(n, desc.symbols, row)))
         full[:, :, guard] = g[:, :, guard]
     return full, guard
+
+
+# ----------------------------------------------------------------------------
+# Whole rows through the time domain
+# ----------------------------------------------------------------------------
+
+# The PRACH symbol window is sampled at WINDOW_OVERSAMPLE times the row width,
+# with the row placed at a multiple of every OFDM spacing ratio used.
+WINDOW_OVERSAMPLE = 4
+NORMAL_CP = 144 / 2048
+
+
+def window_geometry(desc):
+    row = desc.row_beats * 4
+    return row, WINDOW_OVERSAMPLE * row, 3 * row // 2
+
+
+def frequency_shift(desc, rows, error):
+    """Row spectra (..., symbols, row) received with a frequency error in subcarrier spacings.
+
+    The preamble repeats without a cyclic prefix between its symbols, so the
+    phase of the error runs on across symbols.
+    """
+    if error == 0.0:
+        return rows
+    row, size, base = window_geometry(desc)
+    grid = np.zeros(rows.shape[:-1] + (size,), dtype=complex)
+    grid[..., base:base + row] = rows
+    time = np.fft.ifft(grid, axis=-1)
+    sample = np.arange(size) / size + np.arange(rows.shape[-2])[:, None]
+    time *= np.exp(2j * np.pi * error * sample)
+    return np.fft.fft(time, axis=-1)[..., base:base + row]
+
+
+def ofdm_rows(rng, desc, first, count, scs_ratio, start):
+    """Row spectra (symbols, row) of an OFDM signal seen through the PRACH windows.
+
+    The signal holds QPSK on row subcarriers first to first + count - 1, with a
+    subcarrier spacing scs_ratio times the PRACH spacing and a normal cyclic
+    prefix. Its symbols start start samples before the first window, so its
+    symbol boundaries fall inside the windows and leak across the row. Power
+    is one per row subcarrier of its band.
+    """
+    row, size, base = window_geometry(desc)
+    length = size // scs_ratio
+    prefix = int(round(length * NORMAL_CP))
+    total = desc.symbols * size + start
+    count_ofdm = total // (length + prefix) + 1
+    carriers = (base + first) // scs_ratio + np.arange(count // scs_ratio)
+    grid = np.zeros((count_ofdm, length), dtype=complex)
+    qpsk = (rng.choice([-1.0, 1.0], (count_ofdm, carriers.size))
+            + 1j * rng.choice([-1.0, 1.0], (count_ofdm, carriers.size)))
+    grid[:, carriers] = qpsk
+    time = np.fft.ifft(grid, axis=-1)
+    time = np.concatenate([time[:, length - prefix:], time], axis=1).reshape(-1)
+    windows = time[start:start + desc.symbols * size].reshape(desc.symbols, size)
+    spectrum = np.fft.fft(windows, axis=-1)[:, base:base + row]
+    power = np.mean(np.abs(spectrum[:, first:first + count]) ** 2)
+    return spectrum / math.sqrt(power)
+
+
+def zc_row(desc, u, shift_samples, delay):
+    """Unit preamble of root u on the sequence subcarriers of a row."""
+    length = desc.length
+    k = np.arange(length)
+    gr, gi = lm.zc_reference(u, length)
+    full = np.zeros(desc.row_beats * 4, dtype=complex)
+    full[desc.kbar:desc.kbar + length] = (gr + 1j * gi) / 32767.0 \
+        * np.exp(2j * np.pi * k * (shift_samples - delay) / length)
+    return full
+
+
+def synthesize_row(rng, desc, sig):
+    """Rows whose guard subcarriers carry the same disturbance as the sequence.
+
+    Noise and interferers cover the whole row, and a frequency error leaks
+    every preamble into the guard subcarriers.
+    """
+    n = desc.streams
+    row = desc.row_beats * 4
+    shape = (n, desc.symbols, row)
+    total = sig.noise_rms * (rng.normal(size=shape) + 1j * rng.normal(size=shape)) / math.sqrt(2)
+    sequence = slice(desc.kbar, desc.kbar + desc.length)
+
+    # preambles
+    for ue in sig.ues:
+        amp = sig.noise_rms * 10.0 ** (ue.snr_db / 20.0)
+        wave = np.zeros(shape, dtype=complex)
+        wave[:, :, sequence] = ue_signal(rng, desc, ue)
+        total += amp * frequency_shift(desc, wave, ue.freq_error)
+
+    # interferers
+    ref_power = max([10.0 ** (ue.snr_db / 10.0) for ue in sig.ues] or [1.0])
+    for intf in sig.interferers:
+        amp = sig.noise_rms * math.sqrt(ref_power) * 10.0 ** (intf.inr_db / 20.0)
+        steer = (rng.normal(size=n) + 1j * rng.normal(size=n)) / math.sqrt(2)
+        if intf.root:
+            wave = np.tile(zc_row(desc, intf.root, 0, intf.delay), (desc.symbols, 1))
+            wave = frequency_shift(desc, wave, intf.freq_error)
+        elif intf.band is not None:
+            first, count = intf.band
+            start = int(rng.integers(0, window_geometry(desc)[1]))
+            wave = ofdm_rows(rng, desc, first, count, intf.scs_ratio, start)
+        else:
+            wave = (rng.normal(size=shape[1:]) + 1j * rng.normal(size=shape[1:])) / math.sqrt(2)
+            if intf.comb:
+                wave = wave * ((np.arange(row) % 2) == 1)[None, :] * math.sqrt(2)
+        total += amp * steer[:, None, None] * wave[None, :, :]
+    guard = np.ones(row, dtype=bool)
+    guard[sequence] = False
+    return total, guard
 
 
 def quantize(rng, desc, full, guard, sig):
