@@ -18,7 +18,7 @@ TESTS             ?= *
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint elab test detection clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint elab test detection gain clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint elab test
 
@@ -84,6 +84,10 @@ endif
 # The full detection set of 2,000 occasions, outside CI
 detection:
 	python3 -m dv.stim.detection_run --jobs $(JOBS) --out $(CURDIR)/$(BUILD_DIR)/detection
+
+# Covariance sources compared in the float model, outside CI
+gain:
+	python3 -m dv.stim.gain_study --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Housekeeping
