@@ -198,9 +198,9 @@ def ofdm_rows(rng, desc, first, count, scs_ratio, start):
     time = np.fft.ifft(grid, axis=-1)
     time = np.concatenate([time[:, length - prefix:], time], axis=1).reshape(-1)
     windows = time[start:start + desc.symbols * size].reshape(desc.symbols, size)
-    spectrum = np.fft.fft(windows, axis=-1)[:, base:base + row]
-    power = np.mean(np.abs(spectrum[:, first:first + count]) ** 2)
-    return spectrum / math.sqrt(power)
+    spectrum = np.fft.fft(windows, axis=-1)
+    power = np.mean(np.abs(spectrum[:, base + first:base + first + count]) ** 2)
+    return spectrum[:, base:base + row] / math.sqrt(power)
 
 
 def zc_row(desc, u, shift_samples, delay):
