@@ -19,7 +19,7 @@ import numpy as np  # noqa: E402
 
 from dv.model import float_model as fm  # noqa: E402
 from dv.model import lnt_model as lm  # noqa: E402
-from dv.stim.lnt_stim import Interferer, Signal, Ue, synthesize_row  # noqa: E402
+from dv.stim.lnt_stim import Interferer, Signal, Ue, synthesize_band  # noqa: E402
 from dv.stim.scenarios import threshold_for  # noqa: E402
 
 # ----------------------------------------------------------------------------
@@ -120,7 +120,7 @@ def occasion(rng, config, case):
         excluded = [strong]
         if case[1] == "+":
             desc.threshold *= 4
-    sig = Signal(ues=ues, interferers=interferers, noise_rms=1.0, guard="signal")
+    sig = Signal(ues=ues, interferers=interferers, noise_rms=1.0, guard="band")
     return desc, sig, targets, excluded
 
 
@@ -140,7 +140,7 @@ def run_occasion(job):
     config, case, seed = job
     rng = np.random.default_rng(seed)
     desc, sig, targets, excluded = occasion(rng, config, case)
-    full, _ = synthesize_row(rng, desc, sig)
+    full, _ = synthesize_band(rng, desc, sig)
     samples = (full, np.zeros(desc.streams, dtype=np.int64))
 
     def preamble(ue):

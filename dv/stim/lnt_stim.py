@@ -111,36 +111,10 @@ def ue_signal(rng, desc, ue):
     return gains[:, None, :] * base[None, None, :]
 
 
-def synthesize_band(rng, desc, sig):
-    """Noise and interferers over the whole row, preambles on the sequence subcarriers."""
-    n = desc.streams
-    length = desc.length
-    row = desc.row_beats * 4
-    seq = slice(desc.kbar, desc.kbar + length)
-    shape = (n, desc.symbols, row)
-    total = sig.noise_rms * (rng.normal(size=shape) + 1j * rng.normal(size=shape)) / math.sqrt(2)
-    for ue in sig.ues:
-        amp = sig.noise_rms * 10.0 ** (ue.snr_db / 20.0)
-        total[:, :, seq] += amp * ue_signal(rng, desc, ue)
-    ref_power = max([10.0 ** (ue.snr_db / 10.0) for ue in sig.ues] or [1.0])
-    for intf in sig.interferers:
-        amp = sig.noise_rms * math.sqrt(ref_power) * 10.0 ** (intf.inr_db / 20.0)
-        steer = (rng.normal(size=n) + 1j * rng.normal(size=n)) / math.sqrt(2)
-        wave = (rng.normal(size=shape[1:]) + 1j * rng.normal(size=shape[1:])) / math.sqrt(2)
-        if intf.comb:
-            wave = wave * (np.arange(row) % 2 == 1)[None, :] * math.sqrt(2)
-        total = total + amp * steer[:, None, None] * wave[None, :, :]
-    if sig.copy_stream >= 0:
-        total[sig.copy_stream + 1] = total[sig.copy_stream]
-    guard = np.ones(row, dtype=bool)
-    guard[seq] = False
-    return total, guard
-
-
 def synthesize(rng, desc, sig):
     """True-scale complex samples of every row, shape (streams, symbols, row)."""
-    if sig.guard == "signal":
-        return synthesize_row(rng, desc, sig)
+    if sig.guard == "band":
+        return synthesize_band(rng, desc, sig)
     n = desc.streams
     length = desc.length
     row = desc.row_beats * 4
@@ -241,7 +215,7 @@ def zc_row(desc, u, shift_samples, delay):
     return full
 
 
-def synthesize_row(rng, desc, sig):
+def synthesize_band(rng, desc, sig):
     """Rows whose guard subcarriers carry the same disturbance as the sequence.
 
     Noise and interferers cover the whole row, and a frequency error leaks
@@ -277,6 +251,8 @@ def synthesize_row(rng, desc, sig):
             if intf.comb:
                 wave = wave * ((np.arange(row) % 2) == 1)[None, :] * math.sqrt(2)
         total += amp * steer[:, None, None] * wave[None, :, :]
+    if sig.copy_stream >= 0:
+        total[sig.copy_stream + 1] = total[sig.copy_stream]
     guard = np.ones(row, dtype=bool)
     guard[sequence] = False
     return total, guard
@@ -329,8 +305,7 @@ def pack_rows(desc, mant, exps):
 
 def make_rows(rng, desc, sig):
     """Beats of every row: rows[(stream, symbol)] = [(data, exponent), ...]."""
-    band = sig.guard == "band"
-    full, guard = synthesize_band(rng, desc, sig) if band else synthesize(rng, desc, sig)
+    full, guard = synthesize(rng, desc, sig)
     mant, exps = quantize(rng, desc, full, guard, sig)
     return pack_rows(desc, mant, exps)
 
