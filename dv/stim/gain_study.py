@@ -19,16 +19,14 @@ import numpy as np  # noqa: E402
 
 from dv.model import float_model as fm  # noqa: E402
 from dv.model import lnt_model as lm  # noqa: E402
-from dv.stim.lnt_stim import Interferer, Signal, Ue, synthesize_band  # noqa: E402
+from dv.stim.lnt_stim import (Signal, Ue, case_interferers, frequency_error,  # noqa: E402
+                              similar_steering, synthesize_band)
 from dv.stim.scenarios import threshold_for  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Study grid
 # ----------------------------------------------------------------------------
 
-CARRIER_HZ = 2.0e9
-OSCILLATOR_PPM = 0.1
-DOPPLER_HZ = 185.0
 STREAMS_LOG2 = 4
 LOADS = (64, 512, 4096, 16384)
 DELAY_SLACK = 2.0
@@ -36,6 +34,10 @@ SIMILARITY = 0.95
 ALARM_LIMIT = 10.0
 MARGIN_POINTS = 3.0
 TARGET_SNR_DB = (-30.0, -20.0)
+
+# interferer levels in dB above the strongest target preamble
+LEVELS = {"a": (20.0, 40.0), "b": (0.0, 20.0), "b+": (20.0, 40.0), "c": (10.0, 30.0),
+          "d": (20.0, 40.0)}
 
 # name, LRA field, subcarrier spacing in Hz, symbols, OFDM spacing ratio of PUSCH
 CONFIGS = (
@@ -63,24 +65,10 @@ def descriptor(rng, lra, symbols):
     return desc
 
 
-def frequency_error(rng, spacing):
-    """Oscillator error of either sign plus a Doppler shift, in subcarrier spacings."""
-    hz = OSCILLATOR_PPM * 1e-6 * CARRIER_HZ * rng.choice([-1.0, 1.0])
-    hz += rng.uniform(-DOPPLER_HZ, DOPPLER_HZ)
-    return hz / spacing
-
-
-def steering(rng, n):
-    return (rng.normal(size=n) + 1j * rng.normal(size=n)) / math.sqrt(2)
-
-
 def occasion(rng, config, case):
     """Descriptor, signal, target preambles and the preamble left out of both rates."""
     _, lra, spacing, symbols, ratio = config
     desc = descriptor(rng, lra, symbols)
-    n = desc.streams
-    row = desc.row_beats * 4
-    rb = 12 * ratio
     picks = rng.choice(desc.preambles, 2, replace=False)
 
     def user(p, snr, steer=None):
@@ -92,27 +80,11 @@ def occasion(rng, config, case):
     targets = list(ues)
     excluded = []
     interferers = []
-    if case[0] == "a":
-        interferers = [Interferer(float(rng.uniform(20.0, 40.0)))]
-    elif case[0] == "b":
-        level = (0.0, 20.0) if case[1] == " " else (20.0, 40.0)
-        for first in (-2 * rb, row):
-            interferers.append(Interferer(float(rng.uniform(*level)), band=(first, 2 * rb),
-                                          scs_ratio=ratio))
-    elif case[0] == "c":
-        used = set(desc.roots)
-        root = int(rng.choice([u for u in range(1, desc.length) if u not in used]))
-        interferers = [Interferer(float(rng.uniform(10.0, 30.0)), root=root,
-                                  delay=float(rng.uniform(0, desc.length)),
-                                  freq_error=frequency_error(rng, spacing))]
-    elif case[0] == "d":
-        blocks = row // rb
-        interferers = [Interferer(float(rng.uniform(20.0, 40.0)),
-                                  band=(rb * (blocks // 4), rb * (blocks - 2 * (blocks // 4))),
-                                  scs_ratio=ratio)]
+    if case[0] in LEVELS:
+        level = LEVELS[case[:2].strip()]
+        interferers = case_interferers(rng, desc, case[0], level, spacing, ratio)
     elif case[0] == "e":
-        strong_steer = steering(rng, n)
-        weak_steer = SIMILARITY * strong_steer + math.sqrt(1 - SIMILARITY ** 2) * steering(rng, n)
+        strong_steer, weak_steer = similar_steering(rng, desc.streams, SIMILARITY)
         weak = user(picks[0], float(rng.uniform(*TARGET_SNR_DB)), weak_steer)
         strong = user(picks[1], weak.snr_db + float(rng.uniform(20.0, 30.0)), strong_steer)
         ues = [weak, strong]

@@ -149,6 +149,21 @@ def synthesize(rng, desc, sig):
 # Whole rows through the time domain
 # ----------------------------------------------------------------------------
 
+CARRIER_HZ = 2.0e9
+OSCILLATOR_PPM = 0.1
+DOPPLER_HZ = 185.0
+
+
+def frequency_error(rng, spacing_hz):
+    """Oscillator error of either sign plus a Doppler shift, in subcarrier spacings.
+
+    The Doppler shift is drawn up to that of 100 km/h at the carrier.
+    """
+    hz = OSCILLATOR_PPM * 1e-6 * CARRIER_HZ * rng.choice([-1.0, 1.0])
+    hz += rng.uniform(-DOPPLER_HZ, DOPPLER_HZ)
+    return float(hz / spacing_hz)
+
+
 # The PRACH symbol window is sampled at WINDOW_OVERSAMPLE times the row width,
 # with the row placed at a multiple of every OFDM spacing ratio used.
 WINDOW_OVERSAMPLE = 4
@@ -256,6 +271,40 @@ def synthesize_band(rng, desc, sig):
     guard = np.ones(row, dtype=bool)
     guard[sequence] = False
     return total, guard
+
+
+def case_interferers(rng, desc, case, level, spacing_hz, scs_ratio=1):
+    """Interferers of one disturbance case, level (low, high) dB above the strongest preamble.
+
+    Case a is a wideband rank-one interferer, b own-cell OFDM on the two
+    resource blocks either side of the row, c the preamble of a root outside
+    the root list and d OFDM on the interior resource blocks only.
+    """
+    row = desc.row_beats * 4
+    block = 12 * scs_ratio
+    strength = float(rng.uniform(*level))
+    if case == "a":
+        return [Interferer(strength)]
+    if case == "b":
+        return [Interferer(strength, band=(-2 * block, 2 * block), scs_ratio=scs_ratio),
+                Interferer(float(rng.uniform(*level)), band=(row, 2 * block), scs_ratio=scs_ratio)]
+    if case == "c":
+        root = int(rng.choice([u for u in range(1, desc.length) if u not in desc.roots]))
+        return [Interferer(strength, root=root, delay=float(rng.uniform(0, desc.length)),
+                           freq_error=frequency_error(rng, spacing_hz))]
+    if case == "d":
+        blocks = row // block
+        edge = blocks // 4
+        return [Interferer(strength, band=(block * edge, block * (blocks - 2 * edge)),
+                           scs_ratio=scs_ratio)]
+    raise ValueError(f"unknown case {case}")
+
+
+def similar_steering(rng, n, similarity):
+    """Spatial signatures of a strong and a weak user, correlated by about similarity."""
+    strong = (rng.normal(size=n) + 1j * rng.normal(size=n)) / math.sqrt(2)
+    other = (rng.normal(size=n) + 1j * rng.normal(size=n)) / math.sqrt(2)
+    return strong, similarity * strong + math.sqrt(1 - similarity ** 2) * other
 
 
 def quantize(rng, desc, full, guard, sig):
