@@ -9,8 +9,13 @@ import pickle
 import sys
 from concurrent.futures import ProcessPoolExecutor
 
-from dv.model import float_model as fm
-from dv.model import lnt_model as lm
+# One BLAS thread per worker, because the small solves run about 20 times
+# slower when every worker starts a thread per core.
+for _name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+from dv.model import float_model as fm  # noqa: E402
+from dv.model import lnt_model as lm  # noqa: E402
 
 AGREEMENT_TARGET = 0.99
 DELAY_SLACK = 2.0
@@ -73,6 +78,7 @@ def compare_one(job):
                               float_found=sent and found(white[p], p),
                               bypass_found=sent and found(bypass[p], p)))
     return dict(shard=shard, index=index, kind=truth["kind"], nfft=desc.nfft,
+                source=desc.cov_src, full=truth["streams"] == truth["build_streams"],
                 interfered=bool(truth["interferers"]), decisions=decisions)
 
 
@@ -129,44 +135,69 @@ def main():
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(compare_one, jobs, chunksize=4))
 
+    # disagreements
+    wrong = []
+    for r in results:
+        for d in r["decisions"]:
+            if d["fixed"] != d["float"]:
+                wrong.append((r, d, "decision"))
+            elif d["fixed"] and abs(d["w_fixed"] - d["w_float"]) > r["nfft"]:
+                wrong.append((r, d, "timing"))
+    print(f"{'shard':>14} {'occ':>4} {'kind':>14} {'src':>3} {'pre':>4} {'what':>8} {'fixed':>6} "
+          f"{'float':>6} {'w fixed':>8} {'w float':>8}")
+    for r, d, what in wrong:
+        w_fixed = "-" if d["w_fixed"] is None else d["w_fixed"]
+        print(f"{r['shard']:>14} {r['index']:4d} {r['kind']:>14} {r['source']:3d} {d['preamble']:4d} "
+              f"{what:>8} {int(d['fixed']):6d} {int(d['float']):6d} {w_fixed:>8} {d['w_float']:>8}")
+    print(f"disagreements: {len(wrong)}")
+    print()
+
+    ok = not missing
+    for title, source in (("all occasions", None), ("sequence source (COV_SRC 0)", 0),
+                          ("preamble-free source (COV_SRC 1)", 1)):
+        subset = [r for r in results if source is None or r["source"] == source]
+        print(f"== {title}")
+        same, total, timing_checked, timing_bad = figures(subset)
+        passed = total > 0 and same >= AGREEMENT_TARGET * total and timing_bad == 0
+        ok = ok and passed
+        print(f"agreement target {AGREEMENT_TARGET:.0%} and timing within one sample: "
+              f"{'met' if passed else 'NOT MET'}")
+        print()
+
+    print(f"{'kind':<16} {'source':>6} {'occasions':>9} {'full':>5} {'decisions':>9} {'agreement':>28}")
+    for kind in sorted({r["kind"] for r in results}):
+        group = [r for r in results if r["kind"] == kind]
+        decisions = [d for r in group for d in r["decisions"]]
+        print(f"{kind:<16} {group[0]['source']:6d} {len(group):9d} {sum(r['full'] for r in group):5d} "
+              f"{len(decisions):9d} {percent(*agreement(decisions)):>28}")
+
+    if args.check:
+        print("PASS detection_agreement" if ok else "FAIL detection_agreement")
+        return 0 if ok else 1
+    return 0
+
+
+def figures(results):
+    """Agreement and float-model rates of a set of occasions."""
     every = [d for r in results for d in r["decisions"]]
     interfered = [d for r in results if r["interfered"] for d in r["decisions"]]
     clean = [d for r in results if not r["interfered"] for d in r["decisions"]]
     float_yes = [d for d in every if d["float"]]
     float_no = [d for d in every if not d["float"]]
+    timing = [abs(d["w_fixed"] - d["w_float"]) <= r["nfft"]
+              for r in results for d in r["decisions"] if d["fixed"] and d["float"]]
 
-    # disagreements
-    wrong = []
-    timing_checked = 0
-    for r in results:
-        for d in r["decisions"]:
-            if d["fixed"] != d["float"]:
-                wrong.append((r, d, "decision"))
-            elif d["fixed"]:
-                timing_checked += 1
-                if abs(d["w_fixed"] - d["w_float"]) > r["nfft"]:
-                    wrong.append((r, d, "timing"))
-    timing_bad = sum(1 for w in wrong if w[2] == "timing")
-    print(f"{'shard':>14} {'occ':>4} {'kind':>10} {'pre':>4} {'what':>8} {'fixed':>6} {'float':>6} "
-          f"{'w fixed':>8} {'w float':>8}")
-    for r, d, what in wrong:
-        w_fixed = "-" if d["w_fixed"] is None else d["w_fixed"]
-        print(f"{r['shard']:>14} {r['index']:4d} {r['kind']:>10} {d['preamble']:4d} {what:>8} "
-              f"{int(d['fixed']):6d} {int(d['float']):6d} {w_fixed:>8} {d['w_float']:>8}")
-    print(f"disagreements: {len(wrong)}")
-    print()
-
-    # agreement with the float model
     interfered_occasions = sum(1 for r in results if r["interfered"])
-    print(f"occasions {len(results)}, {interfered_occasions} with interferers, "
-          f"decisions {len(every)}, float detections {len(float_yes)}")
+    full_occasions = sum(1 for r in results if r["full"])
+    print(f"occasions {len(results)}, {full_occasions} at full stream count, "
+          f"{interfered_occasions} with interferers, decisions {len(every)}, "
+          f"float detections {len(float_yes)}")
     print(f"agreement, all decisions              {percent(*agreement(every))}")
     print(f"agreement, occasions with interferers {percent(*agreement(interfered))}")
     print(f"agreement, occasions without          {percent(*agreement(clean))}")
     print(f"agreement, float detects              {percent(*agreement(float_yes))}")
     print(f"agreement, float does not detect      {percent(*agreement(float_no))}")
-    print(f"timing within one sample              {percent(timing_checked - timing_bad, timing_checked)}")
-    print()
+    print(f"timing within one sample              {percent(sum(timing), len(timing))}")
 
     # gain of interference rejection in the float model, a UE found within
     # DELAY_SLACK samples of its delay
@@ -181,13 +212,8 @@ def main():
               f"{percent(sum(d['bypass_found'] for d in sent), len(sent)):>28} "
               f"{percent(sum(d['float'] for d in idle), len(idle)):>28} "
               f"{percent(sum(d['bypass'] for d in idle), len(idle)):>28}")
-
     same, total = agreement(every)
-    ok = not missing and total > 0 and same >= AGREEMENT_TARGET * total and timing_bad == 0
-    if args.check:
-        print("PASS detection_agreement" if ok else "FAIL detection_agreement")
-        return 0 if ok else 1
-    return 0
+    return same, total, len(timing), len(timing) - sum(timing)
 
 
 if __name__ == "__main__":

@@ -8,7 +8,7 @@ import os
 import pickle
 import sys
 
-from dv.stim import scenarios
+from dv.stim import detection_set, scenarios
 from dv.stim.lnt_stim import Scenario
 
 SCENARIOS = {
@@ -47,7 +47,7 @@ def generate(case_path, streams, outdir, shard=None, per_shard=None):
     if case["scenario"] == "detection":
         if per_shard:
             case["per_shard"] = per_shard
-        plans = scenarios.scenario_detection(sc, case, shard or 0)
+        plans = detection_set.scenario_detection(sc, case, shard or 0)
         os.makedirs(outdir, exist_ok=True)
         with open(os.path.join(outdir, "plans.pkl"), "wb") as f:
             pickle.dump([(o.desc, o.rows) for o in plans], f)

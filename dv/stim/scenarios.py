@@ -1171,34 +1171,6 @@ def detection_occasion(sc, rng, kind, tag):
     return desc, detection_signal(rng, desc, interferers)
 
 
-def scenario_detection(sc, case, shard):
-    sc.setup(ring_size=2048)
-    mix = case["mix"]
-    count = case["per_shard"]
-    rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams)
-
-    # kinds in proportion, the remainder short
-    kinds = []
-    for kind, weight in mix.items():
-        kinds += [kind] * int(math.floor(weight * count + 0.5))
-    kinds = (kinds + ["short"] * count)[:count]
-    rng.shuffle(kinds)
-
-    tags = Tags(1)
-    plans = []
-    truth = []
-    for i, kind in enumerate(kinds):
-        desc, sig = detection_occasion(sc, rng, kind, tags.next())
-        occ = sc.push(kind, desc, sig, expect_reason=0)
-        sc.send_occasion(occ)
-        plans.append(occ)
-        truth.append(detection_truth(kind, desc, sig))
-        if (i + 1) % 12 == 0:
-            sc.wait_reports(i + 1 - 4)
-    sc.outputs["truth.json"] = truth
-    return plans
-
-
 DETECTION_NCS = (13, 17, 23)
 
 
