@@ -379,16 +379,28 @@ def covariance_case(rng, n, kind, cond):
     return (steer * powers) @ steer.conj().T + np.eye(n)
 
 
-def accuracy_case(rng, n, kind, cond, vectors=1668):
+def accuracy_case(rng, n, kind, cond, vectors=1668, free=0):
+    """Factor and whitening errors of one covariance.
+
+    With free set, the covariance is estimated from that many other vectors
+    of the same disturbance, as from the preamble-free bins, and the vectors
+    whitened are not part of the estimate.
+    """
     cov = covariance_case(rng, n, kind, cond)
     root = np.linalg.cholesky(cov)
-    white = (rng.normal(size=(n, vectors)) + 1j * rng.normal(size=(n, vectors))) / math.sqrt(2)
+    count = vectors + free
+    white = (rng.normal(size=(n, count)) + 1j * rng.normal(size=(n, count))) / math.sqrt(2)
     samples = root @ white
     scale = 8000.0 / np.max(np.abs(np.concatenate([samples.real, samples.imag])))
-    y_re = np.round(samples.real * scale).astype(np.int64)
-    y_im = np.round(samples.imag * scale).astype(np.int64)
+    all_re = np.round(samples.real * scale).astype(np.int64)
+    all_im = np.round(samples.imag * scale).astype(np.int64)
+    y_re, y_im = all_re[:, :vectors], all_im[:, :vectors]
+    if free:
+        c_re, c_im = all_re[:, vectors:], all_im[:, vectors:]
+    else:
+        c_re, c_im = y_re, y_im
 
-    acc_re, acc_im = lm.covariance(y_re, y_im)
+    acc_re, acc_im = lm.covariance(c_re, c_im)
     _, r_re, r_im = lm.normalize(acc_re, acc_im)
     fac = lm.cholesky(r_re, r_im, 0)
     if fac is None:
@@ -446,6 +458,52 @@ def accuracy_sweep(seed=11, trials=4):
     return worst
 
 
+# free vector counts: B4 of LRA 139 and two symbols of LRA 839 at 16 streams,
+# and the smallest occasions FREE_COUNT admits at 4 streams
+FREE_COUNTS = ((16, 60, "139 x12"), (16, 50, "839 x2"), (4, 10, "139 x2"), (4, 25, "839 x1"))
+FREE_COND_LIMIT = 1e4
+
+
+def free_sweep(seed=12, trials=4):
+    """Whitening with covariances from the few vectors of the preamble-free bins.
+
+    Only rows whose loaded condition number is 10^4 or less are judged. An
+    attempt without loading can fail on the few vectors, and only above that
+    condition number, because the pivot limit lies below the smallest pivot at
+    10^4.
+    """
+    rng = np.random.default_rng(seed)
+    worst = {"factor": -300.0, "handed": -300.0, "white": -300.0, "recon": -300.0}
+    above = 0
+    failed = 0
+    print(f"{'streams':>7} {'vectors':>8} {'kind':>6} {'target':>8} {'cond':>10} {'L dB':>8} "
+          f"{'L q15 dB':>9} {'white dB':>9} {'LL^H dB':>8}")
+    for n, free, label in FREE_COUNTS:
+        for kind in ("spread", "rank1", "rank2", "dir8"):
+            for cond in (1e1, 1e2, 1e3, 1e4):
+                for _ in range(trials):
+                    row = accuracy_case(rng, n, kind, cond, free=free)
+                    if row is None:
+                        failed += 1
+                        print(f"{n:7d} {label:>8} {kind:>6} {cond:8.0e} factorization failed, "
+                              f"not judged")
+                        continue
+                    judged = row["cond"] <= FREE_COND_LIMIT
+                    if judged:
+                        for key in worst:
+                            worst[key] = max(worst[key], row[key])
+                    else:
+                        above += 1
+                    print(f"{n:7d} {label:>8} {kind:>6} {cond:8.0e} {row['cond']:10.1f} "
+                          f"{row['factor']:8.1f} {row['handed']:9.1f} {row['white']:9.1f} "
+                          f"{row['recon']:8.1f}{'' if judged else '  above 10^4, not judged'}")
+    print(f"free-bin covariances, worst EVM up to a condition number of 10^4: factor "
+          f"{worst['factor']:.1f} dB, handed-over L {worst['handed']:.1f} dB, whitened output "
+          f"{worst['white']:.1f} dB (limit {EVM_LIMIT_DB} dB), L L^H {worst['recon']:.1f} dB, "
+          f"{above} cases above 10^4 and {failed} failed attempts without loading not judged")
+    return worst
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--trials", type=int, default=4)
@@ -463,8 +521,9 @@ def main():
     check_noise_figure()
     check_ring_registers()
     worst = accuracy_sweep(trials=args.trials)
-    ok = worst["white"] < EVM_LIMIT_DB and worst["factor"] < EVM_LIMIT_DB \
-        and worst["recon"] < EVM_LIMIT_DB
+    free = free_sweep(trials=args.trials)
+    ok = all(w["white"] < EVM_LIMIT_DB and w["factor"] < EVM_LIMIT_DB
+             and w["recon"] < EVM_LIMIT_DB for w in (worst, free))
     print("PASS model" if ok else "FAIL model")
     return 0 if ok else 1
 
