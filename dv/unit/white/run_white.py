@@ -21,6 +21,7 @@ import white_model as wm  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 EVM_LIMIT_DB = -45.0
+FREE_COND_LIMIT = 1e4
 DEFAULT_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
                  "--x-assign", "unique", "-j", "0"]
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
@@ -54,8 +55,11 @@ def interferer_samples(rng, streams, count, directions, inr_db, amplitude):
     return total * amplitude / peak
 
 
-def make_memory(rng, cfg, num_streams, samples, guard_full, exp_spread):
-    """Buffer image from samples[s][sc][a] (complex), one word per beat."""
+def make_memory(rng, cfg, num_streams, samples, guard_full, exp_spread, guard=None):
+    """Buffer image from samples[s][sc][a] (complex), one word per beat.
+
+    guard, when given, holds guard[s][f][a] for the free subcarriers of every row.
+    """
     streams = 1 << cfg["streams_log2"]
     lra = cfg["lra"]
     mem = [[0] * wm.BANK_DEPTH for _ in range(num_streams)]
@@ -71,6 +75,10 @@ def make_memory(rng, cfg, num_streams, samples, guard_full, exp_spread):
                     if 0 <= k < wm.LRA[lra]:
                         v = samples[s][k][a] / 2**e
                         parts.append((wm.sat(int(round(v.real)), 15), wm.sat(int(round(v.imag)), 15)))
+                    elif guard is not None:
+                        f = sc if k < 0 else sc - wm.LRA[lra]
+                        v = guard[s][f][a] / 2**e
+                        parts.append((wm.sat(int(round(v.real)), 15), wm.sat(int(round(v.imag)), 15)))
                     elif guard_full:
                         parts.append((16383 if p & 1 else -16384, -16384 if p & 1 else 16383))
                     else:
@@ -79,20 +87,24 @@ def make_memory(rng, cfg, num_streams, samples, guard_full, exp_spread):
     return mem
 
 
-def covariance(mem, cfg, num_streams, exps, load):
-    """Normalized and loaded covariance of section 7.2."""
+def covariance(mem, cfg, num_streams, exps, load, free=False):
+    """Normalized and loaded covariance of section 7.2, over the free subcarriers if free."""
     streams = 1 << cfg["streams_log2"]
     lra, kbar = cfg["lra"], cfg["kbar"]
-    y = np.zeros((cfg["symbols"] * wm.LRA[lra], streams), dtype=np.int64)
+    row = 4 * wm.ROW_BEATS[lra]
+    if free:
+        bins = [sc for sc in range(row) if not kbar <= sc < kbar + wm.LRA[lra]]
+    else:
+        bins = [kbar + k for k in range(wm.LRA[lra])]
+    y = np.zeros((cfg["symbols"] * len(bins), streams), dtype=np.int64)
     yq = np.zeros_like(y)
     for s in range(cfg["symbols"]):
         for a in range(streams):
             bank, base = wm.row_place(s, a, streams, num_streams, lra)
-            for k in range(wm.LRA[lra]):
-                sc = kbar + k
+            for k, sc in enumerate(bins):
                 e, smp = wm.unpack_word(mem[bank][base + (sc >> 2)])
-                y[s * wm.LRA[lra] + k, a] = wm.rnd(smp[sc & 3][0], exps[a] - e)
-                yq[s * wm.LRA[lra] + k, a] = wm.rnd(smp[sc & 3][1], exps[a] - e)
+                y[s * len(bins) + k, a] = wm.rnd(smp[sc & 3][0], exps[a] - e)
+                yq[s * len(bins) + k, a] = wm.rnd(smp[sc & 3][1], exps[a] - e)
     acc = {}
     for i in range(streams):
         for j in range(i + 1):
@@ -119,15 +131,22 @@ def write_hex(path, values, digits):
 
 
 def build_case(name, num_streams, cfg, seed, factor_kind="chol", fallback=False, guard_full=False,
-               exp_spread=2, directions=1, inr_db=20.0, load=64, amplitude=12000.0):
-    """Generates one case directory and returns its model results."""
+               exp_spread=2, directions=1, inr_db=20.0, load=64, amplitude=12000.0, free=False):
+    """Generates one case directory and returns its model results.
+
+    With free set, the guard subcarriers carry the same disturbance and the
+    covariance is taken over them alone, as with the preamble-free source.
+    """
     rng = np.random.default_rng(seed)
     streams = 1 << cfg["streams_log2"]
     lra = cfg["lra"]
     count = cfg["symbols"] * wm.LRA[lra]
-    flat = interferer_samples(rng, streams, count, directions, inr_db, amplitude)
-    samples = flat.reshape(cfg["symbols"], wm.LRA[lra], streams)
-    mem = make_memory(rng, cfg, num_streams, samples, guard_full, exp_spread)
+    free_bins = 4 * wm.ROW_BEATS[lra] - wm.LRA[lra]
+    extra = cfg["symbols"] * free_bins if free else 0
+    flat = interferer_samples(rng, streams, count + extra, directions, inr_db, amplitude)
+    samples = flat[:count].reshape(cfg["symbols"], wm.LRA[lra], streams)
+    guard = flat[count:].reshape(cfg["symbols"], free_bins, streams) if free else None
+    mem = make_memory(rng, cfg, num_streams, samples, guard_full, exp_spread, guard)
     exps = wm.stream_exponents(mem, cfg, num_streams)
 
     rp = None
@@ -141,7 +160,7 @@ def build_case(name, num_streams, cfg, seed, factor_kind="chol", fallback=False,
         rexp = [int(rng.integers(0, 16)) for _ in range(streams)]
         factor = (L, rm, rexp, [32767] * streams, [0] * streams)
     else:
-        rp = covariance(mem, cfg, num_streams, exps, load)
+        rp = covariance(mem, cfg, num_streams, exps, load, free)
         factor = wm.cholesky(rp, streams)
         if factor is None:
             raise RuntimeError(f"{name}: factorization failed")
@@ -373,6 +392,30 @@ def main():
                 results.append(ok)
                 print(f"{'PASS' if ok else 'FAIL'} {name} cond={cond:.3g} evm={evm:.1f} dB",
                       flush=True)
+
+        # covariance from the free subcarriers alone: 60 vectors of a B4 occasion of
+        # LRA 139 and 25 x 2 of LRA 839, whitening the sequence subcarriers
+        print("accuracy: the same with the covariance of the preamble-free subcarriers")
+        for label, cfg in (("b4", base_cfg(4, 12, 1, 2)), ("lra839", base_cfg(4, 2, 1, 13, lra=1))):
+            for directions in (1, 3):
+                for inr in (0.0, 10.0, 20.0, 22.0, 27.0):
+                    name = f"evm_free_{label}_d{directions}_inr{int(inr)}"
+                    case = build_case(name, 16, cfg, seed=13 * directions + int(inr), exp_spread=0,
+                                      directions=directions, inr_db=inr, load=1, free=True)
+                    dump = os.path.join(case["dir"], "dump.hex")
+                    ok, _, _ = simulate(binaries[16], name, case, [f"+dump={dump}"])
+                    values = whitened_values(read_dump(dump, 16), cfg, 16, case)
+                    evm, cond = evm_db(values, case, cfg)
+                    if cond > FREE_COND_LIMIT:
+                        # few vectors leave a larger spread than the limit is stated for
+                        results.append(ok)
+                        print(f"{'PASS' if ok else 'FAIL'} {name} cond={cond:.3g} evm={evm:.1f} dB, "
+                              f"EVM not judged above a condition number of 10^4", flush=True)
+                        continue
+                    ok = ok and evm < EVM_LIMIT_DB
+                    results.append(ok)
+                    print(f"{'PASS' if ok else 'FAIL'} {name} cond={cond:.3g} evm={evm:.1f} dB",
+                          flush=True)
 
     target = coverage_file()
     if target and CASE_COVERAGE:
