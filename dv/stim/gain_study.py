@@ -169,7 +169,7 @@ def best_point(table, config, case, label):
     for load in LOADS:
         det, alarm = rates(table[(config, case, label, load)])
         if alarm <= ALARM_LIMIT and (best is None or det > best[0]):
-            best = (det, load)
+            best = (det, alarm, load)
     return best
 
 
@@ -177,7 +177,7 @@ def print_table(table, occasions):
     heads = ["bypass"] + [f"seq {load}" for load in LOADS] + [f"free {load}" for load in LOADS]
     print(f"Detection / false alarm in percent, {occasions} occasions per row, 16 streams")
     print(f"{'config':<10} {'case':<18} " + " ".join(f"{h:>11}" for h in heads)
-          + f" {'best seq':>12} {'best free':>12} {'winner':>9}")
+          + f" {'best seq':>17} {'best free':>17} {'winner':>9}")
     for config in [c[0] for c in CONFIGS]:
         for case in CASES:
             cells = []
@@ -185,7 +185,7 @@ def print_table(table, occasions):
                 det, alarm = rates(table[(config, case, label, load)])
                 cells.append(f"{det:5.1f}/{alarm:4.1f}")
             best = {label: best_point(table, config, case, label) for label in ("sequence", "free")}
-            shown = [f"{b[0]:5.1f} @{b[1]:<5}" if b else f"{'none':>12}" for b in best.values()]
+            shown = [f"{b[0]:5.1f}/{b[1]:4.1f} @{b[2]:<5}" if b else "none" for b in best.values()]
             if best["sequence"] is None and best["free"] is None:
                 winner = "neither"
             elif best["free"] is None:
@@ -196,7 +196,7 @@ def print_table(table, occasions):
                 gap = best["free"][0] - best["sequence"][0]
                 winner = "tie" if abs(gap) <= MARGIN_POINTS else ("free" if gap > 0 else "sequence")
             print(f"{config:<10} {case:<18} " + " ".join(f"{c:>11}" for c in cells)
-                  + f" {shown[0]:>12} {shown[1]:>12} {winner:>9}")
+                  + f" {shown[0]:>17} {shown[1]:>17} {winner:>9}")
     print()
     print("Strong user of case e, median peak over noise floor in dB")
     for config in [c[0] for c in CONFIGS]:
@@ -212,7 +212,8 @@ def print_table(table, occasions):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=3)
-    parser.add_argument("--occasions", type=int, default=200, help="occasions per config and case")
+    parser.add_argument("--occasions", type=int, default=200, choices=range(1, 1001),
+                        metavar="1..1000", help="occasions per config and case")
     parser.add_argument("--seed", type=int, default=5)
     args = parser.parse_args()
 
