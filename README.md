@@ -78,6 +78,7 @@ a copy of the tree, and `make formal` runs the SymbiYosys proofs of
 what these need and runs them.
 
 Targets outside CI are `make detection` (the full detection set),
+`make gain` (the float-model study of the two covariance sources),
 `make synth` (`synth-large` and `synth-small`), `make pnr` (unit by unit on the
 small build), `make gls` (`gls-smoke` and `gls-reset` on the netlist of
 `make synth-small`) and `make power-ffs`.
@@ -98,9 +99,11 @@ from an occasion's last beat to its committed report.
 | Latency of a back-to-back B4 pair every 212,500 cycles, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | `make test` (`top_pair_latency_large`) |
 | Latency of the same pair, small build (first / second) | 106,000 cycles | 22,856 / 33,432 worst over three pairs | `make test` (`top_pair_latency_small`) |
 | Whitened output EVM against SciPy float64, loaded condition number up to 10^4, RTL | below -45 dB | -54.8 dB worst (one direction, 9.75e3) | `make test` (`white_accuracy`) |
+| Whitened output EVM against SciPy float64, covariance of the preamble-free subcarriers (60 vectors of a B4 occasion of LRA 139, 25 x 2 of LRA 839, 16 streams), RTL | below -45 dB up to 10^4 | -58.1 dB worst up to 10^4 (9.8e3), -52.2 dB at 3.5e4 (not judged) | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model over its sweep (up to a condition number of 1.1e5) | below -45 dB | -47.3 dB worst, -52.1 dB up to 10^4 | `make test` (`model_accuracy`) |
-| Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions (20,138 decisions) | 99% | 99.945% (11 differ), no timing off by more than one sample | `make detection` (283 s on 3 jobs) |
+| Whitened output EVM of the bit-accurate model, covariances from 60 and 50 free-bin vectors at 16 streams and 10 and 25 at 4 streams | below -45 dB up to 10^4 | -57.7 dB worst up to 10^4, -46.3 dB worst above it (1.6e6, not judged) | `make test` (`model_accuracy`) |
+| Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | `make test` (`model_accuracy`) |
+| Detection decisions equal to the floating-point model, 2,000 occasions (21,404 decisions), for each covariance source | 99% | sequence source 99.966% (5 of 14,620 differ), preamble-free source 99.956% (3 of 6,784 differ), no timing off by more than one sample | `make detection` (802 s on 3 jobs, shared machine) |
 | Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 96.7% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
 | Cholesky attempt, 16 streams | 1,500 cycles | 1,110 | `make test` (`chol_large`) |
@@ -152,16 +155,34 @@ reaches a reset during the factorization with the next occasion queued. The
 coverage exclusions and their reasons are in `dv/coverage_exclusions.txt`.
 
 The detection set is a documented mix (`dv/tests/cases/detection.json`). Of
-the 2,000 occasions, 54% run at the full stream count of their build, with
-rank-one, rank-two and comb-2 interferers 0 to 20 dB above the strongest
-preamble, up to four fading UEs, B4 occasions, and LRA 839 both at full stream
-count and on one stream. `make detection` prints agreement separately for the
-occasions with interferers (99.936%) and without (99.967%), and for the
-decisions where the float model detects (99.789%) and where it does not
-(99.971%). On the occasions with interferers, the float model detects 72.9% of
-the preambles with whitening and 60.7% with the IRC bypass, at a false-alarm
-rate of 1.3% against 37.0%. `make test` runs one shard of 12 occasions per
-build.
+the 2,000 occasions, 1,400 use the sequence source and 600 the preamble-free
+source, and 53% run at the full stream count of their build. The
+sequence-source occasions have rank-one, rank-two and comb-2 interferers 0 to
+20 dB above the strongest preamble, up to four fading UEs, B4 occasions, and
+LRA 839 both at full stream count and on one stream. The preamble-free
+occasions carry noise and interferers over the whole row, and every preamble
+has the frequency error of the covariance source study below. Half of them run
+at full stream count and cover the cases of that study. Every shard compares
+each RTL report word for word with the bit-accurate model, and all 20 shards
+passed. `make detection` prints the agreement with the float model for each
+source, as given in the following table.
+
+| Figure | Sequence source | Preamble-free source |
+|---|---|---|
+| Occasions, at full stream count | 1,400, 760 | 600, 300 |
+| Decisions equal to the float model | 99.966% (14,615 of 14,620) | 99.956% (6,781 of 6,784) |
+| Occasions with interferers | 99.961% | 99.927% |
+| Occasions without interferers | 99.977% | 100.000% |
+| Decisions where the float model detects | 99.952% | 100.000% |
+| Decisions where it does not | 99.968% | 99.943% |
+| Timing within one sample | 100% (2,083) | 100% (1,528) |
+| Float detection with interferers, whitened and IRC bypass | 74.0%, 61.8% | 73.3%, 68.7% |
+| Float false alarm with interferers, whitened and IRC bypass | 1.2%, 36.6% | 16.7%, 28.6% |
+
+The run took 802 s, against 283 s for the set of release 1.0, because the
+machine was shared (load average about 30 on 8 cores) and the preamble-free
+occasions at 16 streams have up to 12 symbols. `make test` runs one shard of
+12 occasions per build.
 
 `make pnr` lays out each unit of the small build alone through the stock
 OpenROAD flow, from `syn/config.mk` and `syn/constraint.sdc`, at 425 MHz with
@@ -210,6 +231,86 @@ assumptions are written out in `dv/formal/fv_lnt_seq_rpt.sv`.
 | `rpt_ring_wrap`, `rpt_commit_wrap`, `rpt_order_wrap` | The three properties above and 18 harness invariants across the ring end, from an idle writer whose producer index is within 4 records of the end of a 66-record ring | smtbmc (Bitwuzla) | bounded, depth 20 |
 | `seq_rpt_order_d2`, `seq_rpt_order_d3` | Through `lnt_seq` and `lnt_rpt` at queue depth 2 and 3, every write attempt starts with the header of the oldest queued descriptor, and every commit has a queued descriptor, with aborts, dropped occasions, bus errors and resumes | smtbmc (Bitwuzla) | bounded, depth 29 |
 | `seq_rpt_abort_d2`, `seq_rpt_abort_d3` | Through `lnt_seq` and `lnt_rpt`, a report says ABORTED exactly when an abort hit its descriptor, and ABORT_MISS is raised exactly for the aborts that miss | smtbmc (Bitwuzla) | bounded, depth 24 |
+
+### Covariance Source Study
+
+`make gain` (`dv/stim/gain_study.py`) compares the two covariance sources in
+the float model, outside CI. Every occasion has 16 streams, LRA 139 with 12
+symbols and two roots or LRA 839 with 2 symbols and one root, and is evaluated
+with the IRC bypass and with each source at a LOAD of 64, 512, 4,096 and
+16,384. Each PRACH symbol window is synthesized in the time domain at four
+times the row width. Every preamble has an oscillator error of 0.1 ppm at
+2 GHz (200 Hz of either sign) plus a Doppler shift drawn up to 185 Hz (100
+km/h at 2 GHz). The OFDM interferers have a normal cyclic prefix, and their
+symbol boundaries fall at a random offset inside the PRACH windows, so their
+energy leaks across the row. PUSCH has the PRACH spacing for LRA 139 and
+15 kHz for LRA 839. One or two target preambles with flat Rayleigh fading lie
+20 to 30 dB below the noise per subcarrier and stream. The cases are listed in
+the following table, with levels in dB above the strongest target preamble per
+subcarrier.
+
+| Case | Disturbance | Level |
+|---|---|---|
+| none | Noise only | |
+| a | Wideband rank-one interferer | 20 to 40 dB |
+| b | Own-cell PUSCH of two users, on the two resource blocks either side of the allocation | 0 to 20 dB |
+| b+ | As b | 20 to 40 dB |
+| c | Neighbour-cell preamble of a root outside the root list, with its own frequency error | 10 to 30 dB |
+| d | Neighbour-cell PUSCH on the interior resource blocks only (3 to 8 of 12, or 1 to 4 of 6) | 20 to 40 dB |
+| e | Weak user 20 to 30 dB below a strong user, signatures correlated by 0.95 | |
+| e+ | As e, with THRESHOLD four times the study value | |
+
+A target counts as detected within two samples of its delay. The false-alarm
+rate covers the other preambles searched, leaving out the strong user of case
+e. THRESHOLD follows the noise-only rule of the detection set. The best point
+of a source is its LOAD with the highest detection among those with at most
+10% false alarm, and a source wins a case when it leads by more than 3 points.
+The results of 200 occasions per row are given in the following table as
+detection and false alarm in percent. The run of 4,800 occasions took 372 s on
+3 jobs on the shared machine.
+
+| Format | Case | IRC bypass | Sequence, best LOAD | Preamble-free, best LOAD | Winner |
+|---|---|---|---|---|---|
+| LRA 139, 15 kHz | none | 74.0 / 0.9  | 73.0 / 0.8 (16384) | 75.0 / 1.6 (4096)  | tie |
+| LRA 139, 15 kHz | a    | 33.6 / 78.6 | 62.9 / 1.0 (64)    | 64.0 / 2.7 (64)    | tie |
+| LRA 139, 15 kHz | b    | 71.0 / 0.8  | 70.4 / 0.7 (16384) | 71.0 / 1.1 (16384) | tie |
+| LRA 139, 15 kHz | b+   | 70.6 / 1.6  | 70.3 / 0.9 (16384) | 71.0 / 6.2 (64)    | tie |
+| LRA 139, 15 kHz | c    | 52.9 / 55.4 | 64.0 / 1.7 (64)    | none               | sequence |
+| LRA 139, 15 kHz | d    | 35.5 / 63.5 | 63.8 / 1.9 (512)   | none               | sequence |
+| LRA 139, 15 kHz | e    | 47.0 / 51.7 | 5.5 / 3.8 (512)    | none               | sequence |
+| LRA 139, 15 kHz | e+   | 0.5 / 0.9   | 0.0 / 0.2 (64)     | 0.5 / 0.9 (64)     | tie |
+| LRA 139, 30 kHz | none | 73.6 / 1.0  | 72.6 / 0.9 (16384) | 73.3 / 4.6 (64)    | tie |
+| LRA 139, 30 kHz | a    | 33.7 / 82.3 | 65.3 / 0.8 (64)    | 65.7 / 3.0 (64)    | tie |
+| LRA 139, 30 kHz | b    | 68.7 / 1.1  | 68.1 / 1.1 (16384) | 69.0 / 4.9 (64)    | tie |
+| LRA 139, 30 kHz | b+   | 64.1 / 2.0  | 63.4 / 0.8 (64)    | 67.2 / 5.2 (64)    | free |
+| LRA 139, 30 kHz | c    | 46.2 / 61.7 | 63.5 / 3.2 (512)   | none               | sequence |
+| LRA 139, 30 kHz | d    | 41.5 / 60.7 | 65.0 / 1.3 (64)    | none               | sequence |
+| LRA 139, 30 kHz | e    | 52.0 / 50.8 | 3.0 / 3.4 (512)    | none               | sequence |
+| LRA 139, 30 kHz | e+   | 0.0 / 0.9   | 0.0 / 0.1 (64)     | 0.0 / 0.8 (64)     | tie |
+| LRA 839, 1.25 kHz | none | 88.6 / 2.0  | 88.2 / 1.7 (16384) | 89.9 / 6.4 (4096)  | tie |
+| LRA 839, 1.25 kHz | a    | 18.4 / 93.8 | 88.1 / 1.9 (64)    | none               | sequence |
+| LRA 839, 1.25 kHz | b    | 86.0 / 2.2  | 85.6 / 1.9 (4096)  | 86.3 / 5.2 (4096)  | tie |
+| LRA 839, 1.25 kHz | b+   | 87.4 / 5.2  | 86.4 / 2.0 (64)    | 86.7 / 3.0 (16384) | tie |
+| LRA 839, 1.25 kHz | c    | 60.8 / 55.0 | 81.7 / 2.4 (64)    | none               | sequence |
+| LRA 839, 1.25 kHz | d    | 27.1 / 90.2 | 83.7 / 2.3 (64)    | none               | sequence |
+| LRA 839, 1.25 kHz | e    | 58.5 / 45.8 | none               | none               | neither |
+| LRA 839, 1.25 kHz | e+   | 0.5 / 17.8  | 0.0 / 0.3 (64)     | none               | sequence |
+
+The figures bear on the limits of section 9 of `doc/interface.rst` as
+follows.
+
+- Edge bins only: confirmed. A foreign-root preamble (c) and interior PUSCH (d) pass the preamble-free whitening, whose false alarms (55% to 92%) stay within a few points of the IRC bypass at every LOAD, while the sequence source keeps them below 4% with 63% to 84% detection.
+- Over-weighted leakage from the adjacent resource blocks: not seen at 16 streams. With own-cell PUSCH up to 40 dB above the preamble (b, b+) the preamble-free source detects as well as the sequence source or better (67.2% against 63.4% at 30 kHz), with false alarms of 1% to 6% against 2% or less.
+- Frequency error leaking the preamble into the free bins: confirmed, but small. In case e the strong user's median peak over the noise floor is 26.9 dB with the preamble-free source at LOAD 64 and 27.4 dB with the IRC bypass at LRA 839, and 20.1 dB against 20.2 dB at 15 kHz. The sequence source takes it down to 16.2 dB and 9.5 dB.
+- Few vectors need more loading: confirmed. Without disturbance the preamble-free source raises false alarms at LOAD 64 to 4.2% and 4.6% (60 vectors) and 21.4% (50 vectors of LRA 839), against below 2% for the sequence source, and LOAD 4,096 or more brings them back to 6.4% or less. Under a wideband interferer at LRA 839 no LOAD stays within 10% false alarm, because low loading follows the noise of the estimate and high loading leaves the interferer.
+
+The claim that a strong user no longer whitens away a weaker user of similar
+signature holds for the weak user alone: the preamble-free source finds it in
+46% to 61% of occasions (e) against 2% to 14% with the sequence source at LOAD 64 and 512. The
+strong user's correlation sidelobes then give 45% to 53% false alarms, as with
+the IRC bypass, on the other root at LRA 139 and at the shifts of the
+frequency-error ghost at LRA 839. Four times the threshold (e+) removes them
+and the weak user with them, so neither source serves case e at these levels.
 
 ## Known Issues
 
