@@ -48,7 +48,7 @@ def occasion_samples(desc, rows):
     stream_exp = np.full(n, -1, dtype=np.int64)
     lane = np.arange(4 * beats).reshape(beats, 4)
     in_sequence = (lane >= desc.kbar) & (lane < desc.kbar + length)
-    fit_set = np.ones_like(in_sequence) if cov_source(desc) else in_sequence
+    fit_set = np.ones_like(in_sequence) if desc.cov_src else in_sequence
     for (a, s), words in rows.items():
         raw = b"".join(data.to_bytes(16, "little") for data, _ in words)
         parts = np.frombuffer(raw, dtype="<i2").astype(np.int64).reshape(beats, 4, 2)
@@ -60,11 +60,6 @@ def occasion_samples(desc, rows):
         used = fit_set.any(axis=1)
         stream_exp[a] = max(stream_exp[a], int(stored[used].max()))
     return x, stream_exp
-
-
-def cov_source(desc):
-    """COV_SRC of the descriptor, 0 for a descriptor without the field."""
-    return int(getattr(desc, "cov_src", 0))
 
 
 def free_bins(desc, row):
@@ -118,7 +113,7 @@ def process_occasion(desc, rows, bypass=None, samples=None, floors=None):
     y = aligned[:, :, seq]
 
     # covariance
-    if cov_source(desc):
+    if desc.cov_src:
         flat = aligned[:, :, free_bins(desc, x.shape[2])].reshape(n, -1)
     else:
         flat = y.reshape(n, -1)
