@@ -104,9 +104,10 @@ subcarriers, the preamble-free bins of the row: subcarriers 0 to ``kbar - 1`` an
 ``kbar + LRA`` to the end of the row, 5 per row for LRA 139 and 25 per row for
 LRA 839 at every ``kbar``. Their values are accepted and stored. With the
 sequence covariance source (section 3.1) they are never used, and every result
-is independent of them. With the preamble-free source the covariance of
-section 7.2 is taken over them and over nothing else, and every other result
-is independent of them apart from the stream exponent of section 2.2.
+is independent of them apart from the saturated beat count of section 2.2.
+With the preamble-free source the covariance of section 7.2 is taken over them
+and over nothing else, and every other result is independent of them apart
+from the stream exponent and the saturated beat count of section 2.2.
 
 An occasion is one packet: all its rows, with the same tag on every beat, ending
 with TLAST on the last beat. The source must send occasions whole and in the
