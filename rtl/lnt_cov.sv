@@ -53,6 +53,14 @@ module lnt_cov #(
 
   typedef iq15_t vector_t[NumStreams];
 
+  // One contiguous stretch of subcarriers read in every row
+  typedef struct packed {
+    logic [BeatW-1:0] first_beat;
+    logic [SubW-1:0]  first_sub;
+    logic [BeatW-1:0] last_beat;
+    logic [SubW-1:0]  last_sub;
+  } span_t;
+
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
@@ -62,6 +70,7 @@ module lnt_cov #(
 
   logic [2:0] streams_log2_q;
   lra_e lra_q;
+  cov_src_e cov_src_q;
   logic [KbarW-1:0] kbar_q;
   logic [SymbolW-1:0] symbols_q;
   stream_exp_t stream_exp_q;
@@ -70,11 +79,23 @@ module lnt_cov #(
   logic [StreamCountW-1:0] streams;
   logic [StreamW-1:0] last_stream;
   logic [SlotW-1:0] period_last;
-  logic [BeatW-1:0] first_beat;
-  logic [BeatW-1:0] last_beat;
-  logic [SubW-1:0] first_sub;
-  logic [SubW-1:0] last_sub;
-  logic [LraW:0] sequence_end;
+
+  // Row spans
+  logic [LraW-1:0] start_length;
+  logic [LraW:0] start_sequence_end;
+  logic [LraW:0] start_high_first;
+  logic [KbarW-1:0] start_low_last;
+  logic start_has_low;
+  logic start_has_high;
+  span_t sequence_span;
+  span_t low_span;
+  span_t high_span;
+  span_t start_span[2];
+  logic start_two_spans;
+  span_t span_q[2];
+  logic two_spans_q;
+  logic span_sel_q;
+  span_t cur_span;
 
   // Reader
   logic reading_q;
@@ -84,6 +105,8 @@ module lnt_cov #(
   logic [BankAddrW-1:0] block_addr_q;
   logic [RowW-1:0] next_symbol_row;
   logic read_issue;
+  logic [SubW-1:0] read_first_sub;
+  logic [SubW-1:0] read_last_sub;
 
   logic word_valid_q;
   logic [SubW-1:0] word_sub_q;
@@ -186,11 +209,48 @@ module lnt_cov #(
   assign streams = StreamCountW'(1) << streams_log2_q;
   assign last_stream = StreamW'(streams - StreamCountW'(1));
   assign period_last = (streams_log2_q == '0) ? '0 : SlotW'(streams);
-  assign sequence_end = (LraW + 1)'(kbar_q) + (LraW + 1)'(lra_length(lra_q)) - (LraW + 1)'(1);
-  assign first_beat = BeatW'(kbar_q >> SubW);
-  assign last_beat = BeatW'(sequence_end >> SubW);
-  assign first_sub = kbar_q[SubW-1:0];
-  assign last_sub = sequence_end[SubW-1:0];
+
+  // --------------------------------------------------------------------------
+  // Row spans
+  // --------------------------------------------------------------------------
+  // The sequence source reads one span per row. The preamble-free source reads
+  // the guard subcarriers below kbar and those above the sequence, which are
+  // one span when kbar is 0 or the sequence ends the row, and two otherwise.
+  assign start_length = lra_length(ctx_i.cfg.lra);
+  assign start_sequence_end = (LraW + 1)'(ctx_i.cfg.kbar) + (LraW + 1)'(start_length - LraW'(1));
+  assign start_high_first = (LraW + 1)'(ctx_i.cfg.kbar) + (LraW + 1)'(start_length);
+  assign start_low_last = ctx_i.cfg.kbar - KbarW'(1);
+  assign start_has_low = (ctx_i.cfg.kbar != '0);
+  assign start_has_high = ((start_high_first >> SubW) < (LraW + 1)'(row_beats(ctx_i.cfg.lra)));
+
+  always_comb begin
+    sequence_span = '{
+        first_beat: BeatW'(ctx_i.cfg.kbar >> SubW),
+        first_sub: ctx_i.cfg.kbar[SubW-1:0],
+        last_beat: BeatW'(start_sequence_end >> SubW),
+        last_sub: start_sequence_end[SubW-1:0]
+    };
+    low_span = '{
+        first_beat: '0,
+        first_sub: '0,
+        last_beat: BeatW'(start_low_last >> SubW),
+        last_sub: start_low_last[SubW-1:0]
+    };
+    high_span = '{
+        first_beat: BeatW'(start_high_first >> SubW),
+        first_sub: start_high_first[SubW-1:0],
+        last_beat: row_beats(ctx_i.cfg.lra) - BeatW'(1),
+        last_sub: SubW'(SamplesPerBeat - 1)
+    };
+
+    start_span[0] = sequence_span;
+    start_span[1] = high_span;
+    start_two_spans = 1'b0;
+    if (ctx_i.cfg.cov_src == COV_FREE) begin
+      start_span[0]   = start_has_low ? low_span : high_span;
+      start_two_spans = start_has_low && start_has_high;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Control state
@@ -204,6 +264,7 @@ module lnt_cov #(
       done_q         <= 1'b0;
       streams_log2_q <= '0;
       lra_q          <= LRA_139;
+      cov_src_q      <= COV_SEQUENCE;
       kbar_q         <= '0;
       symbols_q      <= '0;
       stream_exp_q   <= '0;
@@ -226,6 +287,7 @@ module lnt_cov #(
             busy_q         <= 1'b1;
             streams_log2_q <= ctx_i.cfg.streams_log2;
             lra_q          <= ctx_i.cfg.lra;
+            cov_src_q      <= ctx_i.cfg.cov_src;
             kbar_q         <= ctx_i.cfg.kbar;
             symbols_q      <= ctx_i.cfg.symbols;
             stream_exp_q   <= ctx_i.stream_exp;
@@ -299,6 +361,10 @@ module lnt_cov #(
   // Symbol s of stream a is row s * streams + a, so a symbol starts at bank
   // (s * streams) mod NumStreams and every stream of it shares one address.
   assign read_issue = reading_q && (!word_valid_q || pick_last);
+  assign cur_span = span_q[span_sel_q];
+  assign read_first_sub = (beat_q == cur_span.first_beat) ? cur_span.first_sub : '0;
+  assign read_last_sub = (beat_q == cur_span.last_beat) ? cur_span.last_sub :
+      SubW'(SamplesPerBeat - 1);
   assign next_symbol_row = symbol_row_q + RowW'(streams);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,17 +374,28 @@ module lnt_cov #(
       beat_q       <= '0;
       symbol_row_q <= '0;
       block_addr_q <= '0;
+      span_q[0]    <= '0;
+      span_q[1]    <= '0;
+      two_spans_q  <= 1'b0;
+      span_sel_q   <= 1'b0;
     end else if (flush_i) begin
       reading_q <= 1'b0;
     end else if ((state_q == StIdle) && start_i) begin
       reading_q    <= 1'b1;
       symbol_q     <= '0;
-      beat_q       <= BeatW'(ctx_i.cfg.kbar >> SubW);
+      beat_q       <= start_span[0].first_beat;
       symbol_row_q <= '0;
       block_addr_q <= '0;
+      span_q       <= start_span;
+      two_spans_q  <= start_two_spans;
+      span_sel_q   <= 1'b0;
     end else if (read_issue) begin
-      if (beat_q == last_beat) begin
-        beat_q       <= first_beat;
+      if ((beat_q == cur_span.last_beat) && two_spans_q && !span_sel_q) begin
+        beat_q     <= span_q[1].first_beat;
+        span_sel_q <= 1'b1;
+      end else if (beat_q == cur_span.last_beat) begin
+        beat_q       <= span_q[0].first_beat;
+        span_sel_q   <= 1'b0;
         symbol_q     <= symbol_q + SymbolW'(1);
         symbol_row_q <= next_symbol_row;
         if ((next_symbol_row >> BankW) != (symbol_row_q >> BankW)) begin
@@ -366,8 +443,8 @@ module lnt_cov #(
       word_valid_q <= 1'b0;
     end else if (read_issue) begin
       word_valid_q    <= 1'b1;
-      word_sub_q      <= (beat_q == first_beat) ? first_sub : '0;
-      word_last_sub_q <= (beat_q == last_beat) ? last_sub : SubW'(SamplesPerBeat - 1);
+      word_sub_q      <= read_first_sub;
+      word_last_sub_q <= read_last_sub;
       word_bank_q     <= BankW'(symbol_row_q);
     end else if (pick_last) begin
       word_valid_q <= 1'b0;
@@ -615,5 +692,63 @@ module lnt_cov #(
   `LNT_ASSERT(DiagonalNotNegative, (state_q == StScan) |-> !lane_re[read_lane][AccW-1])
   `LNT_ASSERT(FlushQuiet, flush_i |=> !rdd_valid_o)
   `LNT_COVER(PairOdd, handoff && (next_count_q == 2'd1))
+  `LNT_COVER(FreeOccasion, done_q && (cov_src_q == COV_FREE))
+  `LNT_COVER(FreeTwoSpans, read_issue && span_sel_q)
+  `LNT_COVER(FreeKbarZero, done_q && (cov_src_q == COV_FREE) && (kbar_q == '0))
+  `LNT_COVER(
+      FreeKbarTopShort,
+      done_q && (cov_src_q == COV_FREE) && (lra_q == LRA_139) && (kbar_q == KbarW'(KbarMaxShort)))
+  `LNT_COVER(
+      FreeKbarTopLong,
+      done_q && (cov_src_q == COV_FREE) && (lra_q == LRA_839) && (kbar_q == KbarW'(KbarMaxLong)))
+
+  // --------------------------------------------------------------------------
+  // Source checks
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned PickCountW = 14;
+
+  logic [BeatW-1:0] check_beat_q;
+  logic [PickCountW-1:0] check_picks_q;
+  logic [LraW:0] check_sub;
+  logic [LraW:0] check_length;
+  logic [LraW:0] check_sequence_end;
+  logic check_in_sequence;
+  logic [LraW:0] check_row_subs;
+  logic [LraW:0] check_row_picks;
+  logic [PickCountW-1:0] check_total;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_beat_q  <= '0;
+      check_picks_q <= '0;
+    end else begin
+      if (read_issue) begin
+        check_beat_q <= beat_q;
+      end
+      if ((state_q == StIdle) || flush_i) begin
+        check_picks_q <= '0;
+      end else if (pick) begin
+        check_picks_q <= check_picks_q + PickCountW'(1);
+      end
+    end
+  end
+
+  assign check_sub = (LraW + 1)'({check_beat_q, word_sub_q});
+  assign check_length = (LraW + 1)'(lra_length(lra_q));
+  assign check_sequence_end = (LraW + 1)'(kbar_q) + check_length - (LraW + 1)'(1);
+  assign check_in_sequence = (check_sub >= (LraW + 1)'(kbar_q)) &&
+      (check_sub <= check_sequence_end);
+  assign check_row_subs = (LraW + 1)'(row_beats(lra_q)) * (LraW + 1)'(SamplesPerBeat);
+  assign check_row_picks = (cov_src_q == COV_FREE) ? check_row_subs - check_length : check_length;
+  assign check_total = PickCountW'(check_row_picks) * PickCountW'(symbols_q);
+
+  // Every picked subcarrier belongs to the occasion's source
+  `LNT_ASSERT(FreeSkipsSequence, pick && (cov_src_q == COV_FREE) |-> !check_in_sequence)
+  `LNT_ASSERT(SequenceOnly, pick && (cov_src_q == COV_SEQUENCE) |-> check_in_sequence)
+
+  // Every row gives all of its source subcarriers
+  `LNT_ASSERT(PickCount, (state_q == StAccumulate) && input_done |-> check_picks_q == check_total)
+`endif
 
 endmodule
