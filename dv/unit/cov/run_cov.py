@@ -28,6 +28,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "matrix_a"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="")
+    parser.add_argument("--cases", default=str(ROOT / "dv/tests/cases/cov_cases.txt"))
     args = parser.parse_args()
     build_flags = shlex.split(os.environ.get("VERILATOR_BUILD_FLAGS", "")) or [
         "--binary", "--timing", "--assert", "-Wno-fatal"]
@@ -36,7 +37,7 @@ def main():
     work = pathlib.Path(args.build).resolve() / f"cov_n{args.streams}"
     work.mkdir(parents=True, exist_ok=True)
 
-    run([sys.executable, HERE / "cov_cases.py", "--cases", ROOT / "dv/tests/cases/cov_cases.txt",
+    run([sys.executable, HERE / "cov_cases.py", "--cases", pathlib.Path(args.cases).resolve(),
          "--out", work, "--streams", str(args.streams)], work)
     run(["verilator"] + build_flags + ["-O2", "--timescale", "1ns/1ps",
          f"-GNumStreams={args.streams}", "-I" + str(RTL), "--top-module", "tb_lnt_cov",

@@ -97,6 +97,7 @@ module tb_lnt_cov;
   int load;
   int ready_percent;
   int flush_at;
+  int cov_src;
   int stream_exp[16];
   int exp_exponent;
   int num_entries;
@@ -124,6 +125,7 @@ module tb_lnt_cov;
     read_int(load);
     read_int(ready_percent);
     read_int(flush_at);
+    read_int(cov_src);
     for (int a = 0; a < 16; a++) begin
       read_int(stream_exp[a]);
     end
@@ -168,6 +170,7 @@ module tb_lnt_cov;
     ctx.cfg.kbar = KbarW'(kbar);
     ctx.cfg.symbols = SymbolW'(symbols);
     ctx.cfg.load = LoadW'(load);
+    ctx.cfg.cov_src = (cov_src != 0) ? COV_FREE : COV_SEQUENCE;
     for (int a = 0; a < 16; a++) begin
       ctx.stream_exp[a] = WordExpW'(stream_exp[a]);
     end
@@ -261,6 +264,7 @@ module tb_lnt_cov;
     string  case_path;
     longint start_cycle;
     longint first_cycle;
+    string  source_name;
     if (!$value$plusargs("cases=%s", case_path)) begin
       $fatal(1, "missing +cases=");
     end
@@ -293,10 +297,11 @@ module tb_lnt_cov;
       start_case();
       collect(first_cycle);
       wait_done();
+      source_name = (cov_src != 0) ? "free" : "sequence";
       $display(
-          "case %0d: %0d streams, LRA %0d, kbar %0d, %0d symbols: %0d cycles to first entry, %0d to done, %0d read cycles",
-          case_id, 1 << log2n, (lra != 0) ? 839 : 139, kbar, symbols, first_cycle - start_cycle,
-          cycle - start_cycle, reads);
+          "case %0d: %s source, %0d streams, LRA %0d, kbar %0d, %0d symbols: %0d cycles to first entry, %0d to done, %0d read cycles",
+          case_id, source_name, 1 << log2n, (lra != 0) ? 839 : 139, kbar, symbols,
+          first_cycle - start_cycle, cycle - start_cycle, reads);
     end
     $display("PASS lnt_cov_n%0d", NumStreams);
     $finish;
