@@ -11,7 +11,9 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "chol"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import chol_model as cm  # noqa: E402
+import lnt_model as lm  # noqa: E402
 
 ROW_BEATS = {139: 36, 839: 216}
 BANK_DEPTH = 432
@@ -61,6 +63,7 @@ def free_rows(rng, name, n, lra, kbar, symbols):
         tuser[(0, 1)][hot] = TUSER_EXP_MAX
 
     words = {}
+    raw = {}
     for s in range(symbols):
         source = rng.standard_normal((row_sc, n)) + 1j * rng.standard_normal((row_sc, n))
         mixed = source @ mixing.T
@@ -78,12 +81,28 @@ def free_rows(rng, name, n, lra, kbar, symbols):
                 edge = int(rng.choice(np.flatnonzero(guard)))
                 re[edge], im[edge] = -32768, 32767
             row = []
+            raw[(a, s)] = []
             for t in range(row_beats):
                 parts = [int(v) for j in range(4) for v in (re[4 * t + j], im[4 * t + j])]
                 row.append(store_beat(parts, tuser[(s, a)][t // RB_BEATS]))
+                data = sum((v & 0xFFFF) << (16 * j) for j, v in enumerate(parts))
+                raw[(a, s)].append((data, tuser[(s, a)][t // RB_BEATS]))
             words[(s, a)] = row
     stream_exp = [max(e for s in range(symbols) for _, e in words[(s, a)]) for a in range(n)]
-    return words, stream_exp + [0] * (16 - n), guard
+    return words, stream_exp + [0] * (16 - n), guard, raw
+
+
+def model_check(name, n, lra, kbar, symbols, raw, stream_exp, acc, exponent):
+    """Compare the stream exponents and sums with the bit-accurate model of the block."""
+    desc = lm.Descriptor(lra=int(lra == 839), kbar=kbar, streams_log2=n.bit_length() - 1,
+                         symbols=symbols, ncoh=1, groups=symbols, cov_src=lm.COV_FREE)
+    debug = lm.process_packet(desc, raw).debug
+    model_acc = {(i, j): (debug["acc_re"][i][j], debug["acc_im"][i][j])
+                 for i in range(n) for j in range(i + 1)}
+    model_exp = [int(e) for e in debug["stream_exp"]]
+    model_s = lm.normalize(debug["acc_re"], debug["acc_im"])[0]
+    if model_exp != stream_exp[:n] or model_acc != acc or model_s != exponent:
+        raise SystemExit(f"{name}: expected covariance differs from dv/model/lnt_model.py")
 
 
 def main():
@@ -168,7 +187,7 @@ def free_case(rng, name, count, n, lra, kbar, symbols, banks, controls):
     """Case lines of one preamble-free occasion, with its expected covariance."""
     load, ready, flush = controls
     row_beats = ROW_BEATS[lra]
-    words, stream_exp, guard = free_rows(rng, name, n, lra, kbar, symbols)
+    words, stream_exp, guard, raw = free_rows(rng, name, n, lra, kbar, symbols)
     free = np.flatnonzero(guard)
 
     # aligned values of every free subcarrier, one vector per symbol and subcarrier
@@ -183,6 +202,7 @@ def free_case(rng, name, count, n, lra, kbar, symbols, banks, controls):
         vectors.extend([aligned[a][f] for a in range(n)] for f in range(len(free)))
     acc = cm.accumulate_fast(vectors, n)
     rdd, exponent = cm.normalize(acc, n, int(load))
+    model_check(name, n, lra, kbar, symbols, raw, stream_exp, acc, exponent)
     order = [(i, j) for j in range(n) for i in range(j, n)]
 
     lines = [f"{count} {n.bit_length() - 1} {int(lra == 839)} {kbar} {symbols} {load} {ready} {flush} 1",
