@@ -54,7 +54,7 @@ lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner reco
 lnt_regs             APB4 completer, register map, interrupt status
 lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
 lnt_seq              Phase state per half, unit assignment, buffer access mux, report order, abort
-lnt_cov              Lower triangle of the covariance, normalization and loading
+lnt_cov              Lower triangle of the covariance from either source, normalization and loading
 lnt_chol             Column Cholesky with one pipelined complex MAC, retry and fallback
 lnt_comb             Coherent combining of ``NCOH`` symbols per group
 lnt_white            Forward substitution of every combined vector, written back in place
@@ -113,7 +113,34 @@ The configuration of an occasion is sampled when its descriptor is pushed and
 travels with it through every unit. A unit takes its copy at its start, so the
 start of a second occasion never changes the work of the first.
 
-3.3 Detection Path
+3.3 Covariance Reader
+---------------------
+
+The covariance unit reads the rows of an occasion symbol by symbol, one word
+of every stream per read, and passes one aligned subcarrier vector per cycle
+to the pair registers in front of the MAC lanes. Every row is read as one or
+two spans of beats, each with its first and last subcarrier. With the sequence
+source the one span holds subcarriers ``kbar`` to ``kbar + LRA - 1``. With the
+preamble-free source the spans hold the guard subcarriers below ``kbar`` and
+above the sequence, which are 2 beats of an LRA 139 row and 7 beats of an LRA
+839 row at every ``kbar``. The sequence subcarriers of a beat that also holds
+guard subcarriers are skipped, so the lanes see exactly the ``F x SYMBOLS``
+free vectors of the occasion. The spans are computed from the descriptor when
+the unit starts and kept in registers, so the selection per beat is a compare
+of the beat index against them.
+
+The covariance phase of the budget case is given in the following table for
+both sources, counted from the start of the unit to its done pulse. Each
+test prints the figure in ``make test``.
+
+========================== ====== =================
+Source                     Cycles Measured by
+========================== ====== =================
+Sequence                   14,351 cov_large
+Preamble-free              683    cov_free_large
+========================== ====== =================
+
+3.4 Detection Path
 ------------------
 
 The correlator reads one whitened row per lane at four samples per cycle,
