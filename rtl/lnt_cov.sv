@@ -202,7 +202,7 @@ module lnt_cov #(
   // --------------------------------------------------------------------------
   // Occasion geometry
   // --------------------------------------------------------------------------
-  // Symbols, kbar, LRA, stream count, stream exponents and loading are taken from the context
+  // Symbols, kbar, LRA, source, stream count, stream exponents and loading come from the context
   logic unused_ctx;
   assign unused_ctx = ^ctx_i;
 
