@@ -1387,9 +1387,10 @@ def sweep_rows(sc, rng, desc, kind):
     row = desc.row_beats * 4
     shape = (n, desc.symbols, row, 2)
     blocks = (n, desc.symbols, row // 12)
+    band = "band" if desc.cov_src else "random"
     if kind == "signal":
         intf = [None, 10.0, 20.0, 30.0][int(rng.integers(0, 4))]
-        sig = random_signal(rng, desc, intf, comb=bool(rng.random() < 0.3))
+        sig = random_signal(rng, desc, intf, comb=bool(rng.random() < 0.3), guard=band)
         return st.make_rows(rng, desc, sig)
     if kind == "near_far":
         sig = random_signal(rng, desc, 40.0, ues=2)
@@ -1414,7 +1415,7 @@ def sweep_rows(sc, rng, desc, kind):
             return None
         sig = Signal(ues=[Ue(int(rng.integers(0, len(desc.roots))), 0, 3.0, -6.0)],
                      interferers=[Interferer(10.0)], noise_rms=2.0 ** float(rng.uniform(8, 14)),
-                     copy_stream=int(rng.integers(0, n - 1)))
+                     copy_stream=int(rng.integers(0, n - 1)), guard=band)
         return st.make_rows(rng, desc, sig)
     if kind == "identity":
         return sweep_identity(rng, desc)
@@ -1571,6 +1572,10 @@ def scenario_sweep(sc, case):
             desc = sweep_desc(sc, rng, tags.value, case)
             if phase_cycles(sc, desc) <= limit:
                 break
+        if case.get("free") and rng.random() < case["free"]:
+            desc.cov_src = 1
+            if lm.FREE_BINS[desc.lra] * desc.symbols < 2 * desc.streams:
+                desc.cov_src = 0
         stale = rejected is not None and case.get("stale_roots") \
             and rng.random() < case["stale_roots"]
         if stale:
