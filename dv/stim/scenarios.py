@@ -2384,7 +2384,9 @@ def heat_guard(rng, desc, mant, exps, kind):
     renormalizes their beat. Kind "block" raises every resource block without
     sequence subcarriers to one exponent above every sequence block of its
     stream and leaves every part within 15 bits, so the block alone moves the
-    preamble-free stream exponent.
+    preamble-free stream exponent. Kind "saturated" puts every block holding a
+    guard subcarrier at exponent 15 with full-scale guard parts, which counts
+    its beats as saturated under either source.
     """
     row = mant.shape[2]
     guard = np.ones(row, dtype=bool)
@@ -2392,7 +2394,11 @@ def heat_guard(rng, desc, mant, exps, kind):
     guard_only = guard.reshape(-1, 12).all(axis=1)
     mixed = guard & ~np.repeat(guard_only, 12)
     for a in range(desc.streams):
-        if kind == "parts":
+        if kind == "saturated":
+            exps[a][:, guard.reshape(-1, 12).any(axis=1)] = 15
+            size = (desc.symbols, int(guard.sum()), 2)
+            mant[a][:, guard] = np.where(rng.integers(0, 2, size=size) == 1, 32767, -32768)
+        elif kind == "parts":
             size = (desc.symbols, int(mixed.sum()), 2)
             magnitude = rng.integers(16384, 32768, size=size)
             sign = rng.choice([-1, 1], size=size)
@@ -2409,7 +2415,7 @@ def scenario_free_guard(sc, case):
     sc.setup(ring_size=1024)
     tags = Tags(0xB0)
     for lra, kbars in ((0, case["kbar_139"]), (1, case["kbar_839"])):
-        kinds = ("parts",) if lra == 0 else ("parts", "block")
+        kinds = ("parts", "saturated") if lra == 0 else ("parts", "block", "saturated")
         for kbar in kbars:
             sc.wait_reports(len(sc.block.entries))
             for kind in kinds:
@@ -2424,12 +2430,15 @@ def scenario_free_guard(sc, case):
                 mant, exps = heat_guard(sc.rng, probe, mant, exps, kind)
                 rows = st.pack_rows(probe, mant, exps)
 
-                # the sequence source must not see the guard subcarriers at all
+                # the sequence source sees the guard subcarriers only in the saturated count
                 quiet = mant.copy()
                 quiet[:, :, guard] = 0
                 seq_res = lm.process_packet(probe, rows)
                 quiet_res = lm.process_packet(probe, st.pack_rows(probe, quiet, exps))
-                assert lm.report_records(seq_res, 0, 0) == lm.report_records(quiet_res, 0, 0)
+                assert (seq_res.sat_beats > 0) == (kind == "saturated") and quiet_res.sat_beats == 0
+                counted = ((0xFFFF << 48) | (lm.FLAG_INPUT_SAT << 40))
+                assert [r & ~counted for r in lm.report_records(seq_res, 0, 0)] \
+                    == [r & ~counted for r in lm.report_records(quiet_res, 0, 0)]
 
                 # a hot block raises the preamble-free stream exponent by exactly one
                 free_desc = build_desc(sc, dict(spec, cov_src=1), 0)
