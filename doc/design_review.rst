@@ -154,3 +154,40 @@ The cases of the second review are given in the following table.
      - major
      - The abort carries the tag and acts only on a match, otherwise ABORT_MISS
      - top_errors_*, top_abort_*, top_dup_tag_*
+
+4 Interference-Only Covariance Review
+=====================================
+
+The plan for the preamble-free covariance source was reviewed before its
+specification was written, from the requirements, the plan and the interface
+specification of release 1.0. The cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 40 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 20
+     - Guard parts above 16,383 beside sequence parts within range are stored saturated, a guard-only word is never shifted, and a guard-only resource block hotter than every sequence block (RB 71 at kbar 7 for LRA 839) never enters the stream exponent, because the release rule decides fit and exponent over sequence subcarriers only
+     - critical
+     - With the preamble-free source the fit is decided over all eight parts of every word and the stream exponent over every word of the row. The sequence source keeps the release rule
+     - ingress_*, cov_free_*, top_free_guard_*, top_sweep_free_*
+   * - 21
+     - The edge bins miss in-band interference. A neighbour-cell preamble of another root and neighbour PUSCH on interior resource blocks are absent from the estimate, and own-cell PUSCH next to the allocation is over-weighted, so a stimulus of wideband interferers alone would hide all three
+     - critical
+     - Limits stated in the specification. The study and the detection set include the three cases, and every report carries an occasion noise figure in both sources
+     - make gain (cases b, c, d), make detection (agreement per source), det_noise_figure, top_free_*
+   * - 22
+     - At 1.25 kHz spacing a frequency error of 0.1 ppm at 2 GHz leaks about -13 dB of a preamble into the nearest free bin, so a strong user still suppresses itself, and the stimulus had no frequency error
+     - major
+     - Every preamble of the study and of the preamble-free detection occasions carries 0.1 ppm at 2 GHz plus Doppler, and the figures are given per LRA and spacing
+     - make gain (LRA 839 at 1.25 kHz, case e)
+   * - 23
+     - Stale plan text described the covariance over even subcarriers at 7,200 cycles, so "bit for bit" would have been read against the wrong rule
+     - minor
+     - The plan was corrected, and the sequence source is the behaviour of release 1.0
+     - every test of release 1.0 unchanged with reports equal to the model, cov_large (cycle count unchanged)

@@ -796,8 +796,8 @@ An occasion that finds every unit free is reported after about the sum of its
 phase times, counted from its last beat. With ``n`` streams, ``S`` symbols,
 ``G`` groups, ``R`` roots, sequence length ``L``, transform size ``N``, ``B``
 row beats that hold sequence subcarriers, ``A`` Cholesky attempts (1 or 2) and
-``P = NUM_STREAMS`` and ``B_f`` row beats that hold a free subcarrier (2 for
-LRA 139 and 7 for LRA 839 at every ``kbar``), the phase times in cycles are given in the following
+``P = NUM_STREAMS`` and ``F`` free subcarriers per row (5 for LRA 139 and 25
+for LRA 839), the phase times in cycles are given in the following
 table. They are estimates, and each test named beside a phase runs in
 ``make test`` and prints the cycles it measured. An occasion that follows
 another waits, in each unit, for the previous occasion to leave it.
@@ -807,7 +807,7 @@ Phase             Cycles                                                      Me
 ================= =========================================================== ==================
 End of packet     20
 Covariance        S x L x max((n + 1) / 2, 1.5) + 200, sequence source        cov_large
-Covariance        S x 4 B_f x max((n + 1) / 2, 1.5) + 200, preamble-free      cov_free_large
+Covariance        S x F x max((n + 1) / 2, 1.5) + 200, preamble-free          cov_free_large
 Cholesky          A x C(n), C = 32, 66, 147, 332, 1113 for n = 1, 2, 4, 8, 16 chol_large
 Whitening         G x ceil(B / (P / 2)) x (n (n + 1) + P / 2 + 4) + 600       white_large
 Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
@@ -818,8 +818,9 @@ Last scan, report 400 for N = 256, 1,400 for N = 1024                         de
 The large build has two correlator lanes and the small build one. For the
 budget case in the large build (``n = 16``, ``S = G = 12``, ``L = 139``,
 ``B = 35``, ``R = 4``, ``N = 256``) the sum is about 58,500 cycles. With the
-preamble-free source the covariance phase of that occasion takes about 1,000
-cycles instead of 14,400, so the same occasion is reported about 13,400 cycles
+preamble-free source the covariance phase of that occasion takes about 700
+cycles instead of 14,400, because only the row beats that hold a free
+subcarrier are read, so the same occasion is reported about 13,700 cycles
 earlier when it finds every unit free.
 
 9 Limits of the Preamble-Free Source
