@@ -7,8 +7,11 @@ factors it by Cholesky, whitens every subcarrier vector by forward
 substitution, correlates the result against host-programmed Zadoff-Chu roots
 through a 256- or 1024-point inverse FFT, detects preambles per cyclic-shift
 zone and writes one report per occasion into a ring in system memory over
-AXI4. The host queues descriptors and reads status over APB4. Between
-occasions the processing units have their clocks gated.
+AXI4. The host queues descriptors and reads status over APB4. Each
+descriptor chooses the covariance source: every sequence subcarrier, as in the
+thesis, or the preamble-free subcarriers at the edges of the allocation, which
+hold interference and noise alone. Between occasions the processing units have
+their clocks gated.
 
 ```
  AXI4-Stream ─► ingress ─► occasion buffer (2 halves) ◄─ sequencer ◄─ registers, descriptor queue ◄─ APB4
@@ -20,12 +23,14 @@ occasions the processing units have their clocks gated.
 
 ## Release
 
-This is release 1.0 of Lunette-PRACH. It has every feature listed below, and
-its known issues hold no missing feature, no known data corruption and no
-hang. The release was checked with the CI targets on the released RTL, with
-`make synth-small` and `make gls` on the netlist of the small build, and with
-`make pnr` unit by unit. The measured results, the layout table, the known
-issues and the checks that were not run are given in the sections below.
+Release 1.0 of Lunette-PRACH has every feature listed below except the
+preamble-free covariance source, which was added after it. Its known issues
+hold no missing feature, no known data corruption and no hang. Release 1.0 was
+checked with the CI targets, with `make synth-small` and `make gls` on the
+netlist of the small build, and with `make pnr` unit by unit. The preamble-free
+source is built through the whole block, with its specification, models, RTL
+and tests in CI. The measured results, the layout table, the known issues and
+the checks that were not run are given in the sections below.
 
 ## Features
 
@@ -33,6 +38,7 @@ issues and the checks that were not run are given in the sections below.
 - LRA 139 and LRA 839 preambles, up to 12 symbols, coherent combining of `NCOH` symbols per group.
 - 16-bit IQ input with a 4-bit block exponent per resource block, rows aligned to resource blocks.
 - Covariance over every sequence subcarrier, Cholesky factor with a reciprocal square root per pivot, one retry with heavier loading and a fallback to unwhitened combining.
+- Covariance source per descriptor (`DESC0.COV_SRC`): the sequence subcarriers, or the preamble-free subcarriers of every raw symbol (5 per row for LRA 139 and 25 for LRA 839) with faithful storage of the guard subcarriers, a push check on the free vector count (reason 12, `FREE_COUNT`) and an occasion noise figure with the source in every report header.
 - Radix-2^2 inverse FFT in block floating point, four samples per cycle per lane, multipliers only in every other stage.
 - Up to 64 roots and 64 preambles per occasion, per-zone peak search with a noise floor outside the peak windows.
 - Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor queue with 17 root-list slots, duplicate tags refused at push, abort by tag, malformed-stream detection with error reports in order.
@@ -108,6 +114,7 @@ from an occasion's last beat to its committed report.
 | Detection decisions equal to the floating-point model, 2,000 occasions (21,404 decisions), for each covariance source | 99% | sequence source 99.966% (5 of 14,620 differ), preamble-free source 99.956% (3 of 6,784 differ), no timing off by more than one sample | `make detection` (802 s on 3 jobs, shared machine) |
 | Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 96.7% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
+| Covariance with the preamble-free source, 12 symbols, LRA 139, 16 streams / 2 symbols, LRA 839, 16 streams | about 710 / 625 cycles (estimate of the interface specification, section 8) | 683 / 597 | `make test` (`cov_free_large`) |
 | Cholesky attempt, 16 streams | 1,500 cycles | 1,110 | `make test` (`chol_large`) |
 | Combining and whitening, 12 groups, LRA 139, 16 streams | 16,200 cycles | 15,541 | `make test` (`white_large`) |
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,602 | `make test` (`corr_large`) |
@@ -331,6 +338,10 @@ reason.
 - The correlation of the budget case takes 24,602 cycles against the 24,600 planned for that phase (`corr_large`). The occasion latency targets, which include it, are met with a wide margin.
 - With fewer streams than the build, the covariance accumulator uses half of its lanes per vector pair, so its time scales with the stream count rather than staying fixed.
 - `top_power_*` looks inside the design for the domain enables, since the enables are not visible at the ports.
+- The preamble-free covariance source has the limits stated in section 9 of the interface specification, and `make gain` shows their size. It is blind to a neighbour-cell preamble of another root and to interference on interior resource blocks only (cases c and d, where its false alarm of 55 to 92% is close to the IRC bypass), and with a strong user 20 to 30 dB above a weak one it finds the weak user far more often than the sequence source but has no LOAD with at most 10% false alarm, because the strong user's correlation sidelobes and its frequency-error ghosts pass the whitening. The study covers 16 streams only.
+- The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script cannot restrict a draw to given lines. Row m046 (the hold of the header until the occasion noise figure is normalized) survives and is waived as equivalent with its reason in the table: the threshold pass of the last root always outlasts the four-cycle normalization. It is the second and last waiver the table allows. Row m033 left the table because its line was removed.
+- The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`.
+- `lnt_cov` has about 620 lines of logic, a little past the 600 at which a module is split.
 
 ## Not Run
 
