@@ -25,7 +25,7 @@ RTL through the top-level parameter ``NUM_STREAMS``.
          |                                                   |
    +-----v------+   +------------------+   +-------------+  +v-----------+
    | lnt_ingress|-->| lnt_occ_buf      |<--| lnt_seq     |<-| lnt_regs   |
-   +------------+   | 2 halves x banks |   | phases, mux |  | lnt_desc_q |
+   +------------+   | 2 halves x banks |   | phases      |  | lnt_desc_q |
                     +--+-----+-----+---+   +------+------+  +-----+------+
                        |     |     |              |               |
                  +-----v-+ +-v-----+--+  +--------v--+            |
@@ -53,7 +53,7 @@ lnt_ingress          AXI4-Stream sink, storage format, row and packet checks, ta
 lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner records, row exponents
 lnt_regs             APB4 completer, register map, interrupt status
 lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
-lnt_seq              Phase state per half, unit assignment, buffer access mux, report order, abort
+lnt_seq              Phase state per half, unit assignment, buffer half selects, report order, abort
 lnt_cov              Lower triangle of the covariance, normalization and loading
 lnt_chol             Column Cholesky with one pipelined complex MAC, retry and fallback
 lnt_comb             Coherent combining of ``NCOH`` symbols per group
@@ -64,7 +64,18 @@ lnt_ifft             Radix-2^2 inverse FFT of 256 or 1024 points, four samples p
 lnt_det              Power delay profile, zone peaks, noise floor, threshold, report records
 lnt_rpt              AXI4 write manager into the report ring
 lnt_pwr              Clock enables, clock gates and gated-cycle counters
+lnt_buf_mux          Switch of the buffer halves between the covariance, combiner and correlator reads
+lnt_apb_clk_req      Register bank clock request for APB writes
 ==================== ====================================================================
+
+``lnt_prach_top`` contains the unit instances, the port qualifiers, the domain
+requests and the handshake links between gated domains. The buffer switch and
+the register bank clock request are placed in modules of their own.
+``lnt_buf_mux`` connects each half to the unit that the sequencer selects for
+it, and its selects are sequencer flops. ``lnt_apb_clk_req`` requests the bank
+clock from the setup phase of a write until PREADY. It repeats the decode
+condition of ``lnt_regs`` outside that unit, so ``lnt_regs`` has no path from
+an input port to an output port.
 
 The common wrappers are ``lnt_ram_sp``, ``lnt_ram_1r1w``, ``lnt_clk_gate``,
 ``lnt_rst_sync`` and ``lnt_fifo``, with the assertion macros in
@@ -90,7 +101,7 @@ Each half has one owner record with the owner (free, ingress or processing)
 and the occasion. A half is released only by its current owner for that
 occasion. In processing, exactly one of the covariance reader, the combiner
 with the whitener's write-back, or the correlator drives the half's bank ports
-through the sequencer's mux. The processing owner gives the half back after the
+through ``lnt_buf_mux``. The processing owner gives the half back after the
 correlator's last row-exponent read of the occasion, so the next packet can be
 stored while the previous occasion is still in detection or waits for ring
 room. An aborted occasion gives its half back through the owner record within
@@ -234,9 +245,10 @@ response, and the two flags that let the register bank read a clearing
 producer index as zero) were not synthesized. The paths with logic in more
 than one unit and less than half a period of slack in the small build are
 listed in the following table, one row for each pair of units with its
-slowest path. In the third column, top is the glue logic of ``lnt_prach_top``
-(domain requests and port qualifiers). Paths that start or end at a port of
-``lnt_prach_top`` are not listed.
+slowest path. In the third column, top is the glue logic between the units
+(domain requests, buffer switch and port qualifiers), which is placed in
+``lnt_prach_top``, ``lnt_buf_mux`` and ``lnt_apb_clk_req``. Paths that start
+or end at a port of ``lnt_prach_top`` are not listed.
 
 =========== =============== ============================== ========== ====================================
 From        To              Logic in                       Slack (ps) Slowest path

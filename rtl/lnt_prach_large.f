@@ -7,6 +7,8 @@ rtl/lnt_ram_sp.sv
 rtl/lnt_ram_1r1w.sv
 rtl/lnt_clk_gate.sv
 rtl/lnt_rst_sync.sv
+rtl/lnt_apb_clk_req.sv
+rtl/lnt_buf_mux.sv
 rtl/lnt_chol.sv
 rtl/lnt_chol_mac.sv
 rtl/lnt_chol_rsqrt.sv

@@ -151,6 +151,7 @@ module lnt_prach_top
 
   // Sequencer
   domain_mask_t                             seq_wake;
+  logic                                     regs_req;
 
   // Covariance and Cholesky
   logic                                     cov_start;
@@ -288,7 +289,7 @@ module lnt_prach_top
 
   always_comb begin
     dom_req              = seq_wake;
-    dom_req[DOM_REGS]    = psel_i && pwrite_i && (!penable_i || !pready_unit);
+    dom_req[DOM_REGS]    = regs_req;
     dom_req[DOM_DESC]    = push || root_we || seq_wake[DOM_DESC] || corr_busy;
     dom_req[DOM_INGRESS] = ingress_req;
     dom_req[DOM_BUFFER]  = ingress_req || seq_wake[DOM_BUFFER];
@@ -302,6 +303,16 @@ module lnt_prach_top
     // clock runs in the cycle after every register bank write.
     dom_req[DOM_RPT]     = rpt_busy || rec_valid || dom_en[DOM_REGS];
   end
+
+  lnt_apb_clk_req u_apb_clk_req (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .psel_i   (psel_i),
+      .penable_i(penable_i),
+      .pwrite_i (pwrite_i),
+      .pready_i (pready_unit),
+      .req_o    (regs_req)
+  );
 
   // The clock gates are held open in reset so that every gated flop sees
   // clock edges while its reset is low. This keeps simulation of the gated
@@ -476,29 +487,26 @@ module lnt_prach_top
       .half_index_o        (half_index)
   );
 
-  // Each half is read by the unit that the sequencer selects for it. The
-  // selects are flops, so the switch adds no path through the sequencer.
-  for (genvar h = 0; h < 2; h++) begin : gen_proc_half
-    for (genvar b = 0; b < NUM_STREAMS; b++) begin : gen_proc_bank
-      always_comb begin
-        if (cov_sel && (cov_half == 1'(h))) begin
-          proc_req[h][b] = cov_req[b];
-        end else if (comb_sel && (white_half == 1'(h))) begin
-          proc_req[h][b] = comb_req[b];
-        end else if (corr_sel && (corr_half == 1'(h))) begin
-          proc_req[h][b] = corr_req[b];
-        end else begin
-          proc_req[h][b] = '0;
-        end
-      end
-    end
-  end
-
-  for (genvar b = 0; b < NUM_STREAMS; b++) begin : gen_proc_rdata
-    assign cov_rdata[b]  = proc_rdata[cov_half][b];
-    assign comb_rdata[b] = proc_rdata[white_half][b];
-    assign corr_rdata[b] = proc_rdata[corr_half][b];
-  end
+  lnt_buf_mux #(
+      .NumStreams(NUM_STREAMS)
+  ) u_buf_mux (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cov_sel_i   (cov_sel),
+      .cov_half_i  (cov_half),
+      .comb_sel_i  (comb_sel),
+      .comb_half_i (white_half),
+      .corr_sel_i  (corr_sel),
+      .corr_half_i (corr_half),
+      .cov_req_i   (cov_req),
+      .cov_rdata_o (cov_rdata),
+      .comb_req_i  (comb_req),
+      .comb_rdata_o(comb_rdata),
+      .corr_req_i  (corr_req),
+      .corr_rdata_o(corr_rdata),
+      .half_req_o  (proc_req),
+      .half_rdata_i(proc_rdata)
+  );
 
   // --------------------------------------------------------------------------
   // Sequencer

@@ -116,11 +116,23 @@ module tb_lnt_regs #(
     forever #1 clk = !clk;
   end
 
+  logic bank_req;
+
   // Clock requests as the top level makes them: the bank for the access
   // phase of every write, the store for every push and root write
+  lnt_apb_clk_req u_apb_clk_req (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pready_i (pready),
+      .req_o    (bank_req)
+  );
+
   always_comb begin
     domain_req = unit_req;
-    domain_req[DOM_REGS] = psel && !penable && pwrite;
+    domain_req[DOM_REGS] = bank_req;
     domain_req[DOM_DESC] = push || root_we || store_hold;
   end
 

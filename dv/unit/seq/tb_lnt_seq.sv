@@ -421,22 +421,26 @@ module tb_lnt_seq
   end
 
   // Buffer switch of the top level, driven by the sequencer selects
-  for (genvar h = 0; h < 2; h++) begin : gen_glue_half
-    for (genvar b = 0; b < NumStreams; b++) begin : gen_glue_bank
-      always_comb begin
-        if (cov_sel && (cov_half == 1'(h))) buf_req[h][b] = cov_req[b];
-        else if (comb_sel && (white_half == 1'(h))) buf_req[h][b] = comb_req[b];
-        else if (corr_sel && (corr_half == 1'(h))) buf_req[h][b] = corr_req[b];
-        else buf_req[h][b] = '0;
-      end
-    end
-  end
-
-  for (genvar b = 0; b < NumStreams; b++) begin : gen_glue_rdata
-    assign cov_rdata[b]  = buf_rdata[cov_half][b];
-    assign comb_rdata[b] = buf_rdata[white_half][b];
-    assign corr_rdata[b] = buf_rdata[corr_half][b];
-  end
+  lnt_buf_mux #(
+      .NumStreams(NumStreams)
+  ) u_buf_mux (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cov_sel_i   (cov_sel),
+      .cov_half_i  (cov_half),
+      .comb_sel_i  (comb_sel),
+      .comb_half_i (white_half),
+      .corr_sel_i  (corr_sel),
+      .corr_half_i (corr_half),
+      .cov_req_i   (cov_req),
+      .cov_rdata_o (cov_rdata),
+      .comb_req_i  (comb_req),
+      .comb_rdata_o(comb_rdata),
+      .corr_req_i  (corr_req),
+      .corr_rdata_o(corr_rdata),
+      .half_req_o  (buf_req),
+      .half_rdata_i(buf_rdata)
+  );
 
   // Buffer words carry the half index so that routing can be checked
   always_comb begin
