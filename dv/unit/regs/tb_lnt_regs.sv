@@ -84,6 +84,9 @@ module tb_lnt_regs #(
   logic ring_reload;
   logic resume;
   logic [RingIdxW-1:0] ring_prod;
+  logic reload_clears;
+  logic resume_clears;
+  logic ring_rewritten;
   logic ring_full;
   logic halted;
   logic bus_error;
@@ -195,8 +198,8 @@ module tb_lnt_regs #(
       .ring_reload_o  (ring_reload),
       .resume_o       (resume),
       .ring_prod_i    (ring_prod),
-      .reload_clears_i(1'b0),
-      .resume_clears_i(1'b0),
+      .reload_clears_i(reload_clears),
+      .resume_clears_i(resume_clears),
       .ring_full_i    (ring_full),
       .halted_i       (halted),
       .bus_error_i    (bus_error),
@@ -235,6 +238,28 @@ module tb_lnt_regs #(
   );
 
   // --------------------------------------------------------------------------
+  // Producer index of the report writer
+  // --------------------------------------------------------------------------
+
+  // A reload clears the index unless the writer is halted. A ring rewritten
+  // while halted is remembered, and the resume then clears the index. The
+  // flags tell the register file that the clear happens at the end of the
+  // cycle.
+  assign reload_clears = !halted;
+  assign resume_clears = halted && ring_rewritten;
+
+  always @(posedge clk) begin
+    if (!halted) begin
+      ring_rewritten <= 1'b0;
+    end else if (ring_reload) begin
+      ring_rewritten <= 1'b1;
+    end
+    if ((ring_reload && reload_clears) || (resume && resume_clears)) begin
+      ring_prod <= '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
 
@@ -245,6 +270,8 @@ module tb_lnt_regs #(
   int unsigned abort_pulses;
   int unsigned resume_pulses;
   int unsigned reload_pulses;
+  int unsigned prod_reads_on_reload;
+  int unsigned prod_reads_on_resume;
   bit random_domains;
   logic [RootW-1:0] roots_of_slot[RootSlots][MaxRoots];
 
@@ -269,6 +296,10 @@ module tb_lnt_regs #(
       if (abort) abort_pulses++;
       if (resume) resume_pulses++;
       if (ring_reload) reload_pulses++;
+      if (psel && !penable && paddr == A_RING_PROD) begin
+        if (ring_reload) prod_reads_on_reload++;
+        if (resume) prod_reads_on_resume++;
+      end
       if (random_domains) begin
         for (int d = DOM_INGRESS; d < NumDomains; d++) begin
           if ($urandom_range(9) == 0) unit_req[d] <= !unit_req[d];
@@ -1167,6 +1198,60 @@ module tb_lnt_regs #(
     $display("PASS ring_size");
   endtask
 
+  // RING_PROD read back to back after the write that clears it, so that its
+  // setup phase falls into the cycle of the reload or resume pulse
+  task automatic prod_read_after(logic [11:0] addr, logic [31:0] data, logic [31:0] expected,
+                                 bit on_resume);
+    int unsigned reads_seen;
+    reads_seen = on_resume ? prod_reads_on_resume : prod_reads_on_reload;
+    wr(addr, data);
+    check(A_RING_PROD, expected);
+    if ((on_resume ? prod_reads_on_resume : prod_reads_on_reload) != reads_seen + 1) begin
+      fail($sformatf("RING_PROD read missed the %s cycle", on_resume ? "resume" : "reload"));
+    end
+  endtask
+
+  task automatic test_prod_clear();
+    wr(A_CTRL, 32'h1);
+    wr(A_RING_BASE_HI, 32'h0);
+    wr(A_RING_BASE_LO, 32'h0002_0000);
+    wr(A_RING_SIZE, 32'd100);
+    check(A_CTRL, 32'h1);
+
+    // Enabling the ring clears the index left by an earlier run
+    ring_prod = 20'd57;
+    @(negedge clk);
+    check(A_RING_PROD, 57);
+    prod_read_after(A_CTRL, 32'h3, 0, 0);
+    check(A_RING_PROD, 0);
+
+    // A rewrite while halted keeps the index, and the resume clears it
+    ring_prod = 20'd41;
+    halted = 1'b1;
+    @(negedge clk);
+    prod_read_after(A_RING_SIZE, 32'd120, 41, 0);
+    check(A_RING_PROD, 41);
+    prod_read_after(A_CMD, 32'h4, 0, 1);
+    check(A_RING_PROD, 0);
+    halted = 1'b0;
+    @(negedge clk);
+
+    // A resume without a rewrite keeps the index
+    ring_prod = 20'd23;
+    halted = 1'b1;
+    @(negedge clk);
+    prod_read_after(A_CMD, 32'h4, 23, 1);
+    check(A_RING_PROD, 23);
+    halted = 1'b0;
+    @(negedge clk);
+
+    ring_prod = '0;
+    wr(A_CTRL, 32'h1);
+    check(A_CTRL, 32'h1);
+    wr(A_RING_BASE_LO, 32'h0);
+    $display("PASS prod_clear");
+  endtask
+
   task automatic test_back_to_back();
     logic [31:0] data;
     // Transfers without idle cycles, each with its response in the access
@@ -1202,6 +1287,7 @@ module tb_lnt_regs #(
     discard = 1'b0;
     idle = 1'b1;
     ring_prod = '0;
+    ring_rewritten = 1'b0;
     ring_full = 1'b0;
     halted = 1'b0;
     bus_error = 1'b0;
@@ -1233,6 +1319,7 @@ module tb_lnt_regs #(
     test_irq();
     test_ring();
     test_ring_size();
+    test_prod_clear();
     test_gated();
     test_reset_traffic();
 
