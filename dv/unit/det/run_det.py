@@ -14,6 +14,9 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 
+sys.path.insert(0, os.path.dirname(HERE))
+from shared_build import verilate  # noqa: E402
+
 RTL = [
     "rtl/lnt_prach_pkg.sv",
     "rtl/lnt_ram_1r1w.sv",
@@ -53,10 +56,10 @@ def main():
                     "--stim", stim, "--expect", expect], check=True)
 
     flags = shlex.split(os.environ.get("VERILATOR_BUILD_FLAGS", "")) or DEFAULT_FLAGS
-    obj = os.path.join(work, "obj")
     build = (["verilator"] + flags + ["--top-module", "tb_lnt_det", "-GLanes=%d" % args.lanes,
-                                      "--Mdir", obj, "-o", "tb_lnt_det"] + RTL)
-    subprocess.run(build, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+                                      "-o", "tb_lnt_det"] + RTL)
+    obj, _ = verilate(build, os.path.join(work, "obj"), cwd=ROOT, check=True,
+                      stdout=subprocess.DEVNULL)
 
     run = [os.path.join(obj, "tb_lnt_det"), "+name=" + name, "+stim=" + stim,
            "+expect=" + expect, "+bp=%d" % args.bp, "+gaps=%d" % args.gaps,

@@ -25,6 +25,9 @@ sys.path.insert(0, HERE)
 
 import ifft_model  # noqa: E402
 
+sys.path.insert(0, os.path.dirname(HERE))
+from shared_build import verilate  # noqa: E402
+
 RTL = [
     "rtl/lnt_prach_pkg.sv",
     "rtl/lnt_ifft_pkg.sv",
@@ -258,14 +261,14 @@ def main():
         os.makedirs(vec_dir, exist_ok=True)
         plan = build_plan(rng, args.case)
         inputs = write_vectors(vec_dir, plan, rng, lanes)
-        obj = os.path.join(build, f"obj{lanes}")
         cmd = ["verilator"] + build_flags() + [
             f"-GLanes={lanes}", "--top-module", "tb_lnt_ifft",
-            "-I" + os.path.join(ROOT, "rtl"), "--Mdir", obj, "-o", "sim",
+            "-I" + os.path.join(ROOT, "rtl"), "-o", "sim",
         ] + [os.path.join(ROOT, f) for f in RTL] + [os.path.join(HERE, "tb_lnt_ifft.sv")]
         if args.asap7:
             cmd += ["-DLNT_ASAP7"] + [os.path.join(ROOT, "dv", "asap7", f) for f in MACROS]
-        built = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+        obj, built = verilate(cmd, os.path.join(build, f"obj{lanes}"), cwd=ROOT,
+                              capture_output=True, text=True)
         if built.returncode != 0:
             print(built.stdout.strip())
             print(built.stderr.strip())

@@ -19,6 +19,9 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import white_model as wm  # noqa: E402
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from shared_build import verilate  # noqa: E402
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 EVM_LIMIT_DB = -45.0
 DEFAULT_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
@@ -175,14 +178,14 @@ def build_case(name, num_streams, cfg, seed, factor_kind="chol", fallback=False,
 # Simulation
 # ----------------------------------------------------------------------------
 def build(num_streams):
-    obj = os.path.join(ARGS.work, f"obj{num_streams}")
     flags = os.environ.get("VERILATOR_BUILD_FLAGS")
     flags = shlex.split(flags) if flags else DEFAULT_FLAGS
     cmd = ["verilator"] + flags + [
         "-Wno-lint", "-Wno-style", "--top-module", "tb_lnt_white", f"-GNumStreams={num_streams}",
-        "-I" + os.path.join(ROOT, "rtl"), "--Mdir", obj, "-o", "Vtb"] + [
+        "-I" + os.path.join(ROOT, "rtl"), "-o", "Vtb"] + [
         os.path.join(ROOT, f) for f in RTL] + [os.path.join(HERE, "tb_lnt_white.sv")]
-    res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    obj, res = verilate(cmd, os.path.join(ARGS.work, f"obj{num_streams}"), cwd=ROOT,
+                        capture_output=True, text=True)
     if res.returncode != 0:
         print(res.stdout + res.stderr)
         raise RuntimeError(f"build of {num_streams} streams failed")
