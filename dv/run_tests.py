@@ -5,7 +5,7 @@
 """Build and run the tests of dv/tests.list in parallel."""
 
 import argparse
-import concurrent.futures
+import fcntl
 import fnmatch
 import os
 import re
@@ -20,6 +20,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TEST_LIST = ROOT / "dv" / "tests.list"
+SECONDS_FILE = ROOT / "dv" / "tests" / "cases" / "test_seconds.txt"
 BUILD_ROOT = ROOT / "build" / "test"
 COVERAGE_ROOT = ROOT / "build" / "coverage"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
@@ -96,6 +97,44 @@ def execute(command, log, timeout, env=None, shell=False):
     return status, Path(log).read_text(errors="replace")
 
 
+def prebuild_runtime():
+    """Compile the Verilator run-time library once and link every build against it.
+
+    Each model folder otherwise compiles its own copy, about 30 s per build on
+    two cores. The library depends only on the build flags, so it is compiled
+    for a minimal testbench, and its objects replace VK_GLOBAL_OBJS of every
+    later build. VERILATOR_RUNTIME_DIR can point the copies of the tree that
+    dv/mutants/run.py makes to one folder. A failed compile leaves the flags
+    as they were, so each build compiles its own library again.
+    """
+    folder = Path(os.environ.get("VERILATOR_RUNTIME_DIR", BUILD_ROOT / "runtime"))
+    folder = folder / ("coverage" if BUILD_ROOT == COVERAGE_ROOT else "plain")
+    folder.mkdir(parents=True, exist_ok=True)
+    testbench = folder / "tb_lnt_runtime.sv"
+    with open(folder / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        # The delay and the event pull in the timing part of the library
+        testbench.write_text("module tb_lnt_runtime;\n  logic clk = 1'b0;\n"
+                             "  initial begin\n    #1 clk = 1'b1;\n    @(posedge clk);\n"
+                             "  end\n  initial #2 $finish;\nendmodule\n")
+        command = (["verilator"] + VERILATOR_FLAGS
+                   + ["--top-module", "tb_lnt_runtime", "-Mdir", str(folder / "obj"),
+                      "-o", "sim", str(testbench)])
+        status, _ = execute(command, folder / "build.log", BUILD_TIMEOUT)
+    classes = folder / "obj" / "Vtb_lnt_runtime_classes.mk"
+    if status != 0 or not classes.exists():
+        print(f"run_tests: run-time library not built, see {folder / 'build.log'}")
+        return
+    names = re.findall(r"^\s+(verilated\w*)\s*\\?$", classes.read_text(), re.MULTILINE)
+    objects = [folder / "obj" / f"{name}.o" for name in names]
+    if not objects or not all(path.exists() for path in objects):
+        print("run_tests: run-time library objects missing, each build compiles its own")
+        return
+    VERILATOR_FLAGS.extend(["-MAKEFLAGS", "VK_GLOBAL_OBJS="])
+    for path in objects:
+        VERILATOR_FLAGS.extend(["-LDFLAGS", str(path)])
+
+
 class Builder:
     """Builds each distinct Verilator configuration once."""
 
@@ -103,11 +142,14 @@ class Builder:
         self.lock = threading.Lock()
         self.entries = {}
 
-    def get(self, test):
+    def entry(self, test):
         with self.lock:
-            entry = self.entries.setdefault(test.build_key(), {
-                "lock": threading.Lock(), "done": False, "ok": False,
+            return self.entries.setdefault(test.build_key(), {
+                "lock": threading.Lock(), "claimed": False, "done": False, "ok": False,
                 "directory": test.directory / "obj", "log": test.directory / "build.log"})
+
+    def get(self, test):
+        entry = self.entry(test)
         with entry["lock"]:
             if not entry["done"]:
                 entry["ok"] = self.build(test, entry)
@@ -123,6 +165,66 @@ class Builder:
                       "-o", "sim"] + sources)
         status, _ = execute(command, entry["log"], BUILD_TIMEOUT)
         return status == 0
+
+
+def read_seconds():
+    """Seconds of each test in the run recorded in SECONDS_FILE."""
+    seconds = {}
+    if SECONDS_FILE.exists():
+        for raw in SECONDS_FILE.read_text().splitlines():
+            fields = raw.split()
+            if len(fields) == 2 and not raw.startswith("#"):
+                seconds[fields[0]] = float(fields[1])
+    return seconds
+
+
+def save_seconds(tests):
+    """Record the seconds of the tests just run, keeping the other entries."""
+    seconds = read_seconds()
+    seconds.update((test.name, round(test.seconds, 1)) for test in tests)
+    header = ("# Seconds of each test in a recorded regression run, build included, used\n"
+              "# only to start the longest tests first. dv/run_tests.py --save-seconds\n"
+              "# writes it.\n")
+    SECONDS_FILE.write_text(header + "".join(f"{name} {value}\n"
+                                             for name, value in sorted(seconds.items())))
+
+
+class Queue:
+    """Hands out tests so that no job slot waits on a build that another slot runs.
+
+    Tests start in the order of their recorded seconds, longest first, and a
+    test without a record starts before the others. A test whose shared build
+    is still running elsewhere is passed over while any other test can start.
+    """
+
+    def __init__(self, tests, builder):
+        recorded = read_seconds()
+        self.pending = sorted(tests, key=lambda test: -recorded.get(test.name, float("inf")))
+        self.builder = builder
+        self.ready = threading.Condition()
+        self.errors = []
+
+    def take(self):
+        with self.ready:
+            while self.pending:
+                for index, test in enumerate(self.pending):
+                    entry = self.builder.entry(test) if test.kind == "sv" else None
+                    if entry is None or entry["done"] or not entry["claimed"]:
+                        if entry is not None:
+                            entry["claimed"] = True
+                        return self.pending.pop(index)
+                # A build that completes does not notify, so look again soon
+                self.ready.wait(timeout=1.0)
+            return None
+
+    def work(self, run):
+        while (test := self.take()) is not None:
+            try:
+                run(test)
+            except Exception as error:  # noqa: BLE001, reported after the join
+                self.errors.append(error)
+            with self.ready:
+                self.ready.notify_all()
 
 
 def run_test(test, builder):
@@ -151,6 +253,7 @@ def run_test(test, builder):
     else:
         env = dict(os.environ, TEST_NAME=test.name, TEST_SEED=str(test.seed),
                    TEST_DIR=str(test.directory.relative_to(ROOT)),
+                   VERILATOR_SHARED_DIR=str(BUILD_ROOT / "shared"),
                    VERILATOR_BUILD_FLAGS=shlex.join(VERILATOR_FLAGS),
                    VERILATOR_RUN_FLAGS=shlex.join(run_flags))
         status, output = execute(test.command, log, test.timeout, env=env, shell=True)
@@ -172,6 +275,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage under build/coverage")
+    parser.add_argument("--save-seconds", action="store_true",
+                        help=f"record the seconds of each test in {SECONDS_FILE.relative_to(ROOT)}")
     options = parser.parse_args()
 
     # Coverage builds keep their own tree, so build/test is left alone
@@ -195,9 +300,19 @@ def main():
         print(f"run_tests: no test matches '{options.filter}'")
         return 1
 
+    prebuild_runtime()
     builder = Builder()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        list(pool.map(lambda t: run_test(t, builder), tests))
+    queue = Queue(tests, builder)
+    workers = [threading.Thread(target=queue.work, args=(lambda t: run_test(t, builder),))
+               for _ in range(max(1, options.jobs))]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
+    if queue.errors:
+        raise queue.errors[0]
+    if options.save_seconds:
+        save_seconds(tests)
 
     # Summary
     width = max(len(t.name) for t in tests)

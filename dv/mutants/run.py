@@ -18,6 +18,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw import COLUMNS, HERE, ROOT, read_rows, read_units  # noqa: E402
 
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import read_seconds  # noqa: E402
+
 BUILD = ROOT / "build" / "mutants"
 MAX_WAIVED = 2
 BUILD_ERROR = re.compile(r"%Error: (Exiting due to|make |Command Failed|Internal Error)")
@@ -191,6 +194,9 @@ def main():
 
     BUILD.mkdir(parents=True, exist_ok=True)
     jobs = max(1, options.jobs)
+
+    # Every copy links against one Verilator run-time library
+    os.environ["VERILATOR_RUNTIME_DIR"] = str(BUILD / "runtime")
     if options.baseline:
         tests = sorted({t for r in rows for t in r["test"].split(",")})
         bases = [dict(dict.fromkeys(COLUMNS, ""), id=f"base-{t}", test=t) for t in tests]
@@ -201,8 +207,14 @@ def main():
             print(f"mutants: FAIL, catching tests fail unmutated: {' '.join(sorted(broken))}")
             return 1
         print(f"mutants: {len(tests)} catching tests pass unmutated")
+    # Rows whose catching tests ran longest start first, so that no long row
+    # is left to run alone at the end. The summary keeps the table order.
+    recorded = read_seconds()
+    order = sorted(range(len(rows)), key=lambda index: -sum(
+        recorded.get(test, float("inf")) for test in rows[index]["test"].split(",")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda r: run_row(r, options), rows))
+        done = dict(zip(order, pool.map(lambda index: run_row(rows[index], options), order)))
+    results = [done[index] for index in range(len(rows))]
 
     # Summary
     print(f"\n{'id':6}  {'unit':8}  {'class':8}  {'test':18}  {'outcome':9}  {'seconds':>7}")
