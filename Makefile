@@ -408,6 +408,13 @@ coverage-report:
 # properties run as concurrent assertions against random stimulus.
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+# The longest proofs start first so that no job slot is left with one of them
+# at the end. Proofs not named here follow in name order.
+FORMAL_LONG   := rpt_commit_wrap rpt_order_wrap rpt_order rpt_ring_wrap rpt_progress \
+                 seq_rpt_order_d3 rpt_ring seq_rpt_abort_d3 seq_rpt_order_d2 rpt_commit \
+                 seq_rpt_abort_d2
+FORMAL_ORDER  := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt
 FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 
@@ -419,7 +426,7 @@ FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_
 FORMAL_SRC_lnt_seq_rpt := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_seq_xf_pad.sv rtl/lnt_seq.sv rtl/lnt_rpt_wdata.sv rtl/lnt_rpt.sv
 
-FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
+FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_ORDER))
 FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
 
 .PHONY: formal $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS)
