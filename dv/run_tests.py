@@ -113,10 +113,14 @@ def prebuild_runtime():
     testbench = folder / "tb_lnt_runtime.sv"
     with open(folder / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        # The delay and the event pull in the timing part of the library
-        testbench.write_text("module tb_lnt_runtime;\n  logic clk = 1'b0;\n"
-                             "  initial begin\n    #1 clk = 1'b1;\n    @(posedge clk);\n"
-                             "  end\n  initial #2 $finish;\nendmodule\n")
+        # The delay and the event pull in the timing part of the library. The
+        # file is left alone when unchanged, because other copies of the tree
+        # may be linking against the objects.
+        text = ("module tb_lnt_runtime;\n  logic clk = 1'b0;\n"
+                "  initial begin\n    #1 clk = 1'b1;\n    @(posedge clk);\n"
+                "  end\n  initial #2 $finish;\nendmodule\n")
+        if not testbench.exists() or testbench.read_text() != text:
+            testbench.write_text(text)
         command = (["verilator"] + VERILATOR_FLAGS
                    + ["--top-module", "tb_lnt_runtime", "-Mdir", str(folder / "obj"),
                       "-o", "sim", str(testbench)])
