@@ -194,15 +194,15 @@ SYN_COUNT = \
 # Synthesis of both builds
 # ----------------------------------------------------------------------------
 
-SYNTH_TARGETS := $(addprefix synth-,$(BUILDS))
+SYNTH_TARGETS := synth-small
 
-.PHONY: synth pnr power-ffs syn-flow-home $(SYNTH_TARGETS)
+.PHONY: synth pnr power-ffs syn-flow-home synth-large $(SYNTH_TARGETS)
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
 
-synth: $(SYNTH_TARGETS)
+synth: synth-large $(SYNTH_TARGETS)
 
 # Every unit is present and every memory above SYNTH_MEMORY_MAX_BITS stops
 # the run. The report fails on a missing section or a negative slack.
@@ -214,6 +214,119 @@ $(SYNTH_TARGETS): synth-%: syn-flow-home | $(SYN_DIR)
 	  --logs $(call SYN_WORK,logs,lnt_prach,$*) \
 	  --sta $(SYN_DIR)/synth_$*_sta.log > $(SYN_DIR)/synth_$*.txt; \
 	  status=$$?; cat $(SYN_DIR)/synth_$*.txt; exit $$status
+
+# ----------------------------------------------------------------------------
+# Synthesis unit by unit
+# ----------------------------------------------------------------------------
+
+# The large build does not finish as one synthesis run, so synth-large
+# synthesizes every unit flat on its own, at the parameters of its instance,
+# and the top level with the units as black boxes. The netlists are then
+# linked under lnt_prach_top and timed whole, so every path between units is
+# timed from flop to flop. synth-units-small runs the same flow on the small
+# build.
+#
+# The largest units are split by the blocks they instantiate (UNIT_PARTS),
+# which are synthesized on their own and left as black boxes in the unit, so
+# the 16 whitening lanes and the 8 covariance lanes share one netlist each. A
+# block can be split off only where every instance gets the same parameters,
+# which rules out the stages of lnt_ifft.
+UNIT_SYN_BUILDS  := $(BUILDS)
+UNIT_SYN_UNITS   := lnt_ifft lnt_white lnt_det lnt_corr lnt_cov lnt_comb lnt_chol lnt_seq \
+                    lnt_desc_q lnt_ingress lnt_rpt lnt_occ_buf lnt_regs lnt_pwr
+UNIT_SYN_JOBS    ?= 3
+LANES_large      := 2
+LANES_small      := 1
+COV_SLOTS_large  := 17
+COV_SLOTS_small  := 5
+COV_SLOT_W_large := 5
+COV_SLOT_W_small := 3
+
+UNIT_PARTS_lnt_prach_top := $(UNIT_SYN_UNITS)
+UNIT_PARTS_lnt_white     := lnt_white_lane lnt_white_out
+UNIT_PARTS_lnt_cov       := lnt_cov_lane
+UNIT_PARTS_lnt_det       := lnt_det_acc lnt_det_scan
+UNIT_PARTS_lnt_corr      := lnt_zc
+
+UNIT_DEPS_lnt_corr       := lnt_zc
+UNIT_DEPS_lnt_det_scan   := lnt_det_thresh lnt_det_mult lnt_det_norm
+
+# Parameters of the blocks, argument 1 is the build
+UNIT_PARAMS_lnt_white_lane = NumStreams $(STREAMS_$(1)) XWidth 30
+UNIT_PARAMS_lnt_white_out  = NumStreams $(STREAMS_$(1)) XWidth 30
+UNIT_PARAMS_lnt_cov_lane   = Slots $(COV_SLOTS_$(1)) SlotW $(COV_SLOT_W_$(1)) AccW 44
+UNIT_PARAMS_lnt_det_acc    = Lanes $(LANES_$(1))
+
+# A module and its blocks
+UNIT_TREE     = $(1) $(foreach part,$(UNIT_PARTS_$(1)),$(call UNIT_TREE,$(part)))
+
+# Netlist and flow variables, argument 1 is the build and 2 the module
+UNIT_NICK     = $(if $(filter lnt_prach_top,$(1)),lnt_prach,$(1))
+UNIT_NETLIST  = $(CURDIR)/$(call SYN_WORK,results,$(call UNIT_NICK,$(2)),$(1)_units)/1_2_yosys.v
+UNIT_SYN_VARS = LNT_BUILD=$(1) LNT_VARIANT=$(1)_units LNT_TOP=$(2) \
+                LNT_BLACKBOXES="$(UNIT_PARTS_$(2))" LNT_UNIT_DEPS="$(UNIT_DEPS_$(2))" \
+                LNT_UNIT_PARAMS="$(call UNIT_PARAMS_$(2),$(1))"
+UNIT_LINK_VARS = LNT_BUILD=$(1) LNT_VARIANT=$(1)_linked LNT_TOP=$(2) \
+                 LNT_NETLISTS="$(foreach module,$(call UNIT_TREE,$(2)),$(call UNIT_NETLIST,$(1),$(module)))"
+UNIT_DIR      = $(SYN_DIR)/units_$(1)
+
+# Build and module of a target stem such as large-lnt_white
+UNIT_BUILD    = $(firstword $(subst -, ,$*))
+UNIT_MODULE   = $(word 2,$(subst -, ,$*))
+
+# A unit is timed inside, from register to register, because its port budget
+# is judged in the linked top. The top is timed whole.
+UNIT_INSIDE   = -from [all_registers -clock_pins] -to [all_registers -data_pins]
+UNIT_STA      = $(subst find_timing_paths,find_timing_paths $(if $(filter lnt_prach_top,$(1)),,$(UNIT_INSIDE)),$(call SYN_STA,0))
+UNIT_WHOLE    = $(if $(filter lnt_prach_top,$(1)),--whole --require-gates)
+UNIT_TIME     := /usr/bin/time -f 'LNT_RUN %e %M' env
+
+UNIT_MODULES  := $(call UNIT_TREE,lnt_prach_top)
+UNIT_NET_TARGETS  := $(foreach build,$(UNIT_SYN_BUILDS),$(addprefix synth-net-$(build)-,$(UNIT_MODULES)))
+UNIT_UNIT_TARGETS := $(foreach build,$(UNIT_SYN_BUILDS),\
+                       $(addprefix synth-unit-$(build)-,$(UNIT_SYN_UNITS) lnt_prach_top))
+UNIT_BUILD_TARGETS := $(addprefix synth-units-,$(UNIT_SYN_BUILDS))
+
+.PHONY: $(UNIT_NET_TARGETS) $(UNIT_UNIT_TARGETS) $(UNIT_BUILD_TARGETS)
+
+synth-large: synth-units-large
+
+# Units run side by side, the longest first, each on one core
+$(UNIT_BUILD_TARGETS): synth-units-%: syn-flow-home | $(SYN_DIR)
+	@mkdir -p $(call UNIT_DIR,$*)
+	-$(MAKE) --no-print-directory -k -j $(UNIT_SYN_JOBS) $(addprefix synth-unit-$*-,$(UNIT_SYN_UNITS)) \
+	  synth-net-$*-lnt_prach_top
+	-$(MAKE) --no-print-directory synth-unit-$*-lnt_prach_top
+	$(SYN_REPORT) units --top $(TOP) --build $* --units $(UNIT_SYN_UNITS) \
+	  --folder $(call UNIT_DIR,$*) > $(SYN_DIR)/synth_units_$*.txt; \
+	  status=$$?; cat $(SYN_DIR)/synth_units_$*.txt; exit $$status
+
+$(UNIT_NET_TARGETS): synth-net-%: syn-flow-home
+	$(SYN_FLOW) NUM_CORES=1 $(call UNIT_SYN_VARS,$(UNIT_BUILD),$(UNIT_MODULE)) \
+	  $(call UNIT_NETLIST,$(UNIT_BUILD),$(UNIT_MODULE))
+
+# Link the module with its blocks, time it and count its cells
+$(UNIT_UNIT_TARGETS): synth-unit-%: syn-flow-home
+	@mkdir -p $(call UNIT_DIR,$(UNIT_BUILD))
+	$(SYN_FLOW) $(call UNIT_LINK_VARS,$(UNIT_BUILD),$(UNIT_MODULE)) synth
+	echo '$(call UNIT_STA,$(UNIT_MODULE)) $(SYN_COUNT) exit' | \
+	  $(UNIT_TIME) $(SYN_FLOW) $(call UNIT_LINK_VARS,$(UNIT_BUILD),$(UNIT_MODULE)) GUI_TIMING=1 open_synth \
+	  > $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE)_sta.log 2>&1
+	$(SYN_REPORT) unit --top $(UNIT_MODULE) --build $(UNIT_BUILD) $(call UNIT_WHOLE,$(UNIT_MODULE)) \
+	  --modules $(call UNIT_TREE,$(UNIT_MODULE)) \
+	  --logs $(foreach module,$(call UNIT_TREE,$(UNIT_MODULE)),\
+	           $(call SYN_WORK,logs,$(call UNIT_NICK,$(module)),$(UNIT_BUILD)_units)) \
+	  --link-logs $(call SYN_WORK,logs,$(call UNIT_NICK,$(UNIT_MODULE)),$(UNIT_BUILD)_linked) \
+	  --sta $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE)_sta.log \
+	  --out $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE).json \
+	  > $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE).txt; \
+	  status=$$?; cat $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE).txt; exit $$status
+
+define UNIT_SYN_RULES
+synth-unit-$(1)-$(2): $(addprefix synth-net-$(1)-,$(call UNIT_TREE,$(2)))
+endef
+$(foreach build,$(UNIT_SYN_BUILDS),$(foreach unit,$(UNIT_SYN_UNITS) lnt_prach_top,\
+  $(eval $(call UNIT_SYN_RULES,$(build),$(unit)))))
 
 # ----------------------------------------------------------------------------
 # Layout of the small build, unit by unit

@@ -8,9 +8,12 @@ LNT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # Build selection
 # ----------------------------------------------------------------------------
 
-# LNT_BUILD picks the file list and stream count, LNT_TOP a unit for layout
+# LNT_BUILD picks the file list and stream count, LNT_TOP a unit for layout.
+# LNT_VARIANT names the work folder, so that a unit synthesized for the
+# by-unit timing does not share one with the same unit laid out whole.
 LNT_BUILD   ?= small
 LNT_TOP     ?= lnt_prach_top
+LNT_VARIANT ?= $(LNT_BUILD)
 
 LNT_STREAMS_large := 16
 LNT_STREAMS_small := 4
@@ -39,6 +42,12 @@ LNT_SOURCES  := $(addprefix $(LNT_ROOT)/,$(filter-out +% -%,$(LNT_ENTRIES)))
 # LNT_UNIT_PARAMS in place of the stream and lane counts of the build.
 LNT_UNIT_DEPS   ?=
 LNT_UNIT_PARAMS ?=
+
+# The by-unit timing synthesizes the blocks named in LNT_BLACKBOXES on their
+# own and leaves them as black boxes here. LNT_NETLISTS skips synthesis and
+# links netlists made that way under LNT_TOP.
+LNT_BLACKBOXES  ?=
+LNT_NETLISTS    ?=
 LNT_WRAPPERS  := lnt_fifo lnt_ram_sp lnt_ram_1r1w lnt_clk_gate lnt_rst_sync
 
 ifeq ($(LNT_TOP),lnt_prach_top)
@@ -62,7 +71,7 @@ endif
 export PLATFORM             = asap7
 export DESIGN_NAME          = $(LNT_TOP)
 export DESIGN_NICKNAME      = $(LNT_NICK)
-export FLOW_VARIANT         = $(LNT_BUILD)
+export FLOW_VARIANT         = $(LNT_VARIANT)
 export WORK_HOME            = $(LNT_ROOT)/build/syn
 
 export VERILOG_FILES        = $(LNT_VERILOG)
@@ -70,6 +79,8 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(LNT_ROOT)/,$(LNT_INCDIRS))
 export VERILOG_DEFINES      = -DLNT_ASAP7 -DSYNTHESIS
 export VERILOG_TOP_PARAMS   = $(LNT_PARAMS)
 export SDC_FILE             = $(LNT_ROOT)/syn/constraint.sdc
+export SYNTH_BLACKBOXES     = $(LNT_BLACKBOXES)
+export SYNTH_NETLIST_FILES  = $(LNT_NETLISTS)
 export NUM_CORES            ?= $(shell nproc)
 
 # ----------------------------------------------------------------------------
@@ -84,7 +95,7 @@ export SYNTH_ARGS           = -noabc
 # instance its own module, so lnt_dedup.tcl first maps equal bodies (the
 # whitening and covariance lanes, for example) onto one module each, and
 # modules above SYNTH_MINIMUM_KEEP_SIZE nand2 equivalents are kept whole.
-ifeq ($(LNT_TOP),lnt_prach_top)
+ifeq ($(LNT_TOP)$(LNT_BLACKBOXES),lnt_prach_top)
   export SYNTH_HIERARCHICAL      = 1
   export SYNTH_MINIMUM_KEEP_SIZE = 1000
   export SYNTH_CANONICALIZE_TCL  = $(LNT_ROOT)/syn/lnt_dedup.tcl

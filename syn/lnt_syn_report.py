@@ -21,6 +21,7 @@ STA_PATH = re.compile(r"^LNT_PATH (max|min) (\w+) (-?[\d.]+) (\S+) (\S+)$")
 STA_WORST = re.compile(r"^LNT_WORST (max|min) (\w+) (-?[\d.]+|none) (\d+)$")
 STA_UNROUTED = re.compile(r"^LNT_UNROUTED (\d+)$")
 STA_MASTER = re.compile(r"^LNT_MASTER (\S+) (\d+) ([\d.]+)$")
+STA_RUN = re.compile(r"^LNT_RUN ([\d.]+) (\d+)$")
 STEP_TIME = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 CHECKS = (("max", "WC"), ("max", "BC"), ("min", "WC"), ("min", "BC"))
@@ -50,10 +51,11 @@ def read_lines(path):
 # ----------------------------------------------------------------------------
 
 
-def parse_sta(path, paths_shown, masters=None):
+def parse_sta(path, paths_shown, masters=None, result=None):
     worst = {}
     paths = defaultdict(list)
     unrouted = None
+    run = None
     for line in read_lines(path):
         if not line.startswith("LNT_"):
             continue
@@ -77,6 +79,10 @@ def parse_sta(path, paths_shown, masters=None):
         if match and masters is not None:
             masters[match.group(1)] = (int(match.group(2)), float(match.group(3)))
             continue
+        match = STA_RUN.match(line)
+        if match:
+            run = (float(match.group(1)), int(match.group(2)) // 1024)
+            continue
         raise ReportError(f"unparsed line in {path}: {line}")
     for check in CHECKS:
         if check not in worst:
@@ -95,6 +101,8 @@ def parse_sta(path, paths_shown, masters=None):
         for slack, start, end in shown:
             print(f"  {slack:>9.1f}  {start}  ->  {end}")
     failing = [check for check in CHECKS if worst[check][0] < 0]
+    if result is not None:
+        result.update(worst=worst, paths=paths, run=run)
     return failing, unrouted
 
 
@@ -103,11 +111,11 @@ def parse_sta(path, paths_shown, masters=None):
 # ----------------------------------------------------------------------------
 
 
-def read_steps(folder):
+def read_steps(folder, pattern="1_*.log"):
     """Wall time in seconds and peak memory in MB over the synthesis logs."""
     seconds = 0.0
     peak = 0
-    logs = sorted(Path(folder).glob("1_*.log"))
+    logs = sorted(Path(folder).glob(pattern))
     if not logs:
         raise ReportError(f"no synthesis logs in {folder}")
     for log in logs:
@@ -119,6 +127,132 @@ def read_steps(folder):
         seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
         peak = max(peak, int(memory) // 1024)
     return seconds, peak
+
+
+def count_cells(masters):
+    def total(pattern):
+        return sum(count for name, (count, _) in masters.items() if pattern.match(name))
+
+    return {
+        "cells": sum(count for count, _ in masters.values()),
+        "area": sum(count * size for count, size in masters.values()),
+        "macros": total(MACRO_CELL),
+        "flops": total(FLOP_CELL),
+        "latches": total(LATCH_CELL),
+        "gates": total(GATE_CELL),
+    }
+
+
+def report_unit(args):
+    """One module linked with its blocks, for the by-unit synthesis."""
+    if len(args.logs) != len(args.modules):
+        raise ReportError("one log folder per module expected")
+    masters = {}
+    timing = {}
+    text = io.StringIO()
+    with redirect_stdout(text):
+        failing, _ = parse_sta(args.sta, args.paths, masters, timing)
+    if not masters:
+        raise ReportError(f"no cell counts in {args.sta}")
+    if timing["run"] is None:
+        raise ReportError(f"no run time of the timing step in {args.sta}")
+    runs = {module: read_steps(folder) for module, folder in zip(args.modules, args.logs)}
+    link = read_steps(args.link_logs)
+    counts = count_cells(masters)
+    scope = "whole" if args.whole else "inside, register to register"
+
+    print(f"Synthesis of {args.top}, {args.build} build, netlists linked")
+    for key, label in (("cells", "cells"), ("macros", "macros"), ("flops", "flip-flops"),
+                       ("latches", "latches"), ("gates", "clock gates")):
+        print(f"  {label:<22}{counts[key]:>12}")
+    print(f"  {'area (um2)':<22}{counts['area']:>12.1f}")
+    print(f"Run time and peak memory")
+    print(f"  {'step':<30}{'time (s)':>10}{'memory (MB)':>13}")
+    for module, (seconds, peak) in runs.items():
+        print(f"  {'synthesis ' + module:<30}{seconds:>10.0f}{peak:>13}")
+    print(f"  {'link':<30}{link[0]:>10.0f}{link[1]:>13}")
+    print(f"  {'timing':<30}{timing['run'][0]:>10.0f}{timing['run'][1]:>13}")
+    print(f"Timing {scope}")
+    print(text.getvalue(), end="")
+
+    worst = timing["worst"]
+    record = {
+        "top": args.top,
+        "build": args.build,
+        "scope": scope,
+        **counts,
+        "synthesis": {module: list(run) for module, run in runs.items()},
+        "link": list(link),
+        "timing_run": list(timing["run"]),
+        "worst": {f"{kind} {scene}": list(value) for (kind, scene), value in worst.items()},
+        "paths": {f"{kind} {scene}": [list(path) for path in timing["paths"][(kind, scene)]]
+                  for kind, scene in CHECKS},
+    }
+    Path(args.out).write_text(json.dumps(record, indent=2) + "\n")
+    if args.require_gates and counts["gates"] == 0:
+        raise ReportError("no ICGx1_ASAP7_75t_R left in the netlist")
+    return [check for check in failing if check[0] == "max"]
+
+
+def report_units(args):
+    """Table of the units and the timing of the linked build."""
+    records = {}
+    for unit in args.units + [args.top]:
+        file = Path(args.folder) / f"{unit}.json"
+        if not file.is_file():
+            raise ReportError(f"no result of {unit}, its synthesis, link or timing failed")
+        records[unit] = json.loads(file.read_text())
+        if records[unit]["build"] != args.build:
+            raise ReportError(f"{file} is of the {records[unit]['build']} build")
+
+    print(f"Synthesis of {args.top} unit by unit, {args.build} build")
+    print("Units, each timed inside from register to register (slack in ps, time in min, memory in MB)")
+    print(f"  {'unit':<16}{'cells':>10}{'area (um2)':>12}{'flops':>9}{'macros':>8}"
+          f"{'setup WC':>10}{'setup BC':>10}{'hold WC':>9}{'time':>7}{'memory':>8}")
+    for unit in args.units:
+        record = records[unit]
+        seconds = sum(run[0] for run in record["synthesis"].values())
+        peak = max(run[1] for run in record["synthesis"].values())
+        print(f"  {unit:<16}{record['cells']:>10}{record['area']:>12.1f}{record['flops']:>9}"
+              f"{record['macros']:>8}{record['worst']['max WC'][0]:>10.1f}"
+              f"{record['worst']['max BC'][0]:>10.1f}{record['worst']['min WC'][0]:>9.1f}"
+              f"{seconds / 60:>7.1f}{peak:>8}")
+        parts = list(record["synthesis"])[1:]
+        for part in parts:
+            seconds, peak = record["synthesis"][part]
+            print(f"    {part:<14}{'':>10}{'':>12}{'':>9}{'':>8}{'':>10}{'':>10}{'':>9}"
+                  f"{seconds / 60:>7.1f}{peak:>8}")
+
+    whole = records[args.top]
+    glue_seconds, glue_peak = whole["synthesis"][args.top]
+    print(f"Linked build ({args.top} with every unit netlist)")
+    for key, label in (("cells", "cells"), ("macros", "macros"), ("flops", "flip-flops"),
+                       ("latches", "latches"), ("gates", "clock gates")):
+        print(f"  {label:<28}{whole[key]:>12}")
+    print(f"  {'area (um2)':<28}{whole['area']:>12.1f}")
+    synthesis = list(whole["synthesis"].values())
+    print(f"  {'top-level synthesis (s)':<28}{glue_seconds:>12.0f}")
+    print(f"  {'unit synthesis, sum (s)':<28}{sum(run[0] for run in synthesis) - glue_seconds:>12.0f}")
+    print(f"  {'synthesis peak memory (MB)':<28}{max(run[1] for run in synthesis):>12}")
+    print(f"  {'link (s, MB)':<28}{whole['link'][0]:>12.0f}{whole['link'][1]:>8}")
+    print(f"  {'timing (s, MB)':<28}{whole['timing_run'][0]:>12.0f}{whole['timing_run'][1]:>8}")
+    print("Timing of the linked build (ps)")
+    print(f"  {'check':<8}{'corner':<8}{'worst slack':>12}{'violators':>11}")
+    for kind, scene in CHECKS:
+        slack, violators = whole["worst"][f"{kind} {scene}"]
+        print(f"  {CHECK_NAME[kind]:<8}{scene:<8}{slack:>12.1f}{violators:>11}")
+    for kind, scene in CHECKS:
+        shown = whole["paths"][f"{kind} {scene}"][:args.paths]
+        if shown:
+            print(f"Slowest {CHECK_NAME[kind]} paths at {scene}")
+            for slack, start, end in shown:
+                print(f"  {slack:>9.1f}  {start}  ->  {end}")
+
+    if whole["gates"] == 0:
+        raise ReportError("no ICGx1_ASAP7_75t_R left in the netlist")
+    # Hold is listed but not judged before placement, as in report_synth
+    return [(kind, scene) for kind, scene in CHECKS
+            if kind == "max" and whole["worst"][f"{kind} {scene}"][0] < 0]
 
 
 def report_synth(args):
@@ -314,13 +448,32 @@ def main():
     ffs.add_argument("--json", required=True)
     ffs.add_argument("--out", required=True)
 
-    for command in (synth, pnr, ffs):
+    unit = commands.add_parser("unit")
+    unit.add_argument("--modules", nargs="+", required=True)
+    unit.add_argument("--logs", nargs="+", required=True)
+    unit.add_argument("--link-logs", required=True)
+    unit.add_argument("--sta", required=True)
+    unit.add_argument("--out", required=True)
+    unit.add_argument("--whole", action="store_true")
+    unit.add_argument("--require-gates", action="store_true")
+
+    units = commands.add_parser("units")
+    units.add_argument("--units", nargs="+", required=True)
+    units.add_argument("--folder", required=True)
+
+    for command in (synth, pnr, ffs, unit, units):
         command.add_argument("--top", required=True)
         command.add_argument("--build", required=True)
         command.add_argument("--paths", type=int, default=20)
 
     args = parser.parse_args()
-    handler = {"synth": report_synth, "pnr": report_pnr, "ffs": report_ffs}[args.command]
+    handler = {
+        "synth": report_synth,
+        "pnr": report_pnr,
+        "ffs": report_ffs,
+        "unit": report_unit,
+        "units": report_units,
+    }[args.command]
     try:
         failing = handler(args)
     except (ReportError, KeyError, ValueError) as error:
