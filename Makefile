@@ -243,15 +243,23 @@ COV_SLOT_W_large := 5
 COV_SLOT_W_small := 3
 
 UNIT_PARTS_lnt_prach_top := $(UNIT_SYN_UNITS)
+UNIT_PARTS_lnt_ifft      := $(addprefix lnt_ifft_sdf.,0 1 2 3 4 5 6 7)
 UNIT_PARTS_lnt_white     := lnt_white_lane lnt_white_out
 UNIT_PARTS_lnt_cov       := lnt_cov_lane
 UNIT_PARTS_lnt_det       := lnt_det_acc lnt_det_scan
 UNIT_PARTS_lnt_corr      := lnt_zc
 
 UNIT_DEPS_lnt_corr       := lnt_zc
+UNIT_DEPS_lnt_ifft_sdf   := lnt_ifft_delay lnt_ifft_twiddle
 UNIT_DEPS_lnt_det_scan   := lnt_det_thresh lnt_det_mult lnt_det_norm
 
-# Parameters of the blocks, argument 1 is the build
+# The stages of lnt_ifft differ in their Stage parameter. Each is
+# synthesized as lnt_ifft_sdf_<stage>, and syn/lnt_variants.tcl gives every
+# instance in lnt_ifft a black box of that name.
+UNIT_VARIANT_lnt_ifft_sdf := Stage
+
+# Parameters of the blocks, argument 1 is the build and 2 the stage
+UNIT_PARAMS_lnt_ifft_sdf   = Lanes $(LANES_$(1)) Stage $(2)
 UNIT_PARAMS_lnt_white_lane = NumStreams $(STREAMS_$(1)) XWidth 30
 UNIT_PARAMS_lnt_white_out  = NumStreams $(STREAMS_$(1)) XWidth 30
 UNIT_PARAMS_lnt_cov_lane   = Slots $(COV_SLOTS_$(1)) SlotW $(COV_SLOT_W_$(1)) AccW 44
@@ -260,12 +268,18 @@ UNIT_PARAMS_lnt_det_acc    = Lanes $(LANES_$(1))
 # A module and its blocks
 UNIT_TREE     = $(1) $(foreach part,$(UNIT_PARTS_$(1)),$(call UNIT_TREE,$(part)))
 
-# Netlist and flow variables, argument 1 is the build and 2 the module
-UNIT_NICK     = $(if $(filter lnt_prach_top,$(1)),lnt_prach,$(1))
+# Netlist and flow variables, argument 1 is the build and 2 the module. A
+# module written lnt_ifft_sdf.3 is the block lnt_ifft_sdf at stage 3.
+UNIT_NICK     = $(if $(filter lnt_prach_top,$(1)),lnt_prach,$(subst .,_,$(1)))
+UNIT_INDEX    = $(patsubst .%,%,$(suffix $(1)))
+UNIT_VARIANTS = $(foreach part,$(UNIT_PARTS_$(1)),$(if $(suffix $(part)),\
+                  $(basename $(part)) $(UNIT_VARIANT_$(basename $(part))) $(call UNIT_INDEX,$(part))))
 UNIT_NETLIST  = $(CURDIR)/$(call SYN_WORK,results,$(call UNIT_NICK,$(2)),$(1)_units)/1_2_yosys.v
-UNIT_SYN_VARS = LNT_BUILD=$(1) LNT_VARIANT=$(1)_units LNT_TOP=$(2) \
-                LNT_BLACKBOXES="$(UNIT_PARTS_$(2))" LNT_UNIT_DEPS="$(UNIT_DEPS_$(2))" \
-                LNT_UNIT_PARAMS="$(call UNIT_PARAMS_$(2),$(1))"
+UNIT_SYN_VARS = LNT_BUILD=$(1) LNT_VARIANT=$(1)_units LNT_TOP=$(basename $(2)) \
+                LNT_NAME=$(call UNIT_NICK,$(2)) LNT_BLACKBOXES="$(sort $(basename $(UNIT_PARTS_$(2))))" \
+                LNT_VARIANTS="$(strip $(call UNIT_VARIANTS,$(2)))" \
+                LNT_UNIT_DEPS="$(UNIT_DEPS_$(basename $(2)))" \
+                LNT_UNIT_PARAMS="$(call UNIT_PARAMS_$(basename $(2)),$(1),$(call UNIT_INDEX,$(2)))"
 UNIT_LINK_VARS = LNT_BUILD=$(1) LNT_VARIANT=$(1)_linked LNT_TOP=$(2) \
                  LNT_NETLISTS="$(foreach module,$(call UNIT_TREE,$(2)),$(call UNIT_NETLIST,$(1),$(module)))"
 UNIT_DIR      = $(SYN_DIR)/units_$(1)
@@ -275,9 +289,10 @@ UNIT_BUILD    = $(firstword $(subst -, ,$*))
 UNIT_MODULE   = $(word 2,$(subst -, ,$*))
 
 # A unit is timed inside, from register to register, because its port budget
-# is judged in the linked top. The top is timed whole.
-UNIT_INSIDE   = -from [all_registers -clock_pins] -to [all_registers -data_pins]
-UNIT_STA      = $(subst find_timing_paths,find_timing_paths $(if $(filter lnt_prach_top,$(1)),,$(UNIT_INSIDE)),$(call SYN_STA,0))
+# is judged in the linked top. Its port delays are removed, which leaves the
+# ports unconstrained. The top is timed whole.
+UNIT_INSIDE   = unset_input_delay -clock clk_i [all_inputs]; unset_output_delay -clock clk_i [all_outputs];
+UNIT_STA      = $(if $(filter lnt_prach_top,$(1)),,$(UNIT_INSIDE)) $(call SYN_STA,0)
 UNIT_WHOLE    = $(if $(filter lnt_prach_top,$(1)),--whole --require-gates)
 UNIT_TIME     := /usr/bin/time -f 'LNT_RUN %e %M' env
 
@@ -301,15 +316,33 @@ $(UNIT_BUILD_TARGETS): synth-units-%: syn-flow-home | $(SYN_DIR)
 	  --folder $(call UNIT_DIR,$*) > $(SYN_DIR)/synth_units_$*.txt; \
 	  status=$$?; cat $(SYN_DIR)/synth_units_$*.txt; exit $$status
 
+# The timer reads no parameter values on an instance, so they are dropped
+# from the black box instances of a netlist. They are already fixed by the
+# netlist of the block.
+UNIT_PLAIN = if grep -q '^  [A-Za-z_][A-Za-z0-9_]* \#($$' $(1); then \
+  awk '/^  [A-Za-z_][A-Za-z0-9_]* \#\($$/ { type = $$1; skip = 1; next } \
+  skip && /^  \) / { sub(/^  \) /, "  " type " "); skip = 0 } !skip { print }' $(1) > $(1).plain && \
+  mv $(1).plain $(1); fi
+
 $(UNIT_NET_TARGETS): synth-net-%: syn-flow-home
 	$(SYN_FLOW) NUM_CORES=1 $(call UNIT_SYN_VARS,$(UNIT_BUILD),$(UNIT_MODULE)) \
 	  $(call UNIT_NETLIST,$(UNIT_BUILD),$(UNIT_MODULE))
+	$(call UNIT_PLAIN,$(call UNIT_NETLIST,$(UNIT_BUILD),$(UNIT_MODULE)))
+	$(if $(call UNIT_INDEX,$(UNIT_MODULE)),! grep -q '^module $(basename $(UNIT_MODULE))\b' $(call UNIT_NETLIST,$(UNIT_BUILD),$(UNIT_MODULE)) || \
+	  sed -i 's/^module $(basename $(UNIT_MODULE))\b/module $(call UNIT_NICK,$(UNIT_MODULE))/' \
+	  $(call UNIT_NETLIST,$(UNIT_BUILD),$(UNIT_MODULE)))
 
-# Link the module with its blocks, time it and count its cells
+# Link the module with its blocks, time it and count its cells. Link and
+# timing are skipped while the result is newer than every netlist it read.
+UNIT_RESULT   = $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE).json
+UNIT_CURRENT  = test -f $(UNIT_RESULT) && test -z "$$(find $(foreach module,$(call UNIT_TREE,$(UNIT_MODULE)),\
+                $(call UNIT_NETLIST,$(UNIT_BUILD),$(module))) -newer $(UNIT_RESULT) 2>&1)"
+
 $(UNIT_UNIT_TARGETS): synth-unit-%: syn-flow-home
 	@mkdir -p $(call UNIT_DIR,$(UNIT_BUILD))
-	$(SYN_FLOW) $(call UNIT_LINK_VARS,$(UNIT_BUILD),$(UNIT_MODULE)) synth
-	echo '$(call UNIT_STA,$(UNIT_MODULE)) $(SYN_COUNT) exit' | \
+	@$(UNIT_CURRENT) || rm -f $(UNIT_RESULT)
+	test -f $(UNIT_RESULT) || $(SYN_FLOW) $(call UNIT_LINK_VARS,$(UNIT_BUILD),$(UNIT_MODULE)) synth
+	test -f $(UNIT_RESULT) || echo '$(call UNIT_STA,$(UNIT_MODULE)) $(SYN_COUNT) exit' | \
 	  $(UNIT_TIME) $(SYN_FLOW) $(call UNIT_LINK_VARS,$(UNIT_BUILD),$(UNIT_MODULE)) GUI_TIMING=1 open_synth \
 	  > $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE)_sta.log 2>&1
 	$(SYN_REPORT) unit --top $(UNIT_MODULE) --build $(UNIT_BUILD) $(call UNIT_WHOLE,$(UNIT_MODULE)) \
@@ -318,7 +351,7 @@ $(UNIT_UNIT_TARGETS): synth-unit-%: syn-flow-home
 	           $(call SYN_WORK,logs,$(call UNIT_NICK,$(module)),$(UNIT_BUILD)_units)) \
 	  --link-logs $(call SYN_WORK,logs,$(call UNIT_NICK,$(UNIT_MODULE)),$(UNIT_BUILD)_linked) \
 	  --sta $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE)_sta.log \
-	  --out $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE).json \
+	  --out $(UNIT_RESULT) \
 	  > $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE).txt; \
 	  status=$$?; cat $(call UNIT_DIR,$(UNIT_BUILD))/$(UNIT_MODULE).txt; exit $$status
 

@@ -45,9 +45,13 @@ LNT_UNIT_PARAMS ?=
 
 # The by-unit timing synthesizes the blocks named in LNT_BLACKBOXES on their
 # own and leaves them as black boxes here. LNT_NETLISTS skips synthesis and
-# links netlists made that way under LNT_TOP.
+# links netlists made that way under LNT_TOP. LNT_NAME names the work folder
+# of a block synthesized once per parameter value, and LNT_VARIANTS gives the
+# instances of such a block their own black box (lnt_variants.tcl).
 LNT_BLACKBOXES  ?=
 LNT_NETLISTS    ?=
+LNT_NAME        ?=
+LNT_VARIANTS    ?=
 LNT_WRAPPERS  := lnt_fifo lnt_ram_sp lnt_ram_1r1w lnt_clk_gate lnt_rst_sync
 
 ifeq ($(LNT_TOP),lnt_prach_top)
@@ -61,7 +65,12 @@ else
                    $(filter-out %_pkg.sv,$(wildcard $(LNT_ROOT)/rtl/$(name).sv \
                                                     $(LNT_ROOT)/rtl/$(name)_*.sv)))
   LNT_PARAMS  := $(or $(LNT_UNIT_PARAMS),NumStreams $(LNT_STREAMS) Lanes $(LNT_LANES))
-  LNT_NICK    := $(LNT_TOP)
+  LNT_NICK    := $(or $(LNT_NAME),$(LNT_TOP))
+endif
+
+ifneq ($(LNT_VARIANTS),)
+  export LNT_VARIANTS
+  export SYNTH_CANONICALIZE_TCL = $(LNT_ROOT)/syn/lnt_variants.tcl
 endif
 
 # ----------------------------------------------------------------------------
