@@ -35,6 +35,8 @@ module lnt_ifft #(
   localparam int unsigned SdfStages = 8;
   localparam int unsigned OccupancyW = 11;
   localparam int unsigned MetaDepth = 8;
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam logic [IndexW-1:0] LastShort = IndexW'(NfftShort / Samples - 1);
   localparam logic [IndexW-1:0] LastLong = IndexW'(NfftLong / Samples - 1);
   localparam logic [AgeW-1:0] AgeMax = '1;
@@ -50,6 +52,11 @@ module lnt_ifft #(
 
   // Pipeline control
   logic                       step;
+  logic                       stage_step_q;
+  logic                       push;
+  logic                       room;
+  logic      [ OutCountW-1:0] out_count;
+  logic                       out_fifo_ready;
   logic                       accept;
   logic                       pad;
   logic                       enter;
@@ -71,8 +78,8 @@ module lnt_ifft #(
   beat_t                      in_beat;
   side_t                      in_side_q;
   beat_t                      in_data_q;
-  side_t                      sdf_side    [SdfStages+1];
-  beat_t                      sdf_data    [SdfStages+1];
+  side_t                      sdf_side       [SdfStages+1];
+  beat_t                      sdf_data       [SdfStages+1];
   side_t                      tail_side;
   beat_t                      tail_data;
   side_t                      swap_side;
@@ -82,7 +89,6 @@ module lnt_ifft #(
   logic      [  PdpWordW-1:0] word;
   out_beat_t                  push_beat;
   out_beat_t                  pop_beat;
-  logic                       fifo_ready;
 
   // --------------------------------------------------------------------------
   // Input and stepping
@@ -96,11 +102,27 @@ module lnt_ifft #(
   // size waits until the pipeline is empty
   assign size_change = in_long_i != long_q;
   assign size_block = size_change && (count_q != '0);
-  assign in_ready_o = fifo_ready && !fill_q && (open_q ? !in_first_i : (!size_block && meta_ready));
+  assign in_ready_o = room && !fill_q && (open_q ? !in_first_i : (!size_block && meta_ready));
   assign accept = in_valid_i && in_ready_o;
-  assign pad = fifo_ready && open_q && (fill_q || (in_valid_i && in_first_i));
+  assign pad = room && open_q && (fill_q || (in_valid_i && in_first_i));
   assign enter = accept || pad;
-  assign step = fifo_ready && (!open_q || enter);
+  assign step = room && (!open_q || enter);
+
+  // Stages step one cycle after the input register, from a flop, because
+  // step reaches every stage register and depends on the sequencer. Room
+  // counts the push already in flight, hence the third output entry. The
+  // flop resets to one so that the stages first take the empty input
+  // register, which keeps age_q equal to their own step count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_step_q <= 1'b1;
+    end else begin
+      stage_step_q <= step;
+    end
+  end
+
+  assign push = stage_step_q && last_side.valid;
+  assign room = (out_count + OutCountW'(push)) < OutCountW'(OutDepth);
   assign entry_long = open_q ? long_q : in_long_i;
   assign enter_last = entry_long ? (index_q == LastLong) : (index_q == LastShort);
 
@@ -168,7 +190,7 @@ module lnt_ifft #(
     ) u_sdf (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .step_i    (step),
+        .step_i    (stage_step_q),
         .long_i    (long_q),
         .age_i     (age_q),
         .in_side_i (sdf_side[stage]),
@@ -183,7 +205,7 @@ module lnt_ifft #(
   ) u_tail (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .step_i    (step),
+      .step_i    (stage_step_q),
       .in_side_i (sdf_side[SdfStages]),
       .in_data_i (sdf_data[SdfStages]),
       .out_side_o(tail_side),
@@ -206,7 +228,7 @@ module lnt_ifft #(
   ) u_swap_top (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .step_i    (step),
+      .step_i    (stage_step_q),
       .long_i    (long_q),
       .age_i     (age_q),
       .in_side_i (tail_side),
@@ -225,7 +247,7 @@ module lnt_ifft #(
   ) u_swap_next (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .step_i    (step),
+      .step_i    (stage_step_q),
       .long_i    (long_q),
       .age_i     (age_q),
       .in_side_i (swap_side),
@@ -264,18 +286,18 @@ module lnt_ifft #(
 
   lnt_fifo #(
       .Width($bits(out_beat_t)),
-      .Depth(2)
+      .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (step && last_side.valid),
-      .in_ready_o (fifo_ready),
+      .in_valid_i (push),
+      .in_ready_o (out_fifo_ready),
       .in_data_i  (push_beat),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_data_o (pop_beat),
-      .count_o    ()
+      .count_o    (out_count)
   );
 
   lnt_fifo #(
@@ -336,8 +358,9 @@ module lnt_ifft #(
                               && $stable(out_meta_o) && $stable(out_first_o) && $stable(out_last_o))
   `LNT_ASSERT(MetaPresent_A, out_valid_o |-> meta_valid)
   `LNT_ASSERT(CountNoWrap_A, count_q != '1)
+  `LNT_ASSERT(PushHasRoom_A, push |-> out_fifo_ready)
   `LNT_COVER(TransformPadded_C, pad && !fill_q)
-  `LNT_COVER(InputGap_C, fifo_ready && open_q && !in_valid_i)
+  `LNT_COVER(InputGap_C, room && open_q && !in_valid_i)
   `LNT_COVER(SizeChangeWait_C, in_valid_i && !open_q && size_block)
 
 endmodule

@@ -236,7 +236,7 @@ module tb_lnt_ifft;
         if (drv_beat + 1 == xf_cut[drv_transform]) in_last_cycle[drv_transform] <= cycle;
       end
       if (dut.pad && !dut.fill_q) padded <= padded + 1;
-      if (dut.fifo_ready && dut.open_q && !in_valid) input_gaps <= input_gaps + 1;
+      if (dut.room && dut.open_q && !in_valid) input_gaps <= input_gaps + 1;
       if (in_valid && !in_ready && !dut.size_block && !dut.fill_q && !(dut.open_q && in_first)) begin
         in_stalls <= in_stalls + 1;
       end
