@@ -292,7 +292,37 @@ UNIT_MODULE   = $(word 2,$(subst -, ,$*))
 # is judged in the linked top. Its port delays are removed, which leaves the
 # ports unconstrained. The top is timed whole.
 UNIT_INSIDE   = unset_input_delay -clock clk_i [all_inputs]; unset_output_delay -clock clk_i [all_outputs];
-UNIT_STA      = $(if $(filter lnt_prach_top,$(1)),,$(UNIT_INSIDE)) $(call SYN_STA,0)
+UNIT_STA      = $(if $(filter lnt_prach_top,$(1)),$(call SYN_STA,0) $(UNIT_PAIRS),$(UNIT_INSIDE) $(call SYN_STA,0))
+
+# Setup paths at WC with less than half a period of slack that have logic in
+# more than one unit, the slowest for each pair of start and end unit. Paths
+# from or to a port are left out, and a cell of the top netlist itself is
+# glue logic of the top.
+UNIT_PAIRS = \
+  array set pair_slack {}; \
+  set half [expr {[get_property [get_clocks clk_i] period] / 2.0}]; \
+  foreach end [find_timing_paths -path_delay max -scenes WC -group_path_count 100000 \
+      -endpoint_path_count 1 -slack_max $$half] { \
+    set pins [[$$end path] pins]; set units {}; set start [lindex $$pins end]; \
+    foreach pin $$pins { \
+      set name [get_full_name $$pin]; \
+      set unit [expr {[llength [split $$name /]] > 2 ? [lindex [split $$name /] 0] : "top"}]; \
+      if {$$unit ni $$units} { lappend units $$unit }; \
+      if {[get_property $$pin is_register_clock]} { set start $$pin; break } \
+    }; \
+    if {[llength $$units] < 2} { continue }; \
+    if {[string first / [get_full_name $$start]] < 0 || \
+        [string first / [get_full_name [$$end pin]]] < 0} { continue }; \
+    set key "[lindex $$units end] [lindex $$units 0]"; \
+    if {![info exists pair_slack($$key)] || [$$end slack] < $$pair_slack($$key)} { \
+      set pair_slack($$key) [$$end slack]; \
+      set pair_text($$key) "[join [lreverse $$units] ,] [get_full_name $$start] [get_full_name [$$end pin]]" \
+    } \
+  }; \
+  puts "LNT_PAIRS [array size pair_slack]"; \
+  foreach key [array names pair_slack] { \
+    puts "LNT_PAIR [sta::format_time $$pair_slack($$key) 1] $$key $$pair_text($$key)" \
+  };
 UNIT_WHOLE    = $(if $(filter lnt_prach_top,$(1)),--whole --require-gates)
 UNIT_TIME     := /usr/bin/time -f 'LNT_RUN %e %M' env
 

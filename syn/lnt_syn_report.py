@@ -22,6 +22,8 @@ STA_WORST = re.compile(r"^LNT_WORST (max|min) (\w+) (-?[\d.]+|none) (\d+)$")
 STA_UNROUTED = re.compile(r"^LNT_UNROUTED (\d+)$")
 STA_MASTER = re.compile(r"^LNT_MASTER (\S+) (\d+) ([\d.]+)$")
 STA_RUN = re.compile(r"^LNT_RUN ([\d.]+) (\d+)$")
+STA_PAIRS = re.compile(r"^LNT_PAIRS (\d+)$")
+STA_PAIR = re.compile(r"^LNT_PAIR (-?[\d.]+) (\S+) (\S+) (\S+) (\S+) (\S+)$")
 STEP_TIME = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 CHECKS = (("max", "WC"), ("max", "BC"), ("min", "WC"), ("min", "BC"))
@@ -56,6 +58,8 @@ def parse_sta(path, paths_shown, masters=None, result=None):
     paths = defaultdict(list)
     unrouted = None
     run = None
+    pairs = None
+    pair_rows = []
     for line in read_lines(path):
         if not line.startswith("LNT_"):
             continue
@@ -83,6 +87,15 @@ def parse_sta(path, paths_shown, masters=None, result=None):
         if match:
             run = (float(match.group(1)), int(match.group(2)) // 1024)
             continue
+        match = STA_PAIRS.match(line)
+        if match:
+            pairs = int(match.group(1))
+            continue
+        match = STA_PAIR.match(line)
+        if match:
+            slack, *names = match.groups()
+            pair_rows.append((float(slack), *names))
+            continue
         raise ReportError(f"unparsed line in {path}: {line}")
     for check in CHECKS:
         if check not in worst:
@@ -101,8 +114,11 @@ def parse_sta(path, paths_shown, masters=None, result=None):
         for slack, start, end in shown:
             print(f"  {slack:>9.1f}  {start}  ->  {end}")
     failing = [check for check in CHECKS if worst[check][0] < 0]
+    if pairs is not None and pairs != len(pair_rows):
+        raise ReportError(f"{len(pair_rows)} of {pairs} unit pairs in {path}")
     if result is not None:
-        result.update(worst=worst, paths=paths, run=run)
+        result.update(worst=worst, paths=paths, run=run,
+                      pairs=None if pairs is None else sorted(pair_rows))
     return failing, unrouted
 
 
@@ -174,6 +190,10 @@ def report_unit(args):
     print(f"  {'timing':<30}{timing['run'][0]:>10.0f}{timing['run'][1]:>13}")
     print(f"Timing {scope}")
     print(text.getvalue(), end="")
+    if args.whole:
+        if timing["pairs"] is None:
+            raise ReportError(f"no paths between units in {args.sta}")
+        print_pairs(timing["pairs"])
 
     worst = timing["worst"]
     record = {
@@ -187,11 +207,20 @@ def report_unit(args):
         "worst": {f"{kind} {scene}": list(value) for (kind, scene), value in worst.items()},
         "paths": {f"{kind} {scene}": [list(path) for path in timing["paths"][(kind, scene)]]
                   for kind, scene in CHECKS},
+        "pairs": timing["pairs"],
     }
     Path(args.out).write_text(json.dumps(record, indent=2) + "\n")
     if args.require_gates and counts["gates"] == 0:
         raise ReportError("no ICGx1_ASAP7_75t_R left in the netlist")
     return [check for check in failing if check[0] == "max"]
+
+
+def print_pairs(pairs):
+    print("Paths between units at WC below half a period, slowest per pair (ps)")
+    print(f"  {'from':<12}{'to':<12}{'slack':>9}  logic in")
+    for slack, start_unit, end_unit, units, start, end in pairs:
+        print(f"  {start_unit:<12}{end_unit:<12}{slack:>9.1f}  {units}")
+        print(f"  {'':<24}{'':>9}  {start}  ->  {end}")
 
 
 def report_units(args):
@@ -247,6 +276,10 @@ def report_units(args):
             print(f"Slowest {CHECK_NAME[kind]} paths at {scene}")
             for slack, start, end in shown:
                 print(f"  {slack:>9.1f}  {start}  ->  {end}")
+
+    if whole.get("pairs") is None:
+        raise ReportError(f"no paths between units in the result of {args.top}")
+    print_pairs(whole["pairs"])
 
     if whole["gates"] == 0:
         raise ReportError("no ICGx1_ASAP7_75t_R left in the netlist")
