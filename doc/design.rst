@@ -252,3 +252,25 @@ Every path between units met 425 MHz in that run, and so did every port
 path, with at least +379.8 ps (``paddr_i`` to the read data register of
 ``lnt_regs``). Hold before placement was -2.3 ps at the BC corner on 183 data
 pins of macros, which is left to the hold repair of the layout.
+
+The large build is synthesized unit by unit and timed as the linked netlists
+of its units by ``make synth-large``. On the RTL of commit 39c59de every
+setup path below zero at WC ran between two units, from ``slot_idx_q`` of
+``lnt_seq`` through the transform handshake into the stage step of
+``lnt_ifft``, which enabled every stage register. The slowest of its 869
+endpoints had -557.2 ps, at the stage 1 twiddle registers. Every other setup
+path met 425 MHz at WC. At BC the worst setup slack was +682.8 ps
+(``paddr_i`` to the read data register of ``lnt_regs``), and hold before
+placement was -2.3 ps at BC on 399 data pins of macros.
+
+The transform stages therefore step one cycle after the input register of
+``lnt_ifft``, from a flop, so the handshake from ``lnt_seq`` ends at that
+register and at the stage step flop. A stage takes the beat that the input
+register loaded in the cycle before, which keeps the latency at 129 and 469
+cycles, and the output buffer holds three beats because its room counts the
+push already in flight. The step flop resets to one, so that the stages
+first take the empty input register and the age count of the transform
+stays equal to their own step count. ``lnt_ifft`` linked with its stages
+then has -16.4 ps left at WC, from the step flop through the step fanout of
+stage 1 to its operand registers (``make synth-unit-large-lnt_ifft``). The
+linked large build was not timed again after this change.

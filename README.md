@@ -78,7 +78,9 @@ a copy of the tree, and `make formal` runs the SymbiYosys proofs of
 what these need and runs them.
 
 Targets outside CI are `make detection` (the full detection set),
-`make synth` (`synth-large` and `synth-small`), `make pnr` (unit by unit on the
+`make synth` (`synth-large` and `synth-small`), `make synth-unit-<build>-<unit>`
+(one unit of the by-unit synthesis, linked with its blocks and timed alone),
+`make pnr` (unit by unit on the
 small build), `make gls` (`gls-smoke` and `gls-reset` on the netlist of
 `make synth-small`) and `make power-ffs`.
 
@@ -110,7 +112,8 @@ from an occasion's last beat to its committed report.
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (104 tests, 884 s on 4 jobs) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 75707cf | no negative setup slack | 701,257 cells, 120,280 um2, 56 macros, 57,944 flip-flops. Worst setup +379.8 ps at WC and +675.6 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (87 min on a loaded machine, 1.9 GB) |
-| Synthesis of the large build | no negative setup slack | not finished | `make synth-large` |
+| Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 39c59de, every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,012,191 cells, 359,062 um2, 124 macros, 194,568 flip-flops. Worst setup -557.2 ps at WC on 869 endpoints (`slot_idx_q` of `lnt_seq` through the transform step to the stage 1 twiddle registers of `lnt_ifft`) and +682.8 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (29 synthesis runs of 3 h 40 min in all, 3 at a time on a loaded machine, at most 734 MB each, link 84 s and 4.8 GB, timing 299 s and 8.4 GB) |
+| Synthesis of `lnt_ifft` of the large build after its stages step from a flop (commit d641a36), linked with its stages, register to register | no negative setup slack | 389,413 cells, 17,445 flip-flops. Worst setup -16.4 ps at WC on 51 endpoints (`stage_step_q` to the stage 1 twiddle registers), was -155.7 ps from `open_q` before the change | `make synth-unit-large-lnt_ifft` |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` (7 min, 7.2 GB) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles | `make gls-smoke` (12 min from an empty build folder, 2.3 GB) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 5 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and 3 blocks of larger units pass, the others are listed under known issues | `make pnr-<unit>` |
@@ -162,6 +165,43 @@ decisions where the float model detects (99.789%) and where it does not
 the preambles with whitening and 60.7% with the IRC bypass, at a false-alarm
 rate of 1.3% against 37.0%. `make test` runs one shard of 12 occasions per
 build.
+
+`make synth-large` synthesizes each unit of the large build flat on its own,
+at the parameters of its instance, and the top level with the units as black
+boxes, then links every netlist under `lnt_prach_top` for one timing run at
+WC and BC. The largest units are split into the blocks they instantiate:
+`lnt_white` into its lanes (one netlist for all 16) and `lnt_white_out`,
+`lnt_cov` into its lanes, `lnt_det` into `lnt_det_acc` and `lnt_det_scan`,
+`lnt_corr` into `lnt_zc`, and `lnt_ifft` into its eight stages, each
+synthesized at its own `Stage` value. Each unit is also linked with its blocks
+and timed alone from register to register, with its port delays removed. The
+units are listed in the following table, on the RTL of commit 39c59de except
+`lnt_ifft`, which is given after the change of commit d641a36. Slack is in
+picoseconds before placement, and the run time is the sum of the synthesis
+runs of the unit on a shared machine.
+
+| Unit | Cells | Cell area (um2) | Flip-flops | Macros | Setup WC / BC | Hold WC / BC | Synthesis time, peak memory |
+|---|---|---|---|---|---|---|---|
+| `lnt_white` (lane, output block) | 1,022,262 | 134,346.7 | 122,467 | 0 | +41.0 / +1,279.3 | +71.5 / +32.6 | 57 min, 711 MB |
+| `lnt_ifft` (8 stages) | 389,413 | 54,492.3 | 17,445 | 36 | -16.4 / +1,424.2 | +47.7 / -2.0 | 69 min, 457 MB |
+| `lnt_comb` | 156,082 | 18,859.7 | 13,051 | 0 | +1,153.7 / +1,778.2 | +89.3 / +41.9 | 27 min, 734 MB |
+| `lnt_corr` (`lnt_zc`) | 95,412 | 11,053.9 | 3,357 | 0 | +759.5 / +1,591.3 | +73.2 / +34.1 | 24 min, 364 MB |
+| `lnt_det` (accumulator, scan) | 83,189 | 15,332.3 | 12,143 | 14 | +1,016.1 / +1,648.1 | +47.3 / -2.3 | 10 min, 281 MB |
+| `lnt_cov` (lane) | 82,961 | 10,499.3 | 7,258 | 0 | +405.8 / +1,424.2 | +71.5 / +32.6 | 12 min, 243 MB |
+| `lnt_occ_buf` | 55,954 | 96,711.8 | 6,118 | 64 | +1,865.1 / +2,073.1 | +91.7 / +43.1 | 50 s, 264 MB |
+| `lnt_chol` | 50,311 | 7,441.7 | 5,178 | 6 | +621.3 / +1,520.9 | +58.3 / +2.3 | 14 min, 279 MB |
+| `lnt_desc_q` | 19,339 | 3,165.8 | 3,389 | 2 | +1,512.6 / +1,929.8 | +79.5 / +20.4 | 30 s, 189 MB |
+| `lnt_seq` | 14,713 | 1,648.0 | 1,312 | 0 | +1,574.6 / +1,980.9 | +78.7 / +36.4 | 20 s, 172 MB |
+| `lnt_ingress` | 8,341 | 1,119.9 | 1,119 | 0 | +1,397.3 / +1,898.1 | +79.6 / +37.2 | 25 s, 175 MB |
+| `lnt_rpt` | 7,137 | 1,588.2 | 1,316 | 2 | +1,202.3 / +1,816.5 | +70.1 / +17.4 | 14 s, 168 MB |
+| `lnt_regs` | 2,656 | 346.7 | 351 | 0 | +1,731.0 / +2,061.9 | +75.0 / +35.3 | 8 s, 163 MB |
+| `lnt_pwr` | 1,601 | 258.1 | 363 | 0 | +1,844.2 / +2,120.2 | +86.5 / +40.0 | 50 s, 162 MB |
+
+The top-level glue took 53 s to synthesize. Linking a unit with its blocks
+takes up to 2.4 GB (`lnt_white`) and its timing up to 4.4 GB. The worst path
+inside `lnt_white` runs from the accumulator shift of `op_acc` to the
+accumulators of all 16 lanes, and the worst path inside `lnt_ifft` from the
+stage step flop to the operand registers of stage 1.
 
 `make pnr` lays out each unit of the small build alone through the stock
 OpenROAD flow, from `syn/config.mk` and `syn/constraint.sdc`, at 425 MHz with
@@ -216,6 +256,9 @@ assumptions are written out in `dv/formal/fv_lnt_seq_rpt.sv`.
 Each line is a check that is unmet or a limit of the release, with its
 reason.
 
+- `make synth-large` fails at WC on the RTL of commit 39c59de, with -557.2 ps on 869 endpoints. Every one of them runs from `slot_idx_q` of `lnt_seq` through the transform handshake and the stage step of `lnt_ifft` into the stage registers, which the step reached straight from the handshake. Commit d641a36 steps the stages from a flop, and `lnt_ifft` alone then has -16.4 ps left on 51 endpoints, from that flop through the step fanout of stage 1 to its twiddle and data operand registers. The remaining path can be cut by registering the step inside each stage, so that it fans out from a flop of the stage netlist. The linked large build was not timed after the change (see Not Run).
+- Before placement `lnt_white` has +41.0 ps inside at WC, from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. This is the path from `acc_shift_i` that fails in `lnt_white_lane` alone, so wire delay after placement can take the margin.
+- The timing run of the linked large build needs 8.4 GB and its link 4.8 GB, so it is run where 9 GB are free.
 - `make pnr` passes for 5 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb` did not finish in its one attempt: its detailed routing needs about 12 GB and was stopped by the kernel while other runs shared the memory, and its best figures, after global routing, are +25.7 ps of setup and +42.1 ps of hold at WC. `lnt_cov` (+362.2 ps at synthesis) was stopped in placement to free a slot, and `lnt_chol` (39,216 cells, +465.7 ps at synthesis) and `lnt_occ_buf` were not run for lack of time and memory.
 - `lnt_seq`, and the blocks that would stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det`, cannot meet the unit budget of 40% of the period alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis are `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`, and 44,971 cells) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`), so they were not laid out. Inside `lnt_prach_top` the same paths are timed from flop to flop by `make synth-small` and meet 425 MHz (`doc/design.rst` section 7). Laying them out alone needs registered ports or a budget per path. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
@@ -233,6 +276,7 @@ reason.
 
 The following checks were not run on the released RTL, or not run at all.
 
-- `make synth-large` did not finish. Flat synthesis was stopped after 55 minutes in the coarse stage, and hierarchical synthesis with equal instance bodies merged was stopped after 102 minutes in ABC mapping of `lnt_white`, so there is no cell count, area or timing of the large build, and no netlist of it was simulated.
+- `make synth-large` was not run as one command. Its steps were run through their own targets (`synth-net-large-<module>` and `synth-unit-large-<unit>`) on the RTL of commit 39c59de, three at a time, with the transform stages added to the split after a flat run of `lnt_ifft` was stopped in ABC mapping. After commit d641a36 only the netlist of `lnt_ifft` was synthesized again and linked with its stages (`make synth-unit-large-lnt_ifft`). The linked build was not timed again, because the machine had less than 1 GB free against the 8.4 GB of the timing step, so the whole-build figures in Measured Results are those of commit 39c59de.
+- No netlist of the large build was simulated.
 - `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 75707cf. Three later changes were not synthesized: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Each is covered by the RTL tests (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
 - `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov` and `lnt_comb`, nor for the units and blocks that cannot meet the unit budget alone (see Known Issues). No unit was laid out at the size of the large build.
