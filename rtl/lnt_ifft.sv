@@ -109,10 +109,11 @@ module lnt_ifft #(
   assign step = room && (!open_q || enter);
 
   // Stages step one cycle after the input register, from a flop, because
-  // step reaches every stage register and depends on the sequencer. Room
-  // counts the push already in flight, hence the third output entry. The
-  // flop resets to one so that the stages first take the empty input
-  // register, which keeps age_q equal to their own step count.
+  // step reaches every stage register and depends on the sequencer. Each
+  // butterfly stage keeps that flop itself. Room counts the push already in
+  // flight, hence the third output entry. The flop resets to one so that the
+  // stages first take the empty input register, which keeps age_q equal to
+  // their own step count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_step_q <= 1'b1;
@@ -190,7 +191,7 @@ module lnt_ifft #(
     ) u_sdf (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .step_i    (stage_step_q),
+        .step_i    (step),
         .long_i    (long_q),
         .age_i     (age_q),
         .in_side_i (sdf_side[stage]),

@@ -31,6 +31,7 @@ module lnt_ifft_sdf #(
 
   typedef cplx18_t [Lanes-1:0][Samples-1:0] beat_t;
 
+  logic  step_q;
   logic  active;
   logic  line_step;
   side_t line_side;
@@ -45,13 +46,28 @@ module lnt_ifft_sdf #(
   beat_t stage_data;
 
   // --------------------------------------------------------------------------
+  // Stage step
+  // --------------------------------------------------------------------------
+
+  // The stage steps one cycle after the input register of lnt_ifft, from a
+  // flop of its own so that the step fans out inside the stage. It resets to
+  // one so that the stage first takes the empty input register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= 1'b1;
+    end else begin
+      step_q <= step_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Delay line
   // --------------------------------------------------------------------------
 
   // The first two stages only serve 1024 points. For 256 points their line
   // holds still and the stage is bypassed.
   assign active    = !LongOnly || long_i;
-  assign line_step = step_i && active;
+  assign line_step = step_q && active;
 
   lnt_ifft_delay #(
       .Width(LineW),
@@ -165,14 +181,14 @@ module lnt_ifft_sdf #(
 
     // Operand registers load only for a valid beat, so the multipliers are
     // quiet between transforms
-    assign issue = step_i && bfly_side.valid;
+    assign issue = step_q && bfly_side.valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         mul_side_q  <= '0;
         prod_side_q <= '0;
         out_side_q  <= '0;
-      end else if (step_i) begin
+      end else if (step_q) begin
         mul_side_q  <= bfly_side;
         prod_side_q <= mul_side_q;
         out_side_q  <= prod_side_q;
@@ -187,7 +203,7 @@ module lnt_ifft_sdf #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (step_i && mul_side_q.valid) begin
+      if (step_q && mul_side_q.valid) begin
         for (int lane = 0; lane < Lanes; lane++) begin
           for (int pos = 0; pos < Samples; pos++) begin
             prod_q[lane][pos].rr <= mul_data_q[lane][pos].re * mul_twiddle_q[pos].re;
@@ -200,7 +216,7 @@ module lnt_ifft_sdf #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (step_i && prod_side_q.valid) begin
+      if (step_q && prod_side_q.valid) begin
         for (int lane = 0; lane < Lanes; lane++) begin
           for (int pos = 0; pos < Samples; pos++) begin
             out_data_q[lane][pos].re <= round_diff(prod_q[lane][pos].rr, prod_q[lane][pos].ii);
@@ -223,13 +239,13 @@ module lnt_ifft_sdf #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         out_side_q <= '0;
-      end else if (step_i) begin
+      end else if (step_q) begin
         out_side_q <= bfly_side;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (step_i && bfly_side.valid) begin
+      if (step_q && bfly_side.valid) begin
         out_data_q <= bfly_data;
       end
     end
@@ -247,9 +263,9 @@ module lnt_ifft_sdf #(
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT_INIT(StageRange_A, Stage < 8)
-  `LNT_ASSERT(PartnerPresent_A, step_i && second_half |-> line_valid)
+  `LNT_ASSERT(PartnerPresent_A, step_q && second_half |-> line_valid)
   `LNT_ASSERT(PartnerIndex_A,
-              step_i && second_half |-> line_side.index == (in_side_i.index ^ IndexW'(Delay)))
+              step_q && second_half |-> line_side.index == (in_side_i.index ^ IndexW'(Delay)))
   `LNT_ASSERT(BypassEmpty_A, !active |-> !stage_side.valid)
 
 endmodule
