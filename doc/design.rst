@@ -265,12 +265,15 @@ placement was -2.3 ps at BC on 399 data pins of macros.
 
 The transform stages therefore step one cycle after the input register of
 ``lnt_ifft``, from a flop, so the handshake from ``lnt_seq`` ends at that
-register and at the stage step flop. A stage takes the beat that the input
-register loaded in the cycle before, which keeps the latency at 129 and 469
-cycles, and the output buffer holds three beats because its room counts the
-push already in flight. The step flop resets to one, so that the stages
-first take the empty input register and the age count of the transform
-stays equal to their own step count. ``lnt_ifft`` linked with its stages
-then has -16.4 ps left at WC, from the step flop through the step fanout of
-stage 1 to its operand registers (``make synth-unit-large-lnt_ifft``). The
-linked large build was not timed again after this change.
+register and at the step flops. Each butterfly stage keeps its own step
+flop, and the tail and the output swaps share one in ``lnt_ifft``. A stage
+takes the beat that the input register loaded in the cycle before, which
+keeps the latency at 129 and 469 cycles, and the output buffer holds three
+beats because its room counts the push already in flight. The step flops
+reset to one, so that the stages first take the empty input register and the
+age count of the transform stays equal to their own step count.
+``lnt_ifft`` linked with its stages then has +509.7 ps at WC inside
+(``make synth-unit-large-lnt_ifft``). With one step flop in ``lnt_ifft``
+for all stages it had -16.4 ps, because that flop drove the step fanout of
+every stage netlist. The linked large build was not timed again after this
+change.

@@ -113,7 +113,7 @@ from an occasion's last beat to its committed report.
 | Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (104 tests, 884 s on 4 jobs) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 75707cf | no negative setup slack | 701,257 cells, 120,280 um2, 56 macros, 57,944 flip-flops. Worst setup +379.8 ps at WC and +675.6 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (87 min on a loaded machine, 1.9 GB) |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 39c59de, every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,012,191 cells, 359,062 um2, 124 macros, 194,568 flip-flops. Worst setup -557.2 ps at WC on 869 endpoints (`slot_idx_q` of `lnt_seq` through the transform step to the stage 1 twiddle registers of `lnt_ifft`) and +682.8 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (29 synthesis runs of 3 h 40 min in all, 3 at a time on a loaded machine, at most 734 MB each, link 84 s and 4.8 GB, timing 299 s and 8.4 GB) |
-| Synthesis of `lnt_ifft` of the large build after its stages step from a flop (commit d641a36), linked with its stages, register to register | no negative setup slack | 389,413 cells, 17,445 flip-flops. Worst setup -16.4 ps at WC on 51 endpoints (`stage_step_q` to the stage 1 twiddle registers), was -155.7 ps from `open_q` before the change | `make synth-unit-large-lnt_ifft` |
+| Synthesis of `lnt_ifft` of the large build after its stages step from a flop of their own (commit 18ce7b1), linked with its stages, register to register | no negative setup slack | 391,113 cells, 17,453 flip-flops. Worst setup +509.7 ps at WC (`long_q` to the delay line macro of stage 1), was -155.7 ps from `open_q` before the change | `make synth-unit-large-lnt_ifft` |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` (7 min, 7.2 GB) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles | `make gls-smoke` (12 min from an empty build folder, 2.3 GB) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 5 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and 3 blocks of larger units pass, the others are listed under known issues | `make pnr-<unit>` |
@@ -176,14 +176,14 @@ WC and BC. The largest units are split into the blocks they instantiate:
 synthesized at its own `Stage` value. Each unit is also linked with its blocks
 and timed alone from register to register, with its port delays removed. The
 units are listed in the following table, on the RTL of commit 39c59de except
-`lnt_ifft`, which is given after the change of commit d641a36. Slack is in
+`lnt_ifft`, which is given after the change of commit 18ce7b1. Slack is in
 picoseconds before placement, and the run time is the sum of the synthesis
 runs of the unit on a shared machine.
 
 | Unit | Cells | Cell area (um2) | Flip-flops | Macros | Setup WC / BC | Hold WC / BC | Synthesis time, peak memory |
 |---|---|---|---|---|---|---|---|
 | `lnt_white` (lane, output block) | 1,022,262 | 134,346.7 | 122,467 | 0 | +41.0 / +1,279.3 | +71.5 / +32.6 | 57 min, 711 MB |
-| `lnt_ifft` (8 stages) | 389,413 | 54,492.3 | 17,445 | 36 | -16.4 / +1,424.2 | +47.7 / -2.0 | 69 min, 457 MB |
+| `lnt_ifft` (8 stages) | 391,113 | 54,629.8 | 17,453 | 36 | +509.7 / +1,442.6 | +47.7 / -2.0 | 44 min, 463 MB |
 | `lnt_comb` | 156,082 | 18,859.7 | 13,051 | 0 | +1,153.7 / +1,778.2 | +89.3 / +41.9 | 27 min, 734 MB |
 | `lnt_corr` (`lnt_zc`) | 95,412 | 11,053.9 | 3,357 | 0 | +759.5 / +1,591.3 | +73.2 / +34.1 | 24 min, 364 MB |
 | `lnt_det` (accumulator, scan) | 83,189 | 15,332.3 | 12,143 | 14 | +1,016.1 / +1,648.1 | +47.3 / -2.3 | 10 min, 281 MB |
@@ -200,8 +200,7 @@ runs of the unit on a shared machine.
 The top-level glue took 53 s to synthesize. Linking a unit with its blocks
 takes up to 2.4 GB (`lnt_white`) and its timing up to 4.4 GB. The worst path
 inside `lnt_white` runs from the accumulator shift of `op_acc` to the
-accumulators of all 16 lanes, and the worst path inside `lnt_ifft` from the
-stage step flop to the operand registers of stage 1.
+accumulators of all 16 lanes.
 
 `make pnr` lays out each unit of the small build alone through the stock
 OpenROAD flow, from `syn/config.mk` and `syn/constraint.sdc`, at 425 MHz with
@@ -256,7 +255,7 @@ assumptions are written out in `dv/formal/fv_lnt_seq_rpt.sv`.
 Each line is a check that is unmet or a limit of the release, with its
 reason.
 
-- `make synth-large` fails at WC on the RTL of commit 39c59de, with -557.2 ps on 869 endpoints. Every one of them runs from `slot_idx_q` of `lnt_seq` through the transform handshake and the stage step of `lnt_ifft` into the stage registers, which the step reached straight from the handshake. Commit d641a36 steps the stages from a flop, and `lnt_ifft` alone then has -16.4 ps left on 51 endpoints, from that flop through the step fanout of stage 1 to its twiddle and data operand registers. The remaining path can be cut by registering the step inside each stage, so that it fans out from a flop of the stage netlist. The linked large build was not timed after the change (see Not Run).
+- `make synth-large` fails at WC on the RTL of commit 39c59de, with -557.2 ps on 869 endpoints. Every one of them runs from `slot_idx_q` of `lnt_seq` through the transform handshake and the stage step of `lnt_ifft` into the stage registers, which the step reached straight from the handshake. Commits d641a36 and 18ce7b1 step the stages from a flop inside each stage, after which `lnt_ifft` alone has +509.7 ps at WC. The linked large build was not timed after the change (see Not Run), so the paths from `lnt_seq` into `lnt_ifft` are not measured whole.
 - Before placement `lnt_white` has +41.0 ps inside at WC, from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. This is the path from `acc_shift_i` that fails in `lnt_white_lane` alone, so wire delay after placement can take the margin.
 - The timing run of the linked large build needs 8.4 GB and its link 4.8 GB, so it is run where 9 GB are free.
 - `make pnr` passes for 5 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb` did not finish in its one attempt: its detailed routing needs about 12 GB and was stopped by the kernel while other runs shared the memory, and its best figures, after global routing, are +25.7 ps of setup and +42.1 ps of hold at WC. `lnt_cov` (+362.2 ps at synthesis) was stopped in placement to free a slot, and `lnt_chol` (39,216 cells, +465.7 ps at synthesis) and `lnt_occ_buf` were not run for lack of time and memory.
@@ -276,7 +275,7 @@ reason.
 
 The following checks were not run on the released RTL, or not run at all.
 
-- `make synth-large` was not run as one command. Its steps were run through their own targets (`synth-net-large-<module>` and `synth-unit-large-<unit>`) on the RTL of commit 39c59de, three at a time, with the transform stages added to the split after a flat run of `lnt_ifft` was stopped in ABC mapping. After commit d641a36 only the netlist of `lnt_ifft` was synthesized again and linked with its stages (`make synth-unit-large-lnt_ifft`). The linked build was not timed again, because the machine had less than 1 GB free against the 8.4 GB of the timing step, so the whole-build figures in Measured Results are those of commit 39c59de.
+- `make synth-large` was not run as one command. Its steps were run through their own targets (`synth-net-large-<module>` and `synth-unit-large-<unit>`) on the RTL of commit 39c59de, three at a time, with the transform stages added to the split after a flat run of `lnt_ifft` was stopped in ABC mapping. After commits d641a36 and 18ce7b1 only the netlists of `lnt_ifft` and its stages were synthesized again and linked (`make synth-unit-large-lnt_ifft`). The linked build was not timed again, because the machine had less than 1 GB free against the 8.4 GB of the timing step, so the whole-build figures in Measured Results are those of commit 39c59de.
 - No netlist of the large build was simulated.
 - `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 75707cf. Three later changes were not synthesized: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Each is covered by the RTL tests (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
 - `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov` and `lnt_comb`, nor for the units and blocks that cannot meet the unit budget alone (see Known Issues). No unit was laid out at the size of the large build.
