@@ -229,8 +229,10 @@ $(SYNTH_TARGETS): synth-%: syn-flow-home | $(SYN_DIR)
 # The largest units are split by the blocks they instantiate (UNIT_PARTS),
 # which are synthesized on their own and left as black boxes in the unit, so
 # the 16 whitening lanes and the 8 covariance lanes share one netlist each. A
-# block can be split off only where every instance gets the same parameters,
-# which rules out the stages of lnt_ifft.
+# block whose instances differ in a parameter is synthesized once per value.
+#
+# The flow does not see a change of these variables, only of the sources, so
+# a unit whose split changes needs its work folders under build/syn removed.
 UNIT_SYN_BUILDS  := $(BUILDS)
 UNIT_SYN_UNITS   := lnt_ifft lnt_white lnt_det lnt_corr lnt_cov lnt_comb lnt_chol lnt_seq \
                     lnt_desc_q lnt_ingress lnt_rpt lnt_occ_buf lnt_regs lnt_pwr
