@@ -82,8 +82,8 @@ cores (`taskset -c 0,1` with `JOBS=2`) on a machine shared with other jobs, it
 took 74 min 30 s at commit 6e36f93 and 42 min 46 s at commit 243e013, and the
 load of the machine fell during the second run. Run side by side on two
 cores each, so under the same load, `make coverage` took 28 min 6 s at
-6e36f93 and 17 min 54 s at 243e013. The eight-core time was not measured at
-either commit.
+6e36f93 and 17 min 54 s at 243e013, and `make mutants` 11 min 27 s and
+7 min 55 s. The eight-core time was not measured at either commit.
 
 Targets outside CI are `make detection` (the full detection set),
 `make synth` (`synth-large` and `synth-small`), `make pnr` (unit by unit on the
