@@ -119,22 +119,27 @@ SYN_WORK      = $(SYN_DIR)/$(1)/asap7/$(2)/$(3)
 PNR_BUILD    := small
 PNR_WHOLE    := lnt_pwr lnt_regs lnt_desc_q lnt_ingress lnt_occ_buf lnt_seq \
                 lnt_cov lnt_chol lnt_comb lnt_rpt
-PNR_PARTS    := lnt_white_lane lnt_white_out lnt_ifft_sdf lnt_det_acc lnt_det_thresh lnt_zc
+PNR_PARTS    := lnt_white_lane lnt_white_out lnt_ifft_sdf lnt_ifft_sdf_even lnt_det_acc \
+                lnt_det_thresh lnt_det_scan lnt_zc
 PNR_SPLIT    := lnt_white lnt_ifft lnt_det lnt_corr
 PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 
 # Blocks below a unit are given the parameters of their instance in the
-# small build. lnt_ifft is represented by its last stage, as stages 1, 3 and 5
-# are past 40,000 cells each, and lnt_det by its accumulator and threshold
-# blocks, as lnt_det_scan is past 40,000 cells too. Of lnt_corr only lnt_zc is
-# laid out.
-PNR_DEPS_lnt_corr          := lnt_zc
-PNR_DEPS_lnt_ifft_sdf      := lnt_ifft_delay lnt_ifft_twiddle
-PNR_DEPS_lnt_det_thresh    := lnt_det_mult lnt_det_norm
-PNR_PARAMS_lnt_white_lane  := NumStreams 4 XWidth 30
-PNR_PARAMS_lnt_white_out   := NumStreams 4 XWidth 30
-PNR_PARAMS_lnt_ifft_sdf    := Lanes 1 Stage 7
-PNR_PARAMS_lnt_det_acc     := Lanes 1
+# small build. lnt_ifft is represented by its last two stages, the last with
+# the twiddle multiplier and the one before without, as stages 1, 3 and 5 are
+# past 40,000 cells each. lnt_det is represented by its accumulator,
+# threshold and scan blocks. Of lnt_corr only lnt_zc is laid out. A run with a
+# module of another name gives the module in PNR_TOP.
+PNR_TOP_lnt_ifft_sdf_even    := lnt_ifft_sdf
+PNR_DEPS_lnt_corr            := lnt_zc
+PNR_DEPS_lnt_ifft_sdf        := lnt_ifft_delay lnt_ifft_twiddle
+PNR_DEPS_lnt_ifft_sdf_even   := lnt_ifft_delay lnt_ifft_twiddle
+PNR_DEPS_lnt_det_thresh      := lnt_det_mult lnt_det_norm
+PNR_PARAMS_lnt_white_lane    := NumStreams 4 XWidth 30
+PNR_PARAMS_lnt_white_out     := NumStreams 4 XWidth 30
+PNR_PARAMS_lnt_ifft_sdf      := Lanes 1 Stage 7
+PNR_PARAMS_lnt_ifft_sdf_even := Lanes 1 Stage 6
+PNR_PARAMS_lnt_det_acc       := Lanes 1
 
 # ----------------------------------------------------------------------------
 # Timing queries
@@ -220,8 +225,8 @@ $(SYNTH_TARGETS): synth-%: syn-flow-home | $(SYN_DIR)
 # ----------------------------------------------------------------------------
 
 PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS) $(PNR_SPLIT))
-PNR_UNIT_VARS = LNT_BUILD=$(PNR_BUILD) LNT_TOP=$(1) LNT_UNIT_DEPS="$(PNR_DEPS_$(1))" \
-                LNT_UNIT_PARAMS="$(PNR_PARAMS_$(1))"
+PNR_UNIT_VARS = LNT_BUILD=$(PNR_BUILD) LNT_TOP=$(or $(PNR_TOP_$(1)),$(1)) LNT_UNIT_NAME=$(1) \
+                LNT_UNIT_DEPS="$(PNR_DEPS_$(1))" LNT_UNIT_PARAMS="$(PNR_PARAMS_$(1))"
 
 .PHONY: $(PNR_TARGETS)
 

@@ -37,8 +37,11 @@ LNT_SOURCES  := $(addprefix $(LNT_ROOT)/,$(filter-out +% -%,$(LNT_ENTRIES)))
 # the units named in LNT_UNIT_DEPS (lnt_zc under lnt_corr, for example). A
 # block below a unit takes the parameters its parent gives it from
 # LNT_UNIT_PARAMS in place of the stream and lane counts of the build.
+# LNT_UNIT_NAME names the run when one module is laid out with two parameter
+# sets (two stages of lnt_ifft_sdf).
 LNT_UNIT_DEPS   ?=
 LNT_UNIT_PARAMS ?=
+LNT_UNIT_NAME   ?= $(LNT_TOP)
 LNT_WRAPPERS  := lnt_fifo lnt_ram_sp lnt_ram_1r1w lnt_clk_gate lnt_rst_sync
 
 ifeq ($(LNT_TOP),lnt_prach_top)
@@ -52,7 +55,7 @@ else
                    $(filter-out %_pkg.sv,$(wildcard $(LNT_ROOT)/rtl/$(name).sv \
                                                     $(LNT_ROOT)/rtl/$(name)_*.sv)))
   LNT_PARAMS  := $(or $(LNT_UNIT_PARAMS),NumStreams $(LNT_STREAMS) Lanes $(LNT_LANES))
-  LNT_NICK    := $(LNT_TOP)
+  LNT_NICK    := $(LNT_UNIT_NAME)
 endif
 
 # ----------------------------------------------------------------------------
