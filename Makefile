@@ -250,6 +250,72 @@ $(PNR_TARGETS): pnr-%: syn-flow-home | $(SYN_DIR)
 	  status=$$?; cat $(SYN_DIR)/pnr_$*.txt; exit $$status
 
 # ----------------------------------------------------------------------------
+# Port budgets from the full-design timing
+# ----------------------------------------------------------------------------
+
+# Some units and blocks have port paths that need more than 40% of the period
+# (from an input to an output, or through long logic next to a port), so they
+# are laid out with one budget per port instead of the flat 40%. make budget reads
+# the netlist of make synth-small with its hierarchy and prints arrival and
+# slack at the cells beyond every pin of the instances below, at one load
+# inside the instance for an input and at every load outside it for an
+# output. The report turns them into syn/budget/<unit>.sdc, which are
+# committed, and a unit with several instances takes the worst of them.
+BUDGET_BLOCKS := lnt_occ_buf       u_occ_buf \
+                 lnt_seq           u_seq \
+                 lnt_white_lane    u_white/gen_lane*u_lane \
+                 lnt_white_out     u_white/u_out \
+                 lnt_ifft_sdf      u_ifft/gen_sdf?7?.u_sdf \
+                 lnt_ifft_sdf_even u_ifft/gen_sdf?6?.u_sdf \
+                 lnt_det_scan      u_det/u_scan
+BUDGET_UNITS  := $(foreach i,1 3 5 7 9 11 13,$(word $(i),$(BUDGET_BLOCKS)))
+BUDGET_TIMES  := arrival_max_rise arrival_max_fall slack_max_rise slack_max_fall \
+                 arrival_min_rise arrival_min_fall slack_min_rise slack_min_fall
+
+# The connected pins of a boundary pin span its whole net through the
+# hierarchy, so a net that enters an instance on two pins is seen from both.
+# Recovery and removal checks are off as in the synthesis query.
+BUDGET_QUERY = \
+  set sta_recovery_removal_checks_enabled 0; \
+  sta::find_requireds; \
+  puts "LNT_PERIOD [get_property [get_clocks clk_i] period]"; \
+  foreach {unit pattern} {$(BUDGET_BLOCKS)} { \
+    set cells [get_cells -quiet $$pattern]; \
+    puts "LNT_BLOCK $$unit [llength $$cells]"; \
+    foreach cell $$cells { \
+      set prefix "[get_full_name $$cell]/"; \
+      foreach pin [get_pins -of_objects $$cell] { \
+        set inward [expr {[get_property $$pin direction] eq "input"}]; \
+        puts "LNT_PORT $$unit [get_full_name $$pin] [get_property $$pin direction]"; \
+        set leaves [$$pin connected_pin_iterator]; \
+        while {[$$leaves has_next]} { \
+          set leaf [$$leaves next]; \
+          set inside [expr {[string first $$prefix [get_full_name $$leaf]] == 0}]; \
+          if {![$$leaf is_load] || $$inside != $$inward} { continue }; \
+          if {![$$leaf is_leaf] && ![$$leaf is_top_level_port]} { continue }; \
+          set times {}; \
+          foreach name {$(BUDGET_TIMES)} { lappend times [get_property $$leaf $$name] }; \
+          puts "LNT_PIN $$unit [get_full_name $$pin] [get_property $$pin direction] $$times"; \
+          if {$$inward} { break } \
+        }; \
+        $$leaves finish \
+      } \
+    } \
+  };
+
+.PHONY: budget
+
+budget: $(GLS_NETLIST) | $(SYN_DIR)
+	@git diff --quiet HEAD -- rtl || { echo "budget: rtl/ has uncommitted changes"; exit 1; }
+	@test -z "$$(find rtl -newer $(GLS_NETLIST) -name '*.sv')" || \
+	  { echo "budget: rtl/ is newer than the netlist, run make synth-small first"; exit 1; }
+	echo '$(BUDGET_QUERY) exit' | $(SYN_FLOW) LNT_BUILD=small OPENROAD_HIERARCHICAL=1 \
+	  GUI_TIMING=1 open_1_2_yosys.v > $(SYN_DIR)/budget_sta.log 2>&1
+	mkdir -p syn/budget
+	$(SYN_REPORT) budget --top $(TOP) --build small --sta $(SYN_DIR)/budget_sta.log \
+	  --out-dir syn/budget --commit $$(git log -1 --format=%h -- rtl) $(BUDGET_UNITS)
+
+# ----------------------------------------------------------------------------
 # Gate-level simulation of the small build
 # ----------------------------------------------------------------------------
 

@@ -75,6 +75,9 @@ export VERILOG_TOP_PARAMS   = $(LNT_PARAMS)
 export SDC_FILE             = $(LNT_ROOT)/syn/constraint.sdc
 export NUM_CORES            ?= $(shell nproc)
 
+# Per-port budgets of a unit, which constraint.sdc reads when they exist
+export LNT_BUDGET_SDC       = $(wildcard $(LNT_ROOT)/syn/budget/$(LNT_NICK).sdc)
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------

@@ -22,6 +22,7 @@ create_clock -name clk_i -period $clk_period $clock_ports
 
 # The same budget holds for the top level and for a unit laid out alone, and
 # for rst_ni and test_en_i of a unit, which are driven by logic of the top.
+# The units listed under the next section replace it port by port.
 #
 #   max 60%   The far side may use up to 60% of the period, so a block gets
 #             40% (941 ps) from an input to its first flop and from its last
@@ -56,6 +57,22 @@ set_input_delay  -clock clk_i -min $io_delay_min $data_inputs
 set_input_delay  -clock clk_i -max $io_delay_max $data_inputs
 set_output_delay -clock clk_i -min $io_delay_min $data_outputs
 set_output_delay -clock clk_i -max $io_delay_max $data_outputs
+
+# ----------------------------------------------------------------------------
+# Port budgets from the full-design timing
+# ----------------------------------------------------------------------------
+
+# Some units and blocks have port paths that a flat 40% cannot hold, from an
+# input to an output (lnt_seq, and the blocks laid out for lnt_white, lnt_ifft
+# and lnt_det) or from an input through a wide decode to the macros
+# (lnt_occ_buf). Their ports take the budgets of LNT_BUDGET_SDC, which come
+# from the full-design timing of make synth-small and not from a flat 40%.
+# An input gets the worst arrival at its pin of the instance, and an output
+# the period less the required time beyond its pin. A port without a timed
+# path there keeps the flat budget above.
+if {[info exists ::env(LNT_BUDGET_SDC)] && $::env(LNT_BUDGET_SDC) ne ""} {
+  source $::env(LNT_BUDGET_SDC)
+}
 
 # ----------------------------------------------------------------------------
 # Exceptions
