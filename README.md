@@ -109,7 +109,7 @@ from an occasion's last beat to its committed report.
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (104 tests, 884 s on 4 jobs) |
-| Synthesis of the small build, ASAP7, before placement, RTL of commit 75707cf | no negative setup slack | 701,257 cells, 120,280 um2, 56 macros, 57,944 flip-flops. Worst setup +379.8 ps at WC and +675.6 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (87 min on a loaded machine, 1.9 GB) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit 39c59de | no negative setup slack | 701,864 cells, 120,355 um2, 56 macros, 57,963 flip-flops. Worst setup +289.1 ps at WC (`streams_log2_q` to `largest_q` in `lnt_cov`) and +701.5 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (105 min on a loaded machine, 1.9 GB) |
 | Synthesis of the large build | no negative setup slack | not finished | `make synth-large` |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` (7 min, 7.2 GB) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles | `make gls-smoke` (12 min from an empty build folder, 2.3 GB) |
@@ -234,5 +234,5 @@ reason.
 The following checks were not run on the released RTL, or not run at all.
 
 - `make synth-large` did not finish. Flat synthesis was stopped after 55 minutes in the coarse stage, and hierarchical synthesis with equal instance bodies merged was stopped after 102 minutes in ABC mapping of `lnt_white`, so there is no cell count, area or timing of the large build, and no netlist of it was simulated.
-- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 75707cf. Three later changes were not synthesized: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Each is covered by the RTL tests (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
+- `make gls-smoke` and `make gls-reset` ran on the netlist of commit 75707cf. Four later changes were not simulated at gate level: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, the top-level assertion on the report record allows a flush, and the occasion configuration carries the covariance source. `make synth-small` was run again on commit 39c59de, which holds all four. The RTL tests cover the first two (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
 - `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov` and `lnt_comb`, nor for the units and blocks that cannot meet the unit budget alone (see Known Issues). No unit was laid out at the size of the large build.
