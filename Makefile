@@ -134,6 +134,7 @@ PNR_TOP_lnt_ifft_sdf_even    := lnt_ifft_sdf
 PNR_DEPS_lnt_corr            := lnt_zc
 PNR_DEPS_lnt_ifft_sdf        := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_ifft_sdf_even   := lnt_ifft_delay lnt_ifft_twiddle
+PNR_DEPS_lnt_det_scan        := lnt_det_thresh lnt_det_mult lnt_det_norm
 PNR_DEPS_lnt_det_thresh      := lnt_det_mult lnt_det_norm
 PNR_PARAMS_lnt_white_lane    := NumStreams 4 XWidth 30
 PNR_PARAMS_lnt_white_out     := NumStreams 4 XWidth 30
