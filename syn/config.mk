@@ -130,13 +130,12 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A unit with more port bits than pin positions on the edge of its die gets a
 # larger die. lnt_ingress has 2,900 port bits, and at 40% its perimeter of
 # 226 um holds 2,292 pins on M4 and M5, so it is floorplanned at 20% (313 um).
-LNT_PIN_BOUND_UNITS := lnt_ingress
+# lnt_seq has 4,007 port bits, which need 385 um, and at 40% its perimeter is
+# 271 um, so it is floorplanned at 18% (405 um).
+LNT_UTILIZATION_lnt_ingress := 20
+LNT_UTILIZATION_lnt_seq     := 18
 
-ifneq ($(filter $(LNT_TOP),$(LNT_PIN_BOUND_UNITS)),)
-  export CORE_UTILIZATION ?= 20
-endif
-
-export CORE_UTILIZATION     ?= 40
+export CORE_UTILIZATION     ?= $(or $(LNT_UTILIZATION_$(LNT_TOP)),40)
 export CORE_ASPECT_RATIO    ?= 1
 export CORE_MARGIN          ?= 2
 export MACRO_PLACE_HALO     = 2 2
