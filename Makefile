@@ -250,6 +250,19 @@ $(PNR_TARGETS): pnr-%: syn-flow-home | $(SYN_DIR)
 	  --sta $(SYN_DIR)/pnr_$*_sta.log > $(SYN_DIR)/pnr_$*.txt; \
 	  status=$$?; cat $(SYN_DIR)/pnr_$*.txt; exit $$status
 
+# A unit synthesized alone and timed with its port budget, without layout
+PNR_SYNTH_TARGETS := $(addprefix pnr-synth-,$(PNR_UNITS) $(PNR_SPLIT))
+
+.PHONY: $(PNR_SYNTH_TARGETS)
+
+$(PNR_SYNTH_TARGETS): pnr-synth-%: syn-flow-home | $(SYN_DIR)
+	$(SYN_FLOW) $(call PNR_UNIT_VARS,$*) synth
+	echo '$(call SYN_STA,0) $(SYN_COUNT) exit' | \
+	  $(SYN_FLOW) $(call PNR_UNIT_VARS,$*) GUI_TIMING=1 open_synth > $(SYN_DIR)/pnr_synth_$*_sta.log 2>&1
+	$(SYN_REPORT) synth --top $* --build $(PNR_BUILD) --logs $(call SYN_WORK,logs,$*,$(PNR_BUILD)) \
+	  --sta $(SYN_DIR)/pnr_synth_$*_sta.log > $(SYN_DIR)/pnr_synth_$*.txt; \
+	  status=$$?; cat $(SYN_DIR)/pnr_synth_$*.txt; exit $$status
+
 # ----------------------------------------------------------------------------
 # Port budgets from the full-design timing
 # ----------------------------------------------------------------------------
