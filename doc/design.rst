@@ -252,3 +252,54 @@ Every path between units met 425 MHz in that run, and so did every port
 path, with at least +379.8 ps (``paddr_i`` to the read data register of
 ``lnt_regs``). Hold before placement was -2.3 ps at the BC corner on 183 data
 pins of macros, which is left to the hold repair of the layout.
+
+7.1 Port Budgets of a Unit Layout
+---------------------------------
+
+``make pnr`` lays out each unit of the small build alone, so every port of a
+unit needs an input or output delay. Most units take the flat budget of
+``syn/constraint.sdc``, which gives the unit 40% of the period between a port
+and its nearest flop. The units and blocks in the following table have port
+paths that do not fit that budget, either from an input straight to an output
+or through long logic next to a port. They take one budget per port from the
+full-design timing of ``make synth-small`` instead. The third column gives
+the path that failed first under the flat budget.
+
+================= ============================== =================================================
+Unit or block     Instance in ``lnt_prach_top``  Port paths past 40% of the period
+================= ============================== =================================================
+lnt_occ_buf       ``u_occ_buf``                  ``in_bank_i`` through the bank decode to the macro write data
+lnt_seq           ``u_seq``                      inputs to outputs (``report_start_i`` to ``det_flush_tag_o``)
+lnt_white_lane    ``u_white/gen_lane[0..3]``     after ``acc_shift_i``
+lnt_white_out     ``u_white/u_out``              ``streams_log2_i`` to ``rexp_wr_o``
+lnt_ifft_sdf      ``u_ifft/gen_sdf[7]``          after ``in_data_i``, stage with twiddle multiplier
+lnt_ifft_sdf_even ``u_ifft/gen_sdf[6]``          not tried with the flat budget, stage without multiplier
+lnt_det_scan      ``u_det/u_scan``               ``kill_i`` to ``done_o``
+================= ============================== =================================================
+
+``make budget`` reads the netlist of ``make synth-small`` with its hierarchy
+and the constraints of the synthesis, and times it at the WC and BC corners
+with recovery and removal checks off, as the synthesis query does. The delays
+of each port are then derived as follows:
+
+- The maximum input delay is the latest arrival at a cell behind the input
+  pin of the instance, and the minimum input delay the earliest arrival.
+- The maximum output delay is the period less the earliest required time at
+  a cell beyond the output pin, and the minimum output delay is the latest
+  hold requirement there with its sign turned.
+- The bits of a port take the worst of their values, and a block with
+  several instances takes the worst over all of them.
+- Values are rounded to 0.1 ps towards the tighter check.
+
+The clock ports and ``rst_ni`` keep the flat budget. The reset net is not
+buffered before placement, so its arrival after synthesis (above 32 ns) says
+nothing of the layout. A port with no timed path beyond its pin keeps the
+flat budget as well. The budgets are written to ``syn/budget/<unit>.sdc``
+with the commit of the synthesized RTL, and ``syn/constraint.sdc`` reads the
+file of the unit being laid out through ``LNT_BUDGET_SDC``. They must be
+generated again after any change to the RTL of a unit or of its neighbours.
+
+A budget taken this way gives each unit the whole slack of every path that
+crosses its boundary. Two units that meet at a port can each use that slack
+in their own layout, so the sum is checked only by the full-design timing of
+``make synth-small`` before placement. No layout of the whole design was made.
