@@ -40,6 +40,8 @@ LNT_SOURCES  := $(addprefix $(LNT_ROOT)/,$(filter-out +% -%,$(LNT_ENTRIES)))
 # the units named in LNT_UNIT_DEPS (lnt_zc under lnt_corr, for example). A
 # block below a unit takes the parameters its parent gives it from
 # LNT_UNIT_PARAMS in place of the stream and lane counts of the build.
+# LNT_UNIT_NAME names the run when one module is laid out with two parameter
+# sets (two stages of lnt_ifft_sdf).
 LNT_UNIT_DEPS   ?=
 LNT_UNIT_PARAMS ?=
 
@@ -52,6 +54,7 @@ LNT_BLACKBOXES  ?=
 LNT_NETLISTS    ?=
 LNT_NAME        ?=
 LNT_VARIANTS    ?=
+LNT_UNIT_NAME   ?= $(LNT_TOP)
 LNT_WRAPPERS  := lnt_fifo lnt_ram_sp lnt_ram_1r1w lnt_clk_gate lnt_rst_sync
 
 ifeq ($(LNT_TOP),lnt_prach_top)
@@ -65,7 +68,7 @@ else
                    $(filter-out %_pkg.sv,$(wildcard $(LNT_ROOT)/rtl/$(name).sv \
                                                     $(LNT_ROOT)/rtl/$(name)_*.sv)))
   LNT_PARAMS  := $(or $(LNT_UNIT_PARAMS),NumStreams $(LNT_STREAMS) Lanes $(LNT_LANES))
-  LNT_NICK    := $(or $(LNT_NAME),$(LNT_TOP))
+  LNT_NICK    := $(or $(LNT_NAME),$(LNT_UNIT_NAME))
 endif
 
 ifneq ($(LNT_VARIANTS),)
@@ -91,6 +94,9 @@ export SDC_FILE             = $(LNT_ROOT)/syn/constraint.sdc
 export SYNTH_BLACKBOXES     = $(LNT_BLACKBOXES)
 export SYNTH_NETLIST_FILES  = $(LNT_NETLISTS)
 export NUM_CORES            ?= $(shell nproc)
+
+# Per-port budgets of a unit, which constraint.sdc reads when they exist
+export LNT_BUDGET_SDC       = $(wildcard $(LNT_ROOT)/syn/budget/$(LNT_NICK).sdc)
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -144,13 +150,12 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A unit with more port bits than pin positions on the edge of its die gets a
 # larger die. lnt_ingress has 2,900 port bits, and at 40% its perimeter of
 # 226 um holds 2,292 pins on M4 and M5, so it is floorplanned at 20% (313 um).
-LNT_PIN_BOUND_UNITS := lnt_ingress
+# lnt_seq has 4,007 port bits, which need 385 um, and at 40% its perimeter is
+# 271 um, so it is floorplanned at 18% (405 um).
+LNT_UTILIZATION_lnt_ingress := 20
+LNT_UTILIZATION_lnt_seq     := 18
 
-ifneq ($(filter $(LNT_TOP),$(LNT_PIN_BOUND_UNITS)),)
-  export CORE_UTILIZATION ?= 20
-endif
-
-export CORE_UTILIZATION     ?= 40
+export CORE_UTILIZATION     ?= $(or $(LNT_UTILIZATION_$(LNT_TOP)),40)
 export CORE_ASPECT_RATIO    ?= 1
 export CORE_MARGIN          ?= 2
 export MACRO_PLACE_HALO     = 2 2

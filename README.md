@@ -131,7 +131,7 @@ from an occasion's last beat to its committed report.
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (104 tests, 884 s on 4 jobs) |
-| Synthesis of the small build, ASAP7, before placement, RTL of commit 75707cf | no negative setup slack | 701,257 cells, 120,280 um2, 56 macros, 57,944 flip-flops. Worst setup +379.8 ps at WC and +675.6 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (87 min on a loaded machine, 1.9 GB) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit 39c59de | no negative setup slack | 701,864 cells, 120,355 um2, 56 macros, 57,963 flip-flops. Worst setup +289.1 ps at WC (`streams_log2_q` to `largest_q` in `lnt_cov`) and +701.5 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (105 min on a loaded machine, 1.9 GB) |
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 39c59de, every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,012,191 cells, 359,062 um2, 124 macros, 194,568 flip-flops. Worst setup -557.2 ps at WC on 869 endpoints (`slot_idx_q` of `lnt_seq` through the transform step to the stage 1 twiddle registers of `lnt_ifft`) and +682.8 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (29 synthesis runs of 3 h 40 min in all, 3 at a time on a loaded machine, at most 734 MB each, link 84 s and 4.8 GB, timing 299 s and 8.4 GB) |
 | Synthesis of `lnt_ifft` of the large build after its stages step from a flop of their own (commit 18ce7b1), linked with its stages, register to register | no negative setup slack | 391,113 cells, 17,453 flip-flops. Worst setup +509.7 ps at WC (`long_q` to the delay line macro of stage 1), was -155.7 ps from `open_q` before the change | `make synth-unit-large-lnt_ifft` |
@@ -400,5 +400,6 @@ The following checks were not run on the released RTL, or not run at all.
 
 - `make synth-large` was not run as one command. Its steps were run through their own targets (`synth-net-large-<module>` and `synth-unit-large-<unit>`) on the RTL of commit 39c59de, three at a time, with the transform stages added to the split after a flat run of `lnt_ifft` was stopped in ABC mapping. After commits d641a36 and 18ce7b1 only the netlists of `lnt_ifft` and its stages were synthesized again and linked (`make synth-unit-large-lnt_ifft`). The linked build was not timed again, because the machine had less than 1 GB free against the 8.4 GB of the timing step, so the whole-build figures in Measured Results are those of commit 39c59de.
 - No netlist of the large build was simulated.
-- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 75707cf. Three later changes were not synthesized: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Each is covered by the RTL tests (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
+- `make gls-smoke` and `make gls-reset` ran on the netlist of commit 75707cf. Later changes were not simulated at gate level: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, the top-level assertion on the report record allows a flush, and everything since commit 39c59de (the preamble-free covariance source, the glue modules `lnt_buf_mux` and `lnt_apb_clk_req`, and the stage step flops of `lnt_ifft`). `make synth-small` was run again on commit 39c59de, which holds the first three. The RTL tests cover the first two (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
+- `make synth-small` was not run on the RTL with the preamble-free source. Only the units that the feature changed were synthesized and timed alone, from register to register (`make synth-unit-small-<unit>`, Measured Results), so their port paths and the paths between units are not timed with it.
 - `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov` and `lnt_comb`, nor for the units and blocks that cannot meet the unit budget alone (see Known Issues). No unit was laid out at the size of the large build.
