@@ -169,12 +169,23 @@ minimum and maximum delays on every port. `lnt_white`, `lnt_ifft`, `lnt_det`
 and `lnt_corr` are past 40,000 cells alone and have no smaller legal stream or
 lane count, so they are laid out as the blocks they instantiate, with the
 parameters of their instance in the small build: `lnt_white_lane` and
-`lnt_white_out` for `lnt_white`, the last stage `lnt_ifft_sdf` for `lnt_ifft`,
-`lnt_det_acc` and `lnt_det_thresh` for `lnt_det`, and `lnt_zc` for `lnt_corr`.
-Units with RAM macros are repaired for hold to 20 ps, and `lnt_ingress` is
-placed at 20% utilization so that its 2,900 port bits fit on the die edge. The
-runs below were made. Slack is in picoseconds, and the run times were taken on
-a shared machine.
+`lnt_white_out` for `lnt_white`, the last two stages for `lnt_ifft`
+(`lnt_ifft_sdf` is stage 7 with the twiddle multiplier, `lnt_ifft_sdf_even`
+stage 6 without), `lnt_det_acc`, `lnt_det_thresh` and `lnt_det_scan` for
+`lnt_det`, and `lnt_zc` for `lnt_corr`. Units with RAM macros are repaired for
+hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
+18%, so that their port bits (2,900 and 4,007) fit on the die edge.
+
+`lnt_occ_buf`, `lnt_seq` and the blocks of `lnt_white`, `lnt_ifft` and the
+scan of `lnt_det` have port paths that do not fit the flat budget of 40% of
+the period. They take one input and output delay per port from the
+full-design timing of `make synth-small`, which `make budget` writes to
+`syn/budget/` (`doc/design.rst` section 7.1). `make pnr-synth-<unit>`
+synthesizes a unit alone and times it with its budget, without layout.
+
+The runs below were made. Rows marked after synthesis come from
+`make pnr-synth-<unit>` and the others from `make pnr-<unit>`. Slack is in
+picoseconds, and the run times were taken on a shared machine.
 
 | Unit or block | Cells | Cell area (um2) | Setup WC / BC | Hold WC / BC | Router violations, unrouted nets | Result |
 |---|---|---|---|---|---|---|
@@ -186,8 +197,16 @@ a shared machine.
 | `lnt_det_acc` (block of `lnt_det`) | 17,531 | 2,492.0 | +181.6 / +607.5 | +51.3 / +24.3 | 0, 0 | pass (37 min, 6.1 GB) |
 | `lnt_det_thresh` (block of `lnt_det`) | 11,419 | 1,557.9 | +546.9 / +743.8 | +57.8 / +24.6 | 0, 0 | pass (23 min, 4.3 GB) |
 | `lnt_zc` (block of `lnt_corr`) | 15,849 | 1,739.8 | +494.4 / +712.7 | +101.3 / +48.1 | 0, 0 | pass (1 h 11 min, 13.9 GB) |
-| `lnt_comb` | 41,049 after global routing | | +25.7 after global routing | +42.1 after global routing | | not finished, detailed routing stopped by the kernel at 12.1 GB |
+| `lnt_comb` | 41,043 after global routing | 5,091.7 after global routing | +14.8 after global routing | +41.8 after global routing | | not finished. The second attempt, with 3 router threads, was still in detailed routing at 11.8 GB when this table was written. The first was stopped by the kernel at 12.1 GB with 8 threads |
 | `lnt_cov` | 26,895 after synthesis | | | | | not finished, stopped in placement to free a slot |
+| `lnt_chol` | 42,280 after global routing | 5,312.5 after global routing | +169.5 after global routing | +15.2 after global routing | | not finished, detailed routing stopped to keep the layouts within 14 GB beside `lnt_comb` (71 min to global routing, 1.1 GB) |
+| `lnt_seq` | 23,530 after global routing | 2,252.5 after global routing | +35.1 after global routing | +9.2 after global routing | | not finished, in detailed routing when this table was written. Its worst path, `slot_idx_q` to `ifft_valid_o`, has the clock insertion delay of the unit (220 ps) against a port budget taken with an ideal clock |
+| `lnt_occ_buf` | 21,607 after synthesis | 25,245.8 after synthesis | +1,323.2 / +1,495.6 after synthesis | +55.9 / +40.8 after synthesis | | not laid out with its port budget. The layout under the flat budget was stopped in clock tree synthesis at -377.2 ps of setup (1,024 endpoints, worst `proc_rdata_o[126]`) |
+| `lnt_white_lane` (block of `lnt_white`) | 32,391 after synthesis | 4,032.7 after synthesis | +471.3 / +1,385.1 after synthesis | +54.7 / +34.6 after synthesis | | not laid out, no free slot |
+| `lnt_white_out` (block of `lnt_white`) | 24,184 after synthesis | 3,407.3 after synthesis | +1,161.6 / +1,453.8 after synthesis | +54.6 / +37.6 after synthesis | | not laid out, no free slot |
+| `lnt_ifft_sdf` (stage 7 of `lnt_ifft`) | 28,840 after synthesis | 3,446.2 after synthesis | +807.2 / +1,017.7 after synthesis | +55.6 / +39.5 after synthesis | | not laid out, no free slot |
+| `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`) | 5,691 after synthesis | 709.3 after synthesis | +873.6 / +1,029.6 after synthesis | +62.1 / +38.0 after synthesis | | not laid out, no free slot |
+| `lnt_det_scan` (block of `lnt_det`) | 44,971 after synthesis | 6,207.0 after synthesis | +429.1 / +644.8 after synthesis | +37.7 / -6.9 after synthesis (111 endpoints, before hold repair) | | not laid out, no free slot |
 
 `lnt_pwr` was laid out in an earlier run, and its RTL has not changed since.
 The other rows are runs on the released RTL.
@@ -216,8 +235,8 @@ assumptions are written out in `dv/formal/fv_lnt_seq_rpt.sv`.
 Each line is a check that is unmet or a limit of the release, with its
 reason.
 
-- `make pnr` passes for 5 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb` did not finish in its one attempt: its detailed routing needs about 12 GB and was stopped by the kernel while other runs shared the memory, and its best figures, after global routing, are +25.7 ps of setup and +42.1 ps of hold at WC. `lnt_cov` (+362.2 ps at synthesis) was stopped in placement to free a slot, and `lnt_chol` (39,216 cells, +465.7 ps at synthesis) and `lnt_occ_buf` were not run for lack of time and memory.
-- `lnt_seq`, and the blocks that would stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det`, cannot meet the unit budget of 40% of the period alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis are `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`, and 44,971 cells) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`), so they were not laid out. Inside `lnt_prach_top` the same paths are timed from flop to flop by `make synth-small` and meet 425 MHz (`doc/design.rst` section 7). Laying them out alone needs registered ports or a budget per path. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- `make pnr` passes for 5 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb`, `lnt_chol` and `lnt_seq` reached global routing with positive setup and hold slack but did not finish. The detailed routing of `lnt_comb` takes about 12 GB with 3 threads as with 8, so `lnt_chol` cannot be routed beside it within 14 GB and was stopped. `lnt_cov` (+362.2 ps at synthesis) was stopped in placement to free a slot, and `lnt_occ_buf` was not laid out with its port budget.
+- Under the flat budget of 40% of the period, `lnt_seq` and the blocks that stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). `lnt_occ_buf` fails the flat budget in layout, from `in_bank_i` through the bank decode to the macro write data. These units now take one budget per port from the full-design timing of `make synth-small`, and with it each meets setup after synthesis alone by at least +404.3 ps (`lnt_seq`), so no port had to be registered. `lnt_seq` was laid out with its budget to global routing at +35.1 ps of setup, and its detailed routing had not finished when this was written. The other budgeted units were synthesized alone but not laid out, for lack of time and of a free layout slot. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
@@ -235,4 +254,4 @@ The following checks were not run on the released RTL, or not run at all.
 
 - `make synth-large` did not finish. Flat synthesis was stopped after 55 minutes in the coarse stage, and hierarchical synthesis with equal instance bodies merged was stopped after 102 minutes in ABC mapping of `lnt_white`, so there is no cell count, area or timing of the large build, and no netlist of it was simulated.
 - `make gls-smoke` and `make gls-reset` ran on the netlist of commit 75707cf. Four later changes were not simulated at gate level: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, the top-level assertion on the report record allows a flush, and the occasion configuration carries the covariance source. `make synth-small` was run again on commit 39c59de, which holds all four. The RTL tests cover the first two (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
-- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov` and `lnt_comb`, nor for the units and blocks that cannot meet the unit budget alone (see Known Issues). No unit was laid out at the size of the large build.
+- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov`, `lnt_comb` and `lnt_seq`. The blocks `lnt_white_lane`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were synthesized alone with their port budgets (`make pnr-synth-<unit>`) but not laid out. No unit was laid out at the size of the large build.
