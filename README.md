@@ -129,8 +129,8 @@ from an occasion's last beat to its committed report.
 | Combining and whitening, 12 groups, LRA 139, 16 streams | 16,200 cycles | 15,541 | `make test` (`white_large`) |
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,602 | `make test` (`corr_large`) |
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
-| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
-| Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 52 of 52 cover points, 7 exclusions with reasons | `make coverage` (104 tests, 884 s on 4 jobs) |
+| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 44 rows, 42 killed, 2 waived as equivalent (one of release 1.0 and m046) | `make mutants` (389 s on 6 cores) |
+| Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 65 of 65 cover points, 7 exclusions with reasons | `make coverage` (126 tests, 467 s on 6 cores beside a two-core CI run and two layouts) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 39c59de | no negative setup slack | 701,864 cells, 120,355 um2, 56 macros, 57,963 flip-flops. Worst setup +289.1 ps at WC (`streams_log2_q` to `largest_q` in `lnt_cov`) and +701.5 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (105 min on a loaded machine, 1.9 GB) |
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 39c59de, every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,012,191 cells, 359,062 um2, 124 macros, 194,568 flip-flops. Worst setup -557.2 ps at WC on 869 endpoints (`slot_idx_q` of `lnt_seq` through the transform step to the stage 1 twiddle registers of `lnt_ifft`) and +682.8 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (29 synthesis runs of 3 h 40 min in all, 3 at a time on a loaded machine, at most 734 MB each, link 84 s and 4.8 GB, timing 299 s and 8.4 GB) |
@@ -151,22 +151,22 @@ lines and `lnt_white_lane` at 90.0% of branches.
 
 | Unit | Lines | Branches | Cover points |
 |---|---|---|---|
-| ingress | 148/150 (98.7%) | 98/100 (98.0%) | 8/8 |
+| ingress | 148/150 (98.7%) | 100/102 (98.0%) | 10/10 |
 | occ_buf | 21/21 (100.0%) | 16/16 (100.0%) | 1/1 |
-| regs | 152/152 (100.0%) | 46/46 (100.0%) | 3/3 |
-| desc_q | 112/112 (100.0%) | 56/58 (96.6%) | 3/3 |
+| regs | 153/153 (100.0%) | 46/46 (100.0%) | 5/5 |
+| desc_q | 115/115 (100.0%) | 60/62 (96.8%) | 5/5 |
 | seq | 81/81 (100.0%) | 107/108 (99.1%) | 14/14 |
-| cov | 205/209 (98.1%) | 84/88 (95.5%) | 1/1 |
+| cov | 245/249 (98.4%) | 94/98 (95.9%) | 6/6 |
 | chol | 323/331 (97.6%) | 103/106 (97.2%) | 3/3 |
 | comb | 179/179 (100.0%) | 49/52 (94.2%) | 1/1 |
 | white | 297/297 (100.0%) | 112/116 (96.6%) | 3/3 |
 | zc | 64/64 (100.0%) | 40/40 (100.0%) | 0/0 |
 | corr | 147/147 (100.0%) | 76/80 (95.0%) | 1/1 |
-| ifft | 98/98 (100.0%) | 72/72 (100.0%) | 3/3 |
-| det | 356/356 (100.0%) | 188/188 (100.0%) | 9/9 |
+| ifft | 100/100 (100.0%) | 76/76 (100.0%) | 3/3 |
+| det | 376/376 (100.0%) | 194/194 (100.0%) | 10/10 |
 | rpt | 66/66 (100.0%) | 78/78 (100.0%) | 2/2 |
 | pwr | 5/5 (100.0%) | 4/4 (100.0%) | 0/0 |
-| top | 24/24 (100.0%) | 0/0 (100.0%) | 0/0 |
+| top | 24/24 (100.0%) | 0/0 (100.0%) | 1/1 |
 | common | 19/19 (100.0%) | 42/42 (100.0%) | 0/0 |
 
 Verilator counts lines inside procedural blocks only, so continuous
