@@ -136,7 +136,7 @@ from an occasion's last beat to its committed report.
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 39c59de, every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,012,191 cells, 359,062 um2, 124 macros, 194,568 flip-flops. Worst setup -557.2 ps at WC on 869 endpoints (`slot_idx_q` of `lnt_seq` through the transform step to the stage 1 twiddle registers of `lnt_ifft`) and +682.8 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (29 synthesis runs of 3 h 40 min in all, 3 at a time on a loaded machine, at most 734 MB each, link 84 s and 4.8 GB, timing 299 s and 8.4 GB) |
 | Synthesis of `lnt_ifft` of the large build after its stages step from a flop of their own (commit 18ce7b1), linked with its stages, register to register | no negative setup slack | 391,113 cells, 17,453 flip-flops. Worst setup +509.7 ps at WC (`long_q` to the delay line macro of stage 1), was -155.7 ps from `open_q` before the change | `make synth-unit-large-lnt_ifft` |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` (7 min, 7.2 GB) |
-| `top_smoke_small` on the netlist of `make synth-small` | passes | passes, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles | `make gls-smoke` (12 min from an empty build folder, 2.3 GB) |
+| `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 75707cf, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes again on the netlist of commit 39c59de | `make gls-smoke` (12 min from an empty build folder, 2.3 GB; 17 min and 1.3 GB with 2 jobs for 39c59de) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 5 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`) and 3 blocks of larger units pass, the others are listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
@@ -419,6 +419,6 @@ The following checks were not run on the released RTL, or not run at all.
 
 - `make synth-large` was not run as one command. Its steps were run through their own targets (`synth-net-large-<module>` and `synth-unit-large-<unit>`) on the RTL of commit 39c59de, three at a time, with the transform stages added to the split after a flat run of `lnt_ifft` was stopped in ABC mapping. After commits d641a36 and 18ce7b1 only the netlists of `lnt_ifft` and its stages were synthesized again and linked (`make synth-unit-large-lnt_ifft`). The linked build was not timed again, because the machine had less than 1 GB free against the 8.4 GB of the timing step, so the whole-build figures in Measured Results are those of commit 39c59de.
 - No netlist of the large build was simulated.
-- `make gls-smoke` and `make gls-reset` ran on the netlist of commit 75707cf. Later changes were not simulated at gate level: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, the top-level assertion on the report record allows a flush, and everything since commit 39c59de (the preamble-free covariance source, the glue modules `lnt_buf_mux` and `lnt_apb_clk_req`, and the stage step flops of `lnt_ifft`). `make synth-small` was run again on commit 39c59de, which holds the first three. The RTL tests cover the first two (`top_soak_control_late_aw_small`, `top_soak_control_prod_small`).
+- `make gls-reset` ran on the netlist of commit 75707cf only. `make gls-smoke` ran on that netlist and on the netlist of commit 39c59de, which adds three changes that `make gls-reset` has not seen: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Nothing since 39c59de was simulated at gate level: the preamble-free covariance source, the glue modules `lnt_buf_mux` and `lnt_apb_clk_req`, and the stage step flops of `lnt_ifft`.
 - `make synth-small` was not run on the RTL with the preamble-free source. Only the units that the feature changed were synthesized and timed alone, from register to register (`make synth-unit-small-<unit>`, Measured Results), so their port paths and the paths between units are not timed with it.
 - `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov`, `lnt_comb` and `lnt_seq`, and no layout was run on the RTL with the glue modules or the stage step flops of `lnt_ifft`. The blocks `lnt_white_lane`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were synthesized alone with their port budgets (`make pnr-synth-<unit>`) but not laid out. No unit was laid out at the size of the large build.
