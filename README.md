@@ -137,7 +137,7 @@ from an occasion's last beat to its committed report.
 | Synthesis of `lnt_ifft` of the large build after its stages step from a flop of their own (commit 18ce7b1), linked with its stages, register to register | no negative setup slack | 391,113 cells, 17,453 flip-flops. Worst setup +509.7 ps at WC (`long_q` to the delay line macro of stage 1), was -155.7 ps from `open_q` before the change | `make synth-unit-large-lnt_ifft` |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` (7 min, 7.2 GB) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 75707cf, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes again on the netlist of commit 39c59de | `make gls-smoke` (12 min from an empty build folder, 2.3 GB; 17 min and 1.3 GB with 2 jobs for 39c59de) |
-| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 6 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_seq` with its port budget) and 3 blocks of larger units pass, the others are listed under known issues | `make pnr-<unit>` |
+| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 3 blocks of larger units pass, the others are listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
 simulation that every domain enable is off once the block is idle, and
@@ -275,8 +275,8 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_det_acc` (block of `lnt_det`) | 17,531 | 2,492.0 | +181.6 / +607.5 | +51.3 / +24.3 | 0, 0 | pass (37 min, 6.1 GB) |
 | `lnt_det_thresh` (block of `lnt_det`) | 11,419 | 1,557.9 | +546.9 / +743.8 | +57.8 / +24.6 | 0, 0 | pass (23 min, 4.3 GB) |
 | `lnt_zc` (block of `lnt_corr`) | 15,849 | 1,739.8 | +494.4 / +712.7 | +101.3 / +48.1 | 0, 0 | pass (1 h 11 min, 13.9 GB) |
-| `lnt_comb` | 41,043 after global routing | 5,091.7 after global routing | +14.8 after global routing | +41.8 after global routing | | not finished. The second attempt, with 3 router threads, was still in detailed routing at 11.8 GB when this table was written. The first was stopped by the kernel at 12.1 GB with 8 threads |
-| `lnt_cov` | 26,895 after synthesis | | | | | not finished, stopped in placement to free a slot |
+| `lnt_comb` | 41,043 after global routing | 5,091.7 after global routing | +14.8 after global routing | +41.8 after global routing | | not finished. The second attempt, with 3 router threads, ended in the third optimization pass of detailed routing (931 violations left, 11.6 GB) when the process that ran it stopped. The first was stopped by the kernel at 12.1 GB with 8 threads |
+| `lnt_cov` (with the preamble-free source) | 30,629 | 3,694.8 | +130.6 / +540.1 | +67.4 / +30.0 | 0, 0 | pass (RTL of commit 31d63ac, flat port budget; detailed routing resumed after a stop, 39 min for that part, 8.8 GB) |
 | `lnt_chol` | 42,280 after global routing | 5,312.5 after global routing | +169.5 after global routing | +15.2 after global routing | | not finished, detailed routing stopped to keep the layouts within 14 GB beside `lnt_comb` (71 min to global routing, 1.1 GB) |
 | `lnt_seq` (port budget) | 23,530 | 2,252.4 | +68.0 / +521.2 | +45.1 / +21.6 | 0, 0 | pass (detailed routing resumed after a stop, 37 min for that part, 8.4 GB). Its worst path, `slot_idx_q` to `ifft_valid_o`, carries the clock insertion delay of the unit against a port budget taken with an ideal clock |
 | `lnt_occ_buf` | 21,607 after synthesis | 25,245.8 after synthesis | +1,323.2 / +1,495.6 after synthesis | +55.9 / +40.8 after synthesis | | not laid out with its port budget. The layout under the flat budget was stopped in clock tree synthesis at -377.2 ps of setup (1,024 endpoints, worst `proc_rdata_o[126]`) |
@@ -396,7 +396,7 @@ reason.
 - `make synth-large` fails at WC on the RTL of commit 39c59de, with -557.2 ps on 869 endpoints. Every one of them runs from `slot_idx_q` of `lnt_seq` through the transform handshake and the stage step of `lnt_ifft` into the stage registers, which the step reached straight from the handshake. Commits d641a36 and 18ce7b1 step the stages from a flop inside each stage, after which `lnt_ifft` alone has +509.7 ps at WC. The linked large build was not timed after the change (see Not Run), so the paths from `lnt_seq` into `lnt_ifft` are not measured whole.
 - Before placement `lnt_white` has +41.0 ps inside at WC, from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. This is the path from `acc_shift_i` that fails in `lnt_white_lane` alone, so wire delay after placement can take the margin.
 - The timing run of the linked large build needs 8.4 GB and its link 4.8 GB, so it is run where 9 GB are free.
-- `make pnr` passes for 6 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb` and `lnt_chol` reached global routing with positive setup and hold slack but did not finish. The detailed routing of `lnt_comb` takes about 12 GB with 3 threads as with 8, so `lnt_chol` cannot be routed beside it within 14 GB and was stopped. `lnt_cov` reached global routing on the RTL with the preamble-free source at +84.6 ps of setup and was stopped in detailed routing to keep memory for `lnt_comb`, its second attempt after one stopped in placement, and `lnt_occ_buf` was not laid out with its port budget.
+- `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb` and `lnt_chol` reached global routing with positive setup and hold slack but did not finish. The detailed routing of `lnt_comb` takes about 12 GB with 3 threads as with 8, so `lnt_chol` cannot be routed beside it within 14 GB and was stopped. The second detailed routing of `lnt_comb` ended with its session runner at the third optimization pass (931 violations left), so its best figures are those after global routing, +14.8 ps of setup and +41.8 ps of hold at WC. `lnt_occ_buf` was not laid out with its port budget.
 - Under the flat budget of 40% of the period, `lnt_seq` and the blocks that stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). `lnt_occ_buf` fails the flat budget in layout, from `in_bank_i` through the bank decode to the macro write data. These units now take one budget per port from the full-design timing of `make synth-small`, and with it each meets setup after synthesis alone by at least +404.3 ps (`lnt_seq`), so no port had to be registered. `lnt_seq` was laid out with its budget and passes at both corners (+68.0 ps of setup at WC). The other budgeted units were synthesized alone but not laid out, for lack of time and of a free layout slot. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes.
@@ -421,4 +421,4 @@ The following checks were not run on the released RTL, or not run at all.
 - No netlist of the large build was simulated.
 - `make gls-reset` ran on the netlist of commit 75707cf only. `make gls-smoke` ran on that netlist and on the netlist of commit 39c59de, which adds three changes that `make gls-reset` has not seen: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Nothing since 39c59de was simulated at gate level: the preamble-free covariance source, the glue modules `lnt_buf_mux` and `lnt_apb_clk_req`, and the stage step flops of `lnt_ifft`.
 - `make synth-small` was not run on the RTL with the preamble-free source. Only the units that the feature changed were synthesized and timed alone, from register to register (`make synth-unit-small-<unit>`, Measured Results), so their port paths and the paths between units are not timed with it.
-- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol`, `lnt_cov` and `lnt_comb`, and no layout was run on the RTL with the glue modules or the stage step flops of `lnt_ifft`. The blocks `lnt_white_lane`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were synthesized alone with their port budgets (`make pnr-synth-<unit>`) but not laid out. No unit was laid out at the size of the large build.
+- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and no layout was run on the RTL with the glue modules or the stage step flops of `lnt_ifft`. The blocks `lnt_white_lane`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were synthesized alone with their port budgets (`make pnr-synth-<unit>`) but not laid out. No unit was laid out at the size of the large build.
