@@ -89,7 +89,11 @@ took 74 min 30 s at commit 6e36f93 and 42 min 46 s at commit 243e013, and the
 load of the machine fell during the second run. Run side by side on two
 cores each, so under the same load, `make coverage` took 28 min 6 s at
 6e36f93 and 17 min 54 s at 243e013, and `make mutants` 11 min 27 s and
-7 min 55 s. The eight-core time was not measured at either commit.
+7 min 55 s. At commit ebb04e5, whose RTL, tests and scripts are those of this
+README, `.ci/run` passed in 47 min 10 s on two cores (lint 10 s, elab 29 s,
+coverage 1,233 s, mutants 951 s, formal 607 s) and in 19 min 36 s on six cores
+(`taskset -c 2-7`, JOBS unset), both at the same time on one machine with two
+layouts running beside them. The eight-core time was not measured.
 
 Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
