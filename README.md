@@ -204,10 +204,9 @@ source, as given in the following table.
 | Float detection with interferers, whitened and IRC bypass | 74.0%, 61.8% | 73.3%, 68.7% |
 | Float false alarm with interferers, whitened and IRC bypass | 1.2%, 36.6% | 16.7%, 28.6% |
 
-The run took 802 s, against 283 s for the set of release 1.0, because the
+The run was made on the RTL of the preamble-free source before the glue modules and the stage step flops of `lnt_ifft` were merged, and `make test` runs one shard of each build on the final RTL. It took 802 s, against 283 s for the set of release 1.0, because the
 machine was shared (load average about 30 on 8 cores) and the preamble-free
-occasions at 16 streams have up to 12 symbols. `make test` runs one shard of
-12 occasions per build.
+occasions at 16 streams have up to 12 symbols. A shard holds 12 occasions.
 
 `make synth-large` synthesizes each unit of the large build flat on its own,
 at the parameters of its instance, and the top level with the units as black
