@@ -70,6 +70,7 @@ module lnt_buf_mux
 
   // Only one unit may read a half at a time, because the priority order above
   // would drop the reads of the lower one without notice
+`ifndef SYNTHESIS
   for (genvar h = 0; h < 2; h++) begin : gen_check
     logic [2:0] readers;
 
@@ -81,6 +82,7 @@ module lnt_buf_mux
 
     `LNT_ASSERT(OneReader_A, $onehot0(readers))
   end
+`endif
 
   `LNT_COVER(BothHalvesRead_C, (cov_sel_i || corr_sel_i) && comb_sel_i)
 
