@@ -241,6 +241,7 @@ WINDOW       4      Half width of the peak window in bins
 LOAD         15     Diagonal loading, unsigned Q1.15 of the normalized covariance
 RETRY_LOAD   15     Loading added on the retry, unsigned Q1.15
 COV_SRC      1      Covariance source, 0 for the sequence subcarriers, 1 for the preamble-free bins
+CS_SET       2      Cyclic-shift set, 0 unrestricted, 1 restricted type A, 2 restricted type B
 ROOT[i]      10     Physical root index u of list entry i
 ============ ====== =============================================================
 
@@ -269,11 +270,12 @@ Reason Name         Condition
 5      SYMBOLS      SYMBOLS is 0 or above 12, NCOH is 0, or NCOH x GROUPS differs from SYMBOLS
 6      FIT          ceil(SYMBOLS x 2^STREAMS_LOG2 / NUM_STREAMS) x row beats above 432
 7      ROOTS        ROOTS is 0 or above 64, or an entry below ROOTS was not written since the last accepted push, or holds u of LRA or more
-8      SHIFTS       SHIFTS is 0, NCS above LRA, or SHIFTS x NCS' above LRA, where NCS' is LRA when NCS is 0
-9      PREAMBLES    PREAMBLES is 0 or above ROOTS x SHIFTS or above 64
+8      SHIFTS       CS_SET is 0, and SHIFTS is 0, NCS is above LRA or SHIFTS x NCS' is above LRA, where NCS' is LRA when NCS is 0
+9      PREAMBLES    PREAMBLES is 0 or above 64, or CS_SET is 0 and PREAMBLES is above ROOTS x SHIFTS
 10     LOAD         LOAD above 16384 or LOAD + RETRY_LOAD above 16384
 11     TAG          TAG equals the TAG of an accepted descriptor whose report is not yet committed
 12     FREE_COUNT   COV_SRC is 1 and F x SYMBOLS is below 2 x 2^STREAMS_LOG2, where F is 5 for LRA 139 and 25 for LRA 839
+13     CS_SET       CS_SET is 3, or CS_SET is 1 or 2 and LRA is 139, NCS is below 15 or above 839, or NCOH is above 1
 ====== ============ ===============================================================
 
 The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
@@ -286,6 +288,16 @@ streams. ``F x SYMBOLS`` is the free vector count of the occasion, because every
 row holds ``F`` free subcarriers. At 16 streams LRA 139 needs 7 symbols or more
 (a 12-symbol B4 occasion has 60 free vectors) and LRA 839 needs 2. At 4 streams
 LRA 139 needs 2 symbols and LRA 839 one.
+
+The CS_SET rule admits the restricted sets of section 7.11 for LRA 839 only,
+with NCS of at least 15, the smallest restricted value of the standard's
+tables, which keeps a root below 19 zones. A restricted set needs NCOH of 1,
+because coherent combining cancels a high-speed user: at an offset of ``e``
+subcarrier spacings consecutive symbols differ in phase by ``2 pi e``, so two
+symbols cancel at ``e = 1.5``. Every symbol of a restricted-set occasion is
+its own group and the symbols add in power in the profile. A restricted set
+takes its shift count per root from section 7.11, so SHIFTS is ignored and
+the ROOTS x SHIFTS bound does not apply.
 
 The TAG rule keeps the tags of all queued descriptors distinct, which the
 ingress matching of section 2.3 and the abort of section 5.2 rely on. The
@@ -317,14 +329,14 @@ The register map is given in the following table.
 Offset  Name           Access Reset        Fields
 ======= ============== ====== ============ ==========================================================
 0x000   ID             RO     0x4C4E5450   Block identifier
-0x004   CAPS           RO     see fields   [7:0] version 2, [12:8] NUM_STREAMS, [20:16] queue depth 16
+0x004   CAPS           RO     see fields   [7:0] version 3, [12:8] NUM_STREAMS, [20:16] queue depth 16
 0x008   CTRL           RW     0            [0] ENABLE, [1] RING_ENABLE
 0x00C   CMD            WO     0            [0] PUSH, [1] ABORT, [2] RESUME, [15:8] ABORT_TAG
 0x010   STATUS         RO     0x1          [0] IDLE, [1] RING_FULL, [2] HALTED, [3] QUEUE_FULL, [8:4] QUEUE_COUNT, [9] WRITER_BUSY
 0x014   IRQ_STATUS     W1C    0            [0] REPORT, [1] PUSH_REJECT, [2] OCC_ERROR, [3] DISCARD, [4] ABORT_MISS, [5] BUS_ERROR, [6] RING_FULL, [7] RING_CFG
 0x018   IRQ_ENABLE     RW     0            Same bits as IRQ_STATUS
 0x01C   PUSH_RESULT    RO     0            [0] ACCEPTED, [7:4] reject reason, [15:8] TAG of the last push
-0x020   DESC0          RW     0            [7:0] TAG, [8] LRA, [13:9] KBAR, [16:14] STREAMS_LOG2, [20:17] SYMBOLS, [24:21] NCOH, [28:25] GROUPS, [29] COV_SRC
+0x020   DESC0          RW     0            [7:0] TAG, [8] LRA, [13:9] KBAR, [16:14] STREAMS_LOG2, [20:17] SYMBOLS, [24:21] NCOH, [28:25] GROUPS, [29] COV_SRC, [31:30] CS_SET
 0x024   DESC1          RW     0            [6:0] ROOTS, [16:7] NCS, [23:17] SHIFTS, [30:24] PREAMBLES
 0x028   DESC2          RW     0            [15:0] THRESHOLD, [19:16] WINDOW
 0x02C   DESC3          RW     0            [14:0] LOAD, [30:16] RETRY_LOAD
@@ -477,7 +489,8 @@ a domain's clock whenever the domain has no work. The sequencer, the power
 controller, the APB completer with the interrupt status, the queue pointers
 with the push decision and the buffer owner records run on the ungated clock.
 ``GATED[n]`` counts the cycles in which the clock enable of domain ``n`` was
-low, in the order of the following table.
+low, in the order of the following table. The shift planner of the restricted
+sets belongs to domain 7.
 
 == ======================== == ========================
 n  Domain                   n  Domain
@@ -505,17 +518,28 @@ Bits       Field
 [15:8]     TAG
 [31:16]    sequence number of the push, counting accepted pushes from 0 after reset
 [38:32]    number of detection records
-[45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] reserved, [5] whitener saturation
-[63:48]    saturated beat count, saturating
+[45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] roots short, [5] whitener saturation
+[47:46]    preambles searched, bits 1:0
+[60:48]    saturated beat count
+[63:61]    preambles searched, bits 4:2
 [71:64]    covariance exponent s (signed)
 [76:72]    largest whitened word exponent
 [77]       covariance source used, COV_SRC of the descriptor
+[79:78]    preambles searched, bits 6:5
 [103:80]   occasion noise sum mantissa
 [109:104]  occasion noise sum exponent
+[111:110]  cyclic-shift set used, CS_SET of the descriptor
 [127:112]  occasion noise bin count
 ========== ===================================================================
 
-The occasion noise sum and bin count are defined in section 7.10. The status
+The occasion noise sum and bin count are defined in section 7.10. The
+roots-short flag and the count of preambles searched are defined for the
+restricted sets in section 7.11.4 and are zero for the unrestricted set. The
+count is split over three bit ranges because the fields of the restricted sets
+occupy only bits that are zero in every report of the unrestricted set, which
+therefore reads exactly as before. The saturated beat count needs 13 bits,
+because an occasion holds at most 6,912 beats and the count stops at the
+failing beat. The status
 codes are given in the following table. Reports with a status other
 than OK carry no detection records, and only the TAG, sequence number, status
 and saturated beat count fields. The count covers the beats of the occasion
@@ -542,9 +566,10 @@ The detection record fields are given in the following table.
 Bits       Field
 ========== ===================================================================
 [3:0]      kind, 2
-[15:8]     preamble index p = r x SHIFTS + v
+[6:4]      ghost position, two's complement, -2 to +2, zero for the unrestricted set
+[15:8]     preamble index p, r x SHIFTS + v for the unrestricted set
 [22:16]    root list entry r
-[30:24]    cyclic shift v
+[30:24]    cyclic shift v of the root
 [51:32]    timing w in units of 1/N sample
 [62:52]    noise bin count n_out
 [87:64]    peak power mantissa
@@ -553,7 +578,9 @@ Bits       Field
 [125:120]  noise sum exponent
 ========== ===================================================================
 
-All other bits are zero.
+All other bits are zero. For a restricted set the preamble index, the
+cyclic shift, the timing, the peak power and the ghost position follow section
+7.11.
 
 7 Arithmetic
 ============
@@ -777,7 +804,9 @@ Every report with status OK gives a noise figure of the whole occasion in its
 header, in both covariance sources. With ``S_r`` and ``n_out_r`` the noise sum
 and noise bin count of root list entry ``r`` (section 7.9), the occasion noise
 sum is ``NS = sum over r < ROOTS of S_r`` and the occasion noise bin count is
-``NB = sum over r < ROOTS of n_out_r``, both exact. The header carries ``NB``
+``NB = sum over r < ROOTS of n_out_r``, both exact. For a restricted set the
+sums run over the correlated roots of section 7.11.4 only, so an occasion
+without a correlated root has ``NS = NB = 0``. The header carries ``NB``
 (below 2^16, because ``n_out_r`` is below 1,024 and there are at most 64
 roots) and ``NS`` as a mantissa and exponent by the rule of section 7.9
 (``NS`` is below 2^59, so the exponent is at most 35).
@@ -788,6 +817,168 @@ transform units (section 7.8). ``NB`` is zero only when the windows cover every
 bin of every root, and ``NS`` is then zero too. Software can compare the two
 covariance sources on its own traffic through this floor and through the ratio
 of each detected peak power to it.
+
+7.11 Restricted Cyclic-Shift Sets
+---------------------------------
+
+A frequency offset of one subcarrier spacing turns the Zadoff-Chu sequence of
+root ``u`` into a cyclic shift of itself, so the correlation peak of a user
+moves by ``du`` samples, and a fractional offset splits it between the delay
+and its neighbours at ``+du`` and ``-du`` (and at ``+2 du`` and ``-2 du``
+beyond one spacing). The restricted sets of type A and type B of 3GPP TS
+38.211, section 6.3.3.1, place the cyclic shifts of each root so that these
+positions of different preambles never meet. With CS_SET 1 or 2 the block
+plans the shifts of every root by the formulas of the standard, combines the
+profile at every position a preamble can move to, and reports the position
+that held most of its energy. Everything in this section applies to LRA 839
+and ``N = 1024`` only, and ``L = 839`` below.
+
+7.11.1 Shift Distance
+~~~~~~~~~~~~~~~~~~~~~
+
+For root ``u`` let ``q`` be the inverse of ``u`` modulo ``L`` (section 7.6).
+The shift distance is ``du = q`` and the sign ``s = +1`` when ``q < L / 2``,
+otherwise ``du = L - q`` and ``s = -1``, so ``du`` lies in 1 to 419. An
+uplink frequency offset of ``+1`` spacing moves the peak of the user by ``+q``
+samples, that is by ``s x du``. Roots 370 (``q = 161``) and 469 (``q = 678``)
+have the same ``du`` of 161 and the same shift plan, but opposite signs.
+
+7.11.2 Shift Plan
+~~~~~~~~~~~~~~~~~
+
+``a // b`` is the floor of ``a / b``, which is negative for a negative ``a``.
+``N_CS`` is the descriptor's NCS (15 to 839). The variables of the standard are
+computed from ``du`` by the first case in the following tables whose condition
+holds. Every variable that a case does not name is zero, and where no case
+holds the root has no shift at all. For type A the cases are given in the
+following table.
+
+=========================================== ==================================================================
+Condition                                   Variables
+=========================================== ==================================================================
+A1: ``N_CS <= du`` and ``3 du < L``         | ``n_shift = du // N_CS``, ``d_start = 2 du + n_shift N_CS``
+                                            | ``n_group = L // d_start``
+                                            | ``nb_shift = max((L - 2 du - n_group d_start) // N_CS, 0)``
+A2: ``3 du >= L`` and ``2 du <= L - N_CS``  | ``n_shift = (L - 2 du) // N_CS``, ``d_start = L - 2 du + n_shift N_CS``
+                                            | ``n_group = du // d_start``
+                                            | ``nb_shift = min(max((du - n_group d_start) // N_CS, 0), n_shift)``
+=========================================== ==================================================================
+
+For type B the cases are given in the following table.
+
+=================================================== =========================================================================================
+Condition                                           Variables
+=================================================== =========================================================================================
+B1: ``N_CS <= du`` and ``5 du < L``                 | ``n_shift = du // N_CS``, ``d_start = 4 du + n_shift N_CS``
+                                                    | ``n_group = L // d_start``
+                                                    | ``nb_shift = max((L - 4 du - n_group d_start) // N_CS, 0)``
+B2: ``5 du >= L`` and ``4 du <= L - N_CS``          | ``n_shift = (L - 4 du) // N_CS``, ``d_start = L - 4 du + n_shift N_CS``
+                                                    | ``n_group = du // d_start``
+                                                    | ``nb_shift = min(max((du - n_group d_start) // N_CS, 0), n_shift)``
+B3: ``4 du >= L + N_CS`` and ``7 du < 2 L``         | ``n_shift = (4 du - L) // N_CS``, ``d_start = 4 du - L + n_shift N_CS``
+                                                    | ``n_group = du // d_start``
+                                                    | ``nb_shift = max((L - 3 du - n_group d_start) // N_CS, 0)``
+                                                    | ``nbb_shift = min(du - n_group d_start, 4 du - L - nb_shift N_CS) // N_CS``
+                                                    | ``nbbb_shift = ((1 - min(1, nb_shift)) (du - n_group d_start)``
+                                                    |     ``+ min(1, nb_shift) (4 du - L - nb_shift N_CS)) // N_CS - nbb_shift``
+                                                    | ``db_start = L - 3 du + n_group d_start + nb_shift N_CS``
+                                                    | ``dbb_start = L - 2 du + n_group d_start + nbb_shift N_CS``
+B4: ``7 du >= 2 L`` and ``3 du <= L - N_CS``        | ``n_shift = (L - 3 du) // N_CS``, ``d_start = L - 3 du + n_shift N_CS``
+                                                    | ``n_group = du // d_start``
+                                                    | ``nb_shift = max((4 du - L - n_group d_start) // N_CS, 0)``
+                                                    | ``nbb_shift = min(du - n_group d_start, L - 3 du - nb_shift N_CS) // N_CS``
+                                                    | ``db_start = du + n_group d_start + nb_shift N_CS``
+B5: ``3 du >= L + N_CS`` and ``5 du < 2 L``         | ``n_shift = (3 du - L) // N_CS``, ``d_start = 3 du - L + n_shift N_CS``
+                                                    | ``n_group = du // d_start``
+                                                    | ``nb_shift = max((L - 2 du - n_group d_start) // N_CS, 0)``
+B6: ``5 du >= 2 L`` and ``2 du <= L - N_CS``        | ``n_shift = (L - 2 du) // N_CS``, ``d_start = 2 (L - 2 du) + n_shift N_CS``
+                                                    | ``n_group = (L - du) // d_start``
+                                                    | ``nb_shift = max((3 du - L - n_group d_start) // N_CS, 0)``
+=================================================== =========================================================================================
+
+With ``w = n_shift x n_group + nb_shift``, the root has ``Z = w + nbb_shift +
+nbbb_shift`` cyclic shifts, and shift ``v`` (0 to ``Z - 1``) starts at
+
+* ``C_v = d_start x (v // n_shift) + (v mod n_shift) x N_CS`` for ``v < w``,
+* ``C_v = db_start + (v - w) x N_CS`` for ``w <= v < w + nbb_shift``,
+* ``C_v = dbb_start + (v - w - nbb_shift) x N_CS`` for the rest.
+
+For every ``N_CS`` of 15 to 839 and every ``du`` the starts ascend with ``v``,
+``C_v + N_CS <= L``, ``Z`` is at most 18 for type A and 11 for type B, and
+``n_shift`` is at least 1 in every case that holds.
+
+7.11.3 Zones and Combined Metric
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Zone ``v`` of a correlated root is the set of bins ``n`` with
+``w_v(n) < N_CS x N``, where ``w_v(n) = (n x L + C_v x N) mod (L x N)`` as in
+section 7.9, with the planned ``C_v``. The term offsets are
+``K = {-1, 0, +1}`` for type A and ``K = {-2, -1, 0, +1, +2}`` for type B, and
+``T`` is their count, 3 or 5. For ``k`` in ``K`` the ghost offset in bins is
+
+    g_k = round(k x du x N / L),
+
+rounded to the nearest integer for each ``k`` on its own. ``k x du x N / L``
+never ends in one half, because ``L`` is odd and ``2 k du N`` is even. The
+combined metric of bin ``n`` is
+
+    M(n) = sum over k in K of P((n + g_k) mod N),
+
+exact, with the profile ``P`` of section 7.8. ``M`` is needed on zone bins
+only. It is below 5 x 2^43.
+
+The peak of zone ``v`` is its bin ``n*`` with the largest ``M``, and among
+equal values the bin with the smallest ``w_v`` wins. The ghost term of the
+peak is the ``k*`` in ``K`` with the largest ``P((n* + g_k) mod N)``, and among
+equal values the first in the order 0, -1, +1, -2, +2 wins. The timing is
+
+    w = (w_v((n* + g_k*) mod N) - k* x du x N) mod (L x N),
+
+which removes the exact offset of the term, so the timing stays within half a
+sample at every offset. The ghost position reported is ``s x k*``, a coarse
+estimate of the user's frequency offset in spacings.
+
+The window set of the root holds, for every zone ``v`` of the root and every
+``k`` in ``K``, every bin within WINDOW bins (circularly) of
+``(n*_v + g_k) mod N``, so that the ghosts of a high-speed user never enter the
+noise floor. The noise sum ``S`` and the count ``n_out`` are taken over the
+single-bin profile ``P`` outside the window set, as in section 7.9. Zone ``v``
+with preamble index ``p`` (section 7.11.4) is detected when ``p`` is below
+PREAMBLES and
+
+    M(n*) x n_out x 256 > THRESHOLD x T x S.
+
+The detection record reports ``M(n*)`` as the peak power, ``S`` and
+``n_out`` as the noise, the timing ``w``, the cyclic shift ``v`` of the root,
+the root list entry ``r`` and the ghost position. A sum of ``T`` bins has a
+lighter tail than one bin, so a THRESHOLD chosen for the unrestricted set gives
+a far lower false-alarm rate and a lower detection rate in a restricted set.
+The host chooses THRESHOLD per set, stream count and symbol count, from the
+table of the README.
+
+7.11.4 Root Walk and Report
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The roots of the list are walked in list order. Root ``r`` has ``Z_r`` shifts
+and the preamble index of its shift ``v`` is ``p = B_r + v``, with
+``B_0 = 0`` and ``B_(r+1) = B_r + Z_r``. The walk ends after root ``ROOTS - 1``
+or after the first root with ``B_r + Z_r >= PREAMBLES``, whichever comes
+first. A walked root with ``Z_r > 0`` is correlated, so its profile is built,
+its zones are searched and its noise sum enters the occasion noise figure of
+section 7.10. A walked root with ``Z_r = 0`` is skipped without correlation,
+and roots after the end of the walk are neither read nor correlated. Zones with
+``p`` at or above PREAMBLES are part of the window set but are never detected.
+
+The header gives the count of preambles searched, ``min(PREAMBLES, B_e)`` with
+``B_e`` the sum of ``Z_r`` over the walked roots, and sets the roots-short flag
+when ``B_e`` is below PREAMBLES. Both are zero for the unrestricted set. The
+buffer half of the occasion is released at the last correlator read of the
+last correlated root, or at the end of the walk when no root was correlated.
+An occasion without a correlated root is reported with status OK and a header
+alone: no detection records, the roots-short flag set, a searched count of
+zero, ``NS = NB = 0``, and the covariance, factor and whitening fields as for
+any OK report. Its report still leaves in the order of acceptance, and it
+never stops the block from taking the next occasion.
 
 8 Processing Time
 =================
@@ -823,8 +1014,41 @@ cycles instead of 14,400, because only the row beats that hold a free
 subcarrier are read, so the same occasion is reported about 13,700 cycles
 earlier when it finds every unit free.
 
+In a restricted set the correlation phase and the last scan are replaced by
+the root walk of section 7.11.4. Each walked root first takes the generator's
+inverse search and the shift plan, about ``U = 260`` cycles, which is hidden
+under the previous root's transforms except for the first root and for
+skipped roots. A correlated root ``r`` then takes the larger of its
+correlation ``G x ceil(n / lanes) x N / 4`` and its scan
+
+    Scan_r = N / 2 + Z_r x (T x (ceil(Wz / 4) + 2) + 12) + 150,
+
+where ``Wz = ceil(N_CS x N / L) + 1`` bins bound one zone, because the scan of
+a root runs while the next root is correlated. With ``R_c`` correlated roots and
+``R_s`` skipped roots of the walk, the correlation phase of a restricted-set
+occasion therefore takes about
+
+    U x (1 + R_s) + sum over correlated r of max(G x ceil(n / lanes) x N / 4, Scan_r) + 250,
+
+and the last root's transform latency of 469 cycles and its scan follow. A
+restricted-set occasion is reported within 1.1 times this estimate plus 1,000
+cycles of its last beat when it finds every unit free, which the tests
+``top_rs_time_one_<build>`` (one stream, one symbol) and
+``top_rs_time_full_<build>`` (full stream count, two symbols) check. At full
+stream count with two symbols the correlation of a root (2,048 cycles in the
+small build, 4,096 in the large) is longer than the scan of any root, so the
+scan stays hidden. On one stream and one symbol the correlation of a root is
+256 cycles and the scan sets the time. Restricted sets never apply to LRA 139,
+so the budget case is unchanged.
+
 9 Limits of the Preamble-Free Source
 ====================================
+
+For a high-speed user the frequency offset also moves the preamble itself
+into the preamble-free bins, so the premise of that source fails with a
+restricted set at large offsets, and the sequence source is the natural choice
+there.
+
 
 The preamble-free source estimates the covariance of interference and noise
 alone, so a user whose preamble is strong at every stream no longer whitens
@@ -850,3 +1074,27 @@ case.
   3.2), and with few vectors more loading (LOAD) is needed to keep the
   whitening from following the noise of the estimate.
 
+10 Limits of the Restricted Sets
+================================
+
+The restricted sets and the combined metric have the following limits, which
+the Doppler study of the README quantifies.
+
+* The combining cannot separate two users whose positions coincide after the
+  move. The restricted sets keep the ghost positions ``C_v + k du`` of the
+  shifts of one root apart from each other's zones for ``|k|`` up to 1 (type
+  A) or 2 (type B), and nothing more.
+* Beyond the offset a set was made for, about one spacing for type A and two
+  for type B, the energy moves to a position outside ``K`` and detection drops.
+* A user whose energy sits at ghost term ``k`` also raises ``M`` at
+  ``n* + g_k - g_j`` for every other ``j`` in ``K``. For type A the offset
+  ``g_k - g_j`` reaches ``2 du``, a position the set does not keep clear, so
+  a strong high-speed user can be seen in a second zone of its root.
+* Summing ``T`` bins admits ``T`` bins of noise, so a user whose energy stays
+  in one term needs more power for the same THRESHOLD ratio than with the
+  unrestricted set, and the false-alarm rate at a given THRESHOLD is far lower.
+* Symbols are never combined coherently in a restricted set, which costs the
+  gain of coherent combining for a slow user.
+* About 84% of the roots give no shift at NCS 137 of type B, so a root list
+  for the largest zones must be long, and each skipped root costs about 260
+  cycles of the correlation phase.

@@ -572,7 +572,7 @@ module lnt_det #(
   // Header fields
   always_comb begin
     header_flags          = head_job.flags;
-    header_flags.reserved = 1'b0;
+    header_flags.roots_short = 1'b0;
     header                = '0;
     header[3:0]           = REC_HEADER;
     header[7:4]           = head_status;

@@ -26,6 +26,13 @@ package lnt_prach_pkg;
   localparam int unsigned MaxPreambles = 64;
   localparam int unsigned PreambleW = 7;
 
+  // Restricted cyclic-shift sets of LRA 839
+  localparam int unsigned MaxZones = 18;
+  localparam int unsigned ZoneW = 5;
+  localparam int unsigned DuW = 9;
+  localparam int unsigned MinRestrictedNcs = 15;
+  localparam int unsigned GhostW = 3;
+
   // --------------------------------------------------------------------------
   // Sequence and transform sizes
   // --------------------------------------------------------------------------
@@ -149,6 +156,13 @@ package lnt_prach_pkg;
     COV_FREE     = 1'b1
   } cov_src_e;
 
+  // Cyclic-shift set of an occasion
+  typedef enum logic [1:0] {
+    CS_UNRESTRICTED = 2'd0,
+    CS_TYPE_A       = 2'd1,
+    CS_TYPE_B       = 2'd2
+  } cs_set_e;
+
   typedef struct packed {
     logic [SeqW-1:0]       seq;
     logic [TagW-1:0]       tag;
@@ -169,6 +183,7 @@ package lnt_prach_pkg;
     logic [WindowW-1:0]    window;
     logic                  irc_bypass;
     cov_src_e              cov_src;
+    cs_set_e               cs_set;
     logic [TimeoutW-1:0]   timeout;
   } occ_cfg_t;
 
@@ -190,7 +205,7 @@ package lnt_prach_pkg;
 
   typedef struct packed {
     logic white_sat;
-    logic reserved;
+    logic roots_short;
     logic fallback;
     logic retry;
     logic irc_bypass;
@@ -278,6 +293,46 @@ package lnt_prach_pkg;
     logic                  last_of_root;
     logic                  last_of_occasion;
   } xf_meta_t;
+
+  // --------------------------------------------------------------------------
+  // Shift plan of the restricted sets
+  // --------------------------------------------------------------------------
+  // Shift distance of a prepared root, from the generator to the planner
+  typedef struct packed {
+    logic [DuW-1:0] du;
+    logic           negative;
+  } root_du_t;
+
+  // Zone count of a walked root, from the planner to the correlator. A root
+  // with no zone is skipped, and last ends the walk after this root.
+  typedef struct packed {
+    logic [ZoneW-1:0] zones;
+    logic             last;
+  } root_plan_t;
+
+  typedef enum logic [1:0] {
+    PLAN_ROOT = 2'd0,
+    PLAN_ZONE = 2'd1,
+    PLAN_END  = 2'd2
+  } plan_kind_e;
+
+  // Plan items, from the planner to the detector, in walk order: one
+  // PLAN_ROOT and its PLAN_ZONE items per correlated root, then one PLAN_END
+  //   PLAN_ROOT: root, base (B_r), zones (Z_r), du, negative
+  //   PLAN_ZONE: start (C_v), in ascending v
+  //   PLAN_END:  base (preambles searched), roots (correlated roots), walk_short
+  typedef struct packed {
+    plan_kind_e            kind;
+    logic [TagW-1:0]       tag;
+    logic [RootCountW-1:0] root;
+    logic [RootCountW-1:0] roots;
+    logic [PreambleW-1:0]  base;
+    logic [ZoneW-1:0]      zones;
+    logic [DuW-1:0]        du;
+    logic                  negative;
+    logic [LraW-1:0]       start;
+    logic                  walk_short;
+  } plan_item_t;
 
   // --------------------------------------------------------------------------
   // Detector jobs and report records
