@@ -28,6 +28,10 @@ STATUS_ABORTED = 9
 COV_SEQUENCE = 0
 COV_FREE = 1
 
+CS_UNRESTRICTED = 0
+CS_TYPE_A = 1
+CS_TYPE_B = 2
+
 STATUS_NAMES = ("OK", "MISSING_DATA", "ROW_LENGTH", "ROW_RANGE", "ROW_DUP",
                 "ROWS_MISSING", "OVERRUN", "TRUNCATED", "TIMEOUT", "ABORTED")
 
@@ -121,6 +125,7 @@ class Descriptor:
     bypass: int = 0
     timeout: int = 0
     cov_src: int = COV_SEQUENCE
+    cs_set: int = CS_UNRESTRICTED
 
     @property
     def length(self):
@@ -149,7 +154,8 @@ class Descriptor:
     def registers(self):
         desc0 = (self.tag & 0xFF) | (self.lra << 8) | (self.kbar << 9) \
             | (self.streams_log2 << 14) | (self.symbols << 17) \
-            | (self.ncoh << 21) | (self.groups << 25) | ((self.cov_src & 1) << 29)
+            | (self.ncoh << 21) | (self.groups << 25) | ((self.cov_src & 1) << 29) \
+            | ((self.cs_set & 3) << 30)
         desc1 = (len(self.roots) & 0x7F) | (self.ncs << 7) \
             | (self.shifts << 17) | (self.preambles << 24)
         desc2 = self.threshold | (self.window << 16)
@@ -202,6 +208,79 @@ def push_check(desc, num_streams, queued, enable, root_written=None,
             and FREE_BINS[desc.lra] * desc.symbols < 2 * (1 << desc.streams_log2):
         return 12
     return 0
+
+
+# ----------------------------------------------------------------------------
+# Restricted cyclic-shift sets
+# ----------------------------------------------------------------------------
+
+
+def shift_distance(u, length=839):
+    """Shift distance du and sign s of root u."""
+    q = pow(u, -1, length)
+    if 2 * q < length:
+        return q, 1
+    return length - q, -1
+
+
+def shift_plan(du, ncs, cs_set, length=839):
+    """Cyclic shift starts C_v of one root in a restricted set, ascending."""
+    big = length
+    n_shift = n_group = nb = nbb = nbbb = d_start = db_start = dbb_start = 0
+    if cs_set == CS_TYPE_A:
+        if ncs <= du and 3 * du < big:
+            n_shift = du // ncs
+            d_start = 2 * du + n_shift * ncs
+            n_group = big // d_start
+            nb = max((big - 2 * du - n_group * d_start) // ncs, 0)
+        elif 3 * du >= big and 2 * du <= big - ncs:
+            n_shift = (big - 2 * du) // ncs
+            d_start = big - 2 * du + n_shift * ncs
+            n_group = du // d_start
+            nb = min(max((du - n_group * d_start) // ncs, 0), n_shift)
+    elif cs_set == CS_TYPE_B:
+        if ncs <= du and 5 * du < big:
+            n_shift = du // ncs
+            d_start = 4 * du + n_shift * ncs
+            n_group = big // d_start
+            nb = max((big - 4 * du - n_group * d_start) // ncs, 0)
+        elif 5 * du >= big and 4 * du <= big - ncs:
+            n_shift = (big - 4 * du) // ncs
+            d_start = big - 4 * du + n_shift * ncs
+            n_group = du // d_start
+            nb = min(max((du - n_group * d_start) // ncs, 0), n_shift)
+        elif 4 * du >= big + ncs and 7 * du < 2 * big:
+            n_shift = (4 * du - big) // ncs
+            d_start = 4 * du - big + n_shift * ncs
+            n_group = du // d_start
+            nb = max((big - 3 * du - n_group * d_start) // ncs, 0)
+            nbb = min(du - n_group * d_start, 4 * du - big - nb * ncs) // ncs
+            nbbb = ((1 - min(1, nb)) * (du - n_group * d_start)
+                    + min(1, nb) * (4 * du - big - nb * ncs)) // ncs - nbb
+            db_start = big - 3 * du + n_group * d_start + nb * ncs
+            dbb_start = big - 2 * du + n_group * d_start + nbb * ncs
+        elif 7 * du >= 2 * big and 3 * du <= big - ncs:
+            n_shift = (big - 3 * du) // ncs
+            d_start = big - 3 * du + n_shift * ncs
+            n_group = du // d_start
+            nb = max((4 * du - big - n_group * d_start) // ncs, 0)
+            nbb = min(du - n_group * d_start, big - 3 * du - nb * ncs) // ncs
+            db_start = du + n_group * d_start + nb * ncs
+        elif 3 * du >= big + ncs and 5 * du < 2 * big:
+            n_shift = (3 * du - big) // ncs
+            d_start = 3 * du - big + n_shift * ncs
+            n_group = du // d_start
+            nb = max((big - 2 * du - n_group * d_start) // ncs, 0)
+        elif 5 * du >= 2 * big and 2 * du <= big - ncs:
+            n_shift = (big - 2 * du) // ncs
+            d_start = 2 * (big - 2 * du) + n_shift * ncs
+            n_group = (big - du) // d_start
+            nb = max((3 * du - big - n_group * d_start) // ncs, 0)
+    w = n_shift * n_group + nb
+    starts = [d_start * (v // n_shift) + (v % n_shift) * ncs for v in range(w)]
+    starts += [db_start + v * ncs for v in range(nbb)]
+    starts += [dbb_start + v * ncs for v in range(nbbb)]
+    return starts
 
 
 # ----------------------------------------------------------------------------
