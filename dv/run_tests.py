@@ -19,15 +19,15 @@ import zlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TEST_LIST = ROOT / "dv" / "tests.list"
+TEST_LIST = Path(os.environ.get("LNT_TEST_LIST", ROOT / "dv" / "tests.list"))
 SECONDS_FILE = ROOT / "dv" / "tests" / "cases" / "test_seconds.txt"
-BUILD_ROOT = ROOT / "build" / "test"
+BUILD_ROOT = Path(os.environ.get("LNT_TEST_ROOT", ROOT / "build" / "test"))
 COVERAGE_ROOT = ROOT / "build" / "coverage"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-initial", "unique", "--x-assign", "unique", "-j", "0", "-Irtl",
+    "--x-initial", "unique", "--x-assign", "unique", "-j", os.environ.get("LNT_BUILD_JOBS", "0"), "-Irtl",
 ]
 BUILD_PLUSARGS = ("+incdir+", "+define+", "+libext+")
 BUILD_TIMEOUT = 1800
