@@ -70,8 +70,17 @@ set_output_delay -clock clk_i -max $io_delay_max $data_outputs
 # An input gets the worst arrival at its pin of the instance, and an output
 # the period less the required time beyond its pin. A port without a timed
 # path there keeps the flat budget above.
+#
+# The budgets set the maximum delays only. Their minimum delays are arrivals
+# on an ideal clock before placement, which leave out the clock tree in front
+# of the launching flop, so against the clock tree of a unit laid out alone
+# they ask a hold margin that the full design never needs (-350 ps on the
+# macro pins of lnt_occ_buf after clock tree synthesis). The flat 20% minimum
+# is therefore set again after them.
 if {[info exists ::env(LNT_BUDGET_SDC)] && $::env(LNT_BUDGET_SDC) ne ""} {
   source $::env(LNT_BUDGET_SDC)
+  set_input_delay  -clock clk_i -min $io_delay_min $data_inputs
+  set_output_delay -clock clk_i -min $io_delay_min $data_outputs
 }
 
 # ----------------------------------------------------------------------------
