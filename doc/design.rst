@@ -386,6 +386,14 @@ with the commit of the synthesized RTL, and ``syn/constraint.sdc`` reads the
 file of the unit being laid out through ``LNT_BUDGET_SDC``. They must be
 generated again after any change to the RTL of a unit or of its neighbours.
 
+Only the maximum delays of a budget are used. The minimum delays are
+arrivals on an ideal clock before placement, which leave out the clock tree
+in front of the launching flop. Laid out alone with its own clock tree,
+``lnt_occ_buf`` then needed a hold margin of 350 ps at its macro pins that
+the full design never sees, and clock tree synthesis stopped at its buffer
+limit. ``syn/constraint.sdc`` therefore sets the flat minimum of 20% again
+after reading a budget.
+
 A budget taken this way gives each unit the whole slack of every path that
 crosses its boundary. Two units that meet at a port can each use that slack
 in their own layout, so the sum is checked only by the full-design timing of
