@@ -280,6 +280,17 @@ def eligible(path):
     return not re.search(r"\bgenerated\b", "\n".join(path.read_text().splitlines()[:10]), re.I)
 
 
+def changed_lines(name, base):
+    """Line numbers of the working copy of name that differ from commit base."""
+    diff = subprocess.run(["git", "diff", "--unified=0", base, "--", name], cwd=ROOT,
+                          check=True, capture_output=True, text=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def shuffle(items, seed, label):
     """Shuffle with GNU shuf fed a byte stream derived from the seed."""
     if len(items) < 2:
@@ -305,6 +316,8 @@ def main():
     parser.add_argument("--units", type=Path, default=HERE / "units.tsv")
     parser.add_argument("--unit", action="append", help="draw only from these units")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--changed", metavar="REV",
+                        help="draw only from lines added or changed since commit REV")
     options = parser.parse_args()
 
     units = read_units(options.units)
@@ -322,7 +335,10 @@ def main():
     pools = {}
     for unit in units:
         for name in unit["files"]:
+            changed = changed_lines(name, options.changed) if options.changed else None
             for number, kind, old, new in candidates(ROOT / name):
+                if changed is not None and number not in changed:
+                    continue
                 if options.list:
                     print(f"{unit['unit']:8} {kind:8} {name}:{number}\n    {old}\n    {new}")
                 if (name, str(number)) not in taken and (name, old) not in taken:
