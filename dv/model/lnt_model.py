@@ -37,13 +37,17 @@ STATUS_NAMES = ("OK", "MISSING_DATA", "ROW_LENGTH", "ROW_RANGE", "ROW_DUP",
 
 REJECT_NAMES = ("ACCEPTED", "QUEUE_FULL", "DISABLED", "KBAR", "STREAMS",
                 "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD", "TAG",
-                "FREE_COUNT")
+                "FREE_COUNT", "CS_SET")
 
 FLAG_INPUT_SAT = 1 << 0
 FLAG_BYPASS = 1 << 1
 FLAG_RETRY = 1 << 2
 FLAG_FALLBACK = 1 << 3
+FLAG_ROOTS_SHORT = 1 << 4
 FLAG_WHITEN_SAT = 1 << 5
+
+RESTRICTED_NCS_MIN = 15
+GHOST_ORDER = (0, -1, 1, -2, 2)
 
 # ----------------------------------------------------------------------------
 # Operators
@@ -194,11 +198,13 @@ def push_check(desc, num_streams, queued, enable, root_written=None,
             return 7
         if i < len(desc.roots) and desc.roots[i] >= length:
             return 7
+    unrestricted = desc.cs_set == CS_UNRESTRICTED
     ncs_eff = length if desc.ncs == 0 else desc.ncs
-    if desc.shifts == 0 or desc.ncs > length or desc.shifts * ncs_eff > length:
+    if unrestricted and (desc.shifts == 0 or desc.ncs > length
+                         or desc.shifts * ncs_eff > length):
         return 8
-    if desc.preambles == 0 or desc.preambles > nroots * desc.shifts \
-            or desc.preambles > 64:
+    if desc.preambles == 0 or desc.preambles > 64 \
+            or (unrestricted and desc.preambles > nroots * desc.shifts):
         return 9
     if desc.load > 16384 or desc.load + desc.retry_load > 16384:
         return 10
@@ -207,6 +213,12 @@ def push_check(desc, num_streams, queued, enable, root_written=None,
     if desc.cov_src == COV_FREE \
             and FREE_BINS[desc.lra] * desc.symbols < 2 * (1 << desc.streams_log2):
         return 12
+    if desc.cs_set == 3:
+        return 13
+    if desc.cs_set in (CS_TYPE_A, CS_TYPE_B) \
+            and (desc.lra == 0 or desc.ncs < RESTRICTED_NCS_MIN or desc.ncs > 839
+                 or desc.ncoh > 1):
+        return 13
     return 0
 
 
@@ -281,6 +293,92 @@ def shift_plan(du, ncs, cs_set, length=839):
     starts += [db_start + v * ncs for v in range(nbb)]
     starts += [dbb_start + v * ncs for v in range(nbbb)]
     return starts
+
+
+def ghost_terms(cs_set):
+    """Term offsets K of a restricted set, ascending."""
+    return (-2, -1, 0, 1, 2) if cs_set == CS_TYPE_B else (-1, 0, 1)
+
+
+def ghost_offsets(du, cs_set, nfft=1024, length=839):
+    """(k, g_k) for k in K ascending, g_k = round(k du N / L)."""
+    # k du N / L never ends in one half, so rounding half up is exact
+    return [(k, (2 * k * du * nfft + length) // (2 * length)) for k in ghost_terms(cs_set)]
+
+
+@dataclass
+class WalkedRoot:
+    r: int
+    u: int
+    du: int
+    s: int
+    starts: list
+    base: int
+
+    @property
+    def zones(self):
+        return len(self.starts)
+
+
+def root_walk(desc):
+    """Walked roots in list order with the preambles searched and the short flag."""
+    walked = []
+    base = 0
+    for r, u in enumerate(desc.roots):
+        du, sign = shift_distance(u, desc.length)
+        starts = shift_plan(du, desc.ncs, desc.cs_set, desc.length)
+        walked.append(WalkedRoot(r, u, du, sign, starts, base))
+        base += len(starts)
+        if base >= desc.preambles:
+            break
+    return walked, min(desc.preambles, base), int(base < desc.preambles)
+
+
+# ----------------------------------------------------------------------------
+# Processing time of a restricted-set occasion
+# ----------------------------------------------------------------------------
+
+CHOL_CYCLES = {1: 32, 2: 66, 4: 147, 8: 332, 16: 1113}
+PLAN_CYCLES = 260
+TRANSFORM_LATENCY = {256: 129, 1024: 469}
+
+
+def restricted_scan_cycles(desc, zones):
+    terms = len(ghost_terms(desc.cs_set))
+    zone_bins = -(-desc.ncs * desc.nfft // desc.length) + 1
+    return desc.nfft // 2 + zones * (terms * (-(-zone_bins // 4) + 2) + 12) + 150
+
+
+def restricted_phase_times(desc, num_streams, lanes, attempts=1):
+    """Phase times in cycles of an occasion that finds every unit free."""
+    n = desc.streams
+    length = desc.length
+    nfft = desc.nfft
+    half = num_streams // 2
+    beats = (desc.kbar + length - 1) // 4 - desc.kbar // 4 + 1
+    vectors = desc.free_bins if desc.cov_src == COV_FREE else length
+    walked, _, _ = root_walk(desc)
+    correlated = [root for root in walked if root.starts]
+    skipped = len(walked) - len(correlated)
+    transform = desc.groups * -(-n // lanes) * nfft // 4
+    scans = [restricted_scan_cycles(desc, root.zones) for root in correlated]
+    times = dict(
+        end=20,
+        covariance=desc.symbols * vectors * max((n + 1) / 2, 1.5) + 200,
+        cholesky=attempts * CHOL_CYCLES[n],
+        whitening=desc.groups * -(-beats // half) * (n * (n + 1) + half + 4) + 600,
+        correlation=PLAN_CYCLES * (1 + skipped) + sum(max(transform, scan) for scan in scans)
+        + 250,
+        transform=TRANSFORM_LATENCY[nfft] if correlated else 0,
+        scan=scans[-1] if correlated else 0,
+    )
+    return times
+
+
+def restricted_time_estimate(desc, num_streams, lanes, attempts=1):
+    """Cycles from the last beat to the report of a restricted-set occasion."""
+    return int(math.ceil(sum(restricted_phase_times(desc, num_streams, lanes,
+                                                    attempts).values())))
 
 
 # ----------------------------------------------------------------------------
@@ -617,6 +715,7 @@ class Detection:
     n_out: int
     peak: int
     noise: int
+    ghost: int = 0
 
 
 @dataclass
@@ -629,6 +728,9 @@ class Result:
     cov_src: int = COV_SEQUENCE
     noise_sum: int = 0
     noise_bins: int = 0
+    roots_short: int = 0
+    searched: int = 0
+    cs_set: int = CS_UNRESTRICTED
     detections: list = field(default_factory=list)
     profiles: list = field(default_factory=list)
     debug: dict = field(default_factory=dict)
@@ -679,6 +781,65 @@ def detect_root(desc, profile, root_entry):
     return found, noise, n_out
 
 
+def detect_root_restricted(desc, profile, root_entry, du, sign, starts, base):
+    """Combined metric, ghost term, noise floor and threshold of one correlated root."""
+    length = desc.length
+    nfft = desc.nfft
+    ncs = desc.ncs
+    span = length * nfft
+    offsets = ghost_offsets(du, desc.cs_set, nfft, length)
+    offset = dict(offsets)
+    terms = len(offsets)
+    power = np.asarray(profile, dtype=np.int64)
+    bins = np.arange(nfft, dtype=np.int64)
+
+    # zone peaks on the combined metric
+    peaks = []
+    for start in starts:
+        wv = (bins * length + start * nfft) % span
+        members = np.nonzero(wv < ncs * nfft)[0]
+        metric = sum(power[(members + g) % nfft] for _, g in offsets)
+        best = None
+        for n, m in zip(members.tolist(), metric.tolist()):
+            key = (m, -int(wv[n]))
+            if best is None or key > best[0]:
+                best = (key, n)
+        peak_bin = best[1]
+
+        # ghost term, ties in the order 0, -1, +1, -2, +2
+        ghost = None
+        for k in GHOST_ORDER:
+            if k not in offset:
+                continue
+            value = int(power[(peak_bin + offset[k]) % nfft])
+            if ghost is None or value > ghost[1]:
+                ghost = (k, value)
+        k_star = ghost[0]
+        moved = (peak_bin + offset[k_star]) % nfft
+        timing = ((moved * length + start * nfft) % span - k_star * du * nfft) % span
+        peaks.append((best[0][0], peak_bin, k_star, timing))
+
+    # window set over every term of every zone
+    window = np.zeros(nfft, dtype=bool)
+    for _, peak_bin, _, _ in peaks:
+        for _, g in offsets:
+            for d in range(-desc.window, desc.window + 1):
+                window[(peak_bin + g + d) % nfft] = True
+    outside = ~window
+    n_out = int(np.count_nonzero(outside))
+    noise = int(sum(int(p) for p in power[outside]))
+
+    found = []
+    for v, (metric, _, k_star, timing) in enumerate(peaks):
+        p = base + v
+        if p >= desc.preambles:
+            continue
+        if metric * n_out * 256 > desc.threshold * terms * noise:
+            found.append(Detection(p, root_entry, v, timing, n_out, metric, noise,
+                                   sign * k_star))
+    return found, noise, n_out
+
+
 def process_occasion(desc, rows, keep_profiles=False):
     """rows[(stream, symbol)] = list of (parts, word exponent) per beat."""
     n = desc.streams
@@ -686,7 +847,7 @@ def process_occasion(desc, rows, keep_profiles=False):
     nfft = desc.nfft
     row_sc = desc.row_beats * 4
     kbar = desc.kbar
-    res = Result(cov_src=desc.cov_src)
+    res = Result(cov_src=desc.cov_src, cs_set=desc.cs_set)
 
     # stored words
     mant_re = np.zeros((n, desc.symbols, row_sc), dtype=np.int64)
@@ -766,8 +927,7 @@ def process_occasion(desc, rows, keep_profiles=False):
     w_im = rnd_np(out_im, word_shift[..., None]).reshape(n, desc.groups, row_sc)[:, :, seq]
     prof_shift = 2 * (f_max - row_exp)
 
-    # roots
-    for r, u in enumerate(desc.roots):
+    def root_profile(u):
         g_re, g_im = zc_reference(u, length)
         zr = np.zeros((n, desc.groups, nfft), dtype=np.int64)
         zi = np.zeros((n, desc.groups, nfft), dtype=np.int64)
@@ -778,10 +938,26 @@ def process_occasion(desc, rows, keep_profiles=False):
         profile = power.sum(axis=(0, 1))
         if keep_profiles:
             res.profiles.append(profile)
-        found, noise, n_out = detect_root(desc, profile, r)
-        res.detections.extend(found)
-        res.noise_sum += noise
-        res.noise_bins += n_out
+        return profile
+
+    # roots
+    if desc.cs_set == CS_UNRESTRICTED:
+        for r, u in enumerate(desc.roots):
+            found, noise, n_out = detect_root(desc, root_profile(u), r)
+            res.detections.extend(found)
+            res.noise_sum += noise
+            res.noise_bins += n_out
+    else:
+        walked, res.searched, res.roots_short = root_walk(desc)
+        res.debug["walk"] = walked
+        for root in walked:
+            if not root.starts:
+                continue
+            found, noise, n_out = detect_root_restricted(
+                desc, root_profile(root.u), root.r, root.du, root.s, root.starts, root.base)
+            res.detections.extend(found)
+            res.noise_sum += noise
+            res.noise_bins += n_out
     res.detections.sort(key=lambda d: d.preamble)
     return res
 
@@ -810,18 +986,25 @@ def process_packet(desc, beats):
 
 
 def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_max=0,
-                  cov_src=0, noise_sum=0, noise_bins=0):
+                  cov_src=0, noise_sum=0, noise_bins=0, roots_short=0, searched=0,
+                  cs_set=0):
     nm, ne = power_fields(noise_sum)
     assert ne < 64 and noise_bins < (1 << 16), (noise_sum, noise_bins)
+    assert 0 <= searched <= 64, searched
     rec = 1 | (status << 4) | ((tag & 0xFF) << 8) | ((seq & 0xFFFF) << 16)
     rec |= (ndet & 0x7F) << 32
     rec |= (flags & 0x2F) << 40
-    rec |= min(sat_beats, 0xFFFF) << 48
+    rec |= (roots_short & 1) << 44
+    rec |= (searched & 0x3) << 46
+    rec |= min(sat_beats, 0x1FFF) << 48
+    rec |= ((searched >> 2) & 0x7) << 61
     rec |= (cov_exp & 0xFF) << 64
     rec |= (f_max & 0x1F) << 72
     rec |= (cov_src & 1) << 77
+    rec |= ((searched >> 5) & 0x3) << 78
     rec |= nm << 80
     rec |= ne << 104
+    rec |= (cs_set & 0x3) << 110
     rec |= noise_bins << 112
     return rec
 
@@ -829,7 +1012,9 @@ def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_m
 def detection_record(d):
     pm, pe = power_fields(d.peak)
     nm, ne = power_fields(d.noise)
-    rec = 2 | (d.preamble << 8) | (d.root_entry << 16) | (d.shift << 24)
+    assert -2 <= d.ghost <= 2, d.ghost
+    rec = 2 | ((d.ghost & 0x7) << 4) | (d.preamble << 8) | (d.root_entry << 16) \
+        | (d.shift << 24)
     rec |= d.timing << 32
     rec |= d.n_out << 52
     rec |= pm << 64
@@ -844,7 +1029,8 @@ def report_records(result, tag, seq):
         return [header_record(result.status, tag, seq, sat_beats=result.sat_beats)]
     recs = [header_record(STATUS_OK, tag, seq, len(result.detections), result.flags,
                           result.sat_beats, result.cov_exp, result.f_max, result.cov_src,
-                          result.noise_sum, result.noise_bins)]
+                          result.noise_sum, result.noise_bins, result.roots_short,
+                          result.searched, result.cs_set)]
     recs.extend(detection_record(d) for d in result.detections)
     return recs
 

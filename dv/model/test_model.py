@@ -6,11 +6,17 @@ import argparse
 import math
 import os
 import sys
+from fractions import Fraction
 
-import numpy as np
+# Keep BLAS on one thread. The factors are at most 16 x 16, and threads only
+# contend with the other jobs of the regression.
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
 
-from . import float_model as fm
-from . import lnt_model as lm
+import numpy as np  # noqa: E402
+
+from . import float_model as fm  # noqa: E402
+from . import lnt_model as lm  # noqa: E402
 
 EVM_LIMIT_DB = -45.0
 
@@ -155,7 +161,9 @@ def check_push_tag():
 def check_header_flags():
     record = lm.header_record(lm.STATUS_OK, 1, 0, flags=0x3F)
     assert (record >> 40) & 0x3F == 0x2F
-    print("report header: flag bit 4 reads zero")
+    record = lm.header_record(lm.STATUS_OK, 1, 0, flags=0x3F, roots_short=1)
+    assert (record >> 40) & 0x3F == 0x3F
+    print("report header: flag bit 4 only from the roots-short flag")
 
 
 def check_push_free_count():
@@ -183,7 +191,7 @@ def check_push_free_count():
     assert lm.push_check(desc, 16, 0, 1, queued_tags={3}) == 11
     assert lm.push_check(desc, 4, 0, 1) == 4
     assert lm.push_check(desc, 16, 0, 1) == 12
-    assert lm.REJECT_NAMES[12] == "FREE_COUNT" and len(lm.REJECT_NAMES) == 13
+    assert lm.REJECT_NAMES[12] == "FREE_COUNT"
 
     assert desc.registers()[0] >> 29 == 1
     desc.cov_src = lm.COV_SEQUENCE
@@ -362,6 +370,508 @@ def check_ring_registers():
 
 
 # ----------------------------------------------------------------------------
+# Restricted cyclic-shift sets
+# ----------------------------------------------------------------------------
+
+RESTRICTED_TABLES = (
+    ("1.25 kHz type A", lm.CS_TYPE_A,
+     (15, 18, 22, 26, 32, 38, 46, 55, 68, 82, 100, 128, 158, 202, 237)),
+    ("1.25 kHz type B", lm.CS_TYPE_B,
+     (15, 18, 22, 26, 32, 38, 46, 55, 68, 82, 100, 118, 137)),
+    ("5 kHz type A", lm.CS_TYPE_A,
+     (36, 57, 72, 81, 89, 94, 103, 112, 121, 132, 137, 152, 173, 195, 216, 237)),
+    ("5 kHz type B", lm.CS_TYPE_B,
+     (36, 57, 60, 63, 65, 68, 71, 77, 81, 85, 97, 109, 122, 137)),
+)
+ZONE_LIMIT = {lm.CS_TYPE_A: 18, lm.CS_TYPE_B: 11}
+TERMS = {lm.CS_TYPE_A: (-1, 0, 1), lm.CS_TYPE_B: (-2, -1, 0, 1, 2)}
+LONG = 839
+POINTS = 1024
+SPAN = LONG * POINTS
+
+
+def plan_faults(starts, ncs, cs_set, du):
+    """Broken properties of one shift plan, empty when it is sound."""
+    faults = []
+    if any(b <= a for a, b in zip(starts, starts[1:])):
+        faults.append("starts do not ascend")
+    if starts and (starts[0] < 0 or starts[-1] + ncs > LONG):
+        faults.append("a zone leaves the sequence")
+    if len(starts) > ZONE_LIMIT[cs_set]:
+        faults.append(f"{len(starts)} zones")
+    return faults
+
+
+def check_shift_plans():
+    failures = []
+    for label, cs_set, table in RESTRICTED_TABLES:
+        counts = []
+        for ncs in table:
+            for du in range(1, 420):
+                starts = lm.shift_plan(du, ncs, cs_set)
+                faults = plan_faults(starts, ncs, cs_set, du)
+                if starts:
+                    # every moved zone of every shift, counted per position
+                    moved = [(c + k * du + np.arange(ncs)) % LONG
+                             for c in starts for k in TERMS[cs_set]]
+                    hits = np.bincount(np.concatenate(moved), minlength=LONG)
+                    if hits.max() > 1:
+                        faults.append(f"moved zones overlap at {int(np.argmax(hits))}")
+                failures += [(label, ncs, du, f) for f in faults]
+                counts.append(len(starts))
+        print(f"shift plan {label}: {len(table)} NCS x 419 du, most zones {max(counts)}")
+
+    # the ascending, fitting and bounded plan holds for every NCS of the field
+    for cs_set in (lm.CS_TYPE_A, lm.CS_TYPE_B):
+        for ncs in range(lm.RESTRICTED_NCS_MIN, LONG + 1):
+            for du in range(1, 420):
+                starts = lm.shift_plan(du, ncs, cs_set)
+                failures += [(f"set {cs_set}", ncs, du, f)
+                             for f in plan_faults(starts, ncs, cs_set, du)]
+    for case in failures[:10]:
+        print("shift plan fault:", case)
+    assert not failures, len(failures)
+    print("shift plan: NCS 15 to 839, starts ascend, fit and stay within 18 (A) and 11 (B) zones")
+
+
+def check_ghost_offsets():
+    for cs_set in (lm.CS_TYPE_A, lm.CS_TYPE_B):
+        for du in range(1, 420):
+            expect = []
+            for k in TERMS[cs_set]:
+                exact = Fraction(k * du * POINTS, LONG)
+                assert exact - math.floor(exact) != Fraction(1, 2), (du, k)
+                expect.append((k, math.floor(exact + Fraction(1, 2))))
+            assert lm.ghost_offsets(du, cs_set) == expect, (cs_set, du)
+    print("ghost offsets: exact against rational rounding for du 1 to 419")
+
+
+def reference_restricted(desc, profile, entry, du, sign, starts, base):
+    """Section 7.11.3 bin by bin, in plain integers."""
+    terms = TERMS[desc.cs_set]
+    offset = {k: round(Fraction(k * du * POINTS, LONG)) for k in terms}
+    order = sorted(terms, key=lambda k: (abs(k), k > 0))
+    power = [int(x) for x in profile]
+    peaks = []
+    for start in starts:
+        best = None
+        for n in range(POINTS):
+            w = (n * LONG + start * POINTS) % SPAN
+            if w >= desc.ncs * POINTS:
+                continue
+            metric = sum(power[(n + offset[k]) % POINTS] for k in terms)
+            if best is None or metric > best[0] or (metric == best[0] and w < best[1]):
+                best = (metric, w, n)
+        metric, _, n = best
+        k_star = max(order, key=lambda k: power[(n + offset[k]) % POINTS])
+        moved = (n + offset[k_star]) % POINTS
+        timing = ((moved * LONG + start * POINTS) - k_star * du * POINTS) % SPAN
+        peaks.append((metric, n, k_star, timing))
+    window = set()
+    for _, n, _, _ in peaks:
+        for k in terms:
+            for d in range(-desc.window, desc.window + 1):
+                window.add((n + offset[k] + d) % POINTS)
+    n_out = POINTS - len(window)
+    noise = sum(power[n] for n in range(POINTS) if n not in window)
+    found = []
+    for v, (metric, _, k_star, timing) in enumerate(peaks):
+        if base + v < desc.preambles \
+                and metric * n_out * 256 > desc.threshold * len(terms) * noise:
+            found.append((base + v, entry, v, timing, n_out, metric, noise, sign * k_star))
+    return found, noise, n_out
+
+
+def detection_tuples(found):
+    return [(d.preamble, d.root_entry, d.shift, d.timing, d.n_out, d.peak, d.noise, d.ghost)
+            for d in found]
+
+
+def restricted_desc(cs_set, ncs, **fields):
+    base = dict(tag=1, lra=1, streams_log2=0, symbols=1, ncoh=1, groups=1, roots=[1],
+                ncs=ncs, shifts=0, preambles=64, threshold=0, window=2, cs_set=cs_set)
+    base.update(fields)
+    return lm.Descriptor(**base)
+
+
+def check_restricted_detection():
+    rng = np.random.default_rng(41)
+    compared = 0
+    for trial in range(96):
+        label, cs_set, table = RESTRICTED_TABLES[trial % 4]
+        ncs = int(rng.choice(table))
+        u = int(rng.integers(1, LONG))
+        du, sign = lm.shift_distance(u)
+        starts = lm.shift_plan(du, ncs, cs_set)
+        if not starts:
+            continue
+        top = (4, 64, 1 << 30)[trial % 3]
+        profile = rng.integers(0, top, POINTS).astype(np.int64)
+        desc = restricted_desc(cs_set, ncs, window=int(rng.integers(0, 16)),
+                               threshold=int(rng.integers(0, 1 << 16)) if trial % 2 else 256,
+                               preambles=int(rng.integers(1, 65)))
+        base = int(rng.integers(0, 64))
+        got = lm.detect_root_restricted(desc, profile, 5, du, sign, starts, base)
+        expect = reference_restricted(desc, profile, 5, du, sign, starts, base)
+        assert (detection_tuples(got[0]),) + got[1:] == expect, (label, ncs, u, trial)
+        compared += 1
+    print(f"restricted detection: {compared} random profiles match a bin-by-bin reference")
+
+    # threshold scaled by the term count: M x 256 against THRESHOLD x T on a flat floor
+    for cs_set in (lm.CS_TYPE_A, lm.CS_TYPE_B):
+        terms = len(TERMS[cs_set])
+        du, sign = lm.shift_distance(5)
+        starts = lm.shift_plan(du, 26, cs_set)
+        profile = np.ones(POINTS, dtype=np.int64)
+        lag = 10 - starts[0]
+        profile[round(lag * POINTS / LONG) % POINTS] += 100 * terms - terms
+        for threshold, count in ((25600, 0), (25599, 1), (256, 1), (255, len(starts))):
+            desc = restricted_desc(cs_set, 26, threshold=threshold, window=0)
+            found = lm.detect_root_restricted(desc, profile, 0, du, sign, starts, 0)[0]
+            assert len(found) == count, (cs_set, threshold, len(found))
+            assert all(d.peak == 100 * terms for d in found[:1])
+    print("restricted threshold: M x n_out x 256 against THRESHOLD x T x S, strict")
+
+    # ghost term ties in the order 0, -1, +1
+    du, sign = lm.shift_distance(5)
+    starts = lm.shift_plan(du, 26, lm.CS_TYPE_A)
+    offset = dict(lm.ghost_offsets(du, lm.CS_TYPE_A))
+    peak_bin = round((6 - starts[1]) * POINTS / LONG) % POINTS
+    for loaded, k_star in (((-1, 0, 1), 0), ((-1, 1), -1), ((1,), 1)):
+        profile = np.zeros(POINTS, dtype=np.int64)
+        for k in loaded:
+            profile[(peak_bin + offset[k]) % POINTS] = 1000
+        desc = restricted_desc(lm.CS_TYPE_A, 26, window=0)
+        found = lm.detect_root_restricted(desc, profile, 0, du, sign, starts, 0)[0]
+        zone = next(d for d in found if d.shift == 1)
+        assert zone.ghost == sign * k_star and zone.peak == 1000 * len(loaded), (loaded, zone)
+    print("restricted ghost term: ties resolved in the order 0, -1, +1")
+
+
+def check_restricted_timing():
+    worst = 0.0
+    cases = 0
+    for cs_set, ncs in ((lm.CS_TYPE_A, 15), (lm.CS_TYPE_A, 46), (lm.CS_TYPE_A, 137),
+                        (lm.CS_TYPE_B, 15), (lm.CS_TYPE_B, 55), (lm.CS_TYPE_B, 97)):
+        roots = [u for u in range(1, LONG) if lm.shift_plan(lm.shift_distance(u)[0], ncs, cs_set)]
+        for u in roots[::max(1, len(roots) // 6)] + [LONG - roots[0]]:
+            du, sign = lm.shift_distance(u)
+            starts = lm.shift_plan(du, ncs, cs_set)
+            offset = dict(lm.ghost_offsets(du, cs_set))
+            for v in sorted({0, len(starts) // 2, len(starts) - 1}):
+                for k in TERMS[cs_set]:
+                    delay = 1.0 + (ncs - 2.0) * ((u * 7 + v * 3 + k) % 10 + 0.37) / 10.0
+                    lag = delay - starts[v] + k * du
+                    profile = np.ones(POINTS, dtype=np.int64)
+                    profile[round(lag * POINTS / LONG) % POINTS] = 1 << 30
+                    desc = restricted_desc(cs_set, ncs, window=1)
+                    found = lm.detect_root_restricted(desc, profile, 0, du, sign, starts, 0)[0]
+                    zone = next(d for d in found if d.shift == v)
+                    error = (zone.timing - delay * POINTS + SPAN / 2) % SPAN - SPAN / 2
+                    worst = max(worst, abs(error) / POINTS)
+                    assert abs(error) <= POINTS / 2, (cs_set, ncs, u, v, k, error / POINTS)
+                    assert zone.ghost == sign * k, (cs_set, ncs, u, v, k, zone.ghost)
+                    assert offset[k] == round(Fraction(k * du * POINTS, LONG))
+                    cases += 1
+    print(f"restricted timing: {cases} impulses at every ghost term, worst error "
+          f"{worst:.3f} samples (limit 0.5), ghost position s x k")
+
+
+def roots_with_zones(ncs, cs_set):
+    """Roots of the set grouped by their zone count."""
+    by_zones = {}
+    for u in range(1, LONG):
+        zones = len(lm.shift_plan(lm.shift_distance(u)[0], ncs, cs_set))
+        by_zones.setdefault(zones, []).append(u)
+    return by_zones
+
+
+def check_root_walk():
+    share = len(roots_with_zones(137, lm.CS_TYPE_B)[0]) / (LONG - 1)
+    print(f"root walk: {100 * share:.1f}% of the roots give no shift at NCS 137 of type B")
+    by_zones = roots_with_zones(68, lm.CS_TYPE_B)
+    empty = by_zones[0]
+    one, two = by_zones[1][0], by_zones[2][0]
+    cases = (
+        # roots, preambles, walked entries, bases, searched, short
+        ([empty[0], one, empty[1], two, one], 3, [0, 1, 2, 3], [0, 0, 1, 1], 3, 0),
+        ([empty[0], one, empty[1], two, one], 4, [0, 1, 2, 3, 4], [0, 0, 1, 1, 3], 4, 0),
+        ([empty[0], one, empty[1], two, one], 5, [0, 1, 2, 3, 4], [0, 0, 1, 1, 3], 4, 1),
+        ([two, one], 1, [0], [0], 1, 0),
+        ([two, one], 2, [0], [0], 2, 0),
+        ([empty[0], empty[1], empty[2]], 1, [0, 1, 2], [0, 0, 0], 0, 1),
+        ([one] * 64, 64, list(range(64)), list(range(64)), 64, 0),
+        ([one] * 63 + [empty[0]], 64, list(range(64)), list(range(63)) + [63], 63, 1),
+    )
+    for roots, preambles, entries, bases, searched, short in cases:
+        desc = restricted_desc(lm.CS_TYPE_B, 68, roots=roots, preambles=preambles)
+        walked, got_searched, got_short = lm.root_walk(desc)
+        assert [w.r for w in walked] == entries, (roots, preambles)
+        assert [w.base for w in walked] == bases, (roots, preambles)
+        assert [w.u for w in walked] == roots[:len(entries)]
+        for w in walked:
+            du, sign = lm.shift_distance(w.u)
+            assert (w.du, w.s, w.starts) == (du, sign, lm.shift_plan(du, 68, lm.CS_TYPE_B))
+        assert (got_searched, got_short) == (searched, short), (roots, preambles)
+    print("root walk: skipped roots, end on PREAMBLES and on the list end, searched and short")
+
+
+def preamble_rows(desc, u, start, delay, offset, amplitude=6000.0):
+    """One stream and symbol of a root u preamble with shift start, delay and offset."""
+    spectrum = fm.zc_exact(u, LONG)
+    k = np.arange(LONG)
+    spectrum = spectrum * np.exp(2j * math.pi * k * (start - delay) / LONG)
+    row = np.zeros(4 * desc.row_beats, dtype=complex)
+    for index in range(LONG):
+        if 0 <= desc.kbar + index + offset < row.size:
+            row[desc.kbar + index + offset] = spectrum[index]
+    row *= amplitude / np.max(np.abs(row))
+    beats = []
+    for b in range(desc.row_beats):
+        data = 0
+        for j in range(4):
+            value = row[4 * b + j]
+            data |= (int(round(value.real)) & 0xFFFF) << (32 * j)
+            data |= (int(round(value.imag)) & 0xFFFF) << (32 * j + 16)
+        beats.append((data, 0))
+    return {(0, 0): beats}
+
+
+def decode_header(record):
+    searched = ((record >> 46) & 0x3) | (((record >> 61) & 0x7) << 2) \
+        | (((record >> 78) & 0x3) << 5)
+    return dict(kind=record & 0xF, status=(record >> 4) & 0xF, tag=(record >> 8) & 0xFF,
+                seq=(record >> 16) & 0xFFFF, ndet=(record >> 32) & 0x7F,
+                flags=(record >> 40) & 0x3F, sat_beats=(record >> 48) & 0x1FFF,
+                searched=searched, cov_exp=(record >> 64) & 0xFF, f_max=(record >> 72) & 0x1F,
+                cov_src=(record >> 77) & 1, noise_mant=(record >> 80) & 0xFFFFFF,
+                noise_exp=(record >> 104) & 0x3F, cs_set=(record >> 110) & 0x3,
+                noise_bins=record >> 112)
+
+
+def decode_detection(record):
+    ghost = (record >> 4) & 0x7
+    return dict(kind=record & 0xF, ghost=ghost - 8 if ghost & 4 else ghost,
+                preamble=(record >> 8) & 0xFF, entry=(record >> 16) & 0x7F,
+                shift=(record >> 24) & 0x7F, timing=(record >> 32) & 0xFFFFF,
+                n_out=(record >> 52) & 0x7FF, peak_mant=(record >> 64) & 0xFFFFFF,
+                peak_exp=(record >> 88) & 0x3F, noise_mant=(record >> 96) & 0xFFFFFF,
+                noise_exp=(record >> 120) & 0x3F)
+
+
+def check_restricted_occasion():
+    # a user at every ghost term of a walk with a skipped root
+    for cs_set, ncs in ((lm.CS_TYPE_A, 46), (lm.CS_TYPE_B, 26)):
+        by_zones = roots_with_zones(ncs, cs_set)
+        skipped = by_zones[0][0]
+        mirror = max(u for zones, roots in by_zones.items() if zones >= 3 for u in roots)
+        other = min(u for zones, roots in by_zones.items() if zones >= 2 for u in roots)
+        for user, k in [(u, k) for u in (mirror, LONG - mirror) for k in TERMS[cs_set]]:
+            du, sign = lm.shift_distance(user)
+            starts = lm.shift_plan(du, ncs, cs_set)
+            frequency = sign * k
+            desc = restricted_desc(cs_set, ncs, kbar=12, roots=[skipped, other, user, other],
+                                   threshold=2048, window=3)
+            walked, searched, short = lm.root_walk(desc)
+            delay = 7.6
+            rows = preamble_rows(desc, user, starts[2], delay, frequency)
+            res = lm.process_packet(desc, rows)
+            res_keep = lm.process_occasion(
+                desc, {key: [lm.store_beat(d, e, lm.fit_lanes(desc, b))[:2]
+                             for b, (d, e) in enumerate(beats)] for key, beats in rows.items()},
+                keep_profiles=True)
+            correlated = [w for w in walked if w.starts]
+            assert len(res_keep.profiles) == len(correlated) == 3
+            noise_sum = noise_bins = 0
+            expect = []
+            for w, profile in zip(correlated, res_keep.profiles):
+                found, noise, n_out = reference_restricted(desc, profile, w.r, w.du, w.s,
+                                                           w.starts, w.base)
+                expect += found
+                noise_sum += noise
+                noise_bins += n_out
+            assert detection_tuples(res.detections) == sorted(expect)
+            assert (res.noise_sum, res.noise_bins) == (noise_sum, noise_bins)
+            assert (res.searched, res.roots_short, res.cs_set) == (searched, short, cs_set)
+            user_base = next(w.base for w in walked if w.r == 2)
+            hit = next(d for d in res.detections if d.preamble == user_base + 2)
+            assert hit.ghost == frequency, (cs_set, k, hit)
+            assert abs(hit.timing / POINTS - delay) <= 0.5, (cs_set, k, hit.timing / POINTS)
+
+            records = lm.report_records(res, desc.tag, 9)
+            header = decode_header(records[0])
+            assert header["searched"] == searched and header["cs_set"] == cs_set
+            assert header["flags"] >> 4 & 1 == short and header["ndet"] == len(records) - 1
+            for record, d in zip(records[1:], res.detections):
+                fields = decode_detection(record)
+                assert (fields["ghost"], fields["preamble"], fields["shift"]) \
+                    == (d.ghost, d.preamble, d.shift)
+    print("restricted occasion: a preamble at every ghost term found with its position "
+          "and timing, skipped roots not correlated")
+
+    # no correlated root gives a header alone
+    by_zones = roots_with_zones(137, lm.CS_TYPE_B)
+    desc = restricted_desc(lm.CS_TYPE_B, 137, roots=by_zones[0][:3], preambles=4)
+    rows = preamble_rows(desc, by_zones[1][0], 0, 3.0, 0)
+    res = lm.process_packet(desc, rows)
+    records = lm.report_records(res, desc.tag, 4)
+    header = decode_header(records[0])
+    assert len(records) == 1 and header["status"] == lm.STATUS_OK
+    assert header["flags"] == lm.FLAG_ROOTS_SHORT | res.flags and header["searched"] == 0
+    assert header["noise_mant"] == header["noise_exp"] == header["noise_bins"] == 0
+    assert header["cs_set"] == lm.CS_TYPE_B and header["f_max"] == res.f_max
+    assert header["cov_exp"] == res.cov_exp & 0xFF and res.cov_exp != 0
+    print("restricted occasion without a correlated root: header alone, roots short, "
+          "no noise figure")
+
+
+def old_header(status, tag, seq, ndet, flags, sat_beats, cov_exp, f_max, cov_src, noise_sum,
+               noise_bins):
+    """Header layout of the unrestricted release."""
+    e = max(0, noise_sum.bit_length() - 24) if noise_sum > 0 else 0
+    rec = 1 | (status << 4) | ((tag & 0xFF) << 8) | ((seq & 0xFFFF) << 16)
+    rec |= (ndet & 0x7F) << 32 | (flags & 0x2F) << 40 | min(sat_beats, 0xFFFF) << 48
+    rec |= (cov_exp & 0xFF) << 64 | (f_max & 0x1F) << 72 | (cov_src & 1) << 77
+    return rec | (noise_sum >> e) << 80 | e << 104 | noise_bins << 112
+
+
+def check_restricted_records():
+    rng = np.random.default_rng(43)
+    for _ in range(400):
+        fields = dict(status=int(rng.integers(0, 10)), tag=int(rng.integers(0, 256)),
+                      seq=int(rng.integers(0, 1 << 16)), ndet=int(rng.integers(0, 65)),
+                      flags=int(rng.integers(0, 64)) & 0x2F,
+                      sat_beats=int(rng.integers(0, 6913)), cov_exp=int(rng.integers(-128, 128)),
+                      f_max=int(rng.integers(0, 32)), cov_src=int(rng.integers(0, 2)),
+                      noise_sum=int(rng.integers(0, 1 << 59, dtype=np.uint64)) >> int(
+                          rng.integers(0, 59)),
+                      noise_bins=int(rng.integers(0, 1 << 16)))
+        plain = lm.header_record(**fields)
+        assert plain == old_header(**fields)
+        extra = dict(roots_short=int(rng.integers(0, 2)), searched=int(rng.integers(0, 65)),
+                     cs_set=int(rng.integers(0, 3)))
+        record = lm.header_record(**fields, **extra)
+        decoded = decode_header(record)
+        nm, ne = lm.power_fields(fields["noise_sum"])
+        assert decoded == dict(
+            kind=1, status=fields["status"], tag=fields["tag"], seq=fields["seq"],
+            ndet=fields["ndet"], flags=fields["flags"] | extra["roots_short"] << 4,
+            sat_beats=fields["sat_beats"], searched=extra["searched"],
+            cov_exp=fields["cov_exp"] & 0xFF, f_max=fields["f_max"],
+            cov_src=fields["cov_src"], noise_mant=nm, noise_exp=ne, cs_set=extra["cs_set"],
+            noise_bins=fields["noise_bins"])
+        assert record ^ plain == record & ((3 << 46) | (7 << 61) | (3 << 78) | (3 << 110)
+                                           | (1 << 44))
+
+        d = lm.Detection(int(rng.integers(0, 64)), int(rng.integers(0, 64)),
+                         int(rng.integers(0, 18)), int(rng.integers(0, SPAN)),
+                         int(rng.integers(0, 1024)), int(rng.integers(0, 5 << 43)),
+                         int(rng.integers(0, 1 << 53)), int(rng.integers(-2, 3)))
+        record = lm.detection_record(d)
+        decoded = decode_detection(record)
+        pm, pe = lm.power_fields(d.peak)
+        nm, ne = lm.power_fields(d.noise)
+        assert decoded == dict(kind=2, ghost=d.ghost, preamble=d.preamble, entry=d.root_entry,
+                               shift=d.shift, timing=d.timing, n_out=d.n_out, peak_mant=pm,
+                               peak_exp=pe, noise_mant=nm, noise_exp=ne)
+        used = 0xF | 0x7 << 4 | 0xFF << 8 | 0x7F << 16 | 0x7F << 24 | 0xFFFFF << 32 \
+            | 0x7FF << 52 | ((1 << 30) - 1) << 64 | ((1 << 30) - 1) << 96
+        assert record & ~used == 0
+        if d.ghost == 0:
+            plain_d = lm.Detection(*[getattr(d, name) for name in
+                                     ("preamble", "root_entry", "shift", "timing", "n_out",
+                                      "peak", "noise")])
+            assert lm.detection_record(plain_d) == record
+
+    # an unrestricted occasion leaves every field of the restricted sets at zero
+    desc = lm.Descriptor(tag=1, streams_log2=1, symbols=2, ncoh=2, groups=1, roots=[5, 7],
+                         shifts=3, ncs=40, preambles=5, window=2, threshold=1 << 10)
+    res = lm.process_packet(desc, random_rows(np.random.default_rng(45), desc))
+    records = lm.report_records(res, desc.tag, 3)
+    header = decode_header(records[0])
+    assert header["searched"] == header["cs_set"] == header["flags"] >> 4 & 1 == 0
+    assert records[0] == old_header(lm.STATUS_OK, 1, 3, len(res.detections), res.flags,
+                                    res.sat_beats, res.cov_exp, res.f_max, res.cov_src,
+                                    res.noise_sum, res.noise_bins)
+    assert all(decode_detection(r)["ghost"] == 0 for r in records[1:]) and len(records) > 1
+    print("report records: header and detection fields round trip, unrestricted layout "
+          "unchanged")
+
+
+def check_push_restricted():
+    def reason(**fields):
+        base = dict(tag=3, lra=1, kbar=0, streams_log2=0, symbols=1, ncoh=1, groups=1,
+                    roots=[5], ncs=26, shifts=0, preambles=64, cs_set=lm.CS_TYPE_A)
+        base.update(fields)
+        return lm.push_check(lm.Descriptor(**base), 16, 0, 1)
+
+    # limits of reason 13
+    assert [reason(cs_set=value) for value in (0, 1, 2, 3)] == [8, 0, 0, 13]
+    assert reason(cs_set=3, shifts=1, ncs=26, preambles=1) == 13
+    assert reason(lra=0) == 13 and reason(lra=0, cs_set=0, shifts=1, ncs=0, preambles=1) == 0
+    assert [reason(ncs=value) for value in (0, 14, 15, 16)] == [13, 13, 0, 0]
+    assert [reason(ncs=value) for value in (838, 839, 840, 1023)] == [0, 0, 13, 13]
+    assert [reason(cs_set=2, ncs=value) for value in (14, 15, 839, 840)] == [13, 0, 0, 13]
+    assert reason(symbols=2, ncoh=1, groups=2) == 0
+    assert reason(symbols=2, ncoh=2, groups=1) == 13
+    assert reason(symbols=2, ncoh=0, groups=2) == 5
+
+    # SHIFTS and ROOTS x SHIFTS do not apply to a restricted set
+    assert reason(shifts=0, preambles=64) == 0 and reason(cs_set=2, shifts=127) == 0
+    assert [reason(preambles=value) for value in (0, 1, 64, 65)] == [9, 0, 0, 9]
+    assert reason(cs_set=0, shifts=1, ncs=26, preambles=2) == 9
+    assert reason(cs_set=0, shifts=33, ncs=26, preambles=1) == 8
+
+    # every other reason comes first
+    assert reason(cs_set=3, load=20000) == 10
+    assert reason(ncs=14, cov_src=lm.COV_FREE, streams_log2=4, symbols=1) == 12
+    assert lm.push_check(lm.Descriptor(tag=3, lra=1, roots=[5], ncs=14, preambles=1,
+                                       cs_set=1), 16, 0, 1, queued_tags={3}) == 11
+    assert lm.REJECT_NAMES[13] == "CS_SET" and len(lm.REJECT_NAMES) == 14
+    desc = lm.Descriptor(cs_set=3)
+    assert desc.registers()[0] >> 30 == 3
+    print("push check: CS_SET at each limit, SHIFTS and PREAMBLES of the restricted sets")
+
+
+def check_restricted_time():
+    scans = []
+    for _, cs_set, table in RESTRICTED_TABLES:
+        for ncs in table:
+            desc = restricted_desc(cs_set, ncs)
+            most = max(len(lm.shift_plan(du, ncs, cs_set)) for du in range(1, 420))
+            scans.append(lm.restricted_scan_cycles(desc, most))
+    assert max(scans) < 2048, max(scans)
+    print(f"restricted scan: longest {max(scans)} cycles, below the 2,048-cycle correlation "
+          f"of the small build at full stream count")
+    by_zones = roots_with_zones(26, lm.CS_TYPE_A)
+    roots = [by_zones[0][0]] + by_zones[7][:3] + by_zones[0][1:3]
+    for num_streams, lanes in ((16, 2), (4, 1)):
+        for log2, symbols in ((0, 1), (num_streams.bit_length() - 1, 2)):
+            desc = restricted_desc(lm.CS_TYPE_A, 26, roots=roots, streams_log2=log2,
+                                   symbols=symbols, groups=symbols, preambles=64)
+            times = lm.restricted_phase_times(desc, num_streams, lanes)
+            transform = symbols * -(-(1 << log2) // lanes) * 256
+            scan = lm.restricted_scan_cycles(desc, 7)
+            assert times["correlation"] == 260 * 4 + 3 * max(transform, scan) + 250
+            assert times["transform"] == 469 and times["scan"] == scan
+            print(f"restricted time, {num_streams} streams, {1 << log2} x {symbols}: "
+                  f"{lm.restricted_time_estimate(desc, num_streams, lanes)} cycles, "
+                  f"correlation phase {times['correlation']}")
+
+
+def check_restricted():
+    check_push_restricted()
+    check_ghost_offsets()
+    check_restricted_records()
+    check_root_walk()
+    check_restricted_detection()
+    check_restricted_timing()
+    check_restricted_occasion()
+    check_restricted_time()
+    check_shift_plans()
+
+
+# ----------------------------------------------------------------------------
 # Factor and whitening accuracy
 # ----------------------------------------------------------------------------
 
@@ -520,6 +1030,7 @@ def main():
     check_free_covariance()
     check_noise_figure()
     check_ring_registers()
+    check_restricted()
     worst = accuracy_sweep(trials=args.trials)
     free = free_sweep(trials=args.trials)
     ok = all(w["white"] < EVM_LIMIT_DB and w["factor"] < EVM_LIMIT_DB
