@@ -1031,10 +1031,12 @@ occasion therefore takes about
     U x (1 + R_s) + sum over correlated r of max(G x ceil(n / lanes) x N / 4, Scan_r) + 250,
 
 and the last root's transform latency of 469 cycles and its scan follow. A
-restricted-set occasion is reported within 1.1 times this estimate plus 1,000
-cycles of its last beat when it finds every unit free, which the tests
+restricted-set occasion is reported within 1.1 times the sum of its phase
+times, with this correlation phase, plus 1,000 cycles of its last beat when it
+finds every unit free. Without a correlated root the transform latency and the
+last scan fall away. This bound is checked by the tests
 ``top_rs_time_one_<build>`` (one stream, one symbol) and
-``top_rs_time_full_<build>`` (full stream count, two symbols) check. At full
+``top_rs_time_full_<build>`` (full stream count, two symbols). At full
 stream count with two symbols the correlation of a root (2,048 cycles in the
 small build, 4,096 in the large) is longer than the scan of any root, so the
 scan stays hidden. On one stream and one symbol the correlation of a root is
