@@ -63,6 +63,9 @@ module lnt_desc_q #(
   localparam logic [RowCountW-1:0] RowsShortMax = RowCountW'(BankDepth / RowBeatsShort);
   localparam logic [RowCountW-1:0] RowsLongMax = RowCountW'(BankDepth / RowBeatsLong);
   localparam logic [LoadW:0] LoadMax = 16'd16384;
+  localparam logic [LraW-1:0] RestrictedNcsMin = LraW'(MinRestrictedNcs);
+  localparam logic [LraW-1:0] RestrictedNcsMax = LraW'(LraLong);
+  localparam logic [1:0] CsSetReserved = 2'd3;
   localparam logic [RootW-1:0] RootShortMax = RootW'(LraShort - 1);
   localparam int unsigned FreeShort = RowBeatsShort * SamplesPerBeat - LraShort;
   localparam int unsigned FreeLong = RowBeatsLong * SamplesPerBeat - LraLong;
@@ -80,12 +83,14 @@ module lnt_desc_q #(
     PUSH_PREAMBLES  = 4'd9,
     PUSH_LOAD       = 4'd10,
     PUSH_TAG        = 4'd11,
-    PUSH_FREE_COUNT = 4'd12
+    PUSH_FREE_COUNT = 4'd12,
+    PUSH_CS_SET     = 4'd13
   } push_reason_e;
 
   // Field checks that depend on the staging registers alone. The roots flag
   // covers the count, the list marks are checked at the decision.
   typedef struct packed {
+    logic cs_set;
     logic free_count;
     logic load;
     logic preambles;
@@ -216,6 +221,7 @@ module lnt_desc_q #(
     logic [ShiftSpanW-1:0] shift_span;
     logic [SearchW-1:0] search_size;
     logic [LoadW:0] load_sum;
+    logic unrestricted;
 
     lra_len = lra_length(push_cfg_i.lra);
     rows = RowCountW'(push_cfg_i.symbols) << push_cfg_i.streams_log2;
@@ -224,6 +230,7 @@ module lnt_desc_q #(
     shift_span = push_cfg_i.shifts * push_cfg_i.ncs;
     search_size = push_cfg_i.roots * push_cfg_i.shifts;
     load_sum = {1'b0, push_cfg_i.load} + {1'b0, push_cfg_i.retry_load};
+    unrestricted = push_cfg_i.cs_set == CS_UNRESTRICTED;
 
     field_fail.kbar = (push_cfg_i.lra == LRA_839) ? (push_cfg_i.kbar > KbarW'(KbarMaxLong)) :
         (push_cfg_i.kbar > KbarW'(KbarMaxShort));
@@ -233,17 +240,22 @@ module lnt_desc_q #(
         (symbol_product != 8'(push_cfg_i.symbols));
     field_fail.fit = rows_per_bank > ((push_cfg_i.lra == LRA_839) ? RowsLongMax : RowsShortMax);
     field_fail.roots = (push_cfg_i.roots == '0) || (push_cfg_i.roots > RootCountW'(MaxRoots));
-    // With NCS of 0 the span is SHIFTS x LRA, which fits only for one shift.
-    // Taking that case apart keeps the multiplier operands straight from the
-    // staging registers.
-    field_fail.shifts = (push_cfg_i.shifts == '0) || (push_cfg_i.ncs > lra_len) ||
+    // A restricted set plans its own shifts, so SHIFTS and the search size
+    // bound apply to the unrestricted set only. With NCS of 0 the span is
+    // SHIFTS x LRA, which fits only for one shift. Taking that case apart
+    // keeps the multiplier operands straight from the staging registers.
+    field_fail.shifts = unrestricted && ((push_cfg_i.shifts == '0) ||
+        (push_cfg_i.ncs > lra_len) ||
         ((push_cfg_i.ncs == '0) ? (push_cfg_i.shifts > RootCountW'(1)) :
-        (shift_span > ShiftSpanW'(lra_len)));
+        (shift_span > ShiftSpanW'(lra_len))));
     field_fail.preambles = (push_cfg_i.preambles == '0) ||
-        (SearchW'(push_cfg_i.preambles) > search_size) ||
+        (unrestricted && (SearchW'(push_cfg_i.preambles) > search_size)) ||
         (push_cfg_i.preambles > PreambleW'(MaxPreambles));
     field_fail.load = ({1'b0, push_cfg_i.load} > LoadMax) || (load_sum > LoadMax);
     field_fail.free_count = push_cfg_i.cov_src == COV_FREE && free_count < free_needed;
+    field_fail.cs_set = (2'(push_cfg_i.cs_set) == CsSetReserved) || (!unrestricted &&
+        ((push_cfg_i.lra == LRA_139) || (push_cfg_i.ncs < RestrictedNcsMin) ||
+        (push_cfg_i.ncs > RestrictedNcsMax) || (push_cfg_i.ncoh > SymbolW'(1))));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -312,6 +324,8 @@ module lnt_desc_q #(
       reason = PUSH_TAG;
     end else if (field_fail_q.free_count) begin
       reason = PUSH_FREE_COUNT;
+    end else if (field_fail_q.cs_set) begin
+      reason = PUSH_CS_SET;
     end
   end
 
@@ -526,6 +540,12 @@ module lnt_desc_q #(
   `LNT_COVER(PushTagFreed_C,
              push_i && reason == PUSH_ACCEPTED && (tag_match & live_q & freeing) != '0)
   `LNT_COVER(PushRejectFreeCount_C, push_i && reason == PUSH_FREE_COUNT)
+  `LNT_COVER(PushRejectCsSet_C, push_i && reason == PUSH_CS_SET)
+  `LNT_COVER(PushRestricted_C,
+             push_i && reason == PUSH_ACCEPTED && push_cfg_i.cs_set != CS_UNRESTRICTED)
+
+  `LNT_ASSERT(AcceptedShifts_A,
+              accept_q && push_cfg_i.cs_set == CS_UNRESTRICTED |-> push_cfg_i.shifts != '0)
 
 `ifndef SYNTHESIS
   logic [Slots-1:0] owned_mask;
@@ -563,6 +583,16 @@ module lnt_desc_q #(
   `LNT_ASSERT(SlotsDisjoint_A, (owned_mask & free_mask_q) == '0)
   `LNT_ASSERT(SlotsCovered_A, (owned_mask | free_mask_q | (Slots'(1) << staging_q)) == '1)
   `LNT_ASSERT(TagsDistinct_A, tags_twice == '0)
+
+  // Every queued restricted-set entry is one the planner can walk
+  logic set_legal;
+
+  assign set_legal = push_cfg_i.cs_set == CS_UNRESTRICTED ||
+      (push_cfg_i.cs_set inside {CS_TYPE_A, CS_TYPE_B} && push_cfg_i.lra == LRA_839 &&
+       push_cfg_i.ncoh == SymbolW'(1) && push_cfg_i.ncs >= RestrictedNcsMin &&
+       push_cfg_i.ncs <= RestrictedNcsMax);
+
+  `LNT_ASSERT(AcceptedCsSet_A, accept_q |-> set_legal)
 
   // No free count equals the limit, so the limit case is the smallest
   // accepted symbol count: one symbol fewer would be refused

@@ -116,11 +116,11 @@ module lnt_regs #(
   localparam logic [ApbAddrW-1:0] AddrRoot = 12'h100;
 
   localparam logic [31:0] IdValue = 32'h4C4E_5450;
-  localparam logic [7:0] Version = 8'd2;
+  localparam logic [7:0] Version = 8'd3;
   localparam logic [31:0] CapsValue = {11'd0, 5'(QueueDepth), 3'd0, 5'(NumStreams), Version};
 
   // Writable bits of the descriptor words
-  localparam logic [31:0] Desc0Mask = 32'h3FFF_FFFF;
+  localparam logic [31:0] Desc0Mask = 32'hFFFF_FFFF;
   localparam logic [31:0] Desc1Mask = 32'h7FFF_FFFF;
   localparam logic [31:0] Desc2Mask = 32'h000F_FFFF;
   localparam logic [31:0] Desc3Mask = 32'h7FFF_7FFF;
@@ -605,6 +605,7 @@ module lnt_regs #(
     stage_cfg_o.ncoh         = desc_q[0][24:21];
     stage_cfg_o.groups       = desc_q[0][28:25];
     stage_cfg_o.cov_src      = cov_src_e'(desc_q[0][29]);
+    stage_cfg_o.cs_set       = cs_set_e'(desc_q[0][31:30]);
     stage_cfg_o.roots        = desc_q[1][6:0];
     stage_cfg_o.ncs          = desc_q[1][16:7];
     stage_cfg_o.shifts       = desc_q[1][23:17];

@@ -21,7 +21,7 @@
 // ----------------------------------------------------------------------------
 
 #define LNT_ID_VALUE              0x4C4E5450u
-#define LNT_VERSION               2u
+#define LNT_VERSION               3u
 #define LNT_QUEUE_DEPTH           16u
 #define LNT_MAX_ROOTS             64u
 #define LNT_MAX_PREAMBLES         64u
@@ -34,6 +34,8 @@
 #define LNT_NUM_DOMAINS           11u
 #define LNT_FREE_BINS_LRA139      5u
 #define LNT_FREE_BINS_LRA839      25u
+#define LNT_RESTRICTED_NCS_MIN    15u
+#define LNT_RESTRICTED_NCS_MAX    839u
 
 // ----------------------------------------------------------------------------
 // Register offsets
@@ -135,6 +137,7 @@
 #define LNT_REASON_LOAD           10u
 #define LNT_REASON_TAG            11u
 #define LNT_REASON_FREE_COUNT     12u
+#define LNT_REASON_CS_SET         13u
 
 // ----------------------------------------------------------------------------
 // Descriptor staging registers
@@ -156,6 +159,8 @@
 #define LNT_DESC0_GROUPS_MASK         0x1E000000u
 #define LNT_DESC0_COV_SRC_SHIFT       29u
 #define LNT_DESC0_COV_SRC_MASK        0x20000000u
+#define LNT_DESC0_CS_SET_SHIFT        30u
+#define LNT_DESC0_CS_SET_MASK         0xC0000000u
 
 #define LNT_DESC1_ROOTS_SHIFT         0u
 #define LNT_DESC1_ROOTS_MASK          0x0000007Fu
@@ -181,6 +186,10 @@
 
 #define LNT_COV_SRC_SEQUENCE          0u
 #define LNT_COV_SRC_FREE              1u
+
+#define LNT_CS_SET_UNRESTRICTED       0u
+#define LNT_CS_SET_TYPE_A             1u
+#define LNT_CS_SET_TYPE_B             2u
 
 #define LNT_CFG_IRC_BYPASS            0x00000001u
 
@@ -252,13 +261,14 @@
 #define LNT_HDR_SEQ(rec)              LNT_REC_BITS(rec, 0, 16, 16)
 #define LNT_HDR_COUNT(rec)            LNT_REC_BITS(rec, 1, 0, 7)
 #define LNT_HDR_FLAGS(rec)            LNT_REC_BITS(rec, 1, 8, 6)
-#define LNT_HDR_SAT_COUNT(rec)        LNT_REC_BITS(rec, 1, 16, 16)
+#define LNT_HDR_SAT_COUNT(rec)        LNT_REC_BITS(rec, 1, 16, 13)
 #define LNT_HDR_COV_EXP(rec)          ((int32_t)(int8_t)LNT_REC_BITS(rec, 2, 0, 8))
 #define LNT_HDR_WHITE_EXP(rec)        LNT_REC_BITS(rec, 2, 8, 5)
 #define LNT_HDR_COV_SRC(rec)          LNT_REC_BITS(rec, 2, 13, 1)
 #define LNT_HDR_NOISE_MANT(rec) \
   (LNT_REC_BITS(rec, 2, 16, 16) | (LNT_REC_BITS(rec, 3, 0, 8) << 16))
 #define LNT_HDR_NOISE_EXP(rec)        LNT_REC_BITS(rec, 3, 8, 6)
+#define LNT_HDR_CS_SET(rec)           LNT_REC_BITS(rec, 3, 14, 2)
 #define LNT_HDR_NOISE_BINS(rec)       LNT_REC_BITS(rec, 3, 16, 16)
 #define LNT_HDR_RECORDS(rec)          (LNT_HDR_COUNT(rec) + 1u)
 
@@ -266,10 +276,20 @@
 #define LNT_FLAG_IRC_BYPASS           0x02u
 #define LNT_FLAG_RETRY                0x04u
 #define LNT_FLAG_FALLBACK             0x08u
-#define LNT_FLAG_RESERVED             0x10u
+#define LNT_FLAG_ROOTS_SHORT          0x10u
 #define LNT_FLAG_WHITE_SAT            0x20u
 
+// Preambles searched, split over bits 47:46 (count bits 1:0), 63:61
+// (bits 4:2) and 79:78 (bits 6:5)
+#define LNT_HDR_SEARCHED_LOW(rec)     LNT_REC_BITS(rec, 1, 14, 2)
+#define LNT_HDR_SEARCHED_MID(rec)     LNT_REC_BITS(rec, 1, 29, 3)
+#define LNT_HDR_SEARCHED_HIGH(rec)    LNT_REC_BITS(rec, 2, 14, 2)
+#define LNT_HDR_SEARCHED(rec) \
+  (LNT_HDR_SEARCHED_LOW(rec) | (LNT_HDR_SEARCHED_MID(rec) << 2) | \
+   (LNT_HDR_SEARCHED_HIGH(rec) << 5))
+
 // Detection record
+#define LNT_DET_GHOST(rec)            ((int32_t)(LNT_REC_BITS(rec, 0, 4, 3) ^ 4u) - 4)
 #define LNT_DET_PREAMBLE(rec)         LNT_REC_BITS(rec, 0, 8, 8)
 #define LNT_DET_ROOT_ENTRY(rec)       LNT_REC_BITS(rec, 0, 16, 7)
 #define LNT_DET_SHIFT(rec)            LNT_REC_BITS(rec, 0, 24, 7)

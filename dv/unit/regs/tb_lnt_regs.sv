@@ -414,7 +414,7 @@ module tb_lnt_regs #(
 
   task automatic write_desc(occ_cfg_t cfg);
     wr(A_DESC0, {
-       2'd0,
+       cfg.cs_set,
        cfg.cov_src,
        cfg.groups,
        cfg.ncoh,
@@ -517,7 +517,7 @@ module tb_lnt_regs #(
 
   task automatic test_reset_values();
     check(A_ID, 32'h4C4E_5450);
-    check(A_CAPS, {11'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd2});
+    check(A_CAPS, {11'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd3});
     check(A_CTRL, 0);
     check(A_CMD, 0);
     check(A_STATUS, 32'h1);
@@ -596,11 +596,11 @@ module tb_lnt_regs #(
   task automatic test_pstrb();
     wr(A_DESC0, 32'h1234_5678);
     wr(A_DESC0, 32'hAABB_CCDD, 0, 4'b0101);
-    check(A_DESC0, 32'h12BB_56DD & 32'h3FFF_FFFF);
+    check(A_DESC0, 32'h12BB_56DD);
     wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b0000);
-    check(A_DESC0, 32'h12BB_56DD & 32'h3FFF_FFFF);
+    check(A_DESC0, 32'h12BB_56DD);
     wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b1000);
-    check(A_DESC0, 32'h3FBB_56DD);
+    check(A_DESC0, 32'hFFBB_56DD);
     wr(A_TIMEOUT, 32'hFFFF_FFFF, 0, 4'b0100);
     check(A_TIMEOUT, 32'h000F_0000);
     wr(A_DESC3, 32'hFFFF_FFFF);
@@ -1176,12 +1176,12 @@ module tb_lnt_regs #(
     wr(A_CTRL, 32'h1);
 
     // COV_SRC is DESC0 bit 29 and reaches the staged configuration
-    wr(A_DESC0, 32'hE000_0000);
+    wr(A_DESC0, 32'h2000_0000);
     check(A_DESC0, 32'h2000_0000);
     if (stage_cfg.cov_src != COV_FREE) fail("COV_SRC not staged");
     wr(A_DESC0, 32'h0000_0000, 0, 4'b0111);
     check(A_DESC0, 32'h2000_0000);
-    wr(A_DESC0, 32'hDFFF_FFFF, 0, 4'b1000);
+    wr(A_DESC0, 32'h1FFF_FFFF, 0, 4'b1000);
     check(A_DESC0, 32'h1F00_0000);
     if (stage_cfg.cov_src != COV_SEQUENCE) fail("COV_SRC not cleared");
     wr(A_DESC0, 0);
@@ -1236,6 +1236,124 @@ module tb_lnt_regs #(
     retire(1);
     wr(A_IRQ_STATUS, '1);
     $display("PASS free_count (%0d sweep pushes, %0d refused with reason 12)", pushes, refused);
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // Cyclic-shift sets
+  // --------------------------------------------------------------------------
+
+  // Root list of every vector, as written by cs_set_vectors.py
+  localparam int unsigned VectorRootBase = 1;
+
+  task automatic test_cs_set_field();
+    wr(A_IRQ_STATUS, '1);
+
+    // CS_SET is DESC0 bits 31:30 and reaches the staged configuration
+    wr(A_DESC0, 32'hC000_0000);
+    check(A_DESC0, 32'hC000_0000);
+    if (2'(stage_cfg.cs_set) != 2'd3) fail("CS_SET 3 not staged");
+    wr(A_DESC0, 32'h4000_0000, 0, 4'b1000);
+    check(A_DESC0, 32'h4000_0000);
+    if (stage_cfg.cs_set != CS_TYPE_A || stage_cfg.cov_src != COV_SEQUENCE)
+      fail("CS_SET type A not staged");
+    wr(A_DESC0, 32'h3FFF_FFFF, 0, 4'b0111);
+    check(A_DESC0, 32'h40FF_FFFF);
+    wr(A_DESC0, 32'h8000_0000);
+    check(A_DESC0, 32'h8000_0000);
+    if (stage_cfg.cs_set != CS_TYPE_B) fail("CS_SET type B not staged");
+    wr(A_DESC0, 32'h7FFF_FFFF, 0, 4'b1000);
+    check(A_DESC0, 32'h7F00_0000);
+    if (stage_cfg.cs_set != CS_TYPE_A || stage_cfg.cov_src != COV_FREE)
+      fail("CS_SET beside COV_SRC");
+    wr(A_DESC0, 0);
+    check(A_DESC0, 0);
+    if (stage_cfg.cs_set != CS_UNRESTRICTED) fail("CS_SET not cleared");
+    $display("PASS cs_set_field");
+  endtask
+
+  // Pushes every descriptor of the vector file and checks the result against
+  // the reason that the model's push check gave it
+  task automatic test_cs_set_vectors(string path);
+    int fd;
+    int line = 0;
+    int accepted = 0;
+    int count_by_reason[16];
+    int unsigned field[16];
+    occ_cfg_t cfg;
+    foreach (count_by_reason[r]) count_by_reason[r] = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    wr(A_IRQ_STATUS, '1);
+    wr(A_CTRL, 32'h1);
+    if (queue_count != 0) fail("queue not empty before the cyclic-shift set vectors");
+    while (!$feof(
+        fd
+    )) begin
+      int got;
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          field[0],
+          field[1],
+          field[2],
+          field[3],
+          field[4],
+          field[5],
+          field[6],
+          field[7],
+          field[8],
+          field[9],
+          field[10],
+          field[11],
+          field[12],
+          field[13],
+          field[14],
+          field[15]
+      );
+      if (got <= 0) break;
+      if (got != 16) fail($sformatf("%s line %0d: %0d fields", path, line + 1, got));
+      line++;
+      cfg = '0;
+      cfg.tag = 8'(field[0]);
+      cfg.lra = lra_e'(field[1]);
+      cfg.kbar = 5'(field[2]);
+      cfg.streams_log2 = 3'(field[3]);
+      cfg.symbols = 4'(field[4]);
+      cfg.ncoh = 4'(field[5]);
+      cfg.groups = 4'(field[6]);
+      cfg.roots = 7'(field[7]);
+      cfg.ncs = 10'(field[8]);
+      cfg.shifts = 7'(field[9]);
+      cfg.preambles = 7'(field[10]);
+      cfg.load = 15'(field[11]);
+      cfg.retry_load = 15'(field[12]);
+      cfg.cov_src = cov_src_e'(field[13]);
+      cfg.cs_set = cs_set_e'(field[14]);
+      cfg.threshold = 16'h0A00;
+      cfg.window = 4'd3;
+      write_roots(field[7] > MaxRoots ? MaxRoots : field[7], VectorRootBase);
+      do_push(cfg, field[15], VectorRootBase);
+      if ($test$plusargs("debug") || field[15] == 13) begin
+        $display("  cs_set %0d lra %0d ncs %4d ncoh %0d shifts %3d preambles %3d reason %0d",
+                 field[14], field[1] ? 839 : 139, field[8], field[5], field[9], field[10],
+                 field[15]);
+      end
+      count_by_reason[field[15]]++;
+      if (field[15] == 0) begin
+        accepted++;
+        if (entry_cfg[(wr_ptr-1)%16].cs_set != cfg.cs_set) fail("CS_SET of the queued entry");
+        retire(1);
+      end
+    end
+    $fclose(fd);
+    if (line == 0) fail("no cyclic-shift set vectors");
+    if (count_by_reason[13] == 0 || count_by_reason[8] == 0 || count_by_reason[9] == 0 ||
+        accepted == 0)
+      fail("vectors miss a reason");
+    wr(A_IRQ_STATUS, '1);
+    $display("PASS cs_set_vectors (%0d pushes, %0d accepted, %0d refused with reason 13)", line,
+             accepted, count_by_reason[13]);
   endtask
 
   task automatic test_ring_size();
@@ -1392,6 +1510,7 @@ module tb_lnt_regs #(
   endtask
 
   string test_name;
+  string vector_path;
 
   // Reset is asserted with an edge before the first clock edge, because the
   // gated domains have no clock edge in reset that would apply it
@@ -1437,6 +1556,12 @@ module tb_lnt_regs #(
     test_commands();
     test_tag_checks();
     test_free_count();
+    test_cs_set_field();
+    if ($value$plusargs("cs_vectors=%s", vector_path)) begin
+      test_cs_set_vectors(vector_path);
+    end else begin
+      $display("NOTE cs_set_vectors not run, no +cs_vectors file given");
+    end
     test_back_to_back();
     test_irq();
     test_ring();

@@ -220,32 +220,34 @@ module tb_lnt_seq
   // Occasion records
   // --------------------------------------------------------------------------
 
-  logic           [TagW-1:0] occ_tag           [MaxOcc];
-  lra_e                      occ_lra           [MaxOcc];
-  occ_status_e               occ_ingress       [MaxOcc];
-  bit                        occ_aborted       [MaxOcc];
-  int                        occ_half          [MaxOcc];
-  stream_exp_t               occ_exp           [MaxOcc];
-  logic           [    15:0] occ_sat           [MaxOcc];
-  factor_status_t            occ_factor        [MaxOcc];
-  wexp_t                     occ_wexp          [MaxOcc];
-  bit                        occ_wsat          [MaxOcc];
-  int                        occ_xf            [MaxOcc];
-  bit                        occ_want_ok       [MaxOcc];
-  bit                        occ_cov_done      [MaxOcc];
-  bit                        occ_white_done    [MaxOcc];
-  bit                        occ_comb_done     [MaxOcc];
-  bit                        occ_corr_done     [MaxOcc];
-  bit                        occ_read_done     [MaxOcc];
-  bit                        occ_popped        [MaxOcc];
-  int                        occ_xf_seen       [MaxOcc];
-  int                        release_deadline  [MaxOcc];
+  logic           [TagW-1:0] occ_tag                [MaxOcc];
+  lra_e                      occ_lra                [MaxOcc];
+  occ_status_e               occ_ingress            [MaxOcc];
+  bit                        occ_aborted            [MaxOcc];
+  int                        occ_half               [MaxOcc];
+  stream_exp_t               occ_exp                [MaxOcc];
+  logic           [    15:0] occ_sat                [MaxOcc];
+  factor_status_t            occ_factor             [MaxOcc];
+  wexp_t                     occ_wexp               [MaxOcc];
+  bit                        occ_wsat               [MaxOcc];
+  int                        occ_xf                 [MaxOcc];
+  bit                        occ_restricted         [MaxOcc];
+  int                        occ_walk               [MaxOcc];
+  bit                        occ_want_ok            [MaxOcc];
+  bit                        occ_cov_done           [MaxOcc];
+  bit                        occ_white_done         [MaxOcc];
+  bit                        occ_comb_done          [MaxOcc];
+  bit                        occ_corr_done          [MaxOcc];
+  bit                        occ_read_done          [MaxOcc];
+  bit                        occ_popped             [MaxOcc];
+  int                        occ_xf_seen            [MaxOcc];
+  int                        release_deadline       [MaxOcc];
 
   int                        n_pushed = 0;
   int                        n_results = 0;
   int                        n_starts = 0;
   int                        n_reported = 0;
-  int                        half_owner        [     2] = '{-1, -1};
+  int                        half_owner             [     2] = '{-1, -1};
   int                        last_cov = -1;
   int                        last_white = -1;
   int                        last_corr = -1;
@@ -253,8 +255,10 @@ module tb_lnt_seq
   int                        aborts_missed = 0;
   int                        flushes_seen = 0;
   int                        pads_seen = 0;
+  int                        walk_only_reports = 0;
+  int                        restricted_reports = 0;
   int                        ok_reports = 0;
-  int                        status_count      [    16];
+  int                        status_count           [    16];
   string                     test_name;
 
   function automatic int occ_of_seq(logic [SeqW-1:0] seq);
@@ -300,8 +304,16 @@ module tb_lnt_seq
 
   assign queue_count = 5'(wr_ptr - rd_ptr);
 
-  // Called at a rising edge with room in the queue
-  task automatic push_occasion(bit want_ok);
+  // Called at a rising edge with room in the queue. A restricted-set
+  // occasion walks its roots before its first read, and one without a
+  // correlated root has no read and no transform at all.
+  typedef enum int {
+    ShapeRandom,
+    ShapeWalk,
+    ShapeWalkOnly
+  } shape_e;
+
+  task automatic push_occasion(bit want_ok, shape_e shape = ShapeRandom);
     occ_cfg_t cfg;
     int n;
     cfg = '0;
@@ -309,6 +321,12 @@ module tb_lnt_seq
     cfg.seq = SeqW'(n);
     cfg.tag = TagW'(n * 37 + 5);
     cfg.lra = ($urandom_range(3) == 0) ? LRA_839 : LRA_139;
+    occ_restricted[n] = (shape != ShapeRandom) || ($urandom_range(2) == 0);
+    if (occ_restricted[n]) begin
+      cfg.lra = LRA_839;
+      cfg.cs_set = ($urandom_range(1) == 0) ? CS_TYPE_A : CS_TYPE_B;
+      cfg.ncs = LraW'($urandom_range(15, 839));
+    end
     cfg.irc_bypass = ($urandom_range(7) == 0);
     cfg.streams_log2 = 3'($clog2(NumStreams));
     cfg.symbols = 2;
@@ -317,6 +335,12 @@ module tb_lnt_seq
     occ_aborted[n] = 0;
     occ_half[n] = -1;
     occ_xf[n] = $urandom_range(1, 3);
+    occ_walk[n] = 0;
+    if (occ_restricted[n]) begin
+      occ_xf[n] = (shape == ShapeWalkOnly) ?
+          0 : (shape == ShapeWalk) ? $urandom_range(1, 3) : $urandom_range(0, 3);
+      occ_walk[n] = (shape == ShapeRandom) ? $urandom_range(1, 300) : $urandom_range(200, 600);
+    end
     occ_want_ok[n] = want_ok;
     occ_xf_seen[n] = 0;
     occ_popped[n] = 0;
@@ -684,6 +708,7 @@ module tb_lnt_seq
   int corr_beat = 0;
   int corr_drain = 0;
   bit corr_reads_over = 0;
+  int corr_walk = 0;
 
   // A half is taken again while its previous occasion is still unreported
   int last_install[2] = '{-1, -1};
@@ -702,7 +727,8 @@ module tb_lnt_seq
 
   always_comb begin
     for (int b = 0; b < NumStreams; b++) begin
-      corr_req[b] = (corr_occ >= 0 && !corr_reads_over) ? signature(corr_occ, 3) : '0;
+      corr_req[b] = (corr_occ >= 0 && !corr_reads_over && corr_walk == 0) ? signature(corr_occ, 3) :
+          '0;
     end
     for (int l = 0; l < Lanes; l++) begin
       for (int p = 0; p < SamplesPerBeat; p++) begin
@@ -735,15 +761,36 @@ module tb_lnt_seq
       last_corr = n;
       corr_occ = n;
       corr_reads_over = 0;
-      corr_xf = 0;
+      corr_walk = occ_walk[n];
+      if (corr_ctx.cfg.cs_set != entry_cfg[n%QueueDepth].cs_set) begin
+        $fatal(1, "cycle %0d: corr context of occasion %0d lost its cyclic-shift set", cycle, n);
+      end
+      corr_xf   = 0;
       corr_beat = 0;
       corr_busy <= 1'b1;
       xf_valid  <= 1'b0;
     end else if (en[DOM_CORR]) begin
       if (corr_flush) begin
-        corr_occ = -1;
+        corr_occ  = -1;
+        corr_walk = 0;
         xf_valid <= 1'b0;
         corr_drain = $urandom_range(1, 40);
+      end else if (corr_occ >= 0 && corr_walk > 0) begin
+        // Root walk: no read and no transform. A walk without a correlated
+        // root releases the half at its end and closes a cycle later.
+        if (--corr_walk == 0 && occ_xf[corr_occ] == 0) begin
+          corr_read_done <= 1'b1;
+          corr_reads_over = 1;
+          occ_read_done[corr_occ] = 1;
+          corr_walk = -1;
+        end
+      end else if (corr_occ >= 0 && corr_walk < 0) begin
+        xf_valid  <= 1'b0;
+        corr_done <= 1'b1;
+        occ_corr_done[corr_occ] = 1;
+        corr_occ = -1;
+        corr_walk = 0;
+        corr_drain = 1;
       end else if (corr_occ >= 0) begin
         if (!corr_reads_over) check_port("corr", corr_occ, corr_req, corr_rdata);
         if (xf_valid && xf_ready) begin
@@ -934,7 +981,8 @@ module tb_lnt_seq
         det_entry_t e;
         bit ready;
         e = det_q[0];
-        ready = (e.job.status != ST_OK) || e.flushed || (occ_xf_seen[e.occ] == occ_xf[e.occ]);
+        ready = (e.job.status != ST_OK) || e.flushed || (occ_xf_seen[e.occ] == occ_xf[e.occ]
+            && (!occ_restricted[e.occ] || occ_corr_done[e.occ]));
         if (ready && $urandom_range(3) == 0) begin
           report_start <= 1'b1;
           report_open = 1;
@@ -954,6 +1002,10 @@ module tb_lnt_seq
                    final_status.name(), expected_status(e.occ).name());
           end
           if (final_status == ST_OK) ok_reports++;
+          if (final_status == ST_OK && occ_restricted[e.occ]) begin
+            restricted_reports++;
+            if (occ_xf[e.occ] == 0) walk_only_reports++;
+          end
           status_count[final_status]++;
           report_done <= 1'b1;
           report_open = 0;
@@ -1027,6 +1079,8 @@ module tb_lnt_seq
     PhaseInWhite,
     PhaseWaitCorr,
     PhaseInCorr,
+    PhaseInWalk,
+    PhaseWalkOnly,
     PhaseInDetection,
     NumPhases
   } phase_e;
@@ -1043,6 +1097,8 @@ module tb_lnt_seq
           PhaseWaitCorr:
           return u_dut.white_done_q[h] && u_dut.comb_done_q[h] && !u_dut.corr_started_q[h];
           PhaseInCorr: return u_dut.corr_started_q[h] && !u_dut.read_done_q[h];
+          PhaseInWalk, PhaseWalkOnly:
+          return u_dut.corr_started_q[h] && !u_dut.read_done_q[h] && corr_occ == n && corr_walk > 1;
           default: return 0;
         endcase
       end
@@ -1063,7 +1119,9 @@ module tb_lnt_seq
       phase = phase_e'(index);
       @(posedge clk);
       n = n_pushed;
-      push_occasion(1);
+      push_occasion(1,
+                    (phase == PhaseInWalk) ? ShapeWalk : (phase == PhaseWalkOnly) ?
+                    ShapeWalkOnly : ShapeRandom);
       waited = 0;
       do begin
         @(negedge clk);
@@ -1099,6 +1157,10 @@ module tb_lnt_seq
     if (half_owner[0] >= 0 || half_owner[1] >= 0) $fatal(1, "a half is still owned at the end");
     foreach (status_count[i])
     if (status_count[i] != 0) $display("status %0d: %0d", i, status_count[i]);
+    if (walk_only_reports == 0 || restricted_reports < Occasions / 20) begin
+      $fatal(1, "weak coverage: %0d restricted reports, %0d without a correlated root",
+             restricted_reports, walk_only_reports);
+    end
     if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3
         || reuse_in_detection == 0) begin
       $fatal(1, "weak coverage: %0d aborts hit, %0d missed, %0d good reports, %0d reuses",
@@ -1108,6 +1170,8 @@ module tb_lnt_seq
              reuse_in_detection);
     $display("occasions %0d good %0d aborts hit %0d missed %0d flushes %0d padded beats %0d",
              n_reported, ok_reports, aborts_hit, aborts_missed, flushes_seen, pads_seen);
+    $display("restricted-set reports %0d, of them without a correlated root %0d",
+             restricted_reports, walk_only_reports);
     foreach (status_count[i])
     if (status_count[i] != 0) $display("status %0d: %0d", i, status_count[i]);
     $display("PASS %s", test_name);

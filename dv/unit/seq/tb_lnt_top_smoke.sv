@@ -13,6 +13,7 @@ module tb_lnt_top_smoke #(
   localparam int unsigned RingSize = 128;
   localparam logic [7:0] Tag = 8'h5a;
   localparam int unsigned Occasions = 3;
+  localparam logic [7:0] WalkTag = 8'h77;
 
   // Reset falls before the first clock edge, so every flop is cleared by it
   // and no assertion samples the state before reset
@@ -178,14 +179,14 @@ module tb_lnt_top_smoke #(
   // Stream source
   // --------------------------------------------------------------------------
 
-  task automatic send_occasion(logic [7:0] tag, int streams, int symbols);
+  task automatic send_occasion(logic [7:0] tag, int streams, int symbols, int beats = 36);
     for (int row = 0; row < streams * symbols; row++) begin
-      for (int t = 0; t < 36; t++) begin
+      for (int t = 0; t < beats; t++) begin
         @(negedge clk);
         tvalid = 1'b1;
         for (int k = 0; k < 8; k++) tdata[16*k+:16] = 16'($signed($urandom_range(4000)) - 2000);
         tuser = {4'(t / 3 % 4), tag, 4'(row / streams), 4'(row % streams)};
-        tlast = (row == streams * symbols - 1) && (t == 35);
+        tlast = (row == streams * symbols - 1) && (t == beats - 1);
         do @(posedge clk); while (!tready);
       end
     end
@@ -280,6 +281,36 @@ module tb_lnt_top_smoke #(
     if (!data[0] || !irq) $fatal(1, "report interrupt missing, IRQ_STATUS %h", data);
     if (data[4]) $fatal(1, "an abort missed, IRQ_STATUS %h", data);
     $display("idle after cycle %0d, %0d bursts", cycle, bursts);
+
+    // Restricted set of type A with NCS 839, where no root has a shift: the
+    // walk correlates nothing and the report is a header alone
+    write_reg(12'h014, 32'hff);
+    write_reg(12'h020, {2'd1, 1'b0, 4'd1, 4'd1, 4'd1, 3'd2, 5'd2, 1'b1, WalkTag});
+    write_reg(12'h024, {1'b0, 7'd4, 7'd0, 10'd839, 7'd2});
+    write_reg(12'h100, 32'd25);
+    write_reg(12'h104, 32'd470);
+    write_reg(12'h00c, 32'h1);
+    read_reg(12'h01c, data);
+    if (!data[0]) $fatal(1, "restricted push rejected, PUSH_RESULT %h", data);
+    send_occasion(WalkTag, 4, 1, 216);
+    do begin
+      repeat (50) @(posedge clk);
+      read_reg(12'h010, data);
+    end while (!data[0]);
+    read_reg(12'h04c, data);
+    if (data != prod + 1) $fatal(1, "producer %0d after a header-only report at %0d", data, prod);
+    header = memory.exists(RingBase + AddrW'(16 * prod)) ? memory[RingBase+AddrW'(16*prod)] : 'x;
+    if (header[3:0] != 4'd1 || header[7:4] != 4'd0 || header[15:8] != WalkTag
+        || header[31:16] != 16'(Occasions + 1) || header[38:32] != 7'd0 || !header[44]
+        || header[47:46] != 2'd0 || header[63:61] != 3'd0 || header[79:78] != 2'd0
+        || header[109:80] != '0 || header[111:110] != 2'd1 || header[127:112] != 16'd0) begin
+      $fatal(1, "header-only report %h", header);
+    end
+    $display("walk without a correlated root: header %h", header);
+
+    // Every domain is off again once the block is idle
+    repeat (20) @(posedge clk);
+    if (u_dut.dom_en != '0) $fatal(1, "domains %b still clocked when idle", u_dut.dom_en);
     $display("PASS %s", test_name);
     $finish;
   end
