@@ -32,7 +32,10 @@ module lnt_corr #(
     output lnt_prach_pkg::xf_meta_t xf_meta_o,
     output logic xf_long_o,
     output logic xf_first_o,
-    output logic xf_last_o
+    output logic xf_last_o,
+    output logic plan_valid_o,
+    input logic plan_ready_i,
+    output lnt_prach_pkg::plan_item_t plan_item_o
 );
 
   import lnt_prach_pkg::*;
@@ -86,6 +89,7 @@ module lnt_corr #(
   logic        [   SymbolW-1:0] ncoh_q;
   logic        [   SymbolW-1:0] groups_q;
   logic        [RootCountW-1:0] roots_q;
+  logic                         restricted_q;
   logic        [ RootSlotW-1:0] root_slot_q;
   logic        [      TagW-1:0] tag_q;
   logic        [     BeatW-1:0] last_beat;
@@ -123,6 +127,25 @@ module lnt_corr #(
   logic                         tail_beat;
   logic        [     BankW-1:0] data_bank_q      [Lanes];
   logic                         final_accept;
+  logic                         slot_final;
+  logic                         next_root_go;
+  logic                         pipe_empty;
+
+  // Root walk of the restricted sets
+  logic                         plan_held_q;
+  root_plan_t                   plan_q;
+  logic                         cur_last_q;
+  logic                         walk_end_q;
+  logic                         drain_quiet_q;
+  logic                         wait_ready;
+  logic                         take_plan;
+  logic                         skip_root;
+  logic                         walk_stop;
+  logic                         root_plan_valid;
+  logic                         root_plan_ready;
+  root_plan_t                   root_plan;
+  logic                         plan_busy;
+  logic                         plan_du_ready;
 
   // Root fetch and generator
   logic        [RootCountW-1:0] fetch_index_q;
@@ -130,6 +153,9 @@ module lnt_corr #(
   logic                         gen_root_ready;
   logic                         gen_prepared;
   logic                         gen_restart;
+  logic                         gen_du_valid;
+  logic                         gen_du_ready;
+  root_du_t                     gen_du;
   cplx16_t     [   Samples-1:0] gen_sample;
 
   // Datapath
@@ -168,6 +194,7 @@ module lnt_corr #(
       ncoh_q         <= '0;
       groups_q       <= '0;
       roots_q        <= '0;
+      restricted_q   <= 1'b0;
       root_slot_q    <= '0;
       tag_q          <= '0;
     end else if (start_i) begin
@@ -177,6 +204,7 @@ module lnt_corr #(
       ncoh_q         <= ctx_i.cfg.ncoh;
       groups_q       <= ctx_i.cfg.groups;
       roots_q        <= ctx_i.cfg.roots;
+      restricted_q   <= (ctx_i.cfg.cs_set != CS_UNRESTRICTED);
       root_slot_q    <= ctx_i.cfg.root_slot;
       tag_q          <= ctx_i.cfg.tag;
     end
@@ -246,6 +274,8 @@ module lnt_corr #(
         cur_slot_q <= '0;
       end else if (advance) begin
         cur_slot_q <= next_slot_q;
+      end else if (skip_root) begin
+        cur_slot_q.root <= cur_slot_q.root + RootCountW'(1);
       end
       cur_info_q  <= advance ? next_info_q : slot_info(cur_slot_q);
       next_slot_q <= successor;
@@ -257,9 +287,16 @@ module lnt_corr #(
   // Sequencer
   // --------------------------------------------------------------------------
 
-  assign en         = busy_q && out_ready;
-  assign slot_end   = (state_q == CORR_RUN) && (beat_q == last_beat);
-  assign beat_valid = (state_q == CORR_RUN);
+  assign en           = busy_q && out_ready;
+  assign slot_end     = (state_q == CORR_RUN) && (beat_q == last_beat);
+  assign beat_valid   = (state_q == CORR_RUN);
+
+  // In a restricted set a root is taken once its plan is known and has a
+  // zone, and the last root of the walk closes the occasion
+  assign slot_final   = cur_info_q.last_of_occasion || (cur_info_q.last_of_root && cur_last_q);
+  assign next_root_go = gen_prepared && (!restricted_q || (plan_held_q && plan_q.zones != '0));
+  assign wait_ready   = en && gen_prepared && (!restricted_q || plan_held_q);
+  assign walk_stop    = plan_q.last || (cur_slot_q.root + RootCountW'(1) == roots_q);
 
   // At the end of a slot the next one follows directly unless it needs a
   // root that is not prepared yet
@@ -271,18 +308,24 @@ module lnt_corr #(
         if (start_i) state_d = CORR_WAIT;
       end
       CORR_WAIT: begin
-        if (en && gen_prepared) state_d = CORR_PRIME;
+        if (wait_ready) begin
+          if (!restricted_q || plan_q.zones != '0) begin
+            state_d = CORR_PRIME;
+          end else if (walk_stop) begin
+            state_d = CORR_DRAIN;
+          end
+        end
       end
       CORR_PRIME: begin
         if (en) state_d = CORR_RUN;
       end
       CORR_RUN: begin
         if (en && slot_end) begin
-          if (cur_info_q.last_of_occasion) begin
+          if (slot_final) begin
             state_d = CORR_DRAIN;
           end else begin
             advance = 1'b1;
-            if (next_info_q.new_root && !gen_prepared) begin
+            if (next_info_q.new_root && !next_root_go) begin
               state_d = CORR_WAIT;
             end
           end
@@ -321,21 +364,77 @@ module lnt_corr #(
     end
   end
 
-  assign final_accept = xf_valid_o && xf_ready_i && xf_last_o && xf_meta_o.last_of_occasion;
-  assign busy_o = busy_q;
+  // A walk that ends on a skipped root has no transform that closes the
+  // occasion, so its drain ends when the pipeline and the output are empty
+  assign pipe_empty = !s1_ctl_q.valid && !s2_ctl_q.valid && !s3_ctl_q.valid && !s4_ctl_q.valid &&
+      !xf_valid_o;
+  assign final_accept = (xf_valid_o && xf_ready_i && xf_last_o && xf_meta_o.last_of_occasion) ||
+      ((state_q == CORR_DRAIN) && drain_quiet_q && pipe_empty);
+  assign busy_o = busy_q || plan_busy;
   assign done_o = done_q;
 
   // The row exponents are read with every beat of a slot, so the last access
   // to the half is the last beat of the last slot, after the last word read
-  assign last_access = en && slot_end && cur_info_q.last_of_occasion && !flush_i;
+  assign last_access = en && slot_end && slot_final && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_done_q <= 1'b0;
     end else begin
-      read_done_q <= last_access;
+      read_done_q <= last_access || (skip_root && walk_stop && !flush_i);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Root walk of the restricted sets
+  // --------------------------------------------------------------------------
+
+  // The plan of the next root waits here until the root is taken or skipped.
+  // The generator prepares a root only after the previous one left it, so
+  // one plan is held at most.
+  assign take_plan = restricted_q && !flush_i &&
+      (((state_q == CORR_WAIT) && wait_ready && plan_q.zones != '0) ||
+       (advance && next_info_q.new_root && next_root_go));
+  assign skip_root = restricted_q && !flush_i && (state_q == CORR_WAIT) && wait_ready &&
+      (plan_q.zones == '0);
+  assign root_plan_ready = !plan_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_held_q   <= 1'b0;
+      plan_q        <= '0;
+      cur_last_q    <= 1'b0;
+      walk_end_q    <= 1'b0;
+      drain_quiet_q <= 1'b0;
+    end else if (start_i || flush_i) begin
+      plan_held_q   <= 1'b0;
+      plan_q        <= '0;
+      cur_last_q    <= 1'b0;
+      walk_end_q    <= 1'b0;
+      drain_quiet_q <= 1'b0;
+    end else begin
+      if (root_plan_valid && root_plan_ready) begin
+        plan_held_q <= 1'b1;
+        plan_q      <= root_plan;
+      end else if (take_plan || skip_root) begin
+        plan_held_q <= 1'b0;
+      end
+      if (take_plan) begin
+        cur_last_q <= plan_q.last;
+      end
+      if ((take_plan && plan_q.last) || (skip_root && walk_stop)) begin
+        walk_end_q <= 1'b1;
+      end
+      if (skip_root && walk_stop) begin
+        drain_quiet_q <= 1'b1;
+      end else if (state_q == CORR_IDLE) begin
+        drain_quiet_q <= 1'b0;
+      end
+    end
+  end
+
+  // The unrestricted set has no use for the shift distance
+  assign gen_du_ready = restricted_q ? plan_du_ready : 1'b1;
 
   assign read_done_o = read_done_q;
 
@@ -350,8 +449,8 @@ module lnt_corr #(
       (((state_q == CORR_RUN) && !slot_end && more_words) || (state_q == CORR_PRIME));
   // Reads do not look at the flush, because the half is not written before
   // the cycle after a flush. This keeps the flush input off the read port.
-  assign slot_next = slot_end && !cur_info_q.last_of_occasion;
-  assign read_next = en && slot_next && !(next_info_q.new_root && !gen_prepared);
+  assign slot_next = slot_end && !slot_final;
+  assign read_next = en && slot_next && !(next_info_q.new_root && !next_root_go);
   assign read_issue = read_cur || read_next;
   assign read_addr  = read_next ? next_info_q.base :
       (state_q == CORR_PRIME) ? cur_info_q.base : cur_info_q.base + BankAddrW'(beat_q + BeatW'(1));
@@ -396,7 +495,7 @@ module lnt_corr #(
   // Root r + 1 is fetched as soon as root r was taken, so its inverse search
   // runs under the transforms of root r
   // A root read in a flush cycle is dropped, since the fetch restarts
-  assign root_re_o    = busy_q && gen_root_ready && !fetch_wait_q &&
+  assign root_re_o    = busy_q && gen_root_ready && !fetch_wait_q && !walk_end_q &&
       (fetch_index_q < roots_q) && (state_q != CORR_IDLE);
   assign root_slot_o = root_slot_q;
   assign root_index_o = fetch_index_q[5:0];
@@ -430,8 +529,34 @@ module lnt_corr #(
       .step_i      (en),
       .restart_i   (gen_restart),
       .take_i      (cur_info_q.new_root),
+      .drop_i      (skip_root),
+      .du_valid_o  (gen_du_valid),
+      .du_ready_i  (gen_du_ready),
+      .du_o        (gen_du),
       .sample_en_i (s2_ctl_q.valid),
       .sample_o    (gen_sample)
+  );
+
+  lnt_shift_plan u_plan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .cs_set_i    (ctx_i.cfg.cs_set),
+      .ncs_i       (ctx_i.cfg.ncs),
+      .preambles_i (ctx_i.cfg.preambles),
+      .roots_i     (ctx_i.cfg.roots),
+      .tag_i       (ctx_i.cfg.tag),
+      .flush_i     (flush_i),
+      .du_valid_i  (gen_du_valid && restricted_q),
+      .du_ready_o  (plan_du_ready),
+      .du_i        (gen_du),
+      .plan_valid_o(root_plan_valid),
+      .plan_ready_i(root_plan_ready),
+      .plan_o      (root_plan),
+      .item_valid_o(plan_valid_o),
+      .item_ready_i(plan_ready_i),
+      .item_o      (plan_item_o),
+      .busy_o      (plan_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -456,7 +581,7 @@ module lnt_corr #(
     s0_ctl.meta.exp_lane0        = rexp_i[0];
     s0_ctl.meta.exp_lane1        = (Lanes > 1 && cur_info_q.lane1_valid) ? rexp_i[Lanes-1] : '0;
     s0_ctl.meta.last_of_root     = cur_info_q.last_of_root;
-    s0_ctl.meta.last_of_occasion = cur_info_q.last_of_occasion;
+    s0_ctl.meta.last_of_occasion = slot_final;
   end
 
   // --------------------------------------------------------------------------
@@ -653,7 +778,7 @@ module lnt_corr #(
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT_INIT(LanesMatchBuild_A, Lanes == ((NumStreams == 16) ? 2 : 1))
-  `LNT_ASSERT(StartWhenIdle_A, start_i |-> !busy_q)
+  `LNT_ASSERT(StartWhenIdle_A, start_i |-> !busy_o)
   `LNT_ASSERT(OutputStable_A, xf_valid_o && !xf_ready_i && !flush_i |=> xf_valid_o && $stable
                               (out_data) && $stable(xf_meta_o) && $stable(xf_first_o) && $stable
                               (xf_last_o))
@@ -663,7 +788,15 @@ module lnt_corr #(
   `LNT_ASSERT(TakePrepared_A, en && gen_restart && cur_info_q.new_root |-> gen_prepared)
   `LNT_ASSERT(ReadInRange_A, read_issue |-> 32'(read_addr) < BankDepth)
   `LNT_ASSERT(ReadDoneOnce_A, read_done_q |-> state_q == CORR_DRAIN || state_q == CORR_IDLE)
+  `LNT_ASSERT(WalkOnlyRestricted_A, take_plan || skip_root || plan_held_q |-> restricted_q)
+  `LNT_ASSERT(NoReadWhileWaiting_A, read_issue |-> state_q != CORR_WAIT)
+  `LNT_ASSERT(SkipPrepared_A, skip_root |-> gen_prepared && plan_held_q)
+  `LNT_ASSERT(NoFetchAfterWalk_A, walk_end_q |-> !root_re_o)
   `LNT_COVER(RootWait_C, state_q == CORR_WAIT && cur_slot_q.root != '0)
+  `LNT_COVER(SkippedRoot_C, skip_root)
+  `LNT_COVER(SkipThenCorrelate_C, take_plan && state_q == CORR_WAIT && cur_slot_q.root != '0)
+  `LNT_COVER(WalkEndsSkipped_C, skip_root && walk_stop)
+  `LNT_COVER(DirectRootChange_C, take_plan && advance)
   `LNT_COVER(LongOneStream_C, start_i && ctx_i.cfg.lra == LRA_839 && ctx_i.cfg.streams_log2 == '0)
 
 endmodule

@@ -5,19 +5,23 @@
 `include "lnt_assert.svh"
 
 module lnt_zc (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              clear_i,
-    input  logic                                              root_valid_i,
-    output logic                                              root_ready_o,
-    input  logic                   [lnt_prach_pkg::RootW-1:0] root_i,
-    input  logic                                              long_i,
-    output logic                                              prepared_o,
-    input  logic                                              step_i,
-    input  logic                                              restart_i,
-    input  logic                                              take_i,
-    input  logic                                              sample_en_i,
-    output lnt_prach_pkg::cplx16_t [lnt_zc_pkg::GenLanes-1:0] sample_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               clear_i,
+    input  logic                                               root_valid_i,
+    output logic                                               root_ready_o,
+    input  logic                    [lnt_prach_pkg::RootW-1:0] root_i,
+    input  logic                                               long_i,
+    output logic                                               prepared_o,
+    input  logic                                               step_i,
+    input  logic                                               restart_i,
+    input  logic                                               take_i,
+    input  logic                                               drop_i,
+    output logic                                               du_valid_o,
+    input  logic                                               du_ready_i,
+    output lnt_prach_pkg::root_du_t                            du_o,
+    input  logic                                               sample_en_i,
+    output lnt_prach_pkg::cplx16_t  [lnt_zc_pkg::GenLanes-1:0] sample_o
 );
 
   import lnt_zc_pkg::*;
@@ -31,42 +35,45 @@ module lnt_zc (
       lnt_prach_pkg::RootW'(lnt_prach_pkg::LraLong);
 
   // Preparation of the next root
-  zc_state_e                                         state_d;
-  zc_state_e                                         state_q;
-  residue_t                                          root_q;
-  residue_t                                          length_q;
-  residue_t                                          root2_q;
-  residue_t                                          root3_q;
-  residue_t                                          root4_q;
-  residue_t                                          product_q;
-  residue_t                                          base_q;
-  residue_t                                          inverse_q;
-  residue_t                                          candidate      [         4];
-  logic                   [                     3:0] hit;
-  residue_t                                          found;
-  residue_t                                          walk_phase_q;
-  residue_t                                          walk_delta_q;
-  residue_t                                          double_q;
-  logic                   [              CountW-1:0] count_q;
-  residue_t                                          phases_q       [SetupSteps];
-  residue_t                                          ready_phase_q  [  GenLanes];
-  residue_t                                          ready_delta_q  [  GenLanes];
-  residue_t                                          ready_step_q;
-  residue_t                                          ready_length_q;
+  zc_state_e                                          state_d;
+  zc_state_e                                          state_q;
+  residue_t                                           root_q;
+  residue_t                                           length_q;
+  residue_t                                           root2_q;
+  residue_t                                           root3_q;
+  residue_t                                           root4_q;
+  residue_t                                           product_q;
+  residue_t                                           base_q;
+  residue_t                                           inverse_q;
+  residue_t                                           candidate      [         4];
+  logic                    [                     3:0] hit;
+  residue_t                                           found;
+  residue_t                                           walk_phase_q;
+  residue_t                                           walk_delta_q;
+  residue_t                                           double_q;
+  logic                    [              CountW-1:0] count_q;
+  residue_t                                           phases_q       [SetupSteps];
+  residue_t                                           ready_phase_q  [  GenLanes];
+  residue_t                                           ready_delta_q  [  GenLanes];
+  residue_t                                           ready_step_q;
+  residue_t                                           ready_length_q;
+  logic                                               du_load;
+  logic                                               du_pending_q;
+  lnt_prach_pkg::root_du_t                            du_q;
 
-  logic                   [lnt_prach_pkg::RootW-1:0] root_limit;
+  logic                    [lnt_prach_pkg::RootW-1:0] root_limit;
 
   // Running sequence
-  residue_t                                          run_phase_q    [  GenLanes];
-  residue_t                                          run_delta_q    [  GenLanes];
-  residue_t                                          run_step_q;
-  residue_t                                          run_length_q;
-  residue_t                                          phase_q        [  GenLanes];
-  residue_t                                          delta_q        [  GenLanes];
-  residue_t                                          fold_q         [  GenLanes];
-  logic                   [            GenLanes-1:0] negate_q;
-  logic                                              fold_long_q;
-  lnt_prach_pkg::cplx16_t [            GenLanes-1:0] sample_q;
+  residue_t                                           run_phase_q    [  GenLanes];
+  residue_t                                           run_delta_q    [  GenLanes];
+  residue_t                                           run_step_q;
+  residue_t                                           run_length_q;
+  residue_t                                           phase_q        [  GenLanes];
+  residue_t                                           delta_q        [  GenLanes];
+  residue_t                                           fold_q         [  GenLanes];
+  logic                    [            GenLanes-1:0] negate_q;
+  logic                                               fold_long_q;
+  lnt_prach_pkg::cplx16_t  [            GenLanes-1:0] sample_q;
 
   // --------------------------------------------------------------------------
   // Modular inverse by search
@@ -95,7 +102,7 @@ module lnt_zc (
       ZC_SEARCH: if (hit != '0) state_d = ZC_SETUP;
       ZC_SETUP:  if (count_q == CountW'(SetupSteps - 1)) state_d = ZC_FINAL;
       ZC_FINAL:  state_d = ZC_READY;
-      ZC_READY:  if (take_i && step_i && restart_i) state_d = ZC_IDLE;
+      ZC_READY:  if ((take_i && step_i && restart_i) || drop_i) state_d = ZC_IDLE;
       default:   state_d = ZC_IDLE;
     endcase
     if (clear_i) begin
@@ -168,9 +175,44 @@ module lnt_zc (
     endcase
   end
 
+  // --------------------------------------------------------------------------
+  // Shift distance
+  // --------------------------------------------------------------------------
+
+  // The inverse is known from the first setup step on, so the shift plan of
+  // the restricted sets runs beside the rest of the setup
+  assign du_load = (state_q == ZC_SETUP) && (count_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      du_pending_q <= 1'b0;
+    end else if (clear_i) begin
+      du_pending_q <= 1'b0;
+    end else if (du_load) begin
+      du_pending_q <= 1'b1;
+    end else if (du_ready_i) begin
+      du_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (du_load) begin
+      if (inverse_q > (length_q >> 1)) begin
+        du_q.du       <= lnt_prach_pkg::DuW'(length_q - inverse_q);
+        du_q.negative <= 1'b1;
+      end else begin
+        du_q.du       <= lnt_prach_pkg::DuW'(inverse_q);
+        du_q.negative <= 1'b0;
+      end
+    end
+  end
+
+  assign du_valid_o = du_pending_q;
+  assign du_o = du_q;
+
   assign root_ready_o = (state_q == ZC_IDLE);
-  assign root_limit   = long_i ? RootLimitLong : RootLimitShort;
-  assign prepared_o   = (state_q == ZC_READY);
+  assign root_limit = long_i ? RootLimitLong : RootLimitShort;
+  assign prepared_o = (state_q == ZC_READY);
 
   // --------------------------------------------------------------------------
   // Sample recurrence
@@ -256,5 +298,8 @@ module lnt_zc (
   `LNT_ASSERT(RootInRange_A, root_valid_i && root_ready_o |-> root_i != '0 && root_i < root_limit)
   `LNT_ASSERT(TakeWhenPrepared_A, step_i && restart_i && take_i |-> prepared_o)
   `LNT_ASSERT(SearchBounded_A, state_q == ZC_SEARCH |-> base_q < length_q)
+  `LNT_ASSERT(DropWhenPrepared_A, drop_i |-> prepared_o)
+  `LNT_ASSERT(DuTakenBeforeNext_A, du_load |-> !du_pending_q)
+  `LNT_ASSERT(DuStable_A, du_valid_o && !du_ready_i && !clear_i |=> du_valid_o && $stable(du_o))
 
 endmodule

@@ -30,6 +30,34 @@ package lnt_zc_pkg;
     CORR_DRAIN = 3'd4
   } corr_state_e;
 
+  // Shift planner
+  typedef enum logic [3:0] {
+    PLAN_IDLE   = 4'd0,
+    PLAN_DU     = 4'd1,
+    PLAN_CASE   = 4'd2,
+    PLAN_LOAD   = 4'd3,
+    PLAN_DIVIDE = 4'd4,
+    PLAN_STORE  = 4'd5,
+    PLAN_COUNT  = 4'd6,
+    PLAN_GIVE   = 4'd7,
+    PLAN_HEAD   = 4'd8,
+    PLAN_STARTS = 4'd9,
+    PLAN_FINISH = 4'd10
+  } plan_state_e;
+
+  // Case of the shift plan tables, NONE when no condition holds
+  typedef enum logic [3:0] {
+    CASE_NONE = 4'd0,
+    CASE_A1   = 4'd1,
+    CASE_A2   = 4'd2,
+    CASE_B1   = 4'd3,
+    CASE_B2   = 4'd4,
+    CASE_B3   = 4'd5,
+    CASE_B4   = 4'd6,
+    CASE_B5   = 4'd7,
+    CASE_B6   = 4'd8
+  } plan_case_e;
+
   // --------------------------------------------------------------------------
   // Correlator transform slots
   // --------------------------------------------------------------------------

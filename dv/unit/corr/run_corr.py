@@ -6,6 +6,7 @@
 
 import argparse
 import os
+import random
 import subprocess
 import sys
 
@@ -13,7 +14,9 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 
 sys.path.insert(0, os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from unit_flags import run_flags, verilator_flags  # noqa: E402
+import lnt_model  # noqa: E402
 
 RTL = [
     "rtl/lnt_prach_pkg.sv",
@@ -21,6 +24,7 @@ RTL = [
     "rtl/lnt_fifo.sv",
     "rtl/lnt_zc_table.sv",
     "rtl/lnt_zc.sv",
+    "rtl/lnt_shift_plan.sv",
     "rtl/lnt_corr.sv",
 ]
 
@@ -35,6 +39,88 @@ IFFT = [
     "rtl/lnt_ifft.sv",
 ]
 
+LENGTH = lnt_model.LRA_LENGTH[1]
+TYPE_A = lnt_model.CS_TYPE_A
+TYPE_B = lnt_model.CS_TYPE_B
+PLAN_ROOT, PLAN_ZONE, PLAN_END = 0, 1, 2
+
+
+def pick_root(rng, ncs, cs_set, usable, du_below=None):
+    """A root u whose shift plan has zones (usable) or none."""
+    while True:
+        u = rng.randint(1, LENGTH - 1)
+        du, _ = lnt_model.shift_distance(u)
+        zones = len(lnt_model.shift_plan(du, ncs, cs_set))
+        if du_below is not None and du >= du_below:
+            continue
+        if (zones > 0) == usable and zones <= 12:
+            return u
+
+
+def restricted_walk(cs_set, ncs, preambles, roots):
+    """Walk of section 7.11.4: walked roots, zone counts and plan items."""
+    items = []
+    zones_list = []
+    base = 0
+    correlated = 0
+    for r, u in enumerate(roots):
+        du, sign = lnt_model.shift_distance(u)
+        starts = lnt_model.shift_plan(du, ncs, cs_set)
+        zones_list.append(len(starts))
+        if starts:
+            correlated += 1
+            items.append((PLAN_ROOT, r, 0, base, len(starts), du, int(sign < 0), 0, 0))
+            items += [(PLAN_ZONE, 0, 0, 0, 0, 0, 0, start, 0) for start in starts]
+        base += len(starts)
+        if base >= preambles:
+            break
+    items.append((PLAN_END, 0, correlated, min(preambles, base), 0, 0, 0, 0,
+                  int(base < preambles)))
+    return zones_list, items
+
+
+def restricted_scenarios(rng):
+    """Root lists of the restricted walks: (name, set, NCS, PREAMBLES, roots)."""
+    scenarios = []
+    ncs = 100
+    pattern = [True, False, False, True, False, True]
+    scenarios.append(("skipped roots in the middle", TYPE_A, ncs, 64,
+                      [pick_root(rng, ncs, TYPE_A, use) for use in pattern]))
+    ncs = 55
+    pattern = [True, True, False, False, False]
+    scenarios.append(("last roots skipped", TYPE_B, ncs, 64,
+                      [pick_root(rng, ncs, TYPE_B, use) for use in pattern]))
+    ncs = 137
+    scenarios.append(("no usable root", TYPE_B, ncs, 64,
+                      [pick_root(rng, ncs, TYPE_B, False, du_below=137) for _ in range(4)]))
+    # PREAMBLES falls inside the zones of the second correlated root
+    ncs = 32
+    roots = [pick_root(rng, ncs, TYPE_A, use) for use in (False, True, True, True, True)]
+    zones = [len(lnt_model.shift_plan(lnt_model.shift_distance(u)[0], ncs, TYPE_A)) for u in roots]
+    preambles = zones[1] + max(1, zones[2] // 2)
+    if zones[2] == 1:
+        preambles = zones[1] + 1
+    scenarios.append(("ended by PREAMBLES", TYPE_A, ncs, preambles, roots))
+    ncs = 22
+    pattern = [False, True, False, True]
+    scenarios.append(("first root skipped", TYPE_B, ncs, 64,
+                      [pick_root(rng, ncs, TYPE_B, use) for use in pattern]))
+    return scenarios
+
+
+def write_scenarios(path, rng):
+    with open(path, "w") as out:
+        scenarios = restricted_scenarios(rng)
+        out.write(f"{len(scenarios)}\n")
+        for name, cs_set, ncs, preambles, roots in scenarios:
+            zones, items = restricted_walk(cs_set, ncs, preambles, roots)
+            out.write(f"{cs_set} {ncs} {preambles} {len(roots)} {len(zones)} {len(items)}\n")
+            out.write(" ".join(str(u) for u in roots) + "\n")
+            out.write(" ".join(str(z) for z in zones) + "\n")
+            for item in items:
+                out.write(" ".join(str(v) for v in item) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--streams", type=int, choices=(4, 16), default=16)
@@ -48,6 +134,8 @@ def main():
     # The testbench names the inverse FFT in both modes
     sources = RTL + IFFT
     os.makedirs(build_dir, exist_ok=True)
+    scenarios = os.path.join(build_dir, "restricted_walks.txt")
+    write_scenarios(scenarios, random.Random(args.seed))
 
     obj = os.path.join(build_dir, "obj")
     build = subprocess.run(
@@ -62,8 +150,8 @@ def main():
         print(build.stderr)
         print(f"FAIL {args.name}")
         sys.exit(1)
-    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed), capture_output=True,
-                         text=True)
+    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed)
+                         + [f"+walks={scenarios}"], capture_output=True, text=True)
     print(run.stdout.strip())
     if run.returncode != 0 or f"PASS tb_lnt_corr streams={args.streams}" not in run.stdout:
         print(run.stderr.strip())

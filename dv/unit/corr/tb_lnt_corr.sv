@@ -25,27 +25,30 @@ module tb_lnt_corr;
   // DUT
   // --------------------------------------------------------------------------
 
-  logic                      start;
-  occ_ctx_t                  ctx;
-  logic                      flush;
-  logic                      busy;
-  logic                      done;
-  logic                      read_done;
-  buf_req_t                  buf_req    [NumStreams];
-  buf_word_t                 buf_rdata  [NumStreams];
-  logic      [     RowW-1:0] rexp_row   [     Lanes];
-  wexp_t                     rexp       [     Lanes];
-  logic                      root_re;
-  logic      [RootSlotW-1:0] root_slot;
-  logic      [          5:0] root_index;
-  logic      [    RootW-1:0] root_value;
-  logic                      xf_valid;
-  logic                      xf_ready;
-  cplx18_t                   xf_data    [     Lanes] [Samples];
-  xf_meta_t                  xf_meta;
-  logic                      xf_long;
-  logic                      xf_first;
-  logic                      xf_last;
+  logic                       start;
+  occ_ctx_t                   ctx;
+  logic                       flush;
+  logic                       busy;
+  logic                       done;
+  logic                       read_done;
+  buf_req_t                   buf_req    [NumStreams];
+  buf_word_t                  buf_rdata  [NumStreams];
+  logic       [     RowW-1:0] rexp_row   [     Lanes];
+  wexp_t                      rexp       [     Lanes];
+  logic                       root_re;
+  logic       [RootSlotW-1:0] root_slot;
+  logic       [          5:0] root_index;
+  logic       [    RootW-1:0] root_value;
+  logic                       xf_valid;
+  logic                       xf_ready;
+  cplx18_t                    xf_data    [     Lanes] [Samples];
+  xf_meta_t                   xf_meta;
+  logic                       xf_long;
+  logic                       xf_first;
+  logic                       xf_last;
+  logic                       plan_valid;
+  logic                       plan_ready;
+  plan_item_t                 plan_item;
 
   lnt_corr #(
       .NumStreams(NumStreams),
@@ -73,7 +76,10 @@ module tb_lnt_corr;
       .xf_meta_o   (xf_meta),
       .xf_long_o   (xf_long),
       .xf_first_o  (xf_first),
-      .xf_last_o   (xf_last)
+      .xf_last_o   (xf_last),
+      .plan_valid_o(plan_valid),
+      .plan_ready_i(plan_ready),
+      .plan_item_o (plan_item)
   );
 
   // --------------------------------------------------------------------------
@@ -227,6 +233,140 @@ module tb_lnt_corr;
     for (int r = 0; r < MaxRoots; r++) root_list[r] = $urandom_range(1, lra - 1);
     build_reference(int'(ctx.cfg.roots));
   endtask
+
+  // --------------------------------------------------------------------------
+  // Restricted walks, expected from the model and the walk rules
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    cs_set_e    cs_set;
+    int         ncs;
+    int         preambles;
+    int         roots[$];
+    int         zones[$];
+    plan_item_t items[$];
+  } walk_t;
+
+  walk_t       walks           [       $];
+  // Correlated roots in walk order, each one pointing at the next
+  int          walk_first;
+  int          walk_next       [MaxRoots];
+  int          walk_last;
+  int          walk_correlated;
+  plan_item_t  item_queue      [       $];
+  int unsigned item_pct;
+  int unsigned items_got;
+  bit          end_seen;
+
+  task automatic read_walks();
+    string path;
+    int fd;
+    int count;
+    int value[9];
+    if (!$value$plusargs("walks=%s", path)) $fatal(1, "no +walks");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fscanf(fd, "%d", count));
+    for (int w = 0; w < count; w++) begin
+      walk_t walk;
+      int roots;
+      int walked;
+      int items;
+      void'($fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], roots, walked, items));
+      walk.cs_set = cs_set_e'(value[0]);
+      walk.ncs = value[1];
+      walk.preambles = value[2];
+      for (int r = 0; r < roots; r++) begin
+        void'($fscanf(fd, "%d", value[0]));
+        walk.roots.push_back(value[0]);
+      end
+      for (int r = 0; r < walked; r++) begin
+        void'($fscanf(fd, "%d", value[0]));
+        walk.zones.push_back(value[0]);
+      end
+      for (int i = 0; i < items; i++) begin
+        plan_item_t item;
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d",
+            value[0],
+            value[1],
+            value[2],
+            value[3],
+            value[4],
+            value[5],
+            value[6],
+            value[7],
+            value[8]
+        ));
+        item            = '0;
+        item.kind       = plan_kind_e'(value[0]);
+        item.root       = RootCountW'(value[1]);
+        item.roots      = RootCountW'(value[2]);
+        item.base       = PreambleW'(value[3]);
+        item.zones      = ZoneW'(value[4]);
+        item.du         = DuW'(value[5]);
+        item.negative   = value[6] != 0;
+        item.start      = LraW'(value[7]);
+        item.walk_short = value[8] != 0;
+        walk.items.push_back(item);
+      end
+      walks.push_back(walk);
+    end
+    $fclose(fd);
+  endtask
+
+  // Every root of the list is correlated in the unrestricted set
+  task automatic plan_walk(int walk_index, int roots);
+    int previous;
+    walk_first = -1;
+    walk_last = roots - 1;
+    walk_correlated = 0;
+    previous = -1;
+    for (int r = 0; r < MaxRoots; r++) walk_next[r] = -1;
+    item_queue.delete();
+    if (walk_index < 0) begin
+      walk_first = 0;
+      walk_correlated = roots;
+      for (int r = 0; r + 1 < roots; r++) walk_next[r] = r + 1;
+      return;
+    end
+    walk_last = walks[walk_index].zones.size() - 1;
+    for (int r = 0; r <= walk_last; r++) begin
+      if (walks[walk_index].zones[r] != 0) begin
+        if (previous < 0) walk_first = r;
+        else walk_next[previous] = r;
+        previous = r;
+        walk_correlated++;
+      end
+    end
+    foreach (walks[walk_index].items[i]) begin
+      plan_item_t item;
+      item = walks[walk_index].items[i];
+      item.tag = ctx.cfg.tag;
+      item_queue.push_back(item);
+    end
+  endtask
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) plan_ready <= ($urandom_range(0, 99) < item_pct);
+    else plan_ready <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mon_clear) begin
+      items_got <= 0;
+      end_seen  <= 1'b0;
+    end else if (rst_ni && plan_valid && plan_ready) begin
+      if (!checking) $fatal(1, "plan item outside a checked occasion");
+      if (items_got >= item_queue.size()) $fatal(1, "plan item beyond the end: %p", plan_item);
+      if (plan_item != item_queue[items_got]) begin
+        $fatal(1, "plan item %0d: %p, expected %p", items_got, plan_item, item_queue[items_got]);
+      end
+      items_got <= items_got + 1;
+      if (plan_item.kind == PLAN_END) end_seen <= 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Monitor
@@ -441,7 +581,7 @@ module tb_lnt_corr;
     end
     if (mon_clear) begin
       ring_tail  <= 0;
-      mon_root   <= 0;
+      mon_root   <= walk_first;
       mon_group  <= 0;
       mon_stream <= 0;
       mon_beat   <= 0;
@@ -461,7 +601,7 @@ module tb_lnt_corr;
       expected.exp_lane0 = rexp_mem[mon_group*streams+mon_stream];
       expected.exp_lane1 = expected.lane1_valid ? rexp_mem[mon_group*streams+mon_stream+1] : '0;
       expected.last_of_root = last_pair && (mon_group + 1 == int'(ctx.cfg.groups));
-      expected.last_of_occasion = expected.last_of_root && (mon_root + 1 == int'(ctx.cfg.roots));
+      expected.last_of_occasion = expected.last_of_root && (mon_root == walk_last);
       if (xf_meta != expected) begin
         $fatal(1, "meta %p, expected %p", xf_meta, expected);
       end
@@ -528,7 +668,7 @@ module tb_lnt_corr;
             mon_group <= mon_group + 1;
           end else begin
             mon_group <= 0;
-            mon_root  <= mon_root + 1;
+            mon_root  <= walk_next[mon_root];
           end
         end
       end
@@ -541,15 +681,24 @@ module tb_lnt_corr;
 
   // The half may be handed on after read_done, so no bank or row exponent
   // read may follow it
-  int unsigned read_dones;
-  bit          after_read_done;
-  int unsigned root_waits;
+  int unsigned     read_dones;
+  bit              after_read_done;
+  int unsigned     root_waits;
+  int unsigned     reads;
+  longint unsigned last_beat_cycle;
+  longint unsigned read_done_cycle;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
       read_dones <= 0;
       after_read_done <= 1'b0;
+      reads <= 0;
+      last_beat_cycle <= 0;
+      read_done_cycle <= 0;
     end else if (rst_ni) begin
+      if (dut.read_issue) reads <= reads + 1;
+      if (dut.s0_ctl.valid) last_beat_cycle <= cycle;
+      if (read_done) read_done_cycle <= cycle;
       if (read_done) begin
         read_dones <= read_dones + 1;
         after_read_done <= 1'b1;
@@ -573,9 +722,10 @@ module tb_lnt_corr;
 
   task automatic run_occasion(string name, lra_e lra_sel, int kbar, int streams_log2, int ncoh,
                               int groups, int roots, int ready, int flush_after = 0,
-                              bit slow_roots = 1'b0);
+                              bit slow_roots = 1'b0, int walk = -1, int item_ready = 100);
     longint unsigned start_cycle;
     longint unsigned expected_transforms;
+    longint unsigned expected_reads;
     string via;
     // A cut transform would stay open in the inverse FFT
     if (WithIfft && flush_after != 0) return;
@@ -589,14 +739,28 @@ module tb_lnt_corr;
     ctx.cfg.symbols = SymbolW'(ncoh * groups);
     ctx.cfg.roots = RootCountW'(roots);
     ctx.cfg.root_slot = RootSlotW'($urandom_range(0, 16));
+    if (walk >= 0) begin
+      ctx.cfg.cs_set = walks[walk].cs_set;
+      ctx.cfg.ncs = LraW'(walks[walk].ncs);
+      ctx.cfg.preambles = PreambleW'(walks[walk].preambles);
+      ctx.cfg.roots = RootCountW'(walks[walk].roots.size());
+      roots = walks[walk].roots.size();
+    end
     ready_pct = ready;
+    item_pct  = item_ready;
     fill_occasion();
+    if (walk >= 0) begin
+      foreach (walks[walk].roots[r]) root_list[r] = walks[walk].roots[r];
+      build_reference(roots);
+    end
+    plan_walk(walk, roots);
     // Root L - 1 is its own inverse, the longest search of the generator
     if (slow_roots) begin
       for (int r = 0; r < MaxRoots; r++) root_list[r] = lra - 1;
       build_reference(int'(ctx.cfg.roots));
     end
-    expected_transforms = longint'(roots) * groups * ((streams + Lanes - 1) / Lanes);
+    expected_transforms = longint'(walk_correlated) * groups * ((streams + Lanes - 1) / Lanes);
+    expected_reads = expected_transforms * ((int'(ctx.cfg.kbar % 4) + lra - 1) / 4 + 1);
     @(negedge clk_i);
     mon_clear = 1;
     @(negedge clk_i);
@@ -615,13 +779,32 @@ module tb_lnt_corr;
       if (xf_valid) $fatal(1, "output valid after flush");
       repeat (64) @(negedge clk_i);
       if (busy) $fatal(1, "busy 64 cycles after flush");
+      if (plan_valid) $fatal(1, "plan item after flush");
       $display("%-34s flushed after %0d cycles, %0d transforms out", name, flush_after, transforms);
       return;
     end
     while (!done) @(negedge clk_i);
     if (read_dones != 1) $fatal(1, "%0d read_done pulses, expected 1", read_dones);
     @(negedge clk_i);
-    if (busy) $fatal(1, "busy after done");
+    if (walk < 0) begin
+      if (busy) $fatal(1, "busy after done");
+    end else begin
+      int guard;
+      guard = 0;
+      while (busy || !end_seen) begin
+        @(negedge clk_i);
+        guard++;
+        if (guard > 200_000) $fatal(1, "planner items not delivered");
+      end
+      if (items_got != item_queue.size()) begin
+        $fatal(1, "%0d plan items, expected %0d", items_got, item_queue.size());
+      end
+      if (walks[walk].zones[walk_last] != 0 && read_done_cycle != last_beat_cycle + 1) begin
+        $fatal(1, "read_done %0d cycles after the last beat", read_done_cycle - last_beat_cycle);
+      end
+    end
+    if (read_dones != 1) $fatal(1, "%0d read_done pulses, expected 1", read_dones);
+    if (reads != expected_reads) $fatal(1, "%0d buffer reads, expected %0d", reads, expected_reads);
     if (WithIfft) begin
       while (ifft_busy) @(negedge clk_i);
       if (ifft_transforms != expected_transforms) begin
@@ -634,6 +817,10 @@ module tb_lnt_corr;
     via = WithIfft ? ", through the inverse FFT" : "";
     $display("%-34s %4d transforms in %6d cycles (ready %0d%%%s)", name, transforms,
              cycle - start_cycle, ready, via);
+    if (walk >= 0) begin
+      $display("%-34s %0d of %0d roots walked, %0d correlated, %0d plan items", "", walk_last + 1,
+               roots, walk_correlated, items_got);
+    end
   endtask
 
   initial begin
@@ -644,6 +831,9 @@ module tb_lnt_corr;
     ready_pct = 100;
     root_waits = 0;
     mon_clear = 1;
+    item_pct = 100;
+    read_walks();
+    plan_walk(-1, 1);
     repeat (4) @(negedge clk_i);
     rst_ni = 1;
     repeat (4) @(negedge clk_i);
@@ -659,6 +849,15 @@ module tb_lnt_corr;
       run_occasion("139 kbar 0, 16 streams, after flush", LRA_139, 0, 4, 4, 3, 2, 50);
       run_occasion("139 slowest roots, 1 stream", LRA_139, 0, 0, 1, 1, 6, 100, 0, 1);
       run_occasion("839 slowest roots, 1 stream", LRA_839, 0, 0, 1, 1, 3, 100, 0, 1);
+      run_occasion("A skipped in the middle, 1 stream", LRA_839, 7, 0, 1, 1, 0, 100, 0, 0, 0, 100);
+      run_occasion("B last roots skipped, 4 streams", LRA_839, 21, 2, 1, 2, 0, 80, 0, 0, 1, 30);
+      run_occasion("B no usable root, 16 streams", LRA_839, 2, 4, 1, 2, 0, 100, 0, 0, 2, 60);
+      run_occasion("A ended by PREAMBLES, 2 streams", LRA_839, 25, 1, 1, 1, 0, 70, 0, 0, 3, 5);
+      run_occasion("B first root skipped, 1 stream", LRA_839, 0, 0, 1, 1, 0, 100, 0, 0, 4, 50);
+      run_occasion("A flush in a walk", LRA_839, 3, 0, 1, 1, 0, 100, 700, 0, 0, 50);
+      run_occasion("B flush in a skip", LRA_839, 3, 0, 1, 1, 0, 100, 150, 0, 4, 50);
+      run_occasion("B flush after the walk", LRA_839, 3, 4, 1, 2, 0, 100, 600, 0, 2, 0);
+      run_occasion("839 after restricted flushes", LRA_839, 9, 2, 1, 2, 3, 90);
     end else begin
       run_occasion("139 kbar 2, 4 streams, 12 groups", LRA_139, 2, 2, 1, 12, 4, 100);
       run_occasion("139 kbar 5, 1 stream, ncoh 4", LRA_139, 5, 0, 4, 3, 3, 60);
@@ -668,9 +867,17 @@ module tb_lnt_corr;
       run_occasion("839 kbar 22, 1 stream, 1 group", LRA_839, 22, 0, 1, 1, 3, 100);
       run_occasion("139 slowest roots, 1 stream", LRA_139, 0, 0, 1, 1, 6, 100, 0, 1);
       run_occasion("839 slowest roots, 1 stream", LRA_839, 0, 0, 1, 1, 3, 100, 0, 1);
+      run_occasion("A skipped in the middle, 1 stream", LRA_839, 7, 0, 1, 1, 0, 100, 0, 0, 0, 100);
+      run_occasion("B last roots skipped, 4 streams", LRA_839, 21, 2, 1, 2, 0, 80, 0, 0, 1, 30);
+      run_occasion("B no usable root, 2 streams", LRA_839, 2, 1, 1, 2, 0, 100, 0, 0, 2, 60);
+      run_occasion("A ended by PREAMBLES, 2 streams", LRA_839, 25, 1, 1, 1, 0, 70, 0, 0, 3, 5);
+      run_occasion("B first root skipped, 1 stream", LRA_839, 0, 0, 1, 1, 0, 100, 0, 0, 4, 50);
+      run_occasion("A flush in a walk", LRA_839, 3, 0, 1, 1, 0, 100, 700, 0, 0, 50);
+      run_occasion("B flush in a skip", LRA_839, 3, 0, 1, 1, 0, 100, 150, 0, 4, 50);
+      run_occasion("839 after restricted flushes", LRA_839, 9, 2, 1, 2, 3, 90);
     end
-    // The root preparation is shorter than one transform, so RootWait_C is
-    // expected to stay at zero
+    // The root preparation is shorter than one transform, so only the
+    // restricted walks wait for a root, after each skipped one
     $display("root waits: %0d cycles", root_waits);
     $display("PASS tb_lnt_corr streams=%0d", NumStreams);
     $finish;

@@ -14,7 +14,9 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 
 sys.path.insert(0, os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from unit_flags import run_flags, verilator_flags  # noqa: E402
+import lnt_model  # noqa: E402
 
 RTL = ["rtl/lnt_prach_pkg.sv", "rtl/lnt_zc_pkg.sv", "rtl/lnt_zc_table.sv", "rtl/lnt_zc.sv"]
 
@@ -29,6 +31,11 @@ def main():
     dft = subprocess.run([sys.executable, os.path.join(HERE, "check_zc_dft.py")],
                          capture_output=True, text=True)
     print(dft.stdout.strip())
+    distances = os.path.join(args.build, "shift_distances.txt")
+    with open(distances, "w") as out:
+        for u in range(1, lnt_model.LRA_LENGTH[1]):
+            du, sign = lnt_model.shift_distance(u)
+            out.write(f"{u} {du} {int(sign < 0)}\n")
     obj = os.path.join(args.build, "obj")
     build = subprocess.run(
         ["verilator"] + verilator_flags() + ["--top-module", "tb_lnt_zc",
@@ -40,8 +47,8 @@ def main():
         print(build.stderr)
         print(f"FAIL {args.name}")
         sys.exit(1)
-    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed), capture_output=True,
-                         text=True)
+    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed)
+                         + [f"+distances={distances}"], capture_output=True, text=True)
     print(run.stdout.strip())
     ok = (dft.returncode == 0 and "PASS check_zc_dft" in dft.stdout and run.returncode == 0
           and "PASS tb_lnt_zc" in run.stdout)

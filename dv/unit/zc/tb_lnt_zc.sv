@@ -16,15 +16,18 @@ module tb_lnt_zc;
 
   always #1 clk_i = !clk_i;
 
-  logic                   root_valid;
-  logic                   root_ready;
-  logic    [   RootW-1:0] root;
-  logic                   root_long;
-  logic                   prepared;
-  logic                   step;
-  logic                   restart;
-  logic                   take;
-  cplx16_t [GenLanes-1:0] sample;
+  logic                    root_valid;
+  logic                    root_ready;
+  logic     [   RootW-1:0] root;
+  logic                    root_long;
+  logic                    prepared;
+  logic                    step;
+  logic                    restart;
+  logic                    take;
+  cplx16_t  [GenLanes-1:0] sample;
+  logic                    du_valid;
+  logic                    du_ready;
+  root_du_t                du;
 
   lnt_zc dut (
       .clk_i       (clk_i),
@@ -38,6 +41,10 @@ module tb_lnt_zc;
       .step_i      (step),
       .restart_i   (restart),
       .take_i      (take),
+      .drop_i      (1'b0),
+      .du_valid_o  (du_valid),
+      .du_ready_i  (du_ready),
+      .du_o        (du),
       .sample_en_i (1'b1),
       .sample_o    (sample)
   );
@@ -138,6 +145,73 @@ module tb_lnt_zc;
   end
 
   // --------------------------------------------------------------------------
+  // Shift distance, expected from the model
+  // --------------------------------------------------------------------------
+
+  int          expected_du      [LraLong];
+  int          expected_negative[LraLong];
+  int          accepted_u       [      $];
+  int          accepted_len     [      $];
+  int unsigned du_checked;
+  int unsigned du_wait;
+
+  initial begin
+    string path;
+    int fd;
+    int u;
+    int value;
+    int negative;
+    for (int i = 0; i < LraLong; i++) expected_du[i] = -1;
+    if (!$value$plusargs("distances=%s", path)) $fatal(1, "no +distances");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%d %d %d", u, value, negative
+    ) == 3) begin
+      expected_du[u] = value;
+      expected_negative[u] = negative;
+    end
+    $fclose(fd);
+  end
+
+  // Random ready, at most three cycles late so that the distance is taken
+  // before the next root reaches its setup
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      du_ready <= 1'b0;
+      du_wait  <= 0;
+    end else begin
+      du_wait  <= (du_valid && !du_ready) ? du_wait + 1 : 0;
+      du_ready <= ($urandom_range(0, 2) == 0) || (du_wait >= 2);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      du_checked <= 0;
+    end else begin
+      if (root_valid && root_ready) begin
+        accepted_u.push_back(int'(root));
+        accepted_len.push_back(root_long ? LraLong : LraShort);
+      end
+      if (du_valid && du_ready) begin
+        int u;
+        int length;
+        if (accepted_u.size() == 0) $fatal(1, "shift distance without a root");
+        u = accepted_u.pop_front();
+        length = accepted_len.pop_front();
+        if (length == LraLong) begin
+          if (int'(du.du) != expected_du[u] || int'(du.negative) != expected_negative[u]) begin
+            $fatal(1, "root %0d: du %0d negative %0d, expected %0d and %0d", u, du.du, du.negative,
+                   expected_du[u], expected_negative[u]);
+          end
+          du_checked <= du_checked + 1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Stimulus
   // --------------------------------------------------------------------------
 
@@ -212,6 +286,8 @@ module tb_lnt_zc;
     $display("checked %0d samples of %0d roots, setup latency worst %0d cycles (139), %0d (839)",
              checked, root_u.size(), worst_short, worst_long);
     if (worst_short > 60 || worst_long > 250) $fatal(1, "root setup longer than one transform");
+    if (du_checked != LraLong - 1) $fatal(1, "%0d shift distances checked", du_checked);
+    $display("checked the shift distance of %0d roots of LRA 839", du_checked);
     $display("PASS tb_lnt_zc");
     $finish;
   end
