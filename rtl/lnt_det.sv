@@ -23,6 +23,9 @@ module lnt_det #(
     input logic in_long_i,
     input logic in_first_i,
     input logic in_last_i,
+    input logic plan_valid_i,
+    output logic plan_ready_o,
+    input lnt_prach_pkg::plan_item_t plan_item_i,
     output logic rec_valid_o,
     input logic rec_ready_i,
     output lnt_prach_pkg::record_t rec_o,
@@ -51,6 +54,7 @@ module lnt_det #(
   localparam int unsigned OccLowW = 30;
   localparam int unsigned OccHighW = OccNoiseW - OccLowW;
   localparam int unsigned OccCountW = 16;
+  localparam int unsigned SatW = 13;
 
   typedef enum logic [1:0] {
     BankFree,
@@ -111,6 +115,11 @@ module lnt_det #(
   logic [TagW-1:0] drop_tag_q;
   logic [ShiftW-1:0] lane_shift[Lanes];
   logic root_close;
+  logic acc_restricted;
+  logic acc_end;
+  logic acc_leftover;
+  logic [RootCountW-1:0] acc_planned;
+  logic [RootCountW-1:0] acc_closed_q;
 
   // Profile banks
   bank_state_e bank_state_q[Banks];
@@ -129,7 +138,46 @@ module lnt_det #(
   logic [PdpWordW-1:0] bank_raddr[Banks];
   logic [Banks-1:0] bank_we;
 
+  // Shift plan
+  logic [Banks-1:0] plan_complete;
+  logic [RootCountW-1:0] plan_root[Banks];
+  logic [PreambleW-1:0] plan_base[Banks];
+  logic [ZoneW-1:0] plan_zones[Banks];
+  logic [DuW-1:0] plan_du[Banks];
+  logic [Banks-1:0] plan_negative;
+  logic [ZoneW-1:0] plan_read_zone;
+  logic [LraW-1:0] plan_read_start;
+  logic [JobSlots-1:0] end_seen;
+  logic [PreambleW-1:0] end_searched[JobSlots];
+  logic [RootCountW-1:0] end_roots[JobSlots];
+  logic [JobSlots-1:0] end_short;
+  logic plan_busy;
+  logic plan_release;
+
   // Scan
+  logic head_restricted;
+  logic [RootCountW-1:0] head_scans_q;
+  logic plain_start;
+  logic plain_busy;
+  logic plain_done;
+  logic plain_re;
+  logic [PdpWordW-1:0] plain_raddr;
+  logic plain_noise_valid;
+  logic [RootNoiseW-1:0] plain_noise;
+  logic [CountW-1:0] plain_count;
+  logic plain_rec_valid;
+  logic [RecordW-1:0] plain_rec;
+  logic rs_start;
+  logic rs_busy;
+  logic rs_done;
+  logic rs_re;
+  logic [PdpWordW-1:0] rs_raddr;
+  logic rs_noise_valid;
+  logic [RootNoiseW-1:0] rs_noise;
+  logic [CountW-1:0] rs_count;
+  logic rs_rec_valid;
+  logic [RecordW-1:0] rs_rec;
+  logic scan_restricted_q;
   logic scan_sel;
   logic scan_start;
   logic scan_kill;
@@ -171,6 +219,8 @@ module lnt_det #(
   logic header_accept;
   logic [RecordW-1:0] header;
   occ_flags_t header_flags;
+  logic [PreambleW-1:0] header_searched;
+  logic [SatW-1:0] header_sat;
   logic [ReportCountW-1:0] read_idx_q;
   logic read_valid_q;
   logic read_last_q;
@@ -278,12 +328,31 @@ module lnt_det #(
   assign tag_match = (in_meta_i.tag == acc_tag);
   assign bank_ok = acc_open_q || (bank_state_q[acc_bank_q] == BankFree);
   assign take_ready = acc_ok && tag_match && bank_ok && !flush_i;
-  assign drop_ready  = !flush_i && ((acc_ok && !tag_match) ||
+  assign drop_ready  = !flush_i && ((acc_ok && !tag_match && (!acc_restricted || acc_leftover)) ||
       (!acc_valid && drop_valid_q && (in_meta_i.tag == drop_tag_q)));
   assign in_ready_o = take_ready || drop_ready;
   assign take = in_valid_i && take_ready;
   assign root_close = take && in_last_i && in_meta_i.last_of_root;
-  assign acc_advance = acc_valid && (!acc_ok || (root_close && in_meta_i.last_of_occasion));
+  assign acc_restricted = (job_q[acc_q].cfg.cs_set != CS_UNRESTRICTED);
+
+  // A restricted occasion can end before its PLAN_END arrives, so a beat with
+  // another tag is a leftover only while this occasion still expects a root
+  assign acc_leftover = acc_open_q || (acc_planned > acc_closed_q) ||
+      (end_seen[acc_q] && (acc_closed_q != end_roots[acc_q]));
+  assign acc_end = end_seen[acc_q] && (acc_closed_q == end_roots[acc_q]) && !acc_open_q;
+  assign acc_advance = acc_valid && (!acc_ok ||
+      (acc_restricted ? acc_end : (root_close && in_meta_i.last_of_occasion)));
+
+  // A restricted occasion ends on its PLAN_END once that many roots closed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_closed_q <= '0;
+    end else if (acc_advance) begin
+      acc_closed_q <= '0;
+    end else if (root_close) begin
+      acc_closed_q <= acc_closed_q + RootCountW'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,28 +473,82 @@ module lnt_det #(
   end
 
   // --------------------------------------------------------------------------
+  // Shift plan
+  // --------------------------------------------------------------------------
+  assign plan_release = scan_done && scan_restricted_q;
+
+  lnt_det_plan #(
+      .JobSlots(JobSlots)
+  ) u_plan (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .plan_valid_i    (plan_valid_i),
+      .plan_ready_o    (plan_ready_o),
+      .plan_item_i     (plan_item_i),
+      .flush_i         (flush_i),
+      .abort_i         (abort_now),
+      .abort_slot_i    (target_slot),
+      .abort_tag_i     (flush_tag_i),
+      .push_i          (job_push),
+      .push_slot_i     (tail_q),
+      .push_aborted_i  (push_aborted),
+      .push_tag_i      (job_i.cfg.tag),
+      .acc_valid_i     (acc_valid),
+      .acc_ok_i        (acc_ok),
+      .acc_restricted_i(acc_restricted),
+      .acc_slot_i      (acc_q),
+      .acc_tag_i       (acc_tag),
+      .acc_bank_i      (acc_bank_q),
+      .acc_closed_odd_i(acc_closed_q[0]),
+      .acc_planned_o   (acc_planned),
+      .acc_advance_i   (acc_advance),
+      .release_i       (plan_release),
+      .release_bank_i  (scan_bank_q),
+      .plan_complete_o (plan_complete),
+      .plan_root_o     (plan_root),
+      .plan_base_o     (plan_base),
+      .plan_zones_o    (plan_zones),
+      .plan_du_o       (plan_du),
+      .plan_negative_o (plan_negative),
+      .read_bank_i     (scan_bank_q),
+      .read_zone_i     (plan_read_zone),
+      .read_start_o    (plan_read_start),
+      .end_seen_o      (end_seen),
+      .end_searched_o  (end_searched),
+      .end_roots_o     (end_roots),
+      .end_short_o     (end_short),
+      .busy_o          (plan_busy)
+  );
+
+  // --------------------------------------------------------------------------
   // Scan
   // --------------------------------------------------------------------------
+  assign head_job = job_q[head_q];
+  assign head_restricted = (head_job.cfg.cs_set != CS_UNRESTRICTED);
   assign scan_sel = (bank_state_q[older_q] == BankFull) ? older_q : !older_q;
   assign scan_start = !scan_busy && (bank_state_q[scan_sel] == BankFull) &&
       (count_q != '0) && (bank_info_q[scan_sel].slot == head_q) && !inflight[scan_sel] &&
-      (rpt_state_q == RptIdle) && !head_complete_q && !flush_i;
+      (rpt_state_q == RptIdle) && !head_complete_q && !flush_i &&
+      (!head_restricted || plan_complete[scan_sel]);
   assign scan_kill  = abort_now && (bank_state_q[scan_bank_q] == BankScan) &&
       (bank_info_q[scan_bank_q].slot == target_slot);
-  assign head_job = job_q[head_q];
+  assign plain_start = scan_start && !head_restricted;
+  assign rs_start = scan_start && head_restricted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_bank_q <= 1'b0;
+      scan_bank_q       <= 1'b0;
+      scan_restricted_q <= 1'b0;
     end else if (scan_start) begin
-      scan_bank_q <= scan_sel;
+      scan_bank_q       <= scan_sel;
+      scan_restricted_q <= head_restricted;
     end
   end
 
   lnt_det_scan u_scan (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (scan_start),
+      .start_i      (plain_start),
       .kill_i       (scan_kill),
       .lra_i        (head_job.cfg.lra),
       .ncs_i        (head_job.cfg.ncs),
@@ -434,20 +557,60 @@ module lnt_det #(
       .threshold_i  (head_job.cfg.threshold),
       .window_i     (head_job.cfg.window),
       .root_i       (bank_info_q[scan_sel].root),
-      .busy_o       (scan_busy),
-      .done_o       (scan_done),
-      .ram_re_o     (scan_re),
-      .ram_raddr_o  (scan_raddr),
+      .busy_o       (plain_busy),
+      .done_o       (plain_done),
+      .ram_re_o     (plain_re),
+      .ram_raddr_o  (plain_raddr),
       .ram_rdata_i  (bank_rdata[scan_bank_q]),
-      .noise_valid_o(root_noise_valid),
-      .noise_o      (root_noise),
-      .count_o      (root_count),
-      .rec_valid_o  (scan_rec_valid),
-      .rec_o        (scan_rec)
+      .noise_valid_o(plain_noise_valid),
+      .noise_o      (plain_noise),
+      .count_o      (plain_count),
+      .rec_valid_o  (plain_rec_valid),
+      .rec_o        (plain_rec)
   );
 
+  lnt_det_rscan u_rscan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (rs_start),
+      .kill_i       (scan_kill),
+      .cs_set_i     (head_job.cfg.cs_set),
+      .ncs_i        (head_job.cfg.ncs),
+      .preambles_i  (head_job.cfg.preambles),
+      .threshold_i  (head_job.cfg.threshold),
+      .window_i     (head_job.cfg.window),
+      .root_i       (bank_info_q[scan_sel].root),
+      .base_i       (plan_base[scan_sel]),
+      .zones_i      (plan_zones[scan_sel]),
+      .du_i         (plan_du[scan_sel]),
+      .negative_i   (plan_negative[scan_sel]),
+      .zone_index_o (plan_read_zone),
+      .zone_start_i (plan_read_start),
+      .busy_o       (rs_busy),
+      .done_o       (rs_done),
+      .ram_re_o     (rs_re),
+      .ram_raddr_o  (rs_raddr),
+      .ram_rdata_i  (bank_rdata[scan_bank_q]),
+      .noise_valid_o(rs_noise_valid),
+      .noise_o      (rs_noise),
+      .count_o      (rs_count),
+      .rec_valid_o  (rs_rec_valid),
+      .rec_o        (rs_rec)
+  );
+
+  // Only one of the two scans runs at a time
+  assign scan_busy        = plain_busy || rs_busy;
+  assign scan_done        = plain_done || rs_done;
+  assign scan_re          = plain_re || rs_re;
+  assign scan_raddr       = rs_busy ? rs_raddr : plain_raddr;
+  assign root_noise_valid = plain_noise_valid || rs_noise_valid;
+  assign root_noise       = rs_busy ? rs_noise : plain_noise;
+  assign root_count       = rs_busy ? rs_count : plain_count;
+  assign scan_rec_valid   = plain_rec_valid || rs_rec_valid;
+  assign scan_rec         = rs_busy ? rs_rec : plain_rec;
+
   // Results of the head job
-  assign head_clear = job_pop || (abort_now && target_slot == head_q);
+  assign head_clear       = job_pop || (abort_now && target_slot == head_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -457,12 +620,26 @@ module lnt_det #(
       head_complete_q <= 1'b0;
       det_count_q     <= '0;
     end else begin
-      if (scan_done && bank_info_q[scan_bank_q].last) begin
+      if (scan_done && bank_info_q[scan_bank_q].last && !head_restricted) begin
+        head_complete_q <= 1'b1;
+      end
+      if (head_restricted && (count_q != '0) && end_seen[head_q] &&
+          (head_scans_q == end_roots[head_q])) begin
         head_complete_q <= 1'b1;
       end
       if (scan_rec_valid) begin
         det_count_q <= det_count_q + ReportCountW'(1);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_scans_q <= '0;
+    end else if (head_clear) begin
+      head_scans_q <= '0;
+    end else if (scan_done) begin
+      head_scans_q <= head_scans_q + RootCountW'(1);
     end
   end
 
@@ -570,23 +747,32 @@ module lnt_det #(
   end
 
   // Header fields
+  // The restricted sets put the count of preambles searched into bits that
+  // are zero in every report of the unrestricted set
+  assign header_sat = (head_job.sat_count >> SatW != '0) ? '1 : head_job.sat_count[SatW-1:0];
+  assign header_searched = head_restricted ? end_searched[head_q] : '0;
+
   always_comb begin
-    header_flags          = head_job.flags;
-    header_flags.roots_short = 1'b0;
-    header                = '0;
-    header[3:0]           = REC_HEADER;
-    header[7:4]           = head_status;
-    header[15:8]          = head_job.cfg.tag;
-    header[31:16]         = head_job.cfg.seq;
-    header[63:48]         = head_job.sat_count;
+    header_flags             = head_job.flags;
+    header_flags.roots_short = head_restricted && end_short[head_q];
+    header                   = '0;
+    header[3:0]              = REC_HEADER;
+    header[7:4]              = head_status;
+    header[15:8]             = head_job.cfg.tag;
+    header[31:16]            = head_job.cfg.seq;
+    header[63:48]            = head_restricted ? 16'(header_sat) : head_job.sat_count;
     if (head_status == ST_OK) begin
-      header[38:32] = 7'(det_count_q);
-      header[45:40] = header_flags;
-      header[71:64] = head_job.rdd_exp;
-      header[76:72] = head_job.white_exp_max;
-      header[77] = head_job.cfg.cov_src;
-      header[103:80] = occ_noise_mant;
+      header[38:32]   = 7'(det_count_q);
+      header[45:40]   = header_flags;
+      header[47:46]   = header_searched[1:0];
+      header[63:61]   = head_restricted ? header_searched[4:2] : head_job.sat_count[15:13];
+      header[71:64]   = head_job.rdd_exp;
+      header[76:72]   = head_job.white_exp_max;
+      header[77]      = head_job.cfg.cov_src;
+      header[79:78]   = header_searched[6:5];
+      header[103:80]  = occ_noise_mant;
       header[109:104] = occ_noise_exp;
+      header[111:110] = head_job.cfg.cs_set;
       header[127:112] = occ_count_q;
     end
   end
@@ -643,7 +829,8 @@ module lnt_det #(
     end else begin
       busy_q <= (count_q != '0) || (inflight != '0) || scan_busy ||
           (bank_state_q[0] != BankFree) || (bank_state_q[1] != BankFree) ||
-          (rpt_state_q != RptIdle) || (out_count != '0) || job_valid_i || in_valid_i;
+          (rpt_state_q != RptIdle) || (out_count != '0) || job_valid_i || in_valid_i ||
+          plan_busy;
     end
   end
 
@@ -668,7 +855,14 @@ module lnt_det #(
   `LNT_ASSERT(
       NoiseCountFits_A,
       root_noise_valid |-> (OccCountW + 1)'(occ_count_q) + (OccCountW + 1)'(root_count) < (OccCountW + 1)'(1 << OccCountW))
+  `LNT_ASSERT(OneScan_A, !(plain_busy && rs_busy))
+  `LNT_ASSERT(PlanMatchesRoot_A, rs_start |-> plan_root[scan_sel] == bank_info_q[scan_sel].root)
+  `LNT_ASSERT(RestrictedLong_A, take && acc_restricted |-> acc_lra == LRA_839)
   `LNT_COVER(FlushWhileScanning_C, scan_kill)
+  `LNT_COVER(
+      NoRootHeader_C,
+      header_accept && (head_status == ST_OK) && head_restricted && (end_roots[head_q] == '0))
+  `LNT_COVER(RestrictedFlush_C, scan_kill && scan_restricted_q)
   `LNT_COVER(HeaderNoNoiseBins_C, header_accept && (head_status == ST_OK) && (occ_count_q == '0))
   `LNT_COVER(FlushPending_C, job_push && push_aborted)
   `LNT_COVER(LeftoverDropped_C, in_valid_i && drop_ready)

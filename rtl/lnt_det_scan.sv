@@ -545,6 +545,7 @@ module lnt_det_scan
       .noise_i        ({noise_high_q, noise_low_q}),
       .count_i        (count_q),
       .threshold_i    (threshold_q),
+      .terms_i        (3'd1),
       .root_i         (root_q),
       .ready_o        (right_ready),
       .zone_valid_i   (test_valid_q),
@@ -552,6 +553,7 @@ module lnt_det_scan
       .zone_preamble_i(test_preamble),
       .zone_power_i   (table_rdata.power),
       .zone_timing_i  (table_rdata.timing),
+      .zone_ghost_i   ('0),
       .busy_o         (thresh_busy),
       .rec_valid_o    (rec_valid_o),
       .rec_o          (rec_o)

@@ -6,7 +6,10 @@
 
 module lnt_det_thresh
   import lnt_prach_pkg::*;
-(
+#(
+    parameter  bit          Restricted = 1'b0,
+    localparam int unsigned PowerW     = Restricted ? PdpW + 3 : PdpW
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  kill_i,
@@ -14,13 +17,15 @@ module lnt_det_thresh
     input  logic [ PdpW+BinW-1:0] noise_i,
     input  logic [    CountW-1:0] count_i,
     input  logic [ThresholdW-1:0] threshold_i,
+    input  logic [           2:0] terms_i,
     input  logic [RootCountW-1:0] root_i,
     output logic                  ready_o,
     input  logic                  zone_valid_i,
     input  logic [RootCountW-1:0] zone_shift_i,
     input  logic [   PreambleW:0] zone_preamble_i,
-    input  logic [      PdpW-1:0] zone_power_i,
+    input  logic [    PowerW-1:0] zone_power_i,
     input  logic [   TimingW-1:0] zone_timing_i,
+    input  logic [    GhostW-1:0] zone_ghost_i,
     output logic                  busy_o,
     output logic                  rec_valid_o,
     output logic [   RecordW-1:0] rec_o
@@ -30,8 +35,9 @@ module lnt_det_thresh
   // Widths
   // --------------------------------------------------------------------------
   localparam int unsigned NoiseW = PdpW + BinW;
-  localparam int unsigned LeftW = PdpW + CountW;
-  localparam int unsigned RightW = NoiseW + ThresholdW;
+  localparam int unsigned ScaledW = Restricted ? NoiseW + 3 : NoiseW;
+  localparam int unsigned LeftW = PowerW + CountW;
+  localparam int unsigned RightW = ScaledW + ThresholdW;
   localparam int unsigned LimitW = RightW - 8;
   localparam int unsigned SplitW = 30;
   localparam int unsigned MultLatency = 4;
@@ -43,11 +49,14 @@ module lnt_det_thresh
     logic [RootCountW-1:0] shift;
     logic [PreambleW:0]    preamble;
     logic [TimingW-1:0]    timing;
+    logic [GhostW-1:0]     ghost;
   } zone_side_t;
 
   // Root constants
   logic [CountW-1:0] count_q;
   logic [RootCountW-1:0] root_q;
+  logic scaled_valid;
+  logic [ScaledW-1:0] scaled_noise;
   logic right_valid;
   // The low byte of T x S falls away against the factor 256 on the left
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,14 +91,47 @@ module lnt_det_thresh
   // --------------------------------------------------------------------------
   // Root constants
   // --------------------------------------------------------------------------
+
+  // The restricted sets compare against T x S, formed as S + 2 S or S + 4 S
+  // in a stage of its own
+  if (Restricted) begin : gen_scaled
+    logic scale_valid_q;
+    logic [ScaledW-1:0] scaled_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scale_valid_q <= 1'b0;
+      end else begin
+        scale_valid_q <= root_valid_i && !kill_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (root_valid_i) begin
+        scaled_q <= ScaledW'(noise_i) + ((terms_i == 3'd5) ? (ScaledW'(noise_i) << 2) :
+            (terms_i == 3'd3) ? (ScaledW'(noise_i) << 1) : '0);
+      end
+    end
+
+    assign scaled_valid = scale_valid_q;
+    assign scaled_noise = scaled_q;
+
+    `LNT_ASSERT(TermCount_A, root_valid_i |-> terms_i == 3'd3 || terms_i == 3'd5)
+  end else begin : gen_unscaled
+    assign scaled_valid = root_valid_i;
+    assign scaled_noise = noise_i;
+
+    `LNT_ASSERT(TermCount_A, root_valid_i |-> terms_i == 3'd1)
+  end
+
   lnt_det_mult #(
-      .AWidth(NoiseW),
+      .AWidth(ScaledW),
       .BWidth(ThresholdW)
   ) u_right (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (root_valid_i),
-      .a_i      (noise_i),
+      .valid_i  (scaled_valid),
+      .a_i      (scaled_noise),
       .b_i      (threshold_i),
       .valid_o  (right_valid),
       .product_o(right_product)
@@ -137,7 +179,7 @@ module lnt_det_thresh
   // Peak power times noise count
   // --------------------------------------------------------------------------
   lnt_det_mult #(
-      .AWidth(PdpW),
+      .AWidth(PowerW),
       .BWidth(CountW)
   ) u_left (
       .clk_i    (clk_i),
@@ -150,7 +192,7 @@ module lnt_det_thresh
   );
 
   lnt_det_norm #(
-      .ValueW(PdpW)
+      .ValueW(PowerW)
   ) u_power_norm (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -165,7 +207,12 @@ module lnt_det_thresh
   // Sideband delay
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
-    side_q[0] <= '{shift: zone_shift_i, preamble: zone_preamble_i, timing: zone_timing_i};
+    side_q[0] <= '{
+        shift: zone_shift_i,
+        preamble: zone_preamble_i,
+        timing: zone_timing_i,
+        ghost: zone_ghost_i
+    };
     for (int s = 1; s < CompareLatency; s++) begin
       side_q[s] <= side_q[s-1];
     end
@@ -207,6 +254,7 @@ module lnt_det_thresh
   always_ff @(posedge clk_i) begin
     rec_q          <= '0;
     rec_q[3:0]     <= REC_DETECTION;
+    rec_q[6:4]     <= side_q[CompareLatency-1].ghost;
     rec_q[15:8]    <= 8'(side_q[CompareLatency-1].preamble);
     rec_q[22:16]   <= root_q;
     rec_q[30:24]   <= side_q[CompareLatency-1].shift;

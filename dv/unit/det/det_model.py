@@ -9,9 +9,15 @@ record stream for the detector testbench.
 """
 
 import argparse
+import os
 import random
+import sys
+from types import SimpleNamespace
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import lnt_model  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Constants
@@ -26,6 +32,11 @@ ST_OK = 0
 ST_ROW_DUP = 4
 ST_TIMEOUT = 8
 ST_ABORTED = 9
+CS_TYPE_A = 1
+CS_TYPE_B = 2
+PLAN_ROOT = 0
+PLAN_ZONE = 1
+PLAN_END = 2
 
 
 # ----------------------------------------------------------------------------
@@ -171,6 +182,9 @@ class Builder:
             "roots": [],
             "flush": None,
             "hold": 0,
+            "cs_set": 0,
+            "root_list": [],
+            "plan_hold": None,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -197,6 +211,45 @@ class Builder:
             transforms.append((lanes, lane1_valid))
         job["roots"].append(transforms)
 
+    def walk(self, job):
+        """Root walk of a restricted job: (correlated roots, searched, short)."""
+        walked = []
+        base = 0
+        for r, u in enumerate(job["root_list"]):
+            du, sign = lnt_model.shift_distance(u)
+            starts = lnt_model.shift_plan(du, job["ncs"], job["cs_set"])
+            if starts:
+                walked.append({"r": r, "u": u, "du": du, "sign": sign, "starts": starts,
+                               "base": base})
+            base += len(starts)
+            if base >= job["preambles"]:
+                break
+        return walked, min(job["preambles"], base), int(base < job["preambles"])
+
+    def restricted_job(self, roots, ncs, cs_set, preambles=64, window=2, **kw):
+        """A restricted job over the physical roots `roots`; the transforms of
+        its correlated roots are added by the caller through rs_root()."""
+        job = self.job(lra=1, ncs=ncs, shifts=1, preambles=preambles, window=window,
+                       cs_set=cs_set, root_list=list(roots), **kw)
+        job["walk"] = self.walk(job)
+        return job
+
+    def rs_root(self, job, index, pairs=1, peaks=(), noise=300, deltas=(0, 0, 1, 2)):
+        """Transforms of the index-th correlated root."""
+        assert index == len(job["roots"])
+        self.root(job, pairs=pairs, peaks=peaks, noise=noise, deltas=deltas)
+
+    def rs_desc(self, job):
+        return SimpleNamespace(length=839, nfft=1024, ncs=job["ncs"], cs_set=job["cs_set"],
+                               window=job["window"], preambles=job["preambles"],
+                               threshold=job["threshold"])
+
+    def rs_scan(self, job, index, transforms):
+        walked = job["walk"][0][index]
+        return lnt_model.detect_root_restricted(
+            self.rs_desc(job), self.profile(job, transforms), walked["r"], walked["du"],
+            walked["sign"], walked["starts"], walked["base"])
+
     # ------------------------------------------------------------------------
     # Model
     # ------------------------------------------------------------------------
@@ -214,6 +267,19 @@ class Builder:
 
     def auto_threshold(self, job):
         ratios = []
+        if job["cs_set"]:
+            terms = 5 if job["cs_set"] == CS_TYPE_B else 3
+            job["threshold"] = 0
+            for index, transforms in enumerate(job["roots"]):
+                for d in self.rs_scan(job, index, transforms)[0]:
+                    if d.noise > 0:
+                        ratios.append(d.peak * d.n_out * 256 // (terms * d.noise))
+            job["threshold"] = None
+            if not ratios:
+                return 256
+            ratios.sort()
+            pick = ratios[self.rng.randrange(len(ratios))]
+            return max(0, min(0xFFFF, pick + self.rng.choice((0, 0, 1))))
         for root_index, transforms in enumerate(job["roots"]):
             profile = self.profile(job, transforms)
             probe = dict(job, threshold=0)
@@ -233,10 +299,17 @@ class Builder:
                 hdr_job = dict(job)
                 if job["flush"] is not None:
                     hdr_job["status"] = ST_ABORTED
-                records.append((1, header_record(hdr_job, 0)))
+                if job["cs_set"]:
+                    records.append((1, lnt_model.header_record(
+                        hdr_job["status"], job["tag"], job["seq"], sat_beats=job["sat_count"])))
+                else:
+                    records.append((1, header_record(hdr_job, 0)))
                 continue
             if job["threshold"] is None:
                 job["threshold"] = self.auto_threshold(job)
+            if job["cs_set"]:
+                records += self.expected_restricted(job)
+                continue
             detections = []
             noise_sum = 0
             noise_bins = 0
@@ -254,6 +327,47 @@ class Builder:
                 records.append((int(index == len(detections) - 1), detection_record(rec)))
         return records
 
+    def expected_restricted(self, job):
+        walked, searched, short = job["walk"]
+        assert len(job["roots"]) == len(walked), "transforms for every correlated root"
+        found = []
+        noise_sum = 0
+        noise_bins = 0
+        for index, transforms in enumerate(job["roots"]):
+            detections, noise, count = self.rs_scan(job, index, transforms)
+            found += detections
+            noise_sum += noise
+            noise_bins += count
+        found.sort(key=lambda d: d.preamble)
+        job["noise_sum"] = noise_sum
+        job["noise_bins"] = noise_bins
+        header = lnt_model.header_record(
+            ST_OK, job["tag"], job["seq"], len(found), job["flags"], job["sat_count"],
+            job["rdd_exp"], job["wmax"], job["cov_src"], noise_sum, noise_bins, short, searched,
+            job["cs_set"])
+        records = [(int(not found), header)]
+        for index, d in enumerate(found):
+            records.append((int(index == len(found) - 1), lnt_model.detection_record(d)))
+        return records
+
+    def plan_lines(self, job):
+        walked, searched, short = job["walk"]
+        hold = job["plan_hold"]
+        lines = []
+        for root in walked:
+            lines.append([PLAN_ROOT, job["tag"], root["r"], 0, root["base"], len(root["starts"]),
+                          root["du"], int(root["sign"] < 0), 0, 0])
+            for start in root["starts"]:
+                lines.append([PLAN_ZONE, job["tag"], 0, 0, 0, 0, 0, 0, start, 0])
+        lines.append([PLAN_END, job["tag"], 0, len(walked), searched, 0, 0, 0, 0, short])
+        out = []
+        for index, fields in enumerate(lines):
+            wait = 0
+            if hold is not None and index >= hold[0]:
+                wait = hold[1]
+            out.append("P " + " ".join(str(v) for v in fields + [wait]))
+        return out
+
     # ------------------------------------------------------------------------
     # Files
     # ------------------------------------------------------------------------
@@ -263,11 +377,13 @@ class Builder:
         for job in self.jobs:
             if job["threshold"] is None:
                 job["threshold"] = 0
-            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
                 job["tag"], job["seq"], job["lra"], job["ncs"], job["shifts"],
                 job["preambles"], job["threshold"], job["window"], job["status"],
                 job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"],
-                job["cov_src"]))
+                job["cov_src"], job["cs_set"]))
+            if job["cs_set"] and job["status"] == ST_OK:
+                lines += self.plan_lines(job)
         beats = []
         for job_index, job in enumerate(self.jobs):
             if job["status"] != ST_OK:
@@ -276,14 +392,20 @@ class Builder:
             job_beats = []
             root_count = len(job["roots"])
             for root_index, transforms in enumerate(job["roots"]):
+                list_entry = root_index
+                if job["cs_set"]:
+                    list_entry = job["walk"][0][root_index]["r"]
                 for pair_index, (lanes, lane1_valid) in enumerate(transforms):
                     last_root = pair_index == len(transforms) - 1
                     last_occ = last_root and root_index == root_count - 1
+                    if job["cs_set"]:
+                        # Set only when the correlator knows the root is the last
+                        last_occ = last_occ and self.rng.random() < 0.5
                     order = list(range(n_words))
                     self.rng.shuffle(order)
                     exps = [lanes[i][1] if i < len(lanes) else 0 for i in range(2)]
                     for beat_index, word in enumerate(order):
-                        fields = [job["tag"], root_index, pair_index % 12, (2 * pair_index) % 16,
+                        fields = [job["tag"], list_entry, pair_index % 12, (2 * pair_index) % 16,
                                   lane1_valid, exps[0], exps[1], int(last_root), int(last_occ),
                                   word, int(beat_index == 0), int(beat_index == n_words - 1),
                                   job["lra"]]
@@ -343,9 +465,146 @@ def random_jobs(builder, count, lra, roots, pairs):
                          deltas=builder.rng.choice(((0,), (0, 1, 2), (0, 3, 9), (0, 20, 40))))
 
 
+# ----------------------------------------------------------------------------
+# Restricted sets
+# ----------------------------------------------------------------------------
+def root_of(du, negative):
+    """Physical root u with shift distance du and the given sign."""
+    return pow(839 - du if negative else du, -1, 839)
+
+
+def zone_bins(job, index, zone):
+    start = job["walk"][0][index]["starts"][zone]
+    return [n for n in range(1024) if (n * 839 + start * 1024) % (839 * 1024) < job["ncs"] * 1024]
+
+
+def ghost_offset(job, index, k):
+    walked = job["walk"][0][index]
+    return dict(lnt_model.ghost_offsets(walked["du"], job["cs_set"]))[k]
+
+
+def rs_peaks(b, job, index, count, power=(3000, 20000, XF_MAX), spread=False):
+    """Peaks in random zones, each at a random ghost term, optionally with
+    part of its energy in a neighbouring term."""
+    terms = (-2, -1, 0, 1, 2) if job["cs_set"] == CS_TYPE_B else (-1, 0, 1)
+    zones = len(job["walk"][0][index]["starts"])
+    peaks = []
+    for _ in range(count):
+        zone = b.rng.randrange(zones)
+        n = b.rng.choice(zone_bins(job, index, zone))
+        k = b.rng.choice(terms)
+        level = b.rng.choice(power)
+        peaks.append(((n + ghost_offset(job, index, k)) % 1024, level, -level // 3))
+        if spread:
+            j = b.rng.choice(terms)
+            peaks.append(((n + ghost_offset(job, index, j)) % 1024, level // 2, level // 5))
+    return peaks
+
+
+def rs_random_job(b, cs_set, roots=None, ncs=None, pairs=1, peaks=3, **kw):
+    if ncs is None:
+        ncs = b.rng.choice((15, 18, 22, 32, 46, 69, 100, 137) if cs_set == CS_TYPE_B else
+                           (15, 18, 22, 32, 46, 69, 100, 158, 202, 237))
+    if roots is None:
+        roots = []
+        while len(roots) < b.rng.randint(1, 4):
+            u = b.rng.randrange(1, 839)
+            du = lnt_model.shift_distance(u)[0]
+            if lnt_model.shift_plan(du, ncs, cs_set):
+                roots.append(u)
+    kw.setdefault("preambles", b.rng.randint(1, 64))
+    kw.setdefault("window", b.rng.randrange(16))
+    job = b.restricted_job(roots, ncs, cs_set, **kw)
+    for index in range(len(job["walk"][0])):
+        b.rs_root(job, index, pairs=pairs,
+                  peaks=rs_peaks(b, job, index, b.rng.randint(0, peaks),
+                                 spread=b.rng.random() < 0.5),
+                  noise=b.rng.choice((50, 300, 3000)),
+                  deltas=b.rng.choice(((0,), (0, 1, 2), (0, 3, 9))))
+    return job
+
+
+def rs_scenario(b, name):
+    if name == "rs_type_a":
+        for _ in range(4):
+            rs_random_job(b, CS_TYPE_A)
+    elif name == "rs_type_b":
+        for _ in range(4):
+            rs_random_job(b, CS_TYPE_B)
+    elif name == "rs_boundary":
+        # du just below and at the case limits of the shift plan, and du 161
+        # of roots 370 and 469, whose du N / L lies near one half
+        for cs_set, ncs, pairs in ((CS_TYPE_A, 15, (279, 280, 284, 285)),
+                                   (CS_TYPE_B, 15, (167, 168, 213, 214)),
+                                   (CS_TYPE_B, 15, (239, 240, 335, 336)),
+                                   (CS_TYPE_B, 22, (161, 161, 211, 212)),
+                                   (CS_TYPE_A, 46, (161, 161, 264, 265))):
+            roots = [root_of(du, index % 2) for index, du in enumerate(pairs)]
+            if cs_set == CS_TYPE_B and ncs == 22:
+                roots[0], roots[1] = 370, 469
+            rs_random_job(b, cs_set, roots=roots, ncs=ncs, peaks=4, preambles=64)
+    elif name == "rs_edges":
+        # Ghosts that wrap past bin 0 and bin 1023, equal metrics and equal
+        # ghost values, zones at and above PREAMBLES
+        zones = len(lnt_model.shift_plan(100, 15, CS_TYPE_B))
+        job = b.restricted_job([root_of(100, 0), root_of(100, 1)], 15, CS_TYPE_B,
+                               preambles=zones + 2, window=7)
+        g1 = ghost_offset(job, 0, 1)
+        g2 = ghost_offset(job, 0, 2)
+        first = zone_bins(job, 0, 0)
+        b.rs_root(job, 0, peaks=[(1, 20000, 0), ((first[1] - g2) % 1024, 20000, 0),
+                                 ((first[3] + g1) % 1024, 9000, 9000),
+                                 ((first[3] - g1) % 1024, 9000, 9000),
+                                 (1023, 30000, 100)])
+        last = zone_bins(job, 1, len(job["walk"][0][1]["starts"]) - 1)
+        tie = zone_bins(job, 1, 1)
+        b.rs_root(job, 1, peaks=[((last[-1] + g2) % 1024, XF_MAX, 0),
+                                 (tie[2], 15000, 0), (tie[5], 15000, 0),
+                                 ((tie[5] + g1) % 1024, 1, 0), ((tie[2] - g1) % 1024, 1, 0)])
+        job = b.restricted_job([root_of(15, 0)], 15, CS_TYPE_A, preambles=20, window=15)
+        b.rs_root(job, 0, peaks=[(n, 9000, 9000) for n in range(0, 1024, 37)])
+    elif name == "rs_no_root":
+        # An occasion whose roots give no shift at NCS 137 of type B, between
+        # two ordinary occasions, and a walk that ends short
+        random_jobs(b, 1, 1, 1, 1)
+        b.restricted_job([1, 2, 3], 137, CS_TYPE_B, preambles=10)
+        rs_random_job(b, CS_TYPE_A, preambles=64, roots=[root_of(50, 0)])
+        b.restricted_job([4], 137, CS_TYPE_B, preambles=1)
+        random_jobs(b, 1, 1, 1, 1)
+    elif name == "rs_flush":
+        # Flushes while the plan of the occasion is half delivered
+        rs_random_job(b, CS_TYPE_A, preambles=64)
+        job = rs_random_job(b, CS_TYPE_B, preambles=64,
+                            roots=[root_of(30, 0), root_of(50, 1), root_of(70, 0)])
+        job["flush"] = (256 + 100, 20)
+        job["plan_hold"] = (14, 1)
+        rs_random_job(b, CS_TYPE_A)
+        random_jobs(b, 1, 1, 1, 1)
+        job = rs_random_job(b, CS_TYPE_A, preambles=64, roots=[root_of(20, 0), root_of(21, 1)])
+        job["flush"] = (50, 0)
+        job["plan_hold"] = (3, 2)
+        rs_random_job(b, CS_TYPE_B)
+    elif name == "rs_time":
+        # Largest zone count: type A, NCS 15, du 15 gives 18 zones
+        for _ in range(2):
+            job = b.restricted_job([root_of(15, 0), root_of(15, 1), root_of(16, 0)], 15,
+                                   CS_TYPE_A, preambles=64, window=3)
+            for index in range(3):
+                b.rs_root(job, index, pairs=16 // lanes_of(b),
+                          peaks=rs_peaks(b, job, index, 3))
+    else:
+        raise SystemExit("unknown scenario " + name)
+
+
+def lanes_of(b):
+    return b.lanes
+
+
 def scenario(name, seed, lanes):
     b = Builder(seed, lanes)
-    if name == "random_short":
+    if name.startswith("rs_"):
+        rs_scenario(b, name)
+    elif name == "random_short":
         random_jobs(b, 4, 0, 3, 2)
     elif name == "random_long":
         random_jobs(b, 2, 1, 2, 2)

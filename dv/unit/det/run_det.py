@@ -25,6 +25,9 @@ RTL = [
     "rtl/lnt_det_norm.sv",
     "rtl/lnt_det_thresh.sv",
     "rtl/lnt_det_scan.sv",
+    "rtl/lnt_det_quot.sv",
+    "rtl/lnt_det_plan.sv",
+    "rtl/lnt_det_rscan.sv",
     "rtl/lnt_det_acc.sv",
     "rtl/lnt_det.sv",
     "dv/unit/det/tb_lnt_det.sv",
@@ -43,6 +46,8 @@ def main():
     parser.add_argument("--gaps", type=int, default=0, help="input gaps in percent")
     parser.add_argument("--max-latency", type=int, default=0)
     parser.add_argument("--max-stalls", type=int, default=None)
+    parser.add_argument("--max-scan", type=int, default=0, help="longest scan in cycles")
+    parser.add_argument("--plan-gaps", type=int, default=0, help="plan item gaps in percent")
     args = parser.parse_args()
 
     name = args.name or "det_" + args.scenario
@@ -63,7 +68,8 @@ def main():
 
     run = [os.path.join(obj, "tb_lnt_det"), "+name=" + name, "+stim=" + stim,
            "+expect=" + expect, "+bp=%d" % args.bp, "+gaps=%d" % args.gaps,
-           "+seed=%d" % args.seed, "+max_latency=%d" % args.max_latency]
+           "+seed=%d" % args.seed, "+max_latency=%d" % args.max_latency,
+           "+max_scan=%d" % args.max_scan, "+plan_gaps=%d" % args.plan_gaps]
     if args.max_stalls is not None:
         run.append("+max_stalls=%d" % args.max_stalls)
     run += shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", ""))

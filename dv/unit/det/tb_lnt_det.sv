@@ -17,6 +17,11 @@ module tb_lnt_det #(
   } job_item_t;
 
   typedef struct {
+    plan_item_t item;
+    int         wait_flushes;
+  } plan_entry_t;
+
+  typedef struct {
     bit                  flush;
     int                  wait_reports;
     logic [TagW-1:0]     tag;
@@ -44,6 +49,9 @@ module tb_lnt_det #(
   logic in_long = 1'b0;
   logic in_first = 1'b0;
   logic in_last = 1'b0;
+  logic plan_valid = 1'b0;
+  logic plan_ready;
+  plan_item_t plan_item = '0;
   logic rec_valid;
   logic rec_ready = 1'b0;
   record_t rec;
@@ -52,6 +60,7 @@ module tb_lnt_det #(
 
   job_item_t jobs[$];
   beat_item_t beats[$];
+  plan_entry_t plans[$];
   logic [128:0] expected[$];
   string test_name;
   string stim_path;
@@ -61,6 +70,9 @@ module tb_lnt_det #(
   int unsigned seed;
   int unsigned max_latency;
   int unsigned max_stalls;
+  int unsigned max_scan;
+  int unsigned plan_gaps;
+  bit plans_done = 1'b0;
   bit beats_done = 1'b0;
   longint unsigned cycle = 0;
   int unsigned reports_started = 0;
@@ -96,6 +108,9 @@ module tb_lnt_det #(
       .in_long_i     (in_long),
       .in_first_i    (in_first),
       .in_last_i     (in_last),
+      .plan_valid_i  (plan_valid),
+      .plan_ready_o  (plan_ready),
+      .plan_item_i   (plan_item),
       .rec_valid_o   (rec_valid),
       .rec_ready_i   (rec_ready),
       .rec_o         (rec),
@@ -109,7 +124,7 @@ module tb_lnt_det #(
   task automatic load_files();
     int fd;
     string kind;
-    int values[15];
+    int values[16];
     int code;
 
     fd = $fopen(stim_path, "r");
@@ -119,7 +134,7 @@ module tb_lnt_det #(
       if (code != 1 || kind == "E") break;
       if (kind == "J") begin
         job_item_t item;
-        for (int i = 0; i < 15; i++) code = $fscanf(fd, "%d", values[i]);
+        for (int i = 0; i < 16; i++) code = $fscanf(fd, "%d", values[i]);
         item.job = '0;
         item.job.cfg.tag = TagW'(values[0]);
         item.job.cfg.seq = SeqW'(values[1]);
@@ -136,8 +151,25 @@ module tb_lnt_det #(
         item.job.white_exp_max = wexp_t'(values[12]);
         item.job.cfg.roots = RootCountW'($urandom_range(1, 64));
         item.job.cfg.cov_src = cov_src_e'(values[14]);
+        item.job.cfg.cs_set = cs_set_e'(values[15]);
         item.hold = values[13];
         jobs.push_back(item);
+      end else if (kind == "P") begin
+        plan_entry_t entry;
+        for (int i = 0; i < 11; i++) code = $fscanf(fd, "%d", values[i]);
+        entry.item = '0;
+        entry.item.kind = plan_kind_e'(values[0]);
+        entry.item.tag = TagW'(values[1]);
+        entry.item.root = RootCountW'(values[2]);
+        entry.item.roots = RootCountW'(values[3]);
+        entry.item.base = PreambleW'(values[4]);
+        entry.item.zones = ZoneW'(values[5]);
+        entry.item.du = DuW'(values[6]);
+        entry.item.negative = values[7][0];
+        entry.item.start = LraW'(values[8]);
+        entry.item.walk_short = values[9][0];
+        entry.wait_flushes = values[10];
+        plans.push_back(entry);
       end else if (kind == "F") begin
         beat_item_t item;
         code = $fscanf(fd, "%d %d", values[0], values[1]);
@@ -215,6 +247,20 @@ module tb_lnt_det #(
     job_valid <= 1'b0;
   endtask
 
+  task automatic drive_plans();
+    foreach (plans[i]) begin
+      while ($urandom_range(99) < plan_gaps || flushes_issued < plans[i].wait_flushes) begin
+        plan_valid <= 1'b0;
+        @(posedge clk);
+      end
+      plan_valid <= 1'b1;
+      plan_item  <= plans[i].item;
+      do @(posedge clk); while (!plan_ready);
+    end
+    plan_valid <= 1'b0;
+    plans_done = 1'b1;
+  endtask
+
   task automatic drive_beats();
     foreach (beats[i]) begin
       if (beats[i].flush) begin
@@ -256,7 +302,7 @@ module tb_lnt_det #(
       rec_ready <= ($urandom_range(99) >= backpressure);
       if (in_valid && in_ready) stream_started = 1'b1;
       if (in_valid && !in_ready && stream_started && !flush) stalls++;
-      if (u_dut.u_scan.busy_o) begin
+      if (u_dut.u_scan.busy_o || u_dut.u_rscan.busy_o) begin
         scan_cycles++;
       end else if (scan_cycles != 0) begin
         scans++;
@@ -302,6 +348,8 @@ module tb_lnt_det #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_latency=%d", max_latency)) max_latency = 0;
     if (!$value$plusargs("max_stalls=%d", max_stalls)) max_stalls = 32'hFFFF_FFFF;
+    if (!$value$plusargs("max_scan=%d", max_scan)) max_scan = 0;
+    if (!$value$plusargs("plan_gaps=%d", plan_gaps)) plan_gaps = 0;
     void'($urandom(seed));
     load_files();
     limit = 64'(beats.size()) * 4 + 200_000;
@@ -313,6 +361,7 @@ module tb_lnt_det #(
     fork
       drive_jobs();
       drive_beats();
+      drive_plans();
       begin
         wait (beats_done && expected.size() == 0);
       end
@@ -323,6 +372,7 @@ module tb_lnt_det #(
     join_any
 
     wait (beats_done && expected.size() == 0);
+    wait (plans_done);
     repeat (200) @(posedge clk);
     if (rec_valid) $fatal(1, "extra record %h", rec.data);
     if (busy) $fatal(1, "detector still busy");
@@ -330,6 +380,9 @@ module tb_lnt_det #(
       $fatal(1, "report latency %0d above %0d", latency_max, max_latency);
     end
     if (stalls > max_stalls) $fatal(1, "input stalled %0d cycles", stalls);
+    if (max_scan != 0 && scan_max > max_scan) begin
+      $fatal(1, "scan of %0d cycles above %0d", scan_max, max_scan);
+    end
     $display(
         "%s: %0d records, %0d scans, scan cycles max %0d mean %0d, input stalls %0d, last report %0d cycles after the occasion",
         test_name, records_seen, scans, scan_max, scans != 0 ? int'(scan_total / scans) : 0,

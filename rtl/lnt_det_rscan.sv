@@ -1,0 +1,921 @@
+// ============================================================================
+// lnt_det_rscan.sv : restricted-set scan with ghost combining
+// ============================================================================
+
+`include "lnt_assert.svh"
+
+module lnt_det_rscan
+  import lnt_prach_pkg::*;
+#(
+    localparam int unsigned BankWordW = SamplesPerBeat * PdpW
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     start_i,
+    input  logic                     kill_i,
+    input  cs_set_e                  cs_set_i,
+    input  logic    [      LraW-1:0] ncs_i,
+    input  logic    [ PreambleW-1:0] preambles_i,
+    input  logic    [ThresholdW-1:0] threshold_i,
+    input  logic    [   WindowW-1:0] window_i,
+    input  logic    [RootCountW-1:0] root_i,
+    input  logic    [ PreambleW-1:0] base_i,
+    input  logic    [     ZoneW-1:0] zones_i,
+    input  logic    [       DuW-1:0] du_i,
+    input  logic                     negative_i,
+    output logic    [     ZoneW-1:0] zone_index_o,
+    input  logic    [      LraW-1:0] zone_start_i,
+    output logic                     busy_o,
+    output logic                     done_o,
+    output logic                     ram_re_o,
+    output logic    [  PdpWordW-1:0] ram_raddr_o,
+    input  logic    [ BankWordW-1:0] ram_rdata_i,
+    output logic                     noise_valid_o,
+    output logic    [ PdpW+BinW-1:0] noise_o,
+    output logic    [    CountW-1:0] count_o,
+    output logic                     rec_valid_o,
+    output logic    [   RecordW-1:0] rec_o
+);
+
+  // --------------------------------------------------------------------------
+  // Widths and constants
+  // --------------------------------------------------------------------------
+  localparam int unsigned Bins = NfftLong;
+  localparam int unsigned Words = NfftLong / SamplesPerBeat;
+  localparam int unsigned SpanW = TimingW;
+  localparam int unsigned MetricW = PdpW + 3;
+  localparam int unsigned MaxTerms = 5;
+  localparam int unsigned TermW = 3;
+  localparam int unsigned QuotInW = 20;
+  localparam int unsigned PreludeW = ZoneW + 1;
+  localparam int unsigned TableDepth = 32;
+  localparam int unsigned TableIdxW = $clog2(TableDepth);
+  localparam int unsigned StepW = BinW + 1;
+  localparam int unsigned CoverW = WindowW + 1;
+  localparam int unsigned NoiseW = PdpW + BinW;
+  localparam int unsigned NoiseLowW = NoiseW / 2;
+  localparam int unsigned NoiseHighW = NoiseW - NoiseLowW;
+  localparam logic [SpanW-1:0] Period = SpanW'(LraLong * NfftLong);
+  localparam logic [LraW-1:0] HalfLength = LraW'(LraLong / 2);
+
+  typedef enum logic [3:0] {
+    RsIdle,
+    RsSetup,
+    RsPrelude,
+    RsPreludeEnd,
+    RsZoneSetup,
+    RsZoneRead,
+    RsZoneDrain,
+    RsGhost,
+    RsZoneEnd,
+    RsNoise,
+    RsNoiseEnd,
+    RsRight,
+    RsTest,
+    RsTestEnd
+  } rs_state_e;
+
+  // Group read: prefetch reads only fill the previous word of their term
+  typedef struct packed {
+    logic                      valid;
+    logic                      prefetch;
+    logic [TermW-1:0]          term;
+    logic                      first_term;
+    logic                      last_term;
+    logic                      first_group;
+    logic                      last_group;
+    logic [SamplesPerBeat-1:0] member;
+    logic [BinW-1:0]           offset;
+  } group_tag_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      first_group;
+    logic                      last_group;
+    logic [SamplesPerBeat-1:0] member;
+    logic [BinW-1:0]           offset;
+  } group_side_t;
+
+  typedef struct packed {
+    logic [MetricW-1:0] metric;
+    logic [BinW-1:0]    offset;
+  } candidate_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [TermW-1:0] term;
+    logic [BinW-1:0]  bin;
+  } ghost_tag_t;
+
+  typedef struct packed {
+    logic [MetricW-1:0] metric;
+    logic [SpanW-1:0]   timing;
+    logic [GhostW-1:0]  ghost;
+  } table_entry_t;
+
+  // Control
+  rs_state_e state_q;
+  rs_state_e state_d;
+  logic [1:0] tail_q;
+
+  // Root settings
+  logic [LraW-1:0] ncs_q;
+  logic [PreambleW-1:0] preambles_q;
+  logic [ThresholdW-1:0] threshold_q;
+  logic [WindowW-1:0] window_q;
+  logic [RootCountW-1:0] root_q;
+  logic [PreambleW-1:0] base_q;
+  logic [ZoneW-1:0] zones_q;
+  logic [DuW-1:0] du_q;
+  logic negative_q;
+  logic [TermW-1:0] terms_q;
+  logic [SpanW-1:0] span_q;
+  logic [RootCountW-1:0] limit_q;
+
+  // Prelude
+  logic [PreludeW-1:0] prelude_q;
+  logic [PreludeW-1:0] result_q;
+  logic quot_valid_in;
+  logic [QuotInW-1:0] quot_value;
+  logic [LraW-1:0] distance;
+  logic quot_valid;
+  logic [BinW-1:0] quot;
+  logic [LraW-1:0] quot_rem;
+  logic [BinW-1:0] ghost_one_q;
+  logic [BinW-1:0] ghost_two_q;
+  logic [BinW-1:0] zone_bin_q[MaxZones];
+  logic [LraW-1:0] zone_lead_q[MaxZones];
+  logic [BinW-1:0] term_offset[MaxTerms];
+
+  // Group reads
+  logic [ZoneW-1:0] zone_q;
+  logic [BinW-1:0] zone_start_q;
+  logic [PdpWordW-1:0] term_word_q[MaxTerms];
+  logic [1:0] term_shift_q[MaxTerms];
+  logic [TermW-1:0] term_q;
+  logic prefetch_q;
+  logic first_group_q;
+  logic [PdpWordW-1:0] group_q;
+  logic [SpanW-1:0] group_timing_q;
+  logic [SamplesPerBeat-1:0] issue_member;
+  logic next_member;
+  logic group_issue;
+  group_tag_t issue_tag;
+  group_tag_t read_tag_q;
+
+  // Metric pipeline
+  logic [BankWordW-1:0] prev_word_q[MaxTerms];
+  logic [PdpW-1:0] term_bin[SamplesPerBeat];
+  logic [PdpW-1:0] term_bin_q[SamplesPerBeat];
+  // The aligned term keeps the read tag, of which the sum needs only part
+  /* verilator lint_off UNUSEDSIGNAL */
+  group_tag_t shift_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MetricW-1:0] metric_q[SamplesPerBeat];
+  group_side_t sum_side_q;
+  candidate_t pair_q[2];
+  logic pair_high_q;
+  group_side_t pair_side_q;
+  candidate_t group_best_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  group_side_t group_side_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  candidate_t zone_best_q;
+  logic zone_peak_q;
+
+  // Ghost reads
+  logic [BinW-1:0] peak_bin_q;
+  logic [MetricW-1:0] peak_metric_q;
+  logic [ZoneW-1:0] peak_zone_q;
+  logic [BinW-1:0] ghost_bin;
+  ghost_tag_t ghost_issue;
+  ghost_tag_t ghost_read_q;
+  logic [PdpW-1:0] ghost_value;
+  logic [PdpW-1:0] ghost_best_q;
+  logic [TermW-1:0] ghost_term_q;
+  logic [BinW-1:0] ghost_best_bin_q;
+  logic ghost_done_q;
+  logic [Bins-1:0] peak_map_q;
+
+  // Timing
+  logic [ZoneW-1:0] timing_zone_q[3];
+  logic [MetricW-1:0] timing_metric_q[3];
+  logic [GhostW-1:0] timing_ghost_q[3];
+  logic [2:0] timing_valid_q;
+  logic signed [LraW+1:0] lead_raw;
+  logic [LraW-1:0] lead_q;
+  logic [BinW-1:0] moved_q;
+  logic [SpanW-1:0] moved_lag_q;
+  logic [SpanW:0] timing_sum;
+  logic [SpanW-1:0] timing_q;
+
+  // Noise pass
+  logic signed [StepW-1:0] word_q;
+  logic [PdpWordW-1:0] nibble_index;
+  logic [PdpWordW-1:0] nibble_next;
+  logic noise_read_valid_q;
+  logic noise_read_sum_q;
+  logic [2*SamplesPerBeat-1:0] noise_read_map_q;
+  logic [SamplesPerBeat-1:0] ahead;
+  logic [CoverW-1:0] cover_q;
+  logic [CoverW-1:0] cover_d;
+  logic [SamplesPerBeat-1:0] covered;
+  logic [PdpW-1:0] outside[SamplesPerBeat];
+  logic [2:0] outside_count;
+  logic noise_mask_valid_q;
+  logic [PdpW-1:0] noise_mask_q[SamplesPerBeat];
+  logic noise_pair_valid_q;
+  logic [PdpW:0] noise_pair_q[2];
+  logic noise_word_valid_q;
+  logic [PdpW+1:0] noise_word_q;
+  logic [NoiseLowW:0] noise_low_sum;
+  logic [NoiseLowW-1:0] noise_low_q;
+  logic [NoiseHighW-1:0] noise_high_q;
+  logic noise_carry_q;
+  logic [CountW-1:0] count_q;
+  logic noise_last;
+
+  // Threshold pass
+  logic table_we;
+  logic [TableIdxW-1:0] table_waddr;
+  table_entry_t table_wdata;
+  logic table_re;
+  logic [TableIdxW-1:0] table_raddr;
+  table_entry_t table_rdata;
+  logic [RootCountW-1:0] test_zone_q;
+  logic test_valid_q;
+  logic [RootCountW-1:0] test_read_zone_q;
+  logic right_start;
+  logic right_ready;
+  logic thresh_busy;
+  logic [PreambleW:0] test_preamble;
+
+  // --------------------------------------------------------------------------
+  // Sequencing
+  // --------------------------------------------------------------------------
+  assign noise_last = (word_q == StepW'(Words - 1));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      RsIdle:       if (start_i) state_d = RsSetup;
+      RsSetup:      state_d = RsPrelude;
+      RsPrelude:    if (prelude_q == PreludeW'(zones_q) + PreludeW'(1)) state_d = RsPreludeEnd;
+      RsPreludeEnd: if (result_q == PreludeW'(zones_q) + PreludeW'(2)) state_d = RsZoneSetup;
+      RsZoneSetup:  state_d = RsZoneRead;
+      RsZoneRead:
+      if (group_issue && term_q == terms_q - TermW'(1) && !next_member) begin
+        state_d = RsZoneDrain;
+      end
+      RsZoneDrain:  if (zone_peak_q) state_d = RsGhost;
+      RsGhost: begin
+        if (term_q == terms_q - TermW'(1)) begin
+          state_d = (zone_q == zones_q - ZoneW'(1)) ? RsZoneEnd : RsZoneSetup;
+        end
+      end
+      RsZoneEnd:    if (tail_q == 2'd3) state_d = RsNoise;
+      RsNoise:      if (noise_last) state_d = RsNoiseEnd;
+      RsNoiseEnd:   if (tail_q == 2'd1) state_d = RsRight;
+      RsRight:      if (right_ready) state_d = (limit_q == '0) ? RsTestEnd : RsTest;
+      RsTest:       if (test_zone_q == limit_q - RootCountW'(1)) state_d = RsTestEnd;
+      RsTestEnd:    if (!test_valid_q && !thresh_busy) state_d = RsIdle;
+      default:      state_d = RsIdle;
+    endcase
+    if (kill_i) begin
+      state_d = RsIdle;
+    end
+  end
+
+  // The zone end waits for the last ghost and timing results, then clears
+  // the noise sum in its final cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RsIdle;
+      tail_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      if (state_q != state_d) begin
+        tail_q <= '0;
+      end else if ((state_q == RsZoneEnd && !ghost_read_q.valid && !ghost_done_q &&
+                    timing_valid_q == '0) ||
+                   (state_q == RsNoiseEnd && !noise_read_valid_q && !noise_mask_valid_q &&
+                    !noise_pair_valid_q && !noise_word_valid_q)) begin
+        tail_q <= tail_q + 2'd1;
+      end else if (state_q == RsZoneEnd && tail_q != '0) begin
+        tail_q <= tail_q + 2'd1;
+      end
+    end
+  end
+
+  assign busy_o = (state_q != RsIdle);
+  assign done_o = (state_q == RsTestEnd) && (state_d == RsIdle) && !kill_i;
+
+  // --------------------------------------------------------------------------
+  // Root settings
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (start_i && state_q == RsIdle) begin
+      terms_q     <= (cs_set_i == CS_TYPE_B) ? TermW'(5) : TermW'(3);
+      ncs_q       <= ncs_i;
+      preambles_q <= preambles_i;
+      threshold_q <= threshold_i;
+      window_q    <= window_i;
+      root_q      <= root_i;
+      base_q      <= base_i;
+      zones_q     <= zones_i;
+      du_q        <= du_i;
+      negative_q  <= negative_i;
+    end
+    if (state_q == RsSetup) begin
+      span_q <= SpanW'(ncs_q) << 10;
+      if (base_q >= preambles_q) begin
+        limit_q <= '0;
+      end else if (preambles_q - base_q < PreambleW'(zones_q)) begin
+        limit_q <= RootCountW'(preambles_q - base_q);
+      end else begin
+        limit_q <= RootCountW'(zones_q);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Prelude: ghost offsets and zone starts
+  // --------------------------------------------------------------------------
+
+  // g_1 and g_2 are round(du N / L) and round(2 du N / L), each taken as
+  // floor((x + 419) / 839). Zone v starts at bin n_v = ceil(D N / L) with
+  // D = (L - C_v) mod L, and its first bin lies n_v L - D N behind zero lag.
+  assign zone_index_o = (state_q == RsPrelude && prelude_q >= PreludeW'(2)) ?
+      ZoneW'(prelude_q - PreludeW'(2)) : timing_zone_q[0];
+  assign distance = (zone_start_i == '0) ? '0 : LraW'(LraLong) - zone_start_i;
+  assign quot_valid_in = (state_q == RsPrelude);
+
+  always_comb begin
+    if (prelude_q == '0) begin
+      quot_value = (QuotInW'(du_q) << 10) + QuotInW'(HalfLength);
+    end else if (prelude_q == PreludeW'(1)) begin
+      quot_value = (QuotInW'(du_q) << 11) + QuotInW'(HalfLength);
+    end else begin
+      quot_value = (QuotInW'(distance) << 10) + QuotInW'(LraLong - 1);
+    end
+  end
+
+  lnt_det_quot u_quot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(quot_valid_in),
+      .value_i(quot_value),
+      .valid_o(quot_valid),
+      .quot_o (quot),
+      .rem_o  (quot_rem)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RsSetup) begin
+      prelude_q <= '0;
+      result_q  <= '0;
+    end else begin
+      if (state_q == RsPrelude) begin
+        prelude_q <= prelude_q + PreludeW'(1);
+      end
+      if (quot_valid) begin
+        result_q <= result_q + PreludeW'(1);
+      end
+    end
+    if (quot_valid) begin
+      if (result_q == '0) begin
+        ghost_one_q <= quot;
+      end else if (result_q == PreludeW'(1)) begin
+        ghost_two_q <= quot;
+      end else begin
+        zone_bin_q[ZoneW'(result_q-PreludeW'(2))]  <= quot;
+        zone_lead_q[ZoneW'(result_q-PreludeW'(2))] <= LraW'(LraLong - 1) - quot_rem;
+      end
+    end
+  end
+
+  // Terms in tie order: k = 0, -1, +1, -2, +2
+  assign term_offset[0] = '0;
+  assign term_offset[1] = -ghost_one_q;
+  assign term_offset[2] = ghost_one_q;
+  assign term_offset[3] = -ghost_two_q;
+  assign term_offset[4] = ghost_two_q;
+
+  // --------------------------------------------------------------------------
+  // Group read issue
+  // --------------------------------------------------------------------------
+
+  // Each term first reads the word holding its first bin, then one word per
+  // group of four zone bins. A group ends the zone when the bin after it
+  // lies outside the zone.
+  always_comb begin
+    for (int i = 0; i < SamplesPerBeat; i++) begin
+      issue_member[i] = (group_timing_q + SpanW'(i * LraLong) < span_q);
+    end
+  end
+
+  assign next_member = (group_timing_q + SpanW'(SamplesPerBeat * LraLong) < span_q);
+  assign group_issue = (state_q == RsZoneRead) && !prefetch_q;
+
+  always_comb begin
+    issue_tag = '{
+        valid: (state_q == RsZoneRead),
+        prefetch: prefetch_q,
+        term: term_q,
+        first_term: (term_q == '0),
+        last_term: (term_q == terms_q - TermW'(1)),
+        first_group: first_group_q,
+        last_group: !next_member,
+        member: issue_member,
+        offset: BinW'(group_q) << 2
+    };
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RsZoneSetup) begin
+      zone_start_q   <= zone_bin_q[zone_q];
+      group_timing_q <= SpanW'(zone_lead_q[zone_q]);
+      for (int t = 0; t < MaxTerms; t++) begin
+        logic [BinW-1:0] first_bin;
+        first_bin = zone_bin_q[zone_q] + term_offset[t];
+        term_word_q[t]  <= first_bin[BinW-1:2];
+        term_shift_q[t] <= first_bin[1:0];
+      end
+      term_q        <= '0;
+      prefetch_q    <= 1'b1;
+      first_group_q <= 1'b1;
+      group_q       <= '0;
+    end else if (state_q == RsZoneRead) begin
+      if (term_q == terms_q - TermW'(1)) begin
+        term_q <= '0;
+        prefetch_q <= 1'b0;
+        if (!prefetch_q) begin
+          first_group_q  <= 1'b0;
+          group_q        <= group_q + PdpWordW'(1);
+          group_timing_q <= group_timing_q + SpanW'(SamplesPerBeat * LraLong);
+        end
+      end else begin
+        term_q <= term_q + TermW'(1);
+      end
+    end else if (state_q == RsZoneDrain) begin
+      term_q <= '0;
+    end else if (state_q == RsGhost) begin
+      term_q <= term_q + TermW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_q <= '0;
+    end else if (state_q == RsSetup) begin
+      zone_q <= '0;
+    end else if (state_q == RsGhost && state_d == RsZoneSetup) begin
+      zone_q <= zone_q + ZoneW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tag_q <= '0;
+    end else if (kill_i) begin
+      read_tag_q <= '0;
+    end else begin
+      read_tag_q <= issue_tag;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Term alignment
+  // --------------------------------------------------------------------------
+  always_comb begin
+    logic [2*BankWordW-1:0] pair;
+    pair = {ram_rdata_i, prev_word_q[read_tag_q.term]};
+    for (int i = 0; i < SamplesPerBeat; i++) begin
+      term_bin[i] = pair[(32'(term_shift_q[read_tag_q.term])+i)*PdpW+:PdpW];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_tag_q.valid) begin
+      prev_word_q[read_tag_q.term] <= ram_rdata_i;
+    end
+    if (read_tag_q.valid && !read_tag_q.prefetch) begin
+      term_bin_q <= term_bin;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_tag_q <= '0;
+    end else if (kill_i) begin
+      shift_tag_q <= '0;
+    end else begin
+      shift_tag_q <= read_tag_q;
+      shift_tag_q.valid <= read_tag_q.valid && !read_tag_q.prefetch;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Combined metric
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (shift_tag_q.valid) begin
+      for (int i = 0; i < SamplesPerBeat; i++) begin
+        metric_q[i] <= (shift_tag_q.first_term ? '0 : metric_q[i]) + MetricW'(term_bin_q[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_side_q   <= '0;
+      pair_side_q  <= '0;
+      group_side_q <= '0;
+      zone_peak_q  <= 1'b0;
+    end else if (kill_i) begin
+      sum_side_q   <= '0;
+      pair_side_q  <= '0;
+      group_side_q <= '0;
+      zone_peak_q  <= 1'b0;
+    end else begin
+      sum_side_q <= '{
+          valid: shift_tag_q.valid && shift_tag_q.last_term,
+          first_group: shift_tag_q.first_group,
+          last_group: shift_tag_q.last_group,
+          member: shift_tag_q.member,
+          offset: shift_tag_q.offset
+      };
+      pair_side_q <= sum_side_q;
+      group_side_q <= pair_side_q;
+      zone_peak_q <= group_side_q.valid && group_side_q.last_group;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Zone peak
+  // --------------------------------------------------------------------------
+
+  // The first bin of a group is always in the zone. Equal metrics keep the
+  // earlier bin, which has the smaller timing.
+  always_ff @(posedge clk_i) begin
+    if (sum_side_q.valid) begin
+      if (sum_side_q.member[1] && metric_q[1] > metric_q[0]) begin
+        pair_q[0] <= '{metric: metric_q[1], offset: sum_side_q.offset + BinW'(1)};
+      end else begin
+        pair_q[0] <= '{metric: metric_q[0], offset: sum_side_q.offset};
+      end
+      if (sum_side_q.member[3] && metric_q[3] > metric_q[2]) begin
+        pair_q[1] <= '{metric: metric_q[3], offset: sum_side_q.offset + BinW'(3)};
+      end else begin
+        pair_q[1] <= '{metric: metric_q[2], offset: sum_side_q.offset + BinW'(2)};
+      end
+      pair_high_q <= sum_side_q.member[2];
+    end
+    if (pair_side_q.valid) begin
+      if (pair_high_q && pair_q[1].metric > pair_q[0].metric) begin
+        group_best_q <= pair_q[1];
+      end else begin
+        group_best_q <= pair_q[0];
+      end
+    end
+    if (group_side_q.valid) begin
+      if (group_side_q.first_group || group_best_q.metric > zone_best_q.metric) begin
+        zone_best_q <= group_best_q;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ghost reads
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (zone_peak_q) begin
+      peak_bin_q    <= zone_start_q + zone_best_q.offset;
+      peak_metric_q <= zone_best_q.metric;
+      peak_zone_q   <= zone_q;
+    end
+  end
+
+  assign ghost_bin = peak_bin_q + term_offset[term_q];
+
+  always_comb begin
+    ghost_issue = '{valid: (state_q == RsGhost), term: term_q, bin: ghost_bin};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghost_read_q <= '0;
+      ghost_done_q <= 1'b0;
+    end else if (kill_i) begin
+      ghost_read_q <= '0;
+      ghost_done_q <= 1'b0;
+    end else begin
+      ghost_read_q <= ghost_issue;
+      ghost_done_q <= ghost_read_q.valid && (ghost_read_q.term == terms_q - TermW'(1));
+    end
+  end
+
+  assign ghost_value = ram_rdata_i[ghost_read_q.bin[1:0]*PdpW+:PdpW];
+
+  // Terms come in tie order, so only a larger value replaces the best
+  always_ff @(posedge clk_i) begin
+    if (ghost_read_q.valid) begin
+      if (ghost_read_q.term == '0 || ghost_value > ghost_best_q) begin
+        ghost_best_q     <= ghost_value;
+        ghost_term_q     <= ghost_read_q.term;
+        ghost_best_bin_q <= ghost_read_q.bin;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_map_q <= '0;
+    end else if (state_q == RsSetup) begin
+      peak_map_q <= '0;
+    end else if (ghost_issue.valid) begin
+      peak_map_q[ghost_bin] <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Timing
+  // --------------------------------------------------------------------------
+
+  // w = (m L + c N) mod (L N), with m the bin of the ghost term and
+  // c = (C_v - k du) mod L
+  always_comb begin
+    logic signed [LraW+1:0] moved_shift;
+    unique case (ghost_term_q)
+      TermW'(1): moved_shift = -$signed((LraW + 2)'(du_q));
+      TermW'(2): moved_shift = $signed((LraW + 2)'(du_q));
+      TermW'(3): moved_shift = -$signed((LraW + 2)'(du_q) << 1);
+      TermW'(4): moved_shift = $signed((LraW + 2)'(du_q) << 1);
+      default:   moved_shift = '0;
+    endcase
+    lead_raw = $signed((LraW + 2)'(zone_start_i)) - moved_shift;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_valid_q <= '0;
+    end else if (kill_i) begin
+      timing_valid_q <= '0;
+    end else begin
+      timing_valid_q <= {timing_valid_q[1:0], ghost_done_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ghost_done_q) begin
+      timing_zone_q[0]   <= peak_zone_q;
+      timing_metric_q[0] <= peak_metric_q;
+      unique case (ghost_term_q)
+        TermW'(1): timing_ghost_q[0] <= negative_q ? GhostW'(1) : -GhostW'(1);
+        TermW'(2): timing_ghost_q[0] <= negative_q ? -GhostW'(1) : GhostW'(1);
+        TermW'(3): timing_ghost_q[0] <= negative_q ? GhostW'(2) : -GhostW'(2);
+        TermW'(4): timing_ghost_q[0] <= negative_q ? -GhostW'(2) : GhostW'(2);
+        default:   timing_ghost_q[0] <= '0;
+      endcase
+      moved_q <= ghost_best_bin_q;
+    end
+    if (timing_valid_q[0]) begin
+      timing_zone_q[1]   <= timing_zone_q[0];
+      timing_metric_q[1] <= timing_metric_q[0];
+      timing_ghost_q[1]  <= timing_ghost_q[0];
+      if (lead_raw < 0) begin
+        lead_q <= LraW'(lead_raw + (LraW + 2)'(LraLong));
+      end else if (lead_raw >= (LraW + 2)'(LraLong)) begin
+        lead_q <= LraW'(lead_raw - (LraW + 2)'(LraLong));
+      end else begin
+        lead_q <= LraW'(lead_raw);
+      end
+      moved_lag_q <= SpanW'(moved_q) * SpanW'(LraLong);
+    end
+    if (timing_valid_q[1]) begin
+      timing_zone_q[2] <= timing_zone_q[1];
+      timing_metric_q[2] <= timing_metric_q[1];
+      timing_ghost_q[2] <= timing_ghost_q[1];
+      timing_q           <= (timing_sum >= (SpanW + 1)'(Period)) ?
+          SpanW'(timing_sum - (SpanW + 1)'(Period)) : SpanW'(timing_sum);
+    end
+  end
+
+  assign timing_sum = (SpanW + 1)'(moved_lag_q) + ((SpanW + 1)'(lead_q) << 10);
+
+  assign table_we = timing_valid_q[2];
+  assign table_waddr = TableIdxW'(timing_zone_q[2]);
+  assign table_wdata = '{metric: timing_metric_q[2], timing: timing_q, ghost: timing_ghost_q[2]};
+
+  // --------------------------------------------------------------------------
+  // Noise pass issue
+  // --------------------------------------------------------------------------
+
+  // As in the unrestricted scan, the peak map is read WINDOW bins ahead and a
+  // counter holds the window open, starting early enough to catch windows
+  // that wrap past bin 0
+  assign nibble_index = PdpWordW'(word_q) + PdpWordW'(window_q >> 2);
+  assign nibble_next = nibble_index + PdpWordW'(1);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RsZoneEnd) begin
+      word_q <= -StepW'((2 * window_q + 3) >> 2);
+    end else if (state_q == RsNoise) begin
+      word_q <= word_q + StepW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_read_valid_q <= 1'b0;
+      noise_mask_valid_q <= 1'b0;
+      noise_pair_valid_q <= 1'b0;
+      noise_word_valid_q <= 1'b0;
+    end else if (kill_i) begin
+      noise_read_valid_q <= 1'b0;
+      noise_mask_valid_q <= 1'b0;
+      noise_pair_valid_q <= 1'b0;
+      noise_word_valid_q <= 1'b0;
+    end else begin
+      noise_read_valid_q <= (state_q == RsNoise);
+      noise_mask_valid_q <= noise_read_valid_q && noise_read_sum_q;
+      noise_pair_valid_q <= noise_mask_valid_q;
+      noise_word_valid_q <= noise_pair_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    noise_read_sum_q <= !word_q[StepW-1];
+    noise_read_map_q <= {
+      peak_map_q[nibble_next*SamplesPerBeat+:SamplesPerBeat],
+      peak_map_q[nibble_index*SamplesPerBeat+:SamplesPerBeat]
+    };
+  end
+
+  // --------------------------------------------------------------------------
+  // Window mask
+  // --------------------------------------------------------------------------
+  assign ahead = SamplesPerBeat'(noise_read_map_q >> window_q[1:0]);
+
+  always_comb begin
+    logic [CoverW-1:0] open;
+    open = cover_q;
+    outside_count = '0;
+    for (int p = 0; p < SamplesPerBeat; p++) begin
+      covered[p] = ahead[p] || (open != '0);
+      if (ahead[p]) begin
+        open = CoverW'(2 * window_q);
+      end else if (open != '0) begin
+        open = open - CoverW'(1);
+      end
+      outside[p] = covered[p] ? '0 : ram_rdata_i[p*PdpW+:PdpW];
+      outside_count = outside_count + 3'(!covered[p]);
+    end
+    cover_d = open;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RsZoneEnd) begin
+      cover_q <= '0;
+    end else if (noise_read_valid_q) begin
+      cover_q <= cover_d;
+    end
+    noise_mask_q <= outside;
+  end
+
+  // --------------------------------------------------------------------------
+  // Noise sum
+  // --------------------------------------------------------------------------
+  assign noise_low_sum = {1'b0, noise_low_q} + (NoiseLowW + 1)'(noise_word_q[NoiseLowW-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    noise_pair_q[0] <= (PdpW + 1)'(noise_mask_q[0]) + (PdpW + 1)'(noise_mask_q[1]);
+    noise_pair_q[1] <= (PdpW + 1)'(noise_mask_q[2]) + (PdpW + 1)'(noise_mask_q[3]);
+    noise_word_q    <= (PdpW + 2)'(noise_pair_q[0]) + (PdpW + 2)'(noise_pair_q[1]);
+    if (state_q == RsZoneEnd) begin
+      noise_low_q   <= '0;
+      noise_high_q  <= '0;
+      noise_carry_q <= 1'b0;
+      count_q       <= '0;
+    end else begin
+      if (noise_word_valid_q) begin
+        noise_low_q <= noise_low_sum[NoiseLowW-1:0];
+        noise_high_q  <= noise_high_q + NoiseHighW'(noise_word_q[PdpW+1:NoiseLowW]) +
+            NoiseHighW'(noise_carry_q);
+        noise_carry_q <= noise_low_sum[NoiseLowW];
+      end else if (state_q == RsNoiseEnd && tail_q == 2'd0 && !noise_pair_valid_q) begin
+        noise_high_q  <= noise_high_q + NoiseHighW'(noise_carry_q);
+        noise_carry_q <= 1'b0;
+      end
+      if (noise_read_valid_q && noise_read_sum_q) begin
+        count_q <= count_q + CountW'(outside_count);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Threshold pass
+  // --------------------------------------------------------------------------
+  lnt_ram_1r1w #(
+      .Depth(TableDepth),
+      .Width($bits(table_entry_t))
+  ) u_zone_table (
+      .clk_i  (clk_i),
+      .we_i   (table_we),
+      .waddr_i(table_waddr),
+      .wdata_i(table_wdata),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
+      .rdata_o(table_rdata)
+  );
+
+  assign table_re      = (state_q == RsTest);
+  assign table_raddr   = TableIdxW'(test_zone_q);
+  assign right_start   = (state_q == RsNoiseEnd) && (state_d == RsRight);
+
+  assign noise_valid_o = (state_q == RsNoiseEnd) && (tail_q == 2'd1);
+  assign noise_o       = {noise_high_q, noise_low_q};
+  assign count_o       = count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q != RsTest) begin
+      test_zone_q <= '0;
+    end else begin
+      test_zone_q <= test_zone_q + RootCountW'(1);
+    end
+    test_read_zone_q <= test_zone_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_valid_q <= 1'b0;
+    end else begin
+      test_valid_q <= table_re && !kill_i;
+    end
+  end
+
+  assign test_preamble = (PreambleW + 1)'(base_q) + (PreambleW + 1)'(test_read_zone_q);
+
+  lnt_det_thresh #(
+      .Restricted(1'b1)
+  ) u_thresh (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_i         (kill_i),
+      .root_valid_i   (right_start),
+      .noise_i        ({noise_high_q, noise_low_q}),
+      .count_i        (count_q),
+      .threshold_i    (threshold_q),
+      .terms_i        (terms_q),
+      .root_i         (root_q),
+      .ready_o        (right_ready),
+      .zone_valid_i   (test_valid_q),
+      .zone_shift_i   (test_read_zone_q),
+      .zone_preamble_i(test_preamble),
+      .zone_power_i   (table_rdata.metric),
+      .zone_timing_i  (table_rdata.timing),
+      .zone_ghost_i   (table_rdata.ghost),
+      .busy_o         (thresh_busy),
+      .rec_valid_o    (rec_valid_o),
+      .rec_o          (rec_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Profile read port
+  // --------------------------------------------------------------------------
+  assign ram_re_o = (state_q == RsZoneRead) || (state_q == RsGhost) || (state_q == RsNoise);
+
+  always_comb begin
+    unique case (state_q)
+      RsZoneRead: ram_raddr_o = term_word_q[term_q] + (prefetch_q ? '0 : group_q + PdpWordW'(1));
+      RsGhost:    ram_raddr_o = ghost_bin[BinW-1:2];
+      default:    ram_raddr_o = PdpWordW'(word_q);
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `LNT_ASSERT(StartWhenIdle_A, start_i |-> state_q == RsIdle)
+  `LNT_ASSERT(ZonesInRange_A, state_q == RsSetup |-> zones_q != '0 && zones_q <= ZoneW'(MaxZones))
+  `LNT_ASSERT(DistanceInRange_A, state_q == RsSetup |-> du_q != '0 && du_q <= DuW'(LraLong / 2))
+  `LNT_ASSERT(StartInRange_A,
+              state_q == RsPrelude && prelude_q >= PreludeW'(2) |-> zone_start_i < LraW'(LraLong))
+  `LNT_ASSERT(OneZoneInTiming_A, ghost_done_q |-> timing_valid_q == '0)
+  `LNT_ASSERT(PeakAfterTiming_A, zone_peak_q |-> !ghost_read_q.valid && !ghost_done_q)
+  `LNT_ASSERT(TermsInOrder_A,
+              read_tag_q.valid && !read_tag_q.first_term |-> read_tag_q.term == $past
+              (read_tag_q.term) + TermW'(1))
+  `LNT_ASSERT(CountInRange_A, state_q == RsRight |-> count_q <= CountW'(Bins))
+  `LNT_COVER(
+      GhostWraps_C,
+      ghost_issue.valid && (ghost_bin < BinW'(window_q) || ghost_bin > BinW'(Bins - 1) - BinW'(window_q)))
+  `LNT_COVER(ZoneNotSearched_C, table_we && PreambleW'(timing_zone_q[2]) + base_q >= preambles_q)
+  `LNT_COVER(MetricTie_C, pair_side_q.valid && pair_high_q && pair_q[1].metric == pair_q[0].metric)
+  `LNT_COVER(GhostTie_C,
+             ghost_read_q.valid && ghost_read_q.term != '0 && ghost_value == ghost_best_q)
+  for (genvar g = -2; g <= 2; g++) begin : gen_ghost_cover
+    `LNT_COVER(GhostReported_C, rec_valid_o && rec_o[6:4] == GhostW'(g))
+  end
+
+endmodule
