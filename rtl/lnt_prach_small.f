@@ -14,10 +14,14 @@ rtl/lnt_chol_mac.sv
 rtl/lnt_chol_rsqrt.sv
 rtl/lnt_chol_rsqrt_table.sv
 rtl/lnt_comb.sv
+rtl/lnt_shift_plan.sv
 rtl/lnt_corr.sv
 rtl/lnt_cov.sv
 rtl/lnt_cov_lane.sv
 rtl/lnt_desc_q.sv
+rtl/lnt_det_quot.sv
+rtl/lnt_det_plan.sv
+rtl/lnt_det_rscan.sv
 rtl/lnt_det.sv
 rtl/lnt_det_acc.sv
 rtl/lnt_det_mult.sv

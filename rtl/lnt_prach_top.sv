@@ -240,6 +240,9 @@ module lnt_prach_top
   xf_meta_t                                 ifft_out_meta;
   logic                                     ifft_out_first;
   logic                                     ifft_out_last;
+  logic                                     plan_valid;
+  logic                                     plan_ready;
+  plan_item_t                               plan_item;
 
   // Detector and report writer
   logic                                     det_busy;
@@ -251,6 +254,7 @@ module lnt_prach_top
   logic                                     det_flush;
   logic           [               TagW-1:0] det_flush_tag;
   logic                                     det_in_ready;
+  logic                                     det_plan_ready;
   logic                                     rec_valid;
   logic                                     rec_ready;
   record_t                                  rec;
@@ -262,6 +266,7 @@ module lnt_prach_top
   logic                                     rdd_link;
   logic                                     pdp_long;
   logic                                     pdp_link;
+  logic                                     plan_link;
   logic                                     rec_link;
 
   // --------------------------------------------------------------------------
@@ -298,7 +303,7 @@ module lnt_prach_top
     dom_req[DOM_WHITE]   = seq_wake[DOM_WHITE] || comb_busy || white_busy;
     dom_req[DOM_CORR]    = seq_wake[DOM_CORR] || corr_busy;
     dom_req[DOM_IFFT]    = seq_wake[DOM_IFFT] || ifft_busy || xf_valid;
-    dom_req[DOM_DET]     = seq_wake[DOM_DET] || det_busy || ifft_out_valid;
+    dom_req[DOM_DET]     = seq_wake[DOM_DET] || det_busy || ifft_out_valid || plan_valid;
     // A register write may pulse the ring reload or resume, so the writer
     // clock runs in the cycle after every register bank write.
     dom_req[DOM_RPT]     = rpt_busy || rec_valid || dom_en[DOM_REGS];
@@ -733,7 +738,10 @@ module lnt_prach_top
       .xf_meta_o   (xf_meta),
       .xf_long_o   (xf_long),
       .xf_first_o  (xf_first),
-      .xf_last_o   (xf_last)
+      .xf_last_o   (xf_last),
+      .plan_valid_o(plan_valid),
+      .plan_ready_i(plan_ready),
+      .plan_item_o (plan_item)
   );
 
   lnt_ifft #(
@@ -767,6 +775,11 @@ module lnt_prach_top
   assign job_ready = det_job_ready && job_link;
   assign ifft_out_ready = det_in_ready && pdp_link;
 
+  // Plan items reach the detector even for a walk without a correlated root,
+  // when no transform follows them
+  assign plan_link = dom_en[DOM_CORR] && dom_en[DOM_DET];
+  assign plan_ready = det_plan_ready && plan_link;
+
   lnt_det #(
       .Lanes(Lanes)
   ) u_det (
@@ -786,6 +799,9 @@ module lnt_prach_top
       .in_long_i     (pdp_long),
       .in_first_i    (ifft_out_first),
       .in_last_i     (ifft_out_last),
+      .plan_valid_i  (plan_valid && plan_link),
+      .plan_ready_o  (det_plan_ready),
+      .plan_item_i   (plan_item),
       .rec_valid_o   (rec_valid),
       .rec_ready_i   (rec_ready),
       .rec_o         (rec),
@@ -873,5 +889,11 @@ module lnt_prach_top
   `LNT_ASSERT_CLK(RecStable_A, rec_valid && !rec_ready && !det_flush |=> $stable(rec), clk_i, rst_n)
   `LNT_ASSERT_CLK(PdpStable_A, ifft_out_valid && !ifft_out_ready |=> $stable(ifft_out_meta), clk_i,
                   rst_n)
+
+  // An offered plan item keeps both ends clocked and is held until taken
+  `LNT_ASSERT_CLK(PlanClocked_A, plan_valid |=> dom_en[DOM_CORR] && dom_en[DOM_DET], clk_i, rst_n)
+  `LNT_ASSERT_CLK(PlanHeld_A, plan_valid && !plan_ready && !corr_flush |=> plan_valid, clk_i, rst_n)
+  `LNT_ASSERT_CLK(PlanStable_A, plan_valid && !plan_ready && !corr_flush |=> $stable(plan_item),
+                  clk_i, rst_n)
 
 endmodule
