@@ -191,3 +191,62 @@ specification of release 1.0. The cases are given in the following table.
      - minor
      - The plan was corrected, and the sequence source is the behaviour of release 1.0
      - every test of release 1.0 unchanged with reports equal to the model, cov_large (cycle count unchanged)
+
+5 Doppler-Tolerant Correlation Review
+=====================================
+
+The plan for the restricted cyclic-shift sets was reviewed before their
+specification was written, from the requirements, the plan and the interface
+specification with the preamble-free source. The reviewer worked the cases
+with a small float model of the correlation at LRA 839 and N = 1024. The
+ghost arithmetic, the disjointness of the restricted-set positions,
+alternating sets and the preamble-free source with a restricted set were found
+sound. The cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 40 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 24
+     - Format 1 at 16 streams, SYMBOLS 2, NCOH 2, type B, user at 1.5 spacings: the two coherently combined symbols cancel and the user is missed. The loss is cos^2(pi e), 10 dB or more within 0.1 of any half spacing
+     - critical
+     - A restricted set with NCOH above 1 is refused at push (reason 13), and the symbols add in power in the profile
+     - regs_cs_set_* (NCOH 1 and 2 for each set), make doppler (1, 2 and 4 symbols), top_rs_ncoh_* (1.5 spacings with 2 symbols)
+   * - 25
+     - u = 370 (du = 161), type B: one rounded ghost offset g = 197 gives 2g = 394 against 393.001, so a user at 1.8 to 2 spacings is timed 1.2 samples off
+     - critical
+     - Each ghost offset is rounded on its own, and the timing is taken from the bin of the largest term less its exact offset
+     - model_accuracy (ghost offsets against exact fractions, timing of every ghost term within half a sample), det_quot, det_rs_boundary, top_rs_half_*, top_rs_offsets_*, make detection (timing per set)
+   * - 26
+     - 1 stream, 1 symbol, THRESHOLD chosen for 1e-3 per bin: scaling the floor by the term count gives 2.4e-7 (type A) and 6.7e-11 (type B), and a user whose energy stays in one term needs 4.3 or 6.5 dB more, so the plan's claim that the false-alarm rate was kept did not hold
+     - major
+     - Claim dropped. The specification states the statistic, and the float model prints a THRESHOLD table per set, stream count and symbol count for a stated false-alarm rate
+     - make doppler (THRESHOLD table and false alarms of noise-only occasions at its THRESHOLD, per set)
+   * - 27
+     - LRA 839, type B, NCS 137, ROOTS 1, u = 344 (du = 100): the root has no shift and is skipped, so no correlator read releases the buffer half and no report is written, and TREADY stays low for good
+     - critical
+     - The correlation phase ends when PREAMBLES are placed or the list is walked, the half is released then, and an occasion without a correlated root gets a header-only OK report in its turn
+     - corr_large, corr_small (walks without a correlated root and with trailing skipped roots), det_rs_no_root, flow_smoke_*, top_rs_skip_* (each followed by a queued occasion)
+   * - 28
+     - u = 370 (q = 161) and u = 469 (q = 678) share du and plan, but a +1 spacing offset moves their peaks by +q, so the ghost position of the same offset had opposite signs
+     - minor
+     - The planner passes the sign s, and the record gives s x k
+     - model_accuracy (a whole-spacing offset at every term for both signs), top_rs_sign_* (both roots at +1 and -1 spacing)
+   * - 29
+     - NCS 1, type A, du = 400: 205 zones in one root, beyond the zone limit of 127 set by SHIFTS
+     - minor
+     - A restricted set with NCS below 15 is refused at push, so a root has at most 18 zones
+     - regs_cs_set_* (NCS 14, 15 and 16), plan_exhaustive, model_accuracy (zone counts for every NCS of 15 to 839)
+   * - 30
+     - 1 stream, 1 symbol: the correlation of a root is one 256-cycle transform, while the scan needs two passes over the profile plus the combining reads, so the plan undercounted the time per root by 2 to 5 times
+     - minor
+     - The time per root is the larger of correlation and scan, and the combined metric is formed on zone bins only
+     - det_rs_time, top_rs_time_one_*, top_rs_time_full_*
+
+The reviewer also raised u = 0, which has no inverse. A root write of 0 is
+refused with PSLVERR, as the interface specification already stated.
