@@ -135,7 +135,7 @@ PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 # threshold and scan blocks. Of lnt_corr only lnt_zc is laid out. A run with a
 # module of another name gives the module in PNR_TOP.
 PNR_TOP_lnt_ifft_sdf_even    := lnt_ifft_sdf
-PNR_DEPS_lnt_corr            := lnt_zc
+PNR_DEPS_lnt_corr            := lnt_zc lnt_shift_plan
 PNR_DEPS_lnt_ifft_sdf        := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_ifft_sdf_even   := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_det_scan        := lnt_det_thresh lnt_det_mult lnt_det_norm
@@ -261,7 +261,7 @@ UNIT_PARTS_lnt_cov       := lnt_cov_lane
 UNIT_PARTS_lnt_det       := lnt_det_acc lnt_det_scan
 UNIT_PARTS_lnt_corr      := lnt_zc
 
-UNIT_DEPS_lnt_corr       := lnt_zc
+UNIT_DEPS_lnt_corr       := lnt_zc lnt_shift_plan
 UNIT_DEPS_lnt_ifft_sdf   := lnt_ifft_delay lnt_ifft_twiddle
 UNIT_DEPS_lnt_det_scan   := lnt_det_thresh lnt_det_mult lnt_det_norm
 
