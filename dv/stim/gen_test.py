@@ -34,6 +34,11 @@ SCENARIOS = {
     "free_reset": scenarios.scenario_free_reset,
     "free_lra839": scenarios.scenario_free_lra839,
     "free_guard": scenarios.scenario_free_guard,
+    "restricted": scenarios.scenario_restricted,
+    "rs_alternate": scenarios.scenario_rs_alternate,
+    "rs_abort": scenarios.scenario_rs_abort,
+    "rs_reset": scenarios.scenario_rs_reset,
+    "rs_time": scenarios.scenario_rs_time,
 }
 
 

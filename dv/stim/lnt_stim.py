@@ -49,7 +49,7 @@ STATUS_RING_FULL = 1 << 1
 STATUS_HALTED = 1 << 2
 
 ID_VALUE = 0x4C4E5450
-CAPS_VERSION = 2
+CAPS_VERSION = 3
 
 # ----------------------------------------------------------------------------
 # Signal synthesis
@@ -65,6 +65,7 @@ class Ue:
     taps: int = 1
     freq_error: float = 0.0
     steer: object = None
+    doppler_spread: float = 0.0
 
 
 @dataclass
@@ -89,26 +90,57 @@ class Signal:
     raw_override: dict = None
 
 
+def cyclic_start(desc, u, shift):
+    """Start C_v in samples of cyclic shift v of root u, planned in a restricted set."""
+    if desc.cs_set == lm.CS_UNRESTRICTED:
+        return shift * desc.ncs_eff
+    du, _ = lm.shift_distance(u, desc.length)
+    starts = lm.shift_plan(du, desc.ncs, desc.cs_set, desc.length)
+    assert shift < len(starts), f"root {u} has {len(starts)} shifts, shift {shift} asked"
+    return starts[shift]
+
+
+def zc_sequence(u, length, shift_samples, delay):
+    """Unit preamble of root u on its LRA sequence subcarriers."""
+    k = np.arange(length)
+    gr, gi = lm.zc_reference(u, length)
+    ref = (gr + 1j * gi) / 32767.0
+    return ref * np.exp(2j * np.pi * k * (shift_samples - delay) / length)
+
+
 def ue_signal(rng, desc, ue):
     """Received preamble on every stream, shape (streams, symbols, length)."""
     length = desc.length
     k = np.arange(length)
     u = desc.roots[ue.root_entry]
-    gr, gi = lm.zc_reference(u, length)
-    ref = (gr + 1j * gi) / 32767.0
-    cv = ue.shift * desc.ncs_eff
-    phase = np.exp(2j * np.pi * k * (cv - ue.delay) / length)
+    base = zc_sequence(u, length, cyclic_start(desc, u, ue.shift), ue.delay)
     gains = np.zeros((desc.streams, length), dtype=complex)
     if ue.steer is not None:
-        base = ref * phase
         return np.asarray(ue.steer)[:, None, None] * base[None, None, :]
     for tap in range(ue.taps):
         spread = rng.uniform(0.0, 0.4) if tap else 0.0
         weight = (rng.normal(size=desc.streams) + 1j * rng.normal(size=desc.streams))
         weight *= math.sqrt(0.5 / ue.taps)
         gains += weight[:, None] * np.exp(-2j * np.pi * k * spread / length)[None, :]
-    base = ref * phase
     return gains[:, None, :] * base[None, None, :]
+
+
+def ue_offsets(rng, desc, ue):
+    """Frequency offset of every symbol of a user in spacings, or a scalar without spread.
+
+    The spread draws one uniform deviation per symbol only when it is set, so
+    users without it keep the random draws of every other stimulus.
+    """
+    if ue.doppler_spread == 0.0:
+        return ue.freq_error
+    return ue.freq_error + ue.doppler_spread * rng.uniform(-1.0, 1.0, size=desc.symbols)
+
+
+def ue_row_signal(rng, desc, ue):
+    """Preamble of a user on whole rows, shape (streams, symbols, row), offset applied."""
+    wave = np.zeros((desc.streams, desc.symbols, desc.row_beats * 4), dtype=complex)
+    wave[:, :, desc.kbar:desc.kbar + desc.length] = ue_signal(rng, desc, ue)
+    return frequency_shift(desc, wave, ue_offsets(rng, desc, ue))
 
 
 def synthesize(rng, desc, sig):
@@ -123,7 +155,12 @@ def synthesize(rng, desc, sig):
     total = noise
     for ue in sig.ues:
         amp = sig.noise_rms * 10.0 ** (ue.snr_db / 20.0)
-        total = total + amp * ue_signal(rng, desc, ue)
+        if ue.freq_error == 0.0 and ue.doppler_spread == 0.0:
+            total = total + amp * ue_signal(rng, desc, ue)
+        else:
+            # the part moved into the guard subcarriers is lost on this path
+            wave = ue_row_signal(rng, desc, ue)
+            total = total + amp * wave[:, :, desc.kbar:desc.kbar + length]
     ref_power = max([10.0 ** (ue.snr_db / 10.0) for ue in sig.ues] or [1.0])
     for intf in sig.interferers:
         amp = sig.noise_rms * math.sqrt(ref_power) * 10.0 ** (intf.inr_db / 20.0)
@@ -179,16 +216,23 @@ def frequency_shift(desc, rows, error):
     """Row spectra (..., symbols, row) received with a frequency error in subcarrier spacings.
 
     The preamble repeats without a cyclic prefix between its symbols, so the
-    phase of the error runs on across symbols.
+    phase of the error runs on across symbols. The error is one value, or one
+    per symbol, whose phase then accumulates symbol by symbol.
     """
-    if error == 0.0:
+    if np.ndim(error) == 0 and error == 0.0:
         return rows
     row, size, base = window_geometry(desc)
     grid = np.zeros(rows.shape[:-1] + (size,), dtype=complex)
     grid[..., base:base + row] = rows
     time = np.fft.ifft(grid, axis=-1)
-    sample = np.arange(size) / size + np.arange(rows.shape[-2])[:, None]
-    time *= np.exp(2j * np.pi * error * sample)
+    if np.ndim(error) == 0:
+        sample = np.arange(size) / size + np.arange(rows.shape[-2])[:, None]
+        time *= np.exp(2j * np.pi * error * sample)
+    else:
+        error = np.asarray(error, dtype=float)
+        start = np.concatenate([[0.0], np.cumsum(error)[:-1]])
+        cycles = start[:, None] + error[:, None] * (np.arange(size) / size)[None, :]
+        time *= np.exp(2j * np.pi * cycles)
     return np.fft.fft(time, axis=-1)[..., base:base + row]
 
 
@@ -221,12 +265,8 @@ def ofdm_rows(rng, desc, first, count, scs_ratio, start):
 
 def zc_row(desc, u, shift_samples, delay):
     """Unit preamble of root u on the sequence subcarriers of a row."""
-    length = desc.length
-    k = np.arange(length)
-    gr, gi = lm.zc_reference(u, length)
     full = np.zeros(desc.row_beats * 4, dtype=complex)
-    full[desc.kbar:desc.kbar + length] = (gr + 1j * gi) / 32767.0 \
-        * np.exp(2j * np.pi * k * (shift_samples - delay) / length)
+    full[desc.kbar:desc.kbar + desc.length] = zc_sequence(u, desc.length, shift_samples, delay)
     return full
 
 
@@ -245,9 +285,7 @@ def synthesize_band(rng, desc, sig):
     # preambles
     for ue in sig.ues:
         amp = sig.noise_rms * 10.0 ** (ue.snr_db / 20.0)
-        wave = np.zeros(shape, dtype=complex)
-        wave[:, :, sequence] = ue_signal(rng, desc, ue)
-        total += amp * frequency_shift(desc, wave, ue.freq_error)
+        total += amp * ue_row_signal(rng, desc, ue)
 
     # interferers
     ref_power = max([10.0 ** (ue.snr_db / 10.0) for ue in sig.ues] or [1.0])

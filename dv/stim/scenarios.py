@@ -33,17 +33,28 @@ def build_desc(sc, spec, tag):
     roots = spec.pop("roots", [1])
     ncs = spec.pop("ncs", 13)
     shifts = spec.pop("shifts", 8)
+    cs_set = spec.pop("cs_set", lm.CS_UNRESTRICTED)
+    searched = len(roots) * shifts
+    if cs_set != lm.CS_UNRESTRICTED:
+        searched = max(1, restricted_zones(roots, ncs, cs_set))
     desc = lm.Descriptor(tag=tag, lra=spec.pop("lra", 0), kbar=spec.pop("kbar", 2),
                          streams_log2=log2, symbols=symbols, ncoh=ncoh,
                          groups=groups, roots=list(roots), ncs=ncs, shifts=shifts,
-                         preambles=spec.pop("preambles", min(64, len(roots) * shifts)),
+                         preambles=spec.pop("preambles", min(64, searched)),
                          window=spec.pop("window", 2), load=spec.pop("load", 64),
                          retry_load=spec.pop("retry_load", 2048),
                          bypass=spec.pop("bypass", 0), timeout=spec.pop("timeout", 4096),
-                         cov_src=spec.pop("cov_src", 0))
+                         cov_src=spec.pop("cov_src", 0), cs_set=cs_set)
     desc.threshold = spec.pop("threshold", threshold_for(desc))
     assert not spec, f"unknown descriptor fields {sorted(spec)}"
     return desc
+
+
+def restricted_zones(roots, ncs, cs_set):
+    """Shifts of every root of a list in a restricted set, summed."""
+    if ncs <= 0:
+        return 0
+    return sum(len(lm.shift_plan(lm.shift_distance(u)[0], ncs, cs_set)) for u in roots)
 
 
 def build_signal(spec):
@@ -2426,4 +2437,367 @@ def scenario_free_guard(sc, case):
                         occ = sc.push(f"hot_guard_{kind}_{lra}_{kbar}_{source}", desc,
                                       rows=rows, expect_reason=0)
                         sc.send_occasion(occ)
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Restricted cyclic-shift sets
+# ----------------------------------------------------------------------------
+
+RS_SPEC = dict(lra=1, kbar=12, streams=2, symbols=1, ncs=26, cs_set=lm.CS_TYPE_A)
+RS_QUEUED = dict(lra=1, kbar=3, streams=2, symbols=1, roots=[129, 710], ncs=64, shifts=13)
+RS_LATE_DELAY = 0.6
+
+
+def root_of(du, sign):
+    """Root u whose shift distance is du with sign s."""
+    return pow(du if sign > 0 else lm.LRA_LENGTH[1] - du, -1, lm.LRA_LENGTH[1])
+
+
+def rs_roots(spec):
+    """Root list of a case entry, given as u or as {"du": du, "sign": s}."""
+    roots = []
+    for root in spec:
+        roots.append(root_of(root["du"], root.get("sign", 1)) if isinstance(root, dict) else root)
+    return roots
+
+
+def rs_desc(sc, spec, tag):
+    spec = dict(RS_SPEC, **spec)
+    spec["roots"] = rs_roots(spec.get("roots", [1]))
+    return build_desc(sc, spec, tag)
+
+
+def rs_zone_list(desc):
+    """(root entry, shift, zone start) of every searched zone in walk order."""
+    walked, searched, _ = lm.root_walk(desc)
+    zones = [(root.r, v, start) for root in walked for v, start in enumerate(root.starts)]
+    return zones[:searched]
+
+
+RS_EDGE_DELAYS = {"low": 0.0, "high": -0.05, "inner_low": 0.9, "inner_high": -0.9}
+
+
+def rs_delay(sc, desc, delay):
+    """Delay in samples: a number, a named place at the zone edges, or random.
+
+    The inner places lie one bin plus the rounding of the ghost offset inside
+    the zone, so the peak of a moved user stays in its zone.
+    """
+    if delay in RS_EDGE_DELAYS:
+        value = RS_EDGE_DELAYS[delay]
+        return value if value >= 0 else desc.ncs + value
+    if delay is None:
+        return float(sc.rng.uniform(0.9, desc.ncs - 1.5))
+    return float(delay)
+
+
+def rs_users(sc, desc, spec):
+    """Users of an occasion, placed on zones in walk order unless entry and shift are given.
+
+    Every placed user takes the next searched zone, or the zone "step" places
+    further, so that users sit in distinct zones of the walk.
+    """
+    zones = rs_zone_list(desc)
+    users = []
+    place = spec.get("first_zone", 0)
+    step = spec.get("zone_step", 1)
+    for user in spec.get("users", []):
+        user = dict(user)
+        if "shift" in user:
+            entry = user.pop("root_entry", 0)
+            shift = user.pop("shift")
+            if shift == "last":
+                shift = len(lm.root_walk(desc)[0][entry].starts) - 1
+        else:
+            assert place < len(zones), f"only {len(zones)} zones searched"
+            entry, shift, _ = zones[place]
+            place += step
+        delay = rs_delay(sc, desc, user.pop("delay", None))
+        expect = user.pop("expect_ghost", None)
+        if user.get("steer") == "unit" or spec.get("steer") == "unit":
+            user["steer"] = np.ones(desc.streams)
+        users.append((Ue(root_entry=entry, shift=shift, delay=delay,
+                         snr_db=user.pop("snr_db", spec.get("snr_db", -8.0)),
+                         taps=user.pop("taps", 1), **user), expect))
+    return users
+
+
+def rs_preamble(desc, ue):
+    walked, _, _ = lm.root_walk(desc)
+    return walked[ue.root_entry].base + ue.shift
+
+
+def rs_check(desc, result, users):
+    """Ghost sign and timing of users whose ghost position is stated, against the physics.
+
+    An offset of e spacings moves the energy of a user to its term round(e)
+    in the sign of the offset, so the ghost position reported must be that
+    term, and the timing must stay within one sample of the true delay.
+    """
+    found = {d.preamble: d for d in result.detections}
+    span = desc.length * desc.nfft
+    for ue, expect in users:
+        if expect is None:
+            continue
+        p = rs_preamble(desc, ue)
+        assert p in found, f"tag {desc.tag}: preamble {p} of a user at {ue.freq_error} not detected"
+        d = found[p]
+        assert d.ghost == expect, \
+            f"tag {desc.tag}: preamble {p} at {ue.freq_error} spacings has ghost {d.ghost}, " \
+            f"physics {expect}"
+        error = (d.timing - ue.delay * desc.nfft + span // 2) % span - span // 2
+        assert abs(error) <= desc.nfft, \
+            f"tag {desc.tag}: preamble {p} timing {d.timing} against delay {ue.delay}"
+
+
+def rs_check_header(desc, result, expect):
+    """Searched count and roots-short flag stated by the case, and the empty walk."""
+    if expect is None:
+        return
+    got = dict(searched=result.searched, short=result.roots_short)
+    assert got == expect, f"tag {desc.tag}: header {got}, stated {expect}"
+    if expect["searched"] == 0:
+        assert not result.detections and result.noise_sum == 0 and result.noise_bins == 0, \
+            f"tag {desc.tag}: an occasion without a correlated root has records or noise"
+
+
+def rs_dc_rows(desc, value):
+    """Rows whose only nonzero sample is the first sequence subcarrier.
+
+    The transform of a lone first subcarrier is exactly flat, so every bin of
+    the combined metric ties and every zone takes its first bin.
+    """
+    row = desc.row_beats * 4
+    mant = np.zeros((desc.streams, desc.symbols, row, 2), dtype=np.int64)
+    mant[:, :, desc.kbar, 0] = value
+    exps = np.zeros((desc.streams, desc.symbols, row // 12), dtype=np.int64)
+    return st.pack_rows(desc, mant, exps)
+
+
+def rs_check_flat(desc, result):
+    """Ties of a flat profile: first bin of every zone, ghost term 0, threshold at 256."""
+    walked, searched, _ = lm.root_walk(desc)
+    expected = {}
+    bins = np.arange(desc.nfft, dtype=np.int64)
+    span = desc.length * desc.nfft
+    for root in walked:
+        for v, start in enumerate(root.starts):
+            if root.base + v < searched:
+                wv = (bins * desc.length + start * desc.nfft) % span
+                expected[root.base + v] = int(wv[wv < desc.ncs * desc.nfft].min())
+    if desc.threshold >= 256:
+        expected = {}
+    got = {d.preamble: d.timing for d in result.detections}
+    assert got == expected, f"tag {desc.tag}: flat profile gives {got}, ties give {expected}"
+    assert all(d.ghost == 0 for d in result.detections), f"tag {desc.tag}: ghost on a flat profile"
+
+
+def rs_signal(sc, desc, item, users):
+    spec = dict(item.get("signal", {}))
+    intfs = [Interferer(**i) for i in spec.pop("interferers", [])]
+    return Signal(ues=[ue for ue, _ in users], interferers=intfs, **spec)
+
+
+def rs_refusals(sc, tags, refusals):
+    for spec in refusals:
+        spec = dict(spec)
+        reason = spec.pop("reason")
+        desc = rs_desc(sc, spec, tags.value)
+        sc.push("refused", desc, expect_reason=reason)
+
+
+def scenario_restricted(sc, case):
+    """Restricted-set occasions with placed users, checked against the physics where stated."""
+    sc.setup(ring_size=case.get("ring_size", 1024))
+    tags = Tags(case.get("first_tag", 0xA0))
+    rs_refusals(sc, tags, case.get("refusals", []))
+    for item in case["occasions"]:
+        desc = rs_desc(sc, item["desc"], tags.next())
+        if sc.num_streams < desc.streams:
+            continue
+        users = rs_users(sc, desc, item)
+        if "dc" in item:
+            rows = rs_dc_rows(desc, item["dc"])
+        else:
+            rows = st.make_rows(sc.rng, desc, rs_signal(sc, desc, item, users))
+        result = lm.process_packet(desc, rows)
+        rs_check(desc, result, users)
+        if "dc" in item:
+            rs_check_flat(desc, result)
+        rs_check_header(desc, result, item.get("expect_header"))
+        occ = sc.push(item.get("name", "restricted"), desc, rows=rows, expect_reason=0)
+        if case.get("readback", False):
+            sc.read(st.REG_DESC0, desc.registers()[0])
+        occs = [occ]
+        if item.get("queued", False):
+            desc = build_desc(sc, RS_QUEUED, tags.next())
+            occs.append(sc.push("queued_unrestricted", desc,
+                                random_signal(sc.rng, desc, 10.0, ues=2), expect_reason=0))
+        for occ in occs:
+            sc.send(sc.beats_of(occ, item.get("order", "random")), gap_max=item.get("gap_max", 3))
+        if item.get("drain", False):
+            sc.wait_reports(len(sc.block.entries))
+    return 0
+
+
+def scenario_rs_alternate(sc, case):
+    """Back-to-back occasions on the same rows alternating the three sets."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0xB0)
+    for item in case["occasions"]:
+        rows = None
+        for cs_set in case["sets"]:
+            spec = dict(item["desc"], cs_set=cs_set)
+            if cs_set == lm.CS_UNRESTRICTED:
+                spec.update(item["unrestricted"])
+            desc = rs_desc(sc, spec, tags.next())
+            if rows is None:
+                placed = rs_desc(sc, dict(item["desc"], cs_set=item.get("rows_set", 1)), 0)
+                users = rs_users(sc, placed, item)
+                rows = st.make_rows(sc.rng, placed, rs_signal(sc, placed, item, users))
+            occ = sc.push(f"alternate_{cs_set}", desc, rows=rows, expect_reason=0)
+            sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+    return 0
+
+
+def rs_occasion(sc, spec, tag, item):
+    desc = rs_desc(sc, spec, tag)
+    users = rs_users(sc, desc, item)
+    return desc, st.make_rows(sc.rng, desc, rs_signal(sc, desc, item, users))
+
+
+def rs_lanes(sc):
+    return 2 if sc.num_streams == 16 else 1
+
+
+def rs_phase_starts(sc, desc):
+    """Cycles from the last beat to the start of every phase and of every correlated root."""
+    times = lm.restricted_phase_times(desc, sc.num_streams, rs_lanes(sc))
+    starts = {}
+    clock = 0
+    for phase in ("end", "covariance", "cholesky", "whitening"):
+        starts[phase] = clock
+        clock += times[phase]
+    walked, _, _ = lm.root_walk(desc)
+    transform = desc.groups * -(-desc.streams // rs_lanes(sc)) * desc.nfft // 4
+    clock += lm.PLAN_CYCLES
+    roots = []
+    for root in walked:
+        if not root.starts:
+            clock += lm.PLAN_CYCLES
+            continue
+        roots.append(clock)
+        clock += max(transform, lm.restricted_scan_cycles(desc, root.zones))
+    starts["roots"] = roots
+    return starts, times
+
+
+def rs_abort_delays(sc, desc, points):
+    """Abort delays after the last beat at named points of the occasion."""
+    starts, times = rs_phase_starts(sc, desc)
+    delays = []
+    for point in points:
+        if point in ("covariance", "cholesky", "whitening"):
+            delays.append(int(starts[point] + times[point] // 2))
+        elif point == "first_root":
+            delays.append(int(starts["roots"][0] + 50))
+        elif point == "late_root":
+            roots = starts["roots"]
+            delays.append(int(roots[max(0, len(roots) - 2)] * RS_LATE_DELAY
+                              + roots[0] * (1 - RS_LATE_DELAY)))
+        else:
+            delays.append(int(point))
+    return delays
+
+
+def scenario_rs_abort(sc, case):
+    """Aborts of a restricted-set occasion in each phase, an unrestricted one queued."""
+    sc.setup(ring_size=256)
+    tags = Tags(0xC0)
+    item = case["target"]
+    desc = rs_desc(sc, item["desc"], 0)
+    delays = rs_abort_delays(sc, desc, case["points"])
+    print(f"abort delays after the last beat {delays}")
+    for mark, delay in enumerate(delays):
+        sc.wait_reports(len(sc.block.entries))
+        desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
+        target = sc.push("rs_abort_target", desc, rows=rows, expect_reason=0)
+        desc = build_desc(sc, RS_QUEUED, tags.next())
+        nxt = sc.push("queued_unrestricted", desc, random_signal(sc.rng, desc, 10.0, ues=2),
+                      expect_reason=0)
+        sc.send(sc.beats_of(target, "random"), gap_max=0, mark=mark)
+        sc.send_occasion(nxt)
+        sc.wait_source(mark)
+        sc.wait(delay)
+        sc.abort(target.desc.tag)
+
+    # the set and the queue still work after the aborts
+    sc.wait_reports(len(sc.block.entries))
+    desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
+    occ = sc.push("rs_after_abort", desc, rows=rows, expect_reason=0)
+    sc.send_occasion(occ)
+    return 0
+
+
+def scenario_rs_reset(sc, case):
+    """Reset in the root walk of a restricted-set occasion, an unrestricted one half received."""
+    sc.setup(ring_size=256)
+    tags = Tags(0xD0)
+    item = case["target"]
+    desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
+    occ = sc.push("rs_before_reset", desc, rows=rows, expect_reason=0)
+    sc.send_occasion(occ)
+    sc.wait_reports(len(sc.block.entries))
+    kept = len(sc.block.entries)
+
+    for mark, point in enumerate(case["points"]):
+        desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
+        delay = rs_abort_delays(sc, desc, [point])[0]
+        print(f"reset {delay} cycles after the last beat")
+        target = sc.push("rs_reset_target", desc, rows=rows, expect_reason=0)
+        desc = build_desc(sc, RS_QUEUED, tags.next())
+        nxt = sc.push("queued_unrestricted", desc, random_signal(sc.rng, desc, 10.0, ues=1),
+                      expect_reason=0)
+        sc.send(sc.beats_of(target, "random"), gap_max=0, mark=mark)
+        beats = sc.beats_of(nxt, "natural")
+        sc.send(beats[:len(beats) // 2])
+        sc.wait_source(mark)
+        sc.wait(delay)
+        sc.reset(keep=kept)
+        kept = 0
+
+        # both sets after the reset
+        sc.setup(ring_size=128, ring_base=0x8000_8000 + 0x4000 * mark)
+        desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
+        occ = sc.push("rs_after_reset", desc, rows=rows, expect_reason=0)
+        desc = build_desc(sc, RS_QUEUED, tags.next())
+        nxt = sc.push("unrestricted_after_reset", desc,
+                      random_signal(sc.rng, desc, 10.0, ues=2), expect_reason=0)
+        sc.send_occasion(occ)
+        sc.send_occasion(nxt)
+        sc.wait_reports(len(sc.block.entries))
+        kept = len(sc.block.entries)
+    return 0
+
+
+def scenario_rs_time(sc, case):
+    """Latency of lone restricted-set occasions against the estimate of the processing time."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0xE0)
+    for item in case["occasions"]:
+        sc.wait_reports(len(sc.block.entries))
+        desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
+        result = lm.process_packet(desc, rows)
+        attempts = 2 if result.flags & lm.FLAG_RETRY else 1
+        estimate = lm.restricted_time_estimate(desc, sc.num_streams, rs_lanes(sc), attempts)
+        bound = int(math.ceil(1.1 * estimate + 1000))
+        walked, searched, short = lm.root_walk(desc)
+        print(f"tag {desc.tag}: {desc.streams} streams, {desc.symbols} symbols, "
+              f"{len(walked)} roots walked, {searched} zones, estimate {estimate} cycles, "
+              f"limit {bound} cycles")
+        sc.host.append(f"LATLIMIT {len(sc.block.entries)} {bound}")
+        occ = sc.push("rs_time", desc, rows=rows, expect_reason=0)
+        sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+    sc.wait_reports(len(sc.block.entries))
     return 0

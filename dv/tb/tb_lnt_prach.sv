@@ -457,6 +457,7 @@ module tb_lnt_prach #(
   longint unsigned latency[$];
   int latency_report[$];
   int latency_tag[$];
+  longint unsigned latency_limit[int];
 
   function automatic string hex128(logic [127:0] v);
     return $sformatf("%032h", v);
@@ -792,6 +793,11 @@ module tb_lnt_prach #(
           memory.error_size[key] = mask;
           memory.error_resp[key] = count[1:0];
         end
+        "LATLIMIT": begin
+          // own latency limit of one report, counted over the whole run
+          void'($sscanf(line, "LATLIMIT %d %d", key, count));
+          latency_limit[key] = count;
+        end
         "RESET": begin
           key = 0;
           void'($sscanf(line, "RESET %d %d", count, key));
@@ -814,6 +820,23 @@ module tb_lnt_prach #(
               $fatal(
                   1, "report %0d latency %0d above %0d cycles", latency_report[i], latency[i], limit
               );
+            if (latency_limit.exists(latency_report[i])) begin
+              $display("LATENCY report %0d limit %0d cycles", latency_report[i],
+                       latency_limit[latency_report[i]]);
+              if (latency[i] > latency_limit[latency_report[i]])
+                $fatal(
+                    1,
+                    "report %0d latency %0d above its limit of %0d cycles",
+                    latency_report[i],
+                    latency[i],
+                    latency_limit[latency_report[i]]
+                );
+            end
+          end
+          foreach (latency_limit[index]) begin
+            bit measured = 0;
+            foreach (latency_report[i]) if (latency_report[i] == index) measured = 1;
+            if (!measured) $fatal(1, "report %0d has a latency limit but no latency", index);
           end
           $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles",
                    total_seen, worst, cycle);
