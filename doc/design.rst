@@ -58,10 +58,11 @@ lnt_cov              Lower triangle of the covariance from either source, normal
 lnt_chol             Column Cholesky with one pipelined complex MAC, retry and fallback
 lnt_comb             Coherent combining of ``NCOH`` symbols per group
 lnt_white            Forward substitution of every combined vector, written back in place
-lnt_zc               Frequency-domain Zadoff-Chu reference from u and LRA
-lnt_corr             Conjugate multiply, zero padding, one or two lanes
+lnt_zc               Frequency-domain Zadoff-Chu reference from u and LRA, shift distance of the root
+lnt_shift_plan       Shift plan of the restricted sets per root, inside the correlator's domain
+lnt_corr             Root walk, conjugate multiply, zero padding, one or two lanes
 lnt_ifft             Radix-2^2 inverse FFT of 256 or 1024 points, four samples per lane and cycle
-lnt_det              Power delay profile, zone peaks, noise floor, threshold, occasion noise figure, report records
+lnt_det              Power delay profile, zone peaks, combined metric of the restricted sets, noise floor, threshold, occasion noise figure, report records
 lnt_rpt              AXI4 write manager into the report ring
 lnt_pwr              Clock enables, clock gates and gated-cycle counters
 lnt_buf_mux          Switch of the buffer halves between the covariance, combiner and correlator reads
@@ -182,6 +183,36 @@ powers. Both registers are cleared when the last record of the report is
 accepted or the job is aborted. The header waits until the normalization is
 done. The threshold tests of the last root take longer than these four cycles,
 so the wait does not delay a report.
+
+3.5 Restricted Sets
+-------------------
+
+The generator already searches the inverse ``q`` of every root, so it hands
+the shift distance and its sign to ``lnt_shift_plan`` as soon as the search
+ends. The planner computes the variables of the standard's case tables with
+one restoring divider that produces one quotient bit per cycle. The products
+it needs are taken from the remainders of the same divisions, and the case
+conditions are multiples by small constants, formed with shifts and adds. A
+root is planned in 11 cycles on average and 38 at most (case B3), well inside
+the inverse search of the next root. The zone count goes to the correlator
+first, which then either correlates the root or skips it without a buffer
+read. The zone starts follow to the detector as plan items, one per cycle, as
+soon as the detector has a free plan bank. The items of the next root can wait
+while the detector scans, without holding up the correlation of that root.
+
+The detector keeps the plan of a root beside its profile bank. The restricted
+scan derives the ghost offsets and the first bin of each zone with a
+multiplication by 1250/2^20 and one correction step, which is exact for every
+shift distance and zone start. The combined metric is built per zone: every
+term reads one word of four bins to fill its previous-word register and then
+one word per group of four zone bins, so a zone costs ``T x (groups + 1)``
+reads plus ``T`` reads at the ghost bins of its peak. The ghost bins of every
+peak are marked in the same 1,024-bit peak map as the peaks, so the noise pass
+covers their windows without a pass of its own. The threshold block takes a
+46-bit metric and forms ``THRESHOLD x T x S`` in a stage of its own. An
+occasion ends on the PLAN_END item, because only the planner knows when the
+walk ends, and an occasion without a correlated root is reported from its job
+and that item alone.
 
 4 Processing Budget
 ===================
