@@ -18,7 +18,7 @@ TESTS             ?= *
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint elab test detection gain clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint elab test detection gain doppler clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint elab test
 
@@ -88,6 +88,10 @@ detection:
 # Covariance sources compared in the float model, outside CI
 gain:
 	python3 -m dv.stim.gain_study --jobs $(JOBS)
+
+# Restricted sets against frequency offset in the float model, outside CI
+doppler:
+	python3 -m dv.stim.doppler_study --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Housekeeping

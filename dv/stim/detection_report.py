@@ -37,12 +37,23 @@ def read_records(path):
     return reports
 
 
+SET_NAMES = ("unrestricted (CS_SET 0)", "type A (CS_SET 1)", "type B (CS_SET 2)")
+
+
 def detections_of(records):
+    """Timing and ghost position of every detection record."""
     found = {}
     for rec in records[1:]:
         preamble = (rec >> 8) & 0xFF
-        found[preamble] = (rec >> 32) & 0xFFFFF
+        ghost = (rec >> 4) & 0x7
+        found[preamble] = ((rec >> 32) & 0xFFFFF, ghost - 8 if ghost & 4 else ghost)
     return found
+
+
+def timing_gap(desc, a, b):
+    """Distance of two timings in units of 1/N sample, around the L x N circle."""
+    span = desc.length * desc.nfft
+    return abs((a - b + span // 2) % span - span // 2)
 
 
 # ----------------------------------------------------------------------------
@@ -57,7 +68,8 @@ def compare_one(job):
         records = lm.report_records(lm.process_packet(desc, rows), desc.tag, index)
     fixed = detections_of(records)
     samples = fm.occasion_samples(desc, rows)
-    white, _ = fm.process_occasion(desc, rows, samples=samples)
+    ghosts = {}
+    white, _ = fm.process_occasion(desc, rows, samples=samples, ghosts=ghosts)
     bypass, _ = fm.process_occasion(desc, rows, bypass=1, samples=samples)
     delays = {}
     for ue in truth["ues"]:
@@ -66,20 +78,27 @@ def compare_one(job):
     # a UE counts as found only with its peak near its own delay
     def found(decision, p):
         detected, w, _ = decision
-        return bool(detected) and any(abs(w / desc.nfft - t) <= DELAY_SLACK for t in delays[p])
+        return bool(detected) and any(timing_gap(desc, w, round(t * desc.nfft))
+                                      <= DELAY_SLACK * desc.nfft for t in delays[p])
 
+    # the preambles searched, fewer than PREAMBLES when a restricted walk runs short
     decisions = []
-    for p in range(desc.preambles):
+    for p in sorted(white):
         det_float, w_float, _ = white[p]
         sent = p in delays
-        decisions.append(dict(preamble=p, fixed=p in fixed, w_fixed=fixed.get(p),
+        w_fixed, ghost_fixed = fixed.get(p, (None, None))
+        decisions.append(dict(preamble=p, fixed=p in fixed, w_fixed=w_fixed,
                               float=bool(det_float), w_float=int(w_float),
+                              ghost_fixed=ghost_fixed, ghost_float=ghosts.get(p, 0),
+                              gap=None if w_fixed is None else timing_gap(desc, w_fixed, w_float),
                               bypass=bool(bypass[p][0]), sent=sent,
                               float_found=sent and found(white[p], p),
                               bypass_found=sent and found(bypass[p], p)))
+    extra = sorted(set(fixed) - set(white))
     return dict(shard=shard, index=index, kind=truth["kind"], nfft=desc.nfft,
-                source=desc.cov_src, full=truth["streams"] == truth["build_streams"],
-                interfered=bool(truth["interferers"]), decisions=decisions)
+                source=desc.cov_src, cs_set=desc.cs_set,
+                full=truth["streams"] == truth["build_streams"],
+                interfered=bool(truth["interferers"]), decisions=decisions, extra=extra)
 
 
 def collect(dirs, model_only):
@@ -141,35 +160,46 @@ def main():
         for d in r["decisions"]:
             if d["fixed"] != d["float"]:
                 wrong.append((r, d, "decision"))
-            elif d["fixed"] and abs(d["w_fixed"] - d["w_float"]) > r["nfft"]:
+            elif d["fixed"] and d["gap"] > r["nfft"]:
                 wrong.append((r, d, "timing"))
-    print(f"{'shard':>14} {'occ':>4} {'kind':>14} {'src':>3} {'pre':>4} {'what':>8} {'fixed':>6} "
-          f"{'float':>6} {'w fixed':>8} {'w float':>8}")
+        for p in r["extra"]:
+            wrong.append((r, dict(preamble=p, fixed=True, float=False, w_fixed="-", w_float="-"),
+                          "unsearch"))
+    print(f"{'shard':>14} {'occ':>4} {'kind':>14} {'src':>3} {'set':>3} {'pre':>4} {'what':>8} "
+          f"{'fixed':>6} {'float':>6} {'w fixed':>8} {'w float':>8}")
     for r, d, what in wrong:
         w_fixed = "-" if d["w_fixed"] is None else d["w_fixed"]
-        print(f"{r['shard']:>14} {r['index']:4d} {r['kind']:>14} {r['source']:3d} {d['preamble']:4d} "
-              f"{what:>8} {int(d['fixed']):6d} {int(d['float']):6d} {w_fixed:>8} {d['w_float']:>8}")
+        print(f"{r['shard']:>14} {r['index']:4d} {r['kind']:>14} {r['source']:3d} {r['cs_set']:3d} "
+              f"{d['preamble']:4d} {what:>8} {int(d['fixed']):6d} {int(d['float']):6d} "
+              f"{w_fixed:>8} {d['w_float']:>8}")
     print(f"disagreements: {len(wrong)}")
     print()
 
-    ok = not missing
-    for title, source in (("all occasions", None), ("sequence source (COV_SRC 0)", 0),
-                          ("preamble-free source (COV_SRC 1)", 1)):
-        subset = [r for r in results if source is None or r["source"] == source]
+    ok = not missing and not any(r["extra"] for r in results)
+    groups = [("all occasions", lambda r: True),
+              ("sequence source (COV_SRC 0)", lambda r: r["source"] == 0),
+              ("preamble-free source (COV_SRC 1)", lambda r: r["source"] == 1)]
+    groups += [(name, lambda r, s=s: r["cs_set"] == s) for s, name in enumerate(SET_NAMES)]
+    for title, member in groups:
+        subset = [r for r in results if member(r)]
         print(f"== {title}")
         same, total, timing_checked, timing_bad = figures(subset)
         passed = total > 0 and same >= AGREEMENT_TARGET * total and timing_bad == 0
-        ok = ok and passed
+        if subset or title == "all occasions":
+            ok = ok and passed
         print(f"agreement target {AGREEMENT_TARGET:.0%} and timing within one sample: "
               f"{'met' if passed else 'NOT MET'}")
         print()
 
-    print(f"{'kind':<16} {'source':>6} {'occasions':>9} {'full':>5} {'decisions':>9} {'agreement':>28}")
+    print(f"{'kind':<16} {'source':>6} {'set':>3} {'occasions':>9} {'full':>5} {'decisions':>9} "
+          f"{'agreement':>28}")
     for kind in sorted({r["kind"] for r in results}):
         group = [r for r in results if r["kind"] == kind]
         decisions = [d for r in group for d in r["decisions"]]
-        print(f"{kind:<16} {group[0]['source']:6d} {len(group):9d} {sum(r['full'] for r in group):5d} "
-              f"{len(decisions):9d} {percent(*agreement(decisions)):>28}")
+        sources = "".join(sorted({str(r["source"]) for r in group}))
+        print(f"{kind:<16} {sources:>6} {group[0]['cs_set']:3d} {len(group):9d} "
+              f"{sum(r['full'] for r in group):5d} {len(decisions):9d} "
+              f"{percent(*agreement(decisions)):>28}")
 
     if args.check:
         print("PASS detection_agreement" if ok else "FAIL detection_agreement")
@@ -184,8 +214,10 @@ def figures(results):
     clean = [d for r in results if not r["interfered"] for d in r["decisions"]]
     float_yes = [d for d in every if d["float"]]
     float_no = [d for d in every if not d["float"]]
-    timing = [abs(d["w_fixed"] - d["w_float"]) <= r["nfft"]
-              for r in results for d in r["decisions"] if d["fixed"] and d["float"]]
+    timing = [d["gap"] <= r["nfft"] for r in results for d in r["decisions"]
+              if d["fixed"] and d["float"]]
+    ghost = [d["ghost_fixed"] == d["ghost_float"] for r in results if r["cs_set"]
+             for d in r["decisions"] if d["fixed"] and d["float"]]
 
     interfered_occasions = sum(1 for r in results if r["interfered"])
     full_occasions = sum(1 for r in results if r["full"])
@@ -198,6 +230,8 @@ def figures(results):
     print(f"agreement, float detects              {percent(*agreement(float_yes))}")
     print(f"agreement, float does not detect      {percent(*agreement(float_no))}")
     print(f"timing within one sample              {percent(sum(timing), len(timing))}")
+    if ghost:
+        print(f"ghost position equal, restricted sets  {percent(sum(ghost), len(ghost))}")
 
     # gain of interference rejection in the float model, a UE found within
     # DELAY_SLACK samples of its delay

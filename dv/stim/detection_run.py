@@ -57,6 +57,8 @@ def generate_shard(streams, shard, per_shard, out):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-jobs", type=int, default=None,
+                        help="compile jobs of each Verilator build, --jobs by default")
     parser.add_argument("--out", default=str(ROOT / "build" / "verif" / "detection"))
     parser.add_argument("--shards", type=int, default=None, help="shards per build")
     parser.add_argument("--model-only", action="store_true",
@@ -73,7 +75,7 @@ def main():
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             results = list(pool.map(lambda j: generate_shard(*j), jobs))
     else:
-        sims = {n: build(n, out, args.jobs) for n in BUILDS}
+        sims = {n: build(n, out, args.build_jobs or args.jobs) for n in BUILDS}
         jobs = [(sims[n], n, s, case["per_shard"], out) for n in BUILDS for s in range(shards)]
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             results = list(pool.map(lambda j: run_shard(*j), jobs))
