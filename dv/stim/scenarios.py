@@ -1093,7 +1093,7 @@ def scenario_regs(sc, case):
 
     # writable fields and reserved bits
     top_bits = (1 << (40 - 32)) - 1
-    fields = [(st.REG_DESC0, 0x3FFFFFFF), (st.REG_DESC0 + 4, 0x7FFFFFFF),
+    fields = [(st.REG_DESC0, 0xFFFFFFFF), (st.REG_DESC0 + 4, 0x7FFFFFFF),
               (st.REG_DESC0 + 8, 0x000FFFFF), (st.REG_DESC0 + 12, 0x7FFF7FFF),
               (st.REG_CFG, 0x1), (st.REG_TIMEOUT, 0xFFFFF), (st.REG_RING_BASE_LO, 0xFFFFFFF0),
               (st.REG_RING_BASE_HI, top_bits), (st.REG_IRQ_ENABLE, 0xFF)]
