@@ -118,7 +118,6 @@ module lnt_det #(
   logic acc_restricted;
   logic acc_end;
   logic acc_leftover;
-  logic [RootCountW-1:0] acc_planned;
   logic [RootCountW-1:0] acc_closed_q;
 
   // Profile banks
@@ -335,10 +334,10 @@ module lnt_det #(
   assign root_close = take && in_last_i && in_meta_i.last_of_root;
   assign acc_restricted = (job_q[acc_q].cfg.cs_set != CS_UNRESTRICTED);
 
-  // A restricted occasion can end before its PLAN_END arrives, so a beat with
-  // another tag is a leftover only while this occasion still expects a root
-  assign acc_leftover = acc_open_q || (acc_planned > acc_closed_q) ||
-      (end_seen[acc_q] && (acc_closed_q != end_roots[acc_q]));
+  // The next occasion starts its transforms only after the PLAN_END of a
+  // restricted occasion has been taken, so a beat with another tag is a
+  // leftover until then, and afterwards while this occasion expects a root
+  assign acc_leftover = acc_open_q || !end_seen[acc_q] || (acc_closed_q != end_roots[acc_q]);
   assign acc_end = end_seen[acc_q] && (acc_closed_q == end_roots[acc_q]) && !acc_open_q;
   assign acc_advance = acc_valid && (!acc_ok ||
       (acc_restricted ? acc_end : (root_close && in_meta_i.last_of_occasion)));
@@ -500,7 +499,6 @@ module lnt_det #(
       .acc_tag_i       (acc_tag),
       .acc_bank_i      (acc_bank_q),
       .acc_closed_odd_i(acc_closed_q[0]),
-      .acc_planned_o   (acc_planned),
       .acc_advance_i   (acc_advance),
       .release_i       (plan_release),
       .release_bank_i  (scan_bank_q),

@@ -31,7 +31,6 @@ module lnt_det_plan
     input  logic       [      TagW-1:0] acc_tag_i,
     input  logic                        acc_bank_i,
     input  logic                        acc_closed_odd_i,
-    output logic       [RootCountW-1:0] acc_planned_o,
     input  logic                        acc_advance_i,
     input  logic                        release_i,
     input  logic                        release_bank_i,
@@ -84,6 +83,9 @@ module lnt_det_plan
   logic take;
   logic drop_valid_q;
   logic [TagW-1:0] drop_tag_q;
+  logic leftover_q;
+  logic [TagW-1:0] leftover_tag_q;
+  logic leftover;
 
   // --------------------------------------------------------------------------
   // Classification
@@ -98,7 +100,8 @@ module lnt_det_plan
   assign tag_match = (plan_item_i.tag == acc_tag_i);
   assign room = (plan_item_i.kind != PLAN_ROOT) || !valid_q[next_bank];
   assign take_ready = open && tag_match && room && !flush_i;
-  assign drop_ready = !flush_i && ((open && !tag_match) ||
+  assign leftover = leftover_q && (plan_item_i.tag == leftover_tag_q);
+  assign drop_ready = !flush_i && ((open && !tag_match) || leftover ||
       (!acc_valid_i && drop_valid_q && (plan_item_i.tag == drop_tag_q)));
   assign plan_ready_o = take_ready || drop_ready;
   assign take = plan_valid_i && take_ready;
@@ -115,6 +118,22 @@ module lnt_det_plan
       drop_tag_q   <= push_tag_i;
     end else if (take) begin
       drop_valid_q <= 1'b0;
+    end
+  end
+
+  // A flush after the last read of a restricted occasion leaves the rest of
+  // its plan on the channel, where the planner holds it without a gap until
+  // its PLAN_END. That rest is dropped whatever job accumulates, because a
+  // later unrestricted job takes no item and would hold it forever.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leftover_q     <= 1'b0;
+      leftover_tag_q <= '0;
+    end else if (flush_i && plan_valid_i && (plan_item_i.tag == abort_tag_i)) begin
+      leftover_q     <= 1'b1;
+      leftover_tag_q <= abort_tag_i;
+    end else if (!plan_valid_i || (plan_ready_o && plan_item_i.kind == PLAN_END)) begin
+      leftover_q <= 1'b0;
     end
   end
 
@@ -136,7 +155,6 @@ module lnt_det_plan
     end
   end
 
-  assign acc_planned_o = planned_q;
 
   for (genvar b = 0; b < Banks; b++) begin : gen_bank
     logic root_write;
@@ -231,8 +249,10 @@ module lnt_det_plan
       take && plan_item_i.kind == PLAN_ROOT |-> plan_item_i.zones != '0 && plan_item_i.zones <= ZoneW'(MaxZones))
   `LNT_ASSERT(ZonesAfterRoot_A, take && plan_item_i.kind == PLAN_ZONE |-> valid_q[write_bank_q])
   `LNT_ASSERT(KnownKind_A, plan_valid_i |-> plan_item_i.kind != 2'd3)
+  `LNT_ASSERT(LeftoverNotTaken_A, leftover |-> !take)
   `LNT_COVER(PlanHeldBack_C, plan_valid_i && open && tag_match && !room)
   `LNT_COVER(PlanLeftoverDropped_C, plan_valid_i && drop_ready)
+  `LNT_COVER(LeftoverAfterFlush_C, plan_valid_i && leftover && acc_valid_i && !acc_restricted_i)
   `LNT_COVER(NoRootEnd_C, take && plan_item_i.kind == PLAN_END && plan_item_i.roots == '0)
 
 endmodule

@@ -37,6 +37,7 @@ SCENARIOS = {
     "restricted": scenarios.scenario_restricted,
     "rs_alternate": scenarios.scenario_rs_alternate,
     "rs_abort": scenarios.scenario_rs_abort,
+    "rs_abort_sweep": scenarios.scenario_rs_abort_sweep,
     "rs_reset": scenarios.scenario_rs_reset,
     "rs_time": scenarios.scenario_rs_time,
 }

@@ -2740,6 +2740,38 @@ def scenario_rs_abort(sc, case):
     return 0
 
 
+def scenario_rs_abort_sweep(sc, case):
+    """Aborts of a restricted-set occasion at a sweep of delays, another occasion queued."""
+    sc.setup(ring_size=256)
+    tags = Tags(case.get("first_tag", 0x10))
+    item = case["target"]
+    kinds = case.get("queued", [{}])
+    sweep = case["sweep"]
+    delays = list(range(sweep["first"], sweep["last"] + 1, sweep["step"]))
+    print(f"abort delays after the last beat {delays[0]} to {delays[-1]} by {sweep['step']}")
+    for mark, delay in enumerate(delays):
+        sc.wait_reports(len(sc.block.entries))
+        desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
+        target = sc.push("rs_sweep_target", desc, rows=rows, expect_reason=0)
+        queued = kinds[mark % len(kinds)]
+        if queued.get("restricted", False):
+            desc, rows = rs_occasion(sc, queued.get("desc", item["desc"]), tags.next(), item)
+            nxt = sc.push("queued_restricted", desc, rows=rows, expect_reason=0)
+        else:
+            desc = build_desc(sc, dict(RS_QUEUED, **queued.get("desc", {})), tags.next())
+            nxt = sc.push("queued_unrestricted", desc, random_signal(sc.rng, desc, 10.0, ues=1),
+                          expect_reason=0)
+        sc.send(sc.beats_of(target, "natural"), gap_max=0, mark=mark)
+        sc.send_occasion(nxt)
+        sc.wait_source(mark)
+        sc.wait(delay)
+        if delay >= sweep.get("either_from", delay + 1):
+            sc.abort_either(target, target.desc.tag)
+        else:
+            sc.abort(target.desc.tag)
+    return 0
+
+
 def scenario_rs_reset(sc, case):
     """Reset in the root walk of a restricted-set occasion, an unrestricted one half received."""
     sc.setup(ring_size=256)

@@ -584,6 +584,19 @@ def rs_scenario(b, name):
         job["flush"] = (50, 0)
         job["plan_hold"] = (3, 2)
         rs_random_job(b, CS_TYPE_B)
+    elif name == "rs_flush_late":
+        # Flushes once every transform of the occasion has been read, while the
+        # plan item of its last root waits for a plan bank, first with a
+        # restricted job behind it, then with unrestricted jobs only, whose
+        # items never come to release a held item
+        roots = [root_of(161, 0), root_of(339, 1), root_of(150, 0)]
+        for after in ("restricted", "unrestricted"):
+            job = rs_random_job(b, CS_TYPE_B, ncs=22, preambles=64, roots=roots)
+            job["flush"] = (2 * (NFFT[1] // 4), 120)
+            if after == "restricted":
+                rs_random_job(b, CS_TYPE_A, preambles=64)
+            else:
+                random_jobs(b, 2, 1, 1, 1)
     elif name == "rs_time":
         # Largest zone count: type A, NCS 15, du 15 gives 18 zones
         for _ in range(2):

@@ -73,6 +73,8 @@ module tb_lnt_det #(
   int unsigned max_scan;
   int unsigned plan_gaps;
   bit plans_done = 1'b0;
+  int unsigned plans_passed = 0;
+  int unsigned beats_passed = 0;
   bit beats_done = 1'b0;
   longint unsigned cycle = 0;
   int unsigned reports_started = 0;
@@ -249,20 +251,58 @@ module tb_lnt_det #(
 
   task automatic drive_plans();
     foreach (plans[i]) begin
-      while ($urandom_range(99) < plan_gaps || flushes_issued < plans[i].wait_flushes) begin
+      while (beat_pending(
+          plans[i].item.tag
+      )) begin
+        plan_valid <= 1'b0;
+        @(posedge clk);
+      end
+      while ($urandom_range(
+          99
+      ) < plan_gaps || flushes_issued < plans[i].wait_flushes) begin
         plan_valid <= 1'b0;
         @(posedge clk);
       end
       plan_valid <= 1'b1;
       plan_item  <= plans[i].item;
       do @(posedge clk); while (!plan_ready);
+      plans_passed++;
     end
     plan_valid <= 1'b0;
     plans_done = 1'b1;
   endtask
 
+  function automatic int job_index(logic [TagW-1:0] tag);
+    foreach (jobs[i]) begin
+      if (jobs[i].job.cfg.tag == tag) return i;
+    end
+    return -1;
+  endfunction
+
+  // The shift planner holds the correlator until every item of its occasion
+  // has passed, so no transform of a later occasion comes before them
+  function automatic bit plan_pending(logic [TagW-1:0] tag);
+    if (plans_passed >= plans.size()) return 1'b0;
+    return job_index(plans[plans_passed].item.tag) < job_index(tag);
+  endfunction
+
+  // The correlator starts the next occasion, and with it its plan, once the
+  // transforms of the previous one have left it
+  function automatic bit beat_pending(logic [TagW-1:0] tag);
+    logic [TagW-1:0] next_tag;
+    if (beats_passed >= beats.size()) return 1'b0;
+    next_tag = beats[beats_passed].flush ? beats[beats_passed].tag : beats[beats_passed].meta.tag;
+    return job_index(next_tag) < job_index(tag);
+  endfunction
+
   task automatic drive_beats();
     foreach (beats[i]) begin
+      while (!beats[i].flush && plan_pending(
+          beats[i].meta.tag
+      )) begin
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
       if (beats[i].flush) begin
         in_valid <= 1'b0;
         while (reports_started < beats[i].wait_reports) @(posedge clk);
@@ -271,6 +311,7 @@ module tb_lnt_det #(
         @(posedge clk);
         flush <= 1'b0;
         flushes_issued++;
+        beats_passed++;
         continue;
       end
       while ($urandom_range(
@@ -287,6 +328,7 @@ module tb_lnt_det #(
       in_first <= beats[i].first;
       in_last  <= beats[i].last;
       do @(posedge clk); while (!in_ready);
+      beats_passed++;
       if (beats[i].last && beats[i].meta.last_of_occasion) occasion_end_cycle = cycle;
     end
     in_valid <= 1'b0;
