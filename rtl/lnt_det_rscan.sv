@@ -50,11 +50,6 @@ module lnt_det_rscan
   localparam int unsigned PreludeW = ZoneW + 1;
   localparam int unsigned TableDepth = 32;
   localparam int unsigned TableIdxW = $clog2(TableDepth);
-  localparam int unsigned StepW = BinW + 1;
-  localparam int unsigned CoverW = WindowW + 1;
-  localparam int unsigned NoiseW = PdpW + BinW;
-  localparam int unsigned NoiseLowW = NoiseW / 2;
-  localparam int unsigned NoiseHighW = NoiseW - NoiseLowW;
   localparam logic [SpanW-1:0] Period = SpanW'(LraLong * NfftLong);
   localparam logic [LraW-1:0] HalfLength = LraW'(LraLong / 2);
 
@@ -195,7 +190,6 @@ module lnt_det_rscan
   logic [TermW-1:0] ghost_term_q;
   logic [BinW-1:0] ghost_best_bin_q;
   logic ghost_done_q;
-  logic [Bins-1:0] peak_map_q;
 
   // Timing
   logic [ZoneW-1:0] timing_zone_q[3];
@@ -210,30 +204,11 @@ module lnt_det_rscan
   logic [SpanW-1:0] timing_q;
 
   // Noise pass
-  logic signed [StepW-1:0] word_q;
-  logic [PdpWordW-1:0] nibble_index;
-  logic [PdpWordW-1:0] nibble_next;
-  logic noise_read_valid_q;
-  logic noise_read_sum_q;
-  logic [2*SamplesPerBeat-1:0] noise_read_map_q;
-  logic [SamplesPerBeat-1:0] ahead;
-  logic [CoverW-1:0] cover_q;
-  logic [CoverW-1:0] cover_d;
-  logic [SamplesPerBeat-1:0] covered;
-  logic [PdpW-1:0] outside[SamplesPerBeat];
-  logic [2:0] outside_count;
-  logic noise_mask_valid_q;
-  logic [PdpW-1:0] noise_mask_q[SamplesPerBeat];
-  logic noise_pair_valid_q;
-  logic [PdpW:0] noise_pair_q[2];
-  logic noise_word_valid_q;
-  logic [PdpW+1:0] noise_word_q;
-  logic [NoiseLowW:0] noise_low_sum;
-  logic [NoiseLowW-1:0] noise_low_q;
-  logic [NoiseHighW-1:0] noise_high_q;
-  logic noise_carry_q;
-  logic [CountW-1:0] count_q;
   logic noise_last;
+  logic noise_busy;
+  logic [PdpWordW-1:0] noise_raddr;
+  logic [PdpW+BinW-1:0] noise_sum;
+  logic [CountW-1:0] noise_count;
 
   // Threshold pass
   logic table_we;
@@ -253,8 +228,6 @@ module lnt_det_rscan
   // --------------------------------------------------------------------------
   // Sequencing
   // --------------------------------------------------------------------------
-  assign noise_last = (word_q == StepW'(Words - 1));
-
   always_comb begin
     state_d = state_q;
     unique case (state_q)
@@ -298,8 +271,7 @@ module lnt_det_rscan
         tail_q <= '0;
       end else if ((state_q == RsZoneEnd && !ghost_read_q.valid && !ghost_done_q &&
                     timing_valid_q == '0) ||
-                   (state_q == RsNoiseEnd && !noise_read_valid_q && !noise_mask_valid_q &&
-                    !noise_pair_valid_q && !noise_word_valid_q)) begin
+                   (state_q == RsNoiseEnd && !noise_busy)) begin
         tail_q <= tail_q + 2'd1;
       end else if (state_q == RsZoneEnd && tail_q != '0) begin
         tail_q <= tail_q + 2'd1;
@@ -628,16 +600,6 @@ module lnt_det_rscan
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak_map_q <= '0;
-    end else if (state_q == RsSetup) begin
-      peak_map_q <= '0;
-    end else if (ghost_issue.valid) begin
-      peak_map_q[ghost_bin] <= 1'b1;
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Timing
   // --------------------------------------------------------------------------
@@ -708,110 +670,30 @@ module lnt_det_rscan
   assign table_wdata = '{metric: timing_metric_q[2], timing: timing_q, ghost: timing_ghost_q[2]};
 
   // --------------------------------------------------------------------------
-  // Noise pass issue
+  // Noise pass
   // --------------------------------------------------------------------------
 
-  // As in the unrestricted scan, the peak map is read WINDOW bins ahead and a
-  // counter holds the window open, starting early enough to catch windows
-  // that wrap past bin 0
-  assign nibble_index = PdpWordW'(word_q) + PdpWordW'(window_q >> 2);
-  assign nibble_next = nibble_index + PdpWordW'(1);
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == RsZoneEnd) begin
-      word_q <= -StepW'((2 * window_q + 3) >> 2);
-    end else if (state_q == RsNoise) begin
-      word_q <= word_q + StepW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      noise_read_valid_q <= 1'b0;
-      noise_mask_valid_q <= 1'b0;
-      noise_pair_valid_q <= 1'b0;
-      noise_word_valid_q <= 1'b0;
-    end else if (kill_i) begin
-      noise_read_valid_q <= 1'b0;
-      noise_mask_valid_q <= 1'b0;
-      noise_pair_valid_q <= 1'b0;
-      noise_word_valid_q <= 1'b0;
-    end else begin
-      noise_read_valid_q <= (state_q == RsNoise);
-      noise_mask_valid_q <= noise_read_valid_q && noise_read_sum_q;
-      noise_pair_valid_q <= noise_mask_valid_q;
-      noise_word_valid_q <= noise_pair_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    noise_read_sum_q <= !word_q[StepW-1];
-    noise_read_map_q <= {
-      peak_map_q[nibble_next*SamplesPerBeat+:SamplesPerBeat],
-      peak_map_q[nibble_index*SamplesPerBeat+:SamplesPerBeat]
-    };
-  end
-
-  // --------------------------------------------------------------------------
-  // Window mask
-  // --------------------------------------------------------------------------
-  assign ahead = SamplesPerBeat'(noise_read_map_q >> window_q[1:0]);
-
-  always_comb begin
-    logic [CoverW-1:0] open;
-    open = cover_q;
-    outside_count = '0;
-    for (int p = 0; p < SamplesPerBeat; p++) begin
-      covered[p] = ahead[p] || (open != '0);
-      if (ahead[p]) begin
-        open = CoverW'(2 * window_q);
-      end else if (open != '0) begin
-        open = open - CoverW'(1);
-      end
-      outside[p] = covered[p] ? '0 : ram_rdata_i[p*PdpW+:PdpW];
-      outside_count = outside_count + 3'(!covered[p]);
-    end
-    cover_d = open;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == RsZoneEnd) begin
-      cover_q <= '0;
-    end else if (noise_read_valid_q) begin
-      cover_q <= cover_d;
-    end
-    noise_mask_q <= outside;
-  end
-
-  // --------------------------------------------------------------------------
-  // Noise sum
-  // --------------------------------------------------------------------------
-  assign noise_low_sum = {1'b0, noise_low_q} + (NoiseLowW + 1)'(noise_word_q[NoiseLowW-1:0]);
-
-  always_ff @(posedge clk_i) begin
-    noise_pair_q[0] <= (PdpW + 1)'(noise_mask_q[0]) + (PdpW + 1)'(noise_mask_q[1]);
-    noise_pair_q[1] <= (PdpW + 1)'(noise_mask_q[2]) + (PdpW + 1)'(noise_mask_q[3]);
-    noise_word_q    <= (PdpW + 2)'(noise_pair_q[0]) + (PdpW + 2)'(noise_pair_q[1]);
-    if (state_q == RsZoneEnd) begin
-      noise_low_q   <= '0;
-      noise_high_q  <= '0;
-      noise_carry_q <= 1'b0;
-      count_q       <= '0;
-    end else begin
-      if (noise_word_valid_q) begin
-        noise_low_q <= noise_low_sum[NoiseLowW-1:0];
-        noise_high_q  <= noise_high_q + NoiseHighW'(noise_word_q[PdpW+1:NoiseLowW]) +
-            NoiseHighW'(noise_carry_q);
-        noise_carry_q <= noise_low_sum[NoiseLowW];
-      end else if (state_q == RsNoiseEnd && tail_q == 2'd0 && !noise_pair_valid_q) begin
-        noise_high_q  <= noise_high_q + NoiseHighW'(noise_carry_q);
-        noise_carry_q <= 1'b0;
-      end
-      if (noise_read_valid_q && noise_read_sum_q) begin
-        count_q <= count_q + CountW'(outside_count);
-      end
-    end
-  end
+  // The ghost bins of every peak are marked in the peak map, so the noise
+  // pass leaves out their windows as well
+  lnt_det_noise u_noise (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill_i),
+      .map_clear_i(state_q == RsSetup),
+      .mark_i     (ghost_issue.valid),
+      .mark_bin_i (ghost_bin),
+      .clear_i    (state_q == RsZoneEnd),
+      .issue_i    (state_q == RsNoise),
+      .fold_i     (state_q == RsNoiseEnd && tail_q == 2'd0),
+      .window_i   (window_q),
+      .word_mask_i(PdpWordW'(Words - 1)),
+      .last_o     (noise_last),
+      .busy_o     (noise_busy),
+      .ram_raddr_o(noise_raddr),
+      .ram_rdata_i(ram_rdata_i),
+      .noise_o    (noise_sum),
+      .count_o    (noise_count)
+  );
 
   // --------------------------------------------------------------------------
   // Threshold pass
@@ -834,8 +716,8 @@ module lnt_det_rscan
   assign right_start   = (state_q == RsNoiseEnd) && (state_d == RsRight);
 
   assign noise_valid_o = (state_q == RsNoiseEnd) && (tail_q == 2'd1);
-  assign noise_o       = {noise_high_q, noise_low_q};
-  assign count_o       = count_q;
+  assign noise_o       = noise_sum;
+  assign count_o       = noise_count;
 
   always_ff @(posedge clk_i) begin
     if (state_q != RsTest) begin
@@ -863,8 +745,8 @@ module lnt_det_rscan
       .rst_ni         (rst_ni),
       .kill_i         (kill_i),
       .root_valid_i   (right_start),
-      .noise_i        ({noise_high_q, noise_low_q}),
-      .count_i        (count_q),
+      .noise_i        (noise_sum),
+      .count_i        (noise_count),
       .threshold_i    (threshold_q),
       .terms_i        (terms_q),
       .root_i         (root_q),
@@ -889,7 +771,7 @@ module lnt_det_rscan
     unique case (state_q)
       RsZoneRead: ram_raddr_o = term_word_q[term_q] + (prefetch_q ? '0 : group_q + PdpWordW'(1));
       RsGhost:    ram_raddr_o = ghost_bin[BinW-1:2];
-      default:    ram_raddr_o = PdpWordW'(word_q);
+      default:    ram_raddr_o = noise_raddr;
     endcase
   end
 
@@ -906,7 +788,7 @@ module lnt_det_rscan
   `LNT_ASSERT(TermsInOrder_A,
               read_tag_q.valid && !read_tag_q.first_term |-> read_tag_q.term == $past
               (read_tag_q.term) + TermW'(1))
-  `LNT_ASSERT(CountInRange_A, state_q == RsRight |-> count_q <= CountW'(Bins))
+  `LNT_ASSERT(CountInRange_A, state_q == RsRight |-> noise_count <= CountW'(Bins))
   `LNT_COVER(
       GhostWraps_C,
       ghost_issue.valid && (ghost_bin < BinW'(window_q) || ghost_bin > BinW'(Bins - 1) - BinW'(window_q)))

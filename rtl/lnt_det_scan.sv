@@ -39,10 +39,6 @@ module lnt_det_scan
   localparam int unsigned SpanW = TimingW;
   localparam int unsigned ZoneIdxW = LraW;
   localparam int unsigned StepW = BinW + 1;
-  localparam int unsigned CoverW = WindowW + 1;
-  localparam int unsigned NoiseW = PdpW + BinW;
-  localparam int unsigned NoiseLowW = NoiseW / 2;
-  localparam int unsigned NoiseHighW = NoiseW - NoiseLowW;
   localparam int unsigned TableDepth = MaxPreambles;
   localparam int unsigned TableIdxW = $clog2(TableDepth);
   localparam int unsigned BaseW = 2 * RootCountW;
@@ -124,32 +120,14 @@ module lnt_det_scan
   logic commit_valid;
   logic [ZoneIdxW-1:0] commit_zone;
   peak_t commit_peak;
-  logic [MaxBins-1:0] peak_map_q;
 
   // Noise pass
-  logic signed [StepW-1:0] word_q;
-  logic [PdpWordW-1:0] nibble_index;
-  logic [PdpWordW-1:0] nibble_next;
-  logic noise_read_valid_q;
-  logic noise_read_sum_q;
-  logic [2*SamplesPerBeat-1:0] noise_read_map_q;
-  logic [SamplesPerBeat-1:0] ahead;
-  logic [CoverW-1:0] cover_q;
-  logic [CoverW-1:0] cover_d;
-  logic [SamplesPerBeat-1:0] covered;
-  logic [PdpW-1:0] outside[SamplesPerBeat];
-  logic [2:0] outside_count;
-  logic noise_mask_valid_q;
-  logic [PdpW-1:0] noise_mask_q[SamplesPerBeat];
-  logic noise_pair_valid_q;
-  logic [PdpW:0] noise_pair_q[2];
-  logic noise_word_valid_q;
-  logic [PdpW+1:0] noise_word_q;
-  logic [NoiseLowW:0] noise_low_sum;
-  logic [NoiseLowW-1:0] noise_low_q;
-  logic [NoiseHighW-1:0] noise_high_q;
-  logic noise_carry_q;
-  logic [CountW-1:0] count_q;
+  logic [PdpWordW-1:0] word_mask;
+  logic noise_last;
+  logic noise_busy;
+  logic [PdpWordW-1:0] noise_raddr;
+  logic [PdpW+BinW-1:0] noise_sum;
+  logic [CountW-1:0] noise_count;
 
   // Threshold pass
   logic table_we;
@@ -174,8 +152,7 @@ module lnt_det_scan
   // --------------------------------------------------------------------------
   // Sequencing
   // --------------------------------------------------------------------------
-  assign last_issue = (state_q == ScanPeak) ? (step_q == StepW'(bin_mask_q)) :
-      (word_q == StepW'(bin_mask_q >> 2));
+  assign last_issue = (state_q == ScanPeak) ? (step_q == StepW'(bin_mask_q)) : noise_last;
 
   always_comb begin
     state_d = state_q;
@@ -212,8 +189,7 @@ module lnt_det_scan
       if (state_q != state_d) begin
         tail_q <= '0;
       end else if ((state_q == ScanPeakEnd && !peak_read_q.valid && !peak_cmp_q.valid) ||
-                   (state_q == ScanNoiseEnd && !noise_read_valid_q && !noise_mask_valid_q &&
-                    !noise_pair_valid_q && !noise_word_valid_q)) begin
+                   (state_q == ScanNoiseEnd && !noise_busy)) begin
         tail_q <= tail_q + 2'd1;
       end
     end
@@ -371,127 +347,34 @@ module lnt_det_scan
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak_map_q <= '0;
-    end else if (state_q == ScanSetup) begin
-      peak_map_q <= '0;
-    end else if (commit_valid) begin
-      peak_map_q[commit_peak.bin] <= 1'b1;
-    end
-  end
-
   assign table_we = commit_valid && (commit_zone < ZoneIdxW'(limit_q));
   assign table_waddr = TableIdxW'(commit_zone);
   assign table_wdata = commit_peak.entry;
 
   // --------------------------------------------------------------------------
-  // Noise pass issue
+  // Noise pass
   // --------------------------------------------------------------------------
+  assign word_mask = PdpWordW'(bin_mask_q >> 2);
 
-  // A bin is inside the window set when a peak lies within WINDOW bins. The
-  // peak map is read WINDOW bins ahead and a counter holds the window open,
-  // starting far enough before bin 0 to catch windows that wrap.
-  assign nibble_index = (PdpWordW'(word_q) + PdpWordW'(window_q >> 2)) & PdpWordW'(bin_mask_q >> 2);
-  assign nibble_next = (nibble_index + PdpWordW'(1)) & PdpWordW'(bin_mask_q >> 2);
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == ScanPeakEnd) begin
-      word_q <= -StepW'((2 * window_q + 3) >> 2);
-    end else if (state_q == ScanNoise) begin
-      word_q <= word_q + StepW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      noise_read_valid_q <= 1'b0;
-      noise_mask_valid_q <= 1'b0;
-      noise_pair_valid_q <= 1'b0;
-      noise_word_valid_q <= 1'b0;
-    end else if (kill_i) begin
-      noise_read_valid_q <= 1'b0;
-      noise_mask_valid_q <= 1'b0;
-      noise_pair_valid_q <= 1'b0;
-      noise_word_valid_q <= 1'b0;
-    end else begin
-      noise_read_valid_q <= (state_q == ScanNoise);
-      noise_mask_valid_q <= noise_read_valid_q && noise_read_sum_q;
-      noise_pair_valid_q <= noise_mask_valid_q;
-      noise_word_valid_q <= noise_pair_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    noise_read_sum_q <= !word_q[StepW-1];
-    noise_read_map_q <= {
-      peak_map_q[nibble_next*SamplesPerBeat+:SamplesPerBeat],
-      peak_map_q[nibble_index*SamplesPerBeat+:SamplesPerBeat]
-    };
-  end
-
-  // --------------------------------------------------------------------------
-  // Window mask
-  // --------------------------------------------------------------------------
-  assign ahead = SamplesPerBeat'(noise_read_map_q >> window_q[1:0]);
-
-  always_comb begin
-    logic [CoverW-1:0] open;
-    open = cover_q;
-    outside_count = '0;
-    for (int p = 0; p < SamplesPerBeat; p++) begin
-      covered[p] = ahead[p] || (open != '0);
-      if (ahead[p]) begin
-        open = CoverW'(2 * window_q);
-      end else if (open != '0) begin
-        open = open - CoverW'(1);
-      end
-      outside[p] = covered[p] ? '0 : ram_rdata_i[p*PdpW+:PdpW];
-      outside_count = outside_count + 3'(!covered[p]);
-    end
-    cover_d = open;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == ScanPeakEnd) begin
-      cover_q <= '0;
-    end else if (noise_read_valid_q) begin
-      cover_q <= cover_d;
-    end
-    noise_mask_q <= outside;
-  end
-
-  // --------------------------------------------------------------------------
-  // Noise sum
-  // --------------------------------------------------------------------------
-
-  // The sum keeps its carry between halves in a flop, folded in at the end
-  assign noise_low_sum = {1'b0, noise_low_q} + (NoiseLowW + 1)'(noise_word_q[NoiseLowW-1:0]);
-
-  always_ff @(posedge clk_i) begin
-    noise_pair_q[0] <= (PdpW + 1)'(noise_mask_q[0]) + (PdpW + 1)'(noise_mask_q[1]);
-    noise_pair_q[1] <= (PdpW + 1)'(noise_mask_q[2]) + (PdpW + 1)'(noise_mask_q[3]);
-    noise_word_q    <= (PdpW + 2)'(noise_pair_q[0]) + (PdpW + 2)'(noise_pair_q[1]);
-    if (state_q == ScanPeakEnd) begin
-      noise_low_q   <= '0;
-      noise_high_q  <= '0;
-      noise_carry_q <= 1'b0;
-      count_q       <= '0;
-    end else begin
-      if (noise_word_valid_q) begin
-        noise_low_q <= noise_low_sum[NoiseLowW-1:0];
-        noise_high_q  <= noise_high_q + NoiseHighW'(noise_word_q[PdpW+1:NoiseLowW]) +
-            NoiseHighW'(noise_carry_q);
-        noise_carry_q <= noise_low_sum[NoiseLowW];
-      end else if (state_q == ScanNoiseEnd && tail_q == 2'd0 && !noise_pair_valid_q) begin
-        noise_high_q  <= noise_high_q + NoiseHighW'(noise_carry_q);
-        noise_carry_q <= 1'b0;
-      end
-      if (noise_read_valid_q && noise_read_sum_q) begin
-        count_q <= count_q + CountW'(outside_count);
-      end
-    end
-  end
+  lnt_det_noise u_noise (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill_i),
+      .map_clear_i(state_q == ScanSetup),
+      .mark_i     (commit_valid),
+      .mark_bin_i (commit_peak.bin),
+      .clear_i    (state_q == ScanPeakEnd),
+      .issue_i    (state_q == ScanNoise),
+      .fold_i     (state_q == ScanNoiseEnd && tail_q == 2'd0),
+      .window_i   (window_q),
+      .word_mask_i(word_mask),
+      .last_o     (noise_last),
+      .busy_o     (noise_busy),
+      .ram_raddr_o(noise_raddr),
+      .ram_rdata_i(ram_rdata_i),
+      .noise_o    (noise_sum),
+      .count_o    (noise_count)
+  );
 
   // --------------------------------------------------------------------------
   // Threshold pass
@@ -515,8 +398,8 @@ module lnt_det_scan
 
   // Root noise figure, final from here to the next ScanPeakEnd
   assign noise_valid_o = (state_q == ScanNoiseEnd) && (tail_q == 2'd1);
-  assign noise_o       = {noise_high_q, noise_low_q};
-  assign count_o       = count_q;
+  assign noise_o       = noise_sum;
+  assign count_o       = noise_count;
 
   always_ff @(posedge clk_i) begin
     if (state_q != ScanTest) begin
@@ -542,8 +425,8 @@ module lnt_det_scan
       .rst_ni         (rst_ni),
       .kill_i         (kill_i),
       .root_valid_i   (right_start),
-      .noise_i        ({noise_high_q, noise_low_q}),
-      .count_i        (count_q),
+      .noise_i        (noise_sum),
+      .count_i        (noise_count),
       .threshold_i    (threshold_q),
       .terms_i        (3'd1),
       .root_i         (root_q),
@@ -563,8 +446,7 @@ module lnt_det_scan
   // Profile read port
   // --------------------------------------------------------------------------
   assign ram_re_o = (state_q == ScanPeak) || (state_q == ScanNoise);
-  assign ram_raddr_o = (state_q == ScanPeak) ? bin_q[BinW-1:2] :
-      PdpWordW'(word_q) & PdpWordW'(bin_mask_q >> 2);
+  assign ram_raddr_o = (state_q == ScanPeak) ? bin_q[BinW-1:2] : noise_raddr;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -572,12 +454,11 @@ module lnt_det_scan
   `LNT_ASSERT(StartWhenIdle_A, start_i |-> state_q == ScanIdle)
   `LNT_ASSERT(OneWrapPerBin_A, state_q == ScanPeak |-> span_step_q < span_q)
   `LNT_ASSERT(TableIndexInRange_A, table_we |-> commit_zone < ZoneIdxW'(TableDepth))
-  `LNT_ASSERT(CountInRange_A, state_q == ScanRight |-> count_q <= CountW'(MaxBins))
+  `LNT_ASSERT(CountInRange_A, state_q == ScanRight |-> noise_count <= CountW'(MaxBins))
   `LNT_COVER(
       TieInZone_C,
       peak_cmp_q.valid && current_valid_q && peak_cmp_q.zone == current_zone_q && candidate.entry.power == current_q.entry.power)
   `LNT_COVER(PeakFirstBin_C, table_we && commit_peak.entry.timing < SpanW'(length_q))
   `LNT_COVER(PeakLastBin_C, table_we && commit_peak.entry.timing + SpanW'(length_q) >= span_q)
-  `LNT_COVER(WindowWraps_C, noise_read_valid_q && !noise_read_sum_q && covered != '0)
 
 endmodule

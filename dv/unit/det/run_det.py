@@ -24,6 +24,7 @@ RTL = [
     "rtl/lnt_det_mult.sv",
     "rtl/lnt_det_norm.sv",
     "rtl/lnt_det_thresh.sv",
+    "rtl/lnt_det_noise.sv",
     "rtl/lnt_det_scan.sv",
     "rtl/lnt_det_quot.sv",
     "rtl/lnt_det_plan.sv",
