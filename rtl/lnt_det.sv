@@ -47,14 +47,7 @@ module lnt_det #(
   localparam int unsigned ReportDepth = MaxPreambles;
   localparam int unsigned ReportIdxW = $clog2(ReportDepth);
   localparam int unsigned ReportCountW = ReportIdxW + 1;
-  localparam int unsigned OutDepth = 2;
-  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned RootNoiseW = PdpW + BinW;
-  localparam int unsigned OccNoiseW = RootNoiseW + RootCountW - 1;
-  localparam int unsigned OccLowW = 30;
-  localparam int unsigned OccHighW = OccNoiseW - OccLowW;
-  localparam int unsigned OccCountW = 16;
-  localparam int unsigned SatW = 13;
 
   typedef enum logic [1:0] {
     BankFree,
@@ -62,12 +55,6 @@ module lnt_det #(
     BankFull,
     BankScan
   } bank_state_e;
-
-  typedef enum logic [1:0] {
-    RptIdle,
-    RptHeader,
-    RptBody
-  } rpt_state_e;
 
   typedef struct packed {
     logic [SlotW-1:0]      slot;
@@ -191,46 +178,18 @@ module lnt_det #(
   logic [ReportCountW-1:0] det_count_q;
   logic head_clear;
 
-  // Occasion noise figure
+  // Report
   logic root_noise_valid;
   logic [RootNoiseW-1:0] root_noise;
   logic [CountW-1:0] root_count;
-  logic [OccLowW:0] occ_low_sum;
-  logic [OccLowW-1:0] occ_noise_low_q;
-  logic [OccHighW-1:0] occ_noise_high_q;
-  logic occ_carry_q;
-  logic [OccCountW-1:0] occ_count_q;
-  logic occ_fold_q;
-  logic occ_final_q;
-  logic occ_pending_q;
-  logic occ_norm_valid;
-  logic occ_busy;
-  logic [PowerMantW-1:0] occ_noise_mant;
-  logic [PowerExpW-1:0] occ_noise_exp;
-
-  // Report
-  rpt_state_e rpt_state_q;
   det_job_t head_job;
   occ_status_e head_status;
   logic head_passed;
   logic report_ready;
-  logic header_last;
+  logic report_idle;
+  logic report_body;
+  logic report_busy;
   logic header_accept;
-  logic [RecordW-1:0] header;
-  occ_flags_t header_flags;
-  logic [PreambleW-1:0] header_searched;
-  logic [SatW-1:0] header_sat;
-  logic [ReportCountW-1:0] read_idx_q;
-  logic read_valid_q;
-  logic read_last_q;
-  logic read_issue;
-  logic [RecordW-1:0] report_rdata;
-  logic out_in_ready;
-  logic out_valid;
-  logic out_ready;
-  record_t out_data;
-  logic [OutCountW-1:0] out_count;
-  logic body_accept;
   logic busy_q;
 
   // --------------------------------------------------------------------------
@@ -278,7 +237,7 @@ module lnt_det #(
 
   // The target is the oldest job whose header has not been accepted. A header
   // accepted in the flush cycle wins, so the flush moves on to the next job.
-  assign started_now = (rpt_state_q == RptBody) || header_accept;
+  assign started_now = report_body || header_accept;
   assign target_exists = started_now ? (count_q >= (SlotW + 1)'(2)) : (count_q != '0);
   assign target_slot = started_now ? head_q + SlotW'(1) : head_q;
   assign abort_now = flush_i && target_exists && (job_q[target_slot].cfg.tag == flush_tag_i);
@@ -526,7 +485,7 @@ module lnt_det #(
   assign scan_sel = (bank_state_q[older_q] == BankFull) ? older_q : !older_q;
   assign scan_start = !scan_busy && (bank_state_q[scan_sel] == BankFull) &&
       (count_q != '0) && (bank_info_q[scan_sel].slot == head_q) && !inflight[scan_sel] &&
-      (rpt_state_q == RptIdle) && !head_complete_q && !flush_i &&
+      report_idle && !head_complete_q && !flush_i &&
       (!head_restricted || plan_complete[scan_sel]);
   assign scan_kill  = abort_now && (bank_state_q[scan_bank_q] == BankScan) &&
       (bank_info_q[scan_bank_q].slot == target_slot);
@@ -642,181 +601,41 @@ module lnt_det #(
   end
 
   // --------------------------------------------------------------------------
-  // Occasion noise figure
-  // --------------------------------------------------------------------------
-
-  // A scan killed in its noise strobe cycle still raises the strobe. The kill
-  // always comes from an abort of the head job, whose clear takes priority.
-  assign occ_low_sum = {1'b0, occ_noise_low_q} + (OccLowW + 1)'(root_noise[OccLowW-1:0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occ_noise_low_q  <= '0;
-      occ_noise_high_q <= '0;
-      occ_carry_q      <= 1'b0;
-      occ_count_q      <= '0;
-    end else if (head_clear) begin
-      occ_noise_low_q  <= '0;
-      occ_noise_high_q <= '0;
-      occ_carry_q      <= 1'b0;
-      occ_count_q      <= '0;
-    end else if (root_noise_valid) begin
-      occ_noise_low_q <= occ_low_sum[OccLowW-1:0];
-      occ_carry_q <= occ_low_sum[OccLowW];
-      occ_noise_high_q <= occ_noise_high_q + OccHighW'(root_noise[RootNoiseW-1:OccLowW])
-          + OccHighW'(occ_carry_q);
-      occ_count_q <= occ_count_q + OccCountW'(root_count);
-    end else if (occ_carry_q) begin
-      occ_noise_high_q <= occ_noise_high_q + OccHighW'(1);
-      occ_carry_q      <= 1'b0;
-    end
-  end
-
-  // Carry fold, then two normalization cycles
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occ_fold_q    <= 1'b0;
-      occ_final_q   <= 1'b0;
-      occ_pending_q <= 1'b0;
-    end else begin
-      occ_fold_q  <= root_noise_valid;
-      occ_final_q <= occ_fold_q;
-      if (root_noise_valid) begin
-        occ_pending_q <= 1'b1;
-      end else if (occ_norm_valid) begin
-        occ_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  lnt_det_norm #(
-      .ValueW(OccNoiseW)
-  ) u_occ_norm (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(occ_final_q),
-      .value_i({occ_noise_high_q, occ_noise_low_q}),
-      .valid_o(occ_norm_valid),
-      .mant_o (occ_noise_mant),
-      .exp_o  (occ_noise_exp)
-  );
-
-  assign occ_busy = root_noise_valid || (occ_pending_q && !occ_norm_valid);
-
-  // --------------------------------------------------------------------------
-  // Report buffer
-  // --------------------------------------------------------------------------
-  lnt_ram_1r1w #(
-      .Depth(ReportDepth),
-      .Width(RecordW)
-  ) u_report (
-      .clk_i  (clk_i),
-      .we_i   (scan_rec_valid && !scan_kill),
-      .waddr_i(det_count_q[ReportIdxW-1:0]),
-      .wdata_i(scan_rec),
-      .re_i   (read_issue),
-      .raddr_i(read_idx_q[ReportIdxW-1:0]),
-      .rdata_o(report_rdata)
-  );
-
-  // --------------------------------------------------------------------------
-  // Report sequencing
+  // Report
   // --------------------------------------------------------------------------
   assign head_status = aborted_q[head_q] ? ST_ABORTED : head_job.status;
   assign head_passed = !(acc_valid && (acc_q == head_q));
-  assign report_ready = (count_q != '0) && head_passed && !occ_busy &&
+  assign report_ready = (count_q != '0) && head_passed &&
       ((head_status != ST_OK) || head_complete_q);
-  assign header_last = (head_status != ST_OK) || (det_count_q == '0);
-  assign header_accept = (rpt_state_q == RptHeader) && rec_ready_i;
-  assign body_accept = (rpt_state_q == RptBody) && out_valid && rec_ready_i;
-  assign job_pop = (header_accept && header_last) || (body_accept && out_data.last);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rpt_state_q <= RptIdle;
-    end else begin
-      unique case (rpt_state_q)
-        RptIdle:   if (report_ready) rpt_state_q <= RptHeader;
-        RptHeader: if (header_accept) rpt_state_q <= header_last ? RptIdle : RptBody;
-        RptBody:   if (body_accept && out_data.last) rpt_state_q <= RptIdle;
-        default:   rpt_state_q <= RptIdle;
-      endcase
-    end
-  end
-
-  // Header fields
-  // The restricted sets put the count of preambles searched into bits that
-  // are zero in every report of the unrestricted set
-  assign header_sat = (head_job.sat_count >> SatW != '0) ? '1 : head_job.sat_count[SatW-1:0];
-  assign header_searched = head_restricted ? end_searched[head_q] : '0;
-
-  always_comb begin
-    header_flags             = head_job.flags;
-    header_flags.roots_short = head_restricted && end_short[head_q];
-    header                   = '0;
-    header[3:0]              = REC_HEADER;
-    header[7:4]              = head_status;
-    header[15:8]             = head_job.cfg.tag;
-    header[31:16]            = head_job.cfg.seq;
-    header[63:48]            = head_restricted ? 16'(header_sat) : head_job.sat_count;
-    if (head_status == ST_OK) begin
-      header[38:32]   = 7'(det_count_q);
-      header[45:40]   = header_flags;
-      header[47:46]   = header_searched[1:0];
-      header[63:61]   = head_restricted ? header_searched[4:2] : head_job.sat_count[15:13];
-      header[71:64]   = head_job.rdd_exp;
-      header[76:72]   = head_job.white_exp_max;
-      header[77]      = head_job.cfg.cov_src;
-      header[79:78]   = header_searched[6:5];
-      header[103:80]  = occ_noise_mant;
-      header[109:104] = occ_noise_exp;
-      header[111:110] = head_job.cfg.cs_set;
-      header[127:112] = occ_count_q;
-    end
-  end
-
-  // Body reads run ahead of the output FIFO by at most its free space
-  assign read_issue = (rpt_state_q == RptBody) && (read_idx_q != det_count_q) &&
-      ((OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_valid_q) -
-       (OutCountW + 1)'(body_accept) < (OutCountW + 1)'(OutDepth));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_idx_q   <= '0;
-      read_valid_q <= 1'b0;
-      read_last_q  <= 1'b0;
-    end else begin
-      if (rpt_state_q != RptBody) begin
-        read_idx_q <= '0;
-      end else if (read_issue) begin
-        read_idx_q <= read_idx_q + ReportCountW'(1);
-      end
-      read_valid_q <= read_issue;
-      read_last_q  <= (read_idx_q + ReportCountW'(1) == det_count_q);
-    end
-  end
-
-  lnt_fifo #(
-      .Width($bits(record_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (read_valid_q),
-      .in_ready_o (out_in_ready),
-      .in_data_i  ({report_rdata, read_last_q}),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_data_o (out_data),
-      .count_o    (out_count)
+  lnt_det_report u_report (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .head_clear_i      (head_clear),
+      .head_ready_i      (report_ready),
+      .head_job_i        (head_job),
+      .head_status_i     (head_status),
+      .head_restricted_i (head_restricted),
+      .head_short_i      (end_short[head_q]),
+      .head_searched_i   (end_searched[head_q]),
+      .root_noise_valid_i(root_noise_valid),
+      .root_noise_i      (root_noise),
+      .root_count_i      (root_count),
+      .det_we_i          (scan_rec_valid && !scan_kill),
+      .det_wdata_i       (scan_rec),
+      .det_count_i       (det_count_q),
+      .idle_o            (report_idle),
+      .body_o            (report_body),
+      .busy_o            (report_busy),
+      .header_accept_o   (header_accept),
+      .job_pop_o         (job_pop),
+      .rec_valid_o       (rec_valid_o),
+      .rec_ready_i       (rec_ready_i),
+      .rec_o             (rec_o)
   );
 
-  assign out_ready = (rpt_state_q == RptBody) && rec_ready_i;
-  assign rec_valid_o = (rpt_state_q == RptHeader) || ((rpt_state_q == RptBody) && out_valid);
-  assign rec_o = (rpt_state_q == RptHeader) ? '{data: header, last: header_last} : out_data;
   assign report_start_o = header_accept;
-  assign report_tag_o = head_job.cfg.tag;
+  assign report_tag_o   = head_job.cfg.tag;
 
   // --------------------------------------------------------------------------
   // Activity
@@ -827,7 +646,7 @@ module lnt_det #(
     end else begin
       busy_q <= (count_q != '0) || (inflight != '0) || scan_busy ||
           (bank_state_q[0] != BankFree) || (bank_state_q[1] != BankFree) ||
-          (rpt_state_q != RptIdle) || (out_count != '0) || job_valid_i || in_valid_i ||
+          report_busy || job_valid_i || in_valid_i ||
           plan_busy;
     end
   end
@@ -843,16 +662,11 @@ module lnt_det #(
   `LNT_ASSERT(JobStable_A, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
   `LNT_ASSERT(BeatStable_A, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_word_i)
                             && $stable(in_meta_i) && $stable(in_last_i))
-  `LNT_ASSERT(OutputFifoRoom_A, read_valid_q |-> out_in_ready)
   `LNT_ASSERT(ReportRoom_A, scan_rec_valid |-> det_count_q < ReportCountW'(ReportDepth))
   `LNT_ASSERT(QueueBounds_A, acc_count_q <= count_q)
   `LNT_ASSERT(ExponentOrder_A, take |-> in_meta_i.exp_lane0 <= acc_exp_max)
   `LNT_ASSERT(LongMatchesJob_A, take |-> in_long_i == (acc_lra == LRA_839))
   `LNT_ASSERT(RootStartsTransform_A, take && !acc_open_q |-> in_first_i)
-  `LNT_ASSERT(NoiseFigureSettled_A, rpt_state_q == RptHeader |-> !occ_busy)
-  `LNT_ASSERT(
-      NoiseCountFits_A,
-      root_noise_valid |-> (OccCountW + 1)'(occ_count_q) + (OccCountW + 1)'(root_count) < (OccCountW + 1)'(1 << OccCountW))
   `LNT_ASSERT(OneScan_A, !(plain_busy && rs_busy))
   `LNT_ASSERT(PlanMatchesRoot_A, rs_start |-> plan_root[scan_sel] == bank_info_q[scan_sel].root)
   `LNT_ASSERT(RestrictedLong_A, take && acc_restricted |-> acc_lra == LRA_839)
@@ -861,7 +675,6 @@ module lnt_det #(
       NoRootHeader_C,
       header_accept && (head_status == ST_OK) && head_restricted && (end_roots[head_q] == '0))
   `LNT_COVER(RestrictedFlush_C, scan_kill && scan_restricted_q)
-  `LNT_COVER(HeaderNoNoiseBins_C, header_accept && (head_status == ST_OK) && (occ_count_q == '0))
   `LNT_COVER(FlushPending_C, job_push && push_aborted)
   `LNT_COVER(LeftoverDropped_C, in_valid_i && drop_ready)
 

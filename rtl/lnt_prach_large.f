@@ -23,6 +23,7 @@ rtl/lnt_det_quot.sv
 rtl/lnt_det_plan.sv
 rtl/lnt_det_noise.sv
 rtl/lnt_det_rscan.sv
+rtl/lnt_det_report.sv
 rtl/lnt_det.sv
 rtl/lnt_det_acc.sv
 rtl/lnt_det_mult.sv

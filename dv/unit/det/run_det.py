@@ -30,6 +30,7 @@ RTL = [
     "rtl/lnt_det_plan.sv",
     "rtl/lnt_det_rscan.sv",
     "rtl/lnt_det_acc.sv",
+    "rtl/lnt_det_report.sv",
     "rtl/lnt_det.sv",
     "dv/unit/det/tb_lnt_det.sv",
 ]
