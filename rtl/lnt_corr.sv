@@ -132,24 +132,18 @@ module lnt_corr #(
   logic                         pipe_empty;
 
   // Root walk of the restricted sets
-  logic                         plan_held_q;
-  root_plan_t                   plan_q;
-  logic                         cur_last_q;
-  logic                         walk_end_q;
-  logic                         drain_quiet_q;
+  logic                         plan_held;
+  logic                         plan_zones;
+  logic                         cur_last;
+  logic                         drain_quiet;
   logic                         wait_ready;
   logic                         take_plan;
   logic                         skip_root;
   logic                         walk_stop;
-  logic                         root_plan_valid;
-  logic                         root_plan_ready;
-  root_plan_t                   root_plan;
   logic                         plan_busy;
-  logic                         plan_du_ready;
 
   // Root fetch and generator
-  logic        [RootCountW-1:0] fetch_index_q;
-  logic                         fetch_wait_q;
+  logic                         fetch_wait;
   logic                         gen_root_ready;
   logic                         gen_prepared;
   logic                         gen_restart;
@@ -293,10 +287,9 @@ module lnt_corr #(
 
   // In a restricted set a root is taken once its plan is known and has a
   // zone, and the last root of the walk closes the occasion
-  assign slot_final   = cur_info_q.last_of_occasion || (cur_info_q.last_of_root && cur_last_q);
-  assign next_root_go = gen_prepared && (!restricted_q || (plan_held_q && plan_q.zones != '0));
-  assign wait_ready   = en && gen_prepared && (!restricted_q || plan_held_q);
-  assign walk_stop    = plan_q.last || (cur_slot_q.root + RootCountW'(1) == roots_q);
+  assign slot_final   = cur_info_q.last_of_occasion || (cur_info_q.last_of_root && cur_last);
+  assign next_root_go = gen_prepared && (!restricted_q || (plan_held && plan_zones));
+  assign wait_ready   = en && gen_prepared && (!restricted_q || plan_held);
 
   // At the end of a slot the next one follows directly unless it needs a
   // root that is not prepared yet
@@ -309,7 +302,7 @@ module lnt_corr #(
       end
       CORR_WAIT: begin
         if (wait_ready) begin
-          if (!restricted_q || plan_q.zones != '0) begin
+          if (!restricted_q || plan_zones) begin
             state_d = CORR_PRIME;
           end else if (walk_stop) begin
             state_d = CORR_DRAIN;
@@ -369,7 +362,7 @@ module lnt_corr #(
   assign pipe_empty = !s1_ctl_q.valid && !s2_ctl_q.valid && !s3_ctl_q.valid && !s4_ctl_q.valid &&
       !xf_valid_o;
   assign final_accept = (xf_valid_o && xf_ready_i && xf_last_o && xf_meta_o.last_of_occasion) ||
-      ((state_q == CORR_DRAIN) && drain_quiet_q && pipe_empty);
+      ((state_q == CORR_DRAIN) && drain_quiet && pipe_empty);
   assign busy_o = busy_q || plan_busy;
   assign done_o = done_q;
 
@@ -389,52 +382,41 @@ module lnt_corr #(
   // Root walk of the restricted sets
   // --------------------------------------------------------------------------
 
-  // The plan of the next root waits here until the root is taken or skipped.
-  // The generator prepares a root only after the previous one left it, so
-  // one plan is held at most.
-  assign take_plan = restricted_q && !flush_i &&
-      (((state_q == CORR_WAIT) && wait_ready && plan_q.zones != '0) ||
-       (advance && next_info_q.new_root && next_root_go));
-  assign skip_root = restricted_q && !flush_i && (state_q == CORR_WAIT) && wait_ready &&
-      (plan_q.zones == '0);
-  assign root_plan_ready = !plan_held_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plan_held_q   <= 1'b0;
-      plan_q        <= '0;
-      cur_last_q    <= 1'b0;
-      walk_end_q    <= 1'b0;
-      drain_quiet_q <= 1'b0;
-    end else if (start_i || flush_i) begin
-      plan_held_q   <= 1'b0;
-      plan_q        <= '0;
-      cur_last_q    <= 1'b0;
-      walk_end_q    <= 1'b0;
-      drain_quiet_q <= 1'b0;
-    end else begin
-      if (root_plan_valid && root_plan_ready) begin
-        plan_held_q <= 1'b1;
-        plan_q      <= root_plan;
-      end else if (take_plan || skip_root) begin
-        plan_held_q <= 1'b0;
-      end
-      if (take_plan) begin
-        cur_last_q <= plan_q.last;
-      end
-      if ((take_plan && plan_q.last) || (skip_root && walk_stop)) begin
-        walk_end_q <= 1'b1;
-      end
-      if (skip_root && walk_stop) begin
-        drain_quiet_q <= 1'b1;
-      end else if (state_q == CORR_IDLE) begin
-        drain_quiet_q <= 1'b0;
-      end
-    end
-  end
-
-  // The unrestricted set has no use for the shift distance
-  assign gen_du_ready = restricted_q ? plan_du_ready : 1'b1;
+  lnt_corr_walk u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .flush_i     (flush_i),
+      .cs_set_i    (ctx_i.cfg.cs_set),
+      .ncs_i       (ctx_i.cfg.ncs),
+      .preambles_i (ctx_i.cfg.preambles),
+      .roots_i     (ctx_i.cfg.roots),
+      .tag_i       (ctx_i.cfg.tag),
+      .restricted_i(restricted_q),
+      .du_valid_i  (gen_du_valid),
+      .du_ready_o  (gen_du_ready),
+      .du_i        (gen_du),
+      .idle_i      (state_q == CORR_IDLE),
+      .wait_i      ((state_q == CORR_WAIT) && wait_ready),
+      .change_i    (advance && next_info_q.new_root && next_root_go),
+      .root_i      (cur_slot_q.root),
+      .root_count_i(roots_q),
+      .fetch_i     (busy_q && gen_root_ready && (state_q != CORR_IDLE)),
+      .root_re_o   (root_re_o),
+      .root_index_o(root_index_o),
+      .root_valid_o(fetch_wait),
+      .held_o      (plan_held),
+      .zones_o     (plan_zones),
+      .last_o      (cur_last),
+      .stop_o      (walk_stop),
+      .take_o      (take_plan),
+      .skip_o      (skip_root),
+      .quiet_o     (drain_quiet),
+      .item_valid_o(plan_valid_o),
+      .item_ready_i(plan_ready_i),
+      .item_o      (plan_item_o),
+      .busy_o      (plan_busy)
+  );
 
   assign read_done_o = read_done_q;
 
@@ -489,39 +471,16 @@ module lnt_corr #(
   end
 
   // --------------------------------------------------------------------------
-  // Root fetch and generator
+  // Generator
   // --------------------------------------------------------------------------
-
-  // Root r + 1 is fetched as soon as root r was taken, so its inverse search
-  // runs under the transforms of root r
-  // A root read in a flush cycle is dropped, since the fetch restarts
-  assign root_re_o    = busy_q && gen_root_ready && !fetch_wait_q && !walk_end_q &&
-      (fetch_index_q < roots_q) && (state_q != CORR_IDLE);
   assign root_slot_o = root_slot_q;
-  assign root_index_o = fetch_index_q[5:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_index_q <= '0;
-      fetch_wait_q  <= 1'b0;
-    end else if (start_i || flush_i) begin
-      fetch_index_q <= '0;
-      fetch_wait_q  <= 1'b0;
-    end else begin
-      fetch_wait_q <= root_re_o;
-      if (root_re_o) begin
-        fetch_index_q <= fetch_index_q + RootCountW'(1);
-      end
-    end
-  end
-
   assign gen_restart = beat_valid && (beat_q == '0);
 
   lnt_zc u_zc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (flush_i || start_i),
-      .root_valid_i(fetch_wait_q),
+      .root_valid_i(fetch_wait),
       .root_ready_o(gen_root_ready),
       .root_i      (root_i),
       .long_i      (long_q),
@@ -535,28 +494,6 @@ module lnt_corr #(
       .du_o        (gen_du),
       .sample_en_i (s2_ctl_q.valid),
       .sample_o    (gen_sample)
-  );
-
-  lnt_shift_plan u_plan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_i),
-      .cs_set_i    (ctx_i.cfg.cs_set),
-      .ncs_i       (ctx_i.cfg.ncs),
-      .preambles_i (ctx_i.cfg.preambles),
-      .roots_i     (ctx_i.cfg.roots),
-      .tag_i       (ctx_i.cfg.tag),
-      .flush_i     (flush_i),
-      .du_valid_i  (gen_du_valid && restricted_q),
-      .du_ready_o  (plan_du_ready),
-      .du_i        (gen_du),
-      .plan_valid_o(root_plan_valid),
-      .plan_ready_i(root_plan_ready),
-      .plan_o      (root_plan),
-      .item_valid_o(plan_valid_o),
-      .item_ready_i(plan_ready_i),
-      .item_o      (plan_item_o),
-      .busy_o      (plan_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -788,14 +725,10 @@ module lnt_corr #(
   `LNT_ASSERT(TakePrepared_A, en && gen_restart && cur_info_q.new_root |-> gen_prepared)
   `LNT_ASSERT(ReadInRange_A, read_issue |-> 32'(read_addr) < BankDepth)
   `LNT_ASSERT(ReadDoneOnce_A, read_done_q |-> state_q == CORR_DRAIN || state_q == CORR_IDLE)
-  `LNT_ASSERT(WalkOnlyRestricted_A, take_plan || skip_root || plan_held_q |-> restricted_q)
   `LNT_ASSERT(NoReadWhileWaiting_A, read_issue |-> state_q != CORR_WAIT)
-  `LNT_ASSERT(SkipPrepared_A, skip_root |-> gen_prepared && plan_held_q)
-  `LNT_ASSERT(NoFetchAfterWalk_A, walk_end_q |-> !root_re_o)
+  `LNT_ASSERT(SkipPrepared_A, skip_root |-> gen_prepared && plan_held)
   `LNT_COVER(RootWait_C, state_q == CORR_WAIT && cur_slot_q.root != '0)
-  `LNT_COVER(SkippedRoot_C, skip_root)
   `LNT_COVER(SkipThenCorrelate_C, take_plan && state_q == CORR_WAIT && cur_slot_q.root != '0)
-  `LNT_COVER(WalkEndsSkipped_C, skip_root && walk_stop)
   `LNT_COVER(DirectRootChange_C, take_plan && advance)
   `LNT_COVER(LongOneStream_C, start_i && ctx_i.cfg.lra == LRA_839 && ctx_i.cfg.streams_log2 == '0)
 

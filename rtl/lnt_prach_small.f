@@ -15,6 +15,7 @@ rtl/lnt_chol_rsqrt.sv
 rtl/lnt_chol_rsqrt_table.sv
 rtl/lnt_comb.sv
 rtl/lnt_shift_plan.sv
+rtl/lnt_corr_walk.sv
 rtl/lnt_corr.sv
 rtl/lnt_cov.sv
 rtl/lnt_cov_lane.sv

@@ -25,6 +25,7 @@ RTL = [
     "rtl/lnt_zc_table.sv",
     "rtl/lnt_zc.sv",
     "rtl/lnt_shift_plan.sv",
+    "rtl/lnt_corr_walk.sv",
     "rtl/lnt_corr.sv",
 ]
 
