@@ -98,7 +98,7 @@ module tb_lnt_corr;
         buf_rdata[bank] <= bank_mem[bank][buf_req[bank].addr];
       end
     end
-    if (root_re) begin
+    if (rst_ni && root_re) begin
       if (root_slot != ctx.cfg.root_slot) $fatal(1, "wrong root slot");
       root_value <= RootW'(root_list[root_index]);
     end
