@@ -973,7 +973,10 @@ The header gives the count of preambles searched, ``min(PREAMBLES, B_e)`` with
 ``B_e`` the sum of ``Z_r`` over the walked roots, and sets the roots-short flag
 when ``B_e`` is below PREAMBLES. Both are zero for the unrestricted set. The
 buffer half of the occasion is released at the last correlator read of the
-last correlated root, or at the end of the walk when no root was correlated.
+last correlated root or at the end of the walk, whichever comes later. Only
+the plans of the roots after the last correlated root show that the walk has
+ended, so with skipped roots at the end of the list the release waits for
+their plans, about ``U`` cycles each (section 8).
 An occasion without a correlated root is reported with status OK and a header
 alone: no detection records, the roots-short flag set, a searched count of
 zero, ``NS = NB = 0``, and the covariance, factor and whitening fields as for
