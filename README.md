@@ -10,8 +10,13 @@ zone and writes one report per occasion into a ring in system memory over
 AXI4. The host queues descriptors and reads status over APB4. Each
 descriptor chooses the covariance source: every sequence subcarrier, as in the
 thesis, or the preamble-free subcarriers at the edges of the allocation, which
-hold interference and noise alone. Between occasions the processing units have
-their clocks gated.
+hold interference and noise alone. For LRA 839 a descriptor can also ask for
+the restricted cyclic-shift sets of type A or B of 3GPP TS 38.211, section
+6.3.3.1, for users at high speed: the block plans the shifts of every root,
+combines the profile at every position that a frequency offset of up to one or
+two subcarrier spacings moves a preamble to, and reports the position that
+held most of its energy. Between occasions the processing units have their
+clocks gated.
 
 ```
  AXI4-Stream ─► ingress ─► occasion buffer (2 halves) ◄─ sequencer ◄─ registers, descriptor queue ◄─ APB4
@@ -24,12 +29,13 @@ their clocks gated.
 ## Release
 
 Release 1.0 of Lunette-PRACH has every feature listed below except the
-preamble-free covariance source, which was added after it. Its known issues
+preamble-free covariance source and the restricted cyclic-shift sets, which
+were added after it. Its known issues
 hold no missing feature, no known data corruption and no hang. Release 1.0 was
 checked with the CI targets, with `make synth-small` and `make gls` on the
 netlist of the small build, and with `make pnr` unit by unit. The preamble-free
-source is built through the whole block, with its specification, models, RTL
-and tests in CI. The measured results, the layout table, the known issues and
+source and the restricted sets are built through the whole block, each with
+its specification, models, RTL and tests in CI. The measured results, the layout table, the known issues and
 the checks that were not run are given in the sections below.
 
 ## Features
@@ -39,6 +45,7 @@ the checks that were not run are given in the sections below.
 - 16-bit IQ input with a 4-bit block exponent per resource block, rows aligned to resource blocks.
 - Covariance over every sequence subcarrier, Cholesky factor with a reciprocal square root per pivot, one retry with heavier loading and a fallback to unwhitened combining.
 - Covariance source per descriptor (`DESC0.COV_SRC`): the sequence subcarriers, or the preamble-free subcarriers of every raw symbol (5 per row for LRA 139 and 25 for LRA 839) with faithful storage of the guard subcarriers, a push check on the free vector count (reason 12, `FREE_COUNT`) and an occasion noise figure with the source in every report header.
+- Cyclic-shift set per descriptor (`DESC0.CS_SET`) for LRA 839: unrestricted, or the restricted sets of type A and B, whose shifts are planned per root from its shift distance by the formulas of the standard. Roots without a shift are skipped, the preambles are numbered over the walked roots, and the detector sums the profile at the 3 or 5 positions a preamble can move to, keeps their windows out of the noise floor and reports the ghost position as a coarse frequency offset. Push check reason 13 (`CS_SET`) refuses a restricted set with LRA 139, NCS below 15 or NCOH above 1.
 - Radix-2^2 inverse FFT in block floating point, four samples per cycle per lane, multipliers only in every other stage.
 - Up to 64 roots and 64 preambles per occasion, per-zone peak search with a noise floor outside the peak windows.
 - Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor queue with 17 root-list slots, duplicate tags refused at push, abort by tag, malformed-stream detection with error reports in order.
@@ -97,6 +104,8 @@ layouts running beside them. The eight-core time was not measured.
 
 Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
+`make doppler` (the float-model study of the restricted sets against frequency
+offset, with the THRESHOLD table),
 `make synth` (`synth-large` and `synth-small`), `make synth-unit-<build>-<unit>`
 (one unit of the by-unit synthesis, linked with its blocks and timed alone),
 `make pnr` (unit by unit on the
@@ -125,49 +134,55 @@ from an occasion's last beat to its committed report.
 | Whitened output EVM of the bit-accurate model over its sweep (up to a condition number of 1.1e5) | below -45 dB | -47.3 dB worst, -52.1 dB up to 10^4 | `make test` (`model_accuracy`) |
 | Whitened output EVM of the bit-accurate model, covariances from 60 and 50 free-bin vectors at 16 streams and 10 and 25 at 4 streams | below -45 dB up to 10^4 | -57.7 dB worst up to 10^4, -46.3 dB worst above it (1.6e6, not judged) | `make test` (`model_accuracy`) |
 | Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions (21,404 decisions), for each covariance source | 99% | sequence source 99.966% (5 of 14,620 differ), preamble-free source 99.956% (3 of 6,784 differ), no timing off by more than one sample | `make detection` (802 s on 3 jobs, shared machine) |
-| Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 96.7% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
+| Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source and per cyclic-shift set | 99% | 99.964% of 19,651 decisions (7 differ, all unrestricted): sequence source 99.971%, preamble-free source 99.949%, unrestricted set 99.959%, type A 100% (1,752), type B 100% (793). Timing within one sample for all 3,215 decisions that both detect, ghost position equal for all 300 restricted detections | `make detection` (383 s on 3 jobs, shared machine) |
+| Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 97.1% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
 | Covariance with the preamble-free source, 12 symbols, LRA 139, 16 streams / 2 symbols, LRA 839, 16 streams | about 710 / 625 cycles (estimate of the interface specification, section 8) | 683 / 597 | `make test` (`cov_free_large`) |
 | Cholesky attempt, 16 streams | 1,500 cycles | 1,110 | `make test` (`chol_large`) |
 | Combining and whitening, 12 groups, LRA 139, 16 streams | 16,200 cycles | 15,541 | `make test` (`white_large`) |
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,602 | `make test` (`corr_large`) |
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
-| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 44 rows, 42 killed, 2 waived as equivalent (one of release 1.0 and m046) | `make mutants` (389 s on 6 cores) |
-| Line / branch coverage of every RTL file | 90% | 99.4% / 98.1% overall, lowest file 96.0% of lines (`lnt_chol`) and 90.0% of branches (`lnt_white_lane`), 65 of 65 cover points, 7 exclusions with reasons | `make coverage` (126 tests, 467 s on 6 cores beside a two-core CI run and two layouts) |
-| Synthesis of the small build, ASAP7, before placement, RTL of commit 39c59de | no negative setup slack | 701,864 cells, 120,355 um2, 56 macros, 57,963 flip-flops. Worst setup +289.1 ps at WC (`streams_log2_q` to `largest_q` in `lnt_cov`) and +701.5 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (105 min on a loaded machine, 1.9 GB) |
+| Restricted-set occasion from its last beat to its report, one stream and one symbol, large / small build (two occasions each) | 1.1 x the estimate of `doc/interface.rst` section 8 + 1,000 cycles (10,862 and 8,815 / 11,379 and 9,332) | 5,738 and 4,681 / 5,667 and 4,590 cycles | `make test` (`top_rs_time_one_*`) |
+| Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (51,354 and 46,941 / 21,652 and 19,491) | 44,264 and 40,260 / 17,214 and 15,248 cycles | `make test` (`top_rs_time_full_*`) |
+| Scan of a restricted root with 18 zones (type A, NCS 15) | 1,256 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
+| Shift plan of one root, from its shift distance to its zone count | a few tens of cycles | 11 mean, 38 worst over 49,729 plans | `make test` (`plan_exhaustive`) |
+| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 56 rows, 54 killed, 2 waived as equivalent (m017 and m046) | `make mutants` (613 s on 6 cores beside other jobs) |
+| Line / branch coverage of every RTL file | 90% | 99.2% / 98.4% overall, lowest file 95.9% of lines (`lnt_shift_plan`) and 90.0% of branches (`lnt_white_lane`), 97 of 97 cover points, 6 exclusions with reasons | `make coverage` (169 tests, 724 s on 6 cores beside a two-core CI run, synthesis and a layout) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit 73296dc (preamble-free source, without the restricted sets) | no negative setup slack | 701,305 cells, 120,386.6 um2, 56 macros, 58,333 flip-flops. Worst setup +395.6 ps at WC (`paddr_i` to the read data register) and +678.9 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (69 min on a shared machine, 1.9 GB) |
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
-| Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 39c59de, every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,012,191 cells, 359,062 um2, 124 macros, 194,568 flip-flops. Worst setup -557.2 ps at WC on 869 endpoints (`slot_idx_q` of `lnt_seq` through the transform step to the stage 1 twiddle registers of `lnt_ifft`) and +682.8 ps at BC (`paddr_i` to the read data register), hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (29 synthesis runs of 3 h 40 min in all, 3 at a time on a loaded machine, at most 734 MB each, link 84 s and 4.8 GB, timing 299 s and 8.4 GB) |
-| Synthesis of `lnt_ifft` of the large build after its stages step from a flop of their own (commit 18ce7b1), linked with its stages, register to register | no negative setup slack | 391,113 cells, 17,453 flip-flops. Worst setup +509.7 ps at WC (`long_q` to the delay line macro of stage 1), was -155.7 ps from `open_q` before the change | `make synth-unit-large-lnt_ifft` |
-| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release | `make gls-reset` (7 min, 7.2 GB) |
-| `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 75707cf, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes again on the netlist of commit 39c59de | `make gls-smoke` (12 min from an empty build folder, 2.3 GB; 17 min and 1.3 GB with 2 jobs for 39c59de) |
-| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 3 blocks of larger units pass, the others are listed under known issues | `make pnr-<unit>` |
+| Units changed by the restricted sets, each linked with its blocks and timed from register to register, ASAP7, before placement, final RTL | no negative setup slack | setup at WC / BC, RTL of commit e80dfe8: large build `lnt_det` +761.1 / +1,582.7 ps (137,905 cells, with the restricted scan), `lnt_corr` +763.1 / +1,589.8 ps (99,308 cells, with the shift planner), `lnt_desc_q` +1,534.1 / +1,930.9 ps, `lnt_regs` +1,599.3 / +2,011.1 ps; small build `lnt_det` +705.4 ps (124,304 cells, worst inside the restricted scan) and `lnt_corr` +853.6 ps. Hold positive at both corners, at least +7.8 ps at BC | `make synth-unit-<build>-<unit>` |
+| Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 73296dc (without the restricted sets), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,018,356 cells, 359,774.2 um2, 124 macros, 195,082 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +665.6 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (unit synthesis 136 min summed, 3 at a time, about 2 h 10 min of wall time on a shared machine, at most 733 MB each, link 95 s and 4.8 GB, timing 292 s and 8.6 GB) |
+| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc and 5b39b32 (with the restricted sets) | `make gls-reset` (7 min, 7.2 GB) |
+| `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlist of commit 5b39b32 (with the restricted sets) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB) |
+| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
 simulation that every domain enable is off once the block is idle, and
-`make power-ffs` counts the flip-flops behind each enable (1,951 of 59,316 are
-always on in the small build, 1,951 of 209,362 in the large build).
+`make power-ffs` counts the flip-flops behind each enable (1,962 of 68,411 are
+always on in the small build, 1,962 of 218,601 in the large build, on the
+final RTL).
 
 `make coverage` reports every RTL file and judges each against the goal. The
 files are grouped by unit in the following table (common holds the FIFO, RAM,
-clock gate and reset wrappers). The lowest files are `lnt_chol` at 96.0% of
-lines and `lnt_white_lane` at 90.0% of branches.
+clock gate and reset wrappers). The lowest files are `lnt_shift_plan` at
+95.9% of lines and `lnt_white_lane` at 90.0% of branches.
 
 | Unit | Lines | Branches | Cover points |
 |---|---|---|---|
 | ingress | 148/150 (98.7%) | 100/102 (98.0%) | 10/10 |
 | occ_buf | 21/21 (100.0%) | 16/16 (100.0%) | 1/1 |
-| regs | 153/153 (100.0%) | 46/46 (100.0%) | 5/5 |
-| desc_q | 115/115 (100.0%) | 60/62 (96.8%) | 5/5 |
+| regs | 154/154 (100.0%) | 46/46 (100.0%) | 5/5 |
+| desc_q | 120/120 (100.0%) | 60/62 (96.8%) | 7/7 |
 | seq | 81/81 (100.0%) | 107/108 (99.1%) | 14/14 |
 | cov | 245/249 (98.4%) | 94/98 (95.9%) | 6/6 |
 | chol | 323/331 (97.6%) | 103/106 (97.2%) | 3/3 |
 | comb | 179/179 (100.0%) | 49/52 (94.2%) | 1/1 |
 | white | 297/297 (100.0%) | 112/116 (96.6%) | 3/3 |
-| zc | 64/64 (100.0%) | 40/40 (100.0%) | 0/0 |
-| corr | 147/147 (100.0%) | 76/80 (95.0%) | 1/1 |
+| zc | 72/72 (100.0%) | 46/46 (100.0%) | 0/0 |
+| corr (with the shift planner) | 357/365 (97.8%) | 171/174 (98.3%) | 19/19 |
 | ifft | 100/100 (100.0%) | 76/76 (100.0%) | 3/3 |
-| det | 376/376 (100.0%) | 194/194 (100.0%) | 10/10 |
+| det | 613/613 (100.0%) | 356/358 (99.4%) | 22/22 |
 | rpt | 66/66 (100.0%) | 78/78 (100.0%) | 2/2 |
 | pwr | 5/5 (100.0%) | 4/4 (100.0%) | 0/0 |
 | top | 24/24 (100.0%) | 0/0 (100.0%) | 1/1 |
@@ -180,33 +195,39 @@ reaches a reset during the factorization with the next occasion queued. The
 coverage exclusions and their reasons are in `dv/coverage_exclusions.txt`.
 
 The detection set is a documented mix (`dv/tests/cases/detection.json`). Of
-the 2,000 occasions, 1,400 use the sequence source and 600 the preamble-free
-source, and 53% run at the full stream count of their build. The
-sequence-source occasions have rank-one, rank-two and comb-2 interferers 0 to
-20 dB above the strongest preamble, up to four fading UEs, B4 occasions, and
-LRA 839 both at full stream count and on one stream. The preamble-free
-occasions carry noise and interferers over the whole row, and every preamble
-has the frequency error of the covariance source study below. Half of them run
-at full stream count and cover the cases of that study. Every shard compares
-each RTL report word for word with the bit-accurate model, and all 20 shards
-passed. `make detection` prints the agreement with the float model for each
-source, as given in the following table.
+the 2,000 occasions, 1,440 use the sequence source and 560 the preamble-free
+source, 1,600 the unrestricted set and 400 a restricted set, and 52% run at
+the full stream count of their build. The sequence-source occasions have
+rank-one, rank-two and comb-2 interferers 0 to 20 dB above the strongest
+preamble, up to four fading UEs, B4 occasions, and LRA 839 both at full stream
+count and on one stream. The preamble-free occasions carry noise and
+interferers over the whole row, and every preamble has the frequency error of
+the covariance source study below. The restricted-set occasions are 100 of
+each type at full stream count and 100 of each on fewer streams, with
+high-speed users at offsets of up to 2 spacings of either sign, 40% with an
+interferer and one in five with the preamble-free source where its vector
+count allows. Every shard compares each RTL report word for word with the
+bit-accurate model, and all 20 shards passed. `make detection` prints the
+agreement with the float model per covariance source and per cyclic-shift
+set, as given in the following table.
 
-| Figure | Sequence source | Preamble-free source |
-|---|---|---|
-| Occasions, at full stream count | 1,400, 760 | 600, 300 |
-| Decisions equal to the float model | 99.966% (14,615 of 14,620) | 99.956% (6,781 of 6,784) |
-| Occasions with interferers | 99.961% | 99.927% |
-| Occasions without interferers | 99.977% | 100.000% |
-| Decisions where the float model detects | 99.952% | 100.000% |
-| Decisions where it does not | 99.968% | 99.943% |
-| Timing within one sample | 100% (2,083) | 100% (1,528) |
-| Float detection with interferers, whitened and IRC bypass | 74.0%, 61.8% | 73.3%, 68.7% |
-| Float false alarm with interferers, whitened and IRC bypass | 1.2%, 36.6% | 16.7%, 28.6% |
+| Figure | Sequence source | Preamble-free source | Unrestricted set | Type A | Type B |
+|---|---|---|---|---|---|
+| Occasions, at full stream count | 1,440, 764 | 560, 284 | 1,600, 848 | 200, 100 | 200, 100 |
+| Decisions equal to the float model | 99.971% (13,719 of 13,723) | 99.949% (5,925 of 5,928) | 99.959% (17,099 of 17,106) | 100% (1,752) | 100% (793) |
+| Occasions with interferers | 99.967% | 99.915% | 99.948% | 100% | 100% |
+| Decisions where the float model detects | 100% | 100% | 100% | 100% | 100% |
+| Decisions where it does not | 99.966% | 99.935% | 99.951% | 100% | 100% |
+| Timing within one sample | 100% (1,938) | 100% (1,277) | 100% (2,915) | 100% (179) | 100% (121) |
+| Ghost position equal to the float model | 100% (239) | 100% (61) | | 100% (179) | 100% (121) |
 
-The run was made on the RTL of the preamble-free source before the glue modules and the stage step flops of `lnt_ifft` were merged, and `make test` runs one shard of each build on the final RTL. It took 802 s, against 283 s for the set of release 1.0, because the
-machine was shared (load average about 30 on 8 cores) and the preamble-free
-occasions at 16 streams have up to 12 symbols. A shard holds 12 occasions.
+In each of the 7 differences the RTL detects and the float model does not,
+at the same timing, in unrestricted occasions with and without interferers,
+which looks like decisions at the margin of the threshold. The run was made on the RTL of commit 8a0c27a, the final
+RTL of the block, and took 383 s on 3 jobs on a shared machine. The set has
+10 shards of 100 occasions in each build, whose first 80 are those of the set
+before the restricted sets were added, and `make test` runs the first 12
+occasions of one shard in each build.
 
 `make synth-large` synthesizes each unit of the large build flat on its own,
 at the parameters of its instance, and the top level with the units as black
@@ -217,29 +238,30 @@ WC and BC. The largest units are split into the blocks they instantiate:
 `lnt_corr` into `lnt_zc`, and `lnt_ifft` into its eight stages, each
 synthesized at its own `Stage` value. Each unit is also linked with its blocks
 and timed alone from register to register, with its port delays removed. The
-units are listed in the following table, on the RTL of commit 39c59de except
-`lnt_ifft`, which is given after the change of commit 18ce7b1. Slack is in
-picoseconds before placement, and the run time is the sum of the synthesis
-runs of the unit on a shared machine.
+units are listed in the following table, on the RTL of commit 73296dc, which
+has the preamble-free source and not the restricted sets. Slack is in
+picoseconds before placement, the hold column is the worst at WC inside the
+unit, and the run time is the sum of the synthesis runs of the unit on a
+shared machine.
 
-| Unit | Cells | Cell area (um2) | Flip-flops | Macros | Setup WC / BC | Hold WC / BC | Synthesis time, peak memory |
+| Unit | Cells | Cell area (um2) | Flip-flops | Macros | Setup WC / BC | Hold WC | Synthesis time, peak memory |
 |---|---|---|---|---|---|---|---|
-| `lnt_white` (lane, output block) | 1,022,262 | 134,346.7 | 122,467 | 0 | +41.0 / +1,279.3 | +71.5 / +32.6 | 57 min, 711 MB |
-| `lnt_ifft` (8 stages) | 391,113 | 54,629.8 | 17,453 | 36 | +509.7 / +1,442.6 | +47.7 / -2.0 | 44 min, 463 MB |
-| `lnt_comb` | 156,082 | 18,859.7 | 13,051 | 0 | +1,153.7 / +1,778.2 | +89.3 / +41.9 | 27 min, 734 MB |
-| `lnt_corr` (`lnt_zc`) | 95,412 | 11,053.9 | 3,357 | 0 | +759.5 / +1,591.3 | +73.2 / +34.1 | 24 min, 364 MB |
-| `lnt_det` (accumulator, scan) | 83,189 | 15,332.3 | 12,143 | 14 | +1,016.1 / +1,648.1 | +47.3 / -2.3 | 10 min, 281 MB |
-| `lnt_cov` (lane) | 82,961 | 10,499.3 | 7,258 | 0 | +405.8 / +1,424.2 | +71.5 / +32.6 | 12 min, 243 MB |
-| `lnt_occ_buf` | 55,954 | 96,711.8 | 6,118 | 64 | +1,865.1 / +2,073.1 | +91.7 / +43.1 | 50 s, 264 MB |
-| `lnt_chol` | 50,311 | 7,441.7 | 5,178 | 6 | +621.3 / +1,520.9 | +58.3 / +2.3 | 14 min, 279 MB |
-| `lnt_desc_q` | 19,339 | 3,165.8 | 3,389 | 2 | +1,512.6 / +1,929.8 | +79.5 / +20.4 | 30 s, 189 MB |
-| `lnt_seq` | 14,713 | 1,648.0 | 1,312 | 0 | +1,574.6 / +1,980.9 | +78.7 / +36.4 | 20 s, 172 MB |
-| `lnt_ingress` | 8,341 | 1,119.9 | 1,119 | 0 | +1,397.3 / +1,898.1 | +79.6 / +37.2 | 25 s, 175 MB |
-| `lnt_rpt` | 7,137 | 1,588.2 | 1,316 | 2 | +1,202.3 / +1,816.5 | +70.1 / +17.4 | 14 s, 168 MB |
-| `lnt_regs` | 2,656 | 346.7 | 351 | 0 | +1,731.0 / +2,061.9 | +75.0 / +35.3 | 8 s, 163 MB |
-| `lnt_pwr` | 1,601 | 258.1 | 363 | 0 | +1,844.2 / +2,120.2 | +86.5 / +40.0 | 50 s, 162 MB |
+| `lnt_white` (lane, output block) | 1,022,262 | 134,346.7 | 122,467 | 0 | +41.0 / +1,279.3 | +71.5 | 15 min, 709 MB |
+| `lnt_ifft` (8 stages) | 391,113 | 54,629.8 | 17,453 | 36 | +509.7 / +1,442.6 | +47.7 | 35 min, 458 MB |
+| `lnt_comb` | 156,082 | 18,859.7 | 13,051 | 0 | +1,153.7 / +1,778.2 | +89.3 | 32 min, 733 MB |
+| `lnt_corr` (`lnt_zc`) | 95,412 | 11,053.9 | 3,357 | 0 | +759.5 / +1,591.3 | +73.2 | 19 min, 364 MB |
+| `lnt_det` (accumulator, scan) | 84,992 | 15,544.2 | 12,323 | 14 | +1,009.8 / +1,648.1 | +47.3 | 17 min, 280 MB |
+| `lnt_cov` (lane) | 83,623 | 10,584.2 | 7,280 | 0 | +379.5 / +1,411.3 | +71.5 | 5 min, 253 MB |
+| `lnt_occ_buf` | 55,954 | 96,711.8 | 6,118 | 64 | +1,865.1 / +2,073.1 | +91.7 | 1 min, 254 MB |
+| `lnt_chol` | 50,311 | 7,441.7 | 5,178 | 6 | +621.3 / +1,520.9 | +58.3 | 8 min, 285 MB |
+| `lnt_desc_q` | 19,784 | 3,209.9 | 3,390 | 2 | +1,477.5 / +1,906.7 | +79.5 | 1 min, 188 MB |
+| `lnt_seq` | 14,713 | 1,648.0 | 1,312 | 0 | +1,574.6 / +1,980.9 | +78.7 | 1 min, 171 MB |
+| `lnt_ingress` | 8,179 | 1,111.6 | 1,120 | 0 | +1,477.7 / +1,937.4 | +77.7 | 48 s, 174 MB |
+| `lnt_rpt` | 7,137 | 1,588.2 | 1,316 | 2 | +1,202.3 / +1,816.5 | +70.1 | 24 s, 168 MB |
+| `lnt_regs` | 2,587 | 342.9 | 352 | 0 | +1,605.9 / +2,015.0 | +76.2 | 12 s, 163 MB |
+| `lnt_pwr` | 1,601 | 258.1 | 363 | 0 | +1,844.2 / +2,120.2 | +86.5 | 12 s, 162 MB |
 
-The top-level glue took 53 s to synthesize. Linking a unit with its blocks
+The top-level glue took 140 s to synthesize. Linking a unit with its blocks
 takes up to 2.4 GB (`lnt_white`) and its timing up to 4.4 GB. The worst path
 inside `lnt_white` runs from the accumulator shift of `op_acc` to the
 accumulators of all 16 lanes.
@@ -280,17 +302,19 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_zc` (block of `lnt_corr`) | 15,849 | 1,739.8 | +494.4 / +712.7 | +101.3 / +48.1 | 0, 0 | pass (1 h 11 min, 13.9 GB) |
 | `lnt_comb` | 41,043 after global routing | 5,091.7 after global routing | +14.8 after global routing | +41.8 after global routing | | not finished. The second attempt, with 3 router threads, ended in the third optimization pass of detailed routing (931 violations left, 11.6 GB) when the process that ran it stopped. The first was stopped by the kernel at 12.1 GB with 8 threads |
 | `lnt_cov` (with the preamble-free source) | 30,629 | 3,694.8 | +130.6 / +540.1 | +67.4 / +30.0 | 0, 0 | pass (RTL of commit 31d63ac, flat port budget; detailed routing resumed after a stop, 39 min for that part, 8.8 GB) |
-| `lnt_chol` | 42,280 after global routing | 5,312.5 after global routing | +169.5 after global routing | +15.2 after global routing | | not finished, detailed routing stopped to keep the layouts within 14 GB beside `lnt_comb` (71 min to global routing, 1.1 GB) |
+| `lnt_chol` | 42,280 after global routing | 5,312.5 after global routing | +169.5 after global routing | +15.2 after global routing | | miss after three attempts. The third detailed routing was stopped by the kernel at 10.5 GB, at 80% of the first pass with 3,491 violations, beside other layouts. The first two were stopped to keep the layouts within 14 GB beside `lnt_comb` |
 | `lnt_seq` (port budget) | 23,530 | 2,252.4 | +68.0 / +521.2 | +45.1 / +21.6 | 0, 0 | pass (detailed routing resumed after a stop, 37 min for that part, 8.4 GB). Its worst path, `slot_idx_q` to `ifft_valid_o`, carries the clock insertion delay of the unit against a port budget taken with an ideal clock |
-| `lnt_occ_buf` | 21,607 after synthesis | 25,245.8 after synthesis | +1,323.2 / +1,495.6 after synthesis | +55.9 / +40.8 after synthesis | | not laid out with its port budget. The layout under the flat budget was stopped in clock tree synthesis at -377.2 ps of setup (1,024 endpoints, worst `proc_rdata_o[126]`) |
-| `lnt_white_lane` (block of `lnt_white`) | 32,391 after synthesis | 4,032.7 after synthesis | +471.3 / +1,385.1 after synthesis | +54.7 / +34.6 after synthesis | | not laid out, no free slot |
-| `lnt_white_out` (block of `lnt_white`) | 24,184 after synthesis | 3,407.3 after synthesis | +1,161.6 / +1,453.8 after synthesis | +54.6 / +37.6 after synthesis | | not laid out, no free slot |
+| `lnt_occ_buf` (port budget) | 31,076 after global routing | 25,985.7 after global routing | +313.7 after global routing | +45.5 after global routing | 32 maximum-slew violations after global routing | miss after two attempts with its budget. The first stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, after which the minimum port delays keep the flat budget. The second passed clock tree synthesis and global routing, and its detailed routing was stopped by the kernel twice, at 11.4 GB and at 14.9 GB, beside other jobs. Under the flat budget an earlier layout stopped in clock tree synthesis at -377.2 ps of setup |
+| `lnt_white_lane` (block of `lnt_white`, port budget) | 33,410 | 4,107.2 | +82.6 / +879.4 | +84.7 / +38.6 | 0, 0 | pass (about 1 h 40 min beside other layouts, up to 9 GB) |
+| `lnt_white_out` (block of `lnt_white`, port budget) | 24,958 after global routing | 3,523.0 after global routing | +417.9 after global routing | +39.2 after global routing | | detailed routing still running when this table was written (first attempt, RTL of commit 73296dc) |
 | `lnt_ifft_sdf` (stage 7 of `lnt_ifft`) | 28,840 after synthesis | 3,446.2 after synthesis | +807.2 / +1,017.7 after synthesis | +55.6 / +39.5 after synthesis | | not laid out, no free slot |
 | `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`) | 5,691 after synthesis | 709.3 after synthesis | +873.6 / +1,029.6 after synthesis | +62.1 / +38.0 after synthesis | | not laid out, no free slot |
 | `lnt_det_scan` (block of `lnt_det`) | 44,971 after synthesis | 6,207.0 after synthesis | +429.1 / +644.8 after synthesis | +37.7 / -6.9 after synthesis (111 endpoints, before hold repair) | | not laid out, no free slot |
 
 `lnt_pwr` was laid out in an earlier run, and its RTL has not changed since.
-The other rows are runs on the released RTL.
+The rows of `lnt_white_lane`, `lnt_occ_buf` and `lnt_chol` are runs on the
+RTL of commit 73296dc, whose units laid out here the restricted sets did not
+change, and the other rows are runs on earlier RTL of the same units.
 
 `make formal` runs the proofs in the following table. Each property is also a
 concurrent assertion that runs in a Verilator simulation of the same harness
@@ -391,37 +415,99 @@ the IRC bypass, on the other root at LRA 139 and at the shifts of the
 frequency-error ghost at LRA 839. Four times the threshold (e+) removes them
 and the weak user with them, so neither source serves case e at these levels.
 
+## Restricted Sets Against Frequency Offset
+
+`make doppler` studies the restricted sets in the float model, which plans
+the shifts from the standard's case tables independently of the bit-accurate
+model and agrees with it for every shift distance and every NCS from 15 to
+839. Each occasion holds one Rayleigh user with 8 paths at LRA 839 and
+1.25 kHz, with a Doppler spread of 0.05 spacing across symbols, at
+-15 - 5 log10(streams x symbols) dB per subcarrier and stream, NCS 46, WINDOW
+2 and LOAD 64. "Main" is the model's switch for the unrestricted zone rule on
+the restricted shifts (no combining, one term, no ghost windows), which exists
+in the model only. The THRESHOLD of every set and shape was first chosen for a
+false-alarm rate of 1e-3 per zone on 1,500 noise-only occasions (at least
+63,146 zones per entry), as given in the following table in unsigned Q8.8
+with its ratio in parentheses.
+
+| Set | 16 streams, 1 symbol | 16 streams, 2 symbols | 4 streams, 1 symbol | 4 streams, 2 symbols | 4 streams, 4 symbols |
+|---|---|---|---|---|---|
+| Unrestricted | 614 (2.40) | 489 (1.91) | 1191 (4.65) | 823 (3.21) | 618 (2.41) |
+| Type A, main window | 605 (2.36) | 488 (1.91) | 1166 (4.55) | 816 (3.19) | 612 (2.39) |
+| Type B, main window | 602 (2.35) | 491 (1.92) | 1144 (4.47) | 813 (3.18) | 615 (2.40) |
+| Type A, combined | 436 (1.70) | 379 (1.48) | 689 (2.69) | 539 (2.11) | 442 (1.73) |
+| Type B, combined | 392 (1.53) | 349 (1.36) | 564 (2.20) | 460 (1.80) | 395 (1.54) |
+
+At 5 kHz (`--spacing 5k`, NCS 38 and 36) every entry lies within 4% of these.
+A host sets THRESHOLD from this table for its set, stream count and symbol
+count. The detection and false-alarm rates in percent at that THRESHOLD,
+without interferer and over 300 occasions per cell, are given in the following
+table against the uplink frequency offset in subcarrier spacings. The
+false-alarm rate is per zone. From half a spacing on, the false alarms of the
+unrestricted set rise to 3% to 9% while those of the restricted sets without
+combining stay near zero, because the restricted shifts keep the positions a
+user moves to clear of the other zones of its root.
+
+| Streams x symbols | Set | 0 | 0.5 | 1 | 1.5 | 2 | 2.5 |
+|---|---|---|---|---|---|---|---|
+| 16 x 1 | Unrestricted | 99.7 / 0.08 | 79.0 / 4.59 | 4.3 / 5.69 | 5.0 / 8.96 | 4.7 / 5.61 | 6.0 / 8.69 |
+| 16 x 1 | Type A, main window | 100.0 / 0.00 | 76.7 / 0.11 | 0.3 / 0.00 | 0.0 / 0.00 | 0.0 / 0.00 | 3.7 / 9.45 |
+| 16 x 1 | Type B, main window | 100.0 / 0.00 | 80.0 / 0.00 | 0.0 / 0.00 | 0.3 / 0.00 | 0.0 / 0.00 | 0.0 / 0.26 |
+| 16 x 1 | Type A, combined | 99.3 / 0.00 | 95.7 / 0.00 | 98.7 / 0.00 | 55.3 / 5.58 | 5.3 / 10.29 | 6.3 / 13.45 |
+| 16 x 1 | Type B, combined | 94.0 / 0.00 | 91.0 / 0.25 | 93.0 / 0.25 | 86.3 / 0.25 | 94.3 / 0.00 | 31.7 / 4.35 |
+| 16 x 2 | Type A, combined | 99.7 / 0.11 | 95.3 / 0.00 | 99.0 / 0.10 | 62.3 / 6.89 | 4.0 / 10.86 | 8.3 / 14.59 |
+| 16 x 2 | Type B, combined | 96.3 / 0.26 | 92.0 / 0.24 | 96.0 / 0.00 | 89.3 / 0.00 | 96.7 / 0.00 | 41.7 / 5.28 |
+| 4 x 1 | Unrestricted | 91.3 / 0.08 | 61.7 / 3.22 | 4.3 / 5.27 | 3.3 / 6.31 | 7.3 / 5.16 | 5.3 / 5.78 |
+| 4 x 1 | Type A, combined | 85.3 / 0.00 | 80.3 / 0.21 | 83.3 / 0.00 | 38.0 / 4.33 | 6.3 / 8.62 | 4.0 / 10.71 |
+| 4 x 1 | Type B, combined | 74.0 / 0.00 | 71.3 / 0.00 | 79.7 / 0.00 | 68.7 / 0.26 | 75.0 / 0.25 | 27.7 / 3.72 |
+
+Type A with combining keeps the user up to 1.25 spacings and type B up to 2.25,
+with no timing error above one sample inside those ranges. Without combining
+the restricted sets lose the user from 0.75 spacing on, like the unrestricted
+set. The price is the one of section 10 of `doc/interface.rst`: summing 3 or 5
+bins admits their noise, so at zero offset a user at 4 streams and one symbol
+is found in 85% (type A) and 74% (type B) of occasions against 91% with the
+unrestricted set. `make doppler` prints the full tables, also for 4 streams at
+2 and 4 symbols and with a rank-one interferer 20 dB above the noise, where
+the false alarms reach 1% to 3% per zone at LOAD 64. A check at 4 streams and
+one symbol gave 1.09% at LOAD 64 and 0.06% at LOAD 4, so the study's LOAD is
+too heavy for that interferer, and the study was not run again with another
+LOAD. The run took 759 s on 3 jobs, and 554 s for 5 kHz.
+
 ## Known Issues
 
 Each line is a check that is unmet or a limit of the release, with its
 reason.
 
-- `make synth-large` fails at WC on the RTL of commit 39c59de, with -557.2 ps on 869 endpoints. Every one of them runs from `slot_idx_q` of `lnt_seq` through the transform handshake and the stage step of `lnt_ifft` into the stage registers, which the step reached straight from the handshake. Commits d641a36 and 18ce7b1 step the stages from a flop inside each stage, after which `lnt_ifft` alone has +509.7 ps at WC. The linked large build was not timed after the change (see Not Run), so the paths from `lnt_seq` into `lnt_ifft` are not measured whole.
-- Before placement `lnt_white` has +41.0 ps inside at WC, from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. This is the path from `acc_shift_i` that fails in `lnt_white_lane` alone, so wire delay after placement can take the margin.
-- The timing run of the linked large build needs 8.4 GB and its link 4.8 GB, so it is run where 9 GB are free.
-- `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh` and `lnt_zc`. `lnt_comb` and `lnt_chol` reached global routing with positive setup and hold slack but did not finish. The detailed routing of `lnt_comb` takes about 12 GB with 3 threads as with 8, so `lnt_chol` cannot be routed beside it within 14 GB and was stopped. The second detailed routing of `lnt_comb` ended with its session runner at the third optimization pass (931 violations left), so its best figures are those after global routing, +14.8 ps of setup and +41.8 ps of hold at WC. `lnt_occ_buf` was not laid out with its port budget.
-- Under the flat budget of 40% of the period, `lnt_seq` and the blocks that stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). `lnt_occ_buf` fails the flat budget in layout, from `in_bank_i` through the bank decode to the macro write data. These units now take one budget per port from the full-design timing of `make synth-small`, and with it each meets setup after synthesis alone by at least +404.3 ps (`lnt_seq`), so no port had to be registered. `lnt_seq` was laid out with its budget and passes at both corners (+68.0 ps of setup at WC). The other budgeted units were synthesized alone but not laid out, for lack of time and of a free layout slot. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- `make synth-large` passes on the RTL of commit 73296dc, which does not have the restricted sets. On the RTL with them, the units that they changed were synthesized and timed alone at the parameters of the large build (`lnt_corr`, `lnt_det`, `lnt_desc_q`, `lnt_regs`, Measured Results), and the whole large build was not linked and timed again, for lack of time. The paths between units that the feature added (the plan items from `lnt_corr` to `lnt_det`, the zone counts inside `lnt_corr`) are therefore timed in the small build only.
+- Before placement `lnt_white` has +41.0 ps inside at WC, from the accumulator shift of `op_acc` to the accumulators of the 16 lanes, and this is also the worst path of the whole large build. It is the path from `acc_shift_i` that fails in `lnt_white_lane` alone under the flat budget, so wire delay after placement can take the margin. The lane laid out alone with its port budget passes with +82.6 ps.
+- The timing run of the linked large build needs 8.6 GB and its link 4.8 GB, so it is run where 9 GB are free.
+- `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
+- Under the flat budget of 40% of the period, `lnt_seq` and the blocks that stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small` of commit 39c59de, with which each meets setup after synthesis alone, so no port had to be registered. `lnt_seq` and `lnt_white_lane` were laid out with their budgets and pass. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were not generated again on the RTL with the restricted sets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
-- Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes.
+- Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. No proof covers the plan items from the correlator to the detector, whose abort case hung an occasion before it was fixed (`top_rs_abort_*`, `top_rs_abort_sweep_*` and `det_rs_flush_late` now cover it in simulation).
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
-- `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the 700,000 cell instances, so it is run alone or where 8 GB are free.
-- The cover point `RootWait_C` of `lnt_corr` cannot be reached: the generator prepares the next root in at most about 222 cycles, shorter than one transform. It is excluded from the coverage goal with that reason, and the wait state stays as an interlock.
+- `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 8 GB are free.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
 - The `lnt_ifft` delay lines hold 1,788 words per lane (1,020 in the feedback lines and 768 in the output reorder lines), not the 1,024 planned, because each output beat carries four adjacent bins.
 - The correlation of the budget case takes 24,602 cycles against the 24,600 planned for that phase (`corr_large`). The occasion latency targets, which include it, are met with a wide margin.
 - With fewer streams than the build, the covariance accumulator uses half of its lanes per vector pair, so its time scales with the stream count rather than staying fixed.
 - `top_power_*` looks inside the design for the domain enables, since the enables are not visible at the ports.
 - The preamble-free covariance source has the limits stated in section 9 of the interface specification, and `make gain` shows their size. It is blind to a neighbour-cell preamble of another root and to interference on interior resource blocks only (cases c and d, where its false alarm of 55 to 92% is close to the IRC bypass), and with a strong user 20 to 30 dB above a weak one it finds the weak user far more often than the sequence source but has no LOAD with at most 10% false alarm, because the strong user's correlation sidelobes and its frequency-error ghosts pass the whitening. The study covers 16 streams only.
-- The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script cannot restrict a draw to given lines. Row m046 (the hold of the header until the occasion noise figure is normalized) survives and is waived as equivalent with its reason in the table: the threshold pass of the last root always outlasts the four-cycle normalization. It is the second and last waiver the table allows. Row m033 left the table because its line was removed.
-- The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`.
-- `lnt_cov` has about 620 lines of logic, a little past the 600 at which a module is split.
+- The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise the study's LOAD of 64 gives 1% to 3% of false alarms per zone, and the study was not run again with a lighter LOAD. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
+- A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by about 260 cycles each (`doc/interface.rst` section 7.11.4), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
+- The time bound of `top_rs_time_one_*` is loose: on one stream and one symbol the measured latency is about 60% of the estimate of section 8, so a large slowdown there would still pass. The bound of `top_rs_time_full_*` is within 14%.
+- Exact ties of the combined metric between two bins of one group of four, and ties of the ghost terms between -1, +1, -2 and +2, are not stimulated by any test, so a fault that turns the within-group comparison from `>` into `>=` survives the detector tests. Occasions whose profile is flat in every bin check the first-bin rule and the rule that ghost term 0 wins a tie (`top_rs_edge_*`).
+- The restricted occasions of the detection set always stand at positions 81 to 100 of their shard, so the set never has an unrestricted occasion after a restricted one. `top_rs_alternate_*` alternates the sets back to back.
+- The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
+- The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
+- `lnt_cov` has about 620 lines of logic and `lnt_det_rscan` about 660, past the 600 at which a module is split. `lnt_det` and `lnt_corr` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_corr_walk`).
 
 ## Not Run
 
 The following checks were not run on the released RTL, or not run at all.
 
-- `make synth-large` was not run as one command. Its steps were run through their own targets (`synth-net-large-<module>` and `synth-unit-large-<unit>`) on the RTL of commit 39c59de, three at a time, with the transform stages added to the split after a flat run of `lnt_ifft` was stopped in ABC mapping. After commits d641a36 and 18ce7b1 only the netlists of `lnt_ifft` and its stages were synthesized again and linked (`make synth-unit-large-lnt_ifft`). The linked build was not timed again, because the machine had less than 1 GB free against the 8.4 GB of the timing step, so the whole-build figures in Measured Results are those of commit 39c59de.
-- No netlist of the large build was simulated.
-- `make gls-reset` ran on the netlist of commit 75707cf only. `make gls-smoke` ran on that netlist and on the netlist of commit 39c59de, which adds three changes that `make gls-reset` has not seen: `lnt_rpt` issues no write address in the cycle of an error response, `lnt_rpt` gives the register bank two flags so that `lnt_regs` reads a clearing producer index as zero, and the top-level assertion on the report record allows a flush. Nothing since 39c59de was simulated at gate level: the preamble-free covariance source, the glue modules `lnt_buf_mux` and `lnt_apb_clk_req`, and the stage step flops of `lnt_ifft`.
-- `make synth-small` was not run on the RTL with the preamble-free source. Only the units that the feature changed were synthesized and timed alone, from register to register (`make synth-unit-small-<unit>`, Measured Results), so their port paths and the paths between units are not timed with it.
-- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and no layout was run on the RTL with the glue modules or the stage step flops of `lnt_ifft`. The blocks `lnt_white_lane`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were synthesized alone with their port budgets (`make pnr-synth-<unit>`) but not laid out. No unit was laid out at the size of the large build.
+- No netlist of the large build was simulated, and the large build with the restricted sets was not linked and timed whole (Known Issues).
+- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 5b39b32, which has the restricted sets. The three commits after it move logic of `lnt_det` and `lnt_corr` into blocks without any change of behaviour or cycle count (every test gives the same figures), and only `lnt_det` and `lnt_corr` were synthesized again after them, alone (`make synth-unit-<build>-<unit>`).
+- `make pnr` was not run on the RTL with the restricted sets. `lnt_desc_q` and `lnt_regs`, which the feature changed, were laid out on earlier RTL, and the new logic of `lnt_corr` and `lnt_det` is in units that are laid out only as blocks. `make budget` was not run again after the feature.
+- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing, which had not finished. No unit was laid out at the size of the large build.
