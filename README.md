@@ -90,17 +90,16 @@ a copy of the tree, and `make formal` runs the SymbiYosys proofs of
 `dv/formal/` and simulates their properties at full size. `.ci/run` installs
 what these need and runs them.
 
-`.ci/run` ends with a table of the seconds of each target. Restricted to two
-cores (`taskset -c 0,1` with `JOBS=2`) on a machine shared with other jobs, it
-took 74 min 30 s at commit 6e36f93 and 42 min 46 s at commit 243e013, and the
-load of the machine fell during the second run. Run side by side on two
-cores each, so under the same load, `make coverage` took 28 min 6 s at
-6e36f93 and 17 min 54 s at 243e013, and `make mutants` 11 min 27 s and
-7 min 55 s. At commit ebb04e5, whose RTL, tests and scripts are those of this
-README, `.ci/run` passed in 47 min 10 s on two cores (lint 10 s, elab 29 s,
-coverage 1,233 s, mutants 951 s, formal 607 s) and in 19 min 36 s on six cores
-(`taskset -c 2-7`, JOBS unset), both at the same time on one machine with two
-layouts running beside them. The eight-core time was not measured.
+`.ci/run` ends with a table of the seconds of each target. At commit
+4d176b6, whose RTL, tests and scripts are those of this README, `.ci/run`
+passed in 59 min 56 s restricted to two cores (`taskset -c 0,1` with
+`JOBS=2`: lint 14 s, elab 43 s, coverage 1,677 s, mutants 1,303 s, formal
+559 s) and in 29 min 2 s on six cores (`taskset -c 2-7`, JOBS unset: lint
+12 s, elab 39 s, coverage 731 s, mutants 613 s, formal 347 s). Both ran at the
+same time on one machine, beside synthesis, a layout, gate-level simulation
+and the detection set, so either would be shorter alone. At commit ebb04e5,
+before the restricted sets, the same pair of runs took 47 min 10 s and
+19 min 36 s beside two layouts. The eight-core time was not measured.
 
 Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
