@@ -7,8 +7,10 @@ takes the frequency-domain samples of one PRACH occasion on AXI4-Stream,
 estimates the spatial disturbance covariance, whitens every subcarrier vector
 with its Cholesky factor, correlates the result against host-programmed
 Zadoff-Chu roots through an inverse FFT and writes one report per occasion into
-a ring in system memory over AXI4. The host queues occasion descriptors and
-reads status over APB4. This document specifies everything that is seen at the
+a ring in system memory over AXI4. An optional beam-domain front end forms up
+to ``NUM_STREAMS`` beams from up to 64 antenna ports with weights written by
+the host, and the rest of the block then treats the beams as its streams. The
+host queues occasion descriptors and reads status over APB4. This document specifies everything that is seen at the
 ports and registers, including the exact arithmetic, so that the block can be
 verified without its RTL.
 
@@ -37,7 +39,7 @@ test_en_i          in     1          Test mode: clock gates open, reset synchron
 s_axis_tvalid_i    in     1          Sample stream valid
 s_axis_tready_o    out    1          Sample stream ready
 s_axis_tdata_i     in     128        Four IQ samples
-s_axis_tuser_i     in     20         Stream, symbol, occasion tag and exponent
+s_axis_tuser_i     in     22         Stream or port, symbol, occasion tag and exponent
 s_axis_tlast_i     in     1          Last beat of an occasion
 psel_i             in     1          APB4 select
 penable_i          in     1          APB4 enable
@@ -79,7 +81,8 @@ the memory behind it must be reset together with the block.
 2.1 Beats and Rows
 ------------------
 
-Every beat carries four consecutive subcarriers of one stream in one symbol.
+Every beat carries four consecutive subcarriers of one stream (one port in
+beam mode) in one symbol.
 Sample ``j`` (0 to 3) occupies ``s_axis_tdata_i[32j+31:32j]``, with the
 in-phase part in the lower 16 bits and the quadrature part in the upper 16 bits,
 both two's complement. The sideband fields are given in the following table.
@@ -91,7 +94,11 @@ TUSER bits   Field    Meaning
 [7:4]        symbol   PRACH symbol index
 [15:8]       tag      Occasion tag
 [19:16]      exponent Unsigned block exponent of the resource block, value = m x 2^e
+[21:20]      port     Port index bits 5:4 in beam mode (section 2.4), ignored in direct mode
 ============ ======== ==========================================================
+
+In beam mode the port index of a beat is ``{TUSER[21:20], TUSER[3:0]}``, and
+in direct mode TUSER[21:20] has no effect.
 
 A row holds the samples of one stream in one symbol over the whole PRACH
 allocation, aligned to resource blocks. A row is 36 beats (144 subcarriers)
@@ -212,6 +219,100 @@ occasion, so the next packet can be stored while the previous occasion is
 still in detection or waits for room in the ring. An aborted or dropped
 occasion releases its half within 64 cycles.
 
+2.4 Beam Mode
+-------------
+
+A descriptor with PORTS_LOG2 of zero selects direct mode, in which every row
+is one stream, exactly as described above. With PORTS_LOG2 ``k`` from 1 to 6
+the occasion is in beam mode. It then has ``P = 2^k`` antenna ports and
+``B = 2^STREAMS_LOG2`` beams, and a row holds the samples of one port in one
+symbol, with the layout, resource-block alignment and exponents of section
+2.1. The block forms every beam
+
+    y_b(k) = sum over p < P of W[b][p] x x_p(k)
+
+with the weights ``W`` of the descriptor's weight set (section 4.3) and stores
+the beams in the occasion buffer as the occasion's streams. Every later rule
+that names streams (the FIT and FREE_COUNT checks, the covariance, the
+whitening, the correlation and the report) applies to the ``B`` beams. The
+choice of beams is the host's, and section 11 states the limits of the
+method.
+
+The checks of section 2.3 apply in beam mode with the port index in place of
+the stream index, as given in the following table. The other checks are
+unchanged.
+
+================= =============================================================
+Status            Condition in beam mode
+================= =============================================================
+ROW_RANGE         port index at or above ``P``, or symbol index at or above SYMBOLS
+ROW_LENGTH        port or symbol changes before the row is complete, or TLAST inside a row
+ROW_DUP           a row starts whose symbol and port were already received in this packet
+OVERRUN           a beat arrives after all SYMBOLS x ``P`` rows were received and TLAST was not seen
+ROWS_MISSING      TLAST at the end of a row while fewer than SYMBOLS x ``P`` rows were received
+================= =============================================================
+
+In beam mode TREADY is low inside a packet in every other cycle and for a few
+cycles at the start of each row, so the TIMEOUT check counts only the cycles
+of an open packet in which TREADY is high and TVALID is low. The count starts
+again at every accepted beat. A packet from a source that never lowers TVALID
+therefore never times out, whatever the TIMEOUT value. Direct mode keeps the
+rule of section 2.3.
+
+The ingress accepts at most one beam-mode beat every two cycles. From a source
+that never lowers TVALID, a beam-mode packet of ``R`` rows and ``Q`` beats is
+accepted within ``2 x Q + 6 x R + 50`` cycles of its first beat. The saturated
+beat count of section 2.2 counts the port beats of the packet by the rule
+given there and stops at 8,191.
+
+A beam-mode half is handed to processing, or released after a drop or an
+abort, only after the last buffer write of the occasion has been made, so no
+write of an occasion reaches a half that a later packet has taken. Beam mode
+has a drain of at most 64 cycles after the last beat before this point.
+
+2.5 Beam Accumulation
+---------------------
+
+The beams are accumulated in place in the occasion buffer in the order in
+which the rows arrive. Beat ``j`` of the row of port ``p`` in symbol ``s``
+updates word ``j`` of the row of every beam ``b`` of symbol ``s``, that is
+buffer row ``s x B + b`` in the placement of the architecture's occasion
+buffer. Let ``e`` be the TUSER exponent of the beat and ``(x_r, x_i)`` one of
+its four samples, and let ``(w_r, w_i)`` be ``W[b][p]`` (Q1.15, section 4.3).
+The product is taken at the beat's exponent:
+
+    c_r = w_r x x_r - w_i x x_i,     c_i = w_r x x_i + w_i x x_r,
+    P_r = rnd(c_r, 15),              P_i = rnd(c_i, 15).
+
+Each part of ``P`` lies in [-65535, 65535]. The first row of symbol ``s`` to
+arrive writes its words without reading the buffer, with ``T = P`` and
+``E = e``. Every later row of the symbol reads the stored word, with
+mantissas ``S`` and word exponent ``e_w``, brings both sides to the larger
+exponent so that only the smaller side is rounded, and adds them:
+
+    E = max(e_w, e),
+    T = rnd(S, E - e_w) + rnd(P, E - e)   for each of the eight parts.
+
+The fit step then stores the word. With the fit set of section 2.2 (the I and
+Q of the word's sequence subcarriers for the sequence source, all eight parts
+for the preamble-free source),
+
+    h = max(0, max over the fit set of sbl(T) - 15),
+
+each of the eight parts is stored as ``sat15(rnd(T, h))`` and the word
+exponent is ``E + h``. A word with an empty fit set is stored with ``h = 0``.
+
+A word exponent never falls during the accumulation, and it never exceeds
+24 (15 from TUSER, 2 for a complex product at full scale, 6 for 64 ports and
+1 for rounding). The stream exponent ``E_b`` of beam ``b`` is the largest word
+exponent, after the last row of the packet, over the words of beam ``b`` that
+the table of section 2.2 names for the covariance source. Every later unit
+sees the beams exactly as it sees stored streams in direct mode.
+
+Because every partial sum is rounded, the stored beams depend on the order in
+which the port rows arrive, and only ``x_p`` of one row enters each step.
+Weights of zero give a beam of zero mantissas at the exponent of its rows.
+
 3 Descriptors
 =============
 
@@ -242,6 +343,8 @@ LOAD         15     Diagonal loading, unsigned Q1.15 of the normalized covarianc
 RETRY_LOAD   15     Loading added on the retry, unsigned Q1.15
 COV_SRC      1      Covariance source, 0 for the sequence subcarriers, 1 for the preamble-free bins
 CS_SET       2      Cyclic-shift set, 0 unrestricted, 1 restricted type A, 2 restricted type B
+PORTS_LOG2   3      0 for direct mode, ``k`` of 1 to 6 for beam mode with 2^k ports (section 2.4)
+WSET         1      Weight set of a beam-mode occasion
 ROOT[i]      10     Physical root index u of list entry i
 ============ ====== =============================================================
 
@@ -276,6 +379,7 @@ Reason Name         Condition
 11     TAG          TAG equals the TAG of an accepted descriptor whose report is not yet committed
 12     FREE_COUNT   COV_SRC is 1 and F x SYMBOLS is below 2 x 2^STREAMS_LOG2, where F is 5 for LRA 139 and 25 for LRA 839
 13     CS_SET       CS_SET is 3, or CS_SET is 1 or 2 and LRA is 139, NCS is below 15 or above 839, or NCOH is above 1
+14     BEAM         PORTS_LOG2 is not 0, and it is 7 (above 64 ports), or 2^PORTS_LOG2 is below 2^STREAMS_LOG2, or ``WSTATUS.READY`` of set WSET is 0
 ====== ============ ===============================================================
 
 The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
@@ -298,6 +402,10 @@ symbols cancel at ``e = 1.5``. Every symbol of a restricted-set occasion is
 its own group and the symbols add in power in the profile. A restricted set
 takes its shift count per root from section 7.11, so SHIFTS is ignored and
 the ROOTS x SHIFTS bound does not apply.
+
+The BEAM rule admits a beam-mode push only with at least as many ports as
+beams and with a weight set that the host has declared ready (section 4.3).
+A push with PORTS_LOG2 of zero ignores WSET.
 
 The TAG rule keeps the tags of all queued descriptors distinct, which the
 ingress matching of section 2.3 and the abort of section 5.2 rely on. The
@@ -329,7 +437,7 @@ The register map is given in the following table.
 Offset  Name           Access Reset        Fields
 ======= ============== ====== ============ ==========================================================
 0x000   ID             RO     0x4C4E5450   Block identifier
-0x004   CAPS           RO     see fields   [7:0] version 3, [12:8] NUM_STREAMS, [20:16] queue depth 16
+0x004   CAPS           RO     see fields   [7:0] version 4, [12:8] NUM_STREAMS, [20:16] queue depth 16, [31:24] largest port count 64
 0x008   CTRL           RW     0            [0] ENABLE, [1] RING_ENABLE
 0x00C   CMD            WO     0            [0] PUSH, [1] ABORT, [2] RESUME, [15:8] ABORT_TAG
 0x010   STATUS         RO     0x1          [0] IDLE, [1] RING_FULL, [2] HALTED, [3] QUEUE_FULL, [8:4] QUEUE_COUNT, [9] WRITER_BUSY
@@ -338,7 +446,7 @@ Offset  Name           Access Reset        Fields
 0x01C   PUSH_RESULT    RO     0            [0] ACCEPTED, [7:4] reject reason, [15:8] TAG of the last push
 0x020   DESC0          RW     0            [7:0] TAG, [8] LRA, [13:9] KBAR, [16:14] STREAMS_LOG2, [20:17] SYMBOLS, [24:21] NCOH, [28:25] GROUPS, [29] COV_SRC, [31:30] CS_SET
 0x024   DESC1          RW     0            [6:0] ROOTS, [16:7] NCS, [23:17] SHIFTS, [30:24] PREAMBLES
-0x028   DESC2          RW     0            [15:0] THRESHOLD, [19:16] WINDOW
+0x028   DESC2          RW     0            [15:0] THRESHOLD, [19:16] WINDOW, [22:20] PORTS_LOG2, [23] WSET
 0x02C   DESC3          RW     0            [14:0] LOAD, [30:16] RETRY_LOAD
 0x030   CFG            RW     0            [0] IRC_BYPASS, sampled at push
 0x034   TIMEOUT        RW     0            [19:0] cycles without a beat inside a packet, sampled at push
@@ -348,7 +456,12 @@ Offset  Name           Access Reset        Fields
 0x04C   RING_PROD      RO     0            [19:0] producer index
 0x050   RING_CONS      RW     0            [19:0] consumer index
 0x060   DISCARDS       RO     0            [15:0] packets discarded without a descriptor, saturating
-0x080   GATED[0..10]   RO     0            [31:0] gated cycles of power domain n at 0x080 + 4n, wrapping
+0x070   WADDR          RW     0            [3:0] BEAM, [9:4] PORT, [10] SET, weight address of section 4.3
+0x074   WDATA          RW     0            [15:0] I, [31:16] Q of weight W[BEAM][PORT] of SET
+0x078   WCMD           WO     0            [0] READY0, [1] READY1, declare weight set 0 or 1 ready
+0x07C   WSTATUS        RO     0            [0] READY0, [1] READY1, [2] LOCK0, [3] LOCK1
+0x080   GATED[0..12]   RO     0            [31:0] gated cycles of power domain n at 0x080 + 4n, wrapping
+0x0C0   WWRITTEN[0..3] RO     0            [31:0] written flags of set s, ports 32h to 32h + 31, at 0x0C0 + 4 (2s + h)
 0x100   ROOT[0..63]    WO     0            [9:0] root u of staging list entry n at 0x100 + 4n
 ======= ============== ====== ============ ==========================================================
 
@@ -370,6 +483,47 @@ ring would cross the top of the address space leaves the bit at 0 and sets
 ``RING_PROD`` to zero and loads the writer's consumer copy.
 
 A ROOT write with u of 0 or above 838 completes with PSLVERR and is not stored.
+
+4.3 Weight Sets
+---------------
+
+The block holds two weight sets. Each has 64 ports of ``NUM_STREAMS`` complex
+weights, with the in-phase part in the lower 16 bits and the quadrature part
+in the upper 16 bits of a word, both Q1.15 two's complement. A set is stored
+one port at a time. The host writes the ``NUM_STREAMS`` weights of a port in
+beam order through ``WDATA`` into a staging register, and the write of beam
+``NUM_STREAMS - 1`` stores the whole staging register as port PORT of set SET,
+sets the written flag of that set and port, and clears the staging register.
+The BEAM field of ``WADDR`` has ``log2(NUM_STREAMS)`` bits, and its upper bits
+are reserved. A weight of a beam that was not written since the last store is
+zero, and a port whose written flag is 0 reads as zero in every weight and
+enters beam forming as zero. Reset clears the written flags, the staging
+register and the ready bits, so nothing depends on the content of the weight
+memory after reset.
+
+Every ``WDATA`` access, read or write, that completes without PSLVERR
+increments ``WADDR`` by one: BEAM first, carrying into PORT and then into SET,
+and from the last beam of port 63 of set 1 to zero. A ``WDATA`` write puts its
+bytes, by PSTRB, into entry BEAM of the staging register and leaves the other
+bytes of the entry as they are. A ``WDATA`` read returns the stored weight at
+``WADDR``, not the staging register, and completes with one or two wait
+states, because the weight is read from memory. Every other transfer has none.
+
+Each set has a ready bit in ``WSTATUS``. Every ``WDATA`` write to a set clears
+its ready bit, and writing one to ``WCMD.READY0`` or ``WCMD.READY1`` sets it. A
+beam-mode push whose set is not ready is refused with reason BEAM.
+
+A set is locked from the access phase of a push that names it (a push with
+PORTS_LOG2 other than zero and that WSET), whatever the outcome of the push.
+A refused push holds its lock until ``PUSH_RESULT`` shows the refusal, two
+cycles after the access phase. An accepted push holds it until the report of
+its occasion is committed, or, if earlier, until the ingress drops the
+occasion or an abort removes it. ``WSTATUS.LOCKn`` shows the lock. A ``WDATA``
+write to a locked set completes with PSLVERR and changes nothing: the staging
+register, the weights, the written flags, the ready bit and ``WADDR`` keep
+their values. Reads, ``WADDR`` writes and ``WCMD`` are never refused. A
+beam-mode occasion therefore always forms its beams from the weights that
+were ready at its push.
 
 5 Operation
 ===========
@@ -464,6 +618,11 @@ Consumer write while the writer checks room           The check uses the value b
 Register write during an occasion start               Sampled values belong to the next push, never to a started occasion
 IRQ_STATUS write-one-to-clear with a new event        The event wins, the bit stays set
 Ring registers written while the writer is active     PSLVERR, no effect
+Weight write right after a push naming its set        The set is locked from the push's access phase, PSLVERR, no effect
+Weight write right after a refused beam push          Refused with PSLVERR if its setup phase is before PUSH_RESULT shows the refusal
+Beam push while its set is being rewritten            The set is not ready, the push is refused with BEAM
+Weight write decoded in the cycle a lock is released  The release is seen from the next cycle, so PSLVERR
+Report commit of one beam occasion, another queued    The set stays locked while any occasion naming it holds its lock
 ===================================================== ====================================================
 
 5.7 Reset
@@ -484,23 +643,32 @@ wait states. The block has one clock domain, so there is no partial reset.
 5.8 Power
 ---------
 
-The block has eleven clock domains, each behind its own clock gate, and gates
+The block has thirteen clock domains, each behind its own clock gate, and gates
 a domain's clock whenever the domain has no work. The sequencer, the power
 controller, the APB completer with the interrupt status, the queue pointers
 with the push decision and the buffer owner records run on the ungated clock.
 ``GATED[n]`` counts the cycles in which the clock enable of domain ``n`` was
 low, in the order of the following table. The shift planner of the restricted
-sets belongs to domain 7.
+sets belongs to domain 7. The beam datapath (domain 11) is enabled from the
+first beat of a matched beam-mode packet until its last buffer write has
+landed, and the ingress datapath then stays enabled until the same point
+rather than stopping at TLAST. The weight access domain (domain 12) holds the
+weight address, the staging register, the written flags and the ready bits
+and is clocked only for weight register accesses and for the weight reads of
+a beam-mode packet, so a rewrite of a weight set clocks neither datapath.
+Multiplier operands of the beam datapath are held at zero while no beat is in
+its pipeline.
 
 == ======================== == ========================
 n  Domain                   n  Domain
 == ======================== == ========================
-0  register bank            6  combiner and whitener
-1  descriptor store         7  generator and correlator
-2  ingress datapath         8  inverse FFT
-3  occasion buffer          9  detector
-4  covariance accumulator   10 report writer
-5  Cholesky engine
+0  register bank            7  generator and correlator
+1  descriptor store         8  inverse FFT
+2  ingress datapath         9  detector
+3  occasion buffer          10 report writer
+4  covariance accumulator   11 beam datapath
+5  Cholesky engine          12 weight access
+6  combiner and whitener
 == ======================== == ========================
 
 6 Reports
@@ -518,6 +686,7 @@ Bits       Field
 [15:8]     TAG
 [31:16]    sequence number of the push, counting accepted pushes from 0 after reset
 [38:32]    number of detection records
+[39]       weight set used, WSET of a beam-mode descriptor, zero in direct mode
 [45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] roots short, [5] whitener saturation
 [47:46]    preambles searched, bits 1:0
 [60:48]    saturated beat count
@@ -537,9 +706,13 @@ roots-short flag and the count of preambles searched are defined for the
 restricted sets in section 7.11.4 and are zero for the unrestricted set. The
 count is split over three bit ranges because the fields of the restricted sets
 occupy only bits that are zero in every report of the unrestricted set, which
-therefore reads exactly as before. The saturated beat count needs 13 bits,
-because an occasion holds at most 6,912 beats and the count stops at the
-failing beat. The status
+therefore reads exactly as before. The weight set takes the last free bit of
+the header, so the port count of a beam-mode report is not repeated there,
+and software finds it in its own descriptor through the sequence number. A
+direct-mode report reads exactly as in the first release. The saturated beat
+count needs 13 bits, because a direct-mode occasion holds at most 6,912 beats
+and the count stops at the failing beat. A beam-mode occasion can hold up to
+27,648 port beats, and its count stops at 8,191. The status
 codes are given in the following table. Reports with a status other
 than OK carry no detection records, and only the TAG, sequence number, status
 and saturated beat count fields. The count covers the beats of the occasion
@@ -1046,6 +1219,17 @@ scan stays hidden. On one stream and one symbol the correlation of a root is
 256 cycles and the scan sets the time. Restricted sets never apply to LRA 139,
 so the budget case is unchanged.
 
+In beam mode the phases after the last beat are those of the table with
+``n = B``, the beam count, and the end of the packet takes up to 64 more
+cycles for the drain of section 2.4. The packet itself takes the accepted
+time of section 2.4. For the B4 pair at 64 ports into 16 beams, each occasion
+carries 27,648 beats in 768 rows, so the pair is accepted within 119,908
+cycles from a source that never lowers TVALID, and each report follows its
+own last beat by about the time of the 16-stream budget case. The test
+``top_beam_pair_large`` measures both and checks the pair against 120,000
+cycles and each report against 106,000 cycles over four slots of 212,500
+cycles.
+
 9 Limits of the Preamble-Free Source
 ====================================
 
@@ -1103,3 +1287,27 @@ the Doppler study of the README quantifies.
 * About 84% of the roots give no shift at NCS 137 of type B, so a root list
   for the largest zones must be long, and each skipped root costs about 260
   cycles of the correlation phase.
+
+11 Limits of Beam Mode
+======================
+
+Beam mode reduces the ports to the beams before the covariance is estimated,
+so interference rejection works only inside the space of the chosen beams. It
+has the following limits, which the beam study of the README quantifies.
+
+* An interferer whose direction lies outside every chosen beam reaches the
+  beams only through their sidelobes. It is attenuated by them and is not
+  rejected by the whitening, because its residue is spread over the beams
+  rather than kept as one direction.
+* A user whose direction lies outside every chosen beam is attenuated in the
+  same way and can be lost.
+* The choice of beams, their number and their weights are the host's. The
+  block applies the weights it is given and checks only that the set is ready
+  and that there are at least as many ports as beams.
+* The beams are rounded at every accumulation step, so the stored beams
+  depend on the arrival order of the port rows (section 2.5), and the
+  bit-accurate model follows that order exactly.
+* Every port costs one read and one write of the buffer per beat, so beam mode
+  accepts one beat per two cycles. An occasion of 64 ports carries four times
+  the beats of one of 16 streams and takes about eight times as long to
+  arrive.
