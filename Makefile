@@ -18,7 +18,7 @@ TESTS             ?= *
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint elab test detection gain doppler clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint elab test detection gain doppler beam clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint elab test
 
@@ -93,6 +93,10 @@ gain:
 doppler:
 	python3 -m dv.stim.doppler_study --jobs $(JOBS)
 
+# Beam domain against interference in the float model, outside CI
+beam:
+	python3 -m dv.stim.beam_study --jobs $(JOBS)
+
 # ----------------------------------------------------------------------------
 # Housekeeping
 # ----------------------------------------------------------------------------
@@ -120,23 +124,24 @@ SYN_WORK      = $(SYN_DIR)/$(1)/asap7/$(2)/$(3)
 # The units of the small build add up to more than 320,000 cells after
 # synthesis, far past the 40,000 cells that lay out in about an hour. make pnr
 # therefore lays out each unit of the small build on its own, and the top-level
-# glue is only synthesized. lnt_white, lnt_ifft, lnt_det and lnt_corr are past
-# 40,000 cells alone and have no smaller legal stream or lane count, so make
-# pnr lays out blocks they instantiate instead (PNR_PARTS). Their own targets
-# are kept for a full-size run.
+# glue is only synthesized. lnt_white, lnt_ifft, lnt_det, lnt_corr and lnt_beam
+# are past 40,000 cells alone and have no smaller legal stream or lane count,
+# so make pnr lays out blocks they instantiate instead (PNR_PARTS). Their own
+# targets are kept for a full-size run.
 PNR_BUILD    := small
 PNR_WHOLE    := lnt_pwr lnt_regs lnt_desc_q lnt_ingress lnt_occ_buf lnt_seq \
                 lnt_cov lnt_chol lnt_comb lnt_rpt
 PNR_PARTS    := lnt_white_lane lnt_white_out lnt_ifft_sdf lnt_ifft_sdf_even lnt_det_acc \
-                lnt_det_thresh lnt_det_scan lnt_zc
-PNR_SPLIT    := lnt_white lnt_ifft lnt_det lnt_corr
+                lnt_det_thresh lnt_det_scan lnt_zc lnt_beam_lane lnt_beam_weights
+PNR_SPLIT    := lnt_white lnt_ifft lnt_det lnt_corr lnt_beam
 PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 
 # Blocks below a unit are given the parameters of their instance in the
 # small build. lnt_ifft is represented by its last two stages, the last with
 # the twiddle multiplier and the one before without, as stages 1, 3 and 5 are
 # past 40,000 cells each. lnt_det is represented by its accumulator,
-# threshold and scan blocks. Of lnt_corr only lnt_zc is laid out. A run with a
+# threshold and scan blocks. Of lnt_corr only lnt_zc is laid out. lnt_beam is
+# represented by one MAC lane and its weight memory block. A run with a
 # module of another name gives the module in PNR_TOP.
 PNR_TOP_lnt_ifft_sdf_even    := lnt_ifft_sdf
 PNR_DEPS_lnt_corr            := lnt_zc lnt_shift_plan
@@ -249,7 +254,7 @@ $(SYNTH_TARGETS): synth-%: syn-flow-home | $(SYN_DIR)
 # a unit whose split changes needs its work folders under build/syn removed.
 UNIT_SYN_BUILDS  := $(BUILDS)
 UNIT_SYN_UNITS   := lnt_ifft lnt_white lnt_det lnt_corr lnt_cov lnt_comb lnt_chol lnt_seq \
-                    lnt_desc_q lnt_ingress lnt_rpt lnt_occ_buf lnt_regs lnt_pwr
+                    lnt_desc_q lnt_ingress lnt_rpt lnt_occ_buf lnt_regs lnt_pwr lnt_beam
 UNIT_SYN_JOBS    ?= 3
 LANES_large      := 2
 LANES_small      := 1
@@ -264,6 +269,7 @@ UNIT_PARTS_lnt_white     := lnt_white_lane lnt_white_out
 UNIT_PARTS_lnt_cov       := lnt_cov_lane
 UNIT_PARTS_lnt_det       := lnt_det_acc lnt_det_scan
 UNIT_PARTS_lnt_corr      := lnt_zc
+UNIT_PARTS_lnt_beam      := lnt_beam_lane
 
 UNIT_DEPS_lnt_corr       := lnt_zc lnt_shift_plan
 UNIT_DEPS_lnt_ifft_sdf   := lnt_ifft_delay lnt_ifft_twiddle

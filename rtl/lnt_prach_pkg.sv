@@ -33,6 +33,17 @@ package lnt_prach_pkg;
   localparam int unsigned MinRestrictedNcs = 15;
   localparam int unsigned GhostW = 3;
 
+  // Beam-domain front end
+  localparam int unsigned MaxPorts = 64;
+  localparam int unsigned PortW = 6;
+  localparam int unsigned PortsLog2W = 3;
+  localparam int unsigned MaxPortsLog2 = 6;
+  localparam int unsigned WeightSets = 2;
+  localparam int unsigned WeightW = 32;
+  localparam int unsigned BeamSelW = 4;
+  localparam int unsigned WeightAddrW = 1 + PortW + BeamSelW;
+  localparam int unsigned MaxPortRows = MaxPorts * MaxSymbols;
+
   // --------------------------------------------------------------------------
   // Sequence and transform sizes
   // --------------------------------------------------------------------------
@@ -98,7 +109,9 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // Stream sideband
   // --------------------------------------------------------------------------
+  // port_high extends the stream field to a port index in beam mode
   typedef struct packed {
+    logic [1:0]         port_high;
     logic [InExpW-1:0]  exponent;
     logic [TagW-1:0]    tag;
     logic [SymbolW-1:0] symbol;
@@ -184,6 +197,8 @@ package lnt_prach_pkg;
     logic                  irc_bypass;
     cov_src_e              cov_src;
     cs_set_e               cs_set;
+    logic [PortsLog2W-1:0] ports_log2;
+    logic                  wset;
     logic [TimeoutW-1:0]   timeout;
   } occ_cfg_t;
 
@@ -231,6 +246,45 @@ package lnt_prach_pkg;
     wexp_t       white_exp_max;
     logic        fallback;
   } occ_ctx_t;
+
+  // --------------------------------------------------------------------------
+  // Beam-domain front end
+  // --------------------------------------------------------------------------
+  // Occasion of the beam datapath, given at the first beat of a beam packet
+  typedef struct packed {
+    logic               half;
+    logic [2:0]         streams_log2;
+    lra_e               lra;
+    logic               wset;
+  } beam_occ_t;
+
+  // One port beat from the ingress to the beam datapath. row_start marks the
+  // first beat of a row, so that the weights of its port are loaded. first
+  // marks every beat of the first row of its symbol to arrive, which is
+  // written without a read. fit holds the samples whose parts decide the fit
+  // step, and track marks a word that sets the stream exponent.
+  typedef struct packed {
+    logic                        row_start;
+    logic                        first;
+    logic [PortW-1:0]            port;
+    logic [SymbolW-1:0]          symbol;
+    logic [BeatW-1:0]            beat;
+    logic [InExpW-1:0]           exponent;
+    logic [SamplesPerBeat-1:0]   fit;
+    logic                        track;
+    logic [AxisDataW-1:0]        data;
+  } beam_beat_t;
+
+  // Weight register access, from the register file to the weight domain. A
+  // refused write never reaches it.
+  typedef struct packed {
+    logic                        addr_we;
+    logic                        data_we;
+    logic                        data_re;
+    logic [WeightSets-1:0]       ready_set;
+    logic [ApbDataW-1:0]         wdata;
+    logic [3:0]                  strb;
+  } weight_req_t;
 
   // --------------------------------------------------------------------------
   // Matrix path streams
@@ -370,10 +424,12 @@ package lnt_prach_pkg;
     DOM_CORR    = 4'd7,
     DOM_IFFT    = 4'd8,
     DOM_DET     = 4'd9,
-    DOM_RPT     = 4'd10
+    DOM_RPT     = 4'd10,
+    DOM_BEAM    = 4'd11,
+    DOM_WEIGHT  = 4'd12
   } domain_e;
 
-  localparam int unsigned NumDomains = 11;
+  localparam int unsigned NumDomains = 13;
 
   typedef logic [NumDomains-1:0] domain_mask_t;
 

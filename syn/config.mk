@@ -167,7 +167,7 @@ export MACRO_PLACE_HALO     = 2 2
 # Units with RAM macros have hold repaired to 20 ps instead of 0. In
 # lnt_desc_q the routed parasitics took up to 8.8 ps back from the hold
 # repaired after global routing, on the macro write pins.
-LNT_HOLD_MARGIN_UNITS := lnt_desc_q lnt_occ_buf lnt_det lnt_ifft
+LNT_HOLD_MARGIN_UNITS := lnt_desc_q lnt_occ_buf lnt_det lnt_ifft lnt_beam_weights
 
 ifneq ($(filter $(LNT_TOP),$(LNT_HOLD_MARGIN_UNITS)),)
   export HOLD_SLACK_MARGIN = 20
