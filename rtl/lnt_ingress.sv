@@ -9,51 +9,57 @@ module lnt_ingress
 #(
     parameter int unsigned NumStreams = 16
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   domain_en_i,
-    output logic                                   wake_o,
-    output logic                                   active_o,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           domain_en_i,
+    output logic                           wake_o,
+    output logic                           active_o,
     // sample stream
-    input  logic                                   s_axis_tvalid_i,
-    output logic                                   s_axis_tready_o,
-    input  logic          [         AxisDataW-1:0] s_axis_tdata_i,
-    input  logic          [         AxisUserW-1:0] s_axis_tuser_i,
-    input  logic                                   s_axis_tlast_i,
+    input  logic                           s_axis_tvalid_i,
+    output logic                           s_axis_tready_o,
+    input  logic          [ AxisDataW-1:0] s_axis_tdata_i,
+    input  logic          [ AxisUserW-1:0] s_axis_tuser_i,
+    input  logic                           s_axis_tlast_i,
     // descriptor queue
-    input  occ_cfg_t                               entry_cfg_i    [QueueDepth],
-    input  logic          [           QueueIdxW:0] wr_ptr_i,
-    input  logic          [           QueueIdxW:0] data_ptr_i,
-    output logic                                   data_adv_o,
-    input  logic          [        QueueDepth-1:0] aborted_i,
-    output logic                                   discard_o,
+    input  occ_cfg_t                       entry_cfg_i    [QueueDepth],
+    input  logic          [   QueueIdxW:0] wr_ptr_i,
+    input  logic          [   QueueIdxW:0] data_ptr_i,
+    output logic                           data_adv_o,
+    input  logic          [QueueDepth-1:0] aborted_i,
+    output logic                           discard_o,
     // buffer ownership
-    input  logic          [                   1:0] half_free_i,
-    output logic                                   claim_o,
-    output logic                                   claim_half_o,
-    output logic          [              TagW-1:0] claim_tag_o,
-    output logic          [         QueueIdxW-1:0] claim_index_o,
-    output logic                                   handover_o,
-    output logic                                   release_o,
-    output logic                                   own_half_o,
-    output logic          [              TagW-1:0] own_tag_o,
-    output logic          [         QueueIdxW-1:0] own_index_o,
-    // buffer write port
-    output buf_req_t                               buf_req_o,
-    output logic                                   buf_half_o,
-    output logic          [$clog2(NumStreams)-1:0] buf_bank_o,
+    input  logic          [           1:0] half_free_i,
+    output logic                           claim_o,
+    output logic                           claim_half_o,
+    output logic          [      TagW-1:0] claim_tag_o,
+    output logic          [ QueueIdxW-1:0] claim_index_o,
+    output logic                           handover_o,
+    output logic                           release_o,
+    output logic                           own_half_o,
+    output logic          [      TagW-1:0] own_tag_o,
+    output logic          [ QueueIdxW-1:0] own_index_o,
+    // buffer port of the ingress half
+    output buf_req_t                       buf_req_o      [NumStreams],
+    output logic                           buf_half_o,
+    // beam datapath
+    output logic                           beam_wake_o,
+    output logic                           beam_start_o,
+    output beam_occ_t                      beam_occ_o,
+    output logic                           beam_valid_o,
+    input  logic                           beam_ready_i,
+    output beam_beat_t                     beam_beat_o,
+    input  logic                           beam_busy_i,
+    input  stream_exp_t                    beam_exp_i,
+    input  buf_req_t                       beam_req_i     [NumStreams],
     // occasion results
-    output logic                                   done_valid_o,
-    input  logic                                   done_ready_i,
-    output ingress_done_t                          done_o
+    output logic                           done_valid_o,
+    input  logic                           done_ready_i,
+    output ingress_done_t                  done_o
 );
 
   localparam int unsigned BankSelW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
-  localparam int unsigned RowHighW = RowW - BankSelW;
-  localparam int unsigned RowCountW = RowW + 1;
-  localparam int unsigned SatCountW = 16;
-  localparam logic signed [InSampleW:0] MantMax = (InSampleW + 1)'(2 ** (MantW - 1) - 1);
-  localparam logic [InExpW-1:0] ExpMax = '1;
+  localparam int unsigned RowCountW = $clog2(MaxPortRows + 1);
+  localparam int unsigned SatCountW = 13;
 
   typedef enum logic [2:0] {
     StIdle    = 3'd0,
@@ -64,51 +70,35 @@ module lnt_ingress
   } state_e;
 
   // Input slice
-  logic accept;
-  logic pop;
-  logic beat_valid_d, beat_valid_q;
-  logic skid_valid_d, skid_valid_q;
+  logic                       accept;
+  logic                       pop;
+  logic                       beat_valid_q;
+  logic                       skid_valid_q;
   logic       [AxisDataW-1:0] beat_data_q;
   axis_user_t                 beat_user_q;
   logic                       beat_last_q;
-  logic       [AxisDataW-1:0] skid_data_q;
-  axis_user_t                 skid_user_q;
-  logic                       skid_last_q;
-  logic                       beat_load;
-  logic                       beat_from_skid;
-  logic ready_d, ready_q;
-  logic first_ready;
-  logic port_first_d, port_first_q;
-  logic                  beat_tag_eq;
+  logic                       first_ready;
+  logic                       port_first_q;
+  logic                       beat_tag_eq;
 
   // Queue view
-  logic [ QueueIdxW-1:0] head_idx;
-  logic                  head_valid;
-  logic                  head_abort;
-  logic                  head_match;
-  logic                  later_match;
-  logic [   QueueIdxW:0] waiting_count;
-  logic [QueueDepth-1:0] waiting;
-  logic [QueueDepth-1:0] tag_hit;
-  logic [      TagW-1:0] head_tag;
-  logic                  can_emit;
-  logic [           1:0] half_open;
-  logic                  half_avail;
-  logic                  half_pick;
-  logic                  resolve;
+  logic       [QueueIdxW-1:0] head_idx;
+  logic                       head_valid;
+  logic                       head_abort;
+  logic                       head_match;
+  logic                       later_match;
+  logic       [     TagW-1:0] head_tag;
+  logic                       can_emit;
+  logic                       half_avail;
+  logic                       half_pick;
+  logic                       resolve;
 
-  // Registered strobes
-  logic data_adv_d, data_adv_q;
-  logic claim_d, claim_q;
-  logic discard_d, discard_q;
-  logic handover_d, handover_q;
-  logic release_d, release_q;
-  logic                 claim_half_q;
-  logic [     TagW-1:0] claim_tag_q;
-  logic [QueueIdxW-1:0] claim_idx_q;
-  logic                 own_half_q;
-  logic [     TagW-1:0] own_tag_q;
-  logic [QueueIdxW-1:0] own_idx_q;
+  // Strobes
+  logic                       data_adv_d;
+  logic                       claim_d;
+  logic                       discard_d;
+  logic                       handover_d;
+  logic                       release_d;
 
   // Packet state
   state_e state_d, state_q;
@@ -128,63 +118,59 @@ module lnt_ingress
   logic [TimeoutW-1:0] timer_d, timer_q;
   occ_status_e status_d, status_q;
   logic pend_d, pend_q;
-  logic                        start_pkt;
-  logic                        pkt_error;
-  occ_status_e                 pkt_error_status;
-  logic                        pkt_close;
-  logic                        discarding;
-  logic                        timeout_hit;
-  logic                        abort_hit;
+  logic                  beam_q;
+  logic [PortsLog2W-1:0] index_log2_q;
+  logic wait_d, wait_q;
+  logic                             head_beam;
+  logic                             pace;
+  logic                             start_pkt;
+  logic                             pkt_error;
+  occ_status_e                      pkt_error_status;
+  logic                             pkt_close;
+  logic                             discarding;
+  logic                             timeout_hit;
+  logic                             abort_hit;
 
   // First stage
-  logic                        s1_valid_q;
-  logic        [AxisDataW-1:0] s1_data_q;
-  logic        [  StreamW-1:0] s1_stream_q;
-  logic        [  SymbolW-1:0] s1_symbol_q;
-  logic        [   InExpW-1:0] s1_exp_q;
-  logic                        s1_last_q;
-  logic                        s1_work;
+  logic                             s1_valid_q;
+  logic        [     AxisDataW-1:0] s1_data_q;
+  logic        [       StreamW-1:0] s1_stream_q;
+  logic        [               1:0] s1_port_high_q;
+  logic        [       SymbolW-1:0] s1_symbol_q;
+  logic        [        InExpW-1:0] s1_exp_q;
+  logic                             s1_last_q;
+  logic                             s1_hold;
+  logic                             s1_block;
+  logic                             s1_work;
 
   // Row tracking
-  logic in_row_d, in_row_q;
-  logic [StreamW-1:0] row_stream_q;
-  logic [SymbolW-1:0] row_symbol_q;
-  logic [BeatW-1:0] beat_d, beat_q;
-  logic [RowCountW-1:0] rows_d, rows_q;
-  logic [MaxRows-1:0] seen_d, seen_q;
-  logic                             s1_stream_ok;
-  logic                             s1_symbol_ok;
+  logic        [         PortW-1:0] s1_index;
   logic                             s1_start;
+  logic                             s1_first;
   logic        [         BeatW-1:0] s1_beat;
-  logic                             s1_row_end;
-  logic        [          RowW-1:0] s1_row;
   logic                             s1_err;
   occ_status_e                      s1_status;
   logic                             s1_write;
 
-  // Word format
-  iq16_t       [SamplesPerBeat-1:0] s1_in;
-  iq15_t       [SamplesPerBeat-1:0] s1_mant;
-  logic                             s1_fits;
-  logic        [SamplesPerBeat-1:0] s1_in_seq;
+  // Storage format and buffer write
   logic        [SamplesPerBeat-1:0] s1_in_fit;
-  logic        [SamplesPerBeat-1:0] s1_wide;
   logic                             s1_sets_exp;
-  logic                             s1_sat;
-  wexp_t                            s1_wexp;
-  logic        [     BankAddrW-1:0] s1_addr;
-  logic        [      RowHighW-1:0] s1_row_high;
+  stream_exp_t                      stream_exp_q;
+  logic        [     SatCountW-1:0] sat_count_q;
+  logic                             buf_en_q;
+  buf_req_t                         direct_req;
+  logic                             buf_half_q;
+  logic        [      BankSelW-1:0] buf_bank_q;
 
-  // Occasion summary
-  stream_exp_t stream_exp_d, stream_exp_q;
-  logic [SatCountW-1:0] sat_count_d, sat_count_q;
-
-  // Buffer write and result registers
-  logic                      buf_en_q;
-  logic      [BankAddrW-1:0] buf_addr_q;
-  buf_word_t                 buf_word_q;
-  logic                      buf_half_q;
-  logic      [ BankSelW-1:0] buf_bank_q;
+  // Beam datapath
+  logic                             beam_start;
+  beam_occ_t                        beam_occ;
+  logic                             beam_load;
+  beam_beat_t                       beam_beat;
+  logic                             beam_hold;
+  logic                             beam_drained;
+  logic                             beam_close;
+  logic                             beam_open;
   logic done_valid_d, done_valid_q;
   ingress_done_t done_d, done_q;
   logic        emit_head;
@@ -194,136 +180,93 @@ module lnt_ingress
   // Input slice
   // --------------------------------------------------------------------------
 
-  // Every beat is registered before its tag is looked at, and TREADY comes
-  // from a flop. The skid register takes the beat that arrives while the beat
-  // register waits, so a packet streams at full rate and TREADY only falls
-  // when both registers are full.
-  assign accept = s_axis_tvalid_i && ready_q;
   assign beat_tag_eq = (beat_user_q.tag == tag_q);
   assign pop = beat_valid_q && ((((state_q == StOpen) || (state_q == StDiscard)) && beat_tag_eq)
-                               || start_pkt);
+                               || start_pkt) && !s1_block;
 
-  always_comb begin
-    beat_valid_d   = beat_valid_q;
-    skid_valid_d   = skid_valid_q;
-    beat_load      = 1'b0;
-    beat_from_skid = 1'b0;
-    if (!beat_valid_q || pop) begin
-      if (skid_valid_q) begin
-        beat_load      = 1'b1;
-        beat_from_skid = 1'b1;
-        beat_valid_d   = 1'b1;
-        skid_valid_d   = 1'b0;
-      end else begin
-        beat_load    = accept;
-        beat_valid_d = accept;
-      end
-    end else if (accept) begin
-      skid_valid_d = 1'b1;
-    end
-  end
+  // The first beat after TLAST needs a free half and a closed previous
+  // packet, judged on the state of the next cycle
+  assign first_ready = half_avail && (state_d == StIdle) && !pend_d && !wait_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
-      skid_valid_q <= 1'b0;
-      beat_user_q  <= '0;
-      beat_last_q  <= 1'b0;
-    end else begin
-      beat_valid_q <= beat_valid_d;
-      skid_valid_q <= skid_valid_d;
-      if (beat_load) begin
-        beat_user_q <= beat_from_skid ? skid_user_q : axis_user_t'(s_axis_tuser_i);
-        beat_last_q <= beat_from_skid ? skid_last_q : s_axis_tlast_i;
-      end
-    end
-  end
+  // A beam-mode packet is taken at most every other cycle. Before its first
+  // beat is matched, the mode of the oldest waiting descriptor is assumed.
+  assign head_beam = head_valid && (entry_cfg_i[head_idx].ports_log2 != '0);
+  assign pace = ((state_q == StOpen) || (state_q == StClose)) ? beam_q : head_beam;
 
-  always_ff @(posedge clk_i) begin
-    if (beat_load) begin
-      beat_data_q <= beat_from_skid ? skid_data_q : s_axis_tdata_i;
-    end
-    if (accept && beat_valid_q && !pop) begin
-      skid_data_q <= s_axis_tdata_i;
-      skid_user_q <= axis_user_t'(s_axis_tuser_i);
-      skid_last_q <= s_axis_tlast_i;
-    end
-  end
-
-  // The port sees the first beat of a packet coming after a beat with TLAST.
-  // That beat is refused while no half is free or the previous packet is
-  // still being closed, so that the packet streams without a gap once its
-  // first beat is in. The first beat after a tag change cannot be told apart
-  // before it is registered and waits in the slice instead.
-  always_comb begin
-    port_first_d = port_first_q;
-    if (accept) begin
-      port_first_d = s_axis_tlast_i;
-    end
-  end
-
-  // TREADY is computed a cycle ahead. It is low in the wake cycle because
-  // the last clock edge before gating saw neither activity nor TVALID, and
-  // it is high only in cycles that the power controller was asked to clock.
-  assign first_ready = half_avail && (state_d == StIdle) && !pend_d;
-  assign ready_d = (active_o || s_axis_tvalid_i) && !skid_valid_d && !(port_first_d && !first_ready);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q      <= 1'b0;
-      port_first_q <= 1'b1;
-    end else begin
-      ready_q      <= ready_d;
-      port_first_q <= port_first_d;
-    end
-  end
-
-  assign s_axis_tready_o = ready_q;
+  lnt_ingress_slice u_slice (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_axis_tvalid_i(s_axis_tvalid_i),
+      .s_axis_tready_o(s_axis_tready_o),
+      .s_axis_tdata_i (s_axis_tdata_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
+      .s_axis_tlast_i (s_axis_tlast_i),
+      .accept_o       (accept),
+      .active_i       (active_o),
+      .first_ready_i  (first_ready),
+      .pace_i         (pace),
+      .port_first_o   (port_first_q),
+      .beat_valid_o   (beat_valid_q),
+      .beat_data_o    (beat_data_q),
+      .beat_user_o    (beat_user_q),
+      .beat_last_o    (beat_last_q),
+      .pop_i          (pop),
+      .skid_valid_o   (skid_valid_q)
+  );
 
   // --------------------------------------------------------------------------
-  // Waiting descriptors
+  // Waiting descriptors and strobes
   // --------------------------------------------------------------------------
 
-  // The queue sees an advance one cycle after it is decided, so the advance
-  // in flight is added here to keep one resolution per cycle
-  assign head_idx = data_ptr_i[QueueIdxW-1:0] + QueueIdxW'(data_adv_q);
-  assign waiting_count = wr_ptr_i - data_ptr_i - (QueueIdxW + 1)'(data_adv_q);
-  assign head_valid = (waiting_count != '0);
-  assign head_tag = entry_cfg_i[head_idx].tag;
+  lnt_ingress_queue u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entry_cfg_i  (entry_cfg_i),
+      .wr_ptr_i     (wr_ptr_i),
+      .data_ptr_i   (data_ptr_i),
+      .aborted_i    (aborted_i),
+      .data_adv_o   (data_adv_o),
+      .discard_o    (discard_o),
+      .beat_tag_i   (beat_user_q.tag),
+      .head_idx_o   (head_idx),
+      .head_valid_o (head_valid),
+      .head_tag_o   (head_tag),
+      .head_abort_o (head_abort),
+      .head_match_o (head_match),
+      .later_match_o(later_match),
+      .half_free_i  (half_free_i),
+      .half_avail_o (half_avail),
+      .half_pick_o  (half_pick),
+      .data_adv_i   (data_adv_d),
+      .claim_i      (claim_d),
+      .discard_i    (discard_d),
+      .handover_i   (handover_d),
+      .release_i    (release_d),
+      .pkt_half_i   (pkt_half_q),
+      .pkt_tag_i    (tag_q),
+      .pkt_idx_i    (pkt_idx_q),
+      .claim_o      (claim_o),
+      .claim_half_o (claim_half_o),
+      .claim_tag_o  (claim_tag_o),
+      .claim_index_o(claim_index_o),
+      .handover_o   (handover_o),
+      .release_o    (release_o),
+      .own_half_o   (own_half_o),
+      .own_tag_o    (own_tag_o),
+      .own_index_o  (own_index_o)
+  );
 
-  // A packet is matched on the tag of the beat at the slice output
-  always_comb begin
-    for (int i = 0; i < QueueDepth; i++) begin
-      logic [QueueIdxW:0] offset;
-      offset = {1'b0, QueueIdxW'(QueueIdxW'(i) - head_idx)};
-      waiting[i] = (offset < waiting_count);
-      tag_hit[i] = (entry_cfg_i[i].tag == beat_user_q.tag);
-    end
-  end
-
-  assign head_abort = head_valid && aborted_i[head_idx];
-  assign head_match = head_valid && (head_tag == beat_user_q.tag);
-  assign later_match = |(waiting & tag_hit & ~(QueueDepth'(1) << head_idx));
-
-  assign can_emit = (!done_valid_q || done_ready_i) && !pend_q;
-
-  // A half claimed in the previous cycle still shows as free
-  always_comb begin
-    half_open = half_free_i;
-    if (claim_q) begin
-      half_open[claim_half_q] = 1'b0;
-    end
-  end
-
-  assign half_avail = |half_open;
-  assign half_pick = !half_open[0];
+  assign can_emit = (!done_valid_q || done_ready_i) && !pend_q && !wait_q;
 
   // --------------------------------------------------------------------------
   // Packet control
   // --------------------------------------------------------------------------
 
-  assign timeout_hit = (state_q == StOpen) && good_q && (timeout_q != '0) && !s1_valid_q
-                       && !pop && (timer_q + TimeoutW'(1) >= timeout_q);
+  // In beam mode TREADY is low in every other cycle, so only the cycles in
+  // which the source could have sent a beat are counted
+  assign timeout_hit = (state_q == StOpen) && good_q && (timeout_q != '0)
+                       && (beam_q ? (s_axis_tready_o && !s_axis_tvalid_i) : (!s1_valid_q && !pop))
+                       && (timer_q + TimeoutW'(1) >= timeout_q);
   assign abort_hit = ((state_q == StOpen) || (state_q == StClose)) && good_q
                      && aborted_i[pkt_idx_q];
 
@@ -343,13 +286,14 @@ module lnt_ingress
     end
   end
 
-  assign pkt_close = (state_q == StClose) && !s1_valid_q && good_q && !abort_hit;
+  assign pkt_close = (state_q == StClose) && !s1_valid_q && good_q && !abort_hit
+                     && (!beam_q || beam_drained);
 
   // A beat at the slice output is matched in the cycle it arrives, and a
   // matched first beat is taken at once. An abort of the waiting head with no
   // beat present moves to StMatch first, so that every strobe below is raised
   // while active_o keeps the clock running for the cycle that follows.
-  assign resolve   = ((state_q == StIdle) && beat_valid_q) || (state_q == StMatch);
+  assign resolve = ((state_q == StIdle) && beat_valid_q) || (state_q == StMatch);
 
   always_comb begin
     state_d     = state_q;
@@ -359,6 +303,7 @@ module lnt_ingress
     timer_d     = timer_q;
     status_d    = status_q;
     pend_d      = pend_q;
+    wait_d      = wait_q;
     start_pkt   = 1'b0;
     emit_head   = 1'b0;
     emit_status = ST_MISSING_DATA;
@@ -385,7 +330,7 @@ module lnt_ingress
           state_d = StIdle;
         end else if (head_match) begin
           state_d = StMatch;
-          if (half_avail && !pend_q) begin
+          if (half_avail && !pend_q && !wait_q) begin
             start_pkt  = 1'b1;
             claim_d    = 1'b1;
             data_adv_d = 1'b1;
@@ -418,7 +363,13 @@ module lnt_ingress
         end else if (pop && beat_last_q) begin
           state_d = StClose;
         end
-        if (pop) begin
+        if (beam_q) begin
+          if (accept) begin
+            timer_d = '0;
+          end else if (good_q && s_axis_tready_o && !s_axis_tvalid_i) begin
+            timer_d = timer_q + TimeoutW'(1);
+          end
+        end else if (pop) begin
           timer_d = '0;
         end else if (good_q) begin
           timer_d = timer_q + TimeoutW'(1);
@@ -440,12 +391,18 @@ module lnt_ingress
       default: state_d = StIdle;
     endcase
 
-    // Mid-packet error: result with the first failing status, half released
+    // Mid-packet error: result with the first failing status, half released.
+    // A beam-mode half is released only once the beam datapath has made its
+    // last write, and the result waits with it to keep the result order.
     if (pkt_error) begin
-      good_d    = 1'b0;
-      status_d  = pkt_error_status;
-      pend_d    = 1'b1;
-      release_d = 1'b1;
+      good_d   = 1'b0;
+      status_d = pkt_error_status;
+      if (beam_q) begin
+        wait_d = 1'b1;
+      end else begin
+        pend_d    = 1'b1;
+        release_d = 1'b1;
+      end
     end else if (pkt_close) begin
       good_d   = 1'b0;
       status_d = truncate_q ? ST_TRUNCATED : ST_OK;
@@ -458,6 +415,11 @@ module lnt_ingress
     end
     if (state_q == StClose && pkt_close) begin
       state_d = StIdle;
+    end
+    if (wait_q && beam_drained) begin
+      wait_d    = 1'b0;
+      pend_d    = 1'b1;
+      release_d = 1'b1;
     end
 
     // Pending packet result leaves when the output register is free
@@ -475,6 +437,9 @@ module lnt_ingress
       timer_q        <= '0;
       status_q       <= ST_OK;
       pend_q         <= 1'b0;
+      wait_q         <= 1'b0;
+      beam_q         <= 1'b0;
+      index_log2_q   <= '0;
       pkt_idx_q      <= '0;
       pkt_half_q     <= 1'b0;
       streams_log2_q <= '0;
@@ -492,6 +457,7 @@ module lnt_ingress
       timer_q    <= timer_d;
       status_q   <= status_d;
       pend_q     <= pend_d;
+      wait_q     <= wait_d;
       if (start_pkt) begin
         pkt_idx_q <= head_idx;
         pkt_half_q <= half_pick;
@@ -501,294 +467,169 @@ module lnt_ingress
         kbar_q <= entry_cfg_i[head_idx].kbar;
         cov_src_q <= entry_cfg_i[head_idx].cov_src;
         timeout_q <= entry_cfg_i[head_idx].timeout;
-        row_total_q    <= RowCountW'(entry_cfg_i[head_idx].symbols)
+        beam_q <= head_beam;
+        if (head_beam) begin
+          index_log2_q <= entry_cfg_i[head_idx].ports_log2;
+          row_total_q  <= RowCountW'(entry_cfg_i[head_idx].symbols) << entry_cfg_i[head_idx].ports_log2;
+        end else begin
+          index_log2_q <= PortsLog2W'(entry_cfg_i[head_idx].streams_log2);
+          row_total_q  <= RowCountW'(entry_cfg_i[head_idx].symbols)
                           << entry_cfg_i[head_idx].streams_log2;
+        end
       end
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Strobes to the queue and the buffer
-  // --------------------------------------------------------------------------
-
-  // Every strobe leaves from a flop together with the identity it refers to,
-  // so no port of this unit depends on another port in the same cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_adv_q   <= 1'b0;
-      claim_q      <= 1'b0;
-      claim_half_q <= 1'b0;
-      claim_tag_q  <= '0;
-      claim_idx_q  <= '0;
-      discard_q    <= 1'b0;
-      handover_q   <= 1'b0;
-      release_q    <= 1'b0;
-      own_half_q   <= 1'b0;
-      own_tag_q    <= '0;
-      own_idx_q    <= '0;
-    end else begin
-      data_adv_q <= data_adv_d;
-      claim_q    <= claim_d;
-      discard_q  <= discard_d;
-      handover_q <= handover_d;
-      release_q  <= release_d;
-      if (claim_d) begin
-        claim_half_q <= half_pick;
-        claim_tag_q  <= beat_user_q.tag;
-        claim_idx_q  <= head_idx;
-      end
-      if (handover_d || release_d) begin
-        own_half_q <= pkt_half_q;
-        own_tag_q  <= tag_q;
-        own_idx_q  <= pkt_idx_q;
-      end
-    end
-  end
-
-  assign data_adv_o    = data_adv_q;
-  assign claim_o       = claim_q;
-  assign claim_half_o  = claim_half_q;
-  assign claim_tag_o   = claim_tag_q;
-  assign claim_index_o = claim_idx_q;
-  assign discard_o     = discard_q;
-  assign handover_o    = handover_q;
-  assign release_o     = release_q;
-  assign own_half_o    = own_half_q;
-  assign own_tag_o     = own_tag_q;
-  assign own_index_o   = own_idx_q;
 
   // --------------------------------------------------------------------------
   // First stage: beat checks
   // --------------------------------------------------------------------------
+
+  // A beam-mode beat stays in the first stage while the beat register of the
+  // beam datapath is full, and is checked only when it can move on
+  assign s1_hold  = beam_q && beam_hold;
+  assign s1_block = s1_valid_q && good_q && s1_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_last_q  <= 1'b0;
     end else begin
-      s1_valid_q <= pop && (((state_q == StOpen) && good_q) || start_pkt);
-      s1_last_q  <= beat_last_q;
+      s1_valid_q <= (pop && (((state_q == StOpen) && good_q) || start_pkt)) || s1_block;
+      if (pop) begin
+        s1_last_q <= beat_last_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      s1_data_q   <= beat_data_q;
-      s1_stream_q <= beat_user_q.stream;
-      s1_symbol_q <= beat_user_q.symbol;
-      s1_exp_q    <= beat_user_q.exponent;
+      s1_data_q      <= beat_data_q;
+      s1_stream_q    <= beat_user_q.stream;
+      s1_port_high_q <= beat_user_q.port_high;
+      s1_symbol_q    <= beat_user_q.symbol;
+      s1_exp_q       <= beat_user_q.exponent;
     end
   end
 
-  assign s1_work = s1_valid_q && good_q;
+  assign s1_work  = s1_valid_q && good_q && !s1_hold;
 
-  assign s1_stream_ok = ((StreamW + 1)'(s1_stream_q) < ((StreamW + 1)'(1) << streams_log2_q));
-  assign s1_symbol_ok = (s1_symbol_q < symbols_q);
-  assign s1_row = RowW'((RowW'(s1_symbol_q) << streams_log2_q) | RowW'(s1_stream_q));
-  assign s1_start = !in_row_q;
-  assign s1_beat = s1_start ? '0 : beat_q;
-  assign s1_row_end = (s1_beat == row_beats(lra_q) - BeatW'(1));
+  // The port index extends the stream index in beam mode only
+  assign s1_index = {beam_q ? s1_port_high_q : 2'b00, s1_stream_q};
 
-  // Once every row is in, any further beat is an overrun, whatever its stream,
-  // symbol or TLAST, so that check comes first.
-  always_comb begin
-    s1_err = 1'b1;
-    s1_status = ST_OK;
-    if (s1_start && (rows_q == row_total_q)) begin
-      s1_status = ST_OVERRUN;
-    end else if (!(s1_stream_ok && s1_symbol_ok)) begin
-      s1_status = ST_ROW_RANGE;
-    end else if (!s1_start && ((s1_stream_q != row_stream_q)
-                               || (s1_symbol_q != row_symbol_q))) begin
-      s1_status = ST_ROW_LENGTH;
-    end else if (s1_last_q && !s1_row_end) begin
-      s1_status = ST_ROW_LENGTH;
-    end else if (s1_start && seen_q[s1_row]) begin
-      s1_status = ST_ROW_DUP;
-    end else if (s1_last_q && (rows_q + RowCountW'(1) != row_total_q)) begin
-      s1_status = ST_ROWS_MISSING;
-    end else begin
-      s1_err = 1'b0;
-    end
-  end
+  lnt_ingress_row #(
+      .RowCountW(RowCountW)
+  ) u_row (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_pkt),
+      .index_log2_i(index_log2_q),
+      .symbols_i   (symbols_q),
+      .lra_i       (lra_q),
+      .row_total_i (row_total_q),
+      .index_i     (s1_index),
+      .symbol_i    (s1_symbol_q),
+      .last_i      (s1_last_q),
+      .write_i     (s1_write),
+      .row_start_o (s1_start),
+      .row_first_o (s1_first),
+      .beat_o      (s1_beat),
+      .err_o       (s1_err),
+      .status_o    (s1_status)
+  );
 
   // An abort in the same cycle releases the half, so the beat is dropped
-  assign s1_write = s1_work && !s1_err && !abort_hit;
-
-  // Row state
-  always_comb begin
-    in_row_d = in_row_q;
-    beat_d   = beat_q;
-    rows_d   = rows_q;
-    seen_d   = seen_q;
-    if (start_pkt) begin
-      in_row_d = 1'b0;
-      beat_d   = '0;
-      rows_d   = '0;
-      seen_d   = '0;
-    end else if (s1_write) begin
-      if (s1_start) begin
-        seen_d[s1_row] = 1'b1;
-      end
-      if (s1_row_end) begin
-        in_row_d = 1'b0;
-        rows_d   = rows_q + RowCountW'(1);
-      end else begin
-        in_row_d = 1'b1;
-        beat_d   = s1_beat + BeatW'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_row_q     <= 1'b0;
-      row_stream_q <= '0;
-      row_symbol_q <= '0;
-      beat_q       <= '0;
-      rows_q       <= '0;
-      seen_q       <= '0;
-    end else begin
-      in_row_q <= in_row_d;
-      beat_q   <= beat_d;
-      rows_q   <= rows_d;
-      seen_q   <= seen_d;
-      if (s1_write && s1_start) begin
-        row_stream_q <= s1_stream_q;
-        row_symbol_q <= s1_symbol_q;
-      end
-    end
-  end
+  assign s1_write  = s1_work && !s1_err && !abort_hit;
+  assign beam_load = s1_write && beam_q;
 
   // --------------------------------------------------------------------------
-  // Storage format
+  // Storage format and buffer write
   // --------------------------------------------------------------------------
 
-  assign s1_in = s1_data_q;
+  lnt_ingress_store #(
+      .NumStreams(NumStreams),
+      .SatCountW (SatCountW)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_pkt),
+      .beam_i         (beam_q),
+      .half_i         (pkt_half_q),
+      .streams_log2_i (streams_log2_q),
+      .lra_i          (lra_q),
+      .kbar_i         (kbar_q),
+      .cov_src_i      (cov_src_q),
+      .work_i         (s1_work),
+      .write_i        (s1_write),
+      .data_i         (s1_data_q),
+      .stream_i       (s1_stream_q),
+      .symbol_i       (s1_symbol_q),
+      .exp_i          (s1_exp_q),
+      .beat_i         (s1_beat),
+      .fit_o          (s1_in_fit),
+      .track_o        (s1_sets_exp),
+      .stream_exp_o   (stream_exp_q),
+      .sat_count_o    (sat_count_q),
+      .write_pending_o(buf_en_q),
+      .req_o          (direct_req),
+      .half_o         (buf_half_q),
+      .bank_o         (buf_bank_q)
+  );
 
-  // Sequence lanes of the beat
-  always_comb begin
-    for (int j = 0; j < SamplesPerBeat; j++) begin
-      logic [BeatW+1:0] subcarrier;
-      subcarrier = {s1_beat, 2'(j)};
-      s1_in_seq[j] = (subcarrier >= (BeatW + 2)'(kbar_q))
-                  && (subcarrier < (BeatW + 2)'(kbar_q) + (BeatW + 2)'(lra_length(lra_q)));
-    end
-  end
+  // --------------------------------------------------------------------------
+  // Beam datapath
+  // --------------------------------------------------------------------------
 
-  // Fit set and exponent words per covariance source. Guard lanes decide
-  // nothing with the sequence source, whose later units read them as zero.
-  assign s1_in_fit   = (cov_src_q == COV_FREE) ? '1 : s1_in_seq;
-  assign s1_sets_exp = (cov_src_q == COV_FREE) || (|s1_in_seq);
+  assign beam_start = start_pkt && head_beam;
+  assign beam_close = beam_q && (pkt_close || (wait_q && beam_drained));
 
   always_comb begin
-    s1_sat = 1'b0;
-    for (int j = 0; j < SamplesPerBeat; j++) begin
-      s1_wide[j] = (s1_in[j].i[InSampleW-1] != s1_in[j].i[InSampleW-2])
-                   || (s1_in[j].q[InSampleW-1] != s1_in[j].q[InSampleW-2]);
-      s1_sat = s1_sat || (s1_in[j].i == 16'sh7fff) || (s1_in[j].i == 16'sh8000)
-                      || (s1_in[j].q == 16'sh7fff) || (s1_in[j].q == 16'sh8000);
-    end
-    s1_sat = s1_sat && (s1_exp_q == ExpMax);
+    beam_occ.half         = half_pick;
+    beam_occ.streams_log2 = entry_cfg_i[head_idx].streams_log2;
+    beam_occ.lra          = entry_cfg_i[head_idx].lra;
+    beam_occ.wset         = entry_cfg_i[head_idx].wset;
   end
-
-  assign s1_fits = !(|(s1_wide & s1_in_fit));
-
-  // Half-up rounding by one bit saturates only at +32767
-  function automatic logic signed [MantW-1:0] halve(logic signed [InSampleW-1:0] value);
-    logic signed [InSampleW:0] sum;
-    sum = ((InSampleW + 1)'(value) + (InSampleW + 1)'(1)) >>> 1;
-    return (sum > MantMax) ? MantW'(MantMax) : MantW'(sum);
-  endfunction
-
-  function automatic logic signed [MantW-1:0] limit(logic signed [InSampleW-1:0] value);
-    if (value > InSampleW'(MantMax)) begin
-      return MantW'(MantMax);
-    end else if (value < -InSampleW'(MantMax) - InSampleW'(1)) begin
-      return MantW'(-MantMax - (InSampleW + 1)'(1));
-    end
-    return value[MantW-1:0];
-  endfunction
 
   always_comb begin
-    for (int j = 0; j < SamplesPerBeat; j++) begin
-      if (s1_fits) begin
-        s1_mant[j].i = limit(s1_in[j].i);
-        s1_mant[j].q = limit(s1_in[j].q);
-      end else begin
-        s1_mant[j].i = halve(s1_in[j].i);
-        s1_mant[j].q = halve(s1_in[j].q);
-      end
-    end
+    beam_beat.row_start = s1_start;
+    beam_beat.first     = s1_first;
+    beam_beat.port      = s1_index;
+    beam_beat.symbol    = s1_symbol_q;
+    beam_beat.beat      = s1_beat;
+    beam_beat.exponent  = s1_exp_q;
+    beam_beat.fit       = s1_in_fit;
+    beam_beat.track     = s1_sets_exp;
+    beam_beat.data      = s1_data_q;
   end
 
-  assign s1_wexp = WordExpW'(s1_exp_q) + WordExpW'(!s1_fits);
+  lnt_ingress_beam #(
+      .NumStreams(NumStreams)
+  ) u_beam (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (beam_start),
+      .occ_i        (beam_occ),
+      .close_i      (beam_close),
+      .open_o       (beam_open),
+      .hold_o       (beam_hold),
+      .drained_o    (beam_drained),
+      .load_i       (beam_load),
+      .beat_i       (beam_beat),
+      .occ_start_o  (beam_start_o),
+      .occ_o        (beam_occ_o),
+      .beat_valid_o (beam_valid_o),
+      .beat_ready_i (beam_ready_i),
+      .beat_o       (beam_beat_o),
+      .busy_i       (beam_busy_i),
+      .beam_sel_i   (beam_q),
+      .direct_req_i (direct_req),
+      .direct_half_i(buf_half_q),
+      .direct_bank_i(buf_bank_q),
+      .beam_req_i   (beam_req_i),
+      .buf_req_o    (buf_req_o),
+      .buf_half_o   (buf_half_o)
+  );
 
-  // Bank address from the row and beat
-  assign s1_row_high = s1_row[RowW-1:BankSelW];
-  assign s1_addr = ((lra_q == LRA_839) ? BankAddrW'(s1_row_high) * BankAddrW'(RowBeatsLong)
-                                       : BankAddrW'(s1_row_high) * BankAddrW'(RowBeatsShort))
-                   + BankAddrW'(s1_beat);
-
-  // --------------------------------------------------------------------------
-  // Stream exponents and saturation count
-  // --------------------------------------------------------------------------
-
-  always_comb begin
-    stream_exp_d = stream_exp_q;
-    sat_count_d  = sat_count_q;
-    if (start_pkt) begin
-      stream_exp_d = '0;
-      sat_count_d  = '0;
-    end else if (s1_work) begin
-      if (s1_write && s1_sets_exp && (s1_wexp > stream_exp_q[s1_stream_q])) begin
-        stream_exp_d[s1_stream_q] = s1_wexp;
-      end
-      if (s1_sat && (sat_count_q != '1)) begin
-        sat_count_d = sat_count_q + SatCountW'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stream_exp_q <= '0;
-      sat_count_q  <= '0;
-    end else begin
-      stream_exp_q <= stream_exp_d;
-      sat_count_q  <= sat_count_d;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Buffer write
-  // --------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_en_q <= 1'b0;
-    end else begin
-      buf_en_q <= s1_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_write) begin
-      buf_addr_q          <= s1_addr;
-      buf_word_q.pad      <= '0;
-      buf_word_q.exponent <= s1_wexp;
-      buf_word_q.sample   <= s1_mant;
-      buf_half_q          <= pkt_half_q;
-      buf_bank_q          <= s1_row[BankSelW-1:0];
-    end
-  end
-
-  assign buf_req_o.en    = buf_en_q;
-  assign buf_req_o.we    = buf_en_q;
-  assign buf_req_o.addr  = buf_addr_q;
-  assign buf_req_o.wdata = buf_word_q;
-  assign buf_half_o = buf_half_q;
-  assign buf_bank_o = buf_bank_q;
+  assign beam_wake_o = beam_open;
 
   // --------------------------------------------------------------------------
   // Occasion results
@@ -809,8 +650,8 @@ module lnt_ingress
       done_d.tag        = tag_q;
       done_d.half       = pkt_half_q;
       done_d.status     = status_q;
-      done_d.sat_count  = sat_count_q;
-      done_d.stream_exp = stream_exp_q;
+      done_d.sat_count  = 16'(sat_count_q);
+      done_d.stream_exp = beam_q ? beam_exp_i : stream_exp_q;
     end
   end
 
@@ -835,44 +676,36 @@ module lnt_ingress
   // until TVALID wakes the domain again.
   assign discarding = (state_q == StDiscard) || ((state_q == StOpen) && !good_q);
   assign active_o = ((state_q != StIdle) && !discarding) || beat_valid_q || skid_valid_q
-                    || s1_valid_q || buf_en_q || done_valid_q || pend_q;
+                    || s1_valid_q || buf_en_q || done_valid_q || pend_q || wait_q || beam_open;
   assign wake_o = active_o;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
-  `LNT_ASSERT(StreamStable_A, s_axis_tvalid_i && !s_axis_tready_o |=> $stable
-                              ({s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i}))
-  `LNT_ASSERT(SkidBehindHead_A, skid_valid_q |-> beat_valid_q)
-  `LNT_ASSERT(NoAcceptWhenFull_A, skid_valid_q |-> !s_axis_tready_o)
   `LNT_ASSERT(FirstBeatNeedsHalf_A, s_axis_tready_o && port_first_q |-> $past(half_avail))
   `LNT_ASSERT(DoneStable_A, done_valid_q && !done_ready_i |=> done_valid_q && $stable(done_q))
   `LNT_ASSERT(OneResultSource_A, !(emit_head && pend_q))
-  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_d |-> head_valid)
-  `LNT_ASSERT(ClaimNeedsHalf_A, claim_d |-> half_open[half_pick])
   `LNT_ASSERT(
       StrobesWhileActive_A,
       data_adv_d || claim_d || discard_d || handover_d || release_d || done_valid_d |-> active_o)
   `LNT_ASSERT(
       StrobesClocked_A,
-      data_adv_q || claim_q || discard_q || handover_q || release_q || done_valid_q |-> domain_en_i)
-  `LNT_ASSERT(WriteInsideRow_A, buf_en_q |-> 32'(buf_addr_q) < BankDepth)
+      data_adv_o || claim_o || discard_o || handover_o || release_o || done_valid_q |-> domain_en_i)
   `LNT_ASSERT(ReadyOnlyWhenEnabled_A, s_axis_tready_o |-> domain_en_i)
+  `LNT_ASSERT(StartWithStageFree_A, start_pkt |-> !(s1_valid_q && good_q))
+  `LNT_ASSERT(DrainOnlyBeam_A, wait_q |-> beam_q && !good_q)
+  `LNT_ASSERT(BeamOpenClocked_A, beam_open |-> domain_en_i)
+  `LNT_ASSERT(BeamModeLegal_A,
+              start_pkt && head_beam |-> 32'(entry_cfg_i[head_idx].ports_log2) <= MaxPortsLog2)
+  `LNT_COVER(BeamDropDrained_C, wait_q && beam_drained)
+  `LNT_COVER(BeamStageHeld_C, s1_block)
   `LNT_COVER(Truncated_C, pkt_close && truncate_q)
   `LNT_COVER(Timeout_C, timeout_hit)
   `LNT_COVER(MissingData_C, emit_head && emit_status == ST_MISSING_DATA)
-  `LNT_COVER(SaturatedBeat_C, s1_write && s1_sat)
-  `LNT_COVER(StoreShiftAtTop_C, s1_write && !s1_fits && (s1_exp_q == ExpMax))
   `LNT_COVER(
       LongOneStream_C,
       start_pkt && (entry_cfg_i[head_idx].lra == LRA_839) && (entry_cfg_i[head_idx].streams_log2 == '0))
-  `LNT_COVER(SkidUsed_C, skid_valid_q && pop)
-  `LNT_COVER(FreeGuardShift_C,
-             s1_write && (cov_src_q == COV_FREE) && !s1_fits && !(|(s1_wide & s1_in_seq)))
-  `LNT_COVER(
-      FreeGuardSetsExp_C,
-      s1_write && (cov_src_q == COV_FREE) && !(|s1_in_seq) && (s1_wexp > stream_exp_q[s1_stream_q]))
   `LNT_COVER(FirstBeatHeld_C, s_axis_tvalid_i && !s_axis_tready_o && port_first_q && !half_avail)
 
 endmodule

@@ -10,41 +10,40 @@ module lnt_occ_buf
     parameter int unsigned NumStreams = 16,
     parameter int unsigned Lanes = 2
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               clk_mem_i,
-    // ingress write port
-    input  buf_req_t                           in_req_i,
-    input  logic                               in_half_i,
-    input  logic      [$clog2(NumStreams)-1:0] in_bank_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      clk_mem_i,
+    // ingress port, one request per bank of the ingress half
+    input  buf_req_t                  in_req_i            [NumStreams],
+    input  logic                      in_half_i,
+    output buf_word_t                 in_rdata_o          [NumStreams],
     // processing ports, one per half
-    input  buf_req_t                           proc_req_i          [    2][NumStreams],
-    output buf_word_t                          proc_rdata_o        [    2][NumStreams],
+    input  buf_req_t                  proc_req_i          [         2][NumStreams],
+    output buf_word_t                 proc_rdata_o        [         2][NumStreams],
     // row exponent table
-    input  rexp_wr_t                           rexp_wr_i,
-    input  logic                               rexp_wr_half_i,
-    input  logic                               rexp_rd_half_i,
-    input  logic      [              RowW-1:0] rexp_rd_row_i       [Lanes],
-    output wexp_t                              rexp_rd_o           [Lanes],
+    input  rexp_wr_t                  rexp_wr_i,
+    input  logic                      rexp_wr_half_i,
+    input  logic                      rexp_rd_half_i,
+    input  logic      [     RowW-1:0] rexp_rd_row_i       [     Lanes],
+    output wexp_t                     rexp_rd_o           [     Lanes],
     // owner records
-    input  logic                               claim_i,
-    input  logic                               claim_half_i,
-    input  logic      [              TagW-1:0] claim_tag_i,
-    input  logic      [         QueueIdxW-1:0] claim_index_i,
-    input  logic                               in_handover_i,
-    input  logic                               in_release_i,
-    input  logic                               in_half_sel_i,
-    input  logic      [              TagW-1:0] in_tag_i,
-    input  logic      [         QueueIdxW-1:0] in_index_i,
-    input  logic      [                   1:0] proc_release_i,
-    input  logic      [              TagW-1:0] proc_release_tag_i  [    2],
-    input  logic      [         QueueIdxW-1:0] proc_release_index_i[    2],
-    output logic      [                   1:0] half_free_o,
-    output logic      [                   1:0] half_proc_o,
-    output logic      [         QueueIdxW-1:0] half_index_o        [    2]
+    input  logic                      claim_i,
+    input  logic                      claim_half_i,
+    input  logic      [     TagW-1:0] claim_tag_i,
+    input  logic      [QueueIdxW-1:0] claim_index_i,
+    input  logic                      in_handover_i,
+    input  logic                      in_release_i,
+    input  logic                      in_half_sel_i,
+    input  logic      [     TagW-1:0] in_tag_i,
+    input  logic      [QueueIdxW-1:0] in_index_i,
+    input  logic      [          1:0] proc_release_i,
+    input  logic      [     TagW-1:0] proc_release_tag_i  [         2],
+    input  logic      [QueueIdxW-1:0] proc_release_index_i[         2],
+    output logic      [          1:0] half_free_o,
+    output logic      [          1:0] half_proc_o,
+    output logic      [QueueIdxW-1:0] half_index_o        [         2]
 );
 
-  localparam int unsigned BankSelW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned NumHalves = 2;
 
   typedef enum logic [1:0] {
@@ -53,16 +52,19 @@ module lnt_occ_buf
     OwnerProc    = 2'd2
   } owner_e;
 
-  owner_e                 owner_d    [NumHalves];
-  owner_e                 owner_q    [NumHalves];
-  logic   [     TagW-1:0] owner_tag_d[NumHalves];
-  logic   [     TagW-1:0] owner_tag_q[NumHalves];
-  logic   [QueueIdxW-1:0] owner_idx_d[NumHalves];
-  logic   [QueueIdxW-1:0] owner_idx_q[NumHalves];
-  logic   [NumHalves-1:0] in_match;
-  logic   [NumHalves-1:0] proc_match;
+  owner_e                     owner_d    [NumHalves];
+  owner_e                     owner_q    [NumHalves];
+  logic      [      TagW-1:0] owner_tag_d[NumHalves];
+  logic      [      TagW-1:0] owner_tag_q[NumHalves];
+  logic      [ QueueIdxW-1:0] owner_idx_d[NumHalves];
+  logic      [ QueueIdxW-1:0] owner_idx_q[NumHalves];
+  logic      [ NumHalves-1:0] in_match;
+  logic      [ NumHalves-1:0] proc_match;
+  logic      [NumStreams-1:0] in_en;
+  logic      [NumStreams-1:0] in_we;
+  buf_word_t                  bank_rdata [NumHalves] [NumStreams];
 
-  wexp_t                  rexp_q     [NumHalves] [MaxRows];
+  wexp_t                      rexp_q     [NumHalves] [   MaxRows];
 
   // --------------------------------------------------------------------------
   // Owner records
@@ -130,8 +132,8 @@ module lnt_occ_buf
       buf_req_t             req;
       logic     [WordW-1:0] rdata;
 
-      assign in_sel = in_req_i.en && (in_half_i == 1'(h)) && (in_bank_i == BankSelW'(b));
-      assign req = in_sel ? in_req_i : proc_req_i[h][b];
+      assign in_sel = in_req_i[b].en && (in_half_i == 1'(h));
+      assign req = in_sel ? in_req_i[b] : proc_req_i[h][b];
 
       lnt_ram_sp #(
           .Depth(BankDepth),
@@ -145,13 +147,21 @@ module lnt_occ_buf
           .rdata_o(rdata)
       );
 
-      assign proc_rdata_o[h][b] = buf_word_t'(rdata);
+      assign bank_rdata[h][b]   = buf_word_t'(rdata);
+      assign proc_rdata_o[h][b] = bank_rdata[h][b];
 
       // Ingress and processing never share a half
       `LNT_ASSERT(PortCollision_A, !(in_sel && proc_req_i[h][b].en))
       `LNT_ASSERT(ProcWriteOwned_A,
                   proc_req_i[h][b].en && proc_req_i[h][b].we |-> owner_q[h] == OwnerProc)
     end
+  end
+
+  // The ingress half stays the same from a read until its data is taken
+  for (genvar b = 0; b < NumStreams; b++) begin : gen_in_rdata
+    assign in_rdata_o[b] = bank_rdata[in_half_i][b];
+    assign in_en[b] = in_req_i[b].en;
+    assign in_we[b] = in_req_i[b].en && in_req_i[b].we;
   end
 
   // --------------------------------------------------------------------------
@@ -191,8 +201,9 @@ module lnt_occ_buf
     `LNT_COVER(StaleRelease_C, proc_release_i[h] && !proc_match[h])
   end
 
-  `LNT_ASSERT(IngressWriteOwned_A,
-              in_req_i.en |-> in_req_i.we && owner_q[in_half_i] == OwnerIngress)
+  `LNT_ASSERT(IngressWriteOwned_A, (|in_we) |-> owner_q[in_half_i] == OwnerIngress)
+  `LNT_ASSERT(IngressReadOwned_A, (|in_en) |-> owner_q[in_half_i] == OwnerIngress)
+  `LNT_ASSERT(IngressHalfHeld_A, (|(in_en & ~in_we)) |=> $stable(in_half_i))
   `LNT_ASSERT(RexpWriteOwned_A, rexp_wr_i.we |-> owner_q[rexp_wr_half_i] == OwnerProc)
   `LNT_ASSERT_KNOWN(OwnerControlKnown_A, {claim_i, in_handover_i, in_release_i, proc_release_i})
 

@@ -8,6 +8,9 @@ rtl/lnt_ram_1r1w.sv
 rtl/lnt_clk_gate.sv
 rtl/lnt_rst_sync.sv
 rtl/lnt_apb_clk_req.sv
+rtl/lnt_beam_weights.sv
+rtl/lnt_beam_lane.sv
+rtl/lnt_beam.sv
 rtl/lnt_buf_mux.sv
 rtl/lnt_chol.sv
 rtl/lnt_chol_mac.sv
@@ -37,6 +40,11 @@ rtl/lnt_ifft_sdf.sv
 rtl/lnt_ifft_swap.sv
 rtl/lnt_ifft_tail.sv
 rtl/lnt_ifft_twiddle.sv
+rtl/lnt_ingress_row.sv
+rtl/lnt_ingress_beam.sv
+rtl/lnt_ingress_slice.sv
+rtl/lnt_ingress_queue.sv
+rtl/lnt_ingress_store.sv
 rtl/lnt_ingress.sv
 rtl/lnt_occ_buf.sv
 rtl/lnt_pwr.sv

@@ -54,220 +54,245 @@ module lnt_prach_top
 
   localparam int unsigned Lanes = (NUM_STREAMS == 16) ? 2 : 1;
 
+  // Written flags of the weight sets, one per set and port
+  typedef logic [WeightSets-1:0][MaxPorts-1:0] weight_flags_t;
+
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
 
   // Port handshakes before the reset qualifier
-  logic                                     pready_unit;
-  logic                                     irq_unit;
-  logic                                     s_axis_tready_unit;
-  logic                                     m_axi_awvalid_unit;
-  logic                                     m_axi_wvalid_unit;
-  logic                                     m_axi_bready_unit;
+  logic                             pready_unit;
+  logic                             irq_unit;
+  logic                             s_axis_tready_unit;
+  logic                             m_axi_awvalid_unit;
+  logic                             m_axi_wvalid_unit;
+  logic                             m_axi_bready_unit;
 
   // Reset and clocks
-  logic                                     rst_n;
-  logic                                     gate_open;
-  logic                                     rst_sync_n;
-  logic                                     dom_clk            [ NumDomains];
-  domain_mask_t                             dom_req;
-  domain_mask_t                             dom_en;
-  logic           [                   31:0] gated_count        [ NumDomains];
+  logic                             rst_n;
+  logic                             gate_open;
+  logic                             rst_sync_n;
+  logic                             dom_clk            [ NumDomains];
+  domain_mask_t                     dom_req;
+  domain_mask_t                     dom_en;
+  logic           [           31:0] gated_count        [ NumDomains];
 
   // Register file and descriptor queue
-  logic                                     push;
-  occ_cfg_t                                 stage_cfg;
-  logic                                     root_we;
-  logic           [                    5:0] root_windex;
-  logic           [              RootW-1:0] root_wvalue;
-  logic                                     push_done;
-  logic           [                    3:0] push_reason;
-  logic           [                    4:0] queue_count;
-  logic                                     enable;
-  logic                                     abort;
-  logic           [               TagW-1:0] abort_tag;
-  logic                                     abort_miss;
-  logic                                     discard;
-  logic                                     idle;
-  logic                                     ring_enable;
-  logic           [         AXI_ADDR_W-1:0] ring_base;
-  logic           [           RingIdxW-1:0] ring_size;
-  logic           [           RingIdxW-1:0] ring_cons;
-  logic                                     ring_reload;
-  logic                                     resume;
-  logic           [           RingIdxW-1:0] ring_prod;
-  logic                                     reload_clears;
-  logic                                     resume_clears;
-  logic                                     ring_full;
-  logic                                     halted;
-  logic                                     bus_error;
-  logic                                     report_done;
-  occ_status_e                              report_status;
-  occ_cfg_t                                 entry_cfg          [ QueueDepth];
-  logic           [            QueueIdxW:0] wr_ptr;
-  logic           [            QueueIdxW:0] data_ptr;
-  logic                                     data_adv;
-  logic                                     root_re;
-  logic           [          RootSlotW-1:0] root_slot;
-  logic           [                    5:0] root_rindex;
-  logic           [              RootW-1:0] root_value;
+  logic                             push;
+  occ_cfg_t                         stage_cfg;
+  logic                             root_we;
+  logic           [            5:0] root_windex;
+  logic           [      RootW-1:0] root_wvalue;
+  logic                             push_done;
+  logic           [            3:0] push_reason;
+  logic           [            4:0] queue_count;
+  logic                             enable;
+  logic                             abort;
+  logic           [       TagW-1:0] abort_tag;
+  logic                             abort_miss;
+  logic                             discard;
+  logic                             idle;
+  logic                             ring_enable;
+  logic           [ AXI_ADDR_W-1:0] ring_base;
+  logic           [   RingIdxW-1:0] ring_size;
+  logic           [   RingIdxW-1:0] ring_cons;
+  logic                             ring_reload;
+  logic                             resume;
+  logic           [   RingIdxW-1:0] ring_prod;
+  logic                             reload_clears;
+  logic                             resume_clears;
+  logic                             ring_full;
+  logic                             halted;
+  logic                             bus_error;
+  logic                             report_done;
+  occ_status_e                      report_status;
+  occ_cfg_t                         entry_cfg          [ QueueDepth];
+  logic           [    QueueIdxW:0] wr_ptr;
+  logic           [    QueueIdxW:0] data_ptr;
+  logic                             data_adv;
+  logic                             root_re;
+  logic           [  RootSlotW-1:0] root_slot;
+  logic           [            5:0] root_rindex;
+  logic           [      RootW-1:0] root_value;
 
   // Ingress and buffer
-  logic                                     ingress_wake;
-  logic                                     ingress_req;
-  logic                                     head_aborted;
-  logic                                     ingress_active;
-  logic           [         QueueDepth-1:0] aborted;
-  logic           [                    1:0] half_free;
-  logic           [                    1:0] half_proc;
-  logic           [          QueueIdxW-1:0] half_index         [          2];
-  logic                                     claim;
-  logic                                     claim_half;
-  logic           [               TagW-1:0] claim_tag;
-  logic           [          QueueIdxW-1:0] claim_index;
-  logic                                     handover;
-  logic                                     in_release;
-  logic                                     own_half;
-  logic           [               TagW-1:0] own_tag;
-  logic           [          QueueIdxW-1:0] own_index;
-  buf_req_t                                 in_req;
-  logic                                     in_half;
-  logic           [$clog2(NUM_STREAMS)-1:0] in_bank;
-  logic                                     result_valid;
-  logic                                     result_ready;
-  ingress_done_t                            result;
-  logic           [                    1:0] proc_release;
-  logic           [               TagW-1:0] proc_release_tag   [          2];
-  logic           [          QueueIdxW-1:0] proc_release_index [          2];
-  buf_req_t                                 proc_req           [          2] [   NUM_STREAMS];
-  buf_word_t                                proc_rdata         [          2] [   NUM_STREAMS];
-  logic                                     white_half;
-  logic                                     corr_half;
-  logic                                     cov_sel;
-  logic                                     cov_half;
-  logic                                     comb_sel;
-  logic                                     corr_sel;
+  logic                             ingress_wake;
+  logic                             ingress_req;
+  logic                             head_aborted;
+  logic                             ingress_active;
+  logic           [ QueueDepth-1:0] aborted;
+  logic           [            1:0] half_free;
+  logic           [            1:0] half_proc;
+  logic           [  QueueIdxW-1:0] half_index         [          2];
+  logic                             claim;
+  logic                             claim_half;
+  logic           [       TagW-1:0] claim_tag;
+  logic           [  QueueIdxW-1:0] claim_index;
+  logic                             handover;
+  logic                             in_release;
+  logic                             own_half;
+  logic           [       TagW-1:0] own_tag;
+  logic           [  QueueIdxW-1:0] own_index;
+  buf_req_t                         in_req             [NUM_STREAMS];
+  buf_word_t                        in_rdata           [NUM_STREAMS];
+  logic                             in_half;
+  logic                             result_valid;
+  logic                             result_ready;
+  ingress_done_t                    result;
+  logic           [            1:0] proc_release;
+  logic           [       TagW-1:0] proc_release_tag   [          2];
+  logic           [  QueueIdxW-1:0] proc_release_index [          2];
+  buf_req_t                         proc_req           [          2] [   NUM_STREAMS];
+  buf_word_t                        proc_rdata         [          2] [   NUM_STREAMS];
+  logic                             white_half;
+  logic                             corr_half;
+  logic                             cov_sel;
+  logic                             cov_half;
+  logic                             comb_sel;
+  logic                             corr_sel;
+
+  // Beam datapath and weight sets
+  logic                             beam_wake;
+  logic                             beam_start;
+  beam_occ_t                        beam_occ;
+  logic                             beam_valid;
+  logic                             beam_ready;
+  beam_beat_t                       beam_beat;
+  logic                             beam_busy;
+  logic                             beam_clk_req;
+  stream_exp_t                      beam_exp;
+  buf_req_t                         beam_req           [NUM_STREAMS];
+  weight_req_t                      weight_req;
+  logic                             weight_access;
+  logic           [WeightAddrW-1:0] waddr;
+  logic           [   ApbDataW-1:0] weight_rdata;
+  logic                             weight_rvalid;
+  logic           [ WeightSets-1:0] weight_ready;
+  weight_flags_t                    weight_written;
+  logic                             weight_clk_req;
+  logic           [ WeightSets-1:0] weight_lock;
 
   // Sequencer
-  domain_mask_t                             seq_wake;
-  logic                                     regs_req;
+  domain_mask_t                     seq_wake;
+  logic                             regs_req;
+  logic                             apb_weight_req;
 
   // Covariance and Cholesky
-  logic                                     cov_start;
-  logic                                     cov_flush;
-  occ_ctx_t                                 cov_ctx;
-  logic                                     cov_busy;
-  logic                                     cov_done;
-  buf_req_t                                 cov_req            [NUM_STREAMS];
-  buf_word_t                                cov_rdata          [NUM_STREAMS];
-  logic                                     rdd_valid;
-  logic                                     rdd_ready;
-  rdd_entry_t                               rdd;
-  logic                                     chol_start;
-  logic                                     chol_flush;
-  logic                                     chol_busy;
-  logic                                     chol_done;
-  logic                                     chol_rdd_ready;
-  logic                                     chol_factor_valid;
-  logic                                     chol_factor_ready;
-  factor_entry_t                            factor;
-  factor_status_t                           factor_status;
+  logic                             cov_start;
+  logic                             cov_flush;
+  occ_ctx_t                         cov_ctx;
+  logic                             cov_busy;
+  logic                             cov_done;
+  buf_req_t                         cov_req            [NUM_STREAMS];
+  buf_word_t                        cov_rdata          [NUM_STREAMS];
+  logic                             rdd_valid;
+  logic                             rdd_ready;
+  rdd_entry_t                       rdd;
+  logic                             chol_start;
+  logic                             chol_flush;
+  logic                             chol_busy;
+  logic                             chol_done;
+  logic                             chol_rdd_ready;
+  logic                             chol_factor_valid;
+  logic                             chol_factor_ready;
+  factor_entry_t                    factor;
+  factor_status_t                   factor_status;
   // Failed attempts and report tags are for tests and coverage only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     pivot_fail;
-  logic           [               TagW-1:0] report_tag;
-  logic           [            QueueIdxW:0] rd_ptr;
+  logic                             pivot_fail;
+  logic           [       TagW-1:0] report_tag;
+  logic           [    QueueIdxW:0] rd_ptr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Combiner and whitener
-  logic                                     comb_start;
-  logic                                     comb_flush;
-  occ_ctx_t                                 white_ctx;
-  logic                                     comb_busy;
-  logic                                     comb_done;
-  buf_req_t                                 comb_req           [NUM_STREAMS];
-  buf_word_t                                comb_rdata         [NUM_STREAMS];
-  logic                                     beat_valid;
-  logic                                     beat_ready;
-  comb_meta_t                               beat_meta;
-  iq15_t                                    beat_data          [NUM_STREAMS] [SamplesPerBeat];
-  logic                                     wb_valid;
-  logic                                     wb_ready;
-  buf_req_t                                 wb_req             [NUM_STREAMS];
-  logic                                     white_start;
-  logic                                     white_flush;
-  logic                                     white_busy;
-  logic                                     white_done;
-  logic                                     white_factor_valid;
-  logic                                     white_factor_ready;
-  logic                                     factor_pair;
-  logic                                     factor_link;
-  rexp_wr_t                                 rexp_wr;
-  wexp_t                                    white_exp_max;
-  logic                                     white_sat;
+  logic                             comb_start;
+  logic                             comb_flush;
+  occ_ctx_t                         white_ctx;
+  logic                             comb_busy;
+  logic                             comb_done;
+  buf_req_t                         comb_req           [NUM_STREAMS];
+  buf_word_t                        comb_rdata         [NUM_STREAMS];
+  logic                             beat_valid;
+  logic                             beat_ready;
+  comb_meta_t                       beat_meta;
+  iq15_t                            beat_data          [NUM_STREAMS] [SamplesPerBeat];
+  logic                             wb_valid;
+  logic                             wb_ready;
+  buf_req_t                         wb_req             [NUM_STREAMS];
+  logic                             white_start;
+  logic                             white_flush;
+  logic                             white_busy;
+  logic                             white_done;
+  logic                             white_factor_valid;
+  logic                             white_factor_ready;
+  logic                             factor_pair;
+  logic                             factor_link;
+  rexp_wr_t                         rexp_wr;
+  wexp_t                            white_exp_max;
+  logic                             white_sat;
 
   // Correlator and inverse FFT
-  logic                                     corr_start;
-  logic                                     corr_flush;
-  occ_ctx_t                                 corr_ctx;
-  logic                                     corr_busy;
-  logic                                     corr_done;
-  logic                                     corr_read_done;
-  buf_req_t                                 corr_req           [NUM_STREAMS];
-  buf_word_t                                corr_rdata         [NUM_STREAMS];
-  logic           [               RowW-1:0] rexp_row           [      Lanes];
-  wexp_t                                    rexp               [      Lanes];
-  logic                                     xf_valid;
-  logic                                     xf_ready;
-  cplx18_t                                  xf_data            [      Lanes] [SamplesPerBeat];
-  xf_meta_t                                 xf_meta;
-  logic                                     xf_long;
-  logic                                     xf_first;
-  logic                                     xf_last;
-  logic                                     ifft_in_valid;
-  logic                                     ifft_in_ready;
-  cplx18_t                                  ifft_in_data       [      Lanes] [SamplesPerBeat];
-  xf_meta_t                                 ifft_in_meta;
-  logic                                     ifft_in_long;
-  logic                                     ifft_in_first;
-  logic                                     ifft_in_last;
-  logic                                     ifft_busy;
-  logic                                     ifft_out_valid;
-  logic                                     ifft_out_ready;
-  cplx18_t                                  ifft_out_data      [      Lanes] [SamplesPerBeat];
-  logic           [           PdpWordW-1:0] ifft_out_word;
-  xf_meta_t                                 ifft_out_meta;
-  logic                                     ifft_out_first;
-  logic                                     ifft_out_last;
-  logic                                     plan_valid;
-  logic                                     plan_ready;
-  plan_item_t                               plan_item;
+  logic                             corr_start;
+  logic                             corr_flush;
+  occ_ctx_t                         corr_ctx;
+  logic                             corr_busy;
+  logic                             corr_done;
+  logic                             corr_read_done;
+  buf_req_t                         corr_req           [NUM_STREAMS];
+  buf_word_t                        corr_rdata         [NUM_STREAMS];
+  logic           [       RowW-1:0] rexp_row           [      Lanes];
+  wexp_t                            rexp               [      Lanes];
+  logic                             xf_valid;
+  logic                             xf_ready;
+  cplx18_t                          xf_data            [      Lanes] [SamplesPerBeat];
+  xf_meta_t                         xf_meta;
+  logic                             xf_long;
+  logic                             xf_first;
+  logic                             xf_last;
+  logic                             ifft_in_valid;
+  logic                             ifft_in_ready;
+  cplx18_t                          ifft_in_data       [      Lanes] [SamplesPerBeat];
+  xf_meta_t                         ifft_in_meta;
+  logic                             ifft_in_long;
+  logic                             ifft_in_first;
+  logic                             ifft_in_last;
+  logic                             ifft_busy;
+  logic                             ifft_out_valid;
+  logic                             ifft_out_ready;
+  cplx18_t                          ifft_out_data      [      Lanes] [SamplesPerBeat];
+  logic           [   PdpWordW-1:0] ifft_out_word;
+  xf_meta_t                         ifft_out_meta;
+  logic                             ifft_out_first;
+  logic                             ifft_out_last;
+  logic                             plan_valid;
+  logic                             plan_ready;
+  plan_item_t                       plan_item;
 
   // Detector and report writer
-  logic                                     det_busy;
-  logic                                     job_valid;
-  logic                                     job_ready;
-  logic                                     det_job_ready;
-  logic                                     job_link;
-  det_job_t                                 job;
-  logic                                     det_flush;
-  logic           [               TagW-1:0] det_flush_tag;
-  logic                                     det_in_ready;
-  logic                                     det_plan_ready;
-  logic                                     rec_valid;
-  logic                                     rec_ready;
-  record_t                                  rec;
-  logic                                     report_start;
-  logic                                     rpt_busy;
-  logic                                     rpt_rec_ready;
+  logic                             det_busy;
+  logic                             job_valid;
+  logic                             job_ready;
+  logic                             det_job_ready;
+  logic                             job_link;
+  det_job_t                         job;
+  logic                             det_flush;
+  logic           [       TagW-1:0] det_flush_tag;
+  logic                             det_in_ready;
+  logic                             det_plan_ready;
+  logic                             rec_valid;
+  logic                             rec_ready;
+  record_t                          rec;
+  logic                             report_start;
+  logic                             rpt_busy;
+  logic                             rpt_rec_ready;
 
   // Cross-domain handshakes
-  logic                                     rdd_link;
-  logic                                     pdp_long;
-  logic                                     pdp_link;
-  logic                                     plan_link;
-  logic                                     rec_link;
+  logic                             rdd_link;
+  logic                             pdp_long;
+  logic                             pdp_link;
+  logic                             plan_link;
+  logic                             rec_link;
 
   // --------------------------------------------------------------------------
   // Reset and power
@@ -297,7 +322,7 @@ module lnt_prach_top
     dom_req[DOM_REGS]    = regs_req;
     dom_req[DOM_DESC]    = push || root_we || seq_wake[DOM_DESC] || corr_busy;
     dom_req[DOM_INGRESS] = ingress_req;
-    dom_req[DOM_BUFFER]  = ingress_req || seq_wake[DOM_BUFFER];
+    dom_req[DOM_BUFFER]  = ingress_req || seq_wake[DOM_BUFFER] || beam_busy;
     dom_req[DOM_COV]     = seq_wake[DOM_COV] || cov_busy;
     dom_req[DOM_CHOL]    = seq_wake[DOM_CHOL] || chol_busy;
     dom_req[DOM_WHITE]   = seq_wake[DOM_WHITE] || comb_busy || white_busy;
@@ -307,16 +332,26 @@ module lnt_prach_top
     // A register write may pulse the ring reload or resume, so the writer
     // clock runs in the cycle after every register bank write.
     dom_req[DOM_RPT]     = rpt_busy || rec_valid || dom_en[DOM_REGS];
+    dom_req[DOM_BEAM]    = beam_wake || beam_clk_req || beam_busy;
+    // The setup-phase decode clocks the access phase, in which the register
+    // file presents the request, and the request clocks the cycle after it
+    // for the read data
+    dom_req[DOM_WEIGHT]  = apb_weight_req || weight_access || weight_clk_req;
   end
 
+  assign weight_access = weight_req.addr_we || weight_req.data_we || weight_req.data_re
+                         || (|weight_req.ready_set);
+
   lnt_apb_clk_req u_apb_clk_req (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .psel_i   (psel_i),
-      .penable_i(penable_i),
-      .pwrite_i (pwrite_i),
-      .pready_i (pready_unit),
-      .req_o    (regs_req)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .psel_i      (psel_i),
+      .penable_i   (penable_i),
+      .pwrite_i    (pwrite_i),
+      .paddr_i     (paddr_i),
+      .pready_i    (pready_unit),
+      .req_o       (regs_req),
+      .weight_req_o(apb_weight_req)
   );
 
   // The clock gates are held open in reset so that every gated flop sees
@@ -344,77 +379,90 @@ module lnt_prach_top
       .NumStreams(NUM_STREAMS),
       .AxiAddrW  (AXI_ADDR_W)
   ) u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .clk_bank_i     (dom_clk[DOM_REGS]),
-      .psel_i         (psel_i),
-      .penable_i      (penable_i),
-      .pwrite_i       (pwrite_i),
-      .paddr_i        (paddr_i),
-      .pwdata_i       (pwdata_i),
-      .pstrb_i        (pstrb_i),
-      .pprot_i        (pprot_i),
-      .prdata_o       (prdata_o),
-      .pready_o       (pready_unit),
-      .pslverr_o      (pslverr_o),
-      .push_o         (push),
-      .stage_cfg_o    (stage_cfg),
-      .root_we_o      (root_we),
-      .root_index_o   (root_windex),
-      .root_value_o   (root_wvalue),
-      .push_done_i    (push_done),
-      .push_reason_i  (push_reason),
-      .queue_count_i  (queue_count),
-      .enable_o       (enable),
-      .abort_o        (abort),
-      .abort_tag_o    (abort_tag),
-      .abort_miss_i   (abort_miss),
-      .discard_i      (discard),
-      .idle_i         (idle),
-      .ring_enable_o  (ring_enable),
-      .ring_base_o    (ring_base),
-      .ring_size_o    (ring_size),
-      .ring_cons_o    (ring_cons),
-      .ring_reload_o  (ring_reload),
-      .resume_o       (resume),
-      .ring_prod_i    (ring_prod),
-      .reload_clears_i(reload_clears),
-      .resume_clears_i(resume_clears),
-      .ring_full_i    (ring_full),
-      .halted_i       (halted),
-      .bus_error_i    (bus_error),
-      .report_done_i  (report_done),
-      .report_status_i(report_status),
-      .writer_busy_i  (rpt_busy),
-      .gated_count_i  (gated_count),
-      .irq_o          (irq_unit)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .clk_bank_i      (dom_clk[DOM_REGS]),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_unit),
+      .pslverr_o       (pslverr_o),
+      .push_o          (push),
+      .stage_cfg_o     (stage_cfg),
+      .root_we_o       (root_we),
+      .root_index_o    (root_windex),
+      .root_value_o    (root_wvalue),
+      .push_done_i     (push_done),
+      .push_reason_i   (push_reason),
+      .queue_count_i   (queue_count),
+      .enable_o        (enable),
+      .abort_o         (abort),
+      .abort_tag_o     (abort_tag),
+      .abort_miss_i    (abort_miss),
+      .discard_i       (discard),
+      .idle_i          (idle),
+      .ring_enable_o   (ring_enable),
+      .ring_base_o     (ring_base),
+      .ring_size_o     (ring_size),
+      .ring_cons_o     (ring_cons),
+      .ring_reload_o   (ring_reload),
+      .resume_o        (resume),
+      .ring_prod_i     (ring_prod),
+      .reload_clears_i (reload_clears),
+      .resume_clears_i (resume_clears),
+      .ring_full_i     (ring_full),
+      .halted_i        (halted),
+      .bus_error_i     (bus_error),
+      .report_done_i   (report_done),
+      .report_status_i (report_status),
+      .writer_busy_i   (rpt_busy),
+      .weight_req_o    (weight_req),
+      .waddr_i         (waddr),
+      .weight_rdata_i  (weight_rdata),
+      .weight_rvalid_i (weight_rvalid),
+      .weight_ready_i  (weight_ready),
+      .weight_written_i(weight_written),
+      .weight_lock_i   (weight_lock),
+      .gated_count_i   (gated_count),
+      .irq_o           (irq_unit)
   );
 
   lnt_desc_q #(
       .NumStreams(NUM_STREAMS)
   ) u_desc_q (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .clk_store_i  (dom_clk[DOM_DESC]),
-      .enable_i     (enable),
-      .push_i       (push),
-      .push_cfg_i   (stage_cfg),
-      .root_we_i    (root_we),
-      .root_windex_i(root_windex),
-      .root_wvalue_i(root_wvalue),
-      .push_done_o  (push_done),
-      .push_reason_o(push_reason),
-      .count_o      (queue_count),
-      .entry_cfg_o  (entry_cfg),
-      .wr_ptr_o     (wr_ptr),
-      .data_ptr_o   (data_ptr),
-      .rd_ptr_o     (rd_ptr),
-      .data_adv_i   (data_adv),
-      .free_i       (report_done),
-      .root_re_i    (root_re),
-      .root_slot_i  (root_slot),
-      .root_rindex_i(root_rindex),
-      .root_o       (root_value)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .clk_store_i     (dom_clk[DOM_DESC]),
+      .enable_i        (enable),
+      .push_i          (push),
+      .push_cfg_i      (stage_cfg),
+      .root_we_i       (root_we),
+      .root_windex_i   (root_windex),
+      .root_wvalue_i   (root_wvalue),
+      .push_done_o     (push_done),
+      .push_reason_o   (push_reason),
+      .count_o         (queue_count),
+      .entry_cfg_o     (entry_cfg),
+      .wr_ptr_o        (wr_ptr),
+      .data_ptr_o      (data_ptr),
+      .rd_ptr_o        (rd_ptr),
+      .data_adv_i      (data_adv),
+      .free_i          (report_done),
+      .weight_ready_i  (weight_ready),
+      .weight_lock_o   (weight_lock),
+      .ingress_valid_i (result_valid),
+      .ingress_ready_i (result_ready),
+      .ingress_status_i(result.status),
+      .aborted_i       (aborted),
+      .root_re_i       (root_re),
+      .root_slot_i     (root_slot),
+      .root_rindex_i   (root_rindex),
+      .root_o          (root_value)
   );
 
   // --------------------------------------------------------------------------
@@ -452,7 +500,15 @@ module lnt_prach_top
       .own_index_o    (own_index),
       .buf_req_o      (in_req),
       .buf_half_o     (in_half),
-      .buf_bank_o     (in_bank),
+      .beam_wake_o    (beam_wake),
+      .beam_start_o   (beam_start),
+      .beam_occ_o     (beam_occ),
+      .beam_valid_o   (beam_valid),
+      .beam_ready_i   (beam_ready),
+      .beam_beat_o    (beam_beat),
+      .beam_busy_i    (beam_busy),
+      .beam_exp_i     (beam_exp),
+      .beam_req_i     (beam_req),
       .done_valid_o   (result_valid),
       .done_ready_i   (result_ready),
       .done_o         (result)
@@ -467,7 +523,7 @@ module lnt_prach_top
       .clk_mem_i           (dom_clk[DOM_BUFFER]),
       .in_req_i            (in_req),
       .in_half_i           (in_half),
-      .in_bank_i           (in_bank),
+      .in_rdata_o          (in_rdata),
       .proc_req_i          (proc_req),
       .proc_rdata_o        (proc_rdata),
       .rexp_wr_i           (rexp_wr),
@@ -490,6 +546,33 @@ module lnt_prach_top
       .half_free_o         (half_free),
       .half_proc_o         (half_proc),
       .half_index_o        (half_index)
+  );
+
+  // The beam datapath stores its beams through the ingress half of the
+  // buffer, and its occasion and beats come from the ingress
+  lnt_beam #(
+      .NumStreams(NUM_STREAMS)
+  ) u_beam (
+      .rst_ni          (rst_n),
+      .clk_beam_i      (dom_clk[DOM_BEAM]),
+      .clk_weight_i    (dom_clk[DOM_WEIGHT]),
+      .weight_req_i    (weight_req),
+      .waddr_o         (waddr),
+      .weight_rdata_o  (weight_rdata),
+      .weight_rvalid_o (weight_rvalid),
+      .weight_ready_o  (weight_ready),
+      .weight_written_o(weight_written),
+      .weight_clk_req_o(weight_clk_req),
+      .occ_start_i     (beam_start),
+      .occ_i           (beam_occ),
+      .beat_valid_i    (beam_valid),
+      .beat_ready_o    (beam_ready),
+      .beat_i          (beam_beat),
+      .busy_o          (beam_busy),
+      .clk_req_o       (beam_clk_req),
+      .beam_exp_o      (beam_exp),
+      .buf_req_o       (beam_req),
+      .buf_rdata_i     (in_rdata)
   );
 
   lnt_buf_mux #(
@@ -884,6 +967,11 @@ module lnt_prach_top
   `LNT_ASSERT_CLK(IfftClocked_A, ifft_busy |-> dom_en[DOM_IFFT], clk_i, rst_n)
   `LNT_ASSERT_CLK(DetClocked_A, det_busy |-> dom_en[DOM_DET], clk_i, rst_n)
   `LNT_ASSERT_CLK(RptClocked_A, rpt_busy |-> dom_en[DOM_RPT], clk_i, rst_n)
+  `LNT_ASSERT_CLK(BeamClocked_A, beam_busy || beam_valid || beam_start |-> dom_en[DOM_BEAM], clk_i,
+                  rst_n)
+  `LNT_ASSERT_CLK(BeamWritesClocked_A, beam_busy |-> dom_en[DOM_BUFFER] && dom_en[DOM_INGRESS],
+                  clk_i, rst_n)
+  `LNT_ASSERT_CLK(WeightClocked_A, weight_access |-> dom_en[DOM_WEIGHT], clk_i, rst_n)
 
   `LNT_ASSERT_CLK(RddStable_A, rdd_valid && !rdd_ready |=> $stable(rdd), clk_i, rst_n)
   `LNT_ASSERT_CLK(RecStable_A, rec_valid && !rec_ready && !det_flush |=> $stable(rec), clk_i, rst_n)

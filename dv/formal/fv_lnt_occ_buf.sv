@@ -9,26 +9,25 @@ module fv_lnt_occ_buf
 #(
     parameter int unsigned NumStreams = 2
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input buf_req_t                          in_req_i,
-    input logic                              in_half_i,
-    input logic     [$clog2(NumStreams)-1:0] in_bank_i,
-    input buf_req_t                          proc_req_i          [2][NumStreams],
-    input rexp_wr_t                          rexp_wr_i,
-    input logic                              rexp_wr_half_i,
-    input logic                              claim_i,
-    input logic                              claim_half_i,
-    input logic     [              TagW-1:0] claim_tag_i,
-    input logic     [         QueueIdxW-1:0] claim_index_i,
-    input logic                              in_handover_i,
-    input logic                              in_release_i,
-    input logic                              in_half_sel_i,
-    input logic     [              TagW-1:0] in_tag_i,
-    input logic     [         QueueIdxW-1:0] in_index_i,
-    input logic     [                   1:0] proc_release_i,
-    input logic     [              TagW-1:0] proc_release_tag_i  [2],
-    input logic     [         QueueIdxW-1:0] proc_release_index_i[2]
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input buf_req_t                 in_req_i            [NumStreams],
+    input logic                     in_half_i,
+    input buf_req_t                 proc_req_i          [         2][NumStreams],
+    input rexp_wr_t                 rexp_wr_i,
+    input logic                     rexp_wr_half_i,
+    input logic                     claim_i,
+    input logic                     claim_half_i,
+    input logic     [     TagW-1:0] claim_tag_i,
+    input logic     [QueueIdxW-1:0] claim_index_i,
+    input logic                     in_handover_i,
+    input logic                     in_release_i,
+    input logic                     in_half_sel_i,
+    input logic     [     TagW-1:0] in_tag_i,
+    input logic     [QueueIdxW-1:0] in_index_i,
+    input logic     [          1:0] proc_release_i,
+    input logic     [     TagW-1:0] proc_release_tag_i  [         2],
+    input logic     [QueueIdxW-1:0] proc_release_index_i[         2]
 );
 
   localparam int unsigned NumHalves = 2;
@@ -36,9 +35,10 @@ module fv_lnt_occ_buf
   localparam logic [1:0] OwnerIngress = 2'd1;
   localparam logic [1:0] OwnerProc = 2'd2;
 
-  buf_word_t            proc_rdata [2] [NumStreams];
-  wexp_t                rexp_rd    [2];
-  logic      [RowW-1:0] rexp_rd_row[2];
+  buf_word_t            proc_rdata [         2] [NumStreams];
+  buf_word_t            in_rdata   [NumStreams];
+  wexp_t                rexp_rd    [         2];
+  logic      [RowW-1:0] rexp_rd_row[         2];
   logic      [     1:0] half_free;
 
   assign rexp_rd_row[0] = '0;
@@ -53,7 +53,7 @@ module fv_lnt_occ_buf
       .clk_mem_i           (clk_i),
       .in_req_i            (in_req_i),
       .in_half_i           (in_half_i),
-      .in_bank_i           (in_bank_i),
+      .in_rdata_o          (in_rdata),
       .proc_req_i          (proc_req_i),
       .proc_rdata_o        (proc_rdata),
       .rexp_wr_i           (rexp_wr_i),
@@ -173,11 +173,14 @@ module fv_lnt_occ_buf
   // Port contracts
   // --------------------------------------------------------------------------
 
-  // Ingress writes only a half it owns and processing port h only half h
-  // while it owns it. Both are checked in simulation on the other side.
+  // Ingress reads and writes only a half it owns and processing port h
+  // writes only half h while it owns it. Both are checked in simulation on
+  // the other side.
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      assume (!in_req_i.en || (in_req_i.we && owner[in_half_i] == OwnerIngress));
+      for (int b = 0; b < NumStreams; b++) begin
+        assume (!in_req_i[b].en || owner[in_half_i] == OwnerIngress);
+      end
       for (int h = 0; h < NumHalves; h++) begin
         for (int b = 0; b < NumStreams; b++) begin
           assume (!(proc_req_i[h][b].en && proc_req_i[h][b].we) || owner[h] == OwnerProc);

@@ -10,14 +10,12 @@ module tb_fv_lnt_occ_buf
 );
 
   localparam time ClockPeriod = 10ns;
-  localparam int unsigned BankSelW = $clog2(NumStreams);
 
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
-  buf_req_t                 in_req;
+  buf_req_t                 in_req            [NumStreams];
   logic                     in_half;
-  logic     [ BankSelW-1:0] in_bank;
-  buf_req_t                 proc_req          [2] [NumStreams];
+  buf_req_t                 proc_req          [         2] [NumStreams];
   rexp_wr_t                 rexp_wr;
   logic                     claim;
   logic                     claim_half;
@@ -29,8 +27,8 @@ module tb_fv_lnt_occ_buf
   logic     [     TagW-1:0] in_tag;
   logic     [QueueIdxW-1:0] in_index;
   logic     [          1:0] proc_release;
-  logic     [     TagW-1:0] proc_release_tag  [2];
-  logic     [QueueIdxW-1:0] proc_release_index[2];
+  logic     [     TagW-1:0] proc_release_tag  [         2];
+  logic     [QueueIdxW-1:0] proc_release_index[         2];
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -41,7 +39,6 @@ module tb_fv_lnt_occ_buf
       .rst_ni              (rst_n),
       .in_req_i            (in_req),
       .in_half_i           (in_half),
-      .in_bank_i           (in_bank),
       .proc_req_i          (proc_req),
       .rexp_wr_i           (rexp_wr),
       .rexp_wr_half_i      (1'b0),
@@ -73,19 +70,19 @@ module tb_fv_lnt_occ_buf
     owner[0] = u_harness.owner[0];
     owner[1] = u_harness.owner[1];
 
-    in_req = buf_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    in_half = 1'($urandom);
-    in_bank = BankSelW'($urandom);
-    in_req.en = (owner[in_half] == 2'd1) && ($urandom_range(1) == 0);
-    in_req.we = in_req.en;
-    in_req.addr = BankAddrW'($urandom_range(BankDepth - 1));
+    in_half  = 1'($urandom);
+    for (int b = 0; b < NumStreams; b++) begin
+      in_req[b] = buf_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      in_req[b].en = (owner[in_half] == 2'd1) && ($urandom_range(1) == 0);
+      in_req[b].we = in_req[b].en;
+      in_req[b].addr = BankAddrW'($urandom_range(BankDepth - 1));
+    end
     ingress_half = in_half;
 
     for (int h = 0; h < 2; h++) begin
       for (int b = 0; b < NumStreams; b++) begin
         proc_req[h][b] = buf_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-        proc_req[h][b].en = ($urandom_range(1) == 0) &&
-            !(in_req.en && ingress_half == 1'(h) && in_bank == BankSelW'(b));
+        proc_req[h][b].en = ($urandom_range(1) == 0) && !(in_req[b].en && ingress_half == 1'(h));
         proc_req[h][b].addr = BankAddrW'($urandom_range(BankDepth - 1));
         if (owner[h] != 2'd2) begin
           proc_req[h][b].we = 1'b0;
@@ -117,9 +114,7 @@ module tb_fv_lnt_occ_buf
 
   initial begin
     int unsigned releases;
-    in_req       = '0;
     in_half      = 1'b0;
-    in_bank      = '0;
     rexp_wr      = '0;
     claim        = 1'b0;
     claim_half   = 1'b0;
@@ -136,6 +131,7 @@ module tb_fv_lnt_occ_buf
       proc_release_tag[h]   = '0;
       proc_release_index[h] = '0;
       for (int b = 0; b < NumStreams; b++) begin
+        in_req[b]      = '0;
         proc_req[h][b] = '0;
       end
     end

@@ -101,6 +101,8 @@ module tb_lnt_ingress
   buf_req_t                       buf_req;
   logic                           buf_half;
   logic          [  BankSelW-1:0] buf_bank;
+  buf_req_t                       bank_req          [NumStreams];
+  buf_req_t                       beam_req          [NumStreams];
   logic                           done_valid;
   logic                           done_ready;
   ingress_done_t                  done;
@@ -142,9 +144,17 @@ module tb_lnt_ingress
       .own_half_o     (own_half),
       .own_tag_o      (own_tag),
       .own_index_o    (own_index),
-      .buf_req_o      (buf_req),
+      .buf_req_o      (bank_req),
       .buf_half_o     (buf_half),
-      .buf_bank_o     (buf_bank),
+      .beam_wake_o    (),
+      .beam_start_o   (),
+      .beam_occ_o     (),
+      .beam_valid_o   (),
+      .beam_ready_i   (1'b0),
+      .beam_beat_o    (),
+      .beam_busy_i    (1'b0),
+      .beam_exp_i     ('0),
+      .beam_req_i     (beam_req),
       .done_valid_o   (done_valid),
       .done_ready_i   (done_ready),
       .done_o         (done)
@@ -154,6 +164,20 @@ module tb_lnt_ingress
     for (int h = 0; h < 2; h++) begin
       for (int b = 0; b < NumStreams; b++) begin
         proc_req[h][b] = '0;
+      end
+    end
+  end
+
+  // Direct mode drives one bank at a time, which the write checker sees as
+  // one request and its bank
+  always_comb begin
+    buf_req  = '0;
+    buf_bank = '0;
+    for (int b = 0; b < NumStreams; b++) begin
+      beam_req[b] = '0;
+      if (bank_req[b].en) begin
+        buf_req  = bank_req[b];
+        buf_bank = BankSelW'(b);
       end
     end
   end
@@ -168,9 +192,9 @@ module tb_lnt_ingress
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .clk_mem_i           (clk),
-      .in_req_i            (buf_req),
+      .in_req_i            (bank_req),
       .in_half_i           (buf_half),
-      .in_bank_i           (buf_bank),
+      .in_rdata_o          (),
       .proc_req_i          (proc_req),
       .proc_rdata_o        (proc_rdata),
       .rexp_wr_i           (rexp_wr),
