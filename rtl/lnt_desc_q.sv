@@ -27,6 +27,13 @@ module lnt_desc_q #(
     output logic [$clog2(Depth):0] rd_ptr_o,
     input logic data_adv_i,
     input logic free_i,
+    // weight sets and the events that release their locks
+    input logic [lnt_prach_pkg::WeightSets-1:0] weight_ready_i,
+    output logic [lnt_prach_pkg::WeightSets-1:0] weight_lock_o,
+    input logic ingress_valid_i,
+    input logic ingress_ready_i,
+    input lnt_prach_pkg::occ_status_e ingress_status_i,
+    input logic [Depth-1:0] aborted_i,
     // root list read port (correlator)
     input logic root_re_i,
     input logic [lnt_prach_pkg::RootSlotW-1:0] root_slot_i,
@@ -84,12 +91,15 @@ module lnt_desc_q #(
     PUSH_LOAD       = 4'd10,
     PUSH_TAG        = 4'd11,
     PUSH_FREE_COUNT = 4'd12,
-    PUSH_CS_SET     = 4'd13
+    PUSH_CS_SET     = 4'd13,
+    PUSH_BEAM       = 4'd14
   } push_reason_e;
 
-  // Field checks that depend on the staging registers alone. The roots flag
-  // covers the count, the list marks are checked at the decision.
+  // Field checks that depend on the staging registers and the weight ready
+  // bits alone. The roots flag covers the count, the list marks are checked
+  // at the decision.
   typedef struct packed {
+    logic beam;
     logic cs_set;
     logic free_count;
     logic load;
@@ -164,6 +174,7 @@ module lnt_desc_q #(
   logic [SeqW-1:0] seq_q;
 
   // Push decision
+  logic beam_push;
   field_fail_t field_fail;
   field_fail_t field_fail_q;
   logic [FreeCountW-1:0] free_count;
@@ -179,6 +190,16 @@ module lnt_desc_q #(
   logic done_q;
   push_reason_e reason_q;
   logic accept_q;
+
+  // Weight set locks
+  logic ingress_done;
+  logic [PtrW-1:0] result_ptr_q;
+  logic [Depth-1:0] dropping;
+  logic [Depth-1:0] held_q;
+  logic [Depth-1:0] held_d;
+  logic [WeightSets-1:0][Depth-1:0] in_set;
+  logic [WeightSets-1:0] held_lock;
+  logic [WeightSets-1:0] push_lock;
 
   // Root slot ownership
   logic [Slots-1:0] free_mask_q;
@@ -202,6 +223,8 @@ module lnt_desc_q #(
   // --------------------------------------------------------------------------
   // Field checks
   // --------------------------------------------------------------------------
+
+  assign beam_push = push_cfg_i.ports_log2 != '0;
 
   // Free vector count and its limit
   assign free_count = (push_cfg_i.lra == LRA_839) ?
@@ -256,6 +279,10 @@ module lnt_desc_q #(
     field_fail.cs_set = (2'(push_cfg_i.cs_set) == CsSetReserved) || (!unrestricted &&
         ((push_cfg_i.lra == LRA_139) || (push_cfg_i.ncs < RestrictedNcsMin) ||
         (push_cfg_i.ncs > RestrictedNcsMax) || (push_cfg_i.ncoh > SymbolW'(1))));
+    // No weight write can land between this cycle and the decision, because
+    // the push write itself holds the APB
+    field_fail.beam = beam_push && ((push_cfg_i.ports_log2 > PortsLog2W'(MaxPortsLog2)) ||
+        (push_cfg_i.ports_log2 < push_cfg_i.streams_log2) || !weight_ready_i[push_cfg_i.wset]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,6 +353,8 @@ module lnt_desc_q #(
       reason = PUSH_FREE_COUNT;
     end else if (field_fail_q.cs_set) begin
       reason = PUSH_CS_SET;
+    end else if (field_fail_q.beam) begin
+      reason = PUSH_BEAM;
     end
   end
 
@@ -411,6 +440,51 @@ module lnt_desc_q #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Weight set locks
+  // --------------------------------------------------------------------------
+
+  // A push naming a set locks it in its decision cycle and, once accepted, in
+  // the cycle of its entry write. The entry then holds the lock until its
+  // report is committed, the ingress returns an error result for it or an
+  // abort marks it. A release is seen from the next cycle.
+  // Ingress results come one per entry in queue order, so a pointer of their
+  // own names the entry of each.
+  assign ingress_done = ingress_valid_i && ingress_ready_i;
+  assign dropping = (ingress_done && ingress_status_i != ST_OK) ?
+      (Depth'(1) << result_ptr_q[IdxW-1:0]) : '0;
+
+  always_comb begin
+    held_d = held_q & ~(freeing | dropping | aborted_i);
+    if (accept_q && beam_push) begin
+      held_d[wr_ptr_q[IdxW-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_ptr_q <= '0;
+      held_q       <= '0;
+    end else begin
+      if (ingress_done) begin
+        result_ptr_q <= ptr_next(result_ptr_q);
+      end
+      held_q <= held_d;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < WeightSets; s++) begin
+      for (int e = 0; e < Depth; e++) begin
+        in_set[s][e] = entry_q[e].wset == 1'(s);
+      end
+      held_lock[s] = (held_q & in_set[s]) != '0;
+      push_lock[s] = (push_i || accept_q) && beam_push && push_cfg_i.wset == 1'(s);
+    end
+  end
+
+  assign weight_lock_o = held_lock | push_lock;
 
   // --------------------------------------------------------------------------
   // Entry store
@@ -544,6 +618,34 @@ module lnt_desc_q #(
   `LNT_COVER(PushRestricted_C,
              push_i && reason == PUSH_ACCEPTED && push_cfg_i.cs_set != CS_UNRESTRICTED)
 
+  `LNT_COVER(PushRejectBeam_C, push_i && reason == PUSH_BEAM)
+  `LNT_COVER(PushBeam_C, push_i && reason == PUSH_ACCEPTED && beam_push)
+
+  // Weight set locks
+  logic ports_legal;
+  logic [IdxW-1:0] rd_index;
+  logic shared_release;
+
+  assign ports_legal = push_cfg_i.ports_log2 <= PortsLog2W'(MaxPortsLog2) &&
+      push_cfg_i.ports_log2 >= push_cfg_i.streams_log2;
+  assign rd_index = rd_ptr_q[IdxW-1:0];
+  assign shared_release = free_i && held_q[rd_index] &&
+      (held_q & ~freeing & in_set[entry_q[rd_index].wset]) != '0;
+
+  `LNT_ASSERT(ResultPastIngress_A, ingress_done |-> result_ptr_q != data_ptr_q || data_adv_i)
+  `LNT_ASSERT(FreeAfterResult_A, free_i |-> rd_ptr_q != result_ptr_q)
+  `LNT_ASSERT(HeldOnlyLive_A, (held_q & ~live_q) == '0)
+  `LNT_ASSERT(LockFromDecision_A, push_i && beam_push |-> weight_lock_o[push_cfg_i.wset])
+  `LNT_ASSERT(LockAfterAccept_A, accept_q && beam_push |=> held_lock[$past(push_cfg_i.wset)])
+  `LNT_ASSERT(ReleaseSeen_A, (held_q & $past(freeing | dropping | aborted_i)) == '0)
+  `LNT_ASSERT(AcceptedBeam_A, accept_q && beam_push |-> ports_legal)
+  `LNT_COVER(PushLock_C, push_i && beam_push && !held_lock[push_cfg_i.wset])
+  `LNT_COVER(RefusedUnlock_C, done_q && !accept_q && beam_push && !weight_lock_o[push_cfg_i.wset])
+  `LNT_COVER(CommitRelease_C, free_i && held_q[rd_index])
+  `LNT_COVER(DropRelease_C, (dropping & held_q) != '0)
+  `LNT_COVER(AbortRelease_C, (aborted_i & held_q) != '0)
+  `LNT_COVER(SharedLock_C, shared_release)
+
   `LNT_ASSERT(AcceptedShifts_A,
               accept_q && push_cfg_i.cs_set == CS_UNRESTRICTED |-> push_cfg_i.shifts != '0)
 
@@ -593,6 +695,27 @@ module lnt_desc_q #(
        push_cfg_i.ncs <= RestrictedNcsMax);
 
   `LNT_ASSERT(AcceptedCsSet_A, accept_q |-> set_legal)
+
+  // Every entry that holds a lock is a beam entry, and a beam entry still
+  // waiting for its ingress result holds its lock unless it was aborted
+  logic [Depth-1:0] beam_entry;
+  logic [Depth-1:0] result_waiting;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      logic [PtrW-1:0] pending;
+      logic [PtrW-1:0] same_phase;
+      logic [PtrW-1:0] other_phase;
+      pending = ptr_distance(wr_ptr_q, result_ptr_q);
+      same_phase = ptr_distance({result_ptr_q[IdxW], IdxW'(e)}, result_ptr_q);
+      other_phase = ptr_distance({!result_ptr_q[IdxW], IdxW'(e)}, result_ptr_q);
+      beam_entry[e] = entry_q[e].ports_log2 != '0;
+      result_waiting[e] = live_q[e] && (same_phase < pending || other_phase < pending);
+    end
+  end
+
+  `LNT_ASSERT(HeldOnlyBeam_A, (held_q & ~beam_entry) == '0)
+  `LNT_ASSERT(WaitingHeld_A, (result_waiting & beam_entry & ~aborted_i & ~held_q) == '0)
 
   // No free count equals the limit, so the limit case is the smallest
   // accepted symbol count: one symbol fewer would be refused

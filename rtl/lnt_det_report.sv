@@ -214,6 +214,7 @@ module lnt_det_report
     header[63:48]            = head_restricted_i ? 16'(header_sat) : head_job_i.sat_count;
     if (head_status_i == ST_OK) begin
       header[38:32]   = 7'(det_count_i);
+      header[39]      = (head_job_i.cfg.ports_log2 != '0) && head_job_i.cfg.wset;
       header[45:40]   = header_flags;
       header[47:46]   = header_searched[1:0];
       header[63:61]   = head_restricted_i ? header_searched[4:2] : head_job_i.sat_count[15:13];

@@ -55,6 +55,14 @@ module lnt_regs #(
     input logic report_done_i,
     input lnt_prach_pkg::occ_status_e report_status_i,
     input logic writer_busy_i,
+    // weight sets
+    output lnt_prach_pkg::weight_req_t weight_req_o,
+    input logic [lnt_prach_pkg::WeightAddrW-1:0] waddr_i,
+    input logic [31:0] weight_rdata_i,
+    input logic weight_rvalid_i,
+    input logic [lnt_prach_pkg::WeightSets-1:0] weight_ready_i,
+    input logic [lnt_prach_pkg::WeightSets-1:0][lnt_prach_pkg::MaxPorts-1:0] weight_written_i,
+    input logic [lnt_prach_pkg::WeightSets-1:0] weight_lock_i,
     // power counters
     input logic [31:0] gated_count_i[lnt_prach_pkg::NumDomains],
     output logic irq_o
@@ -88,7 +96,12 @@ module lnt_regs #(
     REG_RING_PROD,
     REG_RING_CONS,
     REG_DISCARDS,
+    REG_WADDR,
+    REG_WDATA,
+    REG_WCMD,
+    REG_WSTATUS,
     REG_GATED,
+    REG_WWRITTEN,
     REG_ROOT
   } reg_e;
 
@@ -112,23 +125,31 @@ module lnt_regs #(
   localparam logic [ApbAddrW-1:0] AddrRingProd = 12'h04C;
   localparam logic [ApbAddrW-1:0] AddrRingCons = 12'h050;
   localparam logic [ApbAddrW-1:0] AddrDiscards = 12'h060;
+  localparam logic [ApbAddrW-1:0] AddrWaddr = 12'h070;
+  localparam logic [ApbAddrW-1:0] AddrWdata = 12'h074;
+  localparam logic [ApbAddrW-1:0] AddrWcmd = 12'h078;
+  localparam logic [ApbAddrW-1:0] AddrWstatus = 12'h07C;
   localparam logic [ApbAddrW-1:0] AddrGated = 12'h080;
+  localparam logic [ApbAddrW-1:0] AddrWritten = 12'h0C0;
   localparam logic [ApbAddrW-1:0] AddrRoot = 12'h100;
 
   localparam logic [31:0] IdValue = 32'h4C4E_5450;
-  localparam logic [7:0] Version = 8'd3;
-  localparam logic [31:0] CapsValue = {11'd0, 5'(QueueDepth), 3'd0, 5'(NumStreams), Version};
+  localparam logic [7:0] Version = 8'd4;
+  localparam logic [31:0] CapsValue = {
+    8'(MaxPorts), 3'd0, 5'(QueueDepth), 3'd0, 5'(NumStreams), Version
+  };
 
   // Writable bits of the descriptor words
   localparam logic [31:0] Desc0Mask = 32'hFFFF_FFFF;
   localparam logic [31:0] Desc1Mask = 32'h7FFF_FFFF;
-  localparam logic [31:0] Desc2Mask = 32'h000F_FFFF;
+  localparam logic [31:0] Desc2Mask = 32'h00FF_FFFF;
   localparam logic [31:0] Desc3Mask = 32'h7FFF_7FFF;
 
   localparam int unsigned BaseHiW = AxiAddrW - 32;
   localparam int unsigned IrqW = 8;
   localparam logic [RootW-1:0] RootMax = RootW'(LraLong - 1);
   localparam logic [RingIdxW-1:0] RingMin = RingIdxW'(MinRingRecords);
+  localparam int unsigned WsetBit = WeightAddrW - 1;
 
   typedef enum int unsigned {
     IRQ_REPORT      = 0,
@@ -165,6 +186,9 @@ module lnt_regs #(
   logic [   RootW-1:0] setup_root;
   logic [RingIdxW-1:0] setup_size;
   logic                ring_locked;
+  logic                setup_set_locked;
+  logic                weight_read_start;
+  logic                weight_read_done;
 
   logic                pready_q;
   reg_e                access_sel_q;
@@ -173,6 +197,7 @@ module lnt_regs #(
   logic [        31:0] prdata_q;
   logic [         5:0] access_root_q;
   logic                size_refused_q;
+  logic                weight_read_q;
 
   logic                write_ctrl;
   logic                write_cmd;
@@ -232,10 +257,10 @@ module lnt_regs #(
   // flops for the access phase, so no port output depends on a port input of
   // the same cycle. A setup phase that fell into reset is decoded in the
   // first access cycle out of reset instead, which costs that transfer a wait
-  // state.
+  // state. The wait states of a WDATA read are not a late decode.
   assign setup       = psel_i && !penable_i;
   assign access      = psel_i && penable_i;
-  assign decode      = setup || (access && !pready_q);
+  assign decode      = setup || (access && !pready_q && !weight_read_q);
   assign ring_locked = ring_enable_q && !halted_i;
 
   always_comb begin
@@ -261,6 +286,10 @@ module lnt_regs #(
       AddrRingProd:   setup_sel = REG_RING_PROD;
       AddrRingCons:   setup_sel = REG_RING_CONS;
       AddrDiscards:   setup_sel = REG_DISCARDS;
+      AddrWaddr:      setup_sel = REG_WADDR;
+      AddrWdata:      setup_sel = REG_WDATA;
+      AddrWcmd:       setup_sel = REG_WCMD;
+      AddrWstatus:    setup_sel = REG_WSTATUS;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[ApbAddrW-1:8] == AddrRoot[ApbAddrW-1:8]) begin
@@ -268,6 +297,8 @@ module lnt_regs #(
           end else if (paddr_i[ApbAddrW-1:6] == AddrGated[ApbAddrW-1:6] &&
                        paddr_i[5:2] < 4'(NumDomains)) begin
             setup_sel = REG_GATED;
+          end else if (paddr_i[ApbAddrW-1:4] == AddrWritten[ApbAddrW-1:4]) begin
+            setup_sel = REG_WWRITTEN;
           end
         end
       end
@@ -281,12 +312,19 @@ module lnt_regs #(
   assign setup_size = RingIdxW'(apply_strobe(32'(ring_size_q), pwdata_i, pstrb_i));
   assign setup_size_low = setup_sel == REG_RING_SIZE && pwrite_i && setup_size < RingMin;
 
+  // A lock released in this cycle still refuses the write
+  assign setup_set_locked = weight_lock_i[waddr_i[WsetBit]];
+
   always_comb begin
     setup_err = 1'b0;
     unique case (setup_sel)
       REG_NONE: setup_err = 1'b1;
-      REG_ID, REG_CAPS, REG_STATUS, REG_PUSH_RESULT, REG_RING_PROD, REG_DISCARDS, REG_GATED: begin
+      REG_ID, REG_CAPS, REG_STATUS, REG_PUSH_RESULT, REG_RING_PROD, REG_DISCARDS, REG_GATED,
+      REG_WSTATUS, REG_WWRITTEN: begin
         setup_err = pwrite_i;
+      end
+      REG_WDATA: begin
+        setup_err = pwrite_i && setup_set_locked;
       end
       REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE: begin
         setup_err = pwrite_i && ring_locked;
@@ -341,6 +379,9 @@ module lnt_regs #(
       REG_RING_PROD:    setup_rdata = prod_clearing ? '0 : 32'(ring_prod_i);
       REG_RING_CONS:    setup_rdata = 32'(ring_cons_q);
       REG_DISCARDS:     setup_rdata = 32'(discards_q);
+      REG_WADDR:        setup_rdata = 32'(waddr_i);
+      REG_WSTATUS:      setup_rdata = {28'd0, weight_lock_i, weight_ready_i};
+      REG_WWRITTEN:     setup_rdata = weight_written_i[paddr_i[3]][32*paddr_i[2]+:32];
       REG_GATED: begin
         for (int d = 0; d < NumDomains; d++) begin
           if (paddr_i[5:2] == 4'(d)) begin
@@ -356,6 +397,11 @@ module lnt_regs #(
   // Access phase
   // --------------------------------------------------------------------------
 
+  // A WDATA read waits in its access phase for the weight memory. PREADY
+  // rises in the cycle after the read data returns, with PRDATA from a flop.
+  assign weight_read_start = decode && !pwrite_i && setup_sel == REG_WDATA;
+  assign weight_read_done  = weight_read_q && weight_rvalid_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q       <= 1'b0;
@@ -365,16 +411,22 @@ module lnt_regs #(
       pslverr_q      <= 1'b0;
       prdata_q       <= '0;
       access_root_q  <= '0;
+      weight_read_q  <= 1'b0;
     end else begin
-      pready_q       <= decode;
+      pready_q       <= (decode && !weight_read_start) || weight_read_done;
       access_sel_q   <= decode ? setup_sel : REG_NONE;
       access_write_q <= decode && pwrite_i && !setup_err && !setup_size_low;
       size_refused_q <= decode && !setup_err && setup_size_low;
       pslverr_q      <= decode && setup_err;
-      prdata_q       <= (decode && !pwrite_i && !setup_err) ? setup_rdata : '0;
+      if (weight_read_done) begin
+        prdata_q <= weight_rdata_i;
+      end else begin
+        prdata_q <= (decode && !pwrite_i && !setup_err) ? setup_rdata : '0;
+      end
       if (decode) begin
         access_root_q <= paddr_i[7:2];
       end
+      weight_read_q <= weight_read_start || (weight_read_q && !weight_rvalid_i);
     end
   end
 
@@ -513,6 +565,35 @@ module lnt_regs #(
   assign root_value_o  = root_value_q;
 
   // --------------------------------------------------------------------------
+  // Weight access
+  // --------------------------------------------------------------------------
+
+  // The request is registered from the setup-phase decode and performed by
+  // the weight domain at the end of the access phase. A refused WDATA write
+  // sends nothing.
+  weight_req_t weight_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_req_q <= '0;
+    end else begin
+      weight_req_q.addr_we   <= decode && pwrite_i && setup_sel == REG_WADDR;
+      weight_req_q.data_we   <= decode && pwrite_i && !setup_err && setup_sel == REG_WDATA;
+      weight_req_q.data_re   <= weight_read_start;
+      weight_req_q.ready_set <= '0;
+      if (decode && pwrite_i && setup_sel == REG_WCMD) begin
+        weight_req_q.ready_set <= WeightSets'(apply_strobe('0, pwdata_i, pstrb_i));
+      end
+      if (decode && pwrite_i && setup_sel inside {REG_WADDR, REG_WDATA}) begin
+        weight_req_q.wdata <= pwdata_i;
+        weight_req_q.strb  <= pstrb_i;
+      end
+    end
+  end
+
+  assign weight_req_o = weight_req_q;
+
+  // --------------------------------------------------------------------------
   // Push result
   // --------------------------------------------------------------------------
 
@@ -612,6 +693,8 @@ module lnt_regs #(
     stage_cfg_o.preambles    = desc_q[1][30:24];
     stage_cfg_o.threshold    = desc_q[2][15:0];
     stage_cfg_o.window       = desc_q[2][19:16];
+    stage_cfg_o.ports_log2   = desc_q[2][22:20];
+    stage_cfg_o.wset         = desc_q[2][23];
     stage_cfg_o.load         = desc_q[3][14:0];
     stage_cfg_o.retry_load   = desc_q[3][30:16];
     stage_cfg_o.irc_bypass   = irc_bypass_q;
@@ -627,7 +710,7 @@ module lnt_regs #(
   `LNT_ASSERT(PaddrStable_A, access |-> $stable({paddr_i, pwrite_i}))
   `LNT_ASSERT(WriteDataStable_A, access && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
   `LNT_ASSERT(IrqFollowsStatus_A, irq_o == |(irq_status_q & irq_enable_q))
-  `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(decode))
+  `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(decode || weight_read_done))
   `LNT_ASSERT(RingSizeLegal_A, ring_enable_q |-> ring_size_q >= RingMin)
   `LNT_ASSERT(ReadyOnePulse_A, pready_o |=> !pready_o)
   `LNT_COVER(LateDecode_C, access && !pready_q)
@@ -635,5 +718,24 @@ module lnt_regs #(
   `LNT_COVER(ResumeRefused_C, resume_refused)
   `LNT_ASSERT(PushResultInTime_A, push_o |-> ##[1:3] push_done_i)
   `LNT_ASSERT_KNOWN(ApbControlKnown_A, {psel_i, penable_i})
+
+  // Weight access
+  logic weight_req_any;
+  logic weight_write_refused;
+
+  assign weight_req_any = weight_req_q.addr_we || weight_req_q.data_we || weight_req_q.data_re ||
+      weight_req_q.ready_set != '0;
+  assign weight_write_refused = decode && pwrite_i && setup_sel == REG_WDATA && setup_set_locked;
+
+  `LNT_ASSERT(WeightReqInAccess_A, weight_req_any |-> access)
+  `LNT_ASSERT(WeightReqPulse_A, weight_req_any |=> !weight_req_any)
+  `LNT_ASSERT(WeightDataInTime_A, weight_req_q.data_re |=> weight_rvalid_i)
+  `LNT_ASSERT(WeightDataExpected_A, weight_rvalid_i |-> weight_read_q)
+  `LNT_ASSERT(WeightReadWaits_A, weight_read_start |-> ##[2:3] pready_o)
+  `LNT_ASSERT(WeightReadHeld_A, weight_read_q |-> access)
+  `LNT_ASSERT(WeightWriteRefused_A, weight_write_refused |=> pslverr_o && !weight_req_q.data_we)
+  `LNT_COVER(WeightWriteLocked_C, weight_write_refused)
+  `LNT_COVER(WeightRead_C, weight_read_done)
+  `LNT_COVER(WeightReadLate_C, weight_read_start && access)
 
 endmodule

@@ -10,19 +10,22 @@ module fv_lnt_desc_q
     parameter int unsigned NumStreams = 4,
     parameter int unsigned Depth      = 2
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     enable_i,
-    input logic                     push_i,
-    input occ_cfg_t                 push_cfg_i,
-    input logic                     root_we_i,
-    input logic     [          5:0] root_windex_i,
-    input logic     [    RootW-1:0] root_wvalue_i,
-    input logic                     data_adv_i,
-    input logic                     free_i,
-    input logic                     root_re_i,
-    input logic     [RootSlotW-1:0] root_slot_i,
-    input logic     [          5:0] root_rindex_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         enable_i,
+    input logic                         push_i,
+    input occ_cfg_t                     push_cfg_i,
+    input logic                         root_we_i,
+    input logic        [           5:0] root_windex_i,
+    input logic        [     RootW-1:0] root_wvalue_i,
+    input logic                         data_adv_i,
+    input logic                         free_i,
+    input logic        [WeightSets-1:0] weight_ready_i,
+    input occ_status_e                  ingress_status_i,
+    input logic        [     Depth-1:0] aborted_i,
+    input logic                         root_re_i,
+    input logic        [ RootSlotW-1:0] root_slot_i,
+    input logic        [           5:0] root_rindex_i
 );
 
   localparam int unsigned IdxW = $clog2(Depth);
@@ -30,42 +33,50 @@ module fv_lnt_desc_q
   localparam int unsigned Slots = Depth + 1;
   localparam logic [PtrW-1:0] FullCount = PtrW'(Depth);
 
-  logic                 push_done;
-  logic     [      3:0] push_reason;
-  logic     [ PtrW-1:0] count;
-  occ_cfg_t             entry_cfg   [Depth];
-  logic     [ PtrW-1:0] wr_ptr;
-  logic     [ PtrW-1:0] data_ptr;
-  logic     [ PtrW-1:0] rd_ptr;
-  logic     [RootW-1:0] root;
+  logic                      push_done;
+  logic     [           3:0] push_reason;
+  logic     [      PtrW-1:0] count;
+  occ_cfg_t                  entry_cfg   [Depth];
+  logic     [      PtrW-1:0] wr_ptr;
+  logic     [      PtrW-1:0] data_ptr;
+  logic     [      PtrW-1:0] rd_ptr;
+  logic     [     RootW-1:0] root;
+  logic     [WeightSets-1:0] weight_lock;
 
-  // The store clock is modelled as always running
+  // The store clock is modelled as always running. Every entry receives its
+  // ingress result as the ingress moves past it.
   lnt_desc_q #(
       .NumStreams(NumStreams),
       .Depth     (Depth)
   ) u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clk_store_i  (clk_i),
-      .enable_i     (enable_i),
-      .push_i       (push_i),
-      .push_cfg_i   (push_cfg_i),
-      .root_we_i    (root_we_i),
-      .root_windex_i(root_windex_i),
-      .root_wvalue_i(root_wvalue_i),
-      .push_done_o  (push_done),
-      .push_reason_o(push_reason),
-      .count_o      (count),
-      .entry_cfg_o  (entry_cfg),
-      .wr_ptr_o     (wr_ptr),
-      .data_ptr_o   (data_ptr),
-      .rd_ptr_o     (rd_ptr),
-      .data_adv_i   (data_adv_i),
-      .free_i       (free_i),
-      .root_re_i    (root_re_i),
-      .root_slot_i  (root_slot_i),
-      .root_rindex_i(root_rindex_i),
-      .root_o       (root)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_store_i     (clk_i),
+      .enable_i        (enable_i),
+      .push_i          (push_i),
+      .push_cfg_i      (push_cfg_i),
+      .root_we_i       (root_we_i),
+      .root_windex_i   (root_windex_i),
+      .root_wvalue_i   (root_wvalue_i),
+      .push_done_o     (push_done),
+      .push_reason_o   (push_reason),
+      .count_o         (count),
+      .entry_cfg_o     (entry_cfg),
+      .wr_ptr_o        (wr_ptr),
+      .data_ptr_o      (data_ptr),
+      .rd_ptr_o        (rd_ptr),
+      .data_adv_i      (data_adv_i),
+      .free_i          (free_i),
+      .weight_ready_i  (weight_ready_i),
+      .weight_lock_o   (weight_lock),
+      .ingress_valid_i (data_adv_i),
+      .ingress_ready_i (1'b1),
+      .ingress_status_i(ingress_status_i),
+      .aborted_i       (aborted_i),
+      .root_re_i       (root_re_i),
+      .root_slot_i     (root_slot_i),
+      .root_rindex_i   (root_rindex_i),
+      .root_o          (root)
   );
 
   // --------------------------------------------------------------------------

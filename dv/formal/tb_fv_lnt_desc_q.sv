@@ -12,19 +12,22 @@ module tb_fv_lnt_desc_q
 
   localparam time ClockPeriod = 10ns;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
-  logic                     enable;
-  logic                     push;
-  occ_cfg_t                 push_cfg;
-  logic                     root_we;
-  logic     [          5:0] root_windex;
-  logic     [    RootW-1:0] root_wvalue;
-  logic                     data_adv;
-  logic                     free;
-  logic                     root_re;
-  logic     [RootSlotW-1:0] root_slot;
-  logic     [          5:0] root_rindex;
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic                         enable;
+  logic                         push;
+  occ_cfg_t                     push_cfg;
+  logic                         root_we;
+  logic        [           5:0] root_windex;
+  logic        [     RootW-1:0] root_wvalue;
+  logic                         data_adv;
+  logic                         free;
+  logic        [WeightSets-1:0] weight_ready;
+  occ_status_e                  ingress_status;
+  logic        [     Depth-1:0] aborted;
+  logic                         root_re;
+  logic        [ RootSlotW-1:0] root_slot;
+  logic        [           5:0] root_rindex;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -32,19 +35,22 @@ module tb_fv_lnt_desc_q
       .NumStreams(NumStreams),
       .Depth     (Depth)
   ) u_harness (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .enable_i     (enable),
-      .push_i       (push),
-      .push_cfg_i   (push_cfg),
-      .root_we_i    (root_we),
-      .root_windex_i(root_windex),
-      .root_wvalue_i(root_wvalue),
-      .data_adv_i   (data_adv),
-      .free_i       (free),
-      .root_re_i    (root_re),
-      .root_slot_i  (root_slot),
-      .root_rindex_i(root_rindex)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .enable_i        (enable),
+      .push_i          (push),
+      .push_cfg_i      (push_cfg),
+      .root_we_i       (root_we),
+      .root_windex_i   (root_windex),
+      .root_wvalue_i   (root_wvalue),
+      .data_adv_i      (data_adv),
+      .free_i          (free),
+      .weight_ready_i  (weight_ready),
+      .ingress_status_i(ingress_status),
+      .aborted_i       (aborted),
+      .root_re_i       (root_re),
+      .root_slot_i     (root_slot),
+      .root_rindex_i   (root_rindex)
   );
 
   // --------------------------------------------------------------------------
@@ -76,7 +82,9 @@ module tb_fv_lnt_desc_q
     push = 1'b0;
     root_we = 1'b0;
     if (!busy) begin
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: begin
           root_we     = 1'b1;
           root_windex = '0;
@@ -86,8 +94,8 @@ module tb_fv_lnt_desc_q
           push = 1'b1;
         end
         2: begin
-          push_cfg = ($urandom_range(7) == 0) ? occ_cfg_t'({$urandom, $urandom, $urandom,
-                                                            $urandom, $urandom}) : legal_cfg();
+          push_cfg = ($urandom_range(7) == 0) ?
+              occ_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom}) : legal_cfg();
         end
         default: ;
       endcase
@@ -102,18 +110,21 @@ module tb_fv_lnt_desc_q
 
   initial begin
     int unsigned accepted;
-    enable      = 1'b0;
-    push        = 1'b0;
-    push_cfg    = legal_cfg();
-    root_we     = 1'b0;
-    root_windex = '0;
-    root_wvalue = '0;
-    data_adv    = 1'b0;
-    free        = 1'b0;
-    root_re     = 1'b0;
-    root_slot   = '0;
-    root_rindex = '0;
-    accepted    = 0;
+    enable         = 1'b0;
+    push           = 1'b0;
+    push_cfg       = legal_cfg();
+    root_we        = 1'b0;
+    root_windex    = '0;
+    root_wvalue    = '0;
+    data_adv       = 1'b0;
+    free           = 1'b0;
+    weight_ready   = '1;
+    ingress_status = ST_OK;
+    aborted        = '0;
+    root_re        = 1'b0;
+    root_slot      = '0;
+    root_rindex    = '0;
+    accepted       = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 

@@ -21,7 +21,7 @@
 // ----------------------------------------------------------------------------
 
 #define LNT_ID_VALUE              0x4C4E5450u
-#define LNT_VERSION               3u
+#define LNT_VERSION               4u
 #define LNT_QUEUE_DEPTH           16u
 #define LNT_MAX_ROOTS             64u
 #define LNT_MAX_PREAMBLES         64u
@@ -31,11 +31,14 @@
 #define LNT_RECORD_WORDS          4u
 #define LNT_MAX_REPORT_RECORDS    65u
 #define LNT_RING_MIN_RECORDS      66u
-#define LNT_NUM_DOMAINS           11u
+#define LNT_NUM_DOMAINS           13u
 #define LNT_FREE_BINS_LRA139      5u
 #define LNT_FREE_BINS_LRA839      25u
 #define LNT_RESTRICTED_NCS_MIN    15u
 #define LNT_RESTRICTED_NCS_MAX    839u
+#define LNT_MAX_PORTS             64u
+#define LNT_MAX_PORTS_LOG2        6u
+#define LNT_WEIGHT_SETS           2u
 
 // ----------------------------------------------------------------------------
 // Register offsets
@@ -61,7 +64,13 @@
 #define LNT_REG_RING_PROD         0x04Cu
 #define LNT_REG_RING_CONS         0x050u
 #define LNT_REG_DISCARDS          0x060u
+#define LNT_REG_WADDR             0x070u
+#define LNT_REG_WDATA             0x074u
+#define LNT_REG_WCMD              0x078u
+#define LNT_REG_WSTATUS           0x07Cu
 #define LNT_REG_GATED(n)          (0x080u + 4u * (uint32_t)(n))
+#define LNT_REG_WWRITTEN(s, h) \
+  (0x0C0u + 4u * (2u * (uint32_t)(s) + (uint32_t)(h)))
 #define LNT_REG_ROOT(n)           (0x100u + 4u * (uint32_t)(n))
 
 // ----------------------------------------------------------------------------
@@ -74,6 +83,8 @@
 #define LNT_CAPS_STREAMS_MASK     0x00001F00u
 #define LNT_CAPS_DEPTH_SHIFT      16u
 #define LNT_CAPS_DEPTH_MASK       0x001F0000u
+#define LNT_CAPS_PORTS_SHIFT      24u
+#define LNT_CAPS_PORTS_MASK       0xFF000000u
 
 // ----------------------------------------------------------------------------
 // CTRL and CMD
@@ -138,6 +149,7 @@
 #define LNT_REASON_TAG            11u
 #define LNT_REASON_FREE_COUNT     12u
 #define LNT_REASON_CS_SET         13u
+#define LNT_REASON_BEAM           14u
 
 // ----------------------------------------------------------------------------
 // Descriptor staging registers
@@ -175,6 +187,10 @@
 #define LNT_DESC2_THRESHOLD_MASK      0x0000FFFFu
 #define LNT_DESC2_WINDOW_SHIFT        16u
 #define LNT_DESC2_WINDOW_MASK         0x000F0000u
+#define LNT_DESC2_PORTS_LOG2_SHIFT    20u
+#define LNT_DESC2_PORTS_LOG2_MASK     0x00700000u
+#define LNT_DESC2_WSET_SHIFT          23u
+#define LNT_DESC2_WSET_MASK           0x00800000u
 
 #define LNT_DESC3_LOAD_SHIFT          0u
 #define LNT_DESC3_LOAD_MASK           0x00007FFFu
@@ -210,6 +226,34 @@
 #define LNT_ROOT_VALUE_MASK           0x000003FFu
 
 // ----------------------------------------------------------------------------
+// Weight sets
+// ----------------------------------------------------------------------------
+
+// The BEAM field has log2(NUM_STREAMS) bits, and its upper bits are reserved
+#define LNT_WADDR_BEAM_SHIFT          0u
+#define LNT_WADDR_BEAM_MASK           0x0000000Fu
+#define LNT_WADDR_PORT_SHIFT          4u
+#define LNT_WADDR_PORT_MASK           0x000003F0u
+#define LNT_WADDR_SET_SHIFT           10u
+#define LNT_WADDR_SET_MASK            0x00000400u
+
+#define LNT_WDATA_I_SHIFT             0u
+#define LNT_WDATA_I_MASK              0x0000FFFFu
+#define LNT_WDATA_Q_SHIFT             16u
+#define LNT_WDATA_Q_MASK              0xFFFF0000u
+
+#define LNT_WCMD_READY(s)             (0x00000001u << (uint32_t)(s))
+#define LNT_WCMD_READY0               0x00000001u
+#define LNT_WCMD_READY1               0x00000002u
+
+#define LNT_WSTATUS_READY(s)          (0x00000001u << (uint32_t)(s))
+#define LNT_WSTATUS_LOCK(s)           (0x00000004u << (uint32_t)(s))
+#define LNT_WSTATUS_READY0            0x00000001u
+#define LNT_WSTATUS_READY1            0x00000002u
+#define LNT_WSTATUS_LOCK0             0x00000004u
+#define LNT_WSTATUS_LOCK1             0x00000008u
+
+// ----------------------------------------------------------------------------
 // Power domains (GATED index)
 // ----------------------------------------------------------------------------
 
@@ -224,6 +268,8 @@
 #define LNT_DOMAIN_IFFT               8u
 #define LNT_DOMAIN_DET                9u
 #define LNT_DOMAIN_RPT                10u
+#define LNT_DOMAIN_BEAM               11u
+#define LNT_DOMAIN_WEIGHT             12u
 
 // ----------------------------------------------------------------------------
 // Report status codes
@@ -260,6 +306,7 @@
 #define LNT_HDR_TAG(rec)              LNT_REC_BITS(rec, 0, 8, 8)
 #define LNT_HDR_SEQ(rec)              LNT_REC_BITS(rec, 0, 16, 16)
 #define LNT_HDR_COUNT(rec)            LNT_REC_BITS(rec, 1, 0, 7)
+#define LNT_HDR_WSET(rec)             LNT_REC_BITS(rec, 1, 7, 1)
 #define LNT_HDR_FLAGS(rec)            LNT_REC_BITS(rec, 1, 8, 6)
 #define LNT_HDR_SAT_COUNT(rec)        LNT_REC_BITS(rec, 1, 16, 13)
 #define LNT_HDR_COV_EXP(rec)          ((int32_t)(int8_t)LNT_REC_BITS(rec, 2, 0, 8))

@@ -106,6 +106,7 @@ module tb_lnt_regs #(
   logic [RootSlotW-1:0] root_slot;
   logic [5:0] root_rindex;
   logic [RootW-1:0] root_rdata;
+  logic [WeightSets-1:0] weight_lock;
 
   domain_mask_t domain_req;
   domain_mask_t domain_en;
@@ -122,15 +123,18 @@ module tb_lnt_regs #(
   logic bank_req;
 
   // Clock requests as the top level makes them: the bank for the access
-  // phase of every write, the store for every push and root write
+  // phase of every write outside the weight registers, the store for every
+  // push and root write
   lnt_apb_clk_req u_apb_clk_req (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .psel_i   (psel),
-      .penable_i(penable),
-      .pwrite_i (pwrite),
-      .pready_i (pready),
-      .req_o    (bank_req)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .paddr_i     (paddr),
+      .pready_i    (pready),
+      .req_o       (bank_req),
+      .weight_req_o()
   );
 
   always_comb begin
@@ -164,77 +168,90 @@ module tb_lnt_regs #(
       .NumStreams(NumStreams),
       .AxiAddrW  (AddrW)
   ) u_regs (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .clk_bank_i     (domain_clk[DOM_REGS]),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .paddr_i        (paddr),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pprot_i        (3'b000),
-      .prdata_o       (prdata),
-      .pready_o       (pready),
-      .pslverr_o      (pslverr),
-      .push_o         (push),
-      .stage_cfg_o    (stage_cfg),
-      .root_we_o      (root_we),
-      .root_index_o   (root_index),
-      .root_value_o   (root_value),
-      .push_done_i    (push_done),
-      .push_reason_i  (push_reason),
-      .queue_count_i  (queue_count),
-      .enable_o       (enable),
-      .abort_o        (abort),
-      .abort_tag_o    (abort_tag),
-      .abort_miss_i   (abort_miss),
-      .discard_i      (discard),
-      .idle_i         (idle),
-      .ring_enable_o  (ring_enable),
-      .ring_base_o    (ring_base),
-      .ring_size_o    (ring_size),
-      .ring_cons_o    (ring_cons),
-      .ring_reload_o  (ring_reload),
-      .resume_o       (resume),
-      .ring_prod_i    (ring_prod),
-      .reload_clears_i(reload_clears),
-      .resume_clears_i(resume_clears),
-      .ring_full_i    (ring_full),
-      .halted_i       (halted),
-      .bus_error_i    (bus_error),
-      .report_done_i  (report_done),
-      .report_status_i(report_status),
-      .writer_busy_i  (writer_busy),
-      .gated_count_i  (gated_count),
-      .irq_o          (irq)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clk_bank_i      (domain_clk[DOM_REGS]),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (3'b000),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .push_o          (push),
+      .stage_cfg_o     (stage_cfg),
+      .root_we_o       (root_we),
+      .root_index_o    (root_index),
+      .root_value_o    (root_value),
+      .push_done_i     (push_done),
+      .push_reason_i   (push_reason),
+      .queue_count_i   (queue_count),
+      .enable_o        (enable),
+      .abort_o         (abort),
+      .abort_tag_o     (abort_tag),
+      .abort_miss_i    (abort_miss),
+      .discard_i       (discard),
+      .idle_i          (idle),
+      .ring_enable_o   (ring_enable),
+      .ring_base_o     (ring_base),
+      .ring_size_o     (ring_size),
+      .ring_cons_o     (ring_cons),
+      .ring_reload_o   (ring_reload),
+      .resume_o        (resume),
+      .ring_prod_i     (ring_prod),
+      .reload_clears_i (reload_clears),
+      .resume_clears_i (resume_clears),
+      .ring_full_i     (ring_full),
+      .halted_i        (halted),
+      .bus_error_i     (bus_error),
+      .report_done_i   (report_done),
+      .report_status_i (report_status),
+      .writer_busy_i   (writer_busy),
+      .weight_req_o    (),
+      .waddr_i         ('0),
+      .weight_rdata_i  ('0),
+      .weight_rvalid_i (1'b0),
+      .weight_ready_i  ('0),
+      .weight_written_i('0),
+      .weight_lock_i   (weight_lock),
+      .gated_count_i   (gated_count),
+      .irq_o           (irq)
   );
 
   lnt_desc_q #(
       .NumStreams(NumStreams)
   ) u_desc_q (
-      .clk_i        (clk),
-      .rst_ni       (unit_rst_n),
-      .clk_store_i  (domain_clk[DOM_DESC]),
-      .enable_i     (enable),
-      .push_i       (push),
-      .push_cfg_i   (stage_cfg),
-      .root_we_i    (root_we),
-      .root_windex_i(root_index),
-      .root_wvalue_i(root_value),
-      .push_done_o  (push_done),
-      .push_reason_o(push_reason),
-      .count_o      (queue_count),
-      .entry_cfg_o  (entry_cfg),
-      .wr_ptr_o     (wr_ptr),
-      .data_ptr_o   (data_ptr),
-      .rd_ptr_o     (rd_ptr),
-      .data_adv_i   (data_adv),
-      .free_i       (free),
-      .root_re_i    (root_re),
-      .root_slot_i  (root_slot),
-      .root_rindex_i(root_rindex),
-      .root_o       (root_rdata)
+      .clk_i           (clk),
+      .rst_ni          (unit_rst_n),
+      .clk_store_i     (domain_clk[DOM_DESC]),
+      .enable_i        (enable),
+      .push_i          (push),
+      .push_cfg_i      (stage_cfg),
+      .root_we_i       (root_we),
+      .root_windex_i   (root_index),
+      .root_wvalue_i   (root_value),
+      .push_done_o     (push_done),
+      .push_reason_o   (push_reason),
+      .count_o         (queue_count),
+      .entry_cfg_o     (entry_cfg),
+      .wr_ptr_o        (wr_ptr),
+      .data_ptr_o      (data_ptr),
+      .rd_ptr_o        (rd_ptr),
+      .data_adv_i      (data_adv),
+      .free_i          (free),
+      .weight_ready_i  ('0),
+      .weight_lock_o   (weight_lock),
+      .ingress_valid_i (data_adv),
+      .ingress_ready_i (1'b1),
+      .ingress_status_i(ST_OK),
+      .aborted_i       ('0),
+      .root_re_i       (root_re),
+      .root_slot_i     (root_slot),
+      .root_rindex_i   (root_rindex),
+      .root_o          (root_rdata)
   );
 
   // --------------------------------------------------------------------------
@@ -517,7 +534,7 @@ module tb_lnt_regs #(
 
   task automatic test_reset_values();
     check(A_ID, 32'h4C4E_5450);
-    check(A_CAPS, {11'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd3});
+    check(A_CAPS, {8'd64, 3'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd4});
     check(A_CTRL, 0);
     check(A_CMD, 0);
     check(A_STATUS, 32'h1);
@@ -548,8 +565,9 @@ module tb_lnt_regs #(
         12'h054,
         12'h05C,
         12'h064,
-        12'h07C,
-        12'h0AC,
+        12'h06C,
+        12'h0B4,
+        12'h0D0,
         12'h0FC,
         12'h200,
         12'h400,
@@ -562,7 +580,10 @@ module tb_lnt_regs #(
         A_PUSH_RESULT,
         A_RING_PROD,
         A_DISCARDS,
-        A_GATED + 12'd12
+        A_GATED + 12'd12,
+        12'h07C,
+        12'h0C0,
+        12'h0CC
     };
     foreach (unmapped[i]) begin
       rd(unmapped[i], data, 1);
@@ -1501,7 +1522,7 @@ module tb_lnt_regs #(
       wr(A_DESC2, 32'(n * 32'h0001_0101));
       apb_end = $time;
       rd(A_DESC2, data);
-      if (data != (32'(n * 32'h0001_0101) & 32'h000F_FFFF)) fail("back-to-back write and read");
+      if (data != (32'(n * 32'h0001_0101) & 32'h00FF_FFFF)) fail("back-to-back write and read");
       apb_end = $time;
       rd(12'h038, data, 1);
     end
