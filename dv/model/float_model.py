@@ -63,6 +63,68 @@ def occasion_samples(desc, rows):
     return x, stream_exp
 
 
+# ----------------------------------------------------------------------------
+# Beam mode
+# ----------------------------------------------------------------------------
+
+
+def port_rows_dict(rows):
+    """Port rows as a dict, from a dict or from a list of ((port, symbol), beats)."""
+    return dict(rows) if not isinstance(rows, dict) else rows
+
+
+def port_samples(desc, rows):
+    """True-scale samples of every port row, shape (ports, symbols, row)."""
+    rows = port_rows_dict(rows)
+    ports = 1 << desc.ports_log2
+    beats = len(next(iter(rows.values())))
+    x = np.zeros((ports, desc.symbols, 4 * beats), dtype=complex)
+    for (p, s), words in rows.items():
+        raw = b"".join(data.to_bytes(16, "little") for data, _ in words)
+        parts = np.frombuffer(raw, dtype="<i2").astype(float).reshape(beats, 4, 2)
+        scale = 2.0 ** np.array([e for _, e in words], dtype=float)[:, None]
+        x[p, s] = ((parts[..., 0] + 1j * parts[..., 1]) * scale).reshape(-1)
+    return x
+
+
+def weight_matrix(weights, beams, ports):
+    """Complex W[b][p] from Q1.15 (I, Q) pairs indexed [b][p]."""
+    w = np.asarray(weights, dtype=float)[:beams, :ports]
+    return (w[..., 0] + 1j * w[..., 1]) / 32768.0
+
+
+def stream_exponents(desc, x):
+    """Smallest exponent per stream that holds its named words in 15 bits.
+
+    The float pipeline uses it only as a scale, which the whitening removes.
+    """
+    length = LRA_LENGTH[desc.lra]
+    named = np.ones(x.shape[2], dtype=bool)
+    if not desc.cov_src:
+        words = np.zeros(x.shape[2] // 4, dtype=bool)
+        lane = np.arange(x.shape[2])
+        words[lane[(lane >= desc.kbar) & (lane < desc.kbar + length)] // 4] = True
+        named = np.repeat(words, 4)
+    peak = np.maximum(np.abs(x.real), np.abs(x.imag))[:, :, named].reshape(x.shape[0], -1)
+    peak = peak.max(axis=1)
+    return np.array([max(0, math.ceil(math.log2((v + 1.0) / 16384.0))) if v > 0 else 0
+                     for v in peak], dtype=np.int64)
+
+
+def beam_samples(desc, weights, rows):
+    """Beams y_b = sum over p of W[b][p] x_p in float64, with their scale exponents."""
+    x = port_samples(desc, rows)
+    w = weight_matrix(weights, 1 << desc.streams_log2, x.shape[0])
+    y = np.einsum("bp,psk->bsk", w, x)
+    return y, stream_exponents(desc, y)
+
+
+def all_port_samples(desc, rows):
+    """Every port as a stream, for interference rejection over all ports."""
+    x = port_samples(desc, rows)
+    return x, stream_exponents(desc, x)
+
+
 def free_bins(desc, row):
     """Row subcarriers outside the sequence, 5 or 25 per row."""
     mask = np.ones(row, dtype=bool)
@@ -288,7 +350,7 @@ def restricted_zones(desc, profile, root, combine=True, floors=None):
 def whiten_occasion(desc, samples, bypass):
     """Whitened groups (streams, groups, LRA) and flags of an occasion."""
     x, stream_exp = samples
-    n = desc.streams
+    n = x.shape[0]
     length = LRA_LENGTH[desc.lra]
     seq = slice(desc.kbar, desc.kbar + length)
     aligned = x / (2.0 ** stream_exp)[:, None, None]
@@ -366,7 +428,7 @@ def detect_occasion(desc, white, floors=None, combine=True, zones=None, ghosts=N
 
 
 def process_occasion(desc, rows, bypass=None, samples=None, floors=None, combine=True,
-                     ghosts=None):
+                     ghosts=None, weights=None, all_ports=False):
     """Return ({preamble: (detected, timing, peak)}, flags).
 
     bypass overrides CFG.IRC_BYPASS of the descriptor when it is not None,
@@ -374,8 +436,14 @@ def process_occasion(desc, rows, bypass=None, samples=None, floors=None, combine
     receives the noise floor S / n_out of every correlated root. combine False
     searches a restricted set on its main windows alone, a model option for
     the Doppler study, and ghosts, when a dict, receives the ghost positions.
+    A beam-mode descriptor takes port rows and the weights indexed [b][p],
+    and all_ports True whitens over every port instead of the beams, a bound
+    that the block itself does not offer.
     """
     bypass = desc.bypass if bypass is None else bypass
+    if samples is None and getattr(desc, "ports_log2", 0):
+        samples = all_port_samples(desc, rows) if all_ports \
+            else beam_samples(desc, weights, rows)
     samples = occasion_samples(desc, rows) if samples is None else samples
     white, flags = whiten_occasion(desc, samples, bypass)
     decisions, short = detect_occasion(desc, white, floors, combine, ghosts=ghosts)

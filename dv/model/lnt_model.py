@@ -14,6 +14,12 @@ FREE_BINS = (5, 25)
 QUEUE_DEPTH = 16
 BANK_WORDS = 432
 
+MAX_PORTS = 64
+PORTS_LOG2_MAX = 6
+WEIGHT_SETS = 2
+SAT_COUNT_MAX = 8191
+BEAM_EXP_MAX = 24
+
 STATUS_OK = 0
 STATUS_MISSING_DATA = 1
 STATUS_ROW_LENGTH = 2
@@ -37,7 +43,7 @@ STATUS_NAMES = ("OK", "MISSING_DATA", "ROW_LENGTH", "ROW_RANGE", "ROW_DUP",
 
 REJECT_NAMES = ("ACCEPTED", "QUEUE_FULL", "DISABLED", "KBAR", "STREAMS",
                 "SYMBOLS", "FIT", "ROOTS", "SHIFTS", "PREAMBLES", "LOAD", "TAG",
-                "FREE_COUNT", "CS_SET")
+                "FREE_COUNT", "CS_SET", "BEAM")
 
 FLAG_INPUT_SAT = 1 << 0
 FLAG_BYPASS = 1 << 1
@@ -130,6 +136,8 @@ class Descriptor:
     timeout: int = 0
     cov_src: int = COV_SEQUENCE
     cs_set: int = CS_UNRESTRICTED
+    ports_log2: int = 0
+    wset: int = 0
 
     @property
     def length(self):
@@ -155,6 +163,20 @@ class Descriptor:
     def ncs_eff(self):
         return self.length if self.ncs == 0 else self.ncs
 
+    @property
+    def beam_mode(self):
+        return self.ports_log2 != 0
+
+    @property
+    def ports(self):
+        """Antenna ports of a beam-mode occasion, zero in direct mode."""
+        return 1 << self.ports_log2 if self.ports_log2 else 0
+
+    @property
+    def row_count(self):
+        """Rows of the packet: SYMBOLS x P in beam mode, SYMBOLS x streams otherwise."""
+        return self.symbols * (self.ports if self.beam_mode else self.streams)
+
     def registers(self):
         desc0 = (self.tag & 0xFF) | (self.lra << 8) | (self.kbar << 9) \
             | (self.streams_log2 << 14) | (self.symbols << 17) \
@@ -162,18 +184,20 @@ class Descriptor:
             | ((self.cs_set & 3) << 30)
         desc1 = (len(self.roots) & 0x7F) | (self.ncs << 7) \
             | (self.shifts << 17) | (self.preambles << 24)
-        desc2 = self.threshold | (self.window << 16)
+        desc2 = self.threshold | (self.window << 16) | ((self.ports_log2 & 7) << 20) \
+            | ((self.wset & 1) << 23)
         desc3 = self.load | (self.retry_load << 16)
         return desc0, desc1, desc2, desc3
 
 
 def push_check(desc, num_streams, queued, enable, root_written=None,
-               roots_field=None, queued_tags=()):
+               roots_field=None, queued_tags=(), weight_ready=(0, 0)):
     """Return the reject reason of a push, 0 when it is accepted.
 
     queued is the count and queued_tags the tags of the accepted descriptors
     whose reports are not yet committed. A report committed in the cycle of
-    the push is already left out of both.
+    the push is already left out of both. weight_ready holds WSTATUS.READY0
+    and READY1 at the push.
     """
     nroots = len(desc.roots) if roots_field is None else roots_field
     length = LRA_LENGTH[desc.lra]
@@ -219,6 +243,10 @@ def push_check(desc, num_streams, queued, enable, root_written=None,
             and (desc.lra == 0 or desc.ncs < RESTRICTED_NCS_MIN or desc.ncs > 839
                  or desc.ncoh > 1):
         return 13
+    if desc.ports_log2 != 0 and (desc.ports_log2 > PORTS_LOG2_MAX
+                                 or desc.ports_log2 < desc.streams_log2
+                                 or not weight_ready[desc.wset & 1]):
+        return 14
     return 0
 
 
@@ -415,6 +443,154 @@ def store_beat(data, exponent, fit=(True, True, True, True)):
     if all(-16384 <= p <= 16383 for p in checked):
         return [sat(p, 15) for p in parts], exponent, saturated
     return [sat(rnd(p, 1), 15) for p in parts], exponent + 1, saturated
+
+
+# ----------------------------------------------------------------------------
+# Beam accumulation
+# ----------------------------------------------------------------------------
+
+
+def weight_parts(word):
+    """Signed (I, Q) of a 32-bit weight word, Q1.15."""
+    re = word & 0xFFFF
+    im = (word >> 16) & 0xFFFF
+    return (re - 0x10000 if re & 0x8000 else re), (im - 0x10000 if im & 0x8000 else im)
+
+
+def weight_word(weight):
+    """32-bit WDATA word of a weight (I, Q)."""
+    return (weight[0] & 0xFFFF) | ((weight[1] & 0xFFFF) << 16)
+
+
+def beam_product(sample, weight):
+    """Section 2.5: W x x rounded at 15 bits, I in [-65535, 65535], Q in [-65534, 65536]."""
+    xr, xi = sample
+    wr, wi = weight
+    return rnd(wr * xr - wi * xi, 15), rnd(wr * xi + wi * xr, 15)
+
+
+def beam_accumulate_word(stored, stored_exp, first, samples, tuser_exp, weight,
+                         fit_mask=(True, True, True, True)):
+    """One beam word after one port beat; returns (eight mantissas, word exponent).
+
+    stored and stored_exp are the buffer word before the beat and are not read
+    when first is set. samples are the eight signed parts of the beat (I0 Q0
+    I1 Q1 ...), weight is W[b][p] as (I, Q) and fit_mask names the subcarriers
+    of the fit set.
+    """
+    product = []
+    for j in range(4):
+        product.extend(beam_product((samples[2 * j], samples[2 * j + 1]), weight))
+    if first:
+        total, top = product, tuser_exp
+    else:
+        top = max(stored_exp, tuser_exp)
+        total = [rnd(s, top - stored_exp) + rnd(p, top - tuser_exp)
+                 for s, p in zip(stored, product)]
+    fit = [total[2 * j + k] for j in range(4) if fit_mask[j] for k in range(2)]
+    h = max([0] + [sbl(v) - 15 for v in fit])
+    return [sat(rnd(v, h), 15) for v in total], top + h
+
+
+def _sbl_small(v):
+    """sbl of int64 arrays whose magnitude stays below 2^52."""
+    mag = np.where(v >= 0, v, -v - 1)
+    return np.frexp(mag.astype(np.float64))[1].astype(np.int64) + 1
+
+
+def beam_accumulate_row(stored_re, stored_im, stored_exp, first, data, tuser_exp,
+                        weight_re, weight_im, fit):
+    """Every beam word of one symbol after one port row, vectorized.
+
+    stored_* have shape (beams, beats, 4) and stored_exp (beams, beats); data
+    is the beats' 128-bit words, tuser_exp their exponents, weight_* the
+    weights W[b][p] of the row's port over the beams and fit (beats, 4) the fit
+    mask. Returns new (re, im, exponent) arrays.
+    """
+    raw = b"".join(int(d).to_bytes(16, "little") for d in data)
+    parts = np.frombuffer(raw, dtype="<i2").astype(np.int64).reshape(len(data), 4, 2)
+    xr = parts[None, :, :, 0]
+    xi = parts[None, :, :, 1]
+    wr = np.asarray(weight_re, dtype=np.int64)[:, None, None]
+    wi = np.asarray(weight_im, dtype=np.int64)[:, None, None]
+    pr = rnd_np(wr * xr - wi * xi, 15)
+    pi = rnd_np(wr * xi + wi * xr, 15)
+    e = np.broadcast_to(np.asarray(tuser_exp, dtype=np.int64)[None, :], pr.shape[:2])
+    if first:
+        tr, ti, top = pr, pi, e.copy()
+    else:
+        top = np.maximum(stored_exp, e)
+        up_s = (top - stored_exp)[..., None]
+        up_p = (top - e)[..., None]
+        tr = rnd_np(stored_re, up_s) + rnd_np(pr, up_p)
+        ti = rnd_np(stored_im, up_s) + rnd_np(pi, up_p)
+    bits = np.where(fit[None], np.maximum(_sbl_small(tr), _sbl_small(ti)), 0).max(axis=-1)
+    h = np.maximum(0, bits - 15)
+    out_re = sat_np(rnd_np(tr, h[..., None]), 15)
+    out_im = sat_np(rnd_np(ti, h[..., None]), 15)
+    return out_re, out_im, top + h
+
+
+def weight_arrays(weights, beams, ports):
+    """(I, Q) arrays of shape (beams, ports) from weights indexed [b][p] as (I, Q)."""
+    w = np.asarray(weights, dtype=np.int64)
+    return w[:beams, :ports, 0], w[:beams, :ports, 1]
+
+
+def form_beams(desc, weights, port_rows):
+    """Beam rows and stream exponents of a beam-mode occasion.
+
+    port_rows lists ((port, symbol), beats) in arrival order, with beats as
+    [(data, tuser exponent), ...]. weights is indexed [b][p] as (I, Q), with
+    zero for a port whose written flag is 0. Returns rows {(beam, symbol):
+    [(parts, word exponent), ...]} in the form process_occasion takes, and the
+    stream exponent of every beam.
+    """
+    beams = desc.streams
+    beats = desc.row_beats
+    w_re, w_im = weight_arrays(weights, beams, desc.ports)
+    fit = np.array([fit_lanes(desc, b) for b in range(beats)], dtype=bool)
+    shape = (desc.symbols, beams, beats, 4)
+    acc_re = np.zeros(shape, dtype=np.int64)
+    acc_im = np.zeros(shape, dtype=np.int64)
+    acc_exp = np.zeros(shape[:3], dtype=np.int64)
+    started = [False] * desc.symbols
+    for (port, symbol), row in port_rows:
+        data = [d for d, _ in row]
+        exps = [e for _, e in row]
+        out = beam_accumulate_row(acc_re[symbol], acc_im[symbol], acc_exp[symbol],
+                                  not started[symbol], data, exps,
+                                  w_re[:, port], w_im[:, port], fit)
+        acc_re[symbol], acc_im[symbol], acc_exp[symbol] = out
+        started[symbol] = True
+    parts = np.stack([acc_re, acc_im], axis=-1).reshape(shape[:3] + (8,)).tolist()
+    exps = acc_exp.tolist()
+    rows = {}
+    for s in range(desc.symbols):
+        for b in range(beams):
+            rows[(b, s)] = list(zip(parts[s][b], exps[s][b]))
+    named = np.ones(beats, dtype=bool) if desc.cov_src == COV_FREE else fit.any(axis=1)
+    stream_exp = [int(acc_exp[:, b, named].max()) for b in range(beams)]
+    return rows, stream_exp
+
+
+def port_beat_saturated(data, exponent):
+    """Section 2.2 saturated-beat rule on one port beat."""
+    return exponent == 15 and any(p in (-32768, 32767) for p in beat_samples(data))
+
+
+def process_beam_packet(desc, weights, port_rows):
+    """Whole beam-mode occasion from its port rows in arrival order."""
+    rows, stream_exp = form_beams(desc, weights, port_rows)
+    res = process_occasion(desc, rows)
+    res.debug["beam_rows"] = rows
+    res.debug["beam_exp"] = stream_exp
+    saturated = sum(port_beat_saturated(d, e) for _, row in port_rows for d, e in row)
+    res.sat_beats = min(saturated, SAT_COUNT_MAX)
+    if saturated:
+        res.flags |= FLAG_INPUT_SAT
+    res.wset = desc.wset
+    return res
 
 
 # ----------------------------------------------------------------------------
@@ -731,6 +907,7 @@ class Result:
     roots_short: int = 0
     searched: int = 0
     cs_set: int = CS_UNRESTRICTED
+    wset: int = 0
     detections: list = field(default_factory=list)
     profiles: list = field(default_factory=list)
     debug: dict = field(default_factory=dict)
@@ -987,12 +1164,13 @@ def process_packet(desc, beats):
 
 def header_record(status, tag, seq, ndet=0, flags=0, sat_beats=0, cov_exp=0, f_max=0,
                   cov_src=0, noise_sum=0, noise_bins=0, roots_short=0, searched=0,
-                  cs_set=0):
+                  cs_set=0, wset=0):
     nm, ne = power_fields(noise_sum)
     assert ne < 64 and noise_bins < (1 << 16), (noise_sum, noise_bins)
     assert 0 <= searched <= 64, searched
     rec = 1 | (status << 4) | ((tag & 0xFF) << 8) | ((seq & 0xFFFF) << 16)
     rec |= (ndet & 0x7F) << 32
+    rec |= (wset & 1) << 39
     rec |= (flags & 0x2F) << 40
     rec |= (roots_short & 1) << 44
     rec |= (searched & 0x3) << 46
@@ -1030,7 +1208,7 @@ def report_records(result, tag, seq):
     recs = [header_record(STATUS_OK, tag, seq, len(result.detections), result.flags,
                           result.sat_beats, result.cov_exp, result.f_max, result.cov_src,
                           result.noise_sum, result.noise_bins, result.roots_short,
-                          result.searched, result.cs_set)]
+                          result.searched, result.cs_set, result.wset)]
     recs.extend(detection_record(d) for d in result.detections)
     return recs
 
@@ -1112,8 +1290,122 @@ class RingRegisters:
 
 
 # ----------------------------------------------------------------------------
+# Weight registers
+# ----------------------------------------------------------------------------
+
+REG_WADDR = 0x070
+REG_WDATA = 0x074
+REG_WCMD = 0x078
+REG_WSTATUS = 0x07C
+REG_WWRITTEN = 0x0C0
+
+
+def strobe_mask(strobe):
+    return sum(0xFF << (8 * k) for k in range(4) if (strobe >> k) & 1)
+
+
+class WeightRegisters:
+    """WADDR, WDATA, WCMD, WSTATUS and WWRITTEN with the weight memory of both sets.
+
+    Locks are held by the descriptor queue, so every access that can be
+    refused takes the lock bits of both sets.
+    """
+
+    def __init__(self, num_streams):
+        self.num_streams = num_streams
+        self.memory = [[[0] * num_streams for _ in range(MAX_PORTS)]
+                       for _ in range(WEIGHT_SETS)]
+        self.written = [[False] * MAX_PORTS for _ in range(WEIGHT_SETS)]
+        self.staging = [0] * num_streams
+        self.ready = [0] * WEIGHT_SETS
+        self.waddr = 0
+
+    @property
+    def waddr_mask(self):
+        return (self.num_streams - 1) | ((MAX_PORTS - 1) << 4) | (1 << 10)
+
+    def fields(self):
+        """(set, port, beam) of WADDR."""
+        return (self.waddr >> 10) & 1, (self.waddr >> 4) & 0x3F, self.waddr & 0xF
+
+    def _advance(self):
+        wset, port, beam = self.fields()
+        index = (wset * MAX_PORTS + port) * self.num_streams + beam + 1
+        index %= WEIGHT_SETS * MAX_PORTS * self.num_streams
+        beam = index % self.num_streams
+        port = (index // self.num_streams) % MAX_PORTS
+        wset = index // (self.num_streams * MAX_PORTS)
+        self.waddr = beam | (port << 4) | (wset << 10)
+
+    def write_waddr(self, value, strobe=0xF):
+        mask = strobe_mask(strobe)
+        self.waddr = ((self.waddr & ~mask) | (value & mask)) & self.waddr_mask
+
+    def write_wdata(self, value, strobe=0xF, locks=(0, 0)):
+        """Return True when the write completes with PSLVERR."""
+        wset, port, beam = self.fields()
+        if locks[wset]:
+            return True
+        mask = strobe_mask(strobe)
+        self.staging[beam] = (self.staging[beam] & ~mask) | (value & mask)
+        self.ready[wset] = 0
+        if beam == self.num_streams - 1:
+            self.memory[wset][port] = list(self.staging)
+            self.written[wset][port] = True
+            self.staging = [0] * self.num_streams
+        self._advance()
+        return False
+
+    def stored(self, wset, port, beam):
+        return self.memory[wset][port][beam] if self.written[wset][port] else 0
+
+    def read_wdata(self):
+        wset, port, beam = self.fields()
+        value = self.stored(wset, port, beam)
+        self._advance()
+        return value
+
+    def write_wcmd(self, value, strobe=0xF):
+        value &= strobe_mask(strobe)
+        for wset in range(WEIGHT_SETS):
+            if (value >> wset) & 1:
+                self.ready[wset] = 1
+
+    def read_wstatus(self, locks=(0, 0)):
+        return self.ready[0] | (self.ready[1] << 1) | (int(bool(locks[0])) << 2) \
+            | (int(bool(locks[1])) << 3)
+
+    def read_wwritten(self, index):
+        """WWRITTEN[index]: set index // 2, ports 32 (index % 2) upwards."""
+        wset, half = divmod(index, 2)
+        flags = self.written[wset][32 * half:32 * half + 32]
+        return sum(1 << k for k, flag in enumerate(flags) if flag)
+
+    def matrix(self, wset):
+        """Weights of a set indexed [b][p] as (I, Q), zero for unwritten ports."""
+        return [[weight_parts(self.stored(wset, p, b)) for p in range(MAX_PORTS)]
+                for b in range(self.num_streams)]
+
+    def reset(self):
+        self.written = [[False] * MAX_PORTS for _ in range(WEIGHT_SETS)]
+        self.staging = [0] * self.num_streams
+        self.ready = [0] * WEIGHT_SETS
+        self.waddr = 0
+
+
+# ----------------------------------------------------------------------------
 # Block: push, ingress matching, abort and report order
 # ----------------------------------------------------------------------------
+
+# Beam mode counts only gap cycles with TREADY high. TREADY is low in every
+# other cycle and for up to six cycles after a row start, so a gap of twice
+# the limit plus a margin always times out and a gap below the limit never does.
+BEAM_GAP_MARGIN = 16
+
+
+def beam_gap_bounds(timeout):
+    """Longest beam-mode gap that never times out and shortest that always does."""
+    return timeout - 1, 2 * timeout + BEAM_GAP_MARGIN
 
 
 @dataclass
@@ -1126,6 +1418,8 @@ class Entry:
     sat_beats: int = 0
     last_packet: int = -1
     reported: bool = False
+    weights: list = None
+    lock: bool = False
 
 
 class Block:
@@ -1138,6 +1432,8 @@ class Block:
         self.packet = None
         self.packet_index = -1
         self.tlast_count = 0
+        self.weights = WeightRegisters(num_streams)
+        self.refused_lock = None
 
     # host side
 
@@ -1148,14 +1444,66 @@ class Block:
         return {e.desc.tag & 0xFF for e in self.entries if not e.reported}
 
     def push(self, desc, root_written=None, roots_field=None):
+        """Push decision; a beam-mode push locks its set whatever the outcome.
+
+        The lock of a refused push lasts until PUSH_RESULT shows the refusal,
+        that is until push_result_seen or the next push.
+        """
+        self.refused_lock = None
         reason = push_check(desc, self.num_streams, self.queued(), self.enable,
-                            root_written, roots_field, self.queued_tags())
+                            root_written, roots_field, self.queued_tags(),
+                            self.weights.ready)
+        beam = desc.ports_log2 != 0
         if reason:
+            if beam:
+                self.refused_lock = desc.wset & 1
             return reason, None
         entry = Entry(desc, self.seq)
+        if beam:
+            entry.lock = True
+            entry.weights = self.weights.matrix(desc.wset & 1)
         self.seq = (self.seq + 1) & 0xFFFF
         self.entries.append(entry)
         return 0, entry
+
+    def push_result_seen(self):
+        self.refused_lock = None
+
+    def locks(self):
+        """WSTATUS.LOCK0 and LOCK1."""
+        held = [0] * WEIGHT_SETS
+        for e in self.entries:
+            if e.lock:
+                held[e.desc.wset & 1] = 1
+        if self.refused_lock is not None:
+            held[self.refused_lock] = 1
+        return tuple(held)
+
+    def weight_write(self, addr, value, strobe=0xF):
+        """Write to a weight register; return True when it completes with PSLVERR."""
+        regs = self.weights
+        if addr == REG_WADDR:
+            regs.write_waddr(value, strobe)
+        elif addr == REG_WDATA:
+            return regs.write_wdata(value, strobe, self.locks())
+        elif addr == REG_WCMD:
+            regs.write_wcmd(value, strobe)
+        else:
+            return True
+        return False
+
+    def weight_read(self, addr):
+        """Read data of a weight register."""
+        regs = self.weights
+        if addr == REG_WADDR:
+            return regs.waddr
+        if addr == REG_WDATA:
+            return regs.read_wdata()
+        if addr == REG_WCMD:
+            return 0
+        if addr == REG_WSTATUS:
+            return regs.read_wstatus(self.locks())
+        return regs.read_wwritten((addr - REG_WWRITTEN) // 4)
 
     def abort(self, tag):
         target = next((e for e in self.entries if not e.reported and e.state != "started"), None)
@@ -1163,6 +1511,7 @@ class Block:
             return None
         if target.state == "open":
             self.packet["dropped"] = True
+        target.lock = False
         target.state = "done"
         target.result = Result(status=STATUS_ABORTED, sat_beats=target.sat_beats)
         return target
@@ -1176,6 +1525,7 @@ class Block:
     def mark_reported(self, count):
         for e in self.entries[:count]:
             e.reported = True
+            e.lock = False
 
     # stream side
 
@@ -1191,6 +1541,7 @@ class Block:
             if e is match:
                 break
             e.state = "done"
+            e.lock = False
             e.result = Result(status=STATUS_MISSING_DATA)
         match.state = "open"
         match.rows = {}
@@ -1200,6 +1551,7 @@ class Block:
     def _drop(self, status):
         entry = self.packet["entry"]
         entry.state = "done"
+        entry.lock = False
         entry.result = Result(status=status, sat_beats=entry.sat_beats)
         self.packet["dropped"] = True
 
@@ -1207,8 +1559,17 @@ class Block:
         pkt = self.packet
         if pkt is None or pkt["dropped"]:
             return
-        timeout = pkt["entry"].desc.timeout
-        if timeout and cycles >= timeout:
+        desc = pkt["entry"].desc
+        timeout = desc.timeout
+        if not timeout:
+            return
+        if desc.beam_mode:
+            quiet, certain = beam_gap_bounds(timeout)
+            if quiet < cycles < certain:
+                raise ValueError(f"a beam-mode gap of {cycles} cycles against TIMEOUT "
+                                 f"{timeout} has no defined outcome, use at most {quiet} "
+                                 f"or at least {certain}")
+        if cycles >= timeout:
             self._drop(STATUS_TIMEOUT)
 
     def beat(self, data, tuser, tlast):
@@ -1222,6 +1583,7 @@ class Block:
         symbol = (tuser >> 4) & 0xF
         tag = (tuser >> 8) & 0xFF
         exponent = (tuser >> 16) & 0xF
+        port_high = (tuser >> 20) & 0x3
         pkt = self.packet
         if pkt is not None and tag != pkt["tag"]:
             if not pkt["dropped"]:
@@ -1236,17 +1598,20 @@ class Block:
             return
         entry = pkt["entry"]
         desc = entry.desc
+        beam = desc.beam_mode
+        if beam:
+            stream |= port_high << 4
         parts, wexp, saturated = store_beat(data, exponent)
         if saturated:
-            entry.sat_beats += 1
-        total_rows = desc.streams * desc.symbols
+            entry.sat_beats = min(entry.sat_beats + 1, SAT_COUNT_MAX)
+        total_rows = desc.row_count
         row = pkt["row"]
         status = 0
         # A beat after the last row is an overrun whatever its row, because
         # every row in range would otherwise be a duplicate.
         if row is None and len(entry.rows) == total_rows:
             status = STATUS_OVERRUN
-        elif stream >= desc.streams or symbol >= desc.symbols:
+        elif stream >= (desc.ports if beam else desc.streams) or symbol >= desc.symbols:
             status = STATUS_ROW_RANGE
         elif row is not None and (row[0], row[1]) != (stream, symbol):
             status = STATUS_ROW_LENGTH
@@ -1259,8 +1624,11 @@ class Block:
                 row = [stream, symbol]
                 entry.rows[(stream, symbol)] = []
             words = entry.rows[(stream, symbol)]
-            parts, wexp, _ = store_beat(data, exponent, fit_lanes(desc, len(words)))
-            words.append((parts, wexp))
+            if beam:
+                words.append((data, exponent))
+            else:
+                parts, wexp, _ = store_beat(data, exponent, fit_lanes(desc, len(words)))
+                words.append((parts, wexp))
             done = len(words) == desc.row_beats
             if tlast and not done:
                 status = STATUS_ROW_LENGTH
@@ -1275,7 +1643,11 @@ class Block:
         if tlast:
             entry.state = "complete"
             entry.last_packet = self.tlast_count
-            entry.result = process_occasion(desc, entry.rows)
+            if beam:
+                # rows were opened in arrival order, which the dict keeps
+                entry.result = process_beam_packet(desc, entry.weights, list(entry.rows.items()))
+            else:
+                entry.result = process_occasion(desc, entry.rows)
             entry.result.sat_beats = entry.sat_beats
             if entry.sat_beats:
                 entry.result.flags |= FLAG_INPUT_SAT

@@ -827,7 +827,7 @@ def check_push_restricted():
     assert reason(ncs=14, cov_src=lm.COV_FREE, streams_log2=4, symbols=1) == 12
     assert lm.push_check(lm.Descriptor(tag=3, lra=1, roots=[5], ncs=14, preambles=1,
                                        cs_set=1), 16, 0, 1, queued_tags={3}) == 11
-    assert lm.REJECT_NAMES[13] == "CS_SET" and len(lm.REJECT_NAMES) == 14
+    assert lm.REJECT_NAMES[13] == "CS_SET" and len(lm.REJECT_NAMES) == 15
     desc = lm.Descriptor(cs_set=3)
     assert desc.registers()[0] >> 30 == 3
     print("push check: CS_SET at each limit, SHIFTS and PREAMBLES of the restricted sets")
@@ -869,6 +869,611 @@ def check_restricted():
     check_restricted_occasion()
     check_restricted_time()
     check_shift_plans()
+
+
+# ----------------------------------------------------------------------------
+# Beam mode
+# ----------------------------------------------------------------------------
+
+
+def half_up(value):
+    """floor(value + 1/2) of a Fraction."""
+    return math.floor(value + Fraction(1, 2))
+
+
+def reference_word(stored, stored_exp, first, samples, tuser_exp, weight, fit_mask):
+    """Section 2.5 in exact rational arithmetic, written apart from the model."""
+    wr, wi = weight
+    product = []
+    for j in range(4):
+        xr, xi = samples[2 * j], samples[2 * j + 1]
+        product.append(half_up(Fraction(wr * xr - wi * xi, 1 << 15)))
+        product.append(half_up(Fraction(wr * xi + wi * xr, 1 << 15)))
+    if first:
+        top, total = tuser_exp, product
+    else:
+        top = max(stored_exp, tuser_exp)
+
+        def align(v, shift):
+            return v if shift == 0 else half_up(Fraction(v, 1 << shift))
+
+        total = [align(s, top - stored_exp) + align(p, top - tuser_exp)
+                 for s, p in zip(stored, product)]
+    fit = [total[2 * j + k] for j in range(4) if fit_mask[j] for k in range(2)]
+    h = 0
+    while any(not -(1 << (14 + h)) <= v < (1 << (14 + h)) for v in fit):
+        h += 1
+
+    def store(v):
+        v = v if h == 0 else half_up(Fraction(v, 1 << h))
+        return min(max(v, -16384), 16383)
+
+    return [store(v) for v in total], top + h
+
+
+def random_weight(rng):
+    pick = int(rng.integers(0, 6))
+    if pick == 0:
+        return (0, 0)
+    if pick == 1:
+        return tuple(int(v) for v in rng.choice([-32768, 32767], 2))
+    return tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+
+
+def random_parts(rng, count, bits=16):
+    parts = rng.integers(-(1 << (bits - 1)), 1 << (bits - 1), count)
+    edge = rng.random(count) < 0.1
+    parts[edge] = rng.choice([-(1 << (bits - 1)), (1 << (bits - 1)) - 1], int(edge.sum()))
+    return [int(v) for v in parts]
+
+
+def check_beam_word(trials=200):
+    """Every exponent difference of -24 to +24 against the rational reference."""
+    rng = np.random.default_rng(41)
+    cases = 0
+    rises = 0
+    saturated = 0
+    for diff in range(-24, 25):
+        for _ in range(trials):
+            base = int(rng.integers(0, 4))
+            stored_exp, tuser_exp = (base + diff, base) if diff >= 0 else (base, base - diff)
+            stored = random_parts(rng, 8, 15)
+            samples = random_parts(rng, 8, 16)
+            weight = random_weight(rng)
+            fit = [bool(v) for v in rng.integers(0, 2, 4)] if rng.random() < 0.3 \
+                else [True] * 4
+            first = rng.random() < 0.1
+            got = lm.beam_accumulate_word(stored, stored_exp, first, samples, tuser_exp,
+                                          weight, fit)
+            want = reference_word(stored, stored_exp, first, samples, tuser_exp, weight, fit)
+            assert got == want, (diff, stored, stored_exp, first, samples, tuser_exp, weight,
+                                 fit, got, want)
+            mant, exponent = got
+            assert all(-16384 <= v <= 16383 for v in mant)
+            assert exponent >= tuser_exp and (first or exponent >= stored_exp)
+            assert exponent <= max(tuser_exp, -1 if first else stored_exp) + 3
+            rises += exponent > max(tuser_exp, -1 if first else stored_exp)
+            saturated += 16383 in mant
+            cases += 1
+    print(f"beam accumulate: {cases} words over exponent differences -24 to +24 equal to "
+          f"the rational reference, {rises} exponent rises, {saturated} with a part at 16383")
+
+
+def word_value(mant, exponent):
+    return [Fraction(v) * (1 << exponent) for v in mant]
+
+
+def check_beam_limits():
+    """Full scale, zero weights, the saturation edge and the exponent bound of 24."""
+    # the rounding edge: a product of 65535 needs h = 2 and saturates to 16383
+    mant, exponent = lm.beam_accumulate_word([0] * 8, 0, True, [-32768, 32767] * 4, 7,
+                                             (-32768, -32768))
+    assert mant == [16383, 0] * 4 and exponent == 9, (mant, exponent)
+    # the Q part reaches 65536 when every operand part is -32768
+    extremes = [(a, b) for a in (-32768, 32767) for b in (-32768, 32767)]
+    products = [lm.beam_product(x, w) for x in extremes for w in extremes]
+    assert max(p[0] for p in products) == 65535 and min(p[0] for p in products) == -65535
+    assert max(p[1] for p in products) == 65536 and min(p[1] for p in products) == -65534
+    assert lm.beam_product((-32768, -32768), (-32768, -32768)) == (0, 65536)
+    assert lm.beam_product((-32768, 32767), (-32768, -32768)) == (65535, 1)
+    assert lm.beam_accumulate_word([0] * 8, 0, True, [-32768] * 8, 0,
+                                   (-32768, -32768)) == ([0, 8192] * 4, 3)
+
+    # zero weights keep zero mantissas at the largest row exponent
+    rng = np.random.default_rng(43)
+    for fit in ([True] * 4, [False] * 4, [True, False, False, True]):
+        mant, exponent = [0] * 8, None
+        top = 0
+        for k, e in enumerate(rng.integers(0, 16, 20)):
+            mant, exponent = lm.beam_accumulate_word(mant, exponent, k == 0,
+                                                     random_parts(rng, 8), int(e), (0, 0), fit)
+            top = max(top, int(e))
+            assert mant == [0] * 8 and exponent == top
+
+    # coherent full scale over 64 ports at TUSER exponent 15 stays within 24
+    worst = 0
+    for trial in range(200):
+        mant, exponent = [0] * 8, None
+        w = (-32768, -32768)
+        for p in range(64):
+            if trial < 2:
+                samples = [-32768] * 8 if trial == 0 else [32767, -32768] * 4
+                weight = w
+            else:
+                samples = [int(v) for v in rng.choice([-32768, 32767], 8)]
+                weight = tuple(int(v) for v in rng.choice([-32768, 32767], 2))
+            e = 15 if trial < 100 else int(rng.integers(13, 16))
+            before = exponent
+            mant, exponent = lm.beam_accumulate_word(mant, exponent, p == 0, samples, e, weight)
+            assert before is None or exponent >= before
+        worst = max(worst, exponent)
+    assert worst <= lm.BEAM_EXP_MAX, worst
+    print(f"beam limits: product parts in [-65535, 65535] (I) and [-65534, 65536] (Q), "
+          f"saturation edge, zero weights, largest word exponent {worst} over 64 full-scale "
+          f"ports (bound {lm.BEAM_EXP_MAX})")
+
+
+def pack_parts(parts):
+    data = 0
+    for j, p in enumerate(parts):
+        data |= (int(p) & 0xFFFF) << (16 * j)
+    return data
+
+
+def random_port_rows(rng, desc, order="random", scale=None):
+    """Port rows of random block-floating-point data in the named arrival order."""
+    rows = []
+    beats = desc.row_beats
+    for s in range(desc.symbols):
+        for p in range(desc.ports):
+            bits = int(rng.integers(9, 17)) if scale is None else scale
+            top = 1 << (bits - 1)
+            parts = rng.integers(-top, top, (beats, 8))
+            edge = rng.random((beats, 8)) < 0.1
+            parts[edge] = rng.choice([-top, top - 1], int(edge.sum()))
+            raw = parts.astype("<i2").tobytes()
+            data = [int.from_bytes(raw[16 * k:16 * k + 16], "little") for k in range(beats)]
+            exps = rng.integers(0, 16, beats).tolist()
+            rows.append(((p, s), list(zip(data, exps))))
+    if order == "random":
+        rows = [rows[i] for i in rng.permutation(len(rows))]
+    elif order == "weakest":
+        rows.sort(key=lambda item: max(e for _, e in item[1]))
+    return rows
+
+
+def float_beams(desc, weights, port_rows):
+    """y_b = sum over p of W[b][p] x_p in float64, shape (symbols, beams, row)."""
+    x = np.zeros((desc.symbols, desc.ports, 4 * desc.row_beats), dtype=complex)
+    for (p, s), beats in port_rows:
+        raw = b"".join(data.to_bytes(16, "little") for data, _ in beats)
+        parts = np.frombuffer(raw, dtype="<i2").astype(float).reshape(-1, 4, 2)
+        scale = 2.0 ** np.array([e for _, e in beats], dtype=float)[:, None]
+        x[s, p] = ((parts[..., 0] + 1j * parts[..., 1]) * scale).reshape(-1)
+    w = np.array([[complex(*weights[b][p]) for p in range(desc.ports)]
+                  for b in range(desc.streams)]) / 32768.0
+    return np.einsum("bp,spk->sbk", w, x)
+
+
+def check_beam_row():
+    """The vectorized row step against the word step."""
+    rng = np.random.default_rng(47)
+    for lra, kbar, cov_src in ((0, 5, 0), (0, 0, 1), (1, 25, 0)):
+        desc = lm.Descriptor(lra=lra, kbar=kbar, cov_src=cov_src, streams_log2=2)
+        beats = desc.row_beats
+        fit = np.array([lm.fit_lanes(desc, b) for b in range(beats)], dtype=bool)
+        re = rng.integers(-16384, 16384, (4, beats, 4))
+        im = rng.integers(-16384, 16384, (4, beats, 4))
+        ex = rng.integers(0, 25, (4, beats))
+        for first in (True, False):
+            data = [pack_parts(random_parts(rng, 8)) for _ in range(beats)]
+            exps = [int(v) for v in rng.integers(0, 16, beats)]
+            weights = [random_weight(rng) for _ in range(4)]
+            out = lm.beam_accumulate_row(re, im, ex, first, data, exps,
+                                         [w[0] for w in weights], [w[1] for w in weights], fit)
+            for b in range(4):
+                for k in range(beats):
+                    stored = [int(v) for pair in zip(re[b, k], im[b, k]) for v in pair]
+                    want = lm.beam_accumulate_word(stored, int(ex[b, k]), first,
+                                                   lm.beat_samples(data[k]), exps[k],
+                                                   weights[b], fit[k])
+                    got = ([int(v) for pair in zip(out[0][b, k], out[1][b, k]) for v in pair],
+                           int(out[2][b, k]))
+                    assert got == want, (lra, kbar, first, b, k, got, want)
+    print("beam accumulate: vectorized row step equal to the word step")
+
+
+def check_beam_float(trials=2):
+    """Stored beams against float64 beams, within 2 P lsb of the final word exponent.
+
+    Each row step rounds the product (at most 1/2 lsb of its exponent), the
+    smaller side of the sum (1/2 lsb of the larger exponent) and the fit step
+    (1 lsb of the new exponent, saturation at 16383 included). No exponent
+    exceeds the final one, so P rows give at most 2 P lsb of the final word.
+    """
+    rng = np.random.default_rng(53)
+    worst = 0.0
+    rms_worst = 0.0
+    count = 0
+    shapes = ((1, 1, 0, 0, 2), (2, 2, 0, 1, 3), (4, 2, 0, 0, 2), (6, 4, 0, 0, 1),
+              (5, 4, 1, 0, 2), (3, 3, 1, 1, 2), (6, 2, 0, 1, 2))
+    for ports_log2, streams_log2, lra, cov_src, symbols in shapes:
+        for trial in range(trials):
+            for order in ("natural", "random", "weakest"):
+                desc = lm.Descriptor(lra=lra, kbar=int(rng.integers(0, 6 if lra == 0 else 26)),
+                                     streams_log2=streams_log2, ports_log2=ports_log2,
+                                     symbols=symbols, ncoh=symbols, groups=1, cov_src=cov_src)
+                weights = [[random_weight(rng) for _ in range(desc.ports)]
+                           for _ in range(desc.streams)]
+                port_rows = random_port_rows(rng, desc, order)
+                rows, stream_exp = lm.form_beams(desc, weights, port_rows)
+                ref = float_beams(desc, weights, port_rows)
+                fit = np.array([lm.fit_lanes(desc, b) for b in range(desc.row_beats)])
+                bound = 2 * desc.ports
+                errors = []
+                for (b, s), words in rows.items():
+                    mant = np.array([parts for parts, _ in words], dtype=float).reshape(-1, 4, 2)
+                    unit = 2.0 ** np.array([e for _, e in words], dtype=float)[:, None]
+                    want = ref[s, b].reshape(-1, 4)
+                    err = np.maximum(np.abs(mant[..., 0] * unit - want.real),
+                                     np.abs(mant[..., 1] * unit - want.imag)) / unit
+                    err = err[fit]
+                    errors.extend(err.tolist())
+                    assert err.max(initial=0.0) <= bound, (desc, b, s, err.max(), bound)
+                stream_max = [max(max(e for k, (_, e) in enumerate(rows[(b, s)])
+                                      if desc.cov_src == lm.COV_FREE or fit[k].any())
+                                  for s in range(desc.symbols)) for b in range(desc.streams)]
+                assert stream_exp == stream_max, (stream_exp, stream_max)
+                rms = math.sqrt(float(np.mean(np.square(errors))))
+                assert rms <= 0.6 * math.sqrt(desc.ports), (rms, desc.ports)
+                worst = max(worst, max(errors) / bound)
+                rms_worst = max(rms_worst, rms / math.sqrt(desc.ports))
+                count += 1
+    print(f"beam forming against float64: {count} occasions, largest part error "
+          f"{worst:.3f} of the 2 P lsb bound, rms at most {rms_worst:.3f} sqrt(P) lsb")
+
+
+def beam_desc(**fields):
+    base = dict(tag=9, streams_log2=2, ports_log2=3, symbols=2, ncoh=2, groups=1,
+                roots=[25], ncs=13, shifts=4, preambles=4, load=64, retry_load=2048,
+                window=2, threshold=600)
+    base.update(fields)
+    return lm.Descriptor(**base)
+
+
+def write_set(block, wset, weights, ports):
+    """Write W[b][p] of the first ports of a set through WADDR and WDATA, then WCMD."""
+    assert not block.weight_write(lm.REG_WADDR, wset << 10)
+    for p in range(ports):
+        for b in range(block.num_streams):
+            word = lm.weight_word(weights[b][p]) if b < len(weights) else 0
+            assert not block.weight_write(lm.REG_WDATA, word)
+    block.weight_write(lm.REG_WCMD, 1 << wset)
+
+
+def packet_beats(desc, port_rows):
+    out = []
+    for (p, s), beats in port_rows:
+        for data, e in beats:
+            tuser = (p & 0xF) | (s << 4) | (desc.tag << 8) | (e << 16) | ((p >> 4) << 20)
+            out.append([data, tuser, 0])
+    out[-1][2] = 1
+    return out
+
+
+def check_weight_registers():
+    for streams in (16, 4):
+        regs = lm.WeightRegisters(streams)
+
+        # address increment and wrap
+        regs.write_waddr(0xFFFFFFFF)
+        assert regs.waddr == (streams - 1) | (63 << 4) | (1 << 10)
+        regs.read_wdata()
+        assert regs.waddr == 0
+        regs.write_waddr((streams - 1) | (5 << 4))
+        regs.read_wdata()
+        assert regs.fields() == (0, 6, 0)
+        regs.write_waddr((streams - 1) | (63 << 4))
+        regs.read_wdata()
+        assert regs.fields() == (1, 0, 0)
+        regs.write_waddr(0x12345, strobe=0x1)
+        assert regs.waddr == (0x45 & ((streams - 1) | 0xF0)) | (1 << 10)
+
+        # staging, strobes, store at the last beam, ready bits
+        regs.write_waddr(3 << 4)
+        regs.write_wcmd(3)
+        assert regs.ready == [1, 1]
+        assert not regs.write_wdata(0x11112222)
+        assert regs.ready == [0, 1]
+        assert not regs.write_wdata(0xAAAABBBB, strobe=0x6)
+        assert regs.staging[:2] == [0x11112222, 0x00AABB00]
+        for _ in range(streams - 2):
+            assert not regs.write_wdata(0x7FFF8000)
+        assert regs.written[0][3] and regs.staging == [0] * streams
+        assert regs.memory[0][3][:2] == [0x11112222, 0x00AABB00]
+        assert regs.read_wwritten(0) == 1 << 3 and regs.read_wwritten(1) == 0
+        assert regs.fields() == (0, 4, 0)
+        regs.write_wcmd(1, strobe=0)
+        assert regs.ready == [0, 1]
+        regs.write_wcmd(1)
+        assert regs.ready == [1, 1]
+
+        # partial port: the store writes zeros where no write came since the last store
+        regs.write_waddr((streams - 1) | (40 << 4) | (1 << 10))
+        regs.write_wdata(0x00010002)
+        assert regs.written[1][40] and regs.memory[1][40] == [0] * (streams - 1) + [0x00010002]
+        assert regs.read_wwritten(3) == 1 << 8 and regs.ready == [1, 0]
+
+        # reads return memory, unwritten ports zero, and advance
+        regs.write_waddr(3 << 4)
+        assert regs.read_wdata() == 0x11112222 and regs.fields() == (0, 3, 1)
+        regs.memory[0][9] = [0x12341234] * streams
+        regs.write_waddr(9 << 4)
+        assert regs.read_wdata() == 0
+        assert regs.matrix(0)[0][3] == (0x2222, 0x1111) and regs.matrix(0)[0][9] == (0, 0)
+        assert regs.matrix(0)[1][3] == (-0x4500, 0xAA)
+
+        # a locked set refuses the write and keeps everything
+        regs.write_waddr(7 << 4)
+        regs.write_wdata(0x5)
+        snapshot = (list(regs.staging), regs.waddr, list(regs.ready))
+        regs.write_wcmd(1)
+        assert regs.write_wdata(0x9, locks=(1, 0))
+        assert (list(regs.staging), regs.waddr) == snapshot[:2] and regs.ready[0] == 1
+        assert regs.read_wstatus((1, 0)) == 0b0101
+        regs.write_waddr(1 << 10)
+        assert not regs.write_wdata(0x9, locks=(1, 0))
+    print("weight registers: address increment and wrap, staging with strobes, store at the "
+          "last beam, written flags, ready bits and the refused write of a locked set")
+
+
+def check_push_beam():
+    ready = (1, 0)
+    cases = (
+        (dict(ports_log2=0, wset=1), (0, 0), 0),
+        (dict(ports_log2=2, streams_log2=2), ready, 0),
+        (dict(ports_log2=1, streams_log2=2), ready, 14),
+        (dict(ports_log2=7, streams_log2=2), ready, 14),
+        (dict(ports_log2=6, streams_log2=4), ready, 0),
+        (dict(ports_log2=3, wset=1), ready, 14),
+        (dict(ports_log2=3, wset=1), (0, 1), 0),
+        (dict(ports_log2=3, cs_set=3), (0, 0), 13),
+        (dict(ports_log2=6, streams_log2=4, cov_src=1, symbols=2, ncoh=2), (0, 0), 12),
+    )
+    for fields, weight_ready, reason in cases:
+        desc = beam_desc(**fields)
+        got = lm.push_check(desc, 16, 0, 1, weight_ready=weight_ready)
+        assert got == reason, (fields, weight_ready, got, reason)
+    assert lm.REJECT_NAMES[14] == "BEAM"
+    desc = beam_desc(ports_log2=5, wset=1, threshold=0x1234, window=3)
+    assert desc.registers()[2] == 0x1234 | (3 << 16) | (5 << 20) | (1 << 23)
+    assert lm.header_record(0, 1, 0, wset=1) >> 39 & 1 == 1
+    assert lm.header_record(0, 1, 0) >> 39 & 1 == 0
+    print("push check: BEAM after CS_SET, DESC2 port count and weight set, header bit 39")
+
+
+def check_beam_block():
+    """Beam occasions through Block: registers, lock, rows, checks and reports."""
+    rng = np.random.default_rng(59)
+    block = lm.Block(16)
+    desc = beam_desc(tag=0x31, ports_log2=5, streams_log2=2, wset=1)
+    weights = [[random_weight(rng) for _ in range(64)] for _ in range(16)]
+
+    # refused while not ready, lock only until the result is seen
+    assert block.push(desc)[0] == 14 and block.locks() == (0, 1)
+    assert not block.weight_write(lm.REG_WADDR, 1 << 10)
+    assert block.weight_write(lm.REG_WDATA, 1)
+    assert not block.weight_write(lm.REG_WADDR, 0)
+    assert not block.weight_write(lm.REG_WDATA, 1)
+    block.push_result_seen()
+    assert block.locks() == (0, 0)
+    write_set(block, 1, weights, 20)
+    assert block.weights.read_wwritten(2) == (1 << 20) - 1
+    reason, entry = block.push(desc)
+    assert reason == 0 and block.locks() == (0, 1)
+    assert block.weight_read(lm.REG_WSTATUS) == 0b1010
+    block.weight_write(lm.REG_WADDR, 1 << 10)
+    assert block.weight_write(lm.REG_WDATA, 5)
+    assert block.weight_read(lm.REG_WADDR) == 1 << 10
+    assert not block.weight_write(lm.REG_WCMD, 1)
+
+    # ports 20 and up were never written and enter as zero
+    port_rows = random_port_rows(rng, desc, "random")
+    for data, tuser, last in packet_beats(desc, port_rows):
+        block.beat(data, tuser, last)
+    used = [[weights[b][p] if p < 20 else (0, 0) for p in range(64)] for b in range(16)]
+    want = lm.process_beam_packet(desc, used, port_rows)
+    assert entry.result.status == lm.STATUS_OK
+    got_records = lm.report_records(entry.result, desc.tag, entry.seq)
+    assert got_records == lm.report_records(want, desc.tag, entry.seq)
+    assert (got_records[0] >> 39) & 1 == 1
+    assert block.locks() == (0, 1)
+    block.mark_reported(1)
+    assert block.locks() == (0, 0)
+
+    # the arrival order changes the stored beams
+    natural = sorted(port_rows, key=lambda item: (item[0][1], item[0][0]))
+    rows_a, _ = lm.form_beams(desc, used, port_rows)
+    rows_b, _ = lm.form_beams(desc, used, natural)
+    assert rows_a != rows_b
+
+    # row checks with the port index, port_high ignored in direct mode
+    def run(fields, mutate):
+        blk = lm.Block(16)
+        blk.weights.ready = [1, 1]
+        d = beam_desc(tag=0x40, **fields)
+        assert blk.push(d)[0] == 0
+        rows = random_port_rows(rng, d, "natural", scale=12)
+        beats = packet_beats(d, rows)
+        beats = mutate(d, beats)
+        for data, tuser, last in beats:
+            blk.beat(data, tuser, last)
+        return blk.entries[0].result
+
+    row = 36
+    assert run({}, lambda d, b: b).status == lm.STATUS_OK
+
+    def port_at(beats, index, port):
+        beats = [list(x) for x in beats]
+        for k in range(index, index + row):
+            beats[k][1] = (beats[k][1] & ~0x30000F) | (port & 0xF) | ((port >> 4) << 20)
+        return beats
+
+    assert run(dict(ports_log2=3), lambda d, b: port_at(b, row * 3, 8)).status \
+        == lm.STATUS_ROW_RANGE
+    assert run(dict(ports_log2=5), lambda d, b: port_at(b, row * 3, 33)).status \
+        == lm.STATUS_ROW_RANGE
+    assert run(dict(ports_log2=6, streams_log2=4, symbols=1, ncoh=1),
+               lambda d, b: port_at(b, row * 3, 40)).status == lm.STATUS_ROW_DUP
+    assert run(dict(ports_log2=3), lambda d, b: port_at(b, row * 9, 0)).status \
+        == lm.STATUS_ROW_DUP
+    def tlast_after_six(d, b):
+        return b[:row * 6 - 1] + [b[row * 6 - 1][:2] + [1]]
+
+    assert run(dict(ports_log2=3), tlast_after_six).status == lm.STATUS_ROWS_MISSING
+    assert run(dict(ports_log2=3), lambda d, b: [x[:2] + [0] for x in b]
+               + [b[0][:2] + [1]]).status == lm.STATUS_OVERRUN
+
+    # the saturated count stops at 8191
+    blk = lm.Block(16)
+    blk.weights.ready = [1, 1]
+    d = beam_desc(tag=0x50, ports_log2=6, streams_log2=4, symbols=12, ncoh=12)
+    assert blk.push(d)[0] == 0
+    full = pack_parts([32767, -5, 7, 0, 1, 2, 3, 4])
+    beats = [[full, p & 0xF | (s << 4) | (d.tag << 8) | (15 << 16) | ((p >> 4) << 20), 0]
+             for s in range(12) for p in range(64) for _ in range(36)]
+    beats[-1][2] = 1
+    for data, tuser, last in beats:
+        blk.beat(data, tuser, last)
+    res = blk.entries[0].result
+    assert res.status == lm.STATUS_OK and res.sat_beats == lm.SAT_COUNT_MAX
+    assert (lm.report_records(res, d.tag, 0)[0] >> 48) & 0x1FFF == 8191
+    assert res.flags & lm.FLAG_INPUT_SAT
+
+    # a dropped beam occasion releases its lock, reports no weight set
+    blk = lm.Block(16)
+    blk.weights.ready = [1, 1]
+    d = beam_desc(tag=0x51, wset=1)
+    assert blk.push(d)[0] == 0 and blk.locks() == (0, 1)
+    rows = random_port_rows(rng, d, "natural", scale=12)
+    for data, tuser, last in port_at(packet_beats(d, rows), 0, 9)[:row]:
+        blk.beat(data, tuser, last)
+    res = blk.entries[0].result
+    assert res.status == lm.STATUS_ROW_RANGE and blk.locks() == (0, 0)
+    assert (lm.report_records(res, d.tag, 0)[0] >> 39) & 1 == 0
+
+    # abort and a missing packet release the lock too
+    blk = lm.Block(16)
+    blk.weights.ready = [1, 1]
+    first = beam_desc(tag=0x60, wset=0)
+    second = beam_desc(tag=0x61, wset=1)
+    third = beam_desc(tag=0x62, wset=1)
+    assert blk.push(first)[0] == 0 and blk.push(second)[0] == 0 and blk.push(third)[0] == 0
+    assert blk.locks() == (1, 1)
+    assert blk.abort(0x60) is not None and blk.locks() == (0, 1)
+    rows = random_port_rows(rng, third, "natural", scale=12)
+    blk.beat(*packet_beats(third, rows)[0])
+    assert blk.entries[1].result.status == lm.STATUS_MISSING_DATA and blk.locks() == (0, 1)
+    blk.gap(100)
+    assert blk.locks() == (0, 1)
+
+    # beam-mode timeout counts only some gap cycles
+    blk = lm.Block(16)
+    blk.weights.ready = [1, 1]
+    d = beam_desc(tag=0x70, timeout=100)
+    assert blk.push(d)[0] == 0
+    blk.beat(*packet_beats(d, rows)[0][:2], 0)
+    blk.gap(99)
+    try:
+        blk.gap(150)
+        raise AssertionError("undecided beam-mode gap accepted")
+    except ValueError:
+        pass
+    blk.gap(lm.beam_gap_bounds(100)[1])
+    assert blk.entries[0].result.status == lm.STATUS_TIMEOUT
+
+    # port_high has no effect in direct mode
+    blk = lm.Block(16)
+    d = lm.Descriptor(tag=0x22, streams_log2=1, symbols=1, roots=[25], ncs=13, shifts=2,
+                      preambles=2)
+    assert blk.push(d)[0] == 0
+    for a in range(2):
+        for k in range(36):
+            tuser = a | (d.tag << 8) | (3 << 20)
+            blk.beat(pack_parts(random_parts(rng, 8, 12)), tuser, int(a == 1 and k == 35))
+    assert blk.entries[0].result.status == lm.STATUS_OK
+    print("beam occasions: weight set through the registers, lock from push to commit, drop, "
+          "abort and missing data, row checks on the port index, saturated count at 8191")
+
+
+def check_beam_stimulus():
+    """Arrays, DFT beams and their stated scaling, and both models on one user."""
+    from dv.stim import beams as bm
+    rng = np.random.default_rng(61)
+    for ports, (columns, rows) in bm.ARRAY_SHAPES.items():
+        array = bm.planar_array(ports)
+        assert (array.columns, array.rows, array.ports) == (columns, rows, ports)
+        for count in (16, 4):
+            directions = bm.dft_beams(array, count, azimuth=10.0, elevation=5.0)
+            a = np.array([array.steering_uv(u, v) for u, v in directions])
+            gram = np.abs(a.conj() @ a.T) / ports
+            assert np.allclose(gram, np.eye(count), atol=1e-9), (ports, count)
+            weights = bm.beam_weights(array, directions)
+            w = np.array(weights, dtype=float)
+            assert np.abs(w).max() <= 32767
+            norm = np.sqrt((w ** 2).sum(axis=(1, 2))) / 32768.0
+            assert np.allclose(norm, 1.0, atol=1e-3), norm
+
+    # typical inputs keep the stated exponent rise
+    worst = {}
+    others = {}
+    for ports in (64, 32, 16):
+        array = bm.planar_array(ports)
+        streams = 16 if ports > 16 else 4
+        desc = bm.beam_desc(16, 7, ports=ports, beams=streams, symbols=2, groups=2)
+        sig = bm.BeamSignal(array=array, port_gain_db=6.0, noise_rms=2.0 ** 11,
+                            users=[bm.BeamUser(0, 3, 4.4, 10.0, azimuth=2.0, elevation=1.0,
+                                               spread=2.0)],
+                            interferers=[bm.BeamInterferer(20.0, azimuth=3.0, elevation=-2.0)])
+        rows = bm.make_port_rows(rng, desc, sig)
+        weights = bm.sector_weights(array, streams, 0.0, 0.0)
+        ordered = bm.row_order(rng, rows, "weakest")
+        powers = [bm.row_power(beats) for _, beats in ordered]
+        assert powers == sorted(powers)
+        beam_rows, beam_exp = lm.form_beams(desc, weights, ordered)
+        rise = 0
+        for (b, s), words in beam_rows.items():
+            for k, (_, e) in enumerate(words):
+                top = max(rows[(p, s)][k][1] for p in range(ports))
+                rise = max(rise, e - top)
+        assert rise <= bm.BEAM_RISE[ports], (ports, rise)
+        worst[ports] = rise
+
+        sig.users[0].snr_db = -12.0
+        sig.interferers[0] = bm.BeamInterferer(10.0, azimuth=-25.0, elevation=0.0)
+        rows = bm.make_port_rows(rng, desc, sig)
+        ordered = bm.row_order(rng, rows, "random")
+        result = lm.process_beam_packet(desc, weights, ordered)
+        decisions, _ = fm.process_occasion(desc, rows, weights=weights)
+        bound, _ = fm.process_occasion(desc, rows, all_ports=True)
+        found = [d.preamble for d in result.detections]
+        assert 3 in found and decisions[3][0] and bound[3][0], (ports, found)
+        others[ports] = (found, sorted(p for p, d in decisions.items() if d[0]),
+                         sorted(p for p, d in bound.items() if d[0]))
+    print(f"beam stimulus: orthogonal DFT beams of unit norm on 64, 32 and 16 ports, "
+          f"exponent rise {worst} within {bm.BEAM_RISE}, user (preamble 3) found by the "
+          f"model, the float beams and the float bound over all ports, detections {others}")
+
+
+def check_beam():
+    check_beam_word()
+    check_beam_limits()
+    check_beam_row()
+    check_weight_registers()
+    check_push_beam()
+    check_beam_float()
+    check_beam_block()
+    check_beam_stimulus()
 
 
 # ----------------------------------------------------------------------------
@@ -1031,6 +1636,7 @@ def main():
     check_noise_figure()
     check_ring_registers()
     check_restricted()
+    check_beam()
     worst = accuracy_sweep(trials=args.trials)
     free = free_sweep(trials=args.trials)
     ok = all(w["white"] < EVM_LIMIT_DB and w["factor"] < EVM_LIMIT_DB

@@ -32,7 +32,12 @@ REG_RING_SIZE = 0x048
 REG_RING_PROD = 0x04C
 REG_RING_CONS = 0x050
 REG_DISCARDS = 0x060
+REG_WADDR = lm.REG_WADDR
+REG_WDATA = lm.REG_WDATA
+REG_WCMD = lm.REG_WCMD
+REG_WSTATUS = lm.REG_WSTATUS
 REG_GATED = 0x080
+REG_WWRITTEN = lm.REG_WWRITTEN
 REG_ROOT = 0x100
 
 IRQ_REPORT = 1 << 0
@@ -49,7 +54,15 @@ STATUS_RING_FULL = 1 << 1
 STATUS_HALTED = 1 << 2
 
 ID_VALUE = 0x4C4E5450
-CAPS_VERSION = 3
+CAPS_VERSION = 4
+CAPS_QUEUE_DEPTH = 16
+CAPS_PORTS = 64
+
+
+def caps_value(num_streams):
+    """CAPS: version, NUM_STREAMS, queue depth and largest port count."""
+    return CAPS_VERSION | (num_streams << 8) | (CAPS_QUEUE_DEPTH << 16) | (CAPS_PORTS << 24)
+
 
 # ----------------------------------------------------------------------------
 # Signal synthesis
@@ -466,7 +479,7 @@ class Scenario:
         self.ring_base = ring_base
         self.ring_size = ring_size
         self.read(REG_ID, ID_VALUE)
-        self.read(REG_CAPS, CAPS_VERSION | (self.num_streams << 8) | (16 << 16))
+        self.read(REG_CAPS, caps_value(self.num_streams))
         self.host.append(f"RING {ring_base:010x} {ring_size}")
         self.write_ring(REG_RING_BASE_LO, ring_base & 0xFFFFFFF0)
         self.write_ring(REG_RING_BASE_HI, ring_base >> 32)
@@ -514,9 +527,13 @@ class Scenario:
         # the push result is visible from the second cycle after the push write
         self.wait(1)
         self.read(REG_PUSH_RESULT, result, 0xFFFF)
+        self.block.push_result_seen()
         if reason == 0:
             self.root_written = [False] * 64
-            if rows is None:
+            if rows is None and desc.ports_log2:
+                from dv.stim import beams
+                rows = beams.make_port_rows(self.rng, desc, signal)
+            elif rows is None:
                 rows = make_rows(self.rng, desc, signal or Signal())
             self.sync()
         return Occasion(name, desc, rows, entry, signal)
@@ -530,8 +547,42 @@ class Scenario:
 
     # stream
 
+    # weight sets
+
+    def weight_write(self, addr, data, strobe=0xF):
+        """Weight register write with the PSLVERR the model expects."""
+        error = self.block.weight_write(addr, data, strobe)
+        if strobe == 0xF:
+            self.write(addr, data, error)
+        else:
+            assert not error, "a refused write with strobes has no host command"
+            self.host.append(f"WS {addr:03x} {data & 0xFFFFFFFF:08x} {strobe:x}")
+        return error
+
+    def weight_read(self, addr):
+        """Weight register read checked against the model."""
+        value = self.block.weight_read(addr)
+        self.read(addr, value)
+        return value
+
+    def write_weights(self, wset, weights, ports=lm.MAX_PORTS, ready=True):
+        """Write W[b][p] (I, Q) of ports 0 to ports-1 of a set, then declare it ready.
+
+        Beams that weights does not hold are written as zero.
+        """
+        self.weight_write(REG_WADDR, wset << 10)
+        for p in range(ports):
+            for b in range(self.num_streams):
+                weight = weights[b][p] if b < len(weights) else (0, 0)
+                self.weight_write(REG_WDATA, lm.weight_word(weight))
+        if ready:
+            self.weight_write(REG_WCMD, 1 << wset)
+
     def beats_of(self, occ, order="natural"):
         desc = occ.desc
+        if desc.ports_log2:
+            from dv.stim import beams
+            return beams.port_beats(desc, beams.row_order(self.rng, occ.rows, order))
         keys = [(a, s) for s in range(desc.symbols) for a in range(desc.streams)]
         if order == "random":
             keys = [keys[i] for i in self.rng.permutation(len(keys))]
