@@ -235,7 +235,7 @@ def run_test(test, builder):
     start = time.monotonic()
     test.directory.mkdir(parents=True, exist_ok=True)
     run_flags = ["+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
-                 f"+test_name={test.name}", f"+test_dir={test.directory.relative_to(ROOT)}"]
+                 f"+test_name={test.name}", f"+test_dir={os.path.relpath(test.directory, ROOT)}"]
 
     # Every coverage*.dat under the test folder is merged, so a runner that
     # simulates more than once names each run's file after the last flag
@@ -248,7 +248,7 @@ def run_test(test, builder):
         entry = builder.get(test)
         if not entry["ok"]:
             test.log = entry["log"]
-            test.note = f"build failed, see {test.log.relative_to(ROOT)}"
+            test.note = f"build failed, see {os.path.relpath(test.log, ROOT)}"
             test.seconds = time.monotonic() - start
             return test
         command = ([str(entry["directory"] / "sim")] + run_flags
@@ -256,7 +256,7 @@ def run_test(test, builder):
         status, output = execute(command, log, test.timeout)
     else:
         env = dict(os.environ, TEST_NAME=test.name, TEST_SEED=str(test.seed),
-                   TEST_DIR=str(test.directory.relative_to(ROOT)),
+                   TEST_DIR=str(os.path.relpath(test.directory, ROOT)),
                    VERILATOR_SHARED_DIR=str(BUILD_ROOT / "shared"),
                    VERILATOR_BUILD_FLAGS=shlex.join(VERILATOR_FLAGS),
                    VERILATOR_RUN_FLAGS=shlex.join(run_flags))
@@ -266,7 +266,7 @@ def run_test(test, builder):
     if status == 0 and passed_line and not error_line:
         test.result = "PASS"
     else:
-        test.note = f"status {status}, see {log.relative_to(ROOT)}"
+        test.note = f"status {status}, see {os.path.relpath(log, ROOT)}"
     test.seconds = time.monotonic() - start
     return test
 

@@ -7,6 +7,7 @@ import math
 import numpy as np
 
 from dv.model import lnt_model as lm
+from dv.stim import beams as bm
 from dv.stim import lnt_stim as st
 from dv.stim.lnt_stim import Interferer, Signal, Ue
 
@@ -1061,25 +1062,30 @@ def scenario_mixed(sc, case):
 
 def scenario_regs(sc, case):
     """Register map, access rules and reset values."""
-    reset_values = [(st.REG_ID, st.ID_VALUE), (st.REG_CAPS, st.CAPS_VERSION | (sc.num_streams << 8) | (16 << 16)),
+    reset_values = [(st.REG_ID, st.ID_VALUE), (st.REG_CAPS, st.caps_value(sc.num_streams)),
                     (st.REG_CTRL, 0), (st.REG_STATUS, 1), (st.REG_IRQ_STATUS, 0),
                     (st.REG_IRQ_ENABLE, 0), (st.REG_PUSH_RESULT, 0), (st.REG_DESC0, 0),
                     (st.REG_DESC0 + 4, 0), (st.REG_DESC0 + 8, 0), (st.REG_DESC0 + 12, 0),
                     (st.REG_CFG, 0), (st.REG_TIMEOUT, 0), (st.REG_RING_BASE_LO, 0),
                     (st.REG_RING_BASE_HI, 0), (st.REG_RING_SIZE, 0), (st.REG_RING_PROD, 0),
-                    (st.REG_RING_CONS, 0), (st.REG_DISCARDS, 0)]
+                    (st.REG_RING_CONS, 0), (st.REG_DISCARDS, 0), (st.REG_WADDR, 0),
+                    (st.REG_WSTATUS, 0), (st.REG_WWRITTEN, 0), (st.REG_WWRITTEN + 12, 0)]
     for addr, value in reset_values:
         sc.read(addr, value)
+    # a weight read returns zero after reset and moves WADDR on
+    sc.weight_read(st.REG_WDATA)
+    sc.read(st.REG_WADDR, sc.block.weights.waddr)
 
     # unmapped, unaligned and read-only
-    for addr in (0x038, 0x054, 0x05C, 0x064, 0x0AC, 0x0FC, 0x200, 0xFFC):
+    for addr in (0x038, 0x054, 0x05C, 0x064, 0x0B4, 0x0D0, 0x0FC, 0x200, 0xFFC):
         sc.read_error(addr)
         sc.write(addr, 0xFFFFFFFF, error=True)
     for addr in (0x001, 0x002, 0x023, 0x101):
         sc.read_error(addr)
         sc.write(addr, 0, error=True)
     for addr in (st.REG_ID, st.REG_CAPS, st.REG_STATUS, st.REG_PUSH_RESULT, st.REG_RING_PROD,
-                 st.REG_DISCARDS, st.REG_GATED, st.REG_GATED + 40):
+                 st.REG_DISCARDS, st.REG_GATED, st.REG_GATED + 40, st.REG_GATED + 48,
+                 st.REG_WSTATUS, st.REG_WWRITTEN, st.REG_WWRITTEN + 12):
         sc.write(addr, 0xFFFFFFFF, error=True)
     sc.read(st.REG_ID, st.ID_VALUE)
     sc.read(st.REG_RING_PROD, 0)
@@ -1094,7 +1100,7 @@ def scenario_regs(sc, case):
     # writable fields and reserved bits
     top_bits = (1 << (40 - 32)) - 1
     fields = [(st.REG_DESC0, 0xFFFFFFFF), (st.REG_DESC0 + 4, 0x7FFFFFFF),
-              (st.REG_DESC0 + 8, 0x000FFFFF), (st.REG_DESC0 + 12, 0x7FFF7FFF),
+              (st.REG_DESC0 + 8, 0x00FFFFFF), (st.REG_DESC0 + 12, 0x7FFF7FFF),
               (st.REG_CFG, 0x1), (st.REG_TIMEOUT, 0xFFFFF), (st.REG_RING_BASE_LO, 0xFFFFFFF0),
               (st.REG_RING_BASE_HI, top_bits), (st.REG_IRQ_ENABLE, 0xFF)]
     for addr, mask in fields:
@@ -2833,3 +2839,673 @@ def scenario_rs_time(sc, case):
         sc.send(sc.beats_of(occ, "natural"), gap_max=0)
     sc.wait_reports(len(sc.block.entries))
     return 0
+
+
+# ----------------------------------------------------------------------------
+# Beam-domain front end
+# ----------------------------------------------------------------------------
+
+BEAM_SPEC = dict(symbols=2, roots=[25], ncs=13, shifts=8, preambles=8)
+BEAM_B4 = dict(symbols=12, roots=[1, 2, 137, 138], ncs=8, shifts=16, preambles=64)
+BEAM_LIMIT_REASON = 14
+ACCEPT_PAIR = 120_000
+
+
+def beam_count(sc, case, key="beams"):
+    """Beam count of a case entry, "full" or a number limited to the build."""
+    beams = case.get(key, "full")
+    return sc.num_streams if beams == "full" else min(int(beams), sc.num_streams)
+
+
+def beam_signal(sc, desc, users=2, interferer_db=15.0, port_gain_db=0.0, noise_rms=2.0 ** 10,
+                freq_error=0.0):
+    """Users inside the served sector and one interferer on the port array."""
+    rng = sc.rng
+    array = bm.planar_array(desc.ports)
+    found = []
+    for _ in range(users):
+        shifts = desc.shifts
+        if desc.cs_set != lm.CS_UNRESTRICTED:
+            shifts = len(lm.shift_plan(lm.shift_distance(desc.roots[0])[0], desc.ncs,
+                                       desc.cs_set))
+        found.append(bm.BeamUser(root_entry=int(rng.integers(0, len(desc.roots)))
+                                 if desc.cs_set == lm.CS_UNRESTRICTED else 0,
+                                 shift=int(rng.integers(0, max(1, shifts))),
+                                 delay=float(rng.uniform(0.5, max(1.0, desc.ncs_eff - 2.0))),
+                                 snr_db=float(rng.uniform(-22.0, -10.0)),
+                                 azimuth=float(rng.uniform(-25.0, 25.0)),
+                                 elevation=float(rng.uniform(-8.0, 8.0)),
+                                 freq_error=freq_error))
+    intfs = []
+    if interferer_db is not None:
+        intfs.append(bm.BeamInterferer(inr_db=interferer_db,
+                                       azimuth=float(rng.uniform(-50.0, 50.0)),
+                                       elevation=float(rng.uniform(-10.0, 10.0))))
+    return bm.BeamSignal(array=array, users=found, interferers=intfs, noise_rms=noise_rms,
+                         port_gain_db=port_gain_db)
+
+
+def beam_weights_for(sc, desc, azimuth=0.0, elevation=0.0):
+    return bm.sector_weights(bm.planar_array(desc.ports), desc.streams, azimuth, elevation)
+
+
+def beam_push(sc, name, desc, signal=None, rows=None, expect_reason=0):
+    """Push a beam-mode descriptor whose weight set was written before."""
+    if rows is None and expect_reason == 0:
+        rows = bm.make_port_rows(sc.rng, desc, signal or beam_signal(sc, desc))
+    return sc.push(name, desc, rows=rows, expect_reason=expect_reason)
+
+
+def beam_direct(sc, tags, name="direct", **kw):
+    """A short direct-mode occasion, its TUSER port bits set at random."""
+    spec = dict(streams=min(4, sc.num_streams), symbols=2, roots=[11], ncs=17, shifts=8)
+    spec.update(kw)
+    desc = build_desc(sc, spec, tags.next())
+    return sc.push(name, desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+
+
+def direct_beats(sc, occ, order="random"):
+    """Beats of a direct-mode occasion with TUSER[21:20] drawn, which direct mode ignores."""
+    beats = sc.beats_of(occ, order)
+    for beat in beats:
+        beat[1] |= int(sc.rng.integers(0, 4)) << 20
+    return beats
+
+
+def spread_exponents(sc, desc, rows, saturate_port=None):
+    """Move the TUSER exponents of every port to its own level over 0 to 15.
+
+    Each port keeps the spread of its resource blocks and is shifted so that
+    its lowest block exponent is the drawn level. A saturated port carries
+    full-scale parts at exponent 15 in every other beat.
+    """
+    levels = sc.rng.permutation(np.arange(desc.ports) % 16)
+    out = {}
+    for (port, symbol), beats in rows.items():
+        low = min(e for _, e in rows[(port, 0)])
+        shifted = []
+        for index, (data, e) in enumerate(beats):
+            e = int(min(15, max(0, e - low + int(levels[port]))))
+            if port == saturate_port:
+                e = 15
+                if index % 2 == 0:
+                    data = (data & ~0xFFFF) | 0x7FFF
+            shifted.append((data, e))
+        out[(port, symbol)] = shifted
+    return out
+
+
+def beam_write_set(sc, wset, weights, ports):
+    sc.write_weights(wset, weights, ports)
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+
+
+def beam_check_written(sc):
+    for index in range(4):
+        sc.weight_read(st.REG_WWRITTEN + 4 * index)
+
+
+def beam_basic(sc, case):
+    """Beam-mode occasions of one shape, sent whole in the order the case names."""
+    tags = Tags(case.get("first_tag", 0x20))
+    ports = case.get("ports", 64)
+    beams = beam_count(sc, case)
+    spec = dict(BEAM_B4 if case.get("b4") else BEAM_SPEC)
+    spec.update(case.get("desc", {}))
+    count = case.get("occasions", 1)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **spec)
+    for wset in range(min(2, count)):
+        beam_write_set(sc, wset, beam_weights_for(sc, probe, 5.0 * wset), ports)
+    beam_check_written(sc)
+    for index in range(count):
+        wset = index % 2
+        desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, wset, **spec)
+        sig = beam_signal(sc, desc, users=case.get("users", 2),
+                          interferer_db=case.get("interferer_db", 15.0),
+                          port_gain_db=case.get("port_gain_db", 0.0),
+                          freq_error=case.get("freq_error", 0.0))
+        rows = bm.make_port_rows(sc.rng, desc, sig)
+        if case.get("spread"):
+            rows = spread_exponents(sc, desc, rows, saturate_port=case.get("saturate_port"))
+        occ = beam_push(sc, f"beam_{index}", desc, rows=rows)
+        orders = case.get("orders", ["natural"])
+        order = orders[index % len(orders)]
+        sc.send(sc.beats_of(occ, order), gap_max=case.get("gap_max", 3))
+        if case.get("drain", False):
+            sc.wait_reports(len(sc.block.entries))
+    sc.wait_reports(len(sc.block.entries))
+    for entry in sc.block.entries:
+        assert entry.result.status == lm.STATUS_OK, lm.STATUS_NAMES[entry.result.status]
+        assert max(entry.result.debug["beam_exp"]) < lm.BEAM_EXP_MAX
+    return 0
+
+
+def beam_errors(sc, case):
+    """Malformed beam packets, each followed by an intact occasion."""
+    tags = Tags(0x40)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    row = probe.row_beats
+
+    def beam_pair(corrupt_beats, direct_next):
+        sc.wait_reports(len(sc.block.entries))
+        desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
+        bad = beam_push(sc, "bad", desc)
+        if direct_next:
+            nxt = beam_direct(sc, tags, "next_direct")
+        else:
+            desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
+            nxt = beam_push(sc, "next_beam", desc)
+        beats = sc.beats_of(bad, "random")
+        beats = corrupt_beats(beats)
+        sc.send(beats)
+        if direct_next:
+            sc.send(direct_beats(sc, nxt))
+        else:
+            sc.send_occasion(nxt)
+        return bad
+
+    def port_range(beats):
+        # port P, the first port above the range, on the second row
+        for beat in beats[row:2 * row]:
+            beat[1] = (beat[1] & ~(0xF | (3 << 20))) | (ports & 0xF) | ((ports >> 4) << 20)
+        return beats
+
+    def port_high_range(beats):
+        # the highest port index, 63
+        for beat in beats[2 * row:3 * row]:
+            beat[1] |= 0xF | (3 << 20)
+        return beats
+
+    def repeated(beats):
+        # the symbol and port of the first row again as the third row
+        first = beats[:row]
+        for index, beat in enumerate(beats[2 * row:3 * row]):
+            beat[1] = (beat[1] & ~0x3000FF) | (first[index][1] & 0x3000FF)
+        return beats
+
+    def cut_short(beats):
+        del beats[row + 10:2 * row]
+        return beats
+
+    def mid_row(beats):
+        # the next packet starts in the middle of a row
+        del beats[3 * row + row // 2:]
+        beats[-1][2] = 0
+        return beats
+
+    checks = [(port_range, True), (port_high_range, False), (repeated, True),
+              (cut_short, False), (mid_row, True)]
+    for kind in ("tlast_inside", "missing", "overrun", "range"):
+        checks.append((lambda beats, kind=kind: corrupt(sc, kind, beats, row), False))
+    for corrupt_beats, direct_next in checks:
+        beam_pair(corrupt_beats, direct_next)
+    sc.wait_reports(len(sc.block.entries))
+    statuses = [lm.STATUS_NAMES[e.result.status] for e in sc.block.entries]
+    assert statuses[0::2] == ["ROW_RANGE", "ROW_RANGE", "ROW_DUP", "ROW_LENGTH", "TRUNCATED",
+                              "ROW_LENGTH", "ROWS_MISSING", "OVERRUN", "ROW_RANGE"], statuses
+    assert set(statuses[1::2]) == {"OK"}, statuses
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_OCC_ERROR, st.IRQ_OCC_ERROR)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    return 0
+
+
+def beam_hold(sc, beats, key):
+    """Send beats, then hold the source until the host signals."""
+    sc.send(beats)
+    sc.source_mark(key)
+    hold = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {hold}")
+    return hold
+
+
+def beam_abort(sc, case):
+    """Abort of a beam occasion waiting, mid-packet and in processing, a direct one behind."""
+    tags = Tags(0x50)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    beam_write_set(sc, 1, beam_weights_for(sc, probe, -7.0), ports)
+
+    # waiting, no beat yet
+    target = beam_push(sc, "abort_waiting", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                          beams, 1, **BEAM_SPEC))
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    nxt = beam_direct(sc, tags, "after_abort_waiting")
+    sc.abort(target.desc.tag)
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.send(direct_beats(sc, nxt))
+    sc.wait_reports(len(sc.block.entries))
+
+    # mid-packet at several points of a row, the direct occasion queued
+    for mark, cut in enumerate(case.get("cuts", [37, 200, 401])):
+        target = beam_push(sc, "abort_open", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                          beams, 1, timeout=0, **BEAM_SPEC))
+        nxt = beam_direct(sc, tags, "after_abort_open")
+        beats = sc.beats_of(target, "random")
+        hold = beam_hold(sc, beats[:cut], 10 + mark)
+        sc.wait_source(10 + mark)
+        sc.wait(int(sc.rng.integers(0, 8)))
+        sc.abort(target.desc.tag)
+        # the set is free again, so it can be rewritten before the next push
+        beam_write_set(sc, 1, beam_weights_for(sc, probe, 3.0 * mark), ports)
+        sc.host.append(f"SIGNAL {hold}")
+        sc.send(beats[cut:])
+        sc.send(direct_beats(sc, nxt))
+        sc.wait_reports(len(sc.block.entries))
+
+    # in processing, right after the last beat
+    target = beam_push(sc, "abort_processing", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                             beams, 0, **BEAM_SPEC))
+    nxt = beam_direct(sc, tags, "after_abort_processing")
+    sc.send_occasion(target)
+    sc.source_mark(20)
+    sc.send(direct_beats(sc, nxt))
+    sc.wait_source(20)
+    sc.wait(case.get("processing_delay", 100))
+    sc.abort(target.desc.tag)
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+
+    # the aborted set forms the next occasion with its new weights
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 1, **BEAM_SPEC)
+    occ = beam_push(sc, "after_aborts", desc)
+    sc.send_occasion(occ)
+    return 0
+
+
+def beam_reset(sc, case):
+    """Reset mid-packet with a direct occasion queued behind, weights cleared by it."""
+    tags = Tags(0x60)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    first = beam_push(sc, "before_reset", bm.beam_desc(sc.num_streams, tags.next(), ports, beams,
+                                                        0, **BEAM_SPEC))
+    sc.send_occasion(first)
+    target = beam_push(sc, "cut_by_reset", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                         beams, 0, **BEAM_SPEC))
+    beam_direct(sc, tags, "queued_direct")
+    beats = sc.beats_of(target, "random")
+    sc.send(beats[:len(beats) // 2])
+    sc.source_mark(1)
+    sc.send(beats[len(beats) // 2:])
+    sc.wait_reports(1)
+    sc.wait_source(1)
+    sc.reset(keep=1)
+
+    # every weight flag, ready bit and the address are cleared
+    sc.setup(ring_size=256, ring_base=0x8000_4000)
+    sc.read(st.REG_WSTATUS, 0)
+    sc.read(st.REG_WADDR, 0)
+    beam_check_written(sc)
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
+    sc.push("not_ready_after_reset", desc, expect_reason=BEAM_LIMIT_REASON)
+    sc.weight_write(st.REG_WADDR, 0)
+    sc.weight_read(st.REG_WDATA)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe, 9.0), ports)
+    beam_check_written(sc)
+    nxt = beam_direct(sc, tags, "after_reset_direct")
+    occ = beam_push(sc, "after_reset_beam", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                          beams, 0, **BEAM_SPEC))
+    sc.send(direct_beats(sc, nxt))
+    sc.send_occasion(occ)
+    return 0
+
+
+def beam_alternate(sc, case):
+    """Back-to-back occasions alternating direct and beam mode, both sets in use."""
+    tags = Tags(0x70)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    beam_write_set(sc, 1, beam_weights_for(sc, probe, 12.0, 4.0), ports)
+    occs = []
+    for index in range(case.get("occasions", 8)):
+        if index % 2:
+            desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, (index // 2) % 2,
+                                **BEAM_SPEC)
+            occs.append(beam_push(sc, "alternate_beam", desc))
+        else:
+            occs.append(beam_direct(sc, tags, "alternate_direct",
+                                    streams="full" if index % 4 == 0 else 2))
+    for occ in occs:
+        if occ.desc.ports_log2:
+            sc.send(sc.beats_of(occ, "random"), gap_max=0)
+        else:
+            sc.send(direct_beats(sc, occ), gap_max=0)
+    return 0
+
+
+def beam_push_then_write(sc, desc, expect_reason, value=0x12345678):
+    """Push followed by a WDATA write with no idle cycle between them."""
+    d0, d1, d2, d3 = desc.registers()
+    for offset, data in enumerate((d0, d1, d2, d3)):
+        sc.write(st.REG_DESC0 + 4 * offset, data)
+    sc.write(st.REG_CFG, desc.bypass)
+    sc.write(st.REG_TIMEOUT, desc.timeout)
+    for i, u in enumerate(desc.roots):
+        sc.write(st.REG_ROOT + 4 * i, u)
+        sc.root_written[i] = True
+    sc.host.append("PAUSE")
+    sc.host.append("B2B 100")
+    sc.write(st.REG_CMD, 1)
+    reason, entry = sc.block.push(desc, sc.root_written)
+    assert reason == expect_reason, (reason, expect_reason)
+    error = sc.weight_write(st.REG_WDATA, value)
+    assert error, "the write after a push naming its set must be refused"
+    sc.host.append("B2B 30")
+    sc.host.append("RINGGO")
+    result = (1 if reason == 0 else 0) | (reason << 4) | ((desc.tag & 0xFF) << 8)
+    sc.read(st.REG_PUSH_RESULT, result, 0xFFFF)
+    sc.block.push_result_seen()
+    if reason == 0:
+        sc.root_written = [False] * 64
+        sc.sync()
+    return st.Occasion("pushed", desc, None, entry)
+
+
+def beam_rewrite(sc, case):
+    """Weight rewrites between occasions against the lock of each set."""
+    tags = Tags(0x80)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    beam_write_set(sc, 1, beam_weights_for(sc, probe, -10.0), ports)
+
+    # accepted push, then a write to its set with no idle cycle
+    sc.weight_write(st.REG_WADDR, 0x013)
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
+    occ = beam_push_then_write(sc, desc, 0)
+    occ.rows = bm.make_port_rows(sc.rng, desc, beam_signal(sc, desc))
+    sc.read(st.REG_WADDR, 0x013)
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+
+    # the other set is rewritten while the occasion waits and runs
+    beam_write_set(sc, 1, beam_weights_for(sc, probe, 20.0, -5.0), ports)
+    sc.send_occasion(occ)
+    second = beam_push(sc, "second_on_set0", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                           beams, 0, timeout=0, **BEAM_SPEC))
+    # the last row of the second packet waits until the first report is read
+    beats = sc.beats_of(second, "random")
+    held = probe.row_beats
+    hold = beam_hold(sc, beats[:-held], 30)
+
+    # the first report commits while the second holds set 0, which stays locked
+    sc.wait_reports(len(sc.block.entries) - 1)
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_write(st.REG_WADDR, 0)
+    assert sc.weight_write(st.REG_WDATA, 0x00010001)
+    sc.read(st.REG_WADDR, 0)
+    sc.host.append(f"SIGNAL {hold}")
+    sc.send(beats[-held:])
+    sc.wait_reports(len(sc.block.entries))
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+
+    # refused beam push (ports below beams, or set 1 not ready), then a write with no idle cycle
+    sc.weight_write(st.REG_WADDR, 0x400)
+    sc.weight_write(st.REG_WDATA, 0x7FFF8000)
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 1, **BEAM_SPEC)
+    beam_push_then_write(sc, desc, BEAM_LIMIT_REASON)
+    sc.read(st.REG_WADDR, 0x401)
+    sc.read(st.REG_WSTATUS, 0x1)
+
+    # rewritten set 1 forms the next occasion, set 0 rewritten in part
+    beam_write_set(sc, 1, beam_weights_for(sc, probe, -20.0, 3.0), ports)
+    sc.weight_write(st.REG_WADDR, 0)
+    for beam in range(sc.num_streams):
+        sc.weight_write(st.REG_WDATA, lm.weight_word((-32768 if beam % 2 else 32767, beam * 1000)))
+    sc.weight_write(st.REG_WCMD, 1)
+    for wset in (1, 0):
+        desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, wset, **BEAM_SPEC)
+        occ = beam_push(sc, f"rewritten_{wset}", desc)
+        sc.send_occasion(occ)
+    sc.wait_reports(len(sc.block.entries))
+    sc.weight_write(st.REG_WADDR, 0)
+    for _ in range(2 * sc.num_streams):
+        sc.weight_read(st.REG_WDATA)
+    sc.read(st.REG_WADDR, sc.block.weights.waddr)
+    return 0
+
+
+def beam_notready(sc, case):
+    """Pushes naming a set that is not ready, and the other BEAM refusals."""
+    tags = Tags(0x90)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    for wset in (0, 1):
+        desc = bm.beam_desc(sc.num_streams, tags.value, ports, beams, wset, **BEAM_SPEC)
+        sc.push("never_ready", desc, expect_reason=BEAM_LIMIT_REASON)
+
+    # a set declared ready with ports 0 to 5 written, the rest reads zero
+    sc.weight_write(st.REG_WADDR, 0)
+    weights = beam_weights_for(sc, probe)
+    for port in range(6):
+        for beam in range(sc.num_streams):
+            weight = weights[beam][port] if beam < beams else (0, 0)
+            sc.weight_write(st.REG_WDATA, lm.weight_word(weight))
+    # a partly written port (beams 0 to 1) is not stored
+    sc.weight_write(st.REG_WDATA, 0x11112222)
+    sc.weight_write(st.REG_WDATA, 0x33334444)
+    sc.read(st.REG_WSTATUS, 0)
+    sc.weight_write(st.REG_WCMD, 1)
+    sc.read(st.REG_WSTATUS, 1)
+    beam_check_written(sc)
+    sc.weight_write(st.REG_WADDR, 6 << 4)
+    sc.weight_read(st.REG_WDATA)
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
+    occ = beam_push(sc, "partial_set", desc)
+    sc.send_occasion(occ)
+    sc.wait_reports(len(sc.block.entries))
+
+    # one WDATA write clears the ready bit of its set only
+    sc.weight_write(st.REG_WCMD, 2)
+    sc.weight_write(st.REG_WADDR, 0x400 | (3 << 4))
+    sc.weight_write(st.REG_WDATA, 0x00000001)
+    sc.read(st.REG_WSTATUS, 0x1)
+    desc = bm.beam_desc(sc.num_streams, tags.value, ports, beams, 1, **BEAM_SPEC)
+    sc.push("rewriting", desc, expect_reason=BEAM_LIMIT_REASON)
+
+    # fewer ports than beams, and a port count above 64
+    if beams > 2:
+        desc = bm.beam_desc(sc.num_streams, tags.value, 2, beams, 0, **BEAM_SPEC)
+        sc.push("few_ports", desc, expect_reason=BEAM_LIMIT_REASON)
+    desc = bm.beam_desc(sc.num_streams, tags.value, 64, beams, 0, **BEAM_SPEC)
+    desc.ports_log2 = 7
+    sc.push("ports_log2_7", desc, expect_reason=BEAM_LIMIT_REASON)
+    # an earlier reason wins over BEAM
+    desc = bm.beam_desc(sc.num_streams, tags.value, ports, beams, 1, **BEAM_SPEC)
+    desc.kbar = 9
+    sc.push("kbar_first", desc, expect_reason=3)
+    # direct mode ignores WSET and the ready bits
+    desc = build_desc(sc, dict(streams=2, symbols=2, roots=[11], ncs=17, shifts=8), tags.next())
+    desc.wset = 1
+    occ = sc.push("direct_wset", desc, random_signal(sc.rng, desc, 10.0, ues=1), expect_reason=0)
+    sc.send(direct_beats(sc, occ))
+
+    # WCMD sets the ready bit again, the set then serves a push
+    sc.weight_write(st.REG_WCMD, 2)
+    sc.read(st.REG_WSTATUS, 0x3)
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 1, **BEAM_SPEC)
+    occ = beam_push(sc, "ready_again", desc)
+    sc.send_occasion(occ)
+    return 0
+
+
+def beam_timeout(sc, case):
+    """TIMEOUT of 1 and 2 from a source that never pauses, and real gaps."""
+    tags = Tags(0xA0)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    for timeout in (1, 2):
+        desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, timeout=timeout,
+                            **BEAM_SPEC)
+        occ = beam_push(sc, f"timeout_{timeout}", desc)
+        sc.send(sc.beats_of(occ, "random"), gap_max=0)
+    timeout = case.get("timeout", 64)
+    quiet, certain = lm.beam_gap_bounds(timeout)
+    for gap, name in ((quiet, "quiet_gap"), (certain, "timed_out"), (3 * certain, "long_gap")):
+        desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, timeout=timeout,
+                            **BEAM_SPEC)
+        occ = beam_push(sc, name, desc)
+        nxt = beam_direct(sc, tags, f"after_{name}")
+        beats = sc.beats_of(occ, "random")
+        cut = int(sc.rng.integers(40, len(beats) - 40))
+        sc.send(beats[:cut], gap_max=0)
+        sc.source_gap(gap)
+        sc.send(beats[cut:], gap_max=0)
+        sc.send(direct_beats(sc, nxt))
+    sc.wait_reports(len(sc.block.entries))
+    statuses = [lm.STATUS_NAMES[e.result.status] for e in sc.block.entries]
+    assert statuses == ["OK", "OK", "OK", "OK", "TIMEOUT", "OK", "TIMEOUT", "OK"], statuses
+    return 0
+
+
+def beam_gates(sc, case):
+    """A beam packet ending at TLAST with no traffic after it, with idle gaps around it."""
+    tags = Tags(0xB0)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    for index in range(case.get("occasions", 2)):
+        desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
+        occ = beam_push(sc, "alone", desc)
+        sc.send(sc.beats_of(occ, "random"), gap_max=0)
+        sc.source_gap(2000)
+        sc.wait_reports(len(sc.block.entries))
+        sc.host.append("WAITIDLE")
+    return 0
+
+
+def beam_after_reset(sc, case):
+    """A beam push straight after reset, the first weight written in its first cycle."""
+    tags = Tags(0xC0)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    weights = beam_weights_for(sc, probe, -4.0)
+
+    # a WDATA read in the first cycle after reset returns zero and moves WADDR on
+    reset_with_mode(sc, 5)
+    sc.block.weight_read(st.REG_WDATA)
+    sc.read(st.REG_WADDR, 1)
+
+    # the weight of beam 0 of port 0 written in the first cycle after reset
+    reset_with_mode(sc, 4)
+    assert not sc.block.weight_write(st.REG_WDATA, RESET_WEIGHT)
+    for port in range(ports):
+        for beam in range(sc.num_streams):
+            if port == 0 and beam == 0:
+                continue
+            weight = weights[beam][port] if beam < beams else (0, 0)
+            sc.weight_write(st.REG_WDATA, lm.weight_word(weight))
+    sc.weight_write(st.REG_WCMD, 1)
+    sc.setup(ring_size=128)
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
+    occ = beam_push(sc, "after_reset", desc)
+    sc.send_occasion(occ)
+    sc.wait_reports(len(sc.block.entries))
+    sc.weight_write(st.REG_WADDR, 0)
+    sc.weight_read(st.REG_WDATA)
+    return 0
+
+
+RESET_WEIGHT = 0x7FFF8001
+
+
+def reset_with_mode(sc, mode):
+    """Reset with the first transfer of the testbench's mode: 4 writes WDATA, 5 reads it."""
+    sc.reset(keep=len(sc.block.entries))
+    assert sc.host[-1] == "RESET 20"
+    sc.host[-1] = f"RESET 20 {mode}"
+
+
+def beam_power(sc, case):
+    """Domain enables between beam occasions and while the host rewrites a weight set."""
+    tags = Tags(0xD0)
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    # neither datapath nor any processing unit may wake for a weight access
+    rewrite_mask = sum(1 << d for d in POWER_REWRITE)
+    for index in range(2):
+        desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, index, **BEAM_SPEC)
+        if index:
+            beam_write_set(sc, 1, beam_weights_for(sc, probe, 15.0), ports)
+        occ = beam_push(sc, "power", desc)
+        sc.send_occasion(occ)
+        sc.wait_reports(len(sc.block.entries))
+        sc.host.append("PAUSE")
+        sc.host.append("WAITIDLE")
+        sc.host.append(f"POWER 1 0 idle_{index}")
+        sc.wait(500)
+        sc.host.append(f"POWER 0 0 idle_{index}")
+        sc.host.append(f"POWER 1 {rewrite_mask:x} rewrite_{index}")
+        sc.write_weights(1 - index, beam_weights_for(sc, probe, -15.0 * index), ports)
+        sc.weight_write(st.REG_WADDR, (1 - index) << 10)
+        for _ in range(4):
+            sc.weight_read(st.REG_WDATA)
+        sc.weight_read(st.REG_WSTATUS)
+        sc.weight_read(st.REG_WWRITTEN + 8 * (1 - index))
+        sc.host.append(f"POWER 0 0 rewrite_{index}")
+        sc.host.append("RINGGO")
+    return 0
+
+
+# weight access only, so neither the register bank nor the report writer
+POWER_REWRITE = (12,)
+
+
+def beam_pair(sc, case):
+    """Back-to-back B4 pairs at 64 ports from a source that never pauses."""
+    tags = Tags(1)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, 64, beams, 0, **BEAM_B4)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), 64)
+    period = case["period"]
+    for pair in range(case["pairs"]):
+        sc.host.append(f"AT {pair * period + 10000}")
+        occs = []
+        for _ in range(2):
+            desc = bm.beam_desc(sc.num_streams, tags.next(), 64, beams, 0, **BEAM_B4)
+            sig = beam_signal(sc, desc, users=2, interferer_db=20.0)
+            occs.append(beam_push(sc, "pair", desc, sig))
+        for occ in occs:
+            sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+        sc.host.append(f"ACCEPT {2 * pair} {2 * pair + 1} {case.get('accept_limit', ACCEPT_PAIR)}")
+    return case["latency_limit"]
+
+
+BEAM_ITEMS = {
+    "basic": beam_basic,
+    "errors": beam_errors,
+    "abort": beam_abort,
+    "reset": beam_reset,
+    "alternate": beam_alternate,
+    "rewrite": beam_rewrite,
+    "notready": beam_notready,
+    "timeout": beam_timeout,
+    "gates": beam_gates,
+    "after_reset": beam_after_reset,
+    "power": beam_power,
+    "pair": beam_pair,
+}
+
+
+def scenario_beam(sc, case):
+    """Beam-mode occasions of the item that the case names, every report against the model."""
+    sc.setup(ring_size=case.get("ring_size", 1024))
+    return BEAM_ITEMS[case["item"]](sc, case)

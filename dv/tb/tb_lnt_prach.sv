@@ -17,6 +17,8 @@ module tb_lnt_prach #(
   localparam logic [11:0] RegRingProd = 12'h04C;
   localparam logic [11:0] RegRingCons = 12'h050;
   localparam logic [11:0] RegPushResult = 12'h01C;
+  localparam logic [11:0] RegWdata = 12'h074;
+  localparam int unsigned NumDomains = 13;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -32,7 +34,7 @@ module tb_lnt_prach #(
   logic                  s_axis_tvalid;
   logic                  s_axis_tready;
   logic [         127:0] s_axis_tdata;
-  logic [          19:0] s_axis_tuser;
+  logic [          21:0] s_axis_tuser;
   logic                  s_axis_tlast;
   logic                  psel;
   logic                  penable;
@@ -307,6 +309,7 @@ module tb_lnt_prach #(
                               output logic [31:0] rdata, output bit error,
                               input logic [3:0] strobe = 4'hF);
     int unsigned waits;
+    bit weight_read;
     if ($realtime != apb_free_at || $urandom_range(99, 0) >= apb_back_to_back) begin
       @(apb_cb);
       #(DriveSkew);
@@ -321,14 +324,18 @@ module tb_lnt_prach #(
     @(apb_cb);
     #(DriveSkew);
     penable = 1'b1;
-    waits   = 0;
+    waits = 0;
+    // a weight read takes the weight from memory with one or two wait states
+    weight_read = !write && addr == RegWdata;
     forever begin
       @(apb_cb);
       if (apb_cb.pready) break;
       waits++;
-      if (waits > apb_wait_limit)
+      if (waits > apb_wait_limit + (weight_read ? 2 : 0))
         $fatal(1, "APB %s of %h: %0d wait states", write ? "write" : "read", addr, waits);
     end
+    if (weight_read && waits < 1 && !apb_cb.pslverr)
+      $fatal(1, "WDATA read completed without a wait state");
     apb_wait_limit = 0;
     rdata = apb_cb.prdata;
     error = apb_cb.pslverr;
@@ -604,7 +611,8 @@ module tb_lnt_prach #(
   end
 
   // The first transfer after reset has its setup phase in the first cycle:
-  // mode 0 writes CTRL, 1 reads ID, 2 writes the read-only ID, 3 reads STATUS.
+  // mode 0 writes CTRL, 1 reads ID, 2 writes the read-only ID, 3 reads STATUS,
+  // 4 writes a weight through WDATA and 5 reads one.
   task automatic do_reset(input int cycles, input int mode = 0);
     logic [31:0] data;
     bit error;
@@ -639,6 +647,8 @@ module tb_lnt_prach #(
       1: {first_write, first_addr, first_data} = {1'b0, 12'h000, 32'h4C4E5450};
       2: {first_write, first_addr, first_data} = {1'b1, 12'h000, 32'hFFFFFFFF};
       3: {first_write, first_addr, first_data} = {1'b0, RegStatus, 32'h1};
+      4: {first_write, first_addr, first_data} = {1'b1, RegWdata, 32'h7FFF8001};
+      5: {first_write, first_addr, first_data} = {1'b0, RegWdata, 32'h0};
       default: {first_write, first_addr, first_data} = {1'b1, 12'h008, 32'h1};
     endcase
     apb_transfer(first_write, first_addr, first_write ? first_data : 32'h0, data, error);
@@ -678,6 +688,7 @@ module tb_lnt_prach #(
     int key;
     bit error;
     longint unsigned worst;
+    longint unsigned accept_cycles;
     string text;
 
     fd = $fopen(path, "r");
@@ -798,6 +809,45 @@ module tb_lnt_prach #(
           void'($sscanf(line, "LATLIMIT %d %d", key, count));
           latency_limit[key] = count;
         end
+        "B2B": begin
+          // share of transfers started right after the previous one, in percent
+          void'($sscanf(line, "B2B %d", count));
+          apb_back_to_back = count;
+        end
+        "ACCEPT": begin
+          // packets first to last accepted within limit cycles of the first beat
+          void'($sscanf(line, "ACCEPT %d %d %d", key, count, limit));
+          while (source.last_beat_cycle.size() <= count) @(posedge clk);
+          accept_cycles = source.last_beat_cycle[count] - source.first_beat_cycle[key] + 1;
+          $display("ACCEPT packets %0d to %0d in %0d cycles, limit %0d", key, count, accept_cycles,
+                   limit);
+          for (int i = key; i <= count; i++)
+          $display(
+              "ACCEPT packet %0d first beat %0d last beat %0d",
+              i,
+              source.first_beat_cycle[i],
+              source.last_beat_cycle[i]
+          );
+          if (accept_cycles > longint'(limit))
+            $fatal(
+                1, "packets %0d to %0d took %0d cycles, above %0d", key, count, accept_cycles, limit
+            );
+        end
+        "WAITIDLE": begin
+          count = 0;
+          while (!dut.idle) begin
+            @(posedge clk);
+            count++;
+            if (count > 1_000_000) $fatal(1, "block did not become idle");
+          end
+          repeat (8) @(posedge clk);
+        end
+        "POWER": begin
+          // watch the domain enables; an enable outside the mask fails the window
+          void'($sscanf(line, "POWER %d %h %s", key, mask, text));
+          if (key != 0) power_start(mask[NumDomains-1:0]);
+          else power_stop(text);
+        end
         "RESET": begin
           key = 0;
           void'($sscanf(line, "RESET %d %d", count, key));
@@ -911,6 +961,110 @@ module tb_lnt_prach #(
     $display("PASS %s", name);
     $finish;
   end
+
+  // ==========================================================================
+  // Clock enables in a window of the host script
+  // ==========================================================================
+
+  // Looks inside the design for the domain enables. Every cycle of the window
+  // counts the cycles of each enable, and an enable outside the allowed mask
+  // is an error. With +power_ffs=<file> of flop counts per domain (the always-on
+  // count first, then domains 0 to 12, from make power-ffs) the share of flops
+  // behind a disabled enable, averaged over the window, is checked against 95%.
+  bit power_active = 0;
+  logic [NumDomains-1:0] power_mask;
+  longint unsigned power_cycles;
+  longint unsigned power_on[NumDomains];
+  longint unsigned power_bad;
+  longint unsigned power_bad_first;
+  real power_gated_sum;
+  real power_gated_worst;
+
+  longint unsigned power_ffs[NumDomains+1];
+  bit power_ffs_known = 0;
+
+  initial begin
+    string path;
+    string line;
+    int fd;
+    int count;
+    longint unsigned value;
+    if ($value$plusargs("power_ffs=%s", path)) begin
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open %s", path);
+      count = 0;
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        if (line.len() == 0 || line[0] == "#") continue;
+        if ($sscanf(line, "%d", value) != 1) continue;
+        if (count <= NumDomains) power_ffs[count] = value;
+        count++;
+      end
+      $fclose(fd);
+      if (count != NumDomains + 1) $fatal(1, "%s holds %0d flop counts", path, count);
+      power_ffs_known = 1;
+    end
+  end
+
+  task automatic power_start(input logic [NumDomains-1:0] mask);
+    power_mask = mask;
+    power_cycles = 0;
+    power_bad = 0;
+    power_gated_sum = 0.0;
+    power_gated_worst = 1.0;
+    foreach (power_on[d]) power_on[d] = 0;
+    power_active = 1;
+  endtask
+
+  always @(posedge clk) begin
+    if (power_active) begin
+      longint unsigned total;
+      longint unsigned gated;
+      power_cycles++;
+      for (int d = 0; d < NumDomains; d++) if (dut.dom_en[d]) power_on[d]++;
+      if ((dut.dom_en & ~power_mask) != '0) begin
+        if (power_bad == 0) power_bad_first = cycle;
+        power_bad++;
+      end
+      if (power_ffs_known) begin
+        total = power_ffs[0];
+        gated = 0;
+        for (int d = 0; d < NumDomains; d++) begin
+          total += power_ffs[d+1];
+          if (!dut.dom_en[d]) gated += power_ffs[d+1];
+        end
+        power_gated_sum += real'(gated) / real'(total);
+        if (real'(gated) / real'(total) < power_gated_worst)
+          power_gated_worst = real'(gated) / real'(total);
+      end
+    end
+  end
+
+  task automatic power_stop(input string name);
+    string line;
+    power_active = 0;
+    line = "";
+    for (int d = 0; d < NumDomains; d++) line = {line, $sformatf(" %0d:%0d", d, power_on[d])};
+    $display("POWER %s window %0d cycles, enabled cycles per domain%s", name, power_cycles, line);
+    if (power_cycles == 0) $fatal(1, "power window %s is empty", name);
+    if (power_ffs_known) begin
+      $display(
+          "POWER %s flops behind a disabled enable %0.2f%% on average, %0.2f%% in the worst cycle",
+          name, 100.0 * power_gated_sum / real'(power_cycles), 100.0 * power_gated_worst);
+      if (power_gated_worst < 0.95)
+        $fatal(1, "power window %s: below 95%% of flops gated in some cycle", name);
+    end
+    if (power_bad != 0)
+      $fatal(
+          1,
+          "power window %s: %0d cycles with an enable outside %b, first at cycle %0d",
+          name,
+          power_bad,
+          power_mask,
+          power_bad_first
+      );
+  endtask
 
   // ==========================================================================
   // Clock enables between occasions

@@ -10,7 +10,7 @@ module tb_ru_source #(
     output logic         tvalid_o,
     input  logic         tready_i,
     output logic [127:0] tdata_o,
-    output logic [ 19:0] tuser_o,
+    output logic [ 21:0] tuser_o,
     output logic         tlast_o
 );
 
@@ -21,6 +21,7 @@ module tb_ru_source #(
   bit release_key[MaxKeys];
   bit mark_reached[MaxKeys];
   longint unsigned last_beat_cycle[$];
+  longint unsigned first_beat_cycle[$];
   longint unsigned packet_stall[$];
   longint unsigned stall_total;
   bit finished;
@@ -59,14 +60,16 @@ module tb_ru_source #(
     int key;
     int my_epoch;
     bit skipping;
+    bit in_packet;
     longint unsigned stall;
-    logic [19:0] tuser;
+    logic [21:0] tuser;
     logic [127:0] tdata;
 
     cycle = 0;
     finished = 0;
     beats_sent = 0;
     stall = 0;
+    in_packet = 0;
     stall_total = 0;
     tvalid_o = 1'b0;
     tdata_o = '0;
@@ -95,7 +98,9 @@ module tb_ru_source #(
         my_epoch = reset_epoch;
         skipping = 1;
         last_beat_cycle.delete();
+        first_beat_cycle.delete();
         packet_stall.delete();
+        in_packet = 0;
         stall = 0;
       end
       if (skipping) begin
@@ -123,6 +128,8 @@ module tb_ru_source #(
           end
           if (reset_epoch == my_epoch) begin
             beats_sent++;
+            if (!in_packet) first_beat_cycle.push_back(cycle);
+            in_packet = (last == 0);
             if (last != 0) begin
               last_beat_cycle.push_back(cycle);
               packet_stall.push_back(stall);
@@ -150,7 +157,9 @@ module tb_ru_source #(
           while (reset_epoch == my_epoch) step();
           my_epoch = reset_epoch;
           last_beat_cycle.delete();
+          first_beat_cycle.delete();
           packet_stall.delete();
+          in_packet = 0;
           stall = 0;
         end
         "X": begin
