@@ -49,7 +49,8 @@ of its domain.
 ==================== ====================================================================
 Module               Function
 ==================== ====================================================================
-lnt_ingress          AXI4-Stream sink, storage format per source, row and packet checks, tag matching
+lnt_ingress          AXI4-Stream sink, storage format per source, row and packet checks, tag matching, beam-mode pacing and drain
+lnt_beam             Weight sets, port staging and beam forming by read-modify-write of the ingress half
 lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner records, row exponents
 lnt_regs             APB4 completer, register map, interrupt status
 lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
@@ -66,7 +67,7 @@ lnt_det              Power delay profile, zone peaks, combined metric of the res
 lnt_rpt              AXI4 write manager into the report ring
 lnt_pwr              Clock enables, clock gates and gated-cycle counters
 lnt_buf_mux          Switch of the buffer halves between the covariance, combiner and correlator reads
-lnt_apb_clk_req      Register bank clock request for APB writes
+lnt_apb_clk_req      Register bank and weight domain clock requests for APB transfers
 ==================== ====================================================================
 
 ``lnt_prach_top`` contains the unit instances, the port qualifiers, the domain
@@ -74,9 +75,12 @@ requests and the handshake links between gated domains. The buffer switch and
 the register bank clock request are placed in modules of their own.
 ``lnt_buf_mux`` connects each half to the unit that the sequencer selects for
 it, and its selects are sequencer flops. ``lnt_apb_clk_req`` requests the bank
-clock from the setup phase of a write until PREADY. It repeats the decode
-condition of ``lnt_regs`` outside that unit, so ``lnt_regs`` has no path from
-an input port to an output port.
+clock from the setup phase of a write until PREADY. A write to ``WADDR`` or
+``WCMD`` and every ``WDATA`` transfer request the weight domain instead and
+leave the bank and the report writer gated, because no bank flop changes and
+the request and response flops of the transfer run on the ungated clock.
+``lnt_apb_clk_req`` repeats the decode condition of ``lnt_regs`` outside that
+unit, so ``lnt_regs`` has no path from an input port to an output port.
 
 The common wrappers are ``lnt_ram_sp``, ``lnt_ram_1r1w``, ``lnt_clk_gate``,
 ``lnt_rst_sync`` and ``lnt_fifo``, with the assertion macros in
@@ -214,6 +218,45 @@ occasion ends on the PLAN_END item, because only the planner knows when the
 walk ends, and an occasion without a correlated root is reported from its job
 and that item alone.
 
+3.6 Beam-Domain Front End
+-------------------------
+
+In beam mode every port beat updates the same word of every beam row of its
+symbol, and those rows lie in distinct banks, so ``lnt_beam`` reads every bank
+of the ingress half at one address, adds the products of the beat and writes
+every bank back. The banks are single-port, so the read and the write of a
+beat take two cycles and the ingress accepts one beat every two cycles. The
+ingress side of ``lnt_occ_buf`` is therefore as wide as the processing side,
+with one request per bank, and the ingress forwards either its own direct-mode
+write or the requests of ``lnt_beam``.
+
+``lnt_beam`` holds ``NUM_STREAMS / 2`` lanes, each forming two beams of the
+four samples of a beat, so half of the beams are formed in each cycle. A
+complex product takes three real multiplications
+(``x_r (w_r + w_i) - w_i (x_r + x_i)`` and ``x_r (w_r + w_i) + w_r (x_i - x_r)``),
+which is exact and saves a quarter of the multipliers. The pipeline runs from
+the accepted beat through the multiply, the product rounding, the alignment
+to the larger exponent, the add with the fit decision, and the rounding with
+saturation, to the write request. A word is read in the multiply cycle and
+written five cycles later, far inside the row distance of 72 cycles, and an
+assertion checks the distance. A beat is never taken five cycles after
+another, because its read would then meet a write in the same bank.
+
+The weights of a row's port are read from the weight RAM at the row's first
+beat into registers. The ingress registers the beat towards ``lnt_beam``, and
+the weight read goes out in the same cycle, so a row costs about two cycles of
+bubble. The weight domain is clocked for a few cycles after each row end for
+that read, and otherwise only for register accesses. APB reads of the weight
+RAM have priority over a row load, which then waits a cycle.
+
+The ingress keeps one received flag per symbol and port (768 flags) for the
+ROW_DUP check, one first-row flag per symbol and a row count. On TLAST, a drop
+or an abort it stops sending beats and waits until ``lnt_beam`` reports no
+beat in flight before it hands the half over or releases it, and it keeps its
+own domain and the beam domain requested until then. The descriptor queue
+holds one lock bit per entry for the weight set it names and releases it at
+the report commit, at the ingress error result or at an abort.
+
 4 Processing Budget
 ===================
 
@@ -266,7 +309,10 @@ clocked, and the product registers behind it keep their last value. Holding is
 used rather than forcing the operands to zero, which costs a transition into
 zero and another out of it around every idle stretch. Beside each of these
 arrays a concurrent assertion checks that its operand registers are stable
-after every clock edge without an issued operation.
+after every clock edge without an issued operation. The beam lanes are the
+exception: their weight and sample operands change with every beat anyway,
+and they are forced to zero between beats, as the interface specification
+states for the beam datapath.
 
 The multiplier arrays of the design are listed in the following table. Width
 is the operand width of one real product and count is the number of such
@@ -290,6 +336,8 @@ lnt_corr        Whitened sample x conjugate reference 32    15 x 16    Sample an
                                                                        register behind them, loaded with an issued beat
 lnt_ifft_sdf    Twiddle products, odd stages 1 to 7   128   18 x 18    Data and twiddle registers, loaded with a valid beat    OperandsHeld_A
                                                                        on a step, stage 1 never loaded for N = 256
+lnt_beam_lane   Weight x sample, three per complex    96    16 x 17    Forced to zero while no multiply is issued, because     OperandZeroWhenIdle_A
+                product                                                the operands change with every beat of a row
 lnt_zc          none                                  0                Sequence built by modular additions                     none
 lnt_comb        Occasion beat count, groups x beats   1     4 x 8      Occasion registers, loaded at the start                 CountOperandsHeld_A
 lnt_comb        Row address, row x 36 or 216          1     8 x 8      Symbol counter and occasion registers, changed only     RowOperandsHeld_A

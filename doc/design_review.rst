@@ -250,3 +250,54 @@ sound. The cases are given in the following table.
 
 The reviewer also raised u = 0, which has no inverse. A root write of 0 is
 refused with PSLVERR, as the interface specification already stated.
+
+6 Beam-Domain Front End Review
+==============================
+
+The plan for the beam-domain front end was reviewed before its specification
+was written, from the requirements, the plan and the interface specification
+with the restricted sets. The reviewer recomputed the beat count and accepted
+rate of the B4 pair at 64 ports, its latency and sustained rate, the bank
+placement of beam rows at 4, 8 and 16 beams, the read-after-write distance,
+the multiplier count against the clock and the weight memory sizes, and found
+them sound. The cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 40 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 31
+     - B4 beam packet: the ingress domain, and with it the beam datapath, stops at TLAST while the last read-modify-write is in flight, so the last words never land, the half is never handed over and the queue stalls. A clearing sweep of the weight memory after reset had no clock enable at all
+     - critical
+     - The ingress and beam domains stay enabled until the pipeline is empty. The sweep is replaced by one written flag per set and port, and an unwritten port reads as zero
+     - top_beam_gates_* (clock gates active, packet ending at TLAST with no traffic after it), top_beam_after_reset_*
+   * - 32
+     - Host rewrites a weight set between occasions: a domain enabled per weight access clocked the whole read-modify-write datapath at the moment the power figure is sampled, about 2,000 flip-flops of the small build
+     - major
+     - The weight address, staging, written and ready flags and the memory ports form a small domain of their own. The beam datapath is clocked only from a matched beam packet until it drains
+     - top_power_beam_* (sampled during a weight rewrite, both builds)
+   * - 33
+     - Symbol 0, first row port 5 at exponent 2 stored at word exponent 4, then port 6 at exponent 9: a product aligned down to the stored exponent needs 22 bits, one right shift does not fit and every beam word of that block saturates. Rows in any order make this ordinary
+     - critical
+     - Both sides are brought to the larger exponent, only the smaller is rounded, and the fit step takes as many shifts as needed. The exponent bound is 24
+     - beam_step (every exponent difference from -24 to +24), beam_order, top_beam_order_* (random row order, port exponents 0 to 15)
+   * - 34
+     - TIMEOUT 2 with a source that never pauses: beam mode holds TREADY low every other cycle and at row starts, so a well-formed packet was dropped with TIMEOUT
+     - minor
+     - In beam mode TIMEOUT counts only cycles with TREADY high and TVALID low
+     - top_beam_timeout_* (TIMEOUT 1 and 2 with no pause, and a real gap)
+   * - 35
+     - A weight write whose setup phase follows a push's access phase is decoded before the push is accepted and changes a set the new occasion uses, and a push made during a rewrite used a half-written set
+     - minor
+     - A set is locked from the access phase of a push naming it, whatever its outcome, and a push needs the set's ready bit, which every weight write clears
+     - top_beam_rewrite_* (push and weight write with no idle cycle, lock refusals), top_beam_notready_*
+   * - 36
+     - A weight write in the first cycles after reset was overwritten by the clearing sweep
+     - minor
+     - Removed with the sweep (case 31)
+     - beam_weights and top_beam_after_reset_* (write and read back in the first cycle after reset)

@@ -284,7 +284,7 @@ The product is taken at the beat's exponent:
     c_r = w_r x x_r - w_i x x_i,     c_i = w_r x x_i + w_i x x_r,
     P_r = rnd(c_r, 15),              P_i = rnd(c_i, 15).
 
-Each part of ``P`` lies in [-65535, 65535]. The first row of symbol ``s`` to
+Each part of ``P`` lies in [-65535, 65536], so it needs 18 bits. The first row of symbol ``s`` to
 arrive writes its words without reading the buffer, with ``T = P`` and
 ``E = e``. Every later row of the symbol reads the stored word, with
 mantissas ``S`` and word exponent ``e_w``, brings both sides to the larger
@@ -308,6 +308,12 @@ A word exponent never falls during the accumulation, and it never exceeds
 exponent, after the last row of the packet, over the words of beam ``b`` that
 the table of section 2.2 names for the covariance source. Every later unit
 sees the beams exactly as it sees stored streams in direct mode.
+
+With IRC bypass or in fallback the whitened word exponent ``E_i + h`` of
+section 7.5 is held in 5 bits and is taken modulo 32, so a beam must keep its
+stream exponent below 24 there. Only 64 ports at TUSER exponent 15, at full
+scale and in phase under full-scale weights reach 24. Weights of unit norm per
+beam, as in the beam study, keep a beam about three exponent steps lower.
 
 Because every partial sum is rounded, the stored beams depend on the order in
 which the port rows arrive, and only ``x_p`` of one row enters each step.
