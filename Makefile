@@ -142,7 +142,7 @@ PNR_TOP_lnt_ifft_sdf_even    := lnt_ifft_sdf
 PNR_DEPS_lnt_corr            := lnt_zc lnt_shift_plan
 PNR_DEPS_lnt_ifft_sdf        := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_ifft_sdf_even   := lnt_ifft_delay lnt_ifft_twiddle
-PNR_DEPS_lnt_det_scan        := lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
+PNR_DEPS_lnt_det_scan        := lnt_det_zone lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
 PNR_DEPS_lnt_det_thresh      := lnt_det_mult lnt_det_norm
 PNR_PARAMS_lnt_white_lane    := NumStreams 4 XWidth 30
 PNR_PARAMS_lnt_white_out     := NumStreams 4 XWidth 30
@@ -267,7 +267,7 @@ UNIT_PARTS_lnt_corr      := lnt_zc
 
 UNIT_DEPS_lnt_corr       := lnt_zc lnt_shift_plan
 UNIT_DEPS_lnt_ifft_sdf   := lnt_ifft_delay lnt_ifft_twiddle
-UNIT_DEPS_lnt_det_scan   := lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
+UNIT_DEPS_lnt_det_scan   := lnt_det_zone lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
 
 # The stages of lnt_ifft differ in their Stage parameter. Each is
 # synthesized as lnt_ifft_sdf_<stage>, and syn/lnt_variants.tcl gives every

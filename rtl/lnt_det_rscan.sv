@@ -65,9 +65,7 @@ module lnt_det_rscan
     RsZoneEnd,
     RsNoise,
     RsNoiseEnd,
-    RsRight,
-    RsTest,
-    RsTestEnd
+    RsThresh
   } rs_state_e;
 
   // Group read: prefetch reads only fill the previous word of their term
@@ -101,12 +99,6 @@ module lnt_det_rscan
     logic [TermW-1:0] term;
     logic [BinW-1:0]  bin;
   } ghost_tag_t;
-
-  typedef struct packed {
-    logic [MetricW-1:0] metric;
-    logic [SpanW-1:0]   timing;
-    logic [GhostW-1:0]  ghost;
-  } table_entry_t;
 
   // Control
   rs_state_e state_q;
@@ -213,17 +205,8 @@ module lnt_det_rscan
   // Threshold pass
   logic table_we;
   logic [TableIdxW-1:0] table_waddr;
-  table_entry_t table_wdata;
-  logic table_re;
-  logic [TableIdxW-1:0] table_raddr;
-  table_entry_t table_rdata;
-  logic [RootCountW-1:0] test_zone_q;
-  logic test_valid_q;
-  logic [RootCountW-1:0] test_read_zone_q;
   logic right_start;
-  logic right_ready;
-  logic thresh_busy;
-  logic [PreambleW:0] test_preamble;
+  logic zone_done;
 
   // --------------------------------------------------------------------------
   // Sequencing
@@ -248,10 +231,8 @@ module lnt_det_rscan
       end
       RsZoneEnd:    if (tail_q == 2'd3) state_d = RsNoise;
       RsNoise:      if (noise_last) state_d = RsNoiseEnd;
-      RsNoiseEnd:   if (tail_q == 2'd1) state_d = RsRight;
-      RsRight:      if (right_ready) state_d = (limit_q == '0) ? RsTestEnd : RsTest;
-      RsTest:       if (test_zone_q == limit_q - RootCountW'(1)) state_d = RsTestEnd;
-      RsTestEnd:    if (!test_valid_q && !thresh_busy) state_d = RsIdle;
+      RsNoiseEnd:   if (tail_q == 2'd1) state_d = RsThresh;
+      RsThresh:     if (zone_done) state_d = RsIdle;
       default:      state_d = RsIdle;
     endcase
     if (kill_i) begin
@@ -280,7 +261,7 @@ module lnt_det_rscan
   end
 
   assign busy_o = (state_q != RsIdle);
-  assign done_o = (state_q == RsTestEnd) && (state_d == RsIdle) && !kill_i;
+  assign done_o = (state_q == RsThresh) && zone_done;
 
   // --------------------------------------------------------------------------
   // Root settings
@@ -667,7 +648,6 @@ module lnt_det_rscan
 
   assign table_we = timing_valid_q[2];
   assign table_waddr = TableIdxW'(timing_zone_q[2]);
-  assign table_wdata = '{metric: timing_metric_q[2], timing: timing_q, ghost: timing_ghost_q[2]};
 
   // --------------------------------------------------------------------------
   // Noise pass
@@ -698,68 +678,35 @@ module lnt_det_rscan
   // --------------------------------------------------------------------------
   // Threshold pass
   // --------------------------------------------------------------------------
-  lnt_ram_1r1w #(
-      .Depth(TableDepth),
-      .Width($bits(table_entry_t))
-  ) u_zone_table (
-      .clk_i  (clk_i),
-      .we_i   (table_we),
-      .waddr_i(table_waddr),
-      .wdata_i(table_wdata),
-      .re_i   (table_re),
-      .raddr_i(table_raddr),
-      .rdata_o(table_rdata)
-  );
-
-  assign table_re      = (state_q == RsTest);
-  assign table_raddr   = TableIdxW'(test_zone_q);
-  assign right_start   = (state_q == RsNoiseEnd) && (state_d == RsRight);
+  assign right_start   = (state_q == RsNoiseEnd) && (tail_q == 2'd1) && !kill_i;
 
   assign noise_valid_o = (state_q == RsNoiseEnd) && (tail_q == 2'd1);
   assign noise_o       = noise_sum;
   assign count_o       = noise_count;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q != RsTest) begin
-      test_zone_q <= '0;
-    end else begin
-      test_zone_q <= test_zone_q + RootCountW'(1);
-    end
-    test_read_zone_q <= test_zone_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      test_valid_q <= 1'b0;
-    end else begin
-      test_valid_q <= table_re && !kill_i;
-    end
-  end
-
-  assign test_preamble = (PreambleW + 1)'(base_q) + (PreambleW + 1)'(test_read_zone_q);
-
-  lnt_det_thresh #(
-      .Restricted(1'b1)
-  ) u_thresh (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .kill_i         (kill_i),
-      .root_valid_i   (right_start),
-      .noise_i        (noise_sum),
-      .count_i        (noise_count),
-      .threshold_i    (threshold_q),
-      .terms_i        (terms_q),
-      .root_i         (root_q),
-      .ready_o        (right_ready),
-      .zone_valid_i   (test_valid_q),
-      .zone_shift_i   (test_read_zone_q),
-      .zone_preamble_i(test_preamble),
-      .zone_power_i   (table_rdata.metric),
-      .zone_timing_i  (table_rdata.timing),
-      .zone_ghost_i   (table_rdata.ghost),
-      .busy_o         (thresh_busy),
-      .rec_valid_o    (rec_valid_o),
-      .rec_o          (rec_o)
+  lnt_det_zone #(
+      .Restricted(1'b1),
+      .Depth     (TableDepth)
+  ) u_zone (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill_i),
+      .we_i       (table_we),
+      .waddr_i    (table_waddr),
+      .wpower_i   (timing_metric_q[2]),
+      .wtiming_i  (timing_q),
+      .wghost_i   (timing_ghost_q[2]),
+      .start_i    (right_start),
+      .limit_i    (limit_q),
+      .base_i     ((PreambleW + 1)'(base_q)),
+      .noise_i    (noise_sum),
+      .count_i    (noise_count),
+      .threshold_i(threshold_q),
+      .terms_i    (terms_q),
+      .root_i     (root_q),
+      .done_o     (zone_done),
+      .rec_valid_o(rec_valid_o),
+      .rec_o      (rec_o)
   );
 
   // --------------------------------------------------------------------------
@@ -788,7 +735,6 @@ module lnt_det_rscan
   `LNT_ASSERT(TermsInOrder_A,
               read_tag_q.valid && !read_tag_q.first_term |-> read_tag_q.term == $past
               (read_tag_q.term) + TermW'(1))
-  `LNT_ASSERT(CountInRange_A, state_q == RsRight |-> noise_count <= CountW'(Bins))
   `LNT_COVER(
       GhostWraps_C,
       ghost_issue.valid && (ghost_bin < BinW'(window_q) || ghost_bin > BinW'(Bins - 1) - BinW'(window_q)))

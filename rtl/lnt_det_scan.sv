@@ -35,7 +35,6 @@ module lnt_det_scan
   // --------------------------------------------------------------------------
   // Widths and constants
   // --------------------------------------------------------------------------
-  localparam int unsigned MaxBins = NfftLong;
   localparam int unsigned SpanW = TimingW;
   localparam int unsigned ZoneIdxW = LraW;
   localparam int unsigned StepW = BinW + 1;
@@ -45,7 +44,7 @@ module lnt_det_scan
   localparam logic [SpanW-1:0] PeriodShort = SpanW'(LraShort * NfftShort);
   localparam logic [SpanW-1:0] PeriodLong = SpanW'(LraLong * NfftLong);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     ScanIdle,
     ScanSetup,
     ScanLimit,
@@ -53,9 +52,7 @@ module lnt_det_scan
     ScanPeakEnd,
     ScanNoise,
     ScanNoiseEnd,
-    ScanRight,
-    ScanTest,
-    ScanTestEnd
+    ScanThresh
   } scan_state_e;
 
   typedef struct packed {
@@ -132,17 +129,8 @@ module lnt_det_scan
   // Threshold pass
   logic table_we;
   logic [TableIdxW-1:0] table_waddr;
-  table_entry_t table_wdata;
-  logic table_re;
-  logic [TableIdxW-1:0] table_raddr;
-  table_entry_t table_rdata;
-  logic [RootCountW-1:0] test_zone_q;
-  logic test_valid_q;
-  logic [RootCountW-1:0] test_read_zone_q;
   logic right_start;
-  logic right_ready;
-  logic thresh_busy;
-  logic [PreambleW:0] test_preamble;
+  logic zone_done;
 
   function automatic logic better(table_entry_t candidate_peak, table_entry_t best);
     return (candidate_peak.power > best.power) ||
@@ -163,10 +151,8 @@ module lnt_det_scan
       ScanPeak:     if (last_issue) state_d = ScanPeakEnd;
       ScanPeakEnd:  if (tail_q == 2'd2) state_d = ScanNoise;
       ScanNoise:    if (last_issue) state_d = ScanNoiseEnd;
-      ScanNoiseEnd: if (tail_q == 2'd1) state_d = ScanRight;
-      ScanRight:    if (right_ready) state_d = (limit_q == '0) ? ScanTestEnd : ScanTest;
-      ScanTest:     if (test_zone_q == limit_q - RootCountW'(1)) state_d = ScanTestEnd;
-      ScanTestEnd:  if (!test_valid_q && !thresh_busy) state_d = ScanIdle;
+      ScanNoiseEnd: if (tail_q == 2'd1) state_d = ScanThresh;
+      ScanThresh:   if (zone_done) state_d = ScanIdle;
       default:      state_d = ScanIdle;
     endcase
     if (kill_i) begin
@@ -196,7 +182,7 @@ module lnt_det_scan
   end
 
   assign busy_o = (state_q != ScanIdle);
-  assign done_o = (state_q == ScanTestEnd) && (state_d == ScanIdle) && !kill_i;
+  assign done_o = (state_q == ScanThresh) && zone_done;
 
   // --------------------------------------------------------------------------
   // Root settings
@@ -349,7 +335,6 @@ module lnt_det_scan
 
   assign table_we = commit_valid && (commit_zone < ZoneIdxW'(limit_q));
   assign table_waddr = TableIdxW'(commit_zone);
-  assign table_wdata = commit_peak.entry;
 
   // --------------------------------------------------------------------------
   // Noise pass
@@ -379,67 +364,35 @@ module lnt_det_scan
   // --------------------------------------------------------------------------
   // Threshold pass
   // --------------------------------------------------------------------------
-  lnt_ram_1r1w #(
-      .Depth(TableDepth),
-      .Width($bits(table_entry_t))
-  ) u_zone_table (
-      .clk_i  (clk_i),
-      .we_i   (table_we),
-      .waddr_i(table_waddr),
-      .wdata_i(table_wdata),
-      .re_i   (table_re),
-      .raddr_i(table_raddr),
-      .rdata_o(table_rdata)
-  );
-
-  assign table_re      = (state_q == ScanTest);
-  assign table_raddr   = TableIdxW'(test_zone_q);
-  assign right_start   = (state_q == ScanNoiseEnd) && (state_d == ScanRight);
+  assign right_start   = (state_q == ScanNoiseEnd) && (tail_q == 2'd1) && !kill_i;
 
   // Root noise figure, final from here to the next ScanPeakEnd
   assign noise_valid_o = (state_q == ScanNoiseEnd) && (tail_q == 2'd1);
   assign noise_o       = noise_sum;
   assign count_o       = noise_count;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q != ScanTest) begin
-      test_zone_q <= '0;
-    end else begin
-      test_zone_q <= test_zone_q + RootCountW'(1);
-    end
-    test_read_zone_q <= test_zone_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      test_valid_q <= 1'b0;
-    end else begin
-      test_valid_q <= table_re && !kill_i;
-    end
-  end
-
-  assign test_preamble = (PreambleW + 1)'(base_q) + (PreambleW + 1)'(test_read_zone_q);
-
-  lnt_det_thresh u_thresh (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .kill_i         (kill_i),
-      .root_valid_i   (right_start),
-      .noise_i        (noise_sum),
-      .count_i        (noise_count),
-      .threshold_i    (threshold_q),
-      .terms_i        (3'd1),
-      .root_i         (root_q),
-      .ready_o        (right_ready),
-      .zone_valid_i   (test_valid_q),
-      .zone_shift_i   (test_read_zone_q),
-      .zone_preamble_i(test_preamble),
-      .zone_power_i   (table_rdata.power),
-      .zone_timing_i  (table_rdata.timing),
-      .zone_ghost_i   ('0),
-      .busy_o         (thresh_busy),
-      .rec_valid_o    (rec_valid_o),
-      .rec_o          (rec_o)
+  lnt_det_zone #(
+      .Depth(TableDepth)
+  ) u_zone (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill_i),
+      .we_i       (table_we),
+      .waddr_i    (table_waddr),
+      .wpower_i   (commit_peak.entry.power),
+      .wtiming_i  (commit_peak.entry.timing),
+      .wghost_i   ('0),
+      .start_i    (right_start),
+      .limit_i    (limit_q),
+      .base_i     ((PreambleW + 1)'(base_q)),
+      .noise_i    (noise_sum),
+      .count_i    (noise_count),
+      .threshold_i(threshold_q),
+      .terms_i    (3'd1),
+      .root_i     (root_q),
+      .done_o     (zone_done),
+      .rec_valid_o(rec_valid_o),
+      .rec_o      (rec_o)
   );
 
   // --------------------------------------------------------------------------
@@ -454,7 +407,6 @@ module lnt_det_scan
   `LNT_ASSERT(StartWhenIdle_A, start_i |-> state_q == ScanIdle)
   `LNT_ASSERT(OneWrapPerBin_A, state_q == ScanPeak |-> span_step_q < span_q)
   `LNT_ASSERT(TableIndexInRange_A, table_we |-> commit_zone < ZoneIdxW'(TableDepth))
-  `LNT_ASSERT(CountInRange_A, state_q == ScanRight |-> noise_count <= CountW'(MaxBins))
   `LNT_COVER(
       TieInZone_C,
       peak_cmp_q.valid && current_valid_q && peak_cmp_q.zone == current_zone_q && candidate.entry.power == current_q.entry.power)

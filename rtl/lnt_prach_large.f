@@ -31,6 +31,7 @@ rtl/lnt_det_mult.sv
 rtl/lnt_det_norm.sv
 rtl/lnt_det_scan.sv
 rtl/lnt_det_thresh.sv
+rtl/lnt_det_zone.sv
 rtl/lnt_ifft.sv
 rtl/lnt_ifft_delay.sv
 rtl/lnt_ifft_sdf.sv

@@ -25,6 +25,7 @@ RTL = [
     "rtl/lnt_det_norm.sv",
     "rtl/lnt_det_thresh.sv",
     "rtl/lnt_det_noise.sv",
+    "rtl/lnt_det_zone.sv",
     "rtl/lnt_det_scan.sv",
     "rtl/lnt_det_quot.sv",
     "rtl/lnt_det_plan.sv",
