@@ -68,32 +68,6 @@ module lnt_det_rscan
     RsThresh
   } rs_state_e;
 
-  // Group read: prefetch reads only fill the previous word of their term
-  typedef struct packed {
-    logic                      valid;
-    logic                      prefetch;
-    logic [TermW-1:0]          term;
-    logic                      first_term;
-    logic                      last_term;
-    logic                      first_group;
-    logic                      last_group;
-    logic [SamplesPerBeat-1:0] member;
-    logic [BinW-1:0]           offset;
-  } group_tag_t;
-
-  typedef struct packed {
-    logic                      valid;
-    logic                      first_group;
-    logic                      last_group;
-    logic [SamplesPerBeat-1:0] member;
-    logic [BinW-1:0]           offset;
-  } group_side_t;
-
-  typedef struct packed {
-    logic [MetricW-1:0] metric;
-    logic [BinW-1:0]    offset;
-  } candidate_t;
-
   typedef struct packed {
     logic             valid;
     logic [TermW-1:0] term;
@@ -147,28 +121,11 @@ module lnt_det_rscan
   logic [SamplesPerBeat-1:0] issue_member;
   logic next_member;
   logic group_issue;
-  group_tag_t issue_tag;
-  group_tag_t read_tag_q;
 
-  // Metric pipeline
-  logic [BankWordW-1:0] prev_word_q[MaxTerms];
-  logic [PdpW-1:0] term_bin[SamplesPerBeat];
-  logic [PdpW-1:0] term_bin_q[SamplesPerBeat];
-  // The aligned term keeps the read tag, of which the sum needs only part
-  /* verilator lint_off UNUSEDSIGNAL */
-  group_tag_t shift_tag_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MetricW-1:0] metric_q[SamplesPerBeat];
-  group_side_t sum_side_q;
-  candidate_t pair_q[2];
-  logic pair_high_q;
-  group_side_t pair_side_q;
-  candidate_t group_best_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  group_side_t group_side_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  candidate_t zone_best_q;
-  logic zone_peak_q;
+  // Combined metric
+  logic zone_peak;
+  logic [MetricW-1:0] best_metric;
+  logic [BinW-1:0] best_offset;
 
   // Ghost reads
   logic [BinW-1:0] peak_bin_q;
@@ -223,7 +180,7 @@ module lnt_det_rscan
       if (group_issue && term_q == terms_q - TermW'(1) && !next_member) begin
         state_d = RsZoneDrain;
       end
-      RsZoneDrain:  if (zone_peak_q) state_d = RsGhost;
+      RsZoneDrain:  if (zone_peak) state_d = RsGhost;
       RsGhost: begin
         if (term_q == terms_q - TermW'(1)) begin
           state_d = (zone_q == zones_q - ZoneW'(1)) ? RsZoneEnd : RsZoneSetup;
@@ -370,20 +327,6 @@ module lnt_det_rscan
   assign next_member = (group_timing_q + SpanW'(SamplesPerBeat * LraLong) < span_q);
   assign group_issue = (state_q == RsZoneRead) && !prefetch_q;
 
-  always_comb begin
-    issue_tag = '{
-        valid: (state_q == RsZoneRead),
-        prefetch: prefetch_q,
-        term: term_q,
-        first_term: (term_q == '0),
-        last_term: (term_q == terms_q - TermW'(1)),
-        first_group: first_group_q,
-        last_group: !next_member,
-        member: issue_member,
-        offset: BinW'(group_q) << 2
-    };
-  end
-
   always_ff @(posedge clk_i) begin
     if (state_q == RsZoneSetup) begin
       zone_start_q   <= zone_bin_q[zone_q];
@@ -427,124 +370,36 @@ module lnt_det_rscan
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_tag_q <= '0;
-    end else if (kill_i) begin
-      read_tag_q <= '0;
-    end else begin
-      read_tag_q <= issue_tag;
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // Term alignment
+  // Combined metric and zone peak
   // --------------------------------------------------------------------------
-  always_comb begin
-    logic [2*BankWordW-1:0] pair;
-    pair = {ram_rdata_i, prev_word_q[read_tag_q.term]};
-    for (int i = 0; i < SamplesPerBeat; i++) begin
-      term_bin[i] = pair[(32'(term_shift_q[read_tag_q.term])+i)*PdpW+:PdpW];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_tag_q.valid) begin
-      prev_word_q[read_tag_q.term] <= ram_rdata_i;
-    end
-    if (read_tag_q.valid && !read_tag_q.prefetch) begin
-      term_bin_q <= term_bin;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shift_tag_q <= '0;
-    end else if (kill_i) begin
-      shift_tag_q <= '0;
-    end else begin
-      shift_tag_q <= read_tag_q;
-      shift_tag_q.valid <= read_tag_q.valid && !read_tag_q.prefetch;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Combined metric
-  // --------------------------------------------------------------------------
-  always_ff @(posedge clk_i) begin
-    if (shift_tag_q.valid) begin
-      for (int i = 0; i < SamplesPerBeat; i++) begin
-        metric_q[i] <= (shift_tag_q.first_term ? '0 : metric_q[i]) + MetricW'(term_bin_q[i]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_side_q   <= '0;
-      pair_side_q  <= '0;
-      group_side_q <= '0;
-      zone_peak_q  <= 1'b0;
-    end else if (kill_i) begin
-      sum_side_q   <= '0;
-      pair_side_q  <= '0;
-      group_side_q <= '0;
-      zone_peak_q  <= 1'b0;
-    end else begin
-      sum_side_q <= '{
-          valid: shift_tag_q.valid && shift_tag_q.last_term,
-          first_group: shift_tag_q.first_group,
-          last_group: shift_tag_q.last_group,
-          member: shift_tag_q.member,
-          offset: shift_tag_q.offset
-      };
-      pair_side_q <= sum_side_q;
-      group_side_q <= pair_side_q;
-      zone_peak_q <= group_side_q.valid && group_side_q.last_group;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Zone peak
-  // --------------------------------------------------------------------------
-
-  // The first bin of a group is always in the zone. Equal metrics keep the
-  // earlier bin, which has the smaller timing.
-  always_ff @(posedge clk_i) begin
-    if (sum_side_q.valid) begin
-      if (sum_side_q.member[1] && metric_q[1] > metric_q[0]) begin
-        pair_q[0] <= '{metric: metric_q[1], offset: sum_side_q.offset + BinW'(1)};
-      end else begin
-        pair_q[0] <= '{metric: metric_q[0], offset: sum_side_q.offset};
-      end
-      if (sum_side_q.member[3] && metric_q[3] > metric_q[2]) begin
-        pair_q[1] <= '{metric: metric_q[3], offset: sum_side_q.offset + BinW'(3)};
-      end else begin
-        pair_q[1] <= '{metric: metric_q[2], offset: sum_side_q.offset + BinW'(2)};
-      end
-      pair_high_q <= sum_side_q.member[2];
-    end
-    if (pair_side_q.valid) begin
-      if (pair_high_q && pair_q[1].metric > pair_q[0].metric) begin
-        group_best_q <= pair_q[1];
-      end else begin
-        group_best_q <= pair_q[0];
-      end
-    end
-    if (group_side_q.valid) begin
-      if (group_side_q.first_group || group_best_q.metric > zone_best_q.metric) begin
-        zone_best_q <= group_best_q;
-      end
-    end
-  end
+  lnt_det_metric u_metric (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .kill_i             (kill_i),
+      .issue_valid_i      (state_q == RsZoneRead),
+      .issue_prefetch_i   (prefetch_q),
+      .issue_term_i       (term_q),
+      .issue_first_term_i (term_q == '0),
+      .issue_last_term_i  (term_q == terms_q - TermW'(1)),
+      .issue_first_group_i(first_group_q),
+      .issue_last_group_i (!next_member),
+      .issue_member_i     (issue_member),
+      .issue_offset_i     (BinW'(group_q) << 2),
+      .term_shift_i       (term_shift_q),
+      .ram_rdata_i        (ram_rdata_i),
+      .peak_valid_o       (zone_peak),
+      .peak_metric_o      (best_metric),
+      .peak_offset_o      (best_offset)
+  );
 
   // --------------------------------------------------------------------------
   // Ghost reads
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
-    if (zone_peak_q) begin
-      peak_bin_q    <= zone_start_q + zone_best_q.offset;
-      peak_metric_q <= zone_best_q.metric;
+    if (zone_peak) begin
+      peak_bin_q    <= zone_start_q + best_offset;
+      peak_metric_q <= best_metric;
       peak_zone_q   <= zone_q;
     end
   end
@@ -731,15 +586,11 @@ module lnt_det_rscan
   `LNT_ASSERT(StartInRange_A,
               state_q == RsPrelude && prelude_q >= PreludeW'(2) |-> zone_start_i < LraW'(LraLong))
   `LNT_ASSERT(OneZoneInTiming_A, ghost_done_q |-> timing_valid_q == '0)
-  `LNT_ASSERT(PeakAfterTiming_A, zone_peak_q |-> !ghost_read_q.valid && !ghost_done_q)
-  `LNT_ASSERT(TermsInOrder_A,
-              read_tag_q.valid && !read_tag_q.first_term |-> read_tag_q.term == $past
-              (read_tag_q.term) + TermW'(1))
+  `LNT_ASSERT(PeakAfterTiming_A, zone_peak |-> !ghost_read_q.valid && !ghost_done_q)
   `LNT_COVER(
       GhostWraps_C,
       ghost_issue.valid && (ghost_bin < BinW'(window_q) || ghost_bin > BinW'(Bins - 1) - BinW'(window_q)))
   `LNT_COVER(ZoneNotSearched_C, table_we && PreambleW'(timing_zone_q[2]) + base_q >= preambles_q)
-  `LNT_COVER(MetricTie_C, pair_side_q.valid && pair_high_q && pair_q[1].metric == pair_q[0].metric)
   `LNT_COVER(GhostTie_C,
              ghost_read_q.valid && ghost_read_q.term != '0 && ghost_value == ghost_best_q)
   for (genvar g = -2; g <= 2; g++) begin : gen_ghost_cover

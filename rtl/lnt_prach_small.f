@@ -22,6 +22,7 @@ rtl/lnt_cov_lane.sv
 rtl/lnt_desc_q.sv
 rtl/lnt_det_quot.sv
 rtl/lnt_det_plan.sv
+rtl/lnt_det_metric.sv
 rtl/lnt_det_noise.sv
 rtl/lnt_det_rscan.sv
 rtl/lnt_det_report.sv

@@ -29,6 +29,7 @@ RTL = [
     "rtl/lnt_det_scan.sv",
     "rtl/lnt_det_quot.sv",
     "rtl/lnt_det_plan.sv",
+    "rtl/lnt_det_metric.sv",
     "rtl/lnt_det_rscan.sv",
     "rtl/lnt_det_acc.sv",
     "rtl/lnt_det_report.sv",
