@@ -128,7 +128,7 @@ PNR_BUILD    := small
 PNR_WHOLE    := lnt_pwr lnt_regs lnt_desc_q lnt_ingress lnt_occ_buf lnt_seq \
                 lnt_cov lnt_chol lnt_comb lnt_rpt
 PNR_PARTS    := lnt_white_lane lnt_white_out lnt_ifft_sdf lnt_ifft_sdf_even lnt_det_acc \
-                lnt_det_thresh lnt_det_scan lnt_zc
+                lnt_det_thresh lnt_det_scan lnt_det_rscan lnt_zc
 PNR_SPLIT    := lnt_white lnt_ifft lnt_det lnt_corr
 PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 
@@ -136,13 +136,15 @@ PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 # small build. lnt_ifft is represented by its last two stages, the last with
 # the twiddle multiplier and the one before without, as stages 1, 3 and 5 are
 # past 40,000 cells each. lnt_det is represented by its accumulator,
-# threshold and scan blocks. Of lnt_corr only lnt_zc is laid out. A run with a
-# module of another name gives the module in PNR_TOP.
+# threshold and both scan blocks. Of lnt_corr only lnt_zc is laid out. A run
+# with a module of another name gives the module in PNR_TOP.
 PNR_TOP_lnt_ifft_sdf_even    := lnt_ifft_sdf
 PNR_DEPS_lnt_corr            := lnt_zc lnt_shift_plan
 PNR_DEPS_lnt_ifft_sdf        := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_ifft_sdf_even   := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_det_scan        := lnt_det_zone lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
+PNR_DEPS_lnt_det_rscan       := lnt_det_metric lnt_det_zone lnt_det_noise lnt_det_quot \
+                                lnt_det_thresh lnt_det_mult lnt_det_norm
 PNR_DEPS_lnt_det_thresh      := lnt_det_mult lnt_det_norm
 PNR_PARAMS_lnt_white_lane    := NumStreams 4 XWidth 30
 PNR_PARAMS_lnt_white_out     := NumStreams 4 XWidth 30
