@@ -19,6 +19,7 @@ rtl/lnt_corr_walk.sv
 rtl/lnt_corr.sv
 rtl/lnt_cov.sv
 rtl/lnt_cov_lane.sv
+rtl/lnt_cov_read.sv
 rtl/lnt_desc_q.sv
 rtl/lnt_det_quot.sv
 rtl/lnt_det_plan.sv

@@ -14,7 +14,7 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
-SOURCES = ["lnt_prach_pkg.sv", "lnt_cov_lane.sv", "lnt_cov.sv"]
+SOURCES = ["lnt_prach_pkg.sv", "lnt_cov_lane.sv", "lnt_cov_read.sv", "lnt_cov.sv"]
 
 
 def run(cmd, cwd):
