@@ -273,9 +273,9 @@ lane count, so they are laid out as the blocks they instantiate, with the
 parameters of their instance in the small build: `lnt_white_lane` and
 `lnt_white_out` for `lnt_white`, the last two stages for `lnt_ifft`
 (`lnt_ifft_sdf` is stage 7 with the twiddle multiplier, `lnt_ifft_sdf_even`
-stage 6 without), `lnt_det_acc`, `lnt_det_thresh` and `lnt_det_scan` for
-`lnt_det`, and `lnt_zc` for `lnt_corr`. Units with RAM macros are repaired for
-hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
+stage 6 without), `lnt_det_acc`, `lnt_det_thresh`, `lnt_det_scan` and
+`lnt_det_rscan` for `lnt_det`, and `lnt_zc` for `lnt_corr`. Units with RAM
+macros are repaired for hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
 18%, so that their port bits (2,900 and 4,007) fit on the die edge.
 
 `lnt_occ_buf`, `lnt_seq` and the blocks of `lnt_white`, `lnt_ifft` and the
@@ -500,13 +500,13 @@ reason.
 - The restricted occasions of the detection set always stand at positions 81 to 100 of their shard, so the set never has an unrestricted occasion after a restricted one. `top_rs_alternate_*` alternates the sets back to back.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
 - The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
-- `lnt_cov` has about 620 lines of logic and `lnt_det_rscan` about 660, past the 600 at which a module is split. `lnt_det` and `lnt_corr` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_corr_walk`).
+- `lnt_seq` and `lnt_ingress` have about 710 lines of logic each, `lnt_chol` about 690 and `lnt_prach_top` about 770 (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr` and `lnt_cov` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`.
 
 ## Not Run
 
 The following checks were not run on the released RTL, or not run at all.
 
 - No netlist of the large build was simulated, and the large build with the restricted sets was not linked and timed whole (Known Issues).
-- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 5b39b32, which has the restricted sets. The three commits after it move logic of `lnt_det` and `lnt_corr` into blocks without any change of behaviour or cycle count (every test gives the same figures), and only `lnt_det` and `lnt_corr` were synthesized again after them, alone (`make synth-unit-<build>-<unit>`).
+- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 5b39b32, which has the restricted sets. The commits after it move logic of `lnt_det`, `lnt_corr` and `lnt_cov` into blocks without any change of behaviour or cycle count, and only `lnt_det`, `lnt_corr` and `lnt_cov` were synthesized again after them, alone (`make synth-unit-<build>-<unit>`). The first three of these commits gave the same figures in every test. The last three (`lnt_det_zone`, `lnt_det_metric`, `lnt_cov_read`) gave the same printed figures as the RTL before them in the tests of the detector, covariance and shift planner units, `top_smoke_*`, `top_rs_time_full_large` and every `top_rs_*_small` and `top_free_*_small` test, and the other tests were not run on them.
 - `make pnr` was not run on the RTL with the restricted sets. `lnt_desc_q` and `lnt_regs`, which the feature changed, were laid out on earlier RTL, and the new logic of `lnt_corr` and `lnt_det` is in units that are laid out only as blocks. `make budget` was not run again after the feature.
-- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing, which had not finished. No unit was laid out at the size of the large build.
+- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing, which had not finished. No unit was laid out at the size of the large build.
