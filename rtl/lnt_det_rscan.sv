@@ -65,48 +65,14 @@ module lnt_det_rscan
     RsZoneEnd,
     RsNoise,
     RsNoiseEnd,
-    RsRight,
-    RsTest,
-    RsTestEnd
+    RsThresh
   } rs_state_e;
-
-  // Group read: prefetch reads only fill the previous word of their term
-  typedef struct packed {
-    logic                      valid;
-    logic                      prefetch;
-    logic [TermW-1:0]          term;
-    logic                      first_term;
-    logic                      last_term;
-    logic                      first_group;
-    logic                      last_group;
-    logic [SamplesPerBeat-1:0] member;
-    logic [BinW-1:0]           offset;
-  } group_tag_t;
-
-  typedef struct packed {
-    logic                      valid;
-    logic                      first_group;
-    logic                      last_group;
-    logic [SamplesPerBeat-1:0] member;
-    logic [BinW-1:0]           offset;
-  } group_side_t;
-
-  typedef struct packed {
-    logic [MetricW-1:0] metric;
-    logic [BinW-1:0]    offset;
-  } candidate_t;
 
   typedef struct packed {
     logic             valid;
     logic [TermW-1:0] term;
     logic [BinW-1:0]  bin;
   } ghost_tag_t;
-
-  typedef struct packed {
-    logic [MetricW-1:0] metric;
-    logic [SpanW-1:0]   timing;
-    logic [GhostW-1:0]  ghost;
-  } table_entry_t;
 
   // Control
   rs_state_e state_q;
@@ -155,28 +121,11 @@ module lnt_det_rscan
   logic [SamplesPerBeat-1:0] issue_member;
   logic next_member;
   logic group_issue;
-  group_tag_t issue_tag;
-  group_tag_t read_tag_q;
 
-  // Metric pipeline
-  logic [BankWordW-1:0] prev_word_q[MaxTerms];
-  logic [PdpW-1:0] term_bin[SamplesPerBeat];
-  logic [PdpW-1:0] term_bin_q[SamplesPerBeat];
-  // The aligned term keeps the read tag, of which the sum needs only part
-  /* verilator lint_off UNUSEDSIGNAL */
-  group_tag_t shift_tag_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MetricW-1:0] metric_q[SamplesPerBeat];
-  group_side_t sum_side_q;
-  candidate_t pair_q[2];
-  logic pair_high_q;
-  group_side_t pair_side_q;
-  candidate_t group_best_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  group_side_t group_side_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  candidate_t zone_best_q;
-  logic zone_peak_q;
+  // Combined metric
+  logic zone_peak;
+  logic [MetricW-1:0] best_metric;
+  logic [BinW-1:0] best_offset;
 
   // Ghost reads
   logic [BinW-1:0] peak_bin_q;
@@ -213,17 +162,8 @@ module lnt_det_rscan
   // Threshold pass
   logic table_we;
   logic [TableIdxW-1:0] table_waddr;
-  table_entry_t table_wdata;
-  logic table_re;
-  logic [TableIdxW-1:0] table_raddr;
-  table_entry_t table_rdata;
-  logic [RootCountW-1:0] test_zone_q;
-  logic test_valid_q;
-  logic [RootCountW-1:0] test_read_zone_q;
   logic right_start;
-  logic right_ready;
-  logic thresh_busy;
-  logic [PreambleW:0] test_preamble;
+  logic zone_done;
 
   // --------------------------------------------------------------------------
   // Sequencing
@@ -240,7 +180,7 @@ module lnt_det_rscan
       if (group_issue && term_q == terms_q - TermW'(1) && !next_member) begin
         state_d = RsZoneDrain;
       end
-      RsZoneDrain:  if (zone_peak_q) state_d = RsGhost;
+      RsZoneDrain:  if (zone_peak) state_d = RsGhost;
       RsGhost: begin
         if (term_q == terms_q - TermW'(1)) begin
           state_d = (zone_q == zones_q - ZoneW'(1)) ? RsZoneEnd : RsZoneSetup;
@@ -248,10 +188,8 @@ module lnt_det_rscan
       end
       RsZoneEnd:    if (tail_q == 2'd3) state_d = RsNoise;
       RsNoise:      if (noise_last) state_d = RsNoiseEnd;
-      RsNoiseEnd:   if (tail_q == 2'd1) state_d = RsRight;
-      RsRight:      if (right_ready) state_d = (limit_q == '0) ? RsTestEnd : RsTest;
-      RsTest:       if (test_zone_q == limit_q - RootCountW'(1)) state_d = RsTestEnd;
-      RsTestEnd:    if (!test_valid_q && !thresh_busy) state_d = RsIdle;
+      RsNoiseEnd:   if (tail_q == 2'd1) state_d = RsThresh;
+      RsThresh:     if (zone_done) state_d = RsIdle;
       default:      state_d = RsIdle;
     endcase
     if (kill_i) begin
@@ -280,7 +218,7 @@ module lnt_det_rscan
   end
 
   assign busy_o = (state_q != RsIdle);
-  assign done_o = (state_q == RsTestEnd) && (state_d == RsIdle) && !kill_i;
+  assign done_o = (state_q == RsThresh) && zone_done;
 
   // --------------------------------------------------------------------------
   // Root settings
@@ -389,20 +327,6 @@ module lnt_det_rscan
   assign next_member = (group_timing_q + SpanW'(SamplesPerBeat * LraLong) < span_q);
   assign group_issue = (state_q == RsZoneRead) && !prefetch_q;
 
-  always_comb begin
-    issue_tag = '{
-        valid: (state_q == RsZoneRead),
-        prefetch: prefetch_q,
-        term: term_q,
-        first_term: (term_q == '0),
-        last_term: (term_q == terms_q - TermW'(1)),
-        first_group: first_group_q,
-        last_group: !next_member,
-        member: issue_member,
-        offset: BinW'(group_q) << 2
-    };
-  end
-
   always_ff @(posedge clk_i) begin
     if (state_q == RsZoneSetup) begin
       zone_start_q   <= zone_bin_q[zone_q];
@@ -446,124 +370,36 @@ module lnt_det_rscan
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_tag_q <= '0;
-    end else if (kill_i) begin
-      read_tag_q <= '0;
-    end else begin
-      read_tag_q <= issue_tag;
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // Term alignment
+  // Combined metric and zone peak
   // --------------------------------------------------------------------------
-  always_comb begin
-    logic [2*BankWordW-1:0] pair;
-    pair = {ram_rdata_i, prev_word_q[read_tag_q.term]};
-    for (int i = 0; i < SamplesPerBeat; i++) begin
-      term_bin[i] = pair[(32'(term_shift_q[read_tag_q.term])+i)*PdpW+:PdpW];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_tag_q.valid) begin
-      prev_word_q[read_tag_q.term] <= ram_rdata_i;
-    end
-    if (read_tag_q.valid && !read_tag_q.prefetch) begin
-      term_bin_q <= term_bin;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shift_tag_q <= '0;
-    end else if (kill_i) begin
-      shift_tag_q <= '0;
-    end else begin
-      shift_tag_q <= read_tag_q;
-      shift_tag_q.valid <= read_tag_q.valid && !read_tag_q.prefetch;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Combined metric
-  // --------------------------------------------------------------------------
-  always_ff @(posedge clk_i) begin
-    if (shift_tag_q.valid) begin
-      for (int i = 0; i < SamplesPerBeat; i++) begin
-        metric_q[i] <= (shift_tag_q.first_term ? '0 : metric_q[i]) + MetricW'(term_bin_q[i]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_side_q   <= '0;
-      pair_side_q  <= '0;
-      group_side_q <= '0;
-      zone_peak_q  <= 1'b0;
-    end else if (kill_i) begin
-      sum_side_q   <= '0;
-      pair_side_q  <= '0;
-      group_side_q <= '0;
-      zone_peak_q  <= 1'b0;
-    end else begin
-      sum_side_q <= '{
-          valid: shift_tag_q.valid && shift_tag_q.last_term,
-          first_group: shift_tag_q.first_group,
-          last_group: shift_tag_q.last_group,
-          member: shift_tag_q.member,
-          offset: shift_tag_q.offset
-      };
-      pair_side_q <= sum_side_q;
-      group_side_q <= pair_side_q;
-      zone_peak_q <= group_side_q.valid && group_side_q.last_group;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Zone peak
-  // --------------------------------------------------------------------------
-
-  // The first bin of a group is always in the zone. Equal metrics keep the
-  // earlier bin, which has the smaller timing.
-  always_ff @(posedge clk_i) begin
-    if (sum_side_q.valid) begin
-      if (sum_side_q.member[1] && metric_q[1] > metric_q[0]) begin
-        pair_q[0] <= '{metric: metric_q[1], offset: sum_side_q.offset + BinW'(1)};
-      end else begin
-        pair_q[0] <= '{metric: metric_q[0], offset: sum_side_q.offset};
-      end
-      if (sum_side_q.member[3] && metric_q[3] > metric_q[2]) begin
-        pair_q[1] <= '{metric: metric_q[3], offset: sum_side_q.offset + BinW'(3)};
-      end else begin
-        pair_q[1] <= '{metric: metric_q[2], offset: sum_side_q.offset + BinW'(2)};
-      end
-      pair_high_q <= sum_side_q.member[2];
-    end
-    if (pair_side_q.valid) begin
-      if (pair_high_q && pair_q[1].metric > pair_q[0].metric) begin
-        group_best_q <= pair_q[1];
-      end else begin
-        group_best_q <= pair_q[0];
-      end
-    end
-    if (group_side_q.valid) begin
-      if (group_side_q.first_group || group_best_q.metric > zone_best_q.metric) begin
-        zone_best_q <= group_best_q;
-      end
-    end
-  end
+  lnt_det_metric u_metric (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .kill_i             (kill_i),
+      .issue_valid_i      (state_q == RsZoneRead),
+      .issue_prefetch_i   (prefetch_q),
+      .issue_term_i       (term_q),
+      .issue_first_term_i (term_q == '0),
+      .issue_last_term_i  (term_q == terms_q - TermW'(1)),
+      .issue_first_group_i(first_group_q),
+      .issue_last_group_i (!next_member),
+      .issue_member_i     (issue_member),
+      .issue_offset_i     (BinW'(group_q) << 2),
+      .term_shift_i       (term_shift_q),
+      .ram_rdata_i        (ram_rdata_i),
+      .peak_valid_o       (zone_peak),
+      .peak_metric_o      (best_metric),
+      .peak_offset_o      (best_offset)
+  );
 
   // --------------------------------------------------------------------------
   // Ghost reads
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
-    if (zone_peak_q) begin
-      peak_bin_q    <= zone_start_q + zone_best_q.offset;
-      peak_metric_q <= zone_best_q.metric;
+    if (zone_peak) begin
+      peak_bin_q    <= zone_start_q + best_offset;
+      peak_metric_q <= best_metric;
       peak_zone_q   <= zone_q;
     end
   end
@@ -667,7 +503,6 @@ module lnt_det_rscan
 
   assign table_we = timing_valid_q[2];
   assign table_waddr = TableIdxW'(timing_zone_q[2]);
-  assign table_wdata = '{metric: timing_metric_q[2], timing: timing_q, ghost: timing_ghost_q[2]};
 
   // --------------------------------------------------------------------------
   // Noise pass
@@ -698,68 +533,35 @@ module lnt_det_rscan
   // --------------------------------------------------------------------------
   // Threshold pass
   // --------------------------------------------------------------------------
-  lnt_ram_1r1w #(
-      .Depth(TableDepth),
-      .Width($bits(table_entry_t))
-  ) u_zone_table (
-      .clk_i  (clk_i),
-      .we_i   (table_we),
-      .waddr_i(table_waddr),
-      .wdata_i(table_wdata),
-      .re_i   (table_re),
-      .raddr_i(table_raddr),
-      .rdata_o(table_rdata)
-  );
-
-  assign table_re      = (state_q == RsTest);
-  assign table_raddr   = TableIdxW'(test_zone_q);
-  assign right_start   = (state_q == RsNoiseEnd) && (state_d == RsRight);
+  assign right_start   = (state_q == RsNoiseEnd) && (tail_q == 2'd1) && !kill_i;
 
   assign noise_valid_o = (state_q == RsNoiseEnd) && (tail_q == 2'd1);
   assign noise_o       = noise_sum;
   assign count_o       = noise_count;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q != RsTest) begin
-      test_zone_q <= '0;
-    end else begin
-      test_zone_q <= test_zone_q + RootCountW'(1);
-    end
-    test_read_zone_q <= test_zone_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      test_valid_q <= 1'b0;
-    end else begin
-      test_valid_q <= table_re && !kill_i;
-    end
-  end
-
-  assign test_preamble = (PreambleW + 1)'(base_q) + (PreambleW + 1)'(test_read_zone_q);
-
-  lnt_det_thresh #(
-      .Restricted(1'b1)
-  ) u_thresh (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .kill_i         (kill_i),
-      .root_valid_i   (right_start),
-      .noise_i        (noise_sum),
-      .count_i        (noise_count),
-      .threshold_i    (threshold_q),
-      .terms_i        (terms_q),
-      .root_i         (root_q),
-      .ready_o        (right_ready),
-      .zone_valid_i   (test_valid_q),
-      .zone_shift_i   (test_read_zone_q),
-      .zone_preamble_i(test_preamble),
-      .zone_power_i   (table_rdata.metric),
-      .zone_timing_i  (table_rdata.timing),
-      .zone_ghost_i   (table_rdata.ghost),
-      .busy_o         (thresh_busy),
-      .rec_valid_o    (rec_valid_o),
-      .rec_o          (rec_o)
+  lnt_det_zone #(
+      .Restricted(1'b1),
+      .Depth     (TableDepth)
+  ) u_zone (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill_i),
+      .we_i       (table_we),
+      .waddr_i    (table_waddr),
+      .wpower_i   (timing_metric_q[2]),
+      .wtiming_i  (timing_q),
+      .wghost_i   (timing_ghost_q[2]),
+      .start_i    (right_start),
+      .limit_i    (limit_q),
+      .base_i     ((PreambleW + 1)'(base_q)),
+      .noise_i    (noise_sum),
+      .count_i    (noise_count),
+      .threshold_i(threshold_q),
+      .terms_i    (terms_q),
+      .root_i     (root_q),
+      .done_o     (zone_done),
+      .rec_valid_o(rec_valid_o),
+      .rec_o      (rec_o)
   );
 
   // --------------------------------------------------------------------------
@@ -784,16 +586,11 @@ module lnt_det_rscan
   `LNT_ASSERT(StartInRange_A,
               state_q == RsPrelude && prelude_q >= PreludeW'(2) |-> zone_start_i < LraW'(LraLong))
   `LNT_ASSERT(OneZoneInTiming_A, ghost_done_q |-> timing_valid_q == '0)
-  `LNT_ASSERT(PeakAfterTiming_A, zone_peak_q |-> !ghost_read_q.valid && !ghost_done_q)
-  `LNT_ASSERT(TermsInOrder_A,
-              read_tag_q.valid && !read_tag_q.first_term |-> read_tag_q.term == $past
-              (read_tag_q.term) + TermW'(1))
-  `LNT_ASSERT(CountInRange_A, state_q == RsRight |-> noise_count <= CountW'(Bins))
+  `LNT_ASSERT(PeakAfterTiming_A, zone_peak |-> !ghost_read_q.valid && !ghost_done_q)
   `LNT_COVER(
       GhostWraps_C,
       ghost_issue.valid && (ghost_bin < BinW'(window_q) || ghost_bin > BinW'(Bins - 1) - BinW'(window_q)))
   `LNT_COVER(ZoneNotSearched_C, table_we && PreambleW'(timing_zone_q[2]) + base_q >= preambles_q)
-  `LNT_COVER(MetricTie_C, pair_side_q.valid && pair_high_q && pair_q[1].metric == pair_q[0].metric)
   `LNT_COVER(GhostTie_C,
              ghost_read_q.valid && ghost_read_q.term != '0 && ghost_value == ghost_best_q)
   for (genvar g = -2; g <= 2; g++) begin : gen_ghost_cover
