@@ -719,6 +719,24 @@ class Detection:
 
 
 @dataclass
+class Tie:
+    """Equal values met by the restricted scan in one searched zone.
+
+    metric_bins holds the other zone bins whose combined metric equals that of
+    the peak, in the order of w_v, and terms the ghost terms that share the
+    largest value at the peak, in the order of GHOST_ORDER.
+    """
+    root_entry: int
+    shift: int
+    preamble: int
+    detected: bool
+    peak_bin: int
+    first_bin: int
+    metric_bins: list
+    terms: tuple
+
+
+@dataclass
 class Result:
     status: int = STATUS_OK
     flags: int = 0
@@ -734,6 +752,7 @@ class Result:
     detections: list = field(default_factory=list)
     profiles: list = field(default_factory=list)
     debug: dict = field(default_factory=dict)
+    ties: list = field(default_factory=list)
 
 
 def power_fields(x):
@@ -781,8 +800,12 @@ def detect_root(desc, profile, root_entry):
     return found, noise, n_out
 
 
-def detect_root_restricted(desc, profile, root_entry, du, sign, starts, base):
-    """Combined metric, ghost term, noise floor and threshold of one correlated root."""
+def detect_root_restricted(desc, profile, root_entry, du, sign, starts, base, ties=None):
+    """Combined metric, ghost term, noise floor and threshold of one correlated root.
+
+    When a list is given as ties, a Tie is appended for every searched zone
+    whose peak or ghost term was decided by a tie rule.
+    """
     length = desc.length
     nfft = desc.nfft
     ncs = desc.ncs
@@ -808,16 +831,27 @@ def detect_root_restricted(desc, profile, root_entry, du, sign, starts, base):
 
         # ghost term, ties in the order 0, -1, +1, -2, +2
         ghost = None
+        values = {}
         for k in GHOST_ORDER:
             if k not in offset:
                 continue
             value = int(power[(peak_bin + offset[k]) % nfft])
+            values[k] = value
             if ghost is None or value > ghost[1]:
                 ghost = (k, value)
         k_star = ghost[0]
         moved = (peak_bin + offset[k_star]) % nfft
         timing = ((moved * length + start * nfft) % span - k_star * du * nfft) % span
         peaks.append((best[0][0], peak_bin, k_star, timing))
+
+        # ties met in this zone
+        if ties is not None and base + len(peaks) - 1 < desc.preambles:
+            order = sorted(zip(wv[members].tolist(), members.tolist(), metric.tolist()))
+            equal = [n for _, n, m in order if m == best[0][0] and n != peak_bin]
+            shared = tuple(k for k in values if values[k] == ghost[1])
+            if equal or len(shared) > 1:
+                ties.append(Tie(root_entry, len(peaks) - 1, base + len(peaks) - 1, False,
+                                peak_bin, order[0][1], equal, shared))
 
     # window set over every term of every zone
     window = np.zeros(nfft, dtype=bool)
@@ -837,6 +871,11 @@ def detect_root_restricted(desc, profile, root_entry, du, sign, starts, base):
         if metric * n_out * 256 > desc.threshold * terms * noise:
             found.append(Detection(p, root_entry, v, timing, n_out, metric, noise,
                                    sign * k_star))
+    if ties is not None:
+        detected = {d.preamble for d in found}
+        for tie in ties:
+            if tie.root_entry == root_entry:
+                tie.detected = tie.preamble in detected
     return found, noise, n_out
 
 
@@ -954,7 +993,8 @@ def process_occasion(desc, rows, keep_profiles=False):
             if not root.starts:
                 continue
             found, noise, n_out = detect_root_restricted(
-                desc, root_profile(root.u), root.r, root.du, root.s, root.starts, root.base)
+                desc, root_profile(root.u), root.r, root.du, root.s, root.starts, root.base,
+                res.ties)
             res.detections.extend(found)
             res.noise_sum += noise
             res.noise_bins += n_out

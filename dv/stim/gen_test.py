@@ -40,6 +40,7 @@ SCENARIOS = {
     "rs_abort_sweep": scenarios.scenario_rs_abort_sweep,
     "rs_reset": scenarios.scenario_rs_reset,
     "rs_time": scenarios.scenario_rs_time,
+    "rs_tie": scenarios.scenario_rs_tie,
 }
 
 

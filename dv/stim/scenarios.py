@@ -2641,6 +2641,125 @@ def scenario_restricted(sc, case):
     return 0
 
 
+RS_TIE_INDICES = (0, 256, 512, 768)
+RS_TIE_PAIRS = {lm.CS_TYPE_A: ((0, -1), (0, 1), (-1, 1)),
+                lm.CS_TYPE_B: tuple((a, b) for n, a in enumerate(lm.GHOST_ORDER)
+                                    for b in lm.GHOST_ORDER[n + 1:])}
+
+
+def rs_pattern_rows(desc, values):
+    """Rows whose only nonzero samples sit at sequence subcarriers that are
+    multiples of N / 4.
+
+    The transform of such a row has period 4 in the bin, and with samples of a
+    few units the profile takes a few small values, so the combined metric and
+    the ghost terms meet exact ties in most zones.
+    """
+    row = desc.row_beats * 4
+    mant = np.zeros((desc.streams, desc.symbols, row, 2), dtype=np.int64)
+    for index, (re, im) in zip(RS_TIE_INDICES, values):
+        mant[:, :, desc.kbar + index] = (re, im)
+    exps = np.zeros((desc.streams, desc.symbols, row // 12), dtype=np.int64)
+    return st.pack_rows(desc, mant, exps)
+
+
+def rs_tie_roots(sc, ncs, cs_set, count):
+    roots = []
+    while len(roots) < count:
+        u = int(sc.rng.integers(1, lm.LRA_LENGTH[1]))
+        if u not in roots and lm.shift_plan(lm.shift_distance(u)[0], ncs, cs_set):
+            roots.append(u)
+    return roots
+
+
+def rs_tie_kinds(desc, result):
+    """Kinds of the ties met at detected peaks, with one line per tie.
+
+    A metric tie counts when the next bin of equal metric after the peak lies
+    in the same group of four, counted from the first bin of the zone or by
+    transform word. A ghost tie counts as the pairs of its winner with each
+    other term sharing the largest value.
+    """
+    kinds = set()
+    lines = []
+    for tie in result.ties:
+        if not tie.detected:
+            continue
+        where = f"tag {desc.tag} preamble {tie.preamble}"
+        if tie.metric_bins:
+            distance = (tie.metric_bins[0] - tie.peak_bin) % desc.nfft
+            position = (tie.peak_bin - tie.first_bin) % desc.nfft
+            own = position // 4 == (position + distance) // 4
+            word = tie.peak_bin + distance < desc.nfft and \
+                tie.peak_bin // 4 == (tie.peak_bin + distance) // 4
+            if own:
+                kinds.add((desc.cs_set, "zone", distance))
+            if word:
+                kinds.add((desc.cs_set, "word", distance))
+            if own or word:
+                lines.append(f"{where}: metric tie of bins {tie.peak_bin} and "
+                             f"{tie.metric_bins[0]}, distance {distance}, one group of four "
+                             f"from the zone start {'yes' if own else 'no'}, one word "
+                             f"{'yes' if word else 'no'}")
+        if len(tie.terms) > 1:
+            for other in tie.terms[1:]:
+                kinds.add((desc.cs_set, "ghost", (tie.terms[0], other)))
+            lines.append(f"{where}: ghost tie of terms "
+                         + " ".join(f"{k:+d}" for k in tie.terms)
+                         + f" at bin {tie.peak_bin}, term {tie.terms[0]:+d} wins")
+    return kinds, lines
+
+
+def rs_tie_needed(cs_set):
+    needed = {(cs_set, "ghost", pair) for pair in RS_TIE_PAIRS[cs_set]}
+    needed |= {(cs_set, way, distance) for way in ("zone", "word") for distance in (1, 2, 3)}
+    return needed
+
+
+def scenario_rs_tie(sc, case):
+    """Exact ties of the combined metric and of the ghost terms on constructed rows.
+
+    Every occasion takes the first of its candidate sample patterns that adds a
+    kind of tie not yet met, and the vectors are refused unless every kind of
+    metric tie inside a group of four and every pair of ghost terms was met at
+    a detected peak of both sets.
+    """
+    sc.setup(ring_size=1024)
+    tags = Tags(case.get("first_tag", 0x60))
+    met = set()
+    needed = set()
+    for item in case["occasions"]:
+        spec = dict(item["desc"])
+        cs_set = spec["cs_set"]
+        spec["roots"] = rs_tie_roots(sc, spec["ncs"], cs_set, spec.pop("root_count"))
+        desc = rs_desc(sc, spec, tags.next())
+        needed |= rs_tie_needed(cs_set)
+        amplitude = item["amplitude"]
+        chosen = None
+        for _ in range(case["attempts"]):
+            values = [tuple(int(v) for v in sc.rng.integers(-amplitude, amplitude + 1, 2))
+                      for _ in RS_TIE_INDICES]
+            rows = rs_pattern_rows(desc, values)
+            result = lm.process_packet(desc, rows)
+            kinds, lines = rs_tie_kinds(desc, result)
+            if chosen is None or len(kinds - met) > len(chosen[2] - met):
+                chosen = (values, rows, kinds, lines)
+        values, rows, kinds, lines = chosen
+        met |= kinds
+        print(f"tag {desc.tag}: CS_SET {cs_set}, NCS {desc.ncs}, roots {desc.roots}, "
+              f"samples {values} at sequence subcarriers {list(RS_TIE_INDICES)}")
+        for line in lines:
+            print("tie " + line)
+        occ = sc.push("rs_tie", desc, rows=rows, expect_reason=0)
+        sc.send(sc.beats_of(occ, "random"), gap_max=2)
+    missing = sorted(needed - met, key=str)
+    assert not missing, f"ties not met at a detected peak: {missing}"
+    print(f"ties met at detected peaks: {len(met)} kinds, every metric tie inside a group of "
+          f"four at distances 1 to 3 and every pair of ghost terms of both sets")
+    sc.wait_reports(len(sc.block.entries))
+    return 0
+
+
 def scenario_rs_alternate(sc, case):
     """Back-to-back occasions on the same rows alternating the three sets."""
     sc.setup(ring_size=1024)

@@ -244,11 +244,11 @@ class Builder:
                                window=job["window"], preambles=job["preambles"],
                                threshold=job["threshold"])
 
-    def rs_scan(self, job, index, transforms):
+    def rs_scan(self, job, index, transforms, ties=None):
         walked = job["walk"][0][index]
         return lnt_model.detect_root_restricted(
             self.rs_desc(job), self.profile(job, transforms), walked["r"], walked["du"],
-            walked["sign"], walked["starts"], walked["base"])
+            walked["sign"], walked["starts"], walked["base"], ties)
 
     # ------------------------------------------------------------------------
     # Model
@@ -501,6 +501,145 @@ def rs_peaks(b, job, index, count, power=(3000, 20000, XF_MAX), spread=False):
     return peaks
 
 
+def zone_order(job, index, zone):
+    """Bins of a zone in the order of w_v, which starts after the wrap of the zone."""
+    start = job["walk"][0][index]["starts"][zone]
+    member = [(n * 839 + start * 1024) % (839 * 1024) for n in range(1024)]
+    return sorted((n for n in range(1024) if member[n] < job["ncs"] * 1024),
+                  key=lambda n: member[n])
+
+
+def metric_reach(job, index):
+    """Bins that the combined metric of any zone of a correlated root reads."""
+    terms = (-2, -1, 0, 1, 2) if job["cs_set"] == CS_TYPE_B else (-1, 0, 1)
+    zones = len(job["walk"][0][index]["starts"])
+    offsets = [ghost_offset(job, index, k) for k in terms]
+    return {(n + g) % 1024 for zone in range(zones) for n in zone_bins(job, index, zone)
+            for g in offsets}
+
+
+def tie_root(b, job, index, spikes, noise=60):
+    """Transforms that hold the given spikes and no noise where a zone metric reads,
+    so that spikes of equal value give exactly equal metrics and ghost terms."""
+    quiet = metric_reach(job, index)
+    transforms = []
+    for _ in range(1):
+        lanes = []
+        for _ in range(b.lanes):
+            re = b.nrng.integers(-noise, noise + 1, 1024).astype(np.int64)
+            im = b.nrng.integers(-noise, noise + 1, 1024).astype(np.int64)
+            for n in quiet:
+                re[n] = 0
+                im[n] = 0
+            for n, pr, pi in spikes:
+                re[n] = pr
+                im[n] = pi
+            lanes.append(((re, im), job["wmax"]))
+        transforms.append((lanes, 1))
+    job["roots"].append(transforms)
+
+
+def tie_spikes(job, index, metric_plan, ghost_plan, level=(20000, -6000)):
+    """Spikes of metric ties (zone, position, distance) and ghost ties (zone, position,
+    terms), with the planned peak bin of every zone."""
+    spikes = []
+    planned = {}
+    for zone, position, distance in metric_plan:
+        order = zone_order(job, index, zone)
+        a, c = order[position], order[position + distance]
+        spikes += [(a, level[0], level[1]), (c, level[0], level[1])]
+        planned[zone] = ("metric", a, c, position, distance)
+    for zone, position, terms in ghost_plan:
+        peak = zone_order(job, index, zone)[position]
+        for k in terms:
+            spikes.append(((peak + ghost_offset(job, index, k)) % 1024, level[0], level[1]))
+        planned[zone] = ("ghost", peak, tuple(k for k in lnt_model.GHOST_ORDER if k in terms))
+    return spikes, planned
+
+
+def check_ties(b, job, plans):
+    """Every planned tie must be met at a detected peak, or the vectors are refused."""
+    ties = []
+    for index, transforms in enumerate(job["roots"]):
+        b.rs_scan(job, index, transforms, ties)
+    met = {(t.root_entry, t.shift): t for t in ties}
+    groups = set()
+    for index, planned in enumerate(plans):
+        entry = job["walk"][0][index]["r"]
+        for zone, plan in sorted(planned.items()):
+            tie = met.get((entry, zone))
+            where = "tag %d root %d zone %d" % (job["tag"], entry, zone)
+            if tie is None or not tie.detected:
+                raise SystemExit("%s: planned %s tie not met at a detected peak" % (where, plan[0]))
+            if plan[0] == "metric":
+                _, a, c, position, distance = plan
+                if tie.peak_bin != a or not tie.metric_bins or tie.metric_bins[0] != c:
+                    raise SystemExit("%s: metric tie of bins %d and %d not met" % (where, a, c))
+                own = position // 4 == (position + distance) // 4
+                word = a // 4 == c // 4
+                groups.add(("zone", distance, own))
+                groups.add(("word", distance, word))
+                print("rs_tie: %s metric tie, peak bin %d and bin %d at distance %d, "
+                      "one group of four from the zone start: %s, one word: %s"
+                      % (where, a, c, distance, "yes" if own else "no", "yes" if word else "no"))
+            else:
+                _, peak, terms = plan
+                if tie.peak_bin != peak or tie.terms != terms:
+                    raise SystemExit("%s: ghost tie of terms %s not met (got %s)"
+                                     % (where, terms, tie.terms))
+                print("rs_tie: %s ghost tie of terms %s at peak bin %d, term %+d wins"
+                      % (where, " ".join("%+d" % k for k in terms), peak, terms[0]))
+    return groups
+
+
+def rs_tie_jobs(b):
+    """Exact ties of the combined metric inside and across groups of four zone bins,
+    and of every pair of ghost terms at a detected peak."""
+    groups = set()
+
+    # type A, 18 zones 55 bins apart: metric ties at every distance and place
+    job = b.restricted_job([root_of(15, 0)], 15, CS_TYPE_A, preambles=64, window=1,
+                           threshold=1024)
+    plan = [(zone, zone % 6, 1 + zone // 6) for zone in range(18)]
+    spikes, planned = tie_spikes(job, 0, plan, [])
+    tie_root(b, job, 0, spikes)
+    groups |= check_ties(b, job, [planned])
+
+    # type A, du 60: ghost pairs and the triple, and metric ties
+    job = b.restricted_job([root_of(60, 1)], 15, CS_TYPE_A, preambles=64, window=2,
+                           threshold=1024)
+    ghosts = [(0, 3, (0, -1)), (4, 5, (0, 1)), (8, 2, (-1, 1)), (12, 6, (-1, 0, 1))]
+    metrics = [(2, 1, 1), (6, 2, 1), (10, 0, 2), (14, 3, 3)]
+    spikes, planned = tie_spikes(job, 0, metrics, ghosts)
+    tie_root(b, job, 0, spikes)
+    groups |= check_ties(b, job, [planned])
+
+    # type B, du 60 of both signs: every pair of the five terms, triples and all five
+    job = b.restricted_job([root_of(60, 0), root_of(60, 1)], 15, CS_TYPE_B, preambles=64,
+                           window=2, threshold=1024)
+    pairs = [(i, j) for n, i in enumerate(lnt_model.GHOST_ORDER)
+             for j in lnt_model.GHOST_ORDER[n + 1:]]
+    plans = []
+    first = [(zone, 2 + zone % 5, pair) for zone, pair in enumerate(pairs[:8])]
+    spikes, planned = tie_spikes(job, 0, [], first)
+    tie_root(b, job, 0, spikes)
+    plans.append(planned)
+    second = [(0, 4, pairs[8]), (1, 3, pairs[9]), (2, 5, (-1, 1, -2, 2)),
+              (3, 2, (0, -1, 1, -2, 2)), (4, 6, (1, -2, 2))]
+    spikes, planned = tie_spikes(job, 1, [(5, 1, 1), (6, 2, 2), (7, 0, 3)], second)
+    tie_root(b, job, 1, spikes)
+    plans.append(planned)
+    groups |= check_ties(b, job, plans)
+
+    for key in ("zone", "word"):
+        for distance in (1, 2, 3):
+            if (key, distance, True) not in groups:
+                raise SystemExit("rs_tie: no metric tie at distance %d inside one group of four "
+                                 "counted by %s" % (distance, key))
+    print("rs_tie: metric ties at distances 1 to 3 inside and across groups of four, "
+          "counted from the zone start and by word, and ghost ties of all 10 pairs of terms")
+
+
 def rs_random_job(b, cs_set, roots=None, ncs=None, pairs=1, peaks=3, **kw):
     if ncs is None:
         ncs = b.rng.choice((15, 18, 22, 32, 46, 69, 100, 137) if cs_set == CS_TYPE_B else
@@ -597,6 +736,8 @@ def rs_scenario(b, name):
                 rs_random_job(b, CS_TYPE_A, preambles=64)
             else:
                 random_jobs(b, 2, 1, 1, 1)
+    elif name == "rs_tie":
+        rs_tie_jobs(b)
     elif name == "rs_time":
         # Largest zone count: type A, NCS 15, du 15 gives 18 zones
         for _ in range(2):
