@@ -203,12 +203,18 @@ def scenario_detection(sc, case, shard):
     rng.shuffle(kinds)
 
     # The restricted-set occasions replace the end of the shuffled list and
-    # draw from their own generator, so the occasions before them are those
-    # of the set without restricted sets.
+    # draw from their own generator, so the other occasions are those of the
+    # set without restricted sets. A third generator spreads them over the
+    # shard, so that unrestricted occasions also follow restricted ones.
     restricted = int(math.floor(case.get("restricted_share", 0.0) * count + 0.5))
     rs_rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams
                                    + 10_000_000)
-    kinds = kinds[:count - restricted] + restricted_kinds(rs_rng, restricted)
+    place_rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams
+                                      + 20_000_000)
+    places = set(int(i) for i in place_rng.choice(count, restricted, replace=False))
+    others = iter(kinds[:count - restricted])
+    chosen = iter(restricted_kinds(rs_rng, restricted))
+    kinds = [next(chosen) if i in places else next(others) for i in range(count)]
 
     tags = Tags(1)
     plans = []
