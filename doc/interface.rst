@@ -1021,29 +1021,39 @@ In a restricted set the correlation phase and the last scan are replaced by
 the root walk of section 7.11.4. Each walked root first takes the generator's
 inverse search and the shift plan, about ``U = 260`` cycles, which is hidden
 under the previous root's transforms except for the first root and for
-skipped roots. A correlated root ``r`` then takes the larger of its
-correlation ``G x ceil(n / lanes) x N / 4`` and its scan
+skipped roots. A correlated root takes ``C = G x ceil(n / lanes) x N / 4``
+cycles of correlation and, once its last transform has left the inverse FFT,
+a scan of
 
-    Scan_r = N / 2 + Z_r x (T x (ceil(Wz / 4) + 2) + 12) + 150,
+    Scan_r = N / 4 + Z_r x (T x (ceil(Wz / 4) + 2) + 12) + 150
 
-where ``Wz = ceil(N_CS x N / L) + 1`` bins bound one zone, because the scan of
-a root runs while the next root is correlated. With ``R_c`` correlated roots and
-``R_s`` skipped roots of the walk, the correlation phase of a restricted-set
-occasion therefore takes about
+cycles, where ``Wz = ceil(N_CS x N / L) + 1`` bins bound one zone. The noise
+pass reads the profile once, one word of four bins per cycle. Every zone reads
+one word per term to start and one per group of four zone bins, then one word
+per term at the ghost bins of its peak, and its metric pipeline drains before
+the next zone starts. The scan of a root runs while the next root is
+correlated, and a root's profile bank is free again only when its scan has
+ended, so the walk follows the longest of the paths in which the first
+``j + 1`` correlated roots are correlated back to back and the scans of root
+``j`` and every later root follow one another. With ``R_s`` skipped roots of
+the walk, the correlation phase of a restricted-set occasion therefore takes
+about
 
-    U x (1 + R_s) + sum over correlated r of max(G x ceil(n / lanes) x N / 4, Scan_r) + 250,
+    U x (1 + R_s) + max over j of ((j + 1) x C + sum over correlated r >= j of Scan_r) + 250,
 
-and the last root's transform latency of 469 cycles and its scan follow. A
-restricted-set occasion is reported within 1.1 times the sum of its phase
-times, with this correlation phase, plus 1,000 cycles of its last beat when it
-finds every unit free. Without a correlated root the transform latency and the
-last scan fall away. This bound is checked by the tests
+with the roots counted in walk order, and the transform latency of 469 cycles
+of the root on that path is added once. The scan of the last root is part of
+this phase. A restricted-set occasion is reported within 1.1 times the sum of
+its phase times, with this correlation phase, plus 1,000 cycles of its last
+beat when it finds every unit free. Without a correlated root the path and the
+transform latency fall away. This bound is checked by the tests
 ``top_rs_time_one_<build>`` (one stream, one symbol) and
 ``top_rs_time_full_<build>`` (full stream count, two symbols). At full
 stream count with two symbols the correlation of a root (2,048 cycles in the
 small build, 4,096 in the large) is longer than the scan of any root, so the
-scan stays hidden. On one stream and one symbol the correlation of a root is
-256 cycles and the scan sets the time. Restricted sets never apply to LRA 139,
+path ends with the last root's scan alone. On one stream and one symbol the
+correlation of a root is 256 cycles and the path runs through the first
+root's correlation and every scan. Restricted sets never apply to LRA 139,
 so the budget case is unchanged.
 
 9 Limits of the Preamble-Free Source

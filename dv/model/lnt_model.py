@@ -346,7 +346,7 @@ TRANSFORM_LATENCY = {256: 129, 1024: 469}
 def restricted_scan_cycles(desc, zones):
     terms = len(ghost_terms(desc.cs_set))
     zone_bins = -(-desc.ncs * desc.nfft // desc.length) + 1
-    return desc.nfft // 2 + zones * (terms * (-(-zone_bins // 4) + 2) + 12) + 150
+    return desc.nfft // 4 + zones * (terms * (-(-zone_bins // 4) + 2) + 12) + 150
 
 
 def restricted_phase_times(desc, num_streams, lanes, attempts=1):
@@ -362,15 +362,17 @@ def restricted_phase_times(desc, num_streams, lanes, attempts=1):
     skipped = len(walked) - len(correlated)
     transform = desc.groups * -(-n // lanes) * nfft // 4
     scans = [restricted_scan_cycles(desc, root.zones) for root in correlated]
+
+    # longest path through the correlator and the scan of the roots, where
+    # roots up to j are correlated back to back and their scans follow in turn
+    walk = max(((j + 1) * transform + sum(scans[j:]) for j in range(len(scans))), default=0)
     times = dict(
         end=20,
         covariance=desc.symbols * vectors * max((n + 1) / 2, 1.5) + 200,
         cholesky=attempts * CHOL_CYCLES[n],
         whitening=desc.groups * -(-beats // half) * (n * (n + 1) + half + 4) + 600,
-        correlation=PLAN_CYCLES * (1 + skipped) + sum(max(transform, scan) for scan in scans)
-        + 250,
+        correlation=PLAN_CYCLES * (1 + skipped) + walk + 250,
         transform=TRANSFORM_LATENCY[nfft] if correlated else 0,
-        scan=scans[-1] if correlated else 0,
     )
     return times
 

@@ -852,8 +852,9 @@ def check_restricted_time():
             times = lm.restricted_phase_times(desc, num_streams, lanes)
             transform = symbols * -(-(1 << log2) // lanes) * 256
             scan = lm.restricted_scan_cycles(desc, 7)
-            assert times["correlation"] == 260 * 4 + 3 * max(transform, scan) + 250
-            assert times["transform"] == 469 and times["scan"] == scan
+            walk = transform + 3 * scan if scan > transform else 3 * transform + scan
+            assert times["correlation"] == 260 * 4 + walk + 250
+            assert times["transform"] == 469 and "scan" not in times
             print(f"restricted time, {num_streams} streams, {1 << log2} x {symbols}: "
                   f"{lm.restricted_time_estimate(desc, num_streams, lanes)} cycles, "
                   f"correlation phase {times['correlation']}")
