@@ -86,13 +86,14 @@ def check_plans():
 # ----------------------------------------------------------------------------
 
 
-def make_desc(case, variant, streams, symbols, root):
+def make_desc(case, variant, streams, symbols, root, load=None):
     _, cs_set, _ = VARIANTS[variant]
     ncs = case["ncs"][str(cs_set)]
     desc = lm.Descriptor(lra=1, kbar=case["kbar"], streams_log2=streams.bit_length() - 1,
                          symbols=symbols, ncoh=1, groups=symbols, roots=[root], ncs=ncs,
                          shifts=LENGTH // ncs if cs_set == 0 else 1, window=case["window"],
-                         load=case["load"], retry_load=case["retry_load"], cs_set=cs_set)
+                         load=case["load"] if load is None else load,
+                         retry_load=case["retry_load"], cs_set=cs_set)
     return desc
 
 
@@ -170,25 +171,32 @@ def whitened(desc, rows):
 
 
 def noise_job(job):
-    """Zone ratios of every variant on noise-only occasions of one shape."""
-    case, streams, symbols, seed, occasions = job
+    """Zone ratios of every variant on noise-only occasions of one shape.
+
+    With a LOAD given, the occasions also hold the rank-one interferer and are
+    whitened with that LOAD.
+    """
+    case, streams, symbols, seed, occasions = job[:5]
+    load = job[5] if len(job) > 5 else None
     rng = np.random.default_rng(seed)
     roots = {s: usable_roots(case, s) for s in (0, 1, 2)}
     ratios = {v: [] for v in range(len(VARIANTS))}
     for _ in range(occasions):
         rows = noise(rng, (streams, symbols, ROW))
-        white = whitened(make_desc(case, 0, streams, symbols, 1), rows)
+        if load is not None:
+            rows += interferer_rows(rng, case, make_desc(case, 0, streams, symbols, 1))
+        white = whitened(make_desc(case, 0, streams, symbols, 1, load), rows)
         for cs_set in (0, 1, 2):
             for _ in range(case["noise_roots"][str(cs_set)]):
                 u = int(rng.choice(roots[cs_set]))
-                desc = make_desc(case, cs_set, streams, symbols, u)
+                desc = make_desc(case, cs_set, streams, symbols, u, load)
                 root = zone_starts(desc)
                 profile = fm.root_profile(desc, white, u)
                 for v, (_, vset, combine) in enumerate(VARIANTS):
                     if vset == cs_set:
                         zones = fm.restricted_zones(desc, profile, root, combine)
                         ratios[v].append(zone_ratios(zones))
-    return streams, symbols, {v: np.concatenate(r) for v, r in ratios.items()}
+    return streams, symbols, load, {v: np.concatenate(r) for v, r in ratios.items()}
 
 
 def threshold_of(ratios, rate):
@@ -205,7 +213,7 @@ def threshold_of(ratios, rate):
 
 def study_job(job):
     """Detection, timing error and false alarms of the variants of one synthesized set."""
-    case, streams, symbols, cs_set, offset, interfered, thresholds, seed, trials = job
+    case, streams, symbols, cs_set, offset, interfered, thresholds, seed, trials, load = job
     rng = np.random.default_rng(seed)
     roots = usable_roots(case, cs_set)
     variants = [v for v, (_, vset, _) in enumerate(VARIANTS) if vset == cs_set]
@@ -214,7 +222,7 @@ def study_job(job):
     counts = {v: dict(found=0, timing=0, alarms=0, idle=0) for v in variants}
     for _ in range(trials):
         u = int(rng.choice(roots))
-        desc = make_desc(case, variants[0], streams, symbols, u)
+        desc = make_desc(case, variants[0], streams, symbols, u, load)
         root = zone_starts(desc)
         zone = int(rng.integers(len(root["starts"])))
         delay = float(rng.uniform(0.0, desc.ncs - case["delay_margin"]))
@@ -268,7 +276,44 @@ def percent(part, whole):
     return 100.0 * part / whole if whole else float("nan")
 
 
-def print_study(case, results, trials):
+def alarm_rate(ratios, threshold):
+    return np.count_nonzero(ratios > threshold) / ratios.size if ratios.size else math.nan
+
+
+def choose_loads(case, table, alarms):
+    """LOAD of the interferer occasions of every shape by the rule of the case file.
+
+    The heaviest LOAD of the list whose interferer-only false-alarm rate per
+    zone stays at or below alarm_rate in every variant is taken, and the
+    lightest of the list where none does.
+    """
+    loads = sorted(case["load_list"], reverse=True)
+    chosen = {}
+    for n, s in shapes(case):
+        passing = [load for load in loads
+                   if all(alarm_rate(alarms[(n, s, load, v)], table[(n, s, v)])
+                          <= case["alarm_rate"] for v in range(len(VARIANTS)))]
+        chosen[(n, s)] = passing[0] if passing else loads[-1]
+    return chosen
+
+
+def print_loads(case, table, alarms, chosen, occasions):
+    print(f"False alarm in percent per zone of interferer-only occasions ({occasions} per "
+          f"shape and LOAD, rank one, {case['interferer_db']:g} dB above the noise) at the "
+          f"THRESHOLD table, per LOAD, with the LOAD taken for the study (*)")
+    print()
+    print("| Streams x symbols | LOAD | " + " | ".join(v[0] for v in VARIANTS) + " |")
+    print("|---|---|" + "---|" * len(VARIANTS))
+    for n, s in shapes(case):
+        for load in sorted(case["load_list"], reverse=True):
+            cells = [f"{100.0 * alarm_rate(alarms[(n, s, load, v)], table[(n, s, v)]):.3f}"
+                     for v in range(len(VARIANTS))]
+            mark = " *" if chosen[(n, s)] == load else ""
+            print(f"| {n} x {s} | {load}{mark} | " + " | ".join(cells) + " |")
+    print()
+
+
+def print_study(case, results, trials, parts=(False, True), loads=None):
     offsets = case["offsets"]
     scale = case["offset_scale"]
     print(f"Detection / timing error / false alarm in percent against the frequency offset in "
@@ -276,9 +321,10 @@ def print_study(case, results, trials):
           f"per cell, one user at {case['snr_db']:g} - 5 log10(streams x symbols) dB per "
           f"subcarrier and stream, Doppler spread +-{case['spread']:g} of 1.25 kHz, timing "
           f"error above {case['timing_limit']:g} sample")
-    for interfered in (False, True):
-        title = (f"with a rank-one interferer {case['interferer_db']:g} dB above the noise"
-                 if interfered else "without interferer")
+    for interfered in parts:
+        title = (f"with a rank-one interferer {case['interferer_db']:g} dB above the noise, "
+                 f"LOAD by the rule of the case file"
+                 if interfered else f"without interferer, LOAD {case['load']}")
         print()
         print(f"== {title}")
         print()
@@ -292,7 +338,8 @@ def print_study(case, results, trials):
                     cells.append(f"{percent(c['found'], trials):.1f} / "
                                  f"{percent(c['timing'], max(c['found'], 1)):.1f} / "
                                  f"{percent(c['alarms'], c['idle']):.2f}")
-                print(f"| {n} x {s} | {label} | " + " | ".join(cells) + " |")
+                shape = f"{n} x {s}" if not interfered else f"{n} x {s}, LOAD {loads[(n, s)]}"
+                print(f"| {shape} | {label} | " + " | ".join(cells) + " |")
 
 
 def main():
@@ -301,15 +348,25 @@ def main():
     parser.add_argument("--trials", type=int, default=None, help="occasions per study cell")
     parser.add_argument("--noise", type=int, default=None,
                         help="noise-only occasions per shape for the THRESHOLD table")
+    parser.add_argument("--alarm", type=int, default=None,
+                        help="interferer-only occasions per shape and LOAD for the LOAD rule")
     parser.add_argument("--seed", type=int, default=None)
     parser.add_argument("--spacing", default=None, help="subcarrier spacing of the case file, "
                         "1.25k by default or 5k with the same Doppler in Hz")
     parser.add_argument("--skip-plan-check", action="store_true")
     parser.add_argument("--plan-check-only", action="store_true")
+    parser.add_argument("--table-from-case", action="store_true",
+                        help="take the THRESHOLD table of the case file instead of the "
+                        "noise-only occasions")
+    parser.add_argument("--interferer-only", action="store_true",
+                        help="study only the occasions with the interferer, after the "
+                        "THRESHOLD table and the LOAD rule")
     args = parser.parse_args()
     case = load_case(args.spacing)
     trials = args.trials or case["trials"]
     occasions = args.noise or case["noise_occasions"]
+    alarm_occasions = args.alarm or case["alarm_occasions"]
+    parts = (True,) if args.interferer_only else (False, True)
     seed = case["seed"] if args.seed is None else args.seed
     start = time.monotonic()
 
@@ -326,25 +383,41 @@ def main():
             return 1 if differ else 0
 
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        # THRESHOLD table
+        # THRESHOLD table on noise-only occasions and interferer-only ratios per LOAD
         chunk = case["noise_chunk"]
         jobs = []
         for i, (n, s) in enumerate(shapes(case)):
-            for c in range(0, occasions, chunk):
+            for c in range(0 if not args.table_from_case else occasions, occasions, chunk):
                 jobs.append((case, n, s, seed * 1_000_000 + i * 10_000 + c,
                              min(chunk, occasions - c)))
+            for load in case["load_list"]:
+                for c in range(0, alarm_occasions, chunk):
+                    jobs.append((case, n, s, seed * 1_000_000 + 700_000 + i * 10_000 + c,
+                                 min(chunk, alarm_occasions - c), load))
         merged = {}
-        for n, s, ratios in pool.map(noise_job, jobs):
+        for n, s, load, ratios in pool.map(noise_job, jobs):
             for v, r in ratios.items():
-                merged.setdefault((n, s, v), []).append(r)
+                merged.setdefault((n, s, load, v), []).append(r)
         table = {}
         counts = {}
-        for (n, s, v), parts in merged.items():
-            ratios = np.concatenate(parts)
-            table[(n, s, v)] = threshold_of(ratios, case["alarm_rate"])
-            counts[v] = min(counts.get(v, ratios.size), ratios.size)
-        print_thresholds(case, table, counts)
-        print(f"THRESHOLD table: {time.monotonic() - start:.0f} s")
+        alarms = {}
+        for (n, s, load, v), pieces in merged.items():
+            ratios = np.concatenate(pieces)
+            if load is None:
+                table[(n, s, v)] = threshold_of(ratios, case["alarm_rate"])
+                counts[v] = min(counts.get(v, ratios.size), ratios.size)
+            else:
+                alarms[(n, s, load, v)] = ratios
+        if args.table_from_case:
+            table = {(n, s, v): value for (n, s), values in
+                     zip(shapes(case), zip(*case["thresholds"].values())) for v, value in
+                     enumerate(values)}
+            print("THRESHOLD table of the case file, from the noise-only occasions of make doppler")
+        else:
+            print_thresholds(case, table, counts)
+        loads = choose_loads(case, table, alarms)
+        print_loads(case, table, alarms, loads, alarm_occasions)
+        print(f"THRESHOLD table and LOAD rule: {time.monotonic() - start:.0f} s")
         print()
 
         # study
@@ -356,15 +429,21 @@ def main():
                 for interfered in (False, True):
                     for cs_set in (0, 1, 2):
                         index += 1
+                        if interfered not in parts:
+                            continue
+                        load = loads[(n, s)] if interfered else case["load"]
                         jobs.append((case, n, s, cs_set, e, interfered, thresholds,
-                                     seed * 1_000_000 + 500_000 + index, trials))
+                                     seed * 1_000_000 + 500_000 + index, trials, load))
         results = {}
         for key, counts_of in pool.map(study_job, jobs):
             results.setdefault(key, {}).update(counts_of)
-    print_study(case, results, trials)
+    print_study(case, results, trials, parts, loads)
     print()
-    print(f"doppler study: {len(jobs) * trials} study occasions and "
-          f"{len(shapes(case)) * occasions} noise-only occasions, "
+    print(f"doppler study: {len(jobs) * trials} study occasions, "
+          f"{0 if args.table_from_case else len(shapes(case)) * occasions} noise-only "
+          f"occasions and "
+          f"{len(shapes(case)) * len(case['load_list']) * alarm_occasions} interferer-only "
+          f"occasions, "
           f"{time.monotonic() - start:.0f} s on {args.jobs} jobs ({os.cpu_count()} cores)")
     return 0
 
