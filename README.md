@@ -141,9 +141,9 @@ from an occasion's last beat to its committed report.
 | Combining and whitening, 12 groups, LRA 139, 16 streams | 16,200 cycles | 15,541 | `make test` (`white_large`) |
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,602 | `make test` (`corr_large`) |
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
-| Restricted-set occasion from its last beat to its report, one stream and one symbol, large / small build (two occasions each) | 1.1 x the estimate of `doc/interface.rst` section 8 + 1,000 cycles (10,862 and 8,815 / 11,379 and 9,332) | 5,738 and 4,681 / 5,667 and 4,590 cycles | `make test` (`top_rs_time_one_*`) |
-| Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (51,354 and 46,941 / 21,652 and 19,491) | 44,264 and 40,260 / 17,214 and 15,248 cycles | `make test` (`top_rs_time_full_*`) |
-| Scan of a restricted root with 18 zones (type A, NCS 15) | 1,256 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
+| Restricted-set occasion from its last beat to its report, one stream and one symbol, large / small build (two occasions each) | 1.1 x the estimate of `doc/interface.rst` section 8 + 1,000 cycles (8,927 and 7,224 / 9,444 and 7,741) | 5,738 and 4,681 / 5,667 and 4,590 cycles | `make test` (`top_rs_time_one_*`) |
+| Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (51,073 and 46,659 / 21,370 and 19,210) | 44,264 and 40,260 / 17,214 and 15,248 cycles | `make test` (`top_rs_time_full_*`) |
+| Scan of a restricted root with 18 zones (type A, NCS 15) | 1,000 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
 | Shift plan of one root, from its shift distance to its zone count | a few tens of cycles | 11 mean, 38 worst over 49,729 plans | `make test` (`plan_exhaustive`) |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 56 rows, 54 killed, 2 waived as equivalent (m017 and m046) | `make mutants` (613 s on 6 cores beside other jobs) |
 | Line / branch coverage of every RTL file | 90% | 99.2% / 98.4% overall, lowest file 95.9% of lines (`lnt_shift_plan`) and 90.0% of branches (`lnt_white_lane`), 97 of 97 cover points, 6 exclusions with reasons | `make coverage` (169 tests, 724 s on 6 cores beside a two-core CI run, synthesis and a layout) |
@@ -467,11 +467,49 @@ set. The price is the one of section 10 of `doc/interface.rst`: summing 3 or 5
 bins admits their noise, so at zero offset a user at 4 streams and one symbol
 is found in 85% (type A) and 74% (type B) of occasions against 91% with the
 unrestricted set. `make doppler` prints the full tables, also for 4 streams at
-2 and 4 symbols and with a rank-one interferer 20 dB above the noise, where
-the false alarms reach 1% to 3% per zone at LOAD 64. A check at 4 streams and
-one symbol gave 1.09% at LOAD 64 and 0.06% at LOAD 4, so the study's LOAD is
-too heavy for that interferer, and the study was not run again with another
-LOAD. The run took 759 s on 3 jobs, and 554 s for 5 kHz.
+2 and 4 symbols and with a rank-one interferer 20 dB above the noise. The run
+took 759 s on 3 jobs, and 554 s for 5 kHz.
+
+The occasions with the interferer take their LOAD per stream and symbol count
+by the following rule. Of the list 64, 16 and 4, the heaviest LOAD is taken
+whose false-alarm rate per zone on 200 interferer-only occasions, at the
+THRESHOLD of the table above, is at most 0.1% in every set, the rate for which
+the table was set. Where no LOAD of the list meets it, the lightest is taken.
+Heavier loading follows the estimated covariance less, so it is preferred
+whenever it suffices. The rates in percent per zone, lowest to highest over
+the five rows of the THRESHOLD table, are given in the following table.
+
+| LOAD | 16 x 1 | 16 x 2 | 4 x 1 | 4 x 2 | 4 x 4 |
+|---|---|---|---|---|---|
+| 64 | 1.17 to 2.25 | 1.09 to 1.69 | 0.95 to 1.19 | 0.65 to 1.22 | 0.60 to 1.00 |
+| 16 | 0.10 to 0.18 | 0.10 to 0.20 | 0.09 to 0.21 | 0.07 to 0.19 | 0.07 to 0.17 |
+| 4 | 0.07 to 0.13 | 0.08 to 0.15 | 0.05 to 0.15 | 0.07 to 0.12 | 0.05 to 0.11 |
+
+No LOAD of the list keeps every set at or below 0.1%, so the rule takes LOAD 4
+for every shape. It keeps every set at or below 0.15%, against 0.60% to 2.25%
+at LOAD 64. The detection and false-alarm rates in percent with the interferer at
+LOAD 4 are given in the following table.
+
+| Streams x symbols | Set | 0 | 0.5 | 1 | 1.5 | 2 | 2.5 |
+|---|---|---|---|---|---|---|---|
+| 16 x 1 | Unrestricted | 100.0 / 0.12 | 73.0 / 4.29 | 7.0 / 5.35 | 6.0 / 8.47 | 2.0 / 5.65 | 7.0 / 8.29 |
+| 16 x 1 | Type A, combined | 96.0 / 0.00 | 98.0 / 0.00 | 96.0 / 0.64 | 54.0 / 4.02 | 6.0 / 10.70 | 7.0 / 11.50 |
+| 16 x 1 | Type B, combined | 95.0 / 0.00 | 81.0 / 0.00 | 92.0 / 0.00 | 82.0 / 0.00 | 94.0 / 0.00 | 20.0 / 1.39 |
+| 16 x 2 | Type A, combined | 98.0 / 0.00 | 96.0 / 0.31 | 98.0 / 0.31 | 50.0 / 5.25 | 4.0 / 9.23 | 4.0 / 14.70 |
+| 16 x 2 | Type B, combined | 94.0 / 0.00 | 90.0 / 0.00 | 91.0 / 0.00 | 79.0 / 0.00 | 92.0 / 0.00 | 35.0 / 7.35 |
+| 4 x 1 | Unrestricted | 86.0 / 0.00 | 42.0 / 2.71 | 2.0 / 4.88 | 5.0 / 3.12 | 4.0 / 4.53 | 1.0 / 4.35 |
+| 4 x 1 | Type A, combined | 66.0 / 0.31 | 61.0 / 0.31 | 68.0 / 0.00 | 26.0 / 1.61 | 5.0 / 7.67 | 3.0 / 7.69 |
+| 4 x 1 | Type B, combined | 50.0 / 0.00 | 62.0 / 0.00 | 49.0 / 0.00 | 49.0 / 0.00 | 53.0 / 0.00 | 18.0 / 2.24 |
+
+Each set keeps the user up to the same offsets as without interferer. At 4
+streams, one symbol and zero offset the user is found in 66% (type A), 50%
+(type B) and 86% (unrestricted) of occasions, against 85%, 74% and 91%
+without interferer. The interferer part was run
+alone with 100 occasions per cell instead of 300, as
+`python3 -m dv.stim.doppler_study --interferer-only --table-from-case
+--trials 100 --skip-plan-check`, which takes the THRESHOLD table above from the
+case file. It took 1,002 s on 3 jobs on a machine shared with other work. The
+whole `make doppler`, which also runs the LOAD rule, was not run again.
 
 ## Known Issues
 
@@ -493,11 +531,11 @@ reason.
 - With fewer streams than the build, the covariance accumulator uses half of its lanes per vector pair, so its time scales with the stream count rather than staying fixed.
 - `top_power_*` looks inside the design for the domain enables, since the enables are not visible at the ports.
 - The preamble-free covariance source has the limits stated in section 9 of the interface specification, and `make gain` shows their size. It is blind to a neighbour-cell preamble of another root and to interference on interior resource blocks only (cases c and d, where its false alarm of 55 to 92% is close to the IRC bypass), and with a strong user 20 to 30 dB above a weak one it finds the weak user far more often than the sequence source but has no LOAD with at most 10% false alarm, because the strong user's correlation sidelobes and its frequency-error ghosts pass the whitening. The study covers 16 streams only.
-- The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise the study's LOAD of 64 gives 1% to 3% of false alarms per zone, and the study was not run again with a lighter LOAD. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
+- The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise, LOAD 64 gives 0.60% to 2.25% of false alarms per zone on interferer-only occasions. The study now takes its LOAD by the rule of the README, which gives LOAD 4 for every shape with 0.05% to 0.15% (`make doppler`, interferer part run alone with 100 occasions per cell), so even the lightest LOAD of the list leaves some sets up to 0.15% against the 0.1% of the THRESHOLD table. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
 - A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by about 260 cycles each (`doc/interface.rst` section 7.11.4), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
-- The time bound of `top_rs_time_one_*` is loose: on one stream and one symbol the measured latency is about 60% of the estimate of section 8, so a large slowdown there would still pass. The bound of `top_rs_time_full_*` is within 14%.
-- Exact ties of the combined metric between two bins of one group of four, and ties of the ghost terms between -1, +1, -2 and +2, are not stimulated by any test, so a fault that turns the within-group comparison from `>` into `>=` survives the detector tests. Occasions whose profile is flat in every bin check the first-bin rule and the rule that ghost term 0 wins a tie (`top_rs_edge_*`).
-- The restricted occasions of the detection set always stand at positions 81 to 100 of their shard, so the set never has an unrestricted occasion after a restricted one. `top_rs_alternate_*` alternates the sets back to back.
+- The time bound of `top_rs_time_one_*` is still loose, though tighter than before. Section 8 now follows the longest path through the correlation and the scans of the roots, which no longer counts the last scan twice, and takes the noise pass at one word of four bins per cycle (`N / 4`). On one stream and one symbol the measured latency is 64% to 65% of the bound in the large build (5,738 and 4,681 cycles against 8,927 and 7,224) and 59% to 60% in the small build (5,667 and 4,590 against 9,444 and 7,741), against 53% and 49% to 50% with the former estimate (`make test`, `top_rs_time_one_*`). The bound is not within 25% of the measured time, because the covariance and whitening estimates of section 8 at one stream (1,458 cycles, and 978 or 1,448 cycles) and the fixed 1,000 cycles of the rule are large against an occasion of under 6,000 cycles, and these were not derived again. The small build is faster on these occasions than the large one although its whitening estimate is 470 cycles longer. The bound of `top_rs_time_full_*` is within 16% in the large build and 24% to 26% in the small build.
+- Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. No mutant row was added for a `>=` in the within-group comparison or a changed ghost-term order, so that these tests catch such a fault is argued from the stimulus and not measured by `make mutants`.
+- The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
 - The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
 - `lnt_cov` has about 620 lines of logic and `lnt_det_rscan` about 660, past the 600 at which a module is split. `lnt_det` and `lnt_corr` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_corr_walk`).
