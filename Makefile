@@ -683,10 +683,14 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 # The longest proofs start first so that no job slot is left with one of them
 # at the end. Proofs not named here follow in name order.
 FORMAL_LONG   := rpt_commit_wrap rpt_order_wrap rpt_order rpt_ring_wrap rpt_progress \
-                 seq_rpt_order_d3 rpt_ring seq_rpt_abort_d3 seq_rpt_order_d2 rpt_commit \
-                 seq_rpt_abort_d2
+                 plan_chan_drain shift_plan_items seq_rpt_order_d3 rpt_ring seq_rpt_abort_d3 \
+                 seq_rpt_order_d2 rpt_commit seq_rpt_abort_d2 plan_chan_owner
 FORMAL_ORDER  := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
-FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt
+FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt lnt_shift_plan lnt_plan_chan \
+                 lnt_plan_chan_drop
+# Runs that fail on a known defect of the design. They run and print their
+# result as KNOWN_FAIL, and formal fails if one of them passes or errs.
+FORMAL_KNOWN_FAIL := plan_chan_drop sim_lnt_plan_chan_drop
 FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 
 FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
@@ -696,6 +700,11 @@ FORMAL_SRC_lnt_rpt     := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.
 FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_q.sv
 FORMAL_SRC_lnt_seq_rpt := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_seq_xf_pad.sv rtl/lnt_seq.sv rtl/lnt_rpt_wdata.sv rtl/lnt_rpt.sv
+FORMAL_SRC_lnt_shift_plan := rtl/lnt_prach_pkg.sv rtl/lnt_zc_pkg.sv rtl/lnt_shift_plan.sv
+FORMAL_SRC_lnt_plan_chan  := rtl/lnt_prach_pkg.sv rtl/lnt_det_plan.sv
+FORMAL_SRC_lnt_plan_chan_drop := $(FORMAL_SRC_lnt_plan_chan) dv/formal/tb_fv_lnt_plan_chan.sv
+# A harness simulated with another testbench names its own
+FORMAL_FV_lnt_plan_chan_drop := dv/formal/fv_lnt_plan_chan.sv
 
 FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_ORDER))
 FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
@@ -713,9 +722,13 @@ formal: | $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS) \
 	  > $(FORMAL_DIR)/formal.log 2>&1; true
 	@for run in $(FORMAL_PROOFS) $(addprefix sim_,$(FORMAL_SIMS)); do \
-	  cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"; \
+	  line=$$(cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"); \
+	  case " $(FORMAL_KNOWN_FAIL) " in \
+	    *" $$run "*) echo "$$line" | sed 's/: FAIL (/: KNOWN_FAIL (/; s/: PASS (/: XPASS (/' ;; \
+	    *) echo "$$line" ;; \
+	  esac; \
 	done | tee $(FORMAL_DIR)/summary.txt
-	@! grep -qv ': PASS ' $(FORMAL_DIR)/summary.txt
+	@! grep -qv ': PASS \|: KNOWN_FAIL (' $(FORMAL_DIR)/summary.txt
 
 # A bounded proof states its depth, and a pdr or induction proof is unbounded
 $(FORMAL_PROOF_TARGETS): formal-proof-%: | $(FORMAL_DIR)
@@ -733,11 +746,12 @@ $(FORMAL_PROOF_TARGETS): formal-proof-%: | $(FORMAL_DIR)
 
 $(FORMAL_SIM_TARGETS): formal-sim-%: | $(FORMAL_DIR)
 	@verilator $(FORMAL_FLAGS) --top-module tb_fv_$* -Mdir $(FORMAL_DIR)/sim_$* -o tb \
-	  $(FORMAL_SRC_$*) dv/formal/fv_$*.sv dv/formal/tb_fv_$*.sv > $(FORMAL_DIR)/sim_$*.log 2>&1 \
+	  $(FORMAL_SRC_$*) $(or $(FORMAL_FV_$*),dv/formal/fv_$*.sv) dv/formal/tb_fv_$*.sv \
+	  > $(FORMAL_DIR)/sim_$*.log 2>&1 \
 	  && $(FORMAL_DIR)/sim_$*/tb >> $(FORMAL_DIR)/sim_$*.log 2>&1; \
 	if grep -q "^PASS tb_fv_$*" $(FORMAL_DIR)/sim_$*.log && ! grep -q "%Error" $(FORMAL_DIR)/sim_$*.log; \
 	then result=PASS; else result=FAIL; fi; \
-	echo "formal sim_$*: $$result (Verilator, concurrent assertions of fv_$*)" \
+	echo "formal sim_$*: $$result (Verilator, concurrent assertions of $(notdir $(or $(FORMAL_FV_$*),fv_$*)))" \
 	  > $(FORMAL_DIR)/sim_$*.result; \
 	test $$result = PASS
 

@@ -1,0 +1,13 @@
+// ============================================================================
+// tb_fv_lnt_plan_chan_drop.sv : plan channel stimulus for the dropped items check
+// ============================================================================
+
+module tb_fv_lnt_plan_chan_drop;
+
+  tb_fv_lnt_plan_chan #(
+      .Checks      (4),
+      .SmallTagBits(2),
+      .Name        ("tb_fv_lnt_plan_chan_drop")
+  ) u_tb ();
+
+endmodule
