@@ -1,13 +1,39 @@
 # ============================================================================
-# shared_build.py : Verilator builds shared between unit tests
+# shared_build.py : Verilator builds and flags of the unit test runners
 # ============================================================================
-"""One Verilator build for the unit tests of a regression with the same command."""
+"""One Verilator build for the unit tests of a regression with the same command,
+and the build-and-run step of the unit runners."""
 
 import fcntl
 import hashlib
 import os
+import shlex
 import subprocess
+import sys
 from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+DEFAULT_BUILD_FLAGS = ("--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
+                       "--x-assign", "unique")
+BUILD_JOBS = 2
+
+
+def verilator_flags():
+    """Flags of the regression when run from it, so coverage builds instrument the unit."""
+    flags = shlex.split(os.environ.get("VERILATOR_BUILD_FLAGS", "")) or list(DEFAULT_BUILD_FLAGS)
+    # Compile with few jobs, the machine is shared with other builds
+    for index, flag in enumerate(flags[:-1]):
+        if flag == "-j":
+            flags[index + 1] = str(BUILD_JOBS)
+    if "-j" not in flags:
+        flags += ["-j", str(BUILD_JOBS)]
+    return flags
+
+
+def run_flags(seed):
+    flags = shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", ""))
+    return flags or [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
 
 
 def verilate(command, obj, **options):
@@ -27,3 +53,30 @@ def verilate(command, obj, **options):
         fcntl.flock(lock, fcntl.LOCK_EX)
         result = subprocess.run(list(command) + ["--Mdir", str(folder)], **options)
     return str(folder), result
+
+
+def build_and_run(name, top, sources, build, seed, plusargs=(), params=(), marker=None):
+    """Build top from the RTL sources and the testbench, run it and check its PASS line.
+
+    sources are paths below the repository root, params are -G overrides and
+    plusargs go to the simulation. Prints the simulation output, then exits
+    with FAIL name unless the build, the run and the marker (PASS top by
+    default) all pass. Returns the simulation output.
+    """
+    obj = os.path.join(build, "obj")
+    command = (["verilator"] + verilator_flags() + [f"-G{param}" for param in params]
+               + ["--top-module", top, "-I" + str(ROOT / "rtl"), "-o", "sim"]
+               + [str(ROOT / source) for source in sources])
+    obj, compiled = verilate(command, obj, capture_output=True, text=True)
+    if compiled.returncode != 0:
+        print(compiled.stderr)
+        print(f"FAIL {name}")
+        sys.exit(1)
+    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(seed) + list(plusargs),
+                         capture_output=True, text=True)
+    print(run.stdout.strip())
+    if run.returncode != 0 or (marker or f"PASS {top}") not in run.stdout:
+        print(run.stderr.strip())
+        print(f"FAIL {name}")
+        sys.exit(1)
+    return run.stdout

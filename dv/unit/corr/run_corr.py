@@ -7,7 +7,6 @@
 import argparse
 import os
 import random
-import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -15,7 +14,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 
 sys.path.insert(0, os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
-from unit_flags import run_flags, verilator_flags  # noqa: E402
+from shared_build import build_and_run  # noqa: E402
 import lnt_model  # noqa: E402
 
 RTL = [
@@ -138,26 +137,10 @@ def main():
     scenarios = os.path.join(build_dir, "restricted_walks.txt")
     write_scenarios(scenarios, random.Random(args.seed))
 
-    obj = os.path.join(build_dir, "obj")
-    build = subprocess.run(
-        ["verilator"] + verilator_flags() + [f"-GNumStreams={args.streams}",
-         f"-GWithIfft={1 if args.with_ifft else 0}",
-         "--top-module", "tb_lnt_corr", "-I" + os.path.join(ROOT, "rtl"), "--Mdir", obj,
-         "-o", "sim"]
-        + [os.path.join(ROOT, f) for f in sources] + [os.path.join(HERE, "tb_lnt_corr.sv")],
-        capture_output=True, text=True,
-    )
-    if build.returncode != 0:
-        print(build.stderr)
-        print(f"FAIL {args.name}")
-        sys.exit(1)
-    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed)
-                         + [f"+walks={scenarios}"], capture_output=True, text=True)
-    print(run.stdout.strip())
-    if run.returncode != 0 or f"PASS tb_lnt_corr streams={args.streams}" not in run.stdout:
-        print(run.stderr.strip())
-        print(f"FAIL {args.name}")
-        sys.exit(1)
+    build_and_run(args.name, "tb_lnt_corr", sources + ["dv/unit/corr/tb_lnt_corr.sv"], build_dir,
+                  args.seed, plusargs=[f"+walks={scenarios}"],
+                  params=[f"NumStreams={args.streams}", f"WithIfft={1 if args.with_ifft else 0}"],
+                  marker=f"PASS tb_lnt_corr streams={args.streams}")
     print(f"PASS {args.name}")
 
 

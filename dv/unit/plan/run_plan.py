@@ -8,7 +8,6 @@ then builds and runs the planner testbench on them."""
 import argparse
 import os
 import random
-import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -16,7 +15,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 
 sys.path.insert(0, os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
-from unit_flags import run_flags, verilator_flags  # noqa: E402
+from shared_build import build_and_run  # noqa: E402
 import lnt_model  # noqa: E402
 
 RTL = ["rtl/lnt_prach_pkg.sv", "rtl/lnt_zc_pkg.sv", "rtl/lnt_shift_plan.sv"]
@@ -109,24 +108,8 @@ def main():
     roots = sum(len(w[6]) for w in walks)
     print(f"{len(walks)} walks, {roots} roots")
 
-    obj = os.path.join(args.build, "obj")
-    build = subprocess.run(
-        ["verilator"] + verilator_flags() + ["--top-module", "tb_lnt_shift_plan",
-         "-I" + os.path.join(ROOT, "rtl"), "--Mdir", obj, "-o", "sim"]
-        + [os.path.join(ROOT, f) for f in RTL] + [os.path.join(HERE, "tb_lnt_shift_plan.sv")],
-        capture_output=True, text=True,
-    )
-    if build.returncode != 0:
-        print(build.stderr)
-        print(f"FAIL {args.name}")
-        sys.exit(1)
-    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed)
-                         + [f"+vectors={vectors}"], capture_output=True, text=True)
-    print(run.stdout.strip())
-    if run.returncode != 0 or "PASS tb_lnt_shift_plan" not in run.stdout:
-        print(run.stderr.strip())
-        print(f"FAIL {args.name}")
-        sys.exit(1)
+    build_and_run(args.name, "tb_lnt_shift_plan", RTL + ["dv/unit/plan/tb_lnt_shift_plan.sv"],
+                  args.build, args.seed, plusargs=[f"+vectors={vectors}"])
     print(f"PASS {args.name}")
 
 

@@ -15,7 +15,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 
 sys.path.insert(0, os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
-from unit_flags import run_flags, verilator_flags  # noqa: E402
+from shared_build import build_and_run  # noqa: E402
 import lnt_model  # noqa: E402
 
 RTL = ["rtl/lnt_prach_pkg.sv", "rtl/lnt_zc_pkg.sv", "rtl/lnt_zc_table.sv", "rtl/lnt_zc.sv"]
@@ -36,24 +36,9 @@ def main():
         for u in range(1, lnt_model.LRA_LENGTH[1]):
             du, sign = lnt_model.shift_distance(u)
             out.write(f"{u} {du} {int(sign < 0)}\n")
-    obj = os.path.join(args.build, "obj")
-    build = subprocess.run(
-        ["verilator"] + verilator_flags() + ["--top-module", "tb_lnt_zc",
-         "-I" + os.path.join(ROOT, "rtl"), "--Mdir", obj, "-o", "sim"]
-        + [os.path.join(ROOT, f) for f in RTL] + [os.path.join(HERE, "tb_lnt_zc.sv")],
-        capture_output=True, text=True,
-    )
-    if build.returncode != 0:
-        print(build.stderr)
-        print(f"FAIL {args.name}")
-        sys.exit(1)
-    run = subprocess.run([os.path.join(obj, "sim")] + run_flags(args.seed)
-                         + [f"+distances={distances}"], capture_output=True, text=True)
-    print(run.stdout.strip())
-    ok = (dft.returncode == 0 and "PASS check_zc_dft" in dft.stdout and run.returncode == 0
-          and "PASS tb_lnt_zc" in run.stdout)
-    if not ok:
-        print(run.stderr.strip())
+    build_and_run(args.name, "tb_lnt_zc", RTL + ["dv/unit/zc/tb_lnt_zc.sv"], args.build, args.seed,
+                  plusargs=[f"+distances={distances}"])
+    if dft.returncode != 0 or "PASS check_zc_dft" not in dft.stdout:
         print(f"FAIL {args.name}")
         sys.exit(1)
     print(f"PASS {args.name}")
