@@ -683,14 +683,14 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 # The longest proofs start first so that no job slot is left with one of them
 # at the end. Proofs not named here follow in name order.
 FORMAL_LONG   := rpt_commit_wrap rpt_order_wrap rpt_order rpt_ring_wrap rpt_progress \
-                 plan_chan_drain shift_plan_items seq_rpt_order_d3 rpt_ring seq_rpt_abort_d3 \
-                 seq_rpt_order_d2 rpt_commit seq_rpt_abort_d2 plan_chan_owner
+                 plan_chan_drain plan_chan_drop shift_plan_items seq_rpt_order_d3 rpt_ring \
+                 seq_rpt_abort_d3 seq_rpt_order_d2 rpt_commit seq_rpt_abort_d2 plan_chan_owner
 FORMAL_ORDER  := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt lnt_shift_plan lnt_plan_chan \
                  lnt_plan_chan_drop
 # Runs that fail on a known defect of the design. They run and print their
 # result as KNOWN_FAIL, and formal fails if one of them passes or errs.
-FORMAL_KNOWN_FAIL := plan_chan_drop sim_lnt_plan_chan_drop
+FORMAL_KNOWN_FAIL :=
 FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 
 FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv

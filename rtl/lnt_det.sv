@@ -100,6 +100,9 @@ module lnt_det #(
   logic first_xf_q;
   logic drop_valid_q;
   logic [TagW-1:0] drop_tag_q;
+  logic [SlotW-1:0] drop_slot_q;
+  logic drop_reused_q;
+  logic drop_stale;
   logic [ShiftW-1:0] lane_shift[Lanes];
   logic root_close;
   logic acc_restricted;
@@ -245,12 +248,16 @@ module lnt_det #(
   assign push_aborted  = (pending_flush_q && (job_i.cfg.tag == pending_tag_q)) ||
       (flush_waits && (job_i.cfg.tag == flush_tag_i));
 
+  // The last aborted tag is kept with the slot of its job, and it is marked
+  // once a later job has entered that slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_flush_q <= 1'b0;
       pending_tag_q   <= '0;
       drop_valid_q    <= 1'b0;
       drop_tag_q      <= '0;
+      drop_slot_q     <= '0;
+      drop_reused_q   <= 1'b0;
     end else begin
       if (job_push) begin
         pending_flush_q <= 1'b0;
@@ -259,13 +266,22 @@ module lnt_det #(
         pending_tag_q   <= flush_tag_i;
       end
       if (abort_now) begin
-        drop_valid_q <= 1'b1;
-        drop_tag_q   <= flush_tag_i;
+        drop_valid_q  <= 1'b1;
+        drop_tag_q    <= flush_tag_i;
+        drop_slot_q   <= target_slot;
+        drop_reused_q <= 1'b0;
       end else if (job_push && push_aborted) begin
-        drop_valid_q <= 1'b1;
-        drop_tag_q   <= job_i.cfg.tag;
-      end else if (take) begin
-        drop_valid_q <= 1'b0;
+        drop_valid_q  <= 1'b1;
+        drop_tag_q    <= job_i.cfg.tag;
+        drop_slot_q   <= tail_q;
+        drop_reused_q <= 1'b0;
+      end else begin
+        if (take) begin
+          drop_valid_q <= 1'b0;
+        end
+        if (job_push && tail_q == drop_slot_q) begin
+          drop_reused_q <= 1'b1;
+        end
       end
     end
   end
@@ -276,8 +292,8 @@ module lnt_det #(
 
   // Beats of the accumulating job are taken. Beats with another tag while a
   // job is accumulating are leftovers of an aborted occasion and are dropped,
-  // as are beats of the last aborted tag while no job waits. Anything else
-  // waits for its job. Every beat stalls in a flush cycle.
+  // as are beats of the last aborted tag while no job accumulates. Anything
+  // else waits for its job. Every beat stalls in a flush cycle.
   assign acc_valid = (acc_count_q != '0);
   assign acc_tag = job_q[acc_q].cfg.tag;
   assign acc_exp_max = job_q[acc_q].white_exp_max;
@@ -287,11 +303,18 @@ module lnt_det #(
   assign bank_ok = acc_open_q || (bank_state_q[acc_bank_q] == BankFree);
   assign take_ready = acc_ok && tag_match && bank_ok && !flush_i;
   assign drop_ready  = !flush_i && ((acc_ok && !tag_match && (!acc_restricted || acc_leftover)) ||
-      (!acc_valid && drop_valid_q && (in_meta_i.tag == drop_tag_q)));
+      (!acc_valid && drop_valid_q && (in_meta_i.tag == drop_tag_q) && !drop_stale));
   assign in_ready_o = take_ready || drop_ready;
   assign take = in_valid_i && take_ready;
   assign root_close = take && in_last_i && in_meta_i.last_of_root;
   assign acc_restricted = (job_q[acc_q].cfg.cs_set != CS_UNRESTRICTED);
+
+  // A later occasion can reuse the aborted tag only after the aborted job has
+  // left. Its transforms can then arrive while its job waits outside a full
+  // queue, and by then a newer job holds the slot of the aborted job. Once
+  // that slot has been reused, beats of the tag are held while a job waits at
+  // the input, and are dropped as leftovers otherwise.
+  assign drop_stale = drop_reused_q && job_valid_i;
 
   // The next occasion starts its transforms only after the PLAN_END of a
   // restricted occasion has been taken, so a beat with another tag is a

@@ -83,6 +83,7 @@ module lnt_det_plan
   logic take;
   logic drop_valid_q;
   logic [TagW-1:0] drop_tag_q;
+  logic [SlotW-1:0] drop_slot_q;
   logic leftover_q;
   logic [TagW-1:0] leftover_tag_q;
   logic leftover;
@@ -94,7 +95,7 @@ module lnt_det_plan
   // Items of the accumulating job are taken until its PLAN_END. While that
   // job still expects items, an item with another tag is a leftover of an
   // aborted occasion and is dropped, as are items of the last aborted tag
-  // while no job waits. Items of a later occasion wait for their job.
+  // while no job accumulates. Items of a later occasion wait for their job.
   assign next_bank = acc_bank_i ^ planned_q[0] ^ acc_closed_odd_i;
   assign open = acc_valid_i && acc_ok_i && acc_restricted_i && !end_seen_q[acc_slot_i];
   assign tag_match = (plan_item_i.tag == acc_tag_i);
@@ -106,17 +107,25 @@ module lnt_det_plan
   assign plan_ready_o = take_ready || drop_ready;
   assign take = plan_valid_i && take_ready;
 
+  // The last aborted tag is forgotten once a job enters the slot of the
+  // aborted job. A later occasion can reuse the tag only after that job has
+  // left, and its job can wait outside a full queue while its items arrive,
+  // but a full queue has given the slot to a newer job by then. The rest of
+  // an aborted plan after the last read is dropped by the rule below.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_valid_q <= 1'b0;
       drop_tag_q   <= '0;
+      drop_slot_q  <= '0;
     end else if (abort_i) begin
       drop_valid_q <= 1'b1;
       drop_tag_q   <= abort_tag_i;
+      drop_slot_q  <= abort_slot_i;
     end else if (push_i && push_aborted_i) begin
       drop_valid_q <= 1'b1;
       drop_tag_q   <= push_tag_i;
-    end else if (take) begin
+      drop_slot_q  <= push_slot_i;
+    end else if (take || (push_i && push_slot_i == drop_slot_q)) begin
       drop_valid_q <= 1'b0;
     end
   end

@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 14
+depth 17
 timeout 600
 
 [engines]

@@ -162,6 +162,7 @@ class Builder:
         self.nrng = np.random.default_rng(seed)
         self.lanes = lanes
         self.jobs = []
+        self.hold = None
 
     def job(self, **kw):
         job = {
@@ -185,6 +186,7 @@ class Builder:
             "cs_set": 0,
             "root_list": [],
             "plan_hold": None,
+            "late": 0,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -374,14 +376,16 @@ class Builder:
     def write(self, stim_path, exp_path):
         expected = self.expected()
         lines = []
+        if self.hold is not None:
+            lines.append("H %d %d" % self.hold)
         for job in self.jobs:
             if job["threshold"] is None:
                 job["threshold"] = 0
-            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
                 job["tag"], job["seq"], job["lra"], job["ncs"], job["shifts"],
                 job["preambles"], job["threshold"], job["window"], job["status"],
                 job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"],
-                job["cov_src"], job["cs_set"]))
+                job["cov_src"], job["cs_set"], job["late"]))
             if job["cs_set"] and job["status"] == ST_OK:
                 lines += self.plan_lines(job)
         beats = []
@@ -408,7 +412,7 @@ class Builder:
                         fields = [job["tag"], list_entry, pair_index % 12, (2 * pair_index) % 16,
                                   lane1_valid, exps[0], exps[1], int(last_root), int(last_occ),
                                   word, int(beat_index == 0), int(beat_index == n_words - 1),
-                                  job["lra"]]
+                                  job["lra"], job_index]
                         data = []
                         for (re, im), _ in lanes:
                             for p in range(4):
@@ -597,6 +601,20 @@ def rs_scenario(b, name):
                 rs_random_job(b, CS_TYPE_A, preambles=64)
             else:
                 random_jobs(b, 2, 1, 1, 1)
+    elif name == "rs_flush_reuse":
+        # The tag of an aborted occasion comes back on a restricted occasion,
+        # whose job is issued after the leftovers of the aborted one. Records
+        # are held from the aborted report on, while two ordinary and two
+        # failed jobs fill the queue, so the plan of the new occasion arrives
+        # before its job can enter and no plan item is taken in between.
+        random_jobs(b, 1, 1, 1, 1)
+        aborted = b.jobs[-1]
+        aborted["flush"] = (100, 40)
+        random_jobs(b, 2, 0, 1, 1)
+        b.job(status=ST_TIMEOUT)
+        b.job(status=ST_ROW_DUP)
+        rs_random_job(b, CS_TYPE_A, preambles=64, tag=aborted["tag"], late=1)
+        b.hold = (1, 4000)
     elif name == "rs_time":
         # Largest zone count: type A, NCS 15, du 15 gives 18 zones
         for _ in range(2):
@@ -657,6 +675,20 @@ def scenario(name, seed, lanes):
         random_jobs(b, 1, 1, 2, 1)
         b.jobs[-1]["flush"] = (100, 0)
         random_jobs(b, 1, 0, 1, 1)
+    elif name == "flush_reuse":
+        # The tag of an aborted occasion comes back on an occasion whose job is
+        # issued after the leftovers of the aborted one. Records are held from
+        # the aborted report on, while four failed jobs fill the queue, so the
+        # transforms of the new occasion arrive before its job can enter and no
+        # transform is taken in between.
+        random_jobs(b, 1, 0, 2, 2)
+        aborted = b.jobs[-1]
+        aborted["flush"] = (64 + 20, 30)
+        for status in (ST_TIMEOUT, ST_ROW_DUP, ST_TIMEOUT, ST_ROW_DUP):
+            b.job(status=status)
+        random_jobs(b, 1, 0, 2, 2)
+        b.jobs[-1].update(tag=aborted["tag"], late=1)
+        b.hold = (1, 3000)
     elif name == "flush_early":
         # The flush arrives before its job, which is then pushed already aborted
         random_jobs(b, 1, 0, 2, 2)

@@ -14,16 +14,19 @@ module tb_lnt_det #(
   typedef struct {
     det_job_t job;
     int       hold;
+    bit       late;
   } job_item_t;
 
   typedef struct {
     plan_item_t item;
     int         wait_flushes;
+    int         job;
   } plan_entry_t;
 
   typedef struct {
     bit                  flush;
     int                  wait_reports;
+    int                  job;
     logic [TagW-1:0]     tag;
     xf_meta_t            meta;
     logic [PdpWordW-1:0] word;
@@ -72,9 +75,12 @@ module tb_lnt_det #(
   int unsigned max_stalls;
   int unsigned max_scan;
   int unsigned plan_gaps;
+  int unsigned hold_records = 0;
+  int unsigned hold_left = 0;
   bit plans_done = 1'b0;
   int unsigned plans_passed = 0;
   int unsigned beats_passed = 0;
+  int unsigned jobs_offered = 0;
   bit beats_done = 1'b0;
   longint unsigned cycle = 0;
   int unsigned reports_started = 0;
@@ -126,7 +132,7 @@ module tb_lnt_det #(
   task automatic load_files();
     int fd;
     string kind;
-    int values[16];
+    int values[17];
     int code;
 
     fd = $fopen(stim_path, "r");
@@ -136,7 +142,7 @@ module tb_lnt_det #(
       if (code != 1 || kind == "E") break;
       if (kind == "J") begin
         job_item_t item;
-        for (int i = 0; i < 16; i++) code = $fscanf(fd, "%d", values[i]);
+        for (int i = 0; i < 17; i++) code = $fscanf(fd, "%d", values[i]);
         item.job = '0;
         item.job.cfg.tag = TagW'(values[0]);
         item.job.cfg.seq = SeqW'(values[1]);
@@ -155,6 +161,7 @@ module tb_lnt_det #(
         item.job.cfg.cov_src = cov_src_e'(values[14]);
         item.job.cfg.cs_set = cs_set_e'(values[15]);
         item.hold = values[13];
+        item.late = values[16][0];
         jobs.push_back(item);
       end else if (kind == "P") begin
         plan_entry_t entry;
@@ -171,6 +178,7 @@ module tb_lnt_det #(
         entry.item.start = LraW'(values[8]);
         entry.item.walk_short = values[9][0];
         entry.wait_flushes = values[10];
+        entry.job = jobs.size() - 1;
         plans.push_back(entry);
       end else if (kind == "F") begin
         beat_item_t item;
@@ -178,13 +186,15 @@ module tb_lnt_det #(
         item.flush = 1'b1;
         item.tag = TagW'(values[0]);
         item.wait_reports = values[1];
+        item.job = values[1];
         beats.push_back(item);
       end else if (kind == "B") begin
         beat_item_t item;
         int re;
         int im;
-        for (int i = 0; i < 13; i++) code = $fscanf(fd, "%d", values[i]);
+        for (int i = 0; i < 14; i++) code = $fscanf(fd, "%d", values[i]);
         item.flush = 1'b0;
+        item.job = values[13];
         item.meta = '0;
         item.meta.tag = TagW'(values[0]);
         item.meta.root = RootCountW'(values[1]);
@@ -207,6 +217,10 @@ module tb_lnt_det #(
           end
         end
         beats.push_back(item);
+      end else if (kind == "H") begin
+        code = $fscanf(fd, "%d %d", values[0], values[1]);
+        hold_records = values[0];
+        hold_left = values[1];
       end else begin
         $fatal(1, "bad stimulus token %s", kind);
       end
@@ -238,12 +252,15 @@ module tb_lnt_det #(
         job_valid <= 1'b0;
         @(posedge clk);
       end
-      while (flushes_issued < jobs[i].hold) begin
+      while (flushes_issued < jobs[i].hold || (jobs[i].late && beat_pending(
+          i
+      ))) begin
         job_valid <= 1'b0;
         @(posedge clk);
       end
       job_valid <= 1'b1;
       job <= jobs[i].job;
+      jobs_offered = i + 1;
       do @(posedge clk); while (!job_ready);
     end
     job_valid <= 1'b0;
@@ -252,7 +269,9 @@ module tb_lnt_det #(
   task automatic drive_plans();
     foreach (plans[i]) begin
       while (beat_pending(
-          plans[i].item.tag
+          plans[i].job
+      ) || not_offered(
+          plans[i].job
       )) begin
         plan_valid <= 1'b0;
         @(posedge clk);
@@ -272,34 +291,33 @@ module tb_lnt_det #(
     plans_done = 1'b1;
   endtask
 
-  function automatic int job_index(logic [TagW-1:0] tag);
-    foreach (jobs[i]) begin
-      if (jobs[i].job.cfg.tag == tag) return i;
-    end
-    return -1;
+  // A late job is issued before the correlator starts its occasion, so its
+  // plan and transforms wait until the job has been offered
+  function automatic bit not_offered(int job);
+    return jobs[job].late && job >= jobs_offered;
   endfunction
 
   // The shift planner holds the correlator until every item of its occasion
   // has passed, so no transform of a later occasion comes before them
-  function automatic bit plan_pending(logic [TagW-1:0] tag);
+  function automatic bit plan_pending(int job);
     if (plans_passed >= plans.size()) return 1'b0;
-    return job_index(plans[plans_passed].item.tag) < job_index(tag);
+    return plans[plans_passed].job < job;
   endfunction
 
   // The correlator starts the next occasion, and with it its plan, once the
   // transforms of the previous one have left it
-  function automatic bit beat_pending(logic [TagW-1:0] tag);
-    logic [TagW-1:0] next_tag;
+  function automatic bit beat_pending(int job);
     if (beats_passed >= beats.size()) return 1'b0;
-    next_tag = beats[beats_passed].flush ? beats[beats_passed].tag : beats[beats_passed].meta.tag;
-    return job_index(next_tag) < job_index(tag);
+    return beats[beats_passed].job < job;
   endfunction
 
   task automatic drive_beats();
     foreach (beats[i]) begin
-      while (!beats[i].flush && plan_pending(
-          beats[i].meta.tag
-      )) begin
+      while (!beats[i].flush && (plan_pending(
+          beats[i].job
+      ) || not_offered(
+          beats[i].job
+      ))) begin
         in_valid <= 1'b0;
         @(posedge clk);
       end
@@ -372,6 +390,11 @@ module tb_lnt_det #(
             latency_max = int'(cycle - occasion_end_cycle);
           occasion_end_cycle = 0;
         end
+      end
+      // Records held back for a while, as by a full report ring
+      if (hold_records != 0 && records_seen >= hold_records && hold_left != 0) begin
+        rec_ready <= 1'b0;
+        hold_left--;
       end
     end
   end
