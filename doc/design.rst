@@ -388,12 +388,18 @@ Unit or block     Instance in ``lnt_prach_top``  Port paths past 40% of the peri
 ================= ============================== =================================================
 lnt_occ_buf       ``u_occ_buf``                  ``in_bank_i`` through the bank decode to the macro write data
 lnt_seq           ``u_seq``                      inputs to outputs (``report_start_i`` to ``det_flush_tag_o``)
-lnt_white_lane    ``u_white/gen_lane[0..3]``     after ``acc_shift_i``
 lnt_white_out     ``u_white/u_out``              ``streams_log2_i`` to ``rexp_wr_o``
 lnt_ifft_sdf      ``u_ifft/gen_sdf[7]``          after ``in_data_i``, stage with twiddle multiplier
 lnt_ifft_sdf_even ``u_ifft/gen_sdf[6]``          not tried with the flat budget, stage without multiplier
 lnt_det_scan      ``u_det/u_scan``               ``kill_i`` to ``done_o``
 ================= ============================== =================================================
+
+The whitening lane (``lnt_white_lane``) meets the flat budget alone. It
+registers the shift of each term at its input two stages ahead of the
+accumulator and aligns the term in the stage before the accumulator, takes
+the start and the vector of the accumulator from the input read of the stage
+before, and registers its saturation flag. Synthesized alone it has +546.3 ps
+of setup slack at WC (``make pnr-synth-lnt_white_lane``).
 
 ``make budget`` reads the netlist of ``make synth-small`` with its hierarchy
 and the constraints of the synthesis, and times it at the WC and BC corners

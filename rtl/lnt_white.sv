@@ -418,6 +418,7 @@ module lnt_white #(
   // Each stage looks at only some fields of its operation
   /* verilator lint_off UNUSEDSIGNAL */
   op_t op_mul;
+  op_t op_prod;
   op_t op_zread;
   op_t op_res;
   op_t op_fmt;
@@ -441,6 +442,7 @@ module lnt_white #(
   end
 
   assign op_mul   = op_q[1];
+  assign op_prod  = op_q[2];
   assign op_zread = op_q[3];
   assign op_acc   = op_q[4];
   assign op_res   = op_q[6];
@@ -473,15 +475,13 @@ module lnt_white #(
         .mac_vector_i(op_mul.vector),
         .mac_col_i   (op_mul.col),
         .factor_i    (factor_rdata),
+        .term_shift_i(op_prod.shift),
         .z_read_i    (op_zread.valid && op_zread.first),
         .z_slot_i    (op_zread.slot),
         .z_vector_i  (op_zread.vector),
         .z_row_i     (op_zread.row),
         .acc_mac_i   (acc_active && !op_acc.diag),
         .acc_diag_i  (acc_active && op_acc.diag),
-        .acc_first_i (op_acc.first),
-        .acc_vector_i(op_acc.vector),
-        .acc_shift_i (op_acc.shift),
         .acc_recip_i (recip_q[op_acc.row]),
         .acc_down_i  (down_q[op_acc.row]),
         .res_diag_i  (op_res.valid && op_res.diag),
@@ -570,6 +570,7 @@ module lnt_white #(
   `LNT_ASSERT(FactorExp_A, factor_take && factor_i.diag |-> factor_i.exponent <= MaxRecipExp)
   `LNT_ASSERT(LoadFree_A, beat_take |-> !zfull_q[load_slot_q])
   `LNT_ASSERT(DoneQuiet_A, done_o |-> !seq_run_q && !wb_valid_o && zfull_q == '0)
+  `LNT_ASSERT(SatSettled_A, done_o |-> lane_sat == '0)
   `LNT_COVER(BatchBackToBack_C, batch_end && batch_start)
   `LNT_COVER(Saturation_C, |lane_sat)
 

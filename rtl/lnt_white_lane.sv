@@ -19,6 +19,8 @@ module lnt_white_lane #(
     input  logic                                                mac_vector_i,
     input  logic                   [    $clog2(NumStreams)-1:0] mac_col_i,
     input  lnt_prach_pkg::cplx16_t                              factor_i,
+    // Product stage, two stages ahead of the accumulator
+    input  logic                   [                       3:0] term_shift_i,
     // Input read, one stage ahead of the accumulator
     input  logic                                                z_read_i,
     input  logic                                                z_slot_i,
@@ -27,9 +29,6 @@ module lnt_white_lane #(
     // Accumulate stage
     input  logic                                                acc_mac_i,
     input  logic                                                acc_diag_i,
-    input  logic                                                acc_first_i,
-    input  logic                                                acc_vector_i,
-    input  logic                   [                       3:0] acc_shift_i,
     input  logic                   [lnt_prach_pkg::FactorW-1:0] acc_recip_i,
     input  logic                   [                       3:0] acc_down_i,
     // Result stage
@@ -123,24 +122,46 @@ module lnt_white_lane #(
   `LNT_ASSERT(ProductOperandsHeld_A, !mac_i |=> $stable(op_l_re_q) && $stable(op_l_im_q) && $stable
                                      (op_x_re_q) && $stable(op_x_im_q))
 
+  // --------------------------------------------------------------------------
+  // Term stage
+  // --------------------------------------------------------------------------
+  // The term is aligned to its column scale here rather than in the
+  // accumulator, so the shift amount is registered at the lane input and the
+  // accumulator path holds only the subtraction.
+  logic [3:0] term_shift_q;
+  logic signed [TermW-1:0] product_re;
+  logic signed [TermW-1:0] product_im;
   logic signed [TermW-1:0] term_re_q;
   logic signed [TermW-1:0] term_im_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_shift_q <= '0;
+    end else begin
+      term_shift_q <= term_shift_i;
+    end
+  end
+
+  assign product_re = TermW'(prod_rr_q) - TermW'(prod_ii_q);
+  assign product_im = TermW'(prod_ri_q) + TermW'(prod_ir_q);
+
   always_ff @(posedge clk_i) begin
-    term_re_q <= TermW'(prod_rr_q) - TermW'(prod_ii_q);
-    term_im_q <= TermW'(prod_ri_q) + TermW'(prod_ir_q);
+    term_re_q <= product_re >>> term_shift_q;
+    term_im_q <= product_im >>> term_shift_q;
   end
 
   // --------------------------------------------------------------------------
   // Accumulate stage
   // --------------------------------------------------------------------------
-  acc_t  acc_re_q  [2];
-  acc_t  acc_im_q  [2];
+  acc_t  acc_re_q     [2];
+  acc_t  acc_im_q     [2];
   acc_t  base_re;
   acc_t  base_im;
   acc_t  step_re;
   acc_t  step_im;
   iq15_t z_value_q;
+  logic  acc_first_q;
+  logic  acc_vector_q;
 
   always_ff @(posedge clk_i) begin
     if (z_read_i) begin
@@ -148,22 +169,34 @@ module lnt_white_lane #(
     end
   end
 
+  // An operation starts from the input value when it read one in the stage
+  // before, and takes the vector of that read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_first_q  <= 1'b0;
+      acc_vector_q <= 1'b0;
+    end else begin
+      acc_first_q  <= z_read_i;
+      acc_vector_q <= z_vector_i;
+    end
+  end
+
   always_comb begin
-    if (acc_first_i) begin
+    if (acc_first_q) begin
       base_re = AccW'(z_value_q.i) <<< ZShift;
       base_im = AccW'(z_value_q.q) <<< ZShift;
     end else begin
-      base_re = acc_re_q[acc_vector_i];
-      base_im = acc_im_q[acc_vector_i];
+      base_re = acc_re_q[acc_vector_q];
+      base_im = acc_im_q[acc_vector_q];
     end
-    step_re = AccW'(term_re_q >>> acc_shift_i);
-    step_im = AccW'(term_im_q >>> acc_shift_i);
+    step_re = AccW'(term_re_q);
+    step_im = AccW'(term_im_q);
   end
 
   always_ff @(posedge clk_i) begin
     if (acc_mac_i) begin
-      acc_re_q[acc_vector_i] <= base_re - step_re;
-      acc_im_q[acc_vector_i] <= base_im - step_im;
+      acc_re_q[acc_vector_q] <= base_re - step_re;
+      acc_im_q[acc_vector_q] <= base_im - step_im;
     end
   end
 
@@ -269,9 +302,20 @@ module lnt_white_lane #(
     end
   end
 
+  // Saturation flag
+  logic sat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q <= 1'b0;
+    end else begin
+      sat_q <= res_diag_i && (sat_re || sat_im);
+    end
+  end
+
   assign x_re_o = out_re_q;
   assign x_im_o = out_im_q;
-  assign sat_o  = res_diag_i && (sat_re || sat_im);
+  assign sat_o  = sat_q;
 
   // --------------------------------------------------------------------------
   // Assertions
