@@ -152,6 +152,8 @@ from an occasion's last beat to its committed report.
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
 | Units changed by the restricted sets, each linked with its blocks and timed from register to register, ASAP7, before placement, final RTL | no negative setup slack | setup at WC / BC, RTL of commit e80dfe8: large build `lnt_det` +761.1 / +1,582.7 ps (137,905 cells, with the restricted scan), `lnt_corr` +763.1 / +1,589.8 ps (99,308 cells, with the shift planner), `lnt_desc_q` +1,534.1 / +1,930.9 ps, `lnt_regs` +1,599.3 / +2,011.1 ps; small build `lnt_det` +705.4 ps (124,304 cells, worst inside the restricted scan) and `lnt_corr` +853.6 ps. Hold positive at both corners, at least +7.8 ps at BC | `make synth-unit-<build>-<unit>` |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 73296dc (without the restricted sets), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,018,356 cells, 359,774.2 um2, 124 macros, 195,082 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +665.6 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (unit synthesis 136 min summed, 3 at a time, about 2 h 10 min of wall time on a shared machine, at most 733 MB each, link 95 s and 4.8 GB, timing 292 s and 8.6 GB) |
+| `lnt_white` of the large build linked with its lanes and output block and timed from register to register, ASAP7, before placement, RTL of commit 4f36141 (accumulator controls registered in the lane) | no negative setup slack | 1,026,809 cells, 134,784.0 um2, 122,650 flip-flops. Worst setup +568.6 ps at WC (the L x X products of a lane) and +1,489.4 ps at BC, hold +71.5 ps at WC and +32.6 ps at BC | `make synth-unit-large-lnt_white` (unit synthesis 93 min summed, 3 at a time beside a whole synthesis and other jobs, at most 704 MB each, link 98 s and 2.5 GB, timing 286 s and 4.4 GB) |
+| `lnt_white_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 4f36141 | no negative setup slack | 32,827 cells, 4,093.6 um2, 1,952 flip-flops. Worst setup +546.3 ps at WC (`z_vector_i` to the input read register) and +753.9 ps at BC, hold +72.5 ps at WC and +34.9 ps at BC | `make pnr-synth-lnt_white_lane` (417 s, 356 MB) |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc and 5b39b32 (with the restricted sets) | `make gls-reset` (7 min, 7.2 GB) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlist of commit 5b39b32 (with the restricted sets) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
@@ -261,9 +263,13 @@ shared machine.
 | `lnt_pwr` | 1,601 | 258.1 | 363 | 0 | +1,844.2 / +2,120.2 | +86.5 | 12 s, 162 MB |
 
 The top-level glue took 140 s to synthesize. Linking a unit with its blocks
-takes up to 2.4 GB (`lnt_white`) and its timing up to 4.4 GB. The worst path
-inside `lnt_white` runs from the accumulator shift of `op_acc` to the
-accumulators of all 16 lanes.
+takes up to 2.4 GB (`lnt_white`) and its timing up to 4.4 GB. On that RTL the
+worst path inside `lnt_white` ran from the accumulator shift of `op_acc` to
+the accumulators of all 16 lanes. From commit 4f36141 the lane registers the
+shift at its input and aligns each term in the stage before the accumulator,
+and `lnt_white` linked with its blocks has +568.6 ps at WC and +1,489.4 ps at
+BC (`make synth-unit-large-lnt_white`), with the L x X products of a lane as
+its worst path.
 
 `make pnr` lays out each unit of the small build alone through the stock
 OpenROAD flow, from `syn/config.mk` and `syn/constraint.sdc`, at 425 MHz with
@@ -278,9 +284,9 @@ stage 6 without), `lnt_det_acc`, `lnt_det_thresh` and `lnt_det_scan` for
 hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
 18%, so that their port bits (2,900 and 4,007) fit on the die edge.
 
-`lnt_occ_buf`, `lnt_seq` and the blocks of `lnt_white`, `lnt_ifft` and the
-scan of `lnt_det` have port paths that do not fit the flat budget of 40% of
-the period. They take one input and output delay per port from the
+`lnt_occ_buf`, `lnt_seq`, the output block of `lnt_white`, the stages of
+`lnt_ifft` and the scan of `lnt_det` have port paths that do not fit the flat
+budget of 40% of the period. They take one input and output delay per port from the
 full-design timing of `make synth-small`, which `make budget` writes to
 `syn/budget/` (`doc/design.rst` section 7.1). `make pnr-synth-<unit>`
 synthesizes a unit alone and times it with its budget, without layout.
@@ -305,6 +311,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_seq` (port budget) | 23,530 | 2,252.4 | +68.0 / +521.2 | +45.1 / +21.6 | 0, 0 | pass (detailed routing resumed after a stop, 37 min for that part, 8.4 GB). Its worst path, `slot_idx_q` to `ifft_valid_o`, carries the clock insertion delay of the unit against a port budget taken with an ideal clock |
 | `lnt_occ_buf` (port budget) | 31,076 after global routing | 25,985.7 after global routing | +313.7 after global routing | +45.5 after global routing | 32 maximum-slew violations after global routing | miss after two attempts with its budget. The first stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, after which the minimum port delays keep the flat budget. The second passed clock tree synthesis and global routing, and its detailed routing was stopped by the kernel twice, at 11.4 GB and at 14.9 GB, beside other jobs. Under the flat budget an earlier layout stopped in clock tree synthesis at -377.2 ps of setup |
 | `lnt_white_lane` (block of `lnt_white`, port budget) | 33,410 | 4,107.2 | +82.6 / +879.4 | +84.7 / +38.6 | 0, 0 | pass (about 1 h 40 min beside other layouts, up to 9 GB) |
+| `lnt_white_lane` (block of `lnt_white`, flat budget, RTL of commit 4f36141) | 32,827 after synthesis | 4,093.6 after synthesis | +546.3 / +753.9 after synthesis | +72.5 / +34.9 after synthesis | | not laid out with the flat budget |
 | `lnt_white_out` (block of `lnt_white`, port budget) | 24,958 after global routing | 3,523.0 after global routing | +417.9 after global routing | +39.2 after global routing | | detailed routing still running when this table was written (first attempt, RTL of commit 73296dc) |
 | `lnt_ifft_sdf` (stage 7 of `lnt_ifft`) | 28,840 after synthesis | 3,446.2 after synthesis | +807.2 / +1,017.7 after synthesis | +55.6 / +39.5 after synthesis | | not laid out, no free slot |
 | `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`) | 5,691 after synthesis | 709.3 after synthesis | +873.6 / +1,029.6 after synthesis | +62.1 / +38.0 after synthesis | | not laid out, no free slot |
@@ -479,10 +486,10 @@ Each line is a check that is unmet or a limit of the release, with its
 reason.
 
 - `make synth-large` passes on the RTL of commit 73296dc, which does not have the restricted sets. On the RTL with them, the units that they changed were synthesized and timed alone at the parameters of the large build (`lnt_corr`, `lnt_det`, `lnt_desc_q`, `lnt_regs`, Measured Results), and the whole large build was not linked and timed again, for lack of time. The paths between units that the feature added (the plan items from `lnt_corr` to `lnt_det`, the zone counts inside `lnt_corr`) are therefore timed in the small build only.
-- Before placement `lnt_white` has +41.0 ps inside at WC, from the accumulator shift of `op_acc` to the accumulators of the 16 lanes, and this is also the worst path of the whole large build. It is the path from `acc_shift_i` that fails in `lnt_white_lane` alone under the flat budget, so wire delay after placement can take the margin. The lane laid out alone with its port budget passes with +82.6 ps.
+- In `make synth-large` of commit 73296dc the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count, and `lnt_white` linked with its blocks has +568.6 ps at WC (`make synth-unit-large-lnt_white`). The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), so it no longer takes a port budget. The whole large build was not linked and timed again, and the lane was not laid out again with the flat budget.
 - The timing run of the linked large build needs 8.6 GB and its link 4.8 GB, so it is run where 9 GB are free.
 - `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
-- Under the flat budget of 40% of the period, `lnt_seq` and the blocks that stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small` of commit 39c59de, with which each meets setup after synthesis alone, so no port had to be registered. `lnt_seq` and `lnt_white_lane` were laid out with their budgets and pass. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were not generated again on the RTL with the restricted sets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small` of commit 39c59de, with which each meets setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were not generated again on the RTL with the restricted sets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. No proof covers the plan items from the correlator to the detector, whose abort case hung an occasion before it was fixed (`top_rs_abort_*`, `top_rs_abort_sweep_*` and `det_rs_flush_late` now cover it in simulation).
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
