@@ -147,6 +147,7 @@ from an occasion's last beat to its committed report.
 | Shift plan of one root, from its shift distance to its zone count | a few tens of cycles | 11 mean, 38 worst over 49,729 plans | `make test` (`plan_exhaustive`) |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 56 rows, 54 killed, 2 waived as equivalent (m017 and m046) | `make mutants` (613 s on 6 cores beside other jobs) |
 | Line / branch coverage of every RTL file | 90% | 99.2% / 98.4% overall, lowest file 95.9% of lines (`lnt_shift_plan`) and 90.0% of branches (`lnt_white_lane`), 97 of 97 cover points, 6 exclusions with reasons | `make coverage` (169 tests, 724 s on 6 cores beside a two-core CI run, synthesis and a layout) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 73296dc (preamble-free source, without the restricted sets) | no negative setup slack | 701,305 cells, 120,386.6 um2, 56 macros, 58,333 flip-flops. Worst setup +395.6 ps at WC (`paddr_i` to the read data register) and +678.9 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (69 min on a shared machine, 1.9 GB) |
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
@@ -489,7 +490,7 @@ reason.
 - In `make synth-large` of commit 73296dc the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count, and `lnt_white` linked with its blocks has +568.6 ps at WC (`make synth-unit-large-lnt_white`). The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), so it no longer takes a port budget. The whole large build was not linked and timed again, and the lane was not laid out again with the flat budget.
 - The timing run of the linked large build needs 8.6 GB and its link 4.8 GB, so it is run where 9 GB are free.
 - `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
-- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small` of commit 39c59de, with which each meets setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were not generated again on the RTL with the restricted sets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. No proof covers the plan items from the correlator to the detector, whose abort case hung an occasion before it was fixed (`top_rs_abort_*`, `top_rs_abort_sweep_*` and `det_rs_flush_late` now cover it in simulation).
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
@@ -514,6 +515,6 @@ reason.
 The following checks were not run on the released RTL, or not run at all.
 
 - No netlist of the large build was simulated, and the large build with the restricted sets was not linked and timed whole (Known Issues).
-- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 5b39b32, which has the restricted sets. The three commits after it move logic of `lnt_det` and `lnt_corr` into blocks without any change of behaviour or cycle count (every test gives the same figures), and only `lnt_det` and `lnt_corr` were synthesized again after them, alone (`make synth-unit-<build>-<unit>`).
-- `make pnr` was not run on the RTL with the restricted sets. `lnt_desc_q` and `lnt_regs`, which the feature changed, were laid out on earlier RTL, and the new logic of `lnt_corr` and `lnt_det` is in units that are laid out only as blocks. `make budget` was not run again after the feature.
+- `make synth-small` ran on the RTL of commit 4f36141, the final RTL. `make gls-smoke` and `make gls-reset` ran on the netlist of commit 5b39b32, which has the restricted sets, and were not completed on the netlist of commit 4f36141.
+- `make pnr` was not run on the RTL with the restricted sets. `lnt_desc_q` and `lnt_regs`, which the feature changed, were laid out on earlier RTL, and the new logic of `lnt_corr` and `lnt_det` is in units that are laid out only as blocks. `make budget` was run again on the netlist of `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with those budgets.
 - `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing, which had not finished. No unit was laid out at the size of the large build.
