@@ -132,7 +132,7 @@ PNR_BUILD    := small
 PNR_WHOLE    := lnt_pwr lnt_regs lnt_desc_q lnt_ingress lnt_occ_buf lnt_seq \
                 lnt_cov lnt_chol lnt_comb lnt_rpt
 PNR_PARTS    := lnt_white_lane lnt_white_out lnt_ifft_sdf lnt_ifft_sdf_even lnt_det_acc \
-                lnt_det_thresh lnt_det_scan lnt_zc lnt_beam_lane lnt_beam_weights
+                lnt_det_thresh lnt_det_scan lnt_det_rscan lnt_zc lnt_beam_lane lnt_beam_weights
 PNR_SPLIT    := lnt_white lnt_ifft lnt_det lnt_corr lnt_beam
 PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 
@@ -140,14 +140,16 @@ PNR_UNITS    := $(PNR_WHOLE) $(PNR_PARTS)
 # small build. lnt_ifft is represented by its last two stages, the last with
 # the twiddle multiplier and the one before without, as stages 1, 3 and 5 are
 # past 40,000 cells each. lnt_det is represented by its accumulator,
-# threshold and scan blocks. Of lnt_corr only lnt_zc is laid out. lnt_beam is
-# represented by one MAC lane and its weight memory block. A run with a
-# module of another name gives the module in PNR_TOP.
+# threshold and both scan blocks. Of lnt_corr only lnt_zc is laid out.
+# lnt_beam is represented by one MAC lane and its weight memory block. A run
+# with a module of another name gives the module in PNR_TOP.
 PNR_TOP_lnt_ifft_sdf_even    := lnt_ifft_sdf
 PNR_DEPS_lnt_corr            := lnt_zc lnt_shift_plan
 PNR_DEPS_lnt_ifft_sdf        := lnt_ifft_delay lnt_ifft_twiddle
 PNR_DEPS_lnt_ifft_sdf_even   := lnt_ifft_delay lnt_ifft_twiddle
-PNR_DEPS_lnt_det_scan        := lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
+PNR_DEPS_lnt_det_scan        := lnt_det_zone lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
+PNR_DEPS_lnt_det_rscan       := lnt_det_metric lnt_det_zone lnt_det_noise lnt_det_quot \
+                                lnt_det_thresh lnt_det_mult lnt_det_norm
 PNR_DEPS_lnt_det_thresh      := lnt_det_mult lnt_det_norm
 PNR_PARAMS_lnt_white_lane    := NumStreams 4 XWidth 30
 PNR_PARAMS_lnt_white_out     := NumStreams 4 XWidth 30
@@ -273,7 +275,7 @@ UNIT_PARTS_lnt_beam      := lnt_beam_lane
 
 UNIT_DEPS_lnt_corr       := lnt_zc lnt_shift_plan
 UNIT_DEPS_lnt_ifft_sdf   := lnt_ifft_delay lnt_ifft_twiddle
-UNIT_DEPS_lnt_det_scan   := lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
+UNIT_DEPS_lnt_det_scan   := lnt_det_zone lnt_det_noise lnt_det_thresh lnt_det_mult lnt_det_norm
 
 # The stages of lnt_ifft differ in their Stage parameter. Each is
 # synthesized as lnt_ifft_sdf_<stage>, and syn/lnt_variants.tcl gives every
@@ -469,12 +471,11 @@ $(PNR_SYNTH_TARGETS): pnr-synth-%: syn-flow-home | $(SYN_DIR)
 # committed, and a unit with several instances takes the worst of them.
 BUDGET_BLOCKS := lnt_occ_buf       u_occ_buf \
                  lnt_seq           u_seq \
-                 lnt_white_lane    u_white/gen_lane*u_lane \
                  lnt_white_out     u_white/u_out \
                  lnt_ifft_sdf      u_ifft/gen_sdf?7?.u_sdf \
                  lnt_ifft_sdf_even u_ifft/gen_sdf?6?.u_sdf \
                  lnt_det_scan      u_det/u_scan
-BUDGET_UNITS  := $(foreach i,1 3 5 7 9 11 13,$(word $(i),$(BUDGET_BLOCKS)))
+BUDGET_UNITS  := $(foreach i,1 3 5 7 9 11,$(word $(i),$(BUDGET_BLOCKS)))
 BUDGET_TIMES  := arrival_max_rise arrival_max_fall slack_max_rise slack_max_fall \
                  arrival_min_rise arrival_min_fall slack_min_rise slack_min_fall
 
@@ -689,10 +690,14 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 # The longest proofs start first so that no job slot is left with one of them
 # at the end. Proofs not named here follow in name order.
 FORMAL_LONG   := rpt_commit_wrap rpt_order_wrap rpt_order rpt_ring_wrap rpt_progress \
-                 seq_rpt_order_d3 rpt_ring seq_rpt_abort_d3 seq_rpt_order_d2 rpt_commit \
-                 seq_rpt_abort_d2
+                 plan_chan_drain plan_chan_drop shift_plan_items seq_rpt_order_d3 rpt_ring \
+                 seq_rpt_abort_d3 seq_rpt_order_d2 rpt_commit seq_rpt_abort_d2 plan_chan_owner
 FORMAL_ORDER  := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
-FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt
+FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt lnt_shift_plan lnt_plan_chan \
+                 lnt_plan_chan_drop
+# Runs that fail on a known defect of the design. They run and print their
+# result as KNOWN_FAIL, and formal fails if one of them passes or errs.
+FORMAL_KNOWN_FAIL :=
 FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 
 FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
@@ -702,6 +707,11 @@ FORMAL_SRC_lnt_rpt     := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.
 FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_q.sv
 FORMAL_SRC_lnt_seq_rpt := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_seq_xf_pad.sv rtl/lnt_seq.sv rtl/lnt_rpt_wdata.sv rtl/lnt_rpt.sv
+FORMAL_SRC_lnt_shift_plan := rtl/lnt_prach_pkg.sv rtl/lnt_zc_pkg.sv rtl/lnt_shift_plan.sv
+FORMAL_SRC_lnt_plan_chan  := rtl/lnt_prach_pkg.sv rtl/lnt_det_plan.sv
+FORMAL_SRC_lnt_plan_chan_drop := $(FORMAL_SRC_lnt_plan_chan) dv/formal/tb_fv_lnt_plan_chan.sv
+# A harness simulated with another testbench names its own
+FORMAL_FV_lnt_plan_chan_drop := dv/formal/fv_lnt_plan_chan.sv
 
 FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_ORDER))
 FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
@@ -719,9 +729,13 @@ formal: | $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS) \
 	  > $(FORMAL_DIR)/formal.log 2>&1; true
 	@for run in $(FORMAL_PROOFS) $(addprefix sim_,$(FORMAL_SIMS)); do \
-	  cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"; \
+	  line=$$(cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"); \
+	  case " $(FORMAL_KNOWN_FAIL) " in \
+	    *" $$run "*) echo "$$line" | sed 's/: FAIL (/: KNOWN_FAIL (/; s/: PASS (/: XPASS (/' ;; \
+	    *) echo "$$line" ;; \
+	  esac; \
 	done | tee $(FORMAL_DIR)/summary.txt
-	@! grep -qv ': PASS ' $(FORMAL_DIR)/summary.txt
+	@! grep -qv ': PASS \|: KNOWN_FAIL (' $(FORMAL_DIR)/summary.txt
 
 # A bounded proof states its depth, and a pdr or induction proof is unbounded
 $(FORMAL_PROOF_TARGETS): formal-proof-%: | $(FORMAL_DIR)
@@ -739,11 +753,12 @@ $(FORMAL_PROOF_TARGETS): formal-proof-%: | $(FORMAL_DIR)
 
 $(FORMAL_SIM_TARGETS): formal-sim-%: | $(FORMAL_DIR)
 	@verilator $(FORMAL_FLAGS) --top-module tb_fv_$* -Mdir $(FORMAL_DIR)/sim_$* -o tb \
-	  $(FORMAL_SRC_$*) dv/formal/fv_$*.sv dv/formal/tb_fv_$*.sv > $(FORMAL_DIR)/sim_$*.log 2>&1 \
+	  $(FORMAL_SRC_$*) $(or $(FORMAL_FV_$*),dv/formal/fv_$*.sv) dv/formal/tb_fv_$*.sv \
+	  > $(FORMAL_DIR)/sim_$*.log 2>&1 \
 	  && $(FORMAL_DIR)/sim_$*/tb >> $(FORMAL_DIR)/sim_$*.log 2>&1; \
 	if grep -q "^PASS tb_fv_$*" $(FORMAL_DIR)/sim_$*.log && ! grep -q "%Error" $(FORMAL_DIR)/sim_$*.log; \
 	then result=PASS; else result=FAIL; fi; \
-	echo "formal sim_$*: $$result (Verilator, concurrent assertions of fv_$*)" \
+	echo "formal sim_$*: $$result (Verilator, concurrent assertions of $(notdir $(or $(FORMAL_FV_$*),fv_$*)))" \
 	  > $(FORMAL_DIR)/sim_$*.result; \
 	test $$result = PASS
 

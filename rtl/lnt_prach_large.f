@@ -22,9 +22,11 @@ rtl/lnt_corr_walk.sv
 rtl/lnt_corr.sv
 rtl/lnt_cov.sv
 rtl/lnt_cov_lane.sv
+rtl/lnt_cov_read.sv
 rtl/lnt_desc_q.sv
 rtl/lnt_det_quot.sv
 rtl/lnt_det_plan.sv
+rtl/lnt_det_metric.sv
 rtl/lnt_det_noise.sv
 rtl/lnt_det_rscan.sv
 rtl/lnt_det_report.sv
@@ -34,6 +36,7 @@ rtl/lnt_det_mult.sv
 rtl/lnt_det_norm.sv
 rtl/lnt_det_scan.sv
 rtl/lnt_det_thresh.sv
+rtl/lnt_det_zone.sv
 rtl/lnt_ifft.sv
 rtl/lnt_ifft_delay.sv
 rtl/lnt_ifft_sdf.sv

@@ -141,18 +141,21 @@ from an occasion's last beat to its committed report.
 | Combining and whitening, 12 groups, LRA 139, 16 streams | 16,200 cycles | 15,541 | `make test` (`white_large`) |
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,602 | `make test` (`corr_large`) |
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
-| Restricted-set occasion from its last beat to its report, one stream and one symbol, large / small build (two occasions each) | 1.1 x the estimate of `doc/interface.rst` section 8 + 1,000 cycles (10,862 and 8,815 / 11,379 and 9,332) | 5,738 and 4,681 / 5,667 and 4,590 cycles | `make test` (`top_rs_time_one_*`) |
-| Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (51,354 and 46,941 / 21,652 and 19,491) | 44,264 and 40,260 / 17,214 and 15,248 cycles | `make test` (`top_rs_time_full_*`) |
-| Scan of a restricted root with 18 zones (type A, NCS 15) | 1,256 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
+| Restricted-set occasion from its last beat to its report, one stream and one symbol, large / small build (two occasions each) | 1.1 x the estimate of `doc/interface.rst` section 8 + 1,000 cycles (8,927 and 7,224 / 9,444 and 7,741) | 5,738 and 4,681 / 5,667 and 4,590 cycles | `make test` (`top_rs_time_one_*`) |
+| Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (51,073 and 46,659 / 21,370 and 19,210) | 44,264 and 40,260 / 17,214 and 15,248 cycles | `make test` (`top_rs_time_full_*`) |
+| Scan of a restricted root with 18 zones (type A, NCS 15) | 1,000 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
 | Shift plan of one root, from its shift distance to its zone count | a few tens of cycles | 11 mean, 38 worst over 49,729 plans | `make test` (`plan_exhaustive`) |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 56 rows, 54 killed, 2 waived as equivalent (m017 and m046) | `make mutants` (613 s on 6 cores beside other jobs) |
 | Line / branch coverage of every RTL file | 90% | 99.2% / 98.4% overall, lowest file 95.9% of lines (`lnt_shift_plan`) and 90.0% of branches (`lnt_white_lane`), 97 of 97 cover points, 6 exclusions with reasons | `make coverage` (169 tests, 724 s on 6 cores beside a two-core CI run, synthesis and a layout) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 73296dc (preamble-free source, without the restricted sets) | no negative setup slack | 701,305 cells, 120,386.6 um2, 56 macros, 58,333 flip-flops. Worst setup +395.6 ps at WC (`paddr_i` to the read data register) and +678.9 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (69 min on a shared machine, 1.9 GB) |
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
 | Units changed by the restricted sets, each linked with its blocks and timed from register to register, ASAP7, before placement, final RTL | no negative setup slack | setup at WC / BC, RTL of commit e80dfe8: large build `lnt_det` +761.1 / +1,582.7 ps (137,905 cells, with the restricted scan), `lnt_corr` +763.1 / +1,589.8 ps (99,308 cells, with the shift planner), `lnt_desc_q` +1,534.1 / +1,930.9 ps, `lnt_regs` +1,599.3 / +2,011.1 ps; small build `lnt_det` +705.4 ps (124,304 cells, worst inside the restricted scan) and `lnt_corr` +853.6 ps. Hold positive at both corners, at least +7.8 ps at BC | `make synth-unit-<build>-<unit>` |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 73296dc (without the restricted sets), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,018,356 cells, 359,774.2 um2, 124 macros, 195,082 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +665.6 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (unit synthesis 136 min summed, 3 at a time, about 2 h 10 min of wall time on a shared machine, at most 733 MB each, link 95 s and 4.8 GB, timing 292 s and 8.6 GB) |
-| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc and 5b39b32 (with the restricted sets) | `make gls-reset` (7 min, 7.2 GB) |
+| `lnt_white` of the large build linked with its lanes and output block and timed from register to register, ASAP7, before placement, RTL of commit 4f36141 (accumulator controls registered in the lane) | no negative setup slack | 1,026,809 cells, 134,784.0 um2, 122,650 flip-flops. Worst setup +568.6 ps at WC (the L x X products of a lane) and +1,489.4 ps at BC, hold +71.5 ps at WC and +32.6 ps at BC | `make synth-unit-large-lnt_white` (unit synthesis 93 min summed, 3 at a time beside a whole synthesis and other jobs, at most 704 MB each, link 98 s and 2.5 GB, timing 286 s and 4.4 GB) |
+| `lnt_white_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 4f36141 | no negative setup slack | 32,827 cells, 4,093.6 um2, 1,952 flip-flops. Worst setup +546.3 ps at WC (`z_vector_i` to the input read register) and +753.9 ps at BC, hold +72.5 ps at WC and +34.9 ps at BC | `make pnr-synth-lnt_white_lane` (417 s, 356 MB) |
+| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets) and 4f36141 | `make gls-reset` (7 min, 7.2 GB, and 220 s and 7.9 GB on the netlist of commit 4f36141) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlist of commit 5b39b32 (with the restricted sets) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
 
@@ -261,9 +264,13 @@ shared machine.
 | `lnt_pwr` | 1,601 | 258.1 | 363 | 0 | +1,844.2 / +2,120.2 | +86.5 | 12 s, 162 MB |
 
 The top-level glue took 140 s to synthesize. Linking a unit with its blocks
-takes up to 2.4 GB (`lnt_white`) and its timing up to 4.4 GB. The worst path
-inside `lnt_white` runs from the accumulator shift of `op_acc` to the
-accumulators of all 16 lanes.
+takes up to 2.4 GB (`lnt_white`) and its timing up to 4.4 GB. On that RTL the
+worst path inside `lnt_white` ran from the accumulator shift of `op_acc` to
+the accumulators of all 16 lanes. From commit 4f36141 the lane registers the
+shift at its input and aligns each term in the stage before the accumulator,
+and `lnt_white` linked with its blocks has +568.6 ps at WC and +1,489.4 ps at
+BC (`make synth-unit-large-lnt_white`), with the L x X products of a lane as
+its worst path.
 
 `make pnr` lays out each unit of the small build alone through the stock
 OpenROAD flow, from `syn/config.mk` and `syn/constraint.sdc`, at 425 MHz with
@@ -273,14 +280,14 @@ lane count, so they are laid out as the blocks they instantiate, with the
 parameters of their instance in the small build: `lnt_white_lane` and
 `lnt_white_out` for `lnt_white`, the last two stages for `lnt_ifft`
 (`lnt_ifft_sdf` is stage 7 with the twiddle multiplier, `lnt_ifft_sdf_even`
-stage 6 without), `lnt_det_acc`, `lnt_det_thresh` and `lnt_det_scan` for
-`lnt_det`, and `lnt_zc` for `lnt_corr`. Units with RAM macros are repaired for
-hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
+stage 6 without), `lnt_det_acc`, `lnt_det_thresh`, `lnt_det_scan` and
+`lnt_det_rscan` for `lnt_det`, and `lnt_zc` for `lnt_corr`. Units with RAM
+macros are repaired for hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
 18%, so that their port bits (2,900 and 4,007) fit on the die edge.
 
-`lnt_occ_buf`, `lnt_seq` and the blocks of `lnt_white`, `lnt_ifft` and the
-scan of `lnt_det` have port paths that do not fit the flat budget of 40% of
-the period. They take one input and output delay per port from the
+`lnt_occ_buf`, `lnt_seq`, the output block of `lnt_white`, the stages of
+`lnt_ifft` and the scan of `lnt_det` have port paths that do not fit the flat
+budget of 40% of the period. They take one input and output delay per port from the
 full-design timing of `make synth-small`, which `make budget` writes to
 `syn/budget/` (`doc/design.rst` section 7.1). `make pnr-synth-<unit>`
 synthesizes a unit alone and times it with its budget, without layout.
@@ -305,6 +312,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_seq` (port budget) | 23,530 | 2,252.4 | +68.0 / +521.2 | +45.1 / +21.6 | 0, 0 | pass (detailed routing resumed after a stop, 37 min for that part, 8.4 GB). Its worst path, `slot_idx_q` to `ifft_valid_o`, carries the clock insertion delay of the unit against a port budget taken with an ideal clock |
 | `lnt_occ_buf` (port budget) | 31,076 after global routing | 25,985.7 after global routing | +313.7 after global routing | +45.5 after global routing | 32 maximum-slew violations after global routing | miss after two attempts with its budget. The first stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, after which the minimum port delays keep the flat budget. The second passed clock tree synthesis and global routing, and its detailed routing was stopped by the kernel twice, at 11.4 GB and at 14.9 GB, beside other jobs. Under the flat budget an earlier layout stopped in clock tree synthesis at -377.2 ps of setup |
 | `lnt_white_lane` (block of `lnt_white`, port budget) | 33,410 | 4,107.2 | +82.6 / +879.4 | +84.7 / +38.6 | 0, 0 | pass (about 1 h 40 min beside other layouts, up to 9 GB) |
+| `lnt_white_lane` (block of `lnt_white`, flat budget, RTL of commit 4f36141) | 32,827 after synthesis | 4,093.6 after synthesis | +546.3 / +753.9 after synthesis | +72.5 / +34.9 after synthesis | | not laid out with the flat budget |
 | `lnt_white_out` (block of `lnt_white`, port budget) | 24,958 after global routing | 3,523.0 after global routing | +417.9 after global routing | +39.2 after global routing | | detailed routing still running when this table was written (first attempt, RTL of commit 73296dc) |
 | `lnt_ifft_sdf` (stage 7 of `lnt_ifft`) | 28,840 after synthesis | 3,446.2 after synthesis | +807.2 / +1,017.7 after synthesis | +55.6 / +39.5 after synthesis | | not laid out, no free slot |
 | `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`) | 5,691 after synthesis | 709.3 after synthesis | +873.6 / +1,029.6 after synthesis | +62.1 / +38.0 after synthesis | | not laid out, no free slot |
@@ -333,6 +341,10 @@ assumptions are written out in `dv/formal/fv_lnt_seq_rpt.sv`.
 | `rpt_ring_wrap`, `rpt_commit_wrap`, `rpt_order_wrap` | The three properties above and 18 harness invariants across the ring end, from an idle writer whose producer index is within 4 records of the end of a 66-record ring | smtbmc (Bitwuzla) | bounded, depth 20 |
 | `seq_rpt_order_d2`, `seq_rpt_order_d3` | Through `lnt_seq` and `lnt_rpt` at queue depth 2 and 3, every write attempt starts with the header of the oldest queued descriptor, and every commit has a queued descriptor, with aborts, dropped occasions, bus errors and resumes | smtbmc (Bitwuzla) | bounded, depth 29 |
 | `seq_rpt_abort_d2`, `seq_rpt_abort_d3` | Through `lnt_seq` and `lnt_rpt`, a report says ABORTED exactly when an abort hit its descriptor, and ABORT_MISS is raised exactly for the aborts that miss | smtbmc (Bitwuzla) | bounded, depth 24 |
+| `shift_plan_items` | Plan item protocol of `lnt_shift_plan`: tag and order of the items, no gap from the last root plan to the PLAN_END, stalled item held, flush clears, first item no earlier than the fifth cycle | abc bmc3 | bounded, depth 27 |
+| `plan_chan_drain` | Through `lnt_det_plan` with 2 job slots, every item of an aborted occasion is dropped in each cycle after the abort without a flush, and the planner leaves it within 20 cycles | abc bmc3 | bounded, depth 17 |
+| `plan_chan_owner` | Through `lnt_det_plan`, every item taken belongs to the occasion of the accumulating job and that occasion is not aborted | abc bmc3 | bounded, depth 17 |
+| `plan_chan_drop` | Through `lnt_det_plan`, only items of aborted occasions are dropped, also when a later occasion reuses an aborted tag | abc bmc3 | bounded, depth 17 |
 
 ### Covariance Source Study
 
@@ -467,11 +479,49 @@ set. The price is the one of section 10 of `doc/interface.rst`: summing 3 or 5
 bins admits their noise, so at zero offset a user at 4 streams and one symbol
 is found in 85% (type A) and 74% (type B) of occasions against 91% with the
 unrestricted set. `make doppler` prints the full tables, also for 4 streams at
-2 and 4 symbols and with a rank-one interferer 20 dB above the noise, where
-the false alarms reach 1% to 3% per zone at LOAD 64. A check at 4 streams and
-one symbol gave 1.09% at LOAD 64 and 0.06% at LOAD 4, so the study's LOAD is
-too heavy for that interferer, and the study was not run again with another
-LOAD. The run took 759 s on 3 jobs, and 554 s for 5 kHz.
+2 and 4 symbols and with a rank-one interferer 20 dB above the noise. The run
+took 759 s on 3 jobs, and 554 s for 5 kHz.
+
+The occasions with the interferer take their LOAD per stream and symbol count
+by the following rule. Of the list 64, 16 and 4, the heaviest LOAD is taken
+whose false-alarm rate per zone on 200 interferer-only occasions, at the
+THRESHOLD of the table above, is at most 0.1% in every set, the rate for which
+the table was set. Where no LOAD of the list meets it, the lightest is taken.
+Heavier loading follows the estimated covariance less, so it is preferred
+whenever it suffices. The rates in percent per zone, lowest to highest over
+the five rows of the THRESHOLD table, are given in the following table.
+
+| LOAD | 16 x 1 | 16 x 2 | 4 x 1 | 4 x 2 | 4 x 4 |
+|---|---|---|---|---|---|
+| 64 | 1.17 to 2.25 | 1.09 to 1.69 | 0.95 to 1.19 | 0.65 to 1.22 | 0.60 to 1.00 |
+| 16 | 0.10 to 0.18 | 0.10 to 0.20 | 0.09 to 0.21 | 0.07 to 0.19 | 0.07 to 0.17 |
+| 4 | 0.07 to 0.13 | 0.08 to 0.15 | 0.05 to 0.15 | 0.07 to 0.12 | 0.05 to 0.11 |
+
+No LOAD of the list keeps every set at or below 0.1%, so the rule takes LOAD 4
+for every shape. It keeps every set at or below 0.15%, against 0.60% to 2.25%
+at LOAD 64. The detection and false-alarm rates in percent with the interferer at
+LOAD 4 are given in the following table.
+
+| Streams x symbols | Set | 0 | 0.5 | 1 | 1.5 | 2 | 2.5 |
+|---|---|---|---|---|---|---|---|
+| 16 x 1 | Unrestricted | 100.0 / 0.12 | 73.0 / 4.29 | 7.0 / 5.35 | 6.0 / 8.47 | 2.0 / 5.65 | 7.0 / 8.29 |
+| 16 x 1 | Type A, combined | 96.0 / 0.00 | 98.0 / 0.00 | 96.0 / 0.64 | 54.0 / 4.02 | 6.0 / 10.70 | 7.0 / 11.50 |
+| 16 x 1 | Type B, combined | 95.0 / 0.00 | 81.0 / 0.00 | 92.0 / 0.00 | 82.0 / 0.00 | 94.0 / 0.00 | 20.0 / 1.39 |
+| 16 x 2 | Type A, combined | 98.0 / 0.00 | 96.0 / 0.31 | 98.0 / 0.31 | 50.0 / 5.25 | 4.0 / 9.23 | 4.0 / 14.70 |
+| 16 x 2 | Type B, combined | 94.0 / 0.00 | 90.0 / 0.00 | 91.0 / 0.00 | 79.0 / 0.00 | 92.0 / 0.00 | 35.0 / 7.35 |
+| 4 x 1 | Unrestricted | 86.0 / 0.00 | 42.0 / 2.71 | 2.0 / 4.88 | 5.0 / 3.12 | 4.0 / 4.53 | 1.0 / 4.35 |
+| 4 x 1 | Type A, combined | 66.0 / 0.31 | 61.0 / 0.31 | 68.0 / 0.00 | 26.0 / 1.61 | 5.0 / 7.67 | 3.0 / 7.69 |
+| 4 x 1 | Type B, combined | 50.0 / 0.00 | 62.0 / 0.00 | 49.0 / 0.00 | 49.0 / 0.00 | 53.0 / 0.00 | 18.0 / 2.24 |
+
+Each set keeps the user up to the same offsets as without interferer. At 4
+streams, one symbol and zero offset the user is found in 66% (type A), 50%
+(type B) and 86% (unrestricted) of occasions, against 85%, 74% and 91%
+without interferer. The interferer part was run
+alone with 100 occasions per cell instead of 300, as
+`python3 -m dv.stim.doppler_study --interferer-only --table-from-case
+--trials 100 --skip-plan-check`, which takes the THRESHOLD table above from the
+case file. It took 1,002 s on 3 jobs on a machine shared with other work. The
+whole `make doppler`, which also runs the LOAD rule, was not run again.
 
 ## Known Issues
 
@@ -479,12 +529,13 @@ Each line is a check that is unmet or a limit of the release, with its
 reason.
 
 - `make synth-large` passes on the RTL of commit 73296dc, which does not have the restricted sets. On the RTL with them, the units that they changed were synthesized and timed alone at the parameters of the large build (`lnt_corr`, `lnt_det`, `lnt_desc_q`, `lnt_regs`, Measured Results), and the whole large build was not linked and timed again, for lack of time. The paths between units that the feature added (the plan items from `lnt_corr` to `lnt_det`, the zone counts inside `lnt_corr`) are therefore timed in the small build only.
-- Before placement `lnt_white` has +41.0 ps inside at WC, from the accumulator shift of `op_acc` to the accumulators of the 16 lanes, and this is also the worst path of the whole large build. It is the path from `acc_shift_i` that fails in `lnt_white_lane` alone under the flat budget, so wire delay after placement can take the margin. The lane laid out alone with its port budget passes with +82.6 ps.
+- In `make synth-large` of commit 73296dc the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count, and `lnt_white` linked with its blocks has +568.6 ps at WC (`make synth-unit-large-lnt_white`). The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), so it no longer takes a port budget. The whole large build was not linked and timed again, and the lane was not laid out again with the flat budget.
 - The timing run of the linked large build needs 8.6 GB and its link 4.8 GB, so it is run where 9 GB are free.
 - `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
-- Under the flat budget of 40% of the period, `lnt_seq` and the blocks that stand for `lnt_white`, `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_lane` -797.7 ps (from `acc_shift_i`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small` of commit 39c59de, with which each meets setup after synthesis alone, so no port had to be registered. `lnt_seq` and `lnt_white_lane` were laid out with their budgets and pass. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were not generated again on the RTL with the restricted sets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
-- Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. No proof covers the plan items from the correlator to the detector, whose abort case hung an occasion before it was fixed (`top_rs_abort_*`, `top_rs_abort_sweep_*` and `det_rs_flush_late` now cover it in simulation).
+- Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job, and from then on the detector holds transforms of that tag while a job waits at its input. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The transform rule of `lnt_det` is checked by these tests only and is in no proof.
+- Transforms that an abort leaves in flight are held at the detector input, not dropped, while no job accumulates and a job waits at the input, once the fourth later job has entered the detector queue and taken the slot of the aborted job. With four occasions without transforms (failed ones, for instance) right behind the aborted one and reports held long enough (a full ring), they can so wait until an occasion that reuses the aborted tag enters, which then takes them into its profile. No test covers this case.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
 - `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 8 GB are free.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
@@ -493,20 +544,20 @@ reason.
 - With fewer streams than the build, the covariance accumulator uses half of its lanes per vector pair, so its time scales with the stream count rather than staying fixed.
 - `top_power_*` looks inside the design for the domain enables, since the enables are not visible at the ports.
 - The preamble-free covariance source has the limits stated in section 9 of the interface specification, and `make gain` shows their size. It is blind to a neighbour-cell preamble of another root and to interference on interior resource blocks only (cases c and d, where its false alarm of 55 to 92% is close to the IRC bypass), and with a strong user 20 to 30 dB above a weak one it finds the weak user far more often than the sequence source but has no LOAD with at most 10% false alarm, because the strong user's correlation sidelobes and its frequency-error ghosts pass the whitening. The study covers 16 streams only.
-- The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise the study's LOAD of 64 gives 1% to 3% of false alarms per zone, and the study was not run again with a lighter LOAD. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
+- The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise, LOAD 64 gives 0.60% to 2.25% of false alarms per zone on interferer-only occasions. The study now takes its LOAD by the rule of the README, which gives LOAD 4 for every shape with 0.05% to 0.15% (`make doppler`, interferer part run alone with 100 occasions per cell), so even the lightest LOAD of the list leaves some sets up to 0.15% against the 0.1% of the THRESHOLD table. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
 - A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by about 260 cycles each (`doc/interface.rst` section 7.11.4), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
-- The time bound of `top_rs_time_one_*` is loose: on one stream and one symbol the measured latency is about 60% of the estimate of section 8, so a large slowdown there would still pass. The bound of `top_rs_time_full_*` is within 14%.
-- Exact ties of the combined metric between two bins of one group of four, and ties of the ghost terms between -1, +1, -2 and +2, are not stimulated by any test, so a fault that turns the within-group comparison from `>` into `>=` survives the detector tests. Occasions whose profile is flat in every bin check the first-bin rule and the rule that ghost term 0 wins a tie (`top_rs_edge_*`).
-- The restricted occasions of the detection set always stand at positions 81 to 100 of their shard, so the set never has an unrestricted occasion after a restricted one. `top_rs_alternate_*` alternates the sets back to back.
+- The time bound of `top_rs_time_one_*` is still loose, though tighter than before. Section 8 now follows the longest path through the correlation and the scans of the roots, which no longer counts the last scan twice, and takes the noise pass at one word of four bins per cycle (`N / 4`). On one stream and one symbol the measured latency is 64% to 65% of the bound in the large build (5,738 and 4,681 cycles against 8,927 and 7,224) and 59% to 60% in the small build (5,667 and 4,590 against 9,444 and 7,741), against 53% and 49% to 50% with the former estimate (`make test`, `top_rs_time_one_*`). The bound is not within 25% of the measured time, because the covariance and whitening estimates of section 8 at one stream (1,458 cycles, and 978 or 1,448 cycles) and the fixed 1,000 cycles of the rule are large against an occasion of under 6,000 cycles, and these were not derived again. The small build is faster on these occasions than the large one although its whitening estimate is 470 cycles longer. The bound of `top_rs_time_full_*` is within 16% in the large build and 24% to 26% in the small build.
+- Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. No mutant row was added for a `>=` in the within-group comparison or a changed ghost-term order, so that these tests catch such a fault is argued from the stimulus and not measured by `make mutants`.
+- The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
 - The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
-- `lnt_cov` has about 620 lines of logic and `lnt_det_rscan` about 660, past the 600 at which a module is split. `lnt_det` and `lnt_corr` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_corr_walk`).
+- `lnt_seq` and `lnt_ingress` have about 710 lines of logic each, `lnt_chol` about 690 and `lnt_prach_top` about 770 (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr` and `lnt_cov` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`.
 
 ## Not Run
 
 The following checks were not run on the released RTL, or not run at all.
 
 - No netlist of the large build was simulated, and the large build with the restricted sets was not linked and timed whole (Known Issues).
-- `make synth-small`, `make gls-smoke` and `make gls-reset` ran on the RTL of commit 5b39b32, which has the restricted sets. The three commits after it move logic of `lnt_det` and `lnt_corr` into blocks without any change of behaviour or cycle count (every test gives the same figures), and only `lnt_det` and `lnt_corr` were synthesized again after them, alone (`make synth-unit-<build>-<unit>`).
-- `make pnr` was not run on the RTL with the restricted sets. `lnt_desc_q` and `lnt_regs`, which the feature changed, were laid out on earlier RTL, and the new logic of `lnt_corr` and `lnt_det` is in units that are laid out only as blocks. `make budget` was not run again after the feature.
-- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing, which had not finished. No unit was laid out at the size of the large build.
+- `make synth-small` ran on the RTL of commit 4f36141, with the whitener lane controls registered and before the split of `lnt_det_rscan` and `lnt_cov` into blocks. `make gls-reset` passes on its netlist. `make gls-smoke` ran on the netlist of commit 5b39b32, which has the restricted sets, and was stopped unfinished on the netlist of commit 4f36141 while it built the unit libraries. The blocks `lnt_det_zone`, `lnt_det_metric` and `lnt_cov_read` gave the same printed figures as the RTL before them in the tests of the detector, covariance and shift planner units, `top_smoke_*`, `top_rs_time_full_large` and every `top_rs_*_small` and `top_free_*_small` test, and `lnt_det` and `lnt_cov` were synthesized again alone (`make synth-unit-<build>-<unit>`).
+- `make pnr` was not run on the RTL with the restricted sets. `lnt_desc_q` and `lnt_regs`, which the feature changed, were laid out on earlier RTL, and the new logic of `lnt_corr` and `lnt_det` is in units that are laid out only as blocks. `make budget` was run again on the netlist of `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with those budgets.
+- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing, which had not finished. No unit was laid out at the size of the large build.
