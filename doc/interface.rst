@@ -1312,9 +1312,10 @@ so interference rejection works only inside the space of the chosen beams. It
 has the following limits, which the beam study of the README quantifies.
 
 * An interferer whose direction lies outside every chosen beam reaches the
-  beams only through their sidelobes. It is attenuated by them and is not
-  rejected by the whitening, because its residue is spread over the beams
-  rather than kept as one direction.
+  beams only through their sidelobes. A rank-one interferer stays rank one in
+  the beams, so the whitening still rejects it, but an interferer whose
+  residue spans more directions than the beams can remove is rejected only by
+  the sidelobes, and with the IRC bypass every interferer is.
 * A user whose direction lies outside every chosen beam is attenuated in the
   same way and can be lost.
 * The choice of beams, their number and their weights are the host's. The

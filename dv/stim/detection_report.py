@@ -14,6 +14,8 @@ from concurrent.futures import ProcessPoolExecutor
 for _name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_name, "1")
 
+import numpy as np  # noqa: E402
+
 from dv.model import float_model as fm  # noqa: E402
 from dv.model import lnt_model as lm  # noqa: E402
 
@@ -56,6 +58,33 @@ def timing_gap(desc, a, b):
     return abs((a - b + span // 2) % span - span // 2)
 
 
+def section_exponents(desc, rows, beams):
+    """Beam stream exponents by the rule of section 2.5, from float beams.
+
+    A word takes the largest TUSER exponent of its port beats, raised until
+    its fit set holds in 15 bits, and a beam the largest exponent over its
+    named words. The loading is added after every stream is aligned to its
+    own exponent, so the float reference must scale the beams as the block
+    does, as it scales direct streams by the rule of section 2.2.
+    fm.beam_samples gives the smallest exponent that holds each beam instead,
+    and the agreement with that scaling is printed for information.
+    """
+    beats = desc.row_beats
+    tuser = np.full((desc.symbols, beats), -1, dtype=np.int64)
+    for (_, symbol), words in rows.items():
+        tuser[symbol] = np.maximum(tuser[symbol], [e for _, e in words])
+    lane = np.arange(4 * beats).reshape(beats, 4)
+    in_sequence = (lane >= desc.kbar) & (lane < desc.kbar + desc.length)
+    fit = np.ones_like(in_sequence) if desc.cov_src else in_sequence
+    named = fit.any(axis=1)
+    parts = np.stack([beams.real, beams.imag], axis=-1).reshape(beams.shape[0], desc.symbols,
+                                                                 beats, 4, 2)
+    scaled = np.abs(np.round(parts / 2.0 ** tuser[None, :, :, None, None]))
+    peak = np.where(fit[None, None, :, :, None], scaled, 0).max(axis=(3, 4))
+    rise = np.maximum(0, np.ceil(np.log2(peak + 1.0)).astype(np.int64) + 1 - 15)
+    return (tuser[None] + rise)[:, :, named].max(axis=(1, 2))
+
+
 # ----------------------------------------------------------------------------
 # One occasion
 # ----------------------------------------------------------------------------
@@ -64,16 +93,33 @@ def timing_gap(desc, a, b):
 def compare_one(job):
     """Decisions of one occasion: fixed point, float, float with IRC bypass."""
     shard, index, desc, rows, records, truth = job
-    if records is None:
-        records = lm.report_records(lm.process_packet(desc, rows), desc.tag, index)
+    beam = bool(desc.ports_log2)
+    if beam:
+        weights = truth["weights"]
+        if records is None:
+            ordered = [(tuple(key), rows[tuple(key)]) for key in truth["order"]]
+            result = lm.process_beam_packet(desc, weights, ordered)
+            records = lm.report_records(result, desc.tag, index)
+        samples = fm.beam_samples(desc, weights, rows)
+    else:
+        if records is None:
+            records = lm.report_records(lm.process_packet(desc, rows), desc.tag, index)
+        samples = fm.occasion_samples(desc, rows)
     fixed = detections_of(records)
-    samples = fm.occasion_samples(desc, rows)
     ghosts = {}
+    own_white = None
+    if beam:
+        own_white, _ = fm.process_occasion(desc, rows, samples=samples)
+        samples = (samples[0], section_exponents(desc, rows, samples[0]))
     white, _ = fm.process_occasion(desc, rows, samples=samples, ghosts=ghosts)
+    if own_white is None:
+        own_white = white
     bypass, _ = fm.process_occasion(desc, rows, bypass=1, samples=samples)
     delays = {}
+    zones = {}
     for ue in truth["ues"]:
         delays.setdefault(ue["preamble"], []).append(ue["delay"])
+        zones.setdefault(ue["preamble"], ue.get("zone"))
 
     # a UE counts as found only with its peak near its own delay
     def found(decision, p):
@@ -91,12 +137,13 @@ def compare_one(job):
                               float=bool(det_float), w_float=int(w_float),
                               ghost_fixed=ghost_fixed, ghost_float=ghosts.get(p, 0),
                               gap=None if w_fixed is None else timing_gap(desc, w_fixed, w_float),
-                              bypass=bool(bypass[p][0]), sent=sent,
+                              bypass=bool(bypass[p][0]), sent=sent, zone=zones.get(p),
+                              float_own=bool(own_white[p][0]),
                               float_found=sent and found(white[p], p),
                               bypass_found=sent and found(bypass[p], p)))
     extra = sorted(set(fixed) - set(white))
     return dict(shard=shard, index=index, kind=truth["kind"], nfft=desc.nfft,
-                source=desc.cov_src, cs_set=desc.cs_set,
+                source=desc.cov_src, cs_set=desc.cs_set, ports=desc.ports,
                 full=truth["streams"] == truth["build_streams"],
                 interfered=bool(truth["interferers"]), decisions=decisions, extra=extra)
 
@@ -180,6 +227,10 @@ def main():
               ("sequence source (COV_SRC 0)", lambda r: r["source"] == 0),
               ("preamble-free source (COV_SRC 1)", lambda r: r["source"] == 1)]
     groups += [(name, lambda r, s=s: r["cs_set"] == s) for s, name in enumerate(SET_NAMES)]
+    groups += [("direct mode (PORTS_LOG2 0)", lambda r: r["ports"] == 0),
+               ("beam mode (PORTS_LOG2 1 to 6)", lambda r: r["ports"] > 0),
+               ("beam mode, 64 ports", lambda r: r["ports"] == 64),
+               ("beam mode, 16 or 32 ports", lambda r: r["ports"] in (16, 32))]
     for title, member in groups:
         subset = [r for r in results if member(r)]
         print(f"== {title}")
@@ -191,13 +242,14 @@ def main():
               f"{'met' if passed else 'NOT MET'}")
         print()
 
-    print(f"{'kind':<16} {'source':>6} {'set':>3} {'occasions':>9} {'full':>5} {'decisions':>9} "
-          f"{'agreement':>28}")
+    print(f"{'kind':<16} {'source':>6} {'set':>3} {'ports':>5} {'occasions':>9} {'full':>5} "
+          f"{'decisions':>9} {'agreement':>28}")
     for kind in sorted({r["kind"] for r in results}):
         group = [r for r in results if r["kind"] == kind]
         decisions = [d for r in group for d in r["decisions"]]
         sources = "".join(sorted({str(r["source"]) for r in group}))
-        print(f"{kind:<16} {sources:>6} {group[0]['cs_set']:3d} {len(group):9d} "
+        print(f"{kind:<16} {sources:>6} {group[0]['cs_set']:3d} {group[0]['ports']:5d} "
+              f"{len(group):9d} "
               f"{sum(r['full'] for r in group):5d} {len(decisions):9d} "
               f"{percent(*agreement(decisions)):>28}")
 
@@ -230,6 +282,10 @@ def figures(results):
     print(f"agreement, float detects              {percent(*agreement(float_yes))}")
     print(f"agreement, float does not detect      {percent(*agreement(float_no))}")
     print(f"timing within one sample              {percent(sum(timing), len(timing))}")
+    beam = [d for r in results if r["ports"] for d in r["decisions"]]
+    if beam:
+        same = sum(1 for d in beam if d["fixed"] == d["float_own"])
+        print(f"agreement, smallest beam exponents    {percent(same, len(beam))} (information)")
     if ghost:
         print(f"ghost position equal, restricted sets  {percent(sum(ghost), len(ghost))}")
 
@@ -237,8 +293,12 @@ def figures(results):
     # DELAY_SLACK samples of its delay
     print(f"{'float model':<28} {'detection, whitened':>28} {'detection, IRC bypass':>28} "
           f"{'false alarm, whitened':>28} {'false alarm, bypass':>28}")
-    for label, group in (("occasions with interferers", interfered), ("occasions without", clean),
-                         ("all occasions", every)):
+    labels = [("occasions with interferers", interfered), ("occasions without", clean),
+              ("all occasions", every)]
+    if any(d["zone"] for d in every):
+        labels += [("users inside the beam grid", [d for d in every if d["zone"] == "sector"]),
+                   ("users outside every beam", [d for d in every if d["zone"] == "outside"])]
+    for label, group in labels:
         sent = [d for d in group if d["sent"]]
         idle = [d for d in group if not d["sent"]]
         print(f"{label:<28} "

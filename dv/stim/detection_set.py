@@ -7,6 +7,7 @@ import math
 import numpy as np
 
 from dv.model import lnt_model as lm
+from dv.stim import beams as bm
 from dv.stim import lnt_stim as st
 from dv.stim.lnt_stim import Interferer, Signal, Ue
 from dv.stim.scenarios import (DETECTION_NCS, Tags, build_desc, detection_occasion,
@@ -189,6 +190,200 @@ def restricted_kinds(rng, count):
     return kinds
 
 
+# ----------------------------------------------------------------------------
+# Beam-mode occasions
+# ----------------------------------------------------------------------------
+
+# 64 ports into the 16 beams of the large build, 16 or 32 into the 4 of the small
+BEAM_KINDS = {16: ("beam_64",), 4: ("beam_16", "beam_32")}
+BEAM_PORTS = {"beam_64": 64, "beam_32": 32, "beam_16": 16}
+BEAM_ORDERS = ("random",) * 7 + ("natural", "weakest", "strongest")
+OUTSIDE_TRIES = 64
+
+
+def uv_direction(u, v):
+    """Azimuth and elevation in degrees of direction cosines inside the visible region."""
+    elevation = math.asin(v)
+    return math.degrees(math.asin(u / math.cos(elevation))), math.degrees(elevation)
+
+
+def place(rng, directions, spacing, zone):
+    """Direction (u, v) of a user or interferer relative to the chosen beams.
+
+    beam is a beam direction with a jitter of an eighth of the orthogonal
+    spacing, between the midpoint of two neighbouring beams, sector anywhere
+    inside the box of the grid, and outside one to two orthogonal spacings
+    beyond the outermost beam on one side. A direction outside the visible
+    region is drawn again, and an outside direction that never fits falls back
+    to the sector.
+    """
+    us = [d[0] for d in directions]
+    vs = [d[1] for d in directions]
+    du, dv = spacing
+    if zone == "beam":
+        u, v = directions[int(rng.integers(len(directions)))]
+        return (u + float(rng.uniform(-du, du)) / 8, v + float(rng.uniform(-dv, dv)) / 8)
+    if zone == "between":
+        first = directions[int(rng.integers(len(directions)))]
+        near = sorted(directions, key=lambda d: (d[0] - first[0]) ** 2 + (d[1] - first[1]) ** 2)
+        second = near[1] if len(near) > 1 else first
+        return ((first[0] + second[0]) / 2, (first[1] + second[1]) / 2)
+    if zone == "outside":
+        for _ in range(OUTSIDE_TRIES):
+            side = float(rng.choice([-1.0, 1.0]))
+            reach = float(rng.uniform(1.0, 2.0))
+            if rng.random() < 0.5:
+                edge = max(us) if side > 0 else min(us)
+                u, v = edge + side * reach * du, float(rng.uniform(min(vs), max(vs)))
+            else:
+                edge = max(vs) if side > 0 else min(vs)
+                u, v = float(rng.uniform(min(us), max(us))), edge + side * reach * dv
+            if u * u + v * v < 0.98:
+                return u, v
+    return (float(rng.uniform(min(us) - du / 2, max(us) + du / 2)),
+            float(rng.uniform(min(vs) - dv / 2, max(vs) + dv / 2)))
+
+
+def beam_spec(rng, num_streams, kind):
+    """Descriptor fields of a beam-mode occasion of the mix.
+
+    LRA 139 on 1 to 4 symbols in 70%, B4 shape in 10% and LRA 839 on 1 or 2
+    symbols in 20%. One in five that meets the FREE_COUNT rule uses the
+    preamble-free source.
+    """
+    draw = rng.random()
+    if draw < 0.2:
+        symbols = int(rng.choice([1, 2]))
+        spec = dict(lra=1, kbar=int(rng.integers(0, 26)), symbols=symbols,
+                    ncoh=int(rng.choice([1, symbols])), roots=[int(rng.integers(1, 839))],
+                    ncs=64, shifts=13)
+    elif draw < 0.3:
+        spec = dict(kbar=int(rng.integers(0, 6)), symbols=12, ncoh=1,
+                    roots=[int(u) for u in rng.choice(np.arange(1, 139), 4, replace=False)],
+                    ncs=8, shifts=16)
+    else:
+        symbols = int(rng.choice([1, 2, 2, 4]))
+        ncs = int(rng.choice(DETECTION_NCS))
+        ncoh = int(rng.choice([1, 2]))
+        spec = dict(kbar=int(rng.integers(0, 6)), symbols=symbols,
+                    ncoh=ncoh if symbols % ncoh == 0 else 1, ncs=ncs, shifts=min(8, 139 // ncs),
+                    roots=[int(u) for u in rng.choice(np.arange(1, 139), int(rng.integers(1, 3)),
+                                                      replace=False)])
+    spec["preambles"] = min(64, len(spec["roots"]) * spec["shifts"])
+    lra = spec.get("lra", 0)
+    if spec["symbols"] * lm.FREE_BINS[lra] >= 2 * num_streams and rng.random() < 0.2:
+        spec["cov_src"] = 1
+    return spec
+
+
+def beam_signal(rng, desc, array, directions, spacing):
+    """Fading-free users and interferers at directions relative to the chosen beams.
+
+    Users sit inside the box of the beam grid in 80% and outside every beam
+    in 20%. Interferers are 0 to 20 dB above the strongest user, at a beam
+    direction in 40%, between two beams in 20% and outside every beam in 40%,
+    and one in three has an angular spread of 2 to 6 degrees over 4 rays.
+    """
+    terms = desc.ports * desc.groups
+    low = -21.0 - 5.0 * math.log10(terms)
+    high = -4.0 - 10.0 * math.log10(desc.ports / desc.streams)
+    count = int(rng.choice([0, 1, 2, 3], p=[0.1, 0.3, 0.3, 0.3]))
+    users = []
+    zones = []
+    for _ in range(count):
+        zone = "sector" if rng.random() < 0.8 else "outside"
+        azimuth, elevation = uv_direction(*place(rng, directions, spacing, zone))
+        users.append(bm.BeamUser(root_entry=int(rng.integers(0, len(desc.roots))),
+                                 shift=int(rng.integers(0, desc.shifts)),
+                                 delay=float(rng.uniform(0, max(1.0, desc.ncs_eff - 1.0))),
+                                 snr_db=float(rng.uniform(low, high)),
+                                 azimuth=azimuth, elevation=elevation))
+        zones.append(zone)
+    interferers = []
+    for _ in range(int(rng.choice([0, 1, 2], p=[0.3, 0.4, 0.3]))):
+        zone = str(rng.choice(["beam", "beam", "between", "outside", "outside"]))
+        azimuth, elevation = uv_direction(*place(rng, directions, spacing, zone))
+        spread = float(rng.uniform(2.0, 6.0)) if rng.random() < 1 / 3 else 0.0
+        interferers.append(bm.BeamInterferer(inr_db=float(rng.uniform(0.0, 20.0)),
+                                             azimuth=azimuth, elevation=elevation,
+                                             spread=spread))
+        zones.append(zone)
+    gain = float(rng.choice([0.0, 0.0, 3.0]))
+    sig = bm.BeamSignal(array=array, users=users, interferers=interferers,
+                        noise_rms=2.0 ** float(rng.uniform(9, 14)),
+                        mantissa_bits=int(rng.choice([9, 12, 14, 16])), port_gain_db=gain)
+    return sig, zones
+
+
+def beam_truth(kind, desc, sig, zones, weights, order):
+    """Users and interferers with their zones, the weights and the row arrival order."""
+    ues = []
+    for user, zone in zip(sig.users, zones):
+        p = user.root_entry * desc.shifts + user.shift
+        if p < desc.preambles:
+            ues.append(dict(preamble=p, delay=user.delay, snr_db=user.snr_db, zone=zone))
+    intfs = [dict(inr_db=i.inr_db, zone=zone, spread=i.spread)
+             for i, zone in zip(sig.interferers, zones[len(sig.users):])]
+    return dict(kind=kind, streams=desc.streams, ports=desc.ports, ues=ues, interferers=intfs,
+                weights=[[list(w) for w in row[:desc.ports]] for row in weights[:desc.streams]],
+                order=[list(key) for key in order])
+
+
+class BeamSource:
+    """Beam-mode occasions of one shard, drawn from a generator of their own.
+
+    Each occasion writes a weight set of its own, the two sets in turn, and
+    waits first for the reports of the occasions that still hold the set.
+    The scenario generator is swapped for the source's own while the beats
+    are drawn, so the direct-mode occasions keep their samples and gaps.
+    """
+
+    def __init__(self, sc, rng):
+        self.sc = sc
+        self.rng = rng
+        self.wset = 1
+
+    def release(self, wset):
+        entries = self.sc.block.entries
+        holders = [i for i, e in enumerate(entries) if e.lock and e.desc.wset == wset]
+        if holders:
+            self.sc.wait_reports(holders[-1] + 1)
+
+    def occasion(self, kind, tag):
+        sc = self.sc
+        rng = self.rng
+        self.wset ^= 1
+        ports = BEAM_PORTS[kind]
+        array = bm.planar_array(ports)
+        oversample = int(rng.choice([1, 1, 2]))
+        azimuth = float(rng.uniform(-20.0, 20.0))
+        elevation = float(rng.uniform(-5.0, 5.0))
+        directions = bm.dft_beams(array, sc.num_streams, azimuth, elevation, oversample)
+        spacing = (1.0 / (array.spacing * array.columns), 1.0 / (array.spacing * array.rows))
+        scale = float(rng.choice([1.0, 1.0, 1.0, 2.0])) / math.sqrt(ports)
+        weights = bm.beam_weights(array, directions, scale)
+
+        self.release(self.wset)
+        sc.write_weights(self.wset, weights, ports)
+        desc = bm.beam_desc(sc.num_streams, tag, ports, sc.num_streams, self.wset,
+                            **beam_spec(rng, sc.num_streams, kind))
+        sig, zones = beam_signal(rng, desc, array, directions, spacing)
+        rows = bm.make_port_rows(rng, desc, sig)
+        occ = sc.push(kind, desc, sig, rows=rows, expect_reason=0)
+        ordered = bm.row_order(rng, rows, str(rng.choice(BEAM_ORDERS)))
+        saved = sc.rng
+        sc.rng = rng
+        sc.send(bm.port_beats(desc, ordered))
+        sc.rng = saved
+        truth = beam_truth(kind, desc, sig, zones, occ.entry.weights, [k for k, _ in ordered])
+        return occ, truth
+
+
+def beam_kinds(rng, num_streams, count):
+    kinds = BEAM_KINDS[num_streams]
+    return [kinds[i % len(kinds)] for i in rng.permutation(count)]
+
+
 def scenario_detection(sc, case, shard):
     sc.setup(ring_size=2048)
     mix = case["mix"]
@@ -203,23 +398,38 @@ def scenario_detection(sc, case, shard):
     rng.shuffle(kinds)
 
     # The restricted-set occasions replace the end of the shuffled list and
-    # draw from their own generator, so the other occasions are those of the
-    # set without restricted sets. A third generator spreads them over the
-    # shard, so that unrestricted occasions also follow restricted ones.
+    # draw from their own generator, and the beam-mode occasions are placed
+    # at random among the others from a generator of their own, so the direct
+    # occasions of the mix are the first ones of the set without them. A third
+    # generator spreads the restricted occasions over the shard, so that
+    # unrestricted occasions also follow restricted ones.
     restricted = int(math.floor(case.get("restricted_share", 0.0) * count + 0.5))
-    rs_rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams
-                                   + 10_000_000)
-    place_rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams
-                                      + 20_000_000)
-    places = set(int(i) for i in place_rng.choice(count, restricted, replace=False))
-    others = iter(kinds[:count - restricted])
+    beam = int(math.floor(case.get("beam_share", 0.0) * count + 0.5))
+    base = case["seed"] * 1000 + shard + 100_000 * sc.num_streams
+    rs_rng = np.random.default_rng(base + 10_000_000)
+    beam_rng = np.random.default_rng(base + 20_000_000)
+    place_rng = np.random.default_rng(base + 30_000_000)
+    others = kinds[:count - restricted - beam]
+    places = sorted(int(k) for k in beam_rng.choice(count - restricted, beam, replace=False))
+    for index, kind in zip(places, beam_kinds(beam_rng, sc.num_streams, beam)):
+        others.insert(index, kind)
+    spread = set(int(i) for i in place_rng.choice(count, restricted, replace=False))
+    unrestricted = iter(others)
     chosen = iter(restricted_kinds(rs_rng, restricted))
-    kinds = [next(chosen) if i in places else next(others) for i in range(count)]
+    kinds = [next(chosen) if i in spread else next(unrestricted) for i in range(count)]
 
     tags = Tags(1)
+    beams = BeamSource(sc, beam_rng)
     plans = []
     truth = []
     for i, kind in enumerate(kinds):
+        if kind.startswith("beam_"):
+            occ, occ_truth = beams.occasion(kind, tags.next())
+            plans.append(occ)
+            truth.append(dict(occ_truth, build_streams=sc.num_streams))
+            if (i + 1) % 12 == 0:
+                sc.wait_reports(i + 1 - 4)
+            continue
         if kind.startswith("rs_"):
             desc = build_desc(sc, restricted_spec(rs_rng, sc.num_streams, kind), tags.next())
             sig = restricted_signal(rs_rng, desc)

@@ -15,11 +15,16 @@ the restricted cyclic-shift sets of type A or B of 3GPP TS 38.211, section
 6.3.3.1, for users at high speed: the block plans the shifts of every root,
 combines the profile at every position that a frequency offset of up to one or
 two subcarrier spacings moves a preamble to, and reports the position that
-held most of its energy. Between occasions the processing units have their
-clocks gated.
+held most of its energy. In beam mode a descriptor names up to 64 antenna
+ports and a weight set, and the block forms up to `NUM_STREAMS` beams from the
+port rows as they arrive, accumulating them in place in the occasion buffer,
+so that the rest of the block processes beams as its streams. Between
+occasions the processing units have their clocks gated.
 
 ```
  AXI4-Stream ─► ingress ─► occasion buffer (2 halves) ◄─ sequencer ◄─ registers, descriptor queue ◄─ APB4
+                  │            ▲                                        │
+                  └─► beam former (weight sets) ◄── weight registers ◄──┘
                                │        │        │
                           covariance  combiner  correlator ◄─ Zadoff-Chu generator
                                │      whitener      │
@@ -29,13 +34,13 @@ clocks gated.
 ## Release
 
 Release 1.0 of Lunette-PRACH has every feature listed below except the
-preamble-free covariance source and the restricted cyclic-shift sets, which
-were added after it. Its known issues
+preamble-free covariance source, the restricted cyclic-shift sets and the
+beam-domain front end, which were added after it. Its known issues
 hold no missing feature, no known data corruption and no hang. Release 1.0 was
 checked with the CI targets, with `make synth-small` and `make gls` on the
 netlist of the small build, and with `make pnr` unit by unit. The preamble-free
-source and the restricted sets are built through the whole block, each with
-its specification, models, RTL and tests in CI. The measured results, the layout table, the known issues and
+source, the restricted sets and the beam front end are built through the whole
+block, each with its specification, models, RTL and tests in CI. The measured results, the layout table, the known issues and
 the checks that were not run are given in the sections below.
 
 ## Features
@@ -46,6 +51,7 @@ the checks that were not run are given in the sections below.
 - Covariance over every sequence subcarrier, Cholesky factor with a reciprocal square root per pivot, one retry with heavier loading and a fallback to unwhitened combining.
 - Covariance source per descriptor (`DESC0.COV_SRC`): the sequence subcarriers, or the preamble-free subcarriers of every raw symbol (5 per row for LRA 139 and 25 for LRA 839) with faithful storage of the guard subcarriers, a push check on the free vector count (reason 12, `FREE_COUNT`) and an occasion noise figure with the source in every report header.
 - Cyclic-shift set per descriptor (`DESC0.CS_SET`) for LRA 839: unrestricted, or the restricted sets of type A and B, whose shifts are planned per root from its shift distance by the formulas of the standard. Roots without a shift are skipped, the preambles are numbered over the walked roots, and the detector sums the profile at the 3 or 5 positions a preamble can move to, keeps their windows out of the noise floor and reports the ghost position as a coarse frequency offset. Push check reason 13 (`CS_SET`) refuses a restricted set with LRA 139, NCS below 15 or NCOH above 1.
+- Beam mode per descriptor (`DESC2.PORTS_LOG2`, `DESC2.WSET`): 2 to 64 antenna ports, formed into the `2^STREAMS_LOG2` beams by one of two host weight sets (Q1.15 complex weights, written through `WADDR` and `WDATA` with auto-increment, a written flag per port and a ready bit per set). Port rows arrive in any order and are accumulated in place in the buffer half in block floating point, one beat per two cycles. A set is locked from the push that names it until its occasion is reported, dropped or aborted, and a weight write to a locked set gets PSLVERR. Push check reason 14 (`BEAM`) refuses more than 64 ports, fewer ports than beams and a set that is not ready.
 - Radix-2^2 inverse FFT in block floating point, four samples per cycle per lane, multipliers only in every other stage.
 - Up to 64 roots and 64 preambles per occasion, per-zone peak search with a noise floor outside the peak windows.
 - Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor queue with 17 root-list slots, duplicate tags refused at push, abort by tag, malformed-stream detection with error reports in order.
@@ -105,6 +111,7 @@ Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
 `make doppler` (the float-model study of the restricted sets against frequency
 offset, with the THRESHOLD table),
+`make beam` (the float-model study of the beam domain against interference),
 `make synth` (`synth-large` and `synth-small`), `make synth-unit-<build>-<unit>`
 (one unit of the by-unit synthesis, linked with its blocks and timed alone),
 `make pnr` (unit by unit on the
@@ -133,7 +140,7 @@ from an occasion's last beat to its committed report.
 | Whitened output EVM of the bit-accurate model over its sweep (up to a condition number of 1.1e5) | below -45 dB | -47.3 dB worst, -52.1 dB up to 10^4 | `make test` (`model_accuracy`) |
 | Whitened output EVM of the bit-accurate model, covariances from 60 and 50 free-bin vectors at 16 streams and 10 and 25 at 4 streams | below -45 dB up to 10^4 | -57.7 dB worst up to 10^4, -46.3 dB worst above it (1.6e6, not judged) | `make test` (`model_accuracy`) |
 | Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source and per cyclic-shift set | 99% | 99.964% of 19,651 decisions (7 differ, all unrestricted): sequence source 99.971%, preamble-free source 99.949%, unrestricted set 99.959%, type A 100% (1,752), type B 100% (793). Timing within one sample for all 3,215 decisions that both detect, ghost position equal for all 300 restricted detections | `make detection` (383 s on 3 jobs, shared machine) |
+| Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source, cyclic-shift set and mode | 99%, timing within one sample | 99.776% of 22,329 decisions: direct mode 99.961%, beam mode 99.362% (64 ports 98.936%), sequence source 99.787%, preamble-free source 99.741%, unrestricted set 99.747%, type A 100% (1,752), type B 100% (793). Timing within one sample for 3,246 of 3,249 decisions that both detect (the 3 others are beam-mode occasions of 64 ports, a miss), every shard equal to the bit-accurate model word for word | `make detection` (552 s on 3 jobs, shared machine, RTL of commit 16d29e0) |
 | Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 97.1% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
 | Covariance with the preamble-free source, 12 symbols, LRA 139, 16 streams / 2 symbols, LRA 839, 16 streams | about 710 / 625 cycles (estimate of the interface specification, section 8) | 683 / 597 | `make test` (`cov_free_large`) |
@@ -145,6 +152,11 @@ from an occasion's last beat to its committed report.
 | Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (51,073 and 46,659 / 21,370 and 19,210) | 44,264 and 40,260 / 17,214 and 15,248 cycles | `make test` (`top_rs_time_full_*`) |
 | Scan of a restricted root with 18 zones (type A, NCS 15) | 1,000 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
 | Shift plan of one root, from its shift distance to its zone count | a few tens of cycles | 11 mean, 38 worst over 49,729 plans | `make test` (`plan_exhaustive`) |
+| Beam-mode B4 pair at 64 ports into 16 beams every 212,500 cycles, large build, from a source that never pauses: pair accepted / each report after its own last sample | 120,000 / 106,000 cycles, over at least four slots | 113,675 cycles for each of four pairs / 56,146 to 56,158 cycles | `make test` (`top_beam_pair_large`) |
+| Beam-mode B4 occasion at 64 ports (12 symbols, LRA 139) into 16 beams (large) and 4 beams (small), from its last beat to its report | 106,000 cycles | 56,150 / 22,863 cycles | `make test` (`top_beam_b4_*`) |
+| Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
+| Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 2 cycles per beat and about 2 cycles per row (2,304 beats in 64 rows in 4,733 cycles), drain of 7 to 8 cycles | `make test` (`beam_order`) |
+| Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.56% / 98.59% (96.72% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 56 rows, 54 killed, 2 waived as equivalent (m017 and m046) | `make mutants` (613 s on 6 cores beside other jobs) |
 | Line / branch coverage of every RTL file | 90% | 99.2% / 98.4% overall, lowest file 95.9% of lines (`lnt_shift_plan`) and 90.0% of branches (`lnt_white_lane`), 97 of 97 cover points, 6 exclusions with reasons | `make coverage` (169 tests, 724 s on 6 cores beside a two-core CI run, synthesis and a layout) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
@@ -196,7 +208,11 @@ assignments are not part of the line figure. The cover points are the
 reaches a reset during the factorization with the next occasion queued. The
 coverage exclusions and their reasons are in `dv/coverage_exclusions.txt`.
 
-The detection set is a documented mix (`dv/tests/cases/detection.json`). Of
+The detection set is a documented mix (`dv/tests/cases/detection.json`), and
+the figures of this paragraph and the next table are those of the set before
+the beam-mode occasions were added (section Beam Domain Against Interference
+gives the set with them, whose direct part is the first 60 occasions of every
+shard of this one). Of
 the 2,000 occasions, 1,440 use the sequence source and 560 the preamble-free
 source, 1,600 the unrestricted set and 400 a restricted set, and 52% run at
 the full stream count of their build. The sequence-source occasions have
@@ -523,19 +539,134 @@ alone with 100 occasions per cell instead of 300, as
 case file. It took 1,002 s on 3 jobs on a machine shared with other work. The
 whole `make doppler`, which also runs the LOAD rule, was not run again.
 
+## Beam Domain Against Interference
+
+`make beam` (`dv/stim/beam_study.py`, parameters in
+`dv/tests/cases/beam_study.json`) studies the beam-domain front end in the
+float model, outside CI. An 8 x 8 array of 64 ports at half-wavelength
+spacing is reduced to a grid of 4 x 4 orthogonal DFT beams around broadside,
+of unit norm per beam in Q1.15, as the host would write them. Three receivers
+are compared on the same port samples: the 16 beams with IRC, as the block
+forms them, the 16 ports of a 4 x 4 corner sub-array as direct streams with
+IRC, and IRC over all 64 ports, which the block does not offer and which serves
+as the bound. The 16 beams with the IRC bypass are shown beside them. Every
+occasion is LRA 139 with 4 symbols, NCOH 1 and one root of 8 shifts at NCS 13,
+quantized to 16-bit block floating point, with one user without fading at
+-22 dB per subcarrier and port and at most one Gaussian interferer. The user
+lies anywhere inside the box of the beam grid, or one to two beam spacings
+beyond the outermost beam. The interferer lies at a beam direction, midway
+between two neighbouring beams, or outside every beam, at its level above the
+user per port, and it is rank one unless an angular spread over 8 rays is
+given. A user counts as detected only within two samples of its delay, and
+the false-alarm rate is per zone over the other seven zones of the root.
+
+THRESHOLD was chosen per receiver and LOAD as the smallest Q8.8 value with at
+most 0.1% of the zones of 1,500 interferer-free occasions (12,000 zones)
+above it. LOAD was chosen per receiver from 16, 64, 256 and 1,024 as the value
+with the highest detection averaged over the cells with the user inside the
+grid, each at its own THRESHOLD. The values are given in the following table
+with that average.
+
+| Receiver | LOAD 16 | LOAD 64 | LOAD 256 | LOAD 1024 |
+|---|---|---|---|---|
+| 16 beams of 64 ports, IRC | 406 (1.59), 99.0, chosen | 406 (1.59), 98.5 | 406 (1.59), 97.7 | 406 (1.59), 96.9 |
+| 16 ports (4 x 4 sub-array), IRC | 408 (1.59), 70.9, chosen | 408 (1.59), 69.4 | 408 (1.59), 66.9 | 407 (1.59), 65.3 |
+| 64 ports, IRC (bound) | 322 (1.26), 98.8 | 322 (1.26), 98.9, chosen | 322 (1.26), 98.5 | 321 (1.25), 94.2 |
+
+The beams with the IRC bypass take THRESHOLD 414 (1.62). The detection and
+false-alarm rates in percent, over 400 occasions per row, are given in the
+following table with the level of the interferer in dB above the user.
+
+| User | Interferer | Level | 16 beams, IRC (LOAD 16) | 4 x 4 sub-array, IRC (LOAD 16) | 64 ports, IRC, bound (LOAD 64) | 16 beams, IRC bypass |
+|---|---|---|---|---|---|---|
+| inside the grid | none | | 100.0 / 0.50 | 77.5 / 0.29 | 100.0 / 0.39 | 100.0 / 0.57 |
+| inside the grid | at a beam | 0 | 100.0 / 0.50 | 79.2 / 0.14 | 99.8 / 0.36 | 100.0 / 0.43 |
+| inside the grid | at a beam | 10 | 99.0 / 0.39 | 68.2 / 0.07 | 98.2 / 0.25 | 99.8 / 4.14 |
+| inside the grid | at a beam | 20 | 97.0 / 0.50 | 56.5 / 0.29 | 95.8 / 0.39 | 59.5 / 81.18 |
+| inside the grid | at a beam | 30 | 96.5 / 0.82 | 62.5 / 0.43 | 95.0 / 0.75 | 33.2 / 93.36 |
+| inside the grid | between beams | 0 | 99.8 / 0.54 | 76.8 / 0.29 | 100.0 / 0.32 | 99.8 / 0.50 |
+| inside the grid | between beams | 10 | 100.0 / 0.75 | 71.8 / 0.07 | 98.8 / 0.36 | 100.0 / 3.50 |
+| inside the grid | between beams | 20 | 98.5 / 0.50 | 58.5 / 0.18 | 97.5 / 0.39 | 57.5 / 78.25 |
+| inside the grid | between beams | 30 | 97.0 / 0.57 | 58.2 / 0.29 | 95.8 / 0.32 | 28.2 / 93.54 |
+| inside the grid | outside every beam | 0 | 99.8 / 0.43 | 83.2 / 0.21 | 100.0 / 0.36 | 99.8 / 0.43 |
+| inside the grid | outside every beam | 10 | 100.0 / 0.46 | 80.5 / 0.18 | 99.5 / 0.39 | 100.0 / 0.54 |
+| inside the grid | outside every beam | 20 | 100.0 / 0.68 | 75.5 / 0.25 | 100.0 / 0.50 | 100.0 / 1.57 |
+| inside the grid | outside every beam | 30 | 99.8 / 0.54 | 72.8 / 0.29 | 100.0 / 0.61 | 81.2 / 51.79 |
+| inside the grid | outside every beam | 40 | 99.2 / 0.43 | 75.0 / 0.14 | 100.0 / 0.46 | 43.0 / 78.82 |
+| inside the grid | outside every beam | 50 | 99.2 / 0.46 | 72.8 / 0.68 | 100.0 / 7.61 | 32.5 / 89.43 |
+| inside the grid | outside every beam, 10 degree spread | 30 | 99.5 / 0.50 | 74.5 / 0.32 | 100.0 / 0.43 | 74.0 / 60.29 |
+| inside the grid | outside every beam, 10 degree spread | 50 | 96.8 / 0.36 | 70.2 / 0.64 | 100.0 / 7.11 | 28.2 / 93.54 |
+| inside the grid | at a beam, 10 degree spread | 30 | 99.5 / 0.29 | 62.8 / 0.11 | 99.2 / 0.18 | 30.2 / 92.43 |
+| outside every beam | none | | 2.5 / 0.00 | 82.0 / 0.18 | 100.0 / 0.39 | 2.5 / 0.00 |
+| outside every beam | at a beam | 20 | 1.5 / 0.11 | 77.8 / 0.21 | 100.0 / 0.54 | 25.2 / 81.68 |
+| outside every beam | outside every beam | 20 | 1.0 / 0.11 | 67.8 / 0.18 | 97.5 / 0.36 | 1.0 / 1.36 |
+
+The figures bear on the limits of section 11 of `doc/interface.rst` as
+follows.
+
+- A user outside every beam is lost: the beams find it in 1% to 2.5% of occasions, where the sub-array finds it in 68% to 82% and IRC over all ports in 97.5% to 100%.
+- An interferer outside every beam is attenuated by the sidelobes, which alone (IRC bypass) keep the user up to 20 dB and lose it from 30 dB on. It is not left to the sidelobes, however. The whitening of the beams rejects it up to 50 dB, rank one or spread over 10 degrees, with 96.8% or more detection and below 0.7% false alarms, because its residue in the beams still spans few directions. Section 11 of the specification states this limit in that form: a rank-one interferer stays rank one in the beams, and only an interferer whose residue spans more directions than the beams can remove is left to the sidelobes.
+- Inside the grid, at a beam or between beams, the beams with IRC match the bound within 1.5 points at every level, and lie slightly above it at 20 and 30 dB. The 16 DFT beams span the sector with the resolution of the whole aperture, and the bound estimates a 64 x 64 covariance from 556 vectors.
+- The 4 x 4 sub-array has 6 dB less array gain, so it finds the user in 78% of occasions without interferer and in 56% to 63% under an interferer of 20 to 30 dB inside the grid.
+- The false alarms of 0.1% to 0.8% per zone with a user present, against 0.1% on interferer-free noise, come from the user's correlation sidelobes in the other zones of its root. At 50 dB IRC over all ports at LOAD 64 reaches 7% of false alarms.
+
+The run of 9,900 occasions took 333 s on 3 jobs on the shared machine.
+
+The detection set (`make detection`) holds 400 beam-mode occasions of the
+2,000: 200 of 64 ports into the 16 beams of the large build and 200 of 16 or 32
+ports into the 4 beams of the small build, each with a weight set of its own
+and random row orders, with up to two interferers 0 to 20 dB above the
+strongest user inside and outside the chosen beams
+(`dv/tests/cases/detection.json`). They are placed at random among the first 80
+occasions of each shard, whose direct occasions of the mix fell from 80 to 60,
+the first 60 of the earlier set. All 20 shards matched the bit-accurate model
+word for word. The float model forms the beams in float64 and scales each beam
+by the stream exponent rule of section 2.5 of `doc/interface.rst`, as it
+scales direct streams by the rule of section 2.2, because the loading is added
+after every stream is aligned to its own exponent. The agreement with the
+float model per mode is given in the following table.
+
+| Figure | Direct mode | Beam mode | 64 ports into 16 beams | 16 or 32 ports into 4 beams |
+|---|---|---|---|---|
+| Occasions | 1,600 | 400 | 200 | 200 |
+| Decisions equal to the float model | 99.961% (15,431 of 15,437) | 99.362% (6,848 of 6,892) | 98.936% (3,628 of 3,667) | 99.845% (3,220 of 3,225) |
+| Timing within one sample | 100% (2,505) | 99.597% (741 of 744) | 99.291% (420 of 423) | 100% (321) |
+| Decisions equal to the float model with each beam at the smallest exponent that holds it (information) | | 98.578% | 97.518% | 99.783% |
+
+Direct mode meets the 99% target and the timing rule. Beam mode meets the 99%
+agreement but not the timing rule: 3 of 744 detections, all at 64 ports, are
+timed more than one sample from the float model, and the 64-port occasions
+alone agree on 98.9%. The differences come from the accumulation. Rounding
+half up at every step biases each beam word by up to a quarter of its last
+place per port row whose exponent lies below the word's, the same in every
+beam, and this weighs most with mantissas of 9 bits at 64 ports. With each
+beam at the smallest exponent that holds it, the loading weighs the beams
+differently from the block and the agreement drops to 98.6%, as the last row
+shows. The run took 552 s on 3 jobs on the shared machine, on the RTL of
+commit 16d29e0, with the restricted occasions at the end of their shards.
+The restricted occasions now stand at drawn positions of the whole shard, and
+the set was not run again in that order.
+
 ## Known Issues
 
 Each line is a check that is unmet or a limit of the release, with its
 reason.
 
-- `make synth-large` passes on the RTL of commit 73296dc, which does not have the restricted sets. On the RTL with them, the units that they changed were synthesized and timed alone at the parameters of the large build (`lnt_corr`, `lnt_det`, `lnt_desc_q`, `lnt_regs`, Measured Results), and the whole large build was not linked and timed again, for lack of time. The paths between units that the feature added (the plan items from `lnt_corr` to `lnt_det`, the zone counts inside `lnt_corr`) are therefore timed in the small build only.
-- In `make synth-large` of commit 73296dc the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count, and `lnt_white` linked with its blocks has +568.6 ps at WC (`make synth-unit-large-lnt_white`). The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), so it no longer takes a port budget. The whole large build was not linked and timed again, and the lane was not laid out again with the flat budget.
+- `make synth-large` passes on the RTL of commit 006c55b, which has the restricted sets but neither the registered lane controls of `lnt_white` nor the beam front end: 2,074,910 cells, +41.0 ps of setup at WC and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins (Measured Results). The large build with the beam front end was not linked and timed whole, because its synthesis takes about 2 h 30 min beside other work. `lnt_beam`, `lnt_ingress` and `lnt_occ_buf` were synthesized alone at the parameters of the large build (`make synth-unit-large-<unit>`), so the paths between `lnt_ingress`, `lnt_beam` and `lnt_occ_buf` are timed in the small build only.
+- In `make synth-large` of commits 73296dc and 006c55b the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count, and `lnt_white` linked with its blocks has +568.6 ps at WC (`make synth-unit-large-lnt_white`). The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), so it no longer takes a port budget. The whole large build was not linked and timed again, and the lane was not laid out again with the flat budget.
 - The timing run of the linked large build needs 8.6 GB and its link 4.8 GB, so it is run where 9 GB are free.
 - `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
 - Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job, and from then on the detector holds transforms of that tag while a job waits at its input. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The transform rule of `lnt_det` is checked by these tests only and is in no proof.
 - Transforms that an abort leaves in flight are held at the detector input, not dropped, while no job accumulates and a job waits at the input, once the fourth later job has entered the detector queue and taken the slot of the aborted job. With four occasions without transforms (failed ones, for instance) right behind the aborted one and reports held long enough (a full ring), they can so wait until an occasion that reuses the aborted tag enters, which then takes them into its profile. No test covers this case.
+- The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
+- With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5). Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24, and no test stimulates it.
+- `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
+- The TIMEOUT rule of beam mode counts the cycles with TREADY high and TVALID low, and the specification does not fix the TREADY pattern of beam mode cycle by cycle. The bit-accurate model bounds the gap that never times out and the gap that always does (`beam_gap_bounds`), and `top_beam_timeout_*` uses gaps outside the band between them.
+- After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
+- A weight write decoded in the exact cycle in which a lock is released (`doc/interface.rst` section 5.6) is not stimulated by any test.
+- The flip-flop counts per domain used by `top_power_*` and `top_power_beam_*` (`dv/tests/cases/power_ffs_*.txt`) come from `make power-ffs` on the RTL with the beam front end, before the split of `lnt_ingress` and before the registered lane controls of `lnt_white` were merged. The split moved no flip-flop between domains, the lane controls add flip-flops to the gated whitener domain only, and the counts were not generated again.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
 - `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 8 GB are free.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
@@ -547,11 +678,11 @@ reason.
 - The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise, LOAD 64 gives 0.60% to 2.25% of false alarms per zone on interferer-only occasions. The study now takes its LOAD by the rule of the README, which gives LOAD 4 for every shape with 0.05% to 0.15% (`make doppler`, interferer part run alone with 100 occasions per cell), so even the lightest LOAD of the list leaves some sets up to 0.15% against the 0.1% of the THRESHOLD table. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
 - A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by about 260 cycles each (`doc/interface.rst` section 7.11.4), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
 - The time bound of `top_rs_time_one_*` is still loose, though tighter than before. Section 8 now follows the longest path through the correlation and the scans of the roots, which no longer counts the last scan twice, and takes the noise pass at one word of four bins per cycle (`N / 4`). On one stream and one symbol the measured latency is 64% to 65% of the bound in the large build (5,738 and 4,681 cycles against 8,927 and 7,224) and 59% to 60% in the small build (5,667 and 4,590 against 9,444 and 7,741), against 53% and 49% to 50% with the former estimate (`make test`, `top_rs_time_one_*`). The bound is not within 25% of the measured time, because the covariance and whitening estimates of section 8 at one stream (1,458 cycles, and 978 or 1,448 cycles) and the fixed 1,000 cycles of the rule are large against an occasion of under 6,000 cycles, and these were not derived again. The small build is faster on these occasions than the large one although its whitening estimate is 470 cycles longer. The bound of `top_rs_time_full_*` is within 16% in the large build and 24% to 26% in the small build.
-- Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. No mutant row was added for a `>=` in the within-group comparison or a changed ghost-term order, so that these tests catch such a fault is argued from the stimulus and not measured by `make mutants`.
+- Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. Row m071 of the mutant table turns the within-group comparison of `lnt_det_metric` from `>` into `>=`, and `det_rs_tie` kills it. No row changes the ghost-term order, so that these tests catch such a fault is argued from the stimulus.
 - The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
 - The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
-- `lnt_seq` and `lnt_ingress` have about 710 lines of logic each, `lnt_chol` about 690 and `lnt_prach_top` about 770 (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr` and `lnt_cov` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`.
+- `lnt_seq` has about 710 lines of logic, `lnt_chol` about 690, `lnt_regs` about 600 (with the weight registers) and `lnt_prach_top` about 850 (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr`, `lnt_cov` and `lnt_ingress` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`, `lnt_ingress_slice`, `lnt_ingress_queue`, `lnt_ingress_store`, `lnt_ingress_row`, `lnt_ingress_beam`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`. The split of `lnt_ingress` was checked equal to the unsplit module with Yosys (`equiv_simple` and `equiv_induct` after flattening, at 4 and 16 streams) outside the project's targets.
 
 ## Not Run
 
