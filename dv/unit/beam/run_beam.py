@@ -18,7 +18,6 @@ sys.path.insert(0, str(HERE.parent))
 
 from dv.model import lnt_model as lm  # noqa: E402
 import shared_build  # noqa: E402
-import unit_flags  # noqa: E402
 
 RTL = ROOT / "rtl"
 SOURCES = ["lnt_prach_pkg.sv", "lnt_ram_sp.sv", "lnt_ram_1r1w.sv", "lnt_clk_gate.sv",
@@ -483,7 +482,7 @@ def main():
     CASES[args.case](vectors)
     vectors.write(work / "vectors.txt")
 
-    command = (["verilator"] + unit_flags.verilator_flags()
+    command = (["verilator"] + shared_build.verilator_flags()
                + ["-O2", "--timescale", "1ns/1ps", f"-GNumStreams={args.streams}",
                   "-I" + str(RTL), "--top-module", "tb_lnt_beam", "-o", "sim"]
                + [str(RTL / s) for s in SOURCES] + [str(HERE / "tb_lnt_beam.sv")])
@@ -496,7 +495,7 @@ def main():
         return 1
     out = work / "out.txt"
     run = [str(pathlib.Path(folder) / "sim"), f"+vectors={work / 'vectors.txt'}",
-           f"+out={out}"] + unit_flags.run_flags(args.seed)
+           f"+out={out}"] + shared_build.run_flags(args.seed)
     with open(work / "sim.log", "w") as log:
         status = __import__("subprocess").run(run, cwd=ROOT, stdout=log, stderr=log).returncode
     text = (work / "sim.log").read_text()

@@ -13,6 +13,7 @@ module tb_lnt_beam
   localparam realtime ClockHalf = 1.176ns;
   localparam realtime DriveSkew = 100ps;
   localparam int unsigned DrainLimit = 64;
+  localparam int unsigned BeatWaitLimit = 1000;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -177,12 +178,16 @@ module tb_lnt_beam
   int unsigned rows_seen;
 
   task automatic send_beat(input beam_beat_t value, input int gap);
+    int unsigned waited;
     repeat (gap) step();
     beat = value;
     beat_valid = 1'b1;
+    waited = 0;
     forever begin
       @(posedge clk);
       if (beat_ready) break;
+      waited++;
+      if (waited > BeatWaitLimit) $fatal(1, "beat not taken within %0d cycles", BeatWaitLimit);
       #(DriveSkew);
     end
     if (accepted == 0) first_accept = cycle;
