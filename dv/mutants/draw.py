@@ -28,7 +28,8 @@ HEADER = """\
 #
 # Rows are added by dv/mutants/draw.py and never changed by a later draw. A row
 # is removed only when it does not build or its line is gone. A survivor gets a
-# new catching test, or status waived with a reason (two rows at most).
+# new catching test, the test eqy when eqy proves the mutated module equal to
+# the RTL, or status waived with a reason (two rows at most).
 """
 
 # ----------------------------------------------------------------------------

@@ -27,6 +27,33 @@ BUILD_ERROR = re.compile(r"%Error: (Exiting due to|make |Command Failed|Internal
 RUN_TIMEOUT = re.compile(r"run_tests: timed out after")
 IGNORED = shutil.ignore_patterns("build", ".git", "__pycache__")
 
+# A row whose test is eqy is proved equivalent to the RTL instead of run
+EQY_TEST = "eqy"
+EQY_SCRIPT = """[gold]
+read_slang {pkg} {gold} --top {top} -I{rtl}
+prep -top {top}
+
+[gate]
+read_slang {pkg} {gate} --top {top} -I{rtl}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 2
+"""
+
+
+def prove_equivalent(work, row, log):
+    """Prove the mutated module equal to the original with eqy, 'proved' or 'survived'."""
+    script = work / "mutant.eqy"
+    script.write_text(EQY_SCRIPT.format(pkg=ROOT / "rtl" / "lnt_prach_pkg.sv", rtl=ROOT / "rtl",
+                                        gold=ROOT / row["file"], gate=work / row["file"],
+                                        top=Path(row["file"]).stem))
+    with open(log, "a") as handle:
+        result = subprocess.run(["eqy", "-f", str(script), "-d", str(work / "eqy")], cwd=work,
+                                stdout=handle, stderr=subprocess.STDOUT, timeout=1800)
+    return "proved" if result.returncode == 0 else "survived"
+
 
 def tests_timeout(tree, name):
     """Wall-clock limit for one test, its tests.list timeout plus build time."""
@@ -108,6 +135,8 @@ def run_row(row, options):
         lines[number - 1] = indent + row["new"]
         path.write_text("\n".join(lines))
 
+    if row["test"] == EQY_TEST:
+        return row, prove_equivalent(work, row, log), time.monotonic() - start
     outcome = "survived"
     for test in row["test"].split(","):
         limit = options.timeout or tests_timeout(work, test)
@@ -229,6 +258,8 @@ def main():
                 failed.append(row["id"])
         elif outcome in ("no-build", "line gone"):
             note = "drop from the table"
+        elif outcome == "proved":
+            note = f"equivalent: {row['reason']}"
         print(f"{row['id']:6}  {row['unit']:8}  {row['class']:8}  {row['test']:18}  "
               f"{outcome:9}  {seconds:7.0f}  {note}")
 
