@@ -92,7 +92,8 @@ coverage (it is `make test COVERAGE=1`), so CI runs every test once. It prints
 the test table and then the coverage of every RTL unit, and fails on a failed
 test, a unit below 90% of lines or branches, or an unhit cover point.
 `make mutants` runs every row of the mutant table against its catching test on
-a copy of the tree, and `make formal` runs the SymbiYosys proofs of
+a copy of the tree (a row whose test is `eqy` is instead proved equal to the
+RTL by eqy), and `make formal` runs the SymbiYosys proofs of
 `dv/formal/` and simulates their properties at full size. `.ci/run` installs
 what these need and runs them.
 
@@ -157,7 +158,7 @@ from an occasion's last beat to its committed report.
 | Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
 | Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 2 cycles per beat and about 2 cycles per row (2,304 beats in 64 rows in 4,733 cycles), drain of 7 to 8 cycles | `make test` (`beam_order`) |
 | Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.56% / 98.59% (96.72% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
-| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 56 rows, 54 killed, 2 waived as equivalent (m017 and m046) | `make mutants` (613 s on 6 cores beside other jobs) |
+| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 71 rows, 68 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control | `make mutants` (the 18 new and moved rows on the final RTL, 3 at a time beside synthesis; the whole table in `.ci/run`) |
 | Line / branch coverage of every RTL file | 90% | 99.2% / 98.4% overall, lowest file 95.9% of lines (`lnt_shift_plan`) and 90.0% of branches (`lnt_white_lane`), 97 of 97 cover points, 6 exclusions with reasons | `make coverage` (169 tests, 724 s on 6 cores beside a two-core CI run, synthesis and a layout) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
@@ -167,15 +168,20 @@ from an occasion's last beat to its committed report.
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 73296dc (without the restricted sets), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,018,356 cells, 359,774.2 um2, 124 macros, 195,082 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +665.6 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (unit synthesis 136 min summed, 3 at a time, about 2 h 10 min of wall time on a shared machine, at most 733 MB each, link 95 s and 4.8 GB, timing 292 s and 8.6 GB) |
 | `lnt_white` of the large build linked with its lanes and output block and timed from register to register, ASAP7, before placement, RTL of commit 4f36141 (accumulator controls registered in the lane) | no negative setup slack | 1,026,809 cells, 134,784.0 um2, 122,650 flip-flops. Worst setup +568.6 ps at WC (the L x X products of a lane) and +1,489.4 ps at BC, hold +71.5 ps at WC and +32.6 ps at BC | `make synth-unit-large-lnt_white` (unit synthesis 93 min summed, 3 at a time beside a whole synthesis and other jobs, at most 704 MB each, link 98 s and 2.5 GB, timing 286 s and 4.4 GB) |
 | `lnt_white_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 4f36141 | no negative setup slack | 32,827 cells, 4,093.6 um2, 1,952 flip-flops. Worst setup +546.3 ps at WC (`z_vector_i` to the input read register) and +753.9 ps at BC, hold +72.5 ps at WC and +34.9 ps at BC | `make pnr-synth-lnt_white_lane` (417 s, 356 MB) |
+| Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 006c55b (restricted sets, before the registered lane controls of `lnt_white` and the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,074,910 cells, 367,487.2 um2, 124 macros, 203,473 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins | `make synth-large` (unit synthesis 315 min summed, 3 at a time beside eight other jobs, 2 h 26 min of wall time, at most 738 MB each, link 123 s and 4.9 GB, timing 556 s and 8.8 GB) |
+| Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +564.8 / +1,523.1 ps (267,129 cells, 12,542 flip-flops, 8 macros), small +783.9 / +1,607.1 ps (67,699 cells); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells, RTL of commit 6139e00), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros, RTL of commit 6139e00, flat budget, see Known Issues), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`) | `make synth-unit-<build>-<unit>` |
+| `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period | no negative setup slack | -474.9 ps at WC on 172 endpoints, from the sample operand ports `sample_re_i` through the multipliers to `term_sum_q`, +261.5 ps at BC (a miss, see Known Issues) | `make pnr-synth-lnt_beam_lane` |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets) and 4f36141 | `make gls-reset` (7 min, 7.2 GB, and 220 s and 7.9 GB on the netlist of commit 4f36141) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlist of commit 5b39b32 (with the restricted sets) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
 simulation that every domain enable is off once the block is idle, and
-`make power-ffs` counts the flip-flops behind each enable (1,962 of 68,411 are
-always on in the small build, 1,962 of 218,601 in the large build, on the
-final RTL).
+`make power-ffs` counts the flip-flops behind each enable (2,104 of 72,908 are
+always on in the small build, 2,104 of 232,138 in the large build, on the RTL
+with the beam front end). The beam front end adds 142 always-on flip-flops,
+among them the registered weight request of the register file and the lock
+bits of the queue.
 
 `make coverage` reports every RTL file and judges each against the goal. The
 files are grouped by unit in the following table (common holds the FIFO, RAM,
@@ -660,6 +666,10 @@ reason.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job, and from then on the detector holds transforms of that tag while a job waits at its input. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The transform rule of `lnt_det` is checked by these tests only and is in no proof.
 - Transforms that an abort leaves in flight are held at the detector input, not dropped, while no job accumulates and a job waits at the input, once the fourth later job has entered the detector queue and taken the slot of the aborted job. With four occasions without transforms (failed ones, for instance) right behind the aborted one and reports held long enough (a full ring), they can so wait until an occasion that reuses the aborted tag enters, which then takes them into its profile. No test covers this case.
+- `make detection` misses its timing rule in beam mode: 3 of 744 beam-mode detections, all at 64 ports, are timed more than one sample from the float model, and the 64-port occasions alone agree on 98.9% (beam mode as a whole 99.4%, section Beam Domain Against Interference). The bit-accurate model and the RTL agree word for word, so the differences lie in the arithmetic of `doc/interface.rst` section 2.5, whose half-up rounding at every accumulation step biases every beam word. A rounding that does not bias (half to even, or a wider stored word) was not tried. This is the first attempt at the figure.
+- `lnt_beam_lane` cannot meet the flat port budget alone (-474.9 ps at WC from `sample_re_i`, `make pnr-synth-lnt_beam_lane`), because the sample operands reach the multipliers from the flop in `lnt_beam` without a flop inside the lane. In the whole unit the path meets timing (+564.8 ps at WC, `make synth-unit-large-lnt_beam`). The lane needs a port budget from `make budget` on a netlist with the beam front end, or a flop at its input, before it is laid out.
+- `lnt_beam` was not laid out (`make pnr-lnt_beam_lane`, `make pnr-lnt_beam_weights`), because the layout slot of this work went to `make synth-large` and the lane needs a port budget first.
+- `syn/budget/lnt_occ_buf.sdc` was generated by `make budget` from `make synth-small` of commit 4f36141, before the ingress side of the buffer became one request per bank, and still names `in_bank_i`. A synthesis or layout of `lnt_occ_buf` that reads it stops, so `make synth-unit-large-lnt_occ_buf` was run with `LNT_BUDGET_SDC=` (the unit is timed from register to register, so its port delays do not enter the figure). The budgets are generated again by `make budget` once `make synth-small` has run on the RTL with the beam front end.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
 - With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5). Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24, and no test stimulates it.
 - `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
@@ -686,9 +696,11 @@ reason.
 
 ## Not Run
 
-The following checks were not run on the released RTL, or not run at all.
+The following checks were not run on the final RTL, or not run at all.
 
-- No netlist of the large build was simulated, and the large build with the restricted sets was not linked and timed whole (Known Issues).
-- `make synth-small` ran on the RTL of commit 4f36141, with the whitener lane controls registered and before the split of `lnt_det_rscan` and `lnt_cov` into blocks. `make gls-reset` passes on its netlist. `make gls-smoke` ran on the netlist of commit 5b39b32, which has the restricted sets, and was stopped unfinished on the netlist of commit 4f36141 while it built the unit libraries. The blocks `lnt_det_zone`, `lnt_det_metric` and `lnt_cov_read` gave the same printed figures as the RTL before them in the tests of the detector, covariance and shift planner units, `top_smoke_*`, `top_rs_time_full_large` and every `top_rs_*_small` and `top_free_*_small` test, and `lnt_det` and `lnt_cov` were synthesized again alone (`make synth-unit-<build>-<unit>`).
-- `make pnr` was not run on the RTL with the restricted sets. `lnt_desc_q` and `lnt_regs`, which the feature changed, were laid out on earlier RTL, and the new logic of `lnt_corr` and `lnt_det` is in units that are laid out only as blocks. `make budget` was run again on the netlist of `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with those budgets.
-- `make pnr` was not run to the end for `lnt_occ_buf`, `lnt_chol` and `lnt_comb`, and the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing, which had not finished. No unit was laid out at the size of the large build.
+- No netlist of the large build was simulated, and the large build with the beam front end and with the registered lane controls of `lnt_white` was not linked and timed whole (Known Issues). `make synth-large` ran on commit 006c55b.
+- `make synth-small` ran on the RTL of commit 4f36141 (restricted sets, registered lane controls of `lnt_white`, before the beam front end and the split of `lnt_det_rscan` and `lnt_cov`), and `make gls-reset` passes on its netlist. `make gls-smoke` passes on the netlist of commit 5b39b32 and was stopped unfinished on that of commit 4f36141. `make synth-small` of the RTL with the beam front end was started and had not finished when this README was written, so neither `make gls` target ran on it.
+- `make budget` ran on the netlist of commit 4f36141, before the beam front end, and no unit was synthesized or laid out alone with those budgets.
+- `make pnr` was not run in this round of work. `lnt_occ_buf` and `lnt_ingress`, which the beam front end changed, and `lnt_beam` were not laid out, and neither were the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan`. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
+- `make detection` ran on the RTL of commit 16d29e0 with the restricted occasions at the end of their shards. The set now places them at drawn positions of the whole shard, and the full set was not run again in that order. `make doppler` was run again for its interferer part only, with 100 occasions per cell.
+- The full `make coverage`, `make mutants` and `make formal` ran only in `.ci/run`.
