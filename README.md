@@ -98,15 +98,13 @@ RTL by eqy), and `make formal` runs the SymbiYosys proofs of
 what these need and runs them.
 
 `.ci/run` ends with a table of the seconds of each target. At commit
-4d176b6, whose RTL, tests and scripts are those of this README, `.ci/run`
-passed in 59 min 56 s restricted to two cores (`taskset -c 0,1` with
-`JOBS=2`: lint 14 s, elab 43 s, coverage 1,677 s, mutants 1,303 s, formal
-559 s) and in 29 min 2 s on six cores (`taskset -c 2-7`, JOBS unset: lint
-12 s, elab 39 s, coverage 731 s, mutants 613 s, formal 347 s). Both ran at the
-same time on one machine, beside synthesis, a layout, gate-level simulation
-and the detection set, so either would be shorter alone. At commit ebb04e5,
-before the restricted sets, the same pair of runs took 47 min 10 s and
-19 min 36 s beside two layouts. The eight-core time was not measured.
+6139e00, whose RTL, tests and scripts are those of this README, `.ci/run` on
+a clean clone with an empty HOME passed in 31 min 15 s on eight cores (JOBS
+unset: lint 19 s, elab 62 s, coverage 818 s, mutants 620 s, formal 352 s),
+beside a synthesis of the small build. The two-core time was not measured at
+this commit. At commit 4d176b6, with 169 tests and 56 mutant rows against 218
+and 71 now, it was 59 min 56 s (`taskset -c 0,1` with `JOBS=2`), and the
+added tests and rows take about a quarter more time on eight cores.
 
 Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
@@ -158,8 +156,8 @@ from an occasion's last beat to its committed report.
 | Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
 | Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 2 cycles per beat and about 2 cycles per row (2,304 beats in 64 rows in 4,733 cycles), drain of 7 to 8 cycles | `make test` (`beam_order`) |
 | Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.56% / 98.59% (96.72% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
-| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 71 rows, 68 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control | `make mutants` (the 18 new and moved rows on the final RTL, 3 at a time beside synthesis; the whole table in `.ci/run`) |
-| Line / branch coverage of every RTL file | 90% | 99.2% / 98.4% overall, lowest file 95.9% of lines (`lnt_shift_plan`) and 90.0% of branches (`lnt_white_lane`), 97 of 97 cover points, 6 exclusions with reasons | `make coverage` (169 tests, 724 s on 6 cores beside a two-core CI run, synthesis and a layout) |
+| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 71 rows, 68 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control | `make mutants` (620 s on 8 jobs in `.ci/run` at commit 6139e00, where 11 rows whose lines the beam front end had moved were skipped as gone; after `dv/mutants/run.py --follow` those 11 were run alone and all killed) |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% of lines (`lnt_ingress_store`) and 92.3% of branches (`lnt_white_lane`), 130 of 130 cover points, 6 exclusions with reasons | `make coverage` (218 tests, 806 s on 8 jobs in `.ci/run`, beside a synthesis) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 73296dc (preamble-free source, without the restricted sets) | no negative setup slack | 701,305 cells, 120,386.6 um2, 56 macros, 58,333 flip-flops. Worst setup +395.6 ps at WC (`paddr_i` to the read data register) and +678.9 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (69 min on a shared machine, 1.9 GB) |
@@ -185,27 +183,28 @@ bits of the queue.
 
 `make coverage` reports every RTL file and judges each against the goal. The
 files are grouped by unit in the following table (common holds the FIFO, RAM,
-clock gate and reset wrappers). The lowest files are `lnt_shift_plan` at
-95.9% of lines and `lnt_white_lane` at 90.0% of branches.
+clock gate and reset wrappers). The lowest files are `lnt_ingress_store` at
+93.9% of lines and `lnt_white_lane` at 92.3% of branches.
 
 | Unit | Lines | Branches | Cover points |
 |---|---|---|---|
-| ingress | 148/150 (98.7%) | 100/102 (98.0%) | 10/10 |
+| ingress | 172/174 (98.9%) | 128/130 (98.5%) | 14/14 |
+| beam | 175/175 (100.0%) | 100/100 (100.0%) | 17/17 |
 | occ_buf | 21/21 (100.0%) | 16/16 (100.0%) | 1/1 |
-| regs | 154/154 (100.0%) | 46/46 (100.0%) | 5/5 |
-| desc_q | 120/120 (100.0%) | 60/62 (96.8%) | 7/7 |
+| regs | 169/169 (100.0%) | 54/54 (100.0%) | 6/6 |
+| desc_q | 142/142 (100.0%) | 68/70 (97.1%) | 15/15 |
 | seq | 81/81 (100.0%) | 107/108 (99.1%) | 14/14 |
 | cov | 245/249 (98.4%) | 94/98 (95.9%) | 6/6 |
 | chol | 323/331 (97.6%) | 103/106 (97.2%) | 3/3 |
 | comb | 179/179 (100.0%) | 49/52 (94.2%) | 1/1 |
-| white | 297/297 (100.0%) | 112/116 (96.6%) | 3/3 |
+| white | 300/300 (100.0%) | 118/122 (96.7%) | 3/3 |
 | zc | 72/72 (100.0%) | 46/46 (100.0%) | 0/0 |
 | corr (with the shift planner) | 357/365 (97.8%) | 171/174 (98.3%) | 19/19 |
 | ifft | 100/100 (100.0%) | 76/76 (100.0%) | 3/3 |
-| det | 613/613 (100.0%) | 356/358 (99.4%) | 22/22 |
+| det | 621/622 (99.8%) | 357/358 (99.7%) | 22/22 |
 | rpt | 66/66 (100.0%) | 78/78 (100.0%) | 2/2 |
 | pwr | 5/5 (100.0%) | 4/4 (100.0%) | 0/0 |
-| top | 24/24 (100.0%) | 0/0 (100.0%) | 1/1 |
+| top | 26/26 (100.0%) | 0/0 (100.0%) | 4/4 |
 | common | 19/19 (100.0%) | 42/42 (100.0%) | 0/0 |
 
 Verilator counts lines inside procedural blocks only, so continuous
