@@ -257,7 +257,9 @@ def main():
             else:
                 failed.append(row["id"])
         elif outcome in ("no-build", "line gone"):
-            note = "drop from the table"
+            # The table must follow the RTL, so a row left behind fails the run
+            note = "drop from the table, or follow its line with --follow"
+            failed.append(row["id"])
         elif outcome == "proved":
             note = f"equivalent: {row['reason']}"
         print(f"{row['id']:6}  {row['unit']:8}  {row['class']:8}  {row['test']:18}  "
