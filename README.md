@@ -158,6 +158,7 @@ from an occasion's last beat to its committed report.
 | Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.56% / 98.59% (96.72% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 71 rows, 68 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control | `make mutants` (620 s on 8 jobs in `.ci/run` at commit 6139e00, where 11 rows whose lines the beam front end had moved were skipped as gone; after `dv/mutants/run.py --follow` those 11 were run alone and all killed) |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% of lines (`lnt_ingress_store`) and 92.3% of branches (`lnt_white_lane`), 130 of 130 cover points, 6 exclusions with reasons | `make coverage` (218 tests, 806 s on 8 jobs in `.ci/run`, beside a synthesis) |
+| Synthesis of the small build, ASAP7, before placement, RTL of commit bccb9e6 (the final RTL, with the beam front end) | no negative setup slack | 843,800 cells, 139,216.9 um2, 58 macros, 71,766 flip-flops. Worst setup +405.6 ps at WC (`paddr_i` to the read data register) and +687.2 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (64 min of synthesis beside other jobs, 2.2 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 73296dc (preamble-free source, without the restricted sets) | no negative setup slack | 701,305 cells, 120,386.6 um2, 56 macros, 58,333 flip-flops. Worst setup +395.6 ps at WC (`paddr_i` to the read data register) and +678.9 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (69 min on a shared machine, 1.9 GB) |
@@ -169,7 +170,7 @@ from an occasion's last beat to its committed report.
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 006c55b (restricted sets, before the registered lane controls of `lnt_white` and the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,074,910 cells, 367,487.2 um2, 124 macros, 203,473 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins | `make synth-large` (unit synthesis 315 min summed, 3 at a time beside eight other jobs, 2 h 26 min of wall time, at most 738 MB each, link 123 s and 4.9 GB, timing 556 s and 8.8 GB) |
 | Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +564.8 / +1,523.1 ps (267,129 cells, 12,542 flip-flops, 8 macros), small +783.9 / +1,607.1 ps (67,699 cells); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells, RTL of commit 6139e00), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros, RTL of commit 6139e00, flat budget, see Known Issues), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`) | `make synth-unit-<build>-<unit>` |
 | `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period | no negative setup slack | -474.9 ps at WC on 172 endpoints, from the sample operand ports `sample_re_i` through the multipliers to `term_sum_q`, +261.5 ps at BC (a miss, see Known Issues) | `make pnr-synth-lnt_beam_lane` |
-| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets) and 4f36141 | `make gls-reset` (7 min, 7.2 GB, and 220 s and 7.9 GB on the netlist of commit 4f36141) |
+| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141 and bccb9e6 (the final RTL, with the beam front end) | `make gls-reset` (7 min, 7.2 GB, and 403 s and 8.7 GB on the netlist of commit bccb9e6) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlist of commit 5b39b32 (with the restricted sets) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
 
@@ -668,7 +669,7 @@ reason.
 - `make detection` misses its timing rule in beam mode: 3 of 744 beam-mode detections, all at 64 ports, are timed more than one sample from the float model, and the 64-port occasions alone agree on 98.9% (beam mode as a whole 99.4%, section Beam Domain Against Interference). The bit-accurate model and the RTL agree word for word, so the differences lie in the arithmetic of `doc/interface.rst` section 2.5, whose half-up rounding at every accumulation step biases every beam word. A rounding that does not bias (half to even, or a wider stored word) was not tried. This is the first attempt at the figure.
 - `lnt_beam_lane` cannot meet the flat port budget alone (-474.9 ps at WC from `sample_re_i`, `make pnr-synth-lnt_beam_lane`), because the sample operands reach the multipliers from the flop in `lnt_beam` without a flop inside the lane. In the whole unit the path meets timing (+564.8 ps at WC, `make synth-unit-large-lnt_beam`). The lane needs a port budget from `make budget` on a netlist with the beam front end, or a flop at its input, before it is laid out.
 - `lnt_beam` was not laid out (`make pnr-lnt_beam_lane`, `make pnr-lnt_beam_weights`), because the layout slot of this work went to `make synth-large` and the lane needs a port budget first.
-- `syn/budget/lnt_occ_buf.sdc` was generated by `make budget` from `make synth-small` of commit 4f36141, before the ingress side of the buffer became one request per bank, and still names `in_bank_i`. A synthesis or layout of `lnt_occ_buf` that reads it stops, so `make synth-unit-large-lnt_occ_buf` was run with `LNT_BUDGET_SDC=` (the unit is timed from register to register, so its port delays do not enter the figure). The budgets are generated again by `make budget` once `make synth-small` has run on the RTL with the beam front end.
+- The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit bccb9e6, the final RTL (357 s, 4.3 GB). `make synth-unit-large-lnt_occ_buf` ran before that with `LNT_BUDGET_SDC=`, because the budget of commit 4f36141 still named the former `in_bank_i` port, and the unit is timed from register to register, so its port delays do not enter its figure. No unit was synthesized or laid out alone with the new budgets, and `lnt_beam_lane` and `lnt_det_rscan` are not in `BUDGET_BLOCKS` yet.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
 - With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5). Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24, and no test stimulates it.
 - `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
@@ -698,8 +699,8 @@ reason.
 The following checks were not run on the final RTL, or not run at all.
 
 - No netlist of the large build was simulated, and the large build with the beam front end and with the registered lane controls of `lnt_white` was not linked and timed whole (Known Issues). `make synth-large` ran on commit 006c55b.
-- `make synth-small` ran on the RTL of commit 4f36141 (restricted sets, registered lane controls of `lnt_white`, before the beam front end and the split of `lnt_det_rscan` and `lnt_cov`), and `make gls-reset` passes on its netlist. `make gls-smoke` passes on the netlist of commit 5b39b32 and was stopped unfinished on that of commit 4f36141. `make synth-small` of the RTL with the beam front end was started and had not finished when this README was written, so neither `make gls` target ran on it.
-- `make budget` ran on the netlist of commit 4f36141, before the beam front end, and no unit was synthesized or laid out alone with those budgets.
+- `make synth-small` ran on the RTL of commit 4f36141 (restricted sets, registered lane controls of `lnt_white`, before the beam front end and the split of `lnt_det_rscan` and `lnt_cov`), and `make gls-reset` passes on its netlist. `make gls-smoke` passes on the netlist of commit 5b39b32 and was stopped unfinished on that of commit 4f36141. `make synth-small` passes on the final RTL (commit bccb9e6, Measured Results), and `make gls-reset` passes on its netlist. `make gls-smoke` on that netlist had not finished when this README was written.
+- `make budget` ran on the netlist of commit bccb9e6, and no unit was synthesized or laid out alone with those budgets.
 - `make pnr` was not run in this round of work. `lnt_occ_buf` and `lnt_ingress`, which the beam front end changed, and `lnt_beam` were not laid out, and neither were the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan`. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
 - `make detection` ran on the RTL of commit 16d29e0 with the restricted occasions at the end of their shards. The set now places them at drawn positions of the whole shard, and the full set was not run again in that order. `make doppler` was run again for its interferer part only, with 100 occasions per cell.
 - The full `make coverage`, `make mutants` and `make formal` ran only in `.ci/run`.
