@@ -171,7 +171,7 @@ from an occasion's last beat to its committed report.
 | Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +564.8 / +1,523.1 ps (267,129 cells, 12,542 flip-flops, 8 macros), small +783.9 / +1,607.1 ps (67,699 cells); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells, RTL of commit 6139e00), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros, RTL of commit 6139e00, flat budget, see Known Issues), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`) | `make synth-unit-<build>-<unit>` |
 | `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period | no negative setup slack | -474.9 ps at WC on 172 endpoints, from the sample operand ports `sample_re_i` through the multipliers to `term_sum_q`, +261.5 ps at BC (a miss, see Known Issues) | `make pnr-synth-lnt_beam_lane` |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141 and bccb9e6 (the final RTL, with the beam front end) | `make gls-reset` (7 min, 7.2 GB, and 403 s and 8.7 GB on the netlist of commit bccb9e6) |
-| `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlist of commit 5b39b32 (with the restricted sets) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB) |
+| `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlists of commits 5b39b32 (with the restricted sets) and bccb9e6 (the final RTL, with the beam front end) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB, and 1,017 s and 2.3 GB on the netlist of commit bccb9e6) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
@@ -699,7 +699,7 @@ reason.
 The following checks were not run on the final RTL, or not run at all.
 
 - No netlist of the large build was simulated, and the large build with the beam front end and with the registered lane controls of `lnt_white` was not linked and timed whole (Known Issues). `make synth-large` ran on commit 006c55b.
-- `make synth-small` ran on the RTL of commit 4f36141 (restricted sets, registered lane controls of `lnt_white`, before the beam front end and the split of `lnt_det_rscan` and `lnt_cov`), and `make gls-reset` passes on its netlist. `make gls-smoke` passes on the netlist of commit 5b39b32 and was stopped unfinished on that of commit 4f36141. `make synth-small` passes on the final RTL (commit bccb9e6, Measured Results), and `make gls-reset` passes on its netlist. `make gls-smoke` on that netlist had not finished when this README was written.
+- `make synth-small` ran on the RTL of commit 4f36141 (restricted sets, registered lane controls of `lnt_white`, before the beam front end and the split of `lnt_det_rscan` and `lnt_cov`), and `make gls-reset` passes on its netlist. `make gls-smoke` passes on the netlist of commit 5b39b32 and was stopped unfinished on that of commit 4f36141. `make synth-small` passes on the final RTL (commit bccb9e6, Measured Results), and `make gls-reset` and `make gls-smoke` pass on its netlist.
 - `make budget` ran on the netlist of commit bccb9e6, and no unit was synthesized or laid out alone with those budgets.
 - `make pnr` was not run in this round of work. `lnt_occ_buf` and `lnt_ingress`, which the beam front end changed, and `lnt_beam` were not laid out, and neither were the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan`. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
 - `make detection` ran on the RTL of commit 16d29e0 with the restricted occasions at the end of their shards. The set now places them at drawn positions of the whole shard, and the full set was not run again in that order. `make doppler` was run again for its interferer part only, with 100 occasions per cell.
