@@ -3059,6 +3059,15 @@ def beam_write_set(sc, wset, weights, ports):
     sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
 
 
+def beam_setup(sc, case, first_tag):
+    """Tags, port and beam counts and a probe descriptor of a case, set 0 written."""
+    ports = case.get("ports", 16)
+    beams = beam_count(sc, case)
+    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
+    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    return Tags(first_tag), ports, beams, probe
+
+
 def beam_check_written(sc):
     for index in range(4):
         sc.weight_read(st.REG_WWRITTEN + 4 * index)
@@ -3101,11 +3110,7 @@ def beam_basic(sc, case):
 
 def beam_errors(sc, case):
     """Malformed beam packets, each followed by an intact occasion."""
-    tags = Tags(0x40)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0x40)
     row = probe.row_beats
 
     def beam_pair(corrupt_beats, direct_next):
@@ -3184,11 +3189,7 @@ def beam_hold(sc, beats, key):
 
 def beam_abort(sc, case):
     """Abort of a beam occasion waiting, mid-packet and in processing, a direct one behind."""
-    tags = Tags(0x50)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0x50)
     beam_write_set(sc, 1, beam_weights_for(sc, probe, -7.0), ports)
 
     # waiting, no beat yet
@@ -3240,11 +3241,7 @@ def beam_abort(sc, case):
 
 def beam_reset(sc, case):
     """Reset mid-packet with a direct occasion queued behind, weights cleared by it."""
-    tags = Tags(0x60)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0x60)
     first = beam_push(sc, "before_reset", bm.beam_desc(sc.num_streams, tags.next(), ports, beams,
                                                         0, **BEAM_SPEC))
     sc.send_occasion(first)
@@ -3280,11 +3277,7 @@ def beam_reset(sc, case):
 
 def beam_alternate(sc, case):
     """Back-to-back occasions alternating direct and beam mode, both sets in use."""
-    tags = Tags(0x70)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0x70)
     beam_write_set(sc, 1, beam_weights_for(sc, probe, 12.0, 4.0), ports)
     occs = []
     for index in range(case.get("occasions", 8)):
@@ -3333,11 +3326,7 @@ def beam_push_then_write(sc, desc, expect_reason, value=0x12345678):
 
 def beam_rewrite(sc, case):
     """Weight rewrites between occasions against the lock of each set."""
-    tags = Tags(0x80)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0x80)
     beam_write_set(sc, 1, beam_weights_for(sc, probe, -10.0), ports)
 
     # accepted push, then a write to its set with no idle cycle
@@ -3462,11 +3451,7 @@ def beam_notready(sc, case):
 
 def beam_timeout(sc, case):
     """TIMEOUT of 1 and 2 from a source that never pauses, and real gaps."""
-    tags = Tags(0xA0)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0xA0)
     for timeout in (1, 2):
         desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, timeout=timeout,
                             **BEAM_SPEC)
@@ -3493,11 +3478,7 @@ def beam_timeout(sc, case):
 
 def beam_gates(sc, case):
     """A beam packet ending at TLAST with no traffic after it, with idle gaps around it."""
-    tags = Tags(0xB0)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0xB0)
     for index in range(case.get("occasions", 2)):
         desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **BEAM_SPEC)
         occ = beam_push(sc, "alone", desc)
@@ -3553,11 +3534,7 @@ def reset_with_mode(sc, mode):
 
 def beam_power(sc, case):
     """Domain enables between beam occasions and while the host rewrites a weight set."""
-    tags = Tags(0xD0)
-    ports = case.get("ports", 16)
-    beams = beam_count(sc, case)
-    probe = bm.beam_desc(sc.num_streams, 0, ports, beams, 0, **BEAM_SPEC)
-    beam_write_set(sc, 0, beam_weights_for(sc, probe), ports)
+    tags, ports, beams, probe = beam_setup(sc, case, 0xD0)
     # neither datapath nor any processing unit may wake for a weight access
     rewrite_mask = sum(1 << d for d in POWER_REWRITE)
     for index in range(2):
