@@ -52,6 +52,9 @@ rtl/lnt_ingress.sv
 rtl/lnt_occ_buf.sv
 rtl/lnt_pwr.sv
 rtl/lnt_regs.sv
+rtl/lnt_regs_cmd.sv
+rtl/lnt_regs_irq.sv
+rtl/lnt_regs_weight.sv
 rtl/lnt_rpt.sv
 rtl/lnt_rpt_wdata.sv
 rtl/lnt_seq.sv

@@ -149,18 +149,6 @@ module lnt_regs #(
   localparam int unsigned IrqW = 8;
   localparam logic [RootW-1:0] RootMax = RootW'(LraLong - 1);
   localparam logic [RingIdxW-1:0] RingMin = RingIdxW'(MinRingRecords);
-  localparam int unsigned WsetBit = WeightAddrW - 1;
-
-  typedef enum int unsigned {
-    IRQ_REPORT      = 0,
-    IRQ_PUSH_REJECT = 1,
-    IRQ_OCC_ERROR   = 2,
-    IRQ_DISCARD     = 3,
-    IRQ_ABORT_MISS  = 4,
-    IRQ_BUS_ERROR   = 5,
-    IRQ_RING_FULL   = 6,
-    IRQ_RING_CFG    = 7
-  } irq_bit_e;
 
   function automatic logic [31:0] apply_strobe(logic [31:0] old_value, logic [31:0] new_value,
                                                logic [3:0] strobe);
@@ -188,6 +176,7 @@ module lnt_regs #(
   logic                ring_locked;
   logic                setup_set_locked;
   logic                weight_read_start;
+  logic                weight_read_wait;
   logic                weight_read_done;
 
   logic                pready_q;
@@ -197,7 +186,6 @@ module lnt_regs #(
   logic [        31:0] prdata_q;
   logic [         5:0] access_root_q;
   logic                size_refused_q;
-  logic                weight_read_q;
 
   logic                write_ctrl;
   logic                write_cmd;
@@ -227,26 +215,11 @@ module lnt_regs #(
   logic [RingIdxW-1:0] ring_cons_q;
 
   // Always-on state
-  logic [    IrqW-1:0] irq_status_q;
   logic [    IrqW-1:0] irq_status_d;
-  logic [    IrqW-1:0] irq_event;
   logic [    IrqW-1:0] irq_clear;
-  logic                irq_q;
-  logic                ring_full_q;
   logic                ring_cfg_bad_q;
   logic [  AxiAddrW:0] ring_end;
-  logic                push_q;
-  logic [    TagW-1:0] push_tag_q;
-  logic                result_accepted_q;
-  logic [         3:0] result_reason_q;
-  logic [    TagW-1:0] result_tag_q;
-  logic                abort_q;
-  logic [    TagW-1:0] abort_tag_q;
-  logic                resume_q;
-  logic                ring_reload_q;
-  logic                root_we_q;
-  logic [         5:0] root_index_q;
-  logic [   RootW-1:0] root_value_q;
+  logic [        15:0] push_result;
   logic [        15:0] discards_q;
 
   // --------------------------------------------------------------------------
@@ -260,7 +233,7 @@ module lnt_regs #(
   // state. The wait states of a WDATA read are not a late decode.
   assign setup       = psel_i && !penable_i;
   assign access      = psel_i && penable_i;
-  assign decode      = setup || (access && !pready_q && !weight_read_q);
+  assign decode      = setup || (access && !pready_q && !weight_read_wait);
   assign ring_locked = ring_enable_q && !halted_i;
 
   always_comb begin
@@ -312,9 +285,6 @@ module lnt_regs #(
   assign setup_size = RingIdxW'(apply_strobe(32'(ring_size_q), pwdata_i, pstrb_i));
   assign setup_size_low = setup_sel == REG_RING_SIZE && pwrite_i && setup_size < RingMin;
 
-  // A lock released in this cycle still refuses the write
-  assign setup_set_locked = weight_lock_i[waddr_i[WsetBit]];
-
   always_comb begin
     setup_err = 1'b0;
     unique case (setup_sel)
@@ -337,7 +307,7 @@ module lnt_regs #(
   end
 
   // The producer index clears at the end of the cycle of a reload or resume
-  assign prod_clearing = (ring_reload_q && reload_clears_i) || (resume_q && resume_clears_i);
+  assign prod_clearing = (ring_reload_o && reload_clears_i) || (resume_o && resume_clears_i);
 
   // Status words are read with the events of the setup cycle already applied,
   // which lets a push result be read in the cycle after it returns
@@ -360,13 +330,7 @@ module lnt_regs #(
       end
       REG_IRQ_STATUS:   setup_rdata = 32'(irq_status_d);
       REG_IRQ_ENABLE:   setup_rdata = 32'(irq_enable_q);
-      REG_PUSH_RESULT: begin
-        if (push_done_i) begin
-          setup_rdata = {16'd0, push_tag_q, push_reason_i, 3'd0, push_reason_i == '0};
-        end else begin
-          setup_rdata = {16'd0, result_tag_q, result_reason_q, 3'd0, result_accepted_q};
-        end
-      end
+      REG_PUSH_RESULT:  setup_rdata = 32'(push_result);
       REG_DESC0:        setup_rdata = desc_q[0];
       REG_DESC1:        setup_rdata = desc_q[1];
       REG_DESC2:        setup_rdata = desc_q[2];
@@ -399,9 +363,6 @@ module lnt_regs #(
 
   // A WDATA read waits in its access phase for the weight memory. PREADY
   // rises in the cycle after the read data returns, with PRDATA from a flop.
-  assign weight_read_start = decode && !pwrite_i && setup_sel == REG_WDATA;
-  assign weight_read_done  = weight_read_q && weight_rvalid_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q       <= 1'b0;
@@ -411,7 +372,6 @@ module lnt_regs #(
       pslverr_q      <= 1'b0;
       prdata_q       <= '0;
       access_root_q  <= '0;
-      weight_read_q  <= 1'b0;
     end else begin
       pready_q       <= (decode && !weight_read_start) || weight_read_done;
       access_sel_q   <= decode ? setup_sel : REG_NONE;
@@ -426,7 +386,6 @@ module lnt_regs #(
       if (decode) begin
         access_root_q <= paddr_i[7:2];
       end
-      weight_read_q <= weight_read_start || (weight_read_q && !weight_rvalid_i);
     end
   end
 
@@ -522,128 +481,83 @@ module lnt_regs #(
   end
 
   // --------------------------------------------------------------------------
-  // Commands and root writes
+  // Commands, root writes and push result
   // --------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_q        <= 1'b0;
-      push_tag_q    <= '0;
-      abort_q       <= 1'b0;
-      abort_tag_q   <= '0;
-      resume_q      <= 1'b0;
-      ring_reload_q <= 1'b0;
-      root_we_q     <= 1'b0;
-      root_index_q  <= '0;
-      root_value_q  <= '0;
-    end else begin
-      push_q        <= write_cmd && strobed[0];
-      abort_q       <= write_cmd && strobed[1];
-      resume_q      <= resume_request && !resume_refused;
-      ring_reload_q <= ring_enable_rise || (write_ring_reg && ring_enable_q);
-      root_we_q     <= write_root;
-      if (write_cmd && strobed[0]) begin
-        push_tag_q <= desc_q[0][TagW-1:0];
-      end
-      if (write_cmd) begin
-        abort_tag_q <= strobed[15:8];
-      end
-      if (write_root) begin
-        root_index_q <= access_root_q;
-        root_value_q <= RootW'(strobed);
-      end
-    end
-  end
-
-  assign push_o        = push_q;
-  assign abort_o       = abort_q;
-  assign abort_tag_o   = abort_tag_q;
-  assign resume_o      = resume_q;
-  assign ring_reload_o = ring_reload_q;
-  assign root_we_o     = root_we_q;
-  assign root_index_o  = root_index_q;
-  assign root_value_o  = root_value_q;
+  lnt_regs_cmd u_cmd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_cmd_i  (write_cmd),
+      .write_root_i (write_root),
+      .strobed_i    (strobed),
+      .stage_tag_i  (desc_q[0][TagW-1:0]),
+      .root_index_i (access_root_q),
+      .resume_i     (resume_request && !resume_refused),
+      .reload_i     (ring_enable_rise || (write_ring_reg && ring_enable_q)),
+      .push_o       (push_o),
+      .abort_o      (abort_o),
+      .abort_tag_o  (abort_tag_o),
+      .resume_o     (resume_o),
+      .ring_reload_o(ring_reload_o),
+      .root_we_o    (root_we_o),
+      .root_index_o (root_index_o),
+      .root_value_o (root_value_o),
+      .push_done_i  (push_done_i),
+      .push_reason_i(push_reason_i),
+      .result_o     (push_result)
+  );
 
   // --------------------------------------------------------------------------
   // Weight access
   // --------------------------------------------------------------------------
 
-  // The request is registered from the setup-phase decode and performed by
-  // the weight domain at the end of the access phase. A refused WDATA write
-  // sends nothing.
-  weight_req_t weight_req_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weight_req_q <= '0;
-    end else begin
-      weight_req_q.addr_we   <= decode && pwrite_i && setup_sel == REG_WADDR;
-      weight_req_q.data_we   <= decode && pwrite_i && !setup_err && setup_sel == REG_WDATA;
-      weight_req_q.data_re   <= weight_read_start;
-      weight_req_q.ready_set <= '0;
-      if (decode && pwrite_i && setup_sel == REG_WCMD) begin
-        weight_req_q.ready_set <= WeightSets'(apply_strobe('0, pwdata_i, pstrb_i));
-      end
-      if (decode && pwrite_i && setup_sel inside {REG_WADDR, REG_WDATA}) begin
-        weight_req_q.wdata <= pwdata_i;
-        weight_req_q.strb  <= pstrb_i;
-      end
-    end
-  end
-
-  assign weight_req_o = weight_req_q;
-
-  // --------------------------------------------------------------------------
-  // Push result
-  // --------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_accepted_q <= 1'b0;
-      result_reason_q   <= '0;
-      result_tag_q      <= '0;
-    end else if (push_done_i) begin
-      result_accepted_q <= push_reason_i == '0;
-      result_reason_q   <= push_reason_i;
-      result_tag_q      <= push_tag_q;
-    end
-  end
+  lnt_regs_weight u_weight (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .decode_i       (decode),
+      .access_i       (access),
+      .pwrite_i       (pwrite_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .waddr_sel_i    (setup_sel == REG_WADDR),
+      .wdata_sel_i    (setup_sel == REG_WDATA),
+      .wcmd_sel_i     (setup_sel == REG_WCMD),
+      .refused_i      (setup_err),
+      .set_locked_o   (setup_set_locked),
+      .read_start_o   (weight_read_start),
+      .read_wait_o    (weight_read_wait),
+      .read_done_o    (weight_read_done),
+      .weight_req_o   (weight_req_o),
+      .waddr_i        (waddr_i),
+      .weight_lock_i  (weight_lock_i),
+      .weight_rvalid_i(weight_rvalid_i)
+  );
 
   // --------------------------------------------------------------------------
   // Interrupt status
   // --------------------------------------------------------------------------
 
-  always_comb begin
-    irq_event                  = '0;
-    irq_event[IRQ_REPORT]      = report_done_i;
-    irq_event[IRQ_PUSH_REJECT] = push_done_i && push_reason_i != '0;
-    irq_event[IRQ_OCC_ERROR]   = report_done_i && report_status_i != ST_OK;
-    irq_event[IRQ_DISCARD]     = discard_i;
-    irq_event[IRQ_ABORT_MISS]  = abort_miss_i;
-    irq_event[IRQ_BUS_ERROR]   = bus_error_i;
-    irq_event[IRQ_RING_FULL]   = ring_full_i && !ring_full_q;
-    irq_event[IRQ_RING_CFG]    = ring_cfg_fail || resume_refused || (access && size_refused_q);
-  end
+  assign irq_clear = write_irq_status ? strobed[IrqW-1:0] : '0;
 
-  // A new event wins over a clear in the same cycle
-  assign irq_clear    = write_irq_status ? strobed[IrqW-1:0] : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
-
-  // The line is registered from the next status and enable, so it follows
-  // the two registers in the same cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_q        <= 1'b0;
-      ring_full_q  <= 1'b0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
-      ring_full_q  <= ring_full_i;
-    end
-  end
-
-  assign irq_o = irq_q;
+  lnt_regs_irq #(
+      .IrqW(IrqW)
+  ) u_irq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .report_done_i  (report_done_i),
+      .report_status_i(report_status_i),
+      .push_done_i    (push_done_i),
+      .push_reason_i  (push_reason_i),
+      .discard_i      (discard_i),
+      .abort_miss_i   (abort_miss_i),
+      .bus_error_i    (bus_error_i),
+      .ring_full_i    (ring_full_i),
+      .ring_cfg_i     (ring_cfg_fail || resume_refused || (access && size_refused_q)),
+      .clear_i        (irq_clear),
+      .enable_i       (irq_enable_d),
+      .status_o       (irq_status_d),
+      .irq_o          (irq_o)
+  );
 
   // --------------------------------------------------------------------------
   // Ring configuration check and counters
@@ -709,33 +623,21 @@ module lnt_regs #(
   `LNT_ASSERT(AccessAfterSetup_A, access && !$past(access) |-> $past(setup))
   `LNT_ASSERT(PaddrStable_A, access |-> $stable({paddr_i, pwrite_i}))
   `LNT_ASSERT(WriteDataStable_A, access && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
-  `LNT_ASSERT(IrqFollowsStatus_A, irq_o == |(irq_status_q & irq_enable_q))
   `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(decode || weight_read_done))
   `LNT_ASSERT(RingSizeLegal_A, ring_enable_q |-> ring_size_q >= RingMin)
   `LNT_ASSERT(ReadyOnePulse_A, pready_o |=> !pready_o)
   `LNT_COVER(LateDecode_C, access && !pready_q)
   `LNT_COVER(RingSizeRefused_C, access && size_refused_q)
   `LNT_COVER(ResumeRefused_C, resume_refused)
-  `LNT_ASSERT(PushResultInTime_A, push_o |-> ##[1:3] push_done_i)
   `LNT_ASSERT_KNOWN(ApbControlKnown_A, {psel_i, penable_i})
 
   // Weight access
-  logic weight_req_any;
   logic weight_write_refused;
 
-  assign weight_req_any = weight_req_q.addr_we || weight_req_q.data_we || weight_req_q.data_re ||
-      weight_req_q.ready_set != '0;
   assign weight_write_refused = decode && pwrite_i && setup_sel == REG_WDATA && setup_set_locked;
 
-  `LNT_ASSERT(WeightReqInAccess_A, weight_req_any |-> access)
-  `LNT_ASSERT(WeightReqPulse_A, weight_req_any |=> !weight_req_any)
-  `LNT_ASSERT(WeightDataInTime_A, weight_req_q.data_re |=> weight_rvalid_i)
-  `LNT_ASSERT(WeightDataExpected_A, weight_rvalid_i |-> weight_read_q)
   `LNT_ASSERT(WeightReadWaits_A, weight_read_start |-> ##[2:3] pready_o)
-  `LNT_ASSERT(WeightReadHeld_A, weight_read_q |-> access)
-  `LNT_ASSERT(WeightWriteRefused_A, weight_write_refused |=> pslverr_o && !weight_req_q.data_we)
+  `LNT_ASSERT(WeightWriteRefused_A, weight_write_refused |=> pslverr_o && !weight_req_o.data_we)
   `LNT_COVER(WeightWriteLocked_C, weight_write_refused)
-  `LNT_COVER(WeightRead_C, weight_read_done)
-  `LNT_COVER(WeightReadLate_C, weight_read_start && access)
 
 endmodule
