@@ -70,6 +70,18 @@ lnt_buf_mux          Switch of the buffer halves between the covariance, combine
 lnt_apb_clk_req      Register bank and weight domain clock requests for APB transfers
 ==================== ====================================================================
 
+A unit of more than about 600 lines of logic is split along its stages into
+blocks named after it. ``lnt_regs`` contains the APB decode, the register
+bank and the read multiplexer. Its block ``lnt_regs_cmd`` holds the command
+pulses, the root writes and the push result, ``lnt_regs_irq`` the interrupt
+status and line, and ``lnt_regs_weight`` the weight window requests, the
+WDATA read wait and the lock lookup of the addressed set. ``lnt_seq``
+contains the result FIFO, the abort flags, the slot state of each half and
+the half release. Its block ``lnt_seq_pair`` arms, starts and flushes the
+unit pairs and builds their start contexts, ``lnt_seq_job`` issues the
+detector jobs in occasion order together with the detector flush, and
+``lnt_seq_xf_pad`` completes a transform that a correlator flush cut short.
+
 ``lnt_prach_top`` contains the unit instances, the port qualifiers, the domain
 requests and the handshake links between gated domains. The buffer switch and
 the register bank clock request are placed in modules of their own.

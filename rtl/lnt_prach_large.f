@@ -58,6 +58,8 @@ rtl/lnt_regs_weight.sv
 rtl/lnt_rpt.sv
 rtl/lnt_rpt_wdata.sv
 rtl/lnt_seq.sv
+rtl/lnt_seq_job.sv
+rtl/lnt_seq_pair.sv
 rtl/lnt_seq_xf_pad.sv
 rtl/lnt_white.sv
 rtl/lnt_white_lane.sv

@@ -114,15 +114,6 @@ module lnt_seq
   localparam int unsigned PtrW = QueueIdxW + 1;
   localparam int unsigned LongDepth = 8;
 
-  // Unit pairs started together
-  typedef enum logic [1:0] {
-    PairCov   = 2'd0,
-    PairWhite = 2'd1,
-    PairCorr  = 2'd2
-  } pair_e;
-
-  localparam int unsigned NumPairs = 3;
-
   // Result FIFO
   logic                                       fifo_valid;
   logic                                       fifo_pop;
@@ -137,7 +128,6 @@ module lnt_seq
 
   // Queue pointers owned here
   logic           [                 PtrW-1:0] res_ptr_q;
-  logic           [                 PtrW-1:0] job_ptr_q;
   logic           [                 PtrW-1:0] start_ptr_q;
   logic           [                 PtrW-1:0] abort_ptr;
   logic           [            QueueIdxW-1:0] res_idx;
@@ -149,10 +139,10 @@ module lnt_seq
 
   // Occasion slots, one per half
   logic           [            NumHalves-1:0] slot_valid_q;
-  logic           [            QueueIdxW-1:0] slot_idx_q        [NumHalves];
-  occ_cfg_t                                   slot_cfg_q        [NumHalves];
-  stream_exp_t                                slot_exp_q        [NumHalves];
-  logic           [                     15:0] slot_sat_q        [NumHalves];
+  logic           [            QueueIdxW-1:0] slot_idx_q      [NumHalves];
+  occ_cfg_t                                   slot_cfg_q      [NumHalves];
+  stream_exp_t                                slot_exp_q      [NumHalves];
+  logic           [                     15:0] slot_sat_q      [NumHalves];
   logic           [            NumHalves-1:0] slot_killed_q;
   logic           [            NumHalves-1:0] slot_aborted;
   logic           [            NumHalves-1:0] cov_started_q;
@@ -166,11 +156,11 @@ module lnt_seq
   logic           [            NumHalves-1:0] abort_release;
   logic           [            NumHalves-1:0] half_aborted;
   logic           [            NumHalves-1:0] release_q;
-  logic           [                 TagW-1:0] release_tag_q     [NumHalves];
-  logic           [            QueueIdxW-1:0] release_index_q   [NumHalves];
+  logic           [                 TagW-1:0] release_tag_q   [NumHalves];
+  logic           [            QueueIdxW-1:0] release_index_q [NumHalves];
   logic           [            NumHalves-1:0] job_pushed_q;
-  factor_status_t                             slot_factor_q     [NumHalves];
-  wexp_t                                      slot_wexp_q       [NumHalves];
+  factor_status_t                             slot_factor_q   [NumHalves];
+  wexp_t                                      slot_wexp_q     [NumHalves];
   logic           [            NumHalves-1:0] slot_wsat_q;
   logic                                       older_q;
   logic           [            NumHalves-1:0] install;
@@ -180,30 +170,24 @@ module lnt_seq
   logic           [            NumHalves-1:0] job_take;
 
   // Unit pairs
-  logic           [             NumPairs-1:0] need_any;
-  logic           [             NumPairs-1:0] pair_pick;
-  logic           [             NumPairs-1:0] arm_q;
-  logic           [             NumPairs-1:0] arm_half_q;
-  logic           [             NumPairs-1:0] arm_set;
-  logic           [             NumPairs-1:0] pair_start;
-  logic           [             NumPairs-1:0] pair_cancel;
-  logic           [             NumPairs-1:0] pair_idle;
-  logic           [             NumPairs-1:0] pair_clocked;
   logic           [            NumHalves-1:0] need_cov;
   logic           [            NumHalves-1:0] need_white;
   logic           [            NumHalves-1:0] need_corr;
-  logic                                       cov_active_q;
-  logic                                       chol_active_q;
-  logic                                       comb_active_q;
-  logic                                       white_active_q;
-  logic                                       corr_active_q;
-  logic                                       corr_reading_q;
-  logic                                       cov_half_q;
-  logic                                       chol_half_q;
-  logic                                       white_half_q;
-  logic                                       corr_half_q;
-  logic                                       factor_link;
+  logic                                       cov_armed;
+  logic                                       white_armed;
+  logic                                       corr_armed;
+  logic                                       cov_active;
+  logic                                       cov_half;
+  logic                                       chol_half;
+  logic                                       comb_active;
+  logic                                       white_active;
+  logic                                       white_half;
+  logic                                       corr_active;
+  logic                                       corr_reading;
+  logic                                       corr_half;
   logic                                       factor_fire;
+
+  // Transform path
   logic                                       pad_busy;
   logic                                       long_push;
   logic                                       long_ready;
@@ -213,19 +197,9 @@ module lnt_seq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Detector jobs
-  logic                                       job_valid_q;
-  det_job_t                                   job_q;
-  logic                                       job_fire;
-  logic                                       job_free;
   logic                                       job_from_result;
-  logic                                       det_flush_pend_q;
-  logic           [                 TagW-1:0] det_flush_tag_q;
-  logic                                       det_flush_set;
-  logic                                       job_issue;
-  logic           [                 PtrW-1:0] job_ptr_next;
-  logic                                       abort_jobbed;
-  logic                                       abort_flush;
-  logic           [                 TagW-1:0] det_flush_set_tag;
+  logic           [                 PtrW-1:0] job_ptr;
+  logic                                       det_wake;
 
   // --------------------------------------------------------------------------
   // Ingress results
@@ -252,13 +226,10 @@ module lnt_seq
   assign res_idx = res_ptr_q[QueueIdxW-1:0];
   assign res_cfg = entry_cfg_i[res_idx];
 
-  // A good occasion moves into the slot of its half. An error result becomes a
-  // detector job once every earlier job has left.
-  assign job_free = !job_valid_q || job_fire;
-  // An aborted good occasion has already given its half back, so it is
-  // reported like an error result and never installed
+  // A good occasion moves into the slot of its half. An aborted good occasion
+  // has already given its half back, so it is reported like an error result
+  // and never installed.
   assign res_good = (result.status == ST_OK) && !aborted_q[res_idx];
-  assign job_from_result = fifo_valid && !res_good && (job_ptr_q == res_ptr_q) && job_free;
 
   always_comb begin
     install = '0;
@@ -314,7 +285,7 @@ module lnt_seq
     assign slot_aborted[h] = slot_valid_q[h] && aborted_q[slot_idx_q[h]];
     assign kill[h] = slot_aborted[h] && !slot_killed_q[h];
     assign job_ready[h] = slot_valid_q[h] && !job_pushed_q[h]
-                          && (slot_idx_q[h] == job_ptr_q[QueueIdxW-1:0])
+                          && (slot_idx_q[h] == job_ptr[QueueIdxW-1:0])
                           && (slot_killed_q[h] || (white_done_q[h] && comb_done_q[h]));
     assign slot_free[h] = slot_valid_q[h] && job_pushed_q[h]
                           && (read_done_q[h] || slot_killed_q[h]) && !kill[h];
@@ -326,10 +297,6 @@ module lnt_seq
     assign need_corr[h] = slot_valid_q[h] && !slot_aborted[h] && white_done_q[h]
                           && comb_done_q[h] && !corr_started_q[h];
   end
-
-  // Only one slot can hold the job pointer, and a result job needs it too
-  assign job_take[0] = job_ready[0] && job_free && !job_from_result;
-  assign job_take[1] = job_ready[1] && job_free && !job_from_result && !job_ready[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,31 +359,31 @@ module lnt_seq
       end
 
       // Phase progress
-      if (pair_start[PairCov]) begin
-        cov_started_q[arm_half_q[PairCov]] <= 1'b1;
+      if (cov_start_o) begin
+        cov_started_q[cov_ctx_o.half] <= 1'b1;
       end
-      if (cov_done_i && cov_active_q) begin
-        cov_done_q[cov_half_q] <= 1'b1;
+      if (cov_done_i && cov_active) begin
+        cov_done_q[cov_half] <= 1'b1;
       end
       if (factor_fire && chol_factor_last_i) begin
-        slot_factor_q[chol_half_q] <= chol_status_i;
+        slot_factor_q[chol_half] <= chol_status_i;
       end
-      if (pair_start[PairWhite]) begin
-        white_started_q[arm_half_q[PairWhite]] <= 1'b1;
+      if (white_start_o) begin
+        white_started_q[white_ctx_o.half] <= 1'b1;
       end
-      if (comb_done_i && comb_active_q) begin
-        comb_done_q[white_half_q] <= 1'b1;
+      if (comb_done_i && comb_active) begin
+        comb_done_q[white_half] <= 1'b1;
       end
-      if (white_done_i && white_active_q) begin
-        white_done_q[white_half_q] <= 1'b1;
-        slot_wexp_q[white_half_q]  <= white_exp_max_i;
-        slot_wsat_q[white_half_q]  <= white_sat_i;
+      if (white_done_i && white_active) begin
+        white_done_q[white_half] <= 1'b1;
+        slot_wexp_q[white_half]  <= white_exp_max_i;
+        slot_wsat_q[white_half]  <= white_sat_i;
       end
-      if (pair_start[PairCorr]) begin
-        corr_started_q[arm_half_q[PairCorr]] <= 1'b1;
+      if (corr_start_o) begin
+        corr_started_q[corr_ctx_o.half] <= 1'b1;
       end
-      if (corr_read_done_i && corr_reading_q) begin
-        read_done_q[corr_half_q] <= 1'b1;
+      if (corr_read_done_i && corr_reading) begin
+        read_done_q[corr_half] <= 1'b1;
       end
     end
   end
@@ -433,7 +400,7 @@ module lnt_seq
   // released occasion in the following cycle and a second abort release is
   // held back then.
   for (genvar h = 0; h < NumHalves; h++) begin : gen_release
-    assign read_release[h]  = corr_read_done_i && corr_reading_q && (corr_half_q == 1'(h));
+    assign read_release[h]  = corr_read_done_i && corr_reading && (corr_half == 1'(h));
     assign half_aborted[h]  = aborted_q[half_index_i[h]];
     assign abort_release[h] = half_proc_i[h] && half_aborted[h] && !release_q[h];
 
@@ -463,155 +430,62 @@ module lnt_seq
   // Unit pairs
   // --------------------------------------------------------------------------
 
-  always_comb begin
-    logic [NumHalves-1:0] need[NumPairs];
-    need[PairCov]   = need_cov;
-    need[PairWhite] = need_white;
-    need[PairCorr]  = need_corr;
-    for (int p = 0; p < NumPairs; p++) begin
-      need_any[p]  = |need[p];
-      pair_pick[p] = need[p][older_q] ? older_q : ~older_q;
-    end
-  end
-
-  assign pair_idle[PairCov] = !cov_active_q && !chol_active_q && !cov_busy_i && !chol_busy_i;
-  assign pair_idle[PairWhite] = !comb_active_q && !white_active_q && !comb_busy_i && !white_busy_i;
-  assign pair_idle[PairCorr] = !corr_active_q && !corr_busy_i && !pad_busy;
-
-  assign pair_clocked[PairCov] = domain_en_i[DOM_COV] && domain_en_i[DOM_CHOL]
-                                 && domain_en_i[DOM_BUFFER];
-  assign pair_clocked[PairWhite] = domain_en_i[DOM_WHITE] && domain_en_i[DOM_BUFFER];
-  assign pair_clocked[PairCorr] = domain_en_i[DOM_CORR] && domain_en_i[DOM_DESC]
-                                  && domain_en_i[DOM_BUFFER];
-
-  // A pair is armed one cycle ahead so that its clocks run at the start
-  for (genvar p = 0; p < NumPairs; p++) begin : gen_pair
-    logic armed_aborted;
-    assign armed_aborted = aborted_q[slot_idx_q[arm_half_q[p]]];
-    assign arm_set[p] = !arm_q[p] && need_any[p] && pair_idle[p];
-    assign pair_cancel[p] = arm_q[p] && armed_aborted;
-    assign pair_start[p] = arm_q[p] && !armed_aborted && pair_clocked[p];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        arm_q[p]      <= 1'b0;
-        arm_half_q[p] <= 1'b0;
-      end else begin
-        if (arm_set[p]) begin
-          arm_q[p]      <= 1'b1;
-          arm_half_q[p] <= pair_pick[p];
-        end else if (pair_start[p] || pair_cancel[p]) begin
-          arm_q[p] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Flushes of the units working on a killed occasion. A unit that finishes
-  // in the same cycle takes the flush as well, which keeps the done inputs off
-  // the flush outputs.
-  assign cov_flush_o   = cov_active_q && kill[cov_half_q];
-  assign chol_flush_o  = chol_active_q && kill[chol_half_q];
-  assign comb_flush_o  = comb_active_q && kill[white_half_q];
-  assign white_flush_o = white_active_q && kill[white_half_q];
-  assign corr_flush_o  = corr_reading_q && kill[corr_half_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cov_active_q   <= 1'b0;
-      chol_active_q  <= 1'b0;
-      comb_active_q  <= 1'b0;
-      white_active_q <= 1'b0;
-      corr_active_q  <= 1'b0;
-      corr_reading_q <= 1'b0;
-      cov_half_q     <= 1'b0;
-      chol_half_q    <= 1'b0;
-      white_half_q   <= 1'b0;
-      corr_half_q    <= 1'b0;
-    end else begin
-      if (pair_start[PairCov]) begin
-        cov_active_q  <= 1'b1;
-        chol_active_q <= 1'b1;
-        cov_half_q    <= arm_half_q[PairCov];
-        chol_half_q   <= arm_half_q[PairCov];
-      end else begin
-        if (cov_done_i || cov_flush_o) begin
-          cov_active_q <= 1'b0;
-        end
-        if (chol_done_i || chol_flush_o) begin
-          chol_active_q <= 1'b0;
-        end
-      end
-      if (pair_start[PairWhite]) begin
-        comb_active_q  <= 1'b1;
-        white_active_q <= 1'b1;
-        white_half_q   <= arm_half_q[PairWhite];
-      end else begin
-        if (comb_done_i || comb_flush_o) begin
-          comb_active_q <= 1'b0;
-        end
-        if (white_done_i || white_flush_o) begin
-          white_active_q <= 1'b0;
-        end
-      end
-      if (pair_start[PairCorr]) begin
-        corr_active_q  <= 1'b1;
-        corr_reading_q <= 1'b1;
-        corr_half_q    <= arm_half_q[PairCorr];
-      end else begin
-        if (corr_done_i || corr_flush_o) begin
-          corr_active_q <= 1'b0;
-        end
-        if (corr_read_done_i || corr_flush_o) begin
-          corr_reading_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign cov_start_o   = pair_start[PairCov];
-  assign chol_start_o  = pair_start[PairCov];
-  assign comb_start_o  = pair_start[PairWhite];
-  assign white_start_o = pair_start[PairWhite];
-  assign corr_start_o  = pair_start[PairCorr];
-  assign white_half_o  = white_half_q;
-  assign corr_half_o   = corr_half_q;
-
-  // --------------------------------------------------------------------------
-  // Start contexts
-  // --------------------------------------------------------------------------
-
-  function automatic occ_ctx_t slot_ctx(occ_cfg_t cfg, logic half, stream_exp_t stream_exp,
-                                        wexp_t wexp, logic fallback);
-    occ_ctx_t ctx;
-    ctx.cfg           = cfg;
-    ctx.half          = half;
-    ctx.stream_exp    = stream_exp;
-    ctx.white_exp_max = wexp;
-    ctx.fallback      = fallback;
-    return ctx;
-  endfunction
-
-  assign cov_ctx_o = slot_ctx(
-      slot_cfg_q[arm_half_q[PairCov]],
-      arm_half_q[PairCov],
-      slot_exp_q[arm_half_q[PairCov]],
-      '0,
-      1'b0
-  );
-  assign white_ctx_o = slot_ctx(
-      slot_cfg_q[arm_half_q[PairWhite]],
-      arm_half_q[PairWhite],
-      slot_exp_q[arm_half_q[PairWhite]],
-      '0,
-      1'b0
-  );
-  assign corr_ctx_o = slot_ctx(
-      slot_cfg_q[arm_half_q[PairCorr]],
-      arm_half_q[PairCorr],
-      slot_exp_q[arm_half_q[PairCorr]],
-      slot_wexp_q[arm_half_q[PairCorr]],
-      slot_factor_q[arm_half_q[PairCorr]].fallback
+  lnt_seq_pair u_pair (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .domain_en_i         (domain_en_i),
+      .need_cov_i          (need_cov),
+      .need_white_i        (need_white),
+      .need_corr_i         (need_corr),
+      .older_i             (older_q),
+      .aborted_i           (aborted_q),
+      .kill_i              (kill),
+      .slot_idx_i          (slot_idx_q),
+      .slot_cfg_i          (slot_cfg_q),
+      .slot_exp_i          (slot_exp_q),
+      .slot_wexp_i         (slot_wexp_q),
+      .slot_factor_i       (slot_factor_q),
+      .cov_armed_o         (cov_armed),
+      .white_armed_o       (white_armed),
+      .corr_armed_o        (corr_armed),
+      .cov_active_o        (cov_active),
+      .cov_half_o          (cov_half),
+      .chol_half_o         (chol_half),
+      .comb_active_o       (comb_active),
+      .white_active_o      (white_active),
+      .white_half_o        (white_half),
+      .corr_active_o       (corr_active),
+      .corr_reading_o      (corr_reading),
+      .corr_half_o         (corr_half),
+      .cov_start_o         (cov_start_o),
+      .cov_flush_o         (cov_flush_o),
+      .cov_ctx_o           (cov_ctx_o),
+      .cov_busy_i          (cov_busy_i),
+      .cov_done_i          (cov_done_i),
+      .chol_start_o        (chol_start_o),
+      .chol_flush_o        (chol_flush_o),
+      .chol_busy_i         (chol_busy_i),
+      .chol_done_i         (chol_done_i),
+      .chol_factor_valid_i (chol_factor_valid_i),
+      .factor_pair_o       (factor_pair_o),
+      .factor_fire_o       (factor_fire),
+      .comb_start_o        (comb_start_o),
+      .comb_flush_o        (comb_flush_o),
+      .white_ctx_o         (white_ctx_o),
+      .comb_busy_i         (comb_busy_i),
+      .comb_done_i         (comb_done_i),
+      .white_start_o       (white_start_o),
+      .white_flush_o       (white_flush_o),
+      .white_busy_i        (white_busy_i),
+      .white_done_i        (white_done_i),
+      .white_factor_ready_i(white_factor_ready_i),
+      .corr_start_o        (corr_start_o),
+      .corr_flush_o        (corr_flush_o),
+      .corr_ctx_o          (corr_ctx_o),
+      .corr_busy_i         (corr_busy_i),
+      .corr_done_i         (corr_done_i),
+      .corr_read_done_i    (corr_read_done_i),
+      .pad_busy_i          (pad_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -620,20 +494,12 @@ module lnt_seq
 
   // The requests and read data are switched at the top level by these
   // selects, so no buffer signal passes through this unit
-  assign cov_sel_o = cov_active_q;
-  assign cov_half_o = cov_half_q;
-  assign comb_sel_o = comb_active_q;
-  assign corr_sel_o = corr_reading_q;
-
-  // --------------------------------------------------------------------------
-  // Factor link
-  // --------------------------------------------------------------------------
-
-  // The factor of an occasion reaches only the whitener started for it. The
-  // top level joins the two units with factor_pair_o and their enables.
-  assign factor_pair_o = chol_active_q && white_active_q && (chol_half_q == white_half_q);
-  assign factor_link = factor_pair_o && domain_en_i[DOM_CHOL] && domain_en_i[DOM_WHITE];
-  assign factor_fire = chol_factor_valid_i && white_factor_ready_i && factor_link;
+  assign cov_sel_o = cov_active;
+  assign cov_half_o = cov_half;
+  assign comb_sel_o = comb_active;
+  assign corr_sel_o = corr_reading;
+  assign white_half_o = white_half;
+  assign corr_half_o = corr_half;
 
   // --------------------------------------------------------------------------
   // Transform path
@@ -688,112 +554,41 @@ module lnt_seq
   // Detector jobs
   // --------------------------------------------------------------------------
 
-  function automatic det_job_t slot_job(occ_cfg_t cfg, logic killed, logic [15:0] sat_count,
-                                        factor_status_t factor, wexp_t wexp, logic wsat);
-    det_job_t job;
-    job.cfg              = cfg;
-    job.status           = killed ? ST_ABORTED : ST_OK;
-    job.flags            = '0;
-    job.flags.input_sat  = (sat_count != '0);
-    job.flags.irc_bypass = cfg.irc_bypass;
-    job.flags.retry      = factor.retry;
-    job.flags.fallback   = factor.fallback;
-    job.flags.white_sat  = wsat;
-    job.sat_count        = sat_count;
-    job.rdd_exp          = factor.rdd_exp;
-    job.white_exp_max    = wexp;
-    if (killed) begin
-      job.flags         = '0;
-      job.rdd_exp       = '0;
-      job.white_exp_max = '0;
-    end
-    return job;
-  endfunction
-
-  assign job_fire = job_valid_o && job_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_valid_q <= 1'b0;
-      job_q       <= '0;
-      job_ptr_q   <= '0;
-    end else begin
-      if (job_fire) begin
-        job_valid_q <= 1'b0;
-      end
-      if (job_from_result) begin
-        job_valid_q     <= 1'b1;
-        job_q           <= '0;
-        job_q.cfg       <= res_cfg;
-        job_q.status    <= aborted_q[res_idx] ? ST_ABORTED : result.status;
-        job_q.sat_count <= result.sat_count;
-        job_ptr_q       <= job_ptr_q + PtrW'(1);
-      end else begin
-        for (int h = 0; h < NumHalves; h++) begin
-          if (job_take[h]) begin
-            job_valid_q <= 1'b1;
-            job_q <= slot_job(
-                slot_cfg_q[h],
-                slot_killed_q[h] || kill[h],
-                slot_sat_q[h],
-                slot_factor_q[h],
-                slot_wexp_q[h],
-                slot_wsat_q[h]
-            );
-            job_ptr_q <= job_ptr_q + PtrW'(1);
-          end
-        end
-      end
-    end
-  end
-
-  // The top level gates the job handshake with the detector clock enable
-  assign job_valid_o = job_valid_q;
-  assign job_o = job_q;
-
-  // An aborted entry whose job has been issued, counting a job issued in the
-  // same cycle, is flushed in the detector by tag. So is a killed occasion
-  // whose job is still held back but whose transforms may be in flight.
-  assign job_issue = job_from_result || (|job_take);
-  assign job_ptr_next = job_ptr_q + PtrW'(job_issue);
-  assign abort_jobbed = (PtrW'(abort_ptr - start_ptr_q) < PtrW'(job_ptr_next - start_ptr_q));
-
-  // The flush of an abort leaves in the cycle of the decision, so that the
-  // detector resolves it against a report start in the same cycle. A flush
-  // that cannot leave at once waits in one register.
-  assign abort_flush = abort_hit && abort_jobbed;
-
-  always_comb begin
-    det_flush_set = 1'b0;
-    det_flush_set_tag = '0;
-    if (abort_flush && !domain_en_i[DOM_DET]) begin
-      det_flush_set = 1'b1;
-      det_flush_set_tag = abort_tag_i;
-    end
-    for (int h = 0; h < NumHalves; h++) begin
-      if (kill[h] && !job_pushed_q[h] && corr_started_q[h]) begin
-        det_flush_set = 1'b1;
-        det_flush_set_tag = slot_cfg_q[h].tag;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      det_flush_pend_q <= 1'b0;
-      det_flush_tag_q  <= '0;
-    end else begin
-      if (det_flush_set) begin
-        det_flush_pend_q <= 1'b1;
-        det_flush_tag_q  <= det_flush_set_tag;
-      end else if (det_flush_o && !abort_flush) begin
-        det_flush_pend_q <= 1'b0;
-      end
-    end
-  end
-
-  assign det_flush_o = domain_en_i[DOM_DET] && (abort_flush || det_flush_pend_q);
-  assign det_flush_tag_o = abort_flush ? abort_tag_i : det_flush_tag_q;
+  lnt_seq_job u_job (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .det_en_i        (domain_en_i[DOM_DET]),
+      .result_valid_i  (fifo_valid),
+      .result_good_i   (res_good),
+      .result_ptr_i    (res_ptr_q),
+      .result_cfg_i    (res_cfg),
+      .result_aborted_i(aborted_q[res_idx]),
+      .result_status_i (result.status),
+      .result_sat_i    (result.sat_count),
+      .result_job_o    (job_from_result),
+      .slot_ready_i    (job_ready),
+      .slot_killed_i   (slot_killed_q),
+      .slot_pushed_i   (job_pushed_q),
+      .slot_corr_i     (corr_started_q),
+      .kill_i          (kill),
+      .slot_cfg_i      (slot_cfg_q),
+      .slot_sat_i      (slot_sat_q),
+      .slot_factor_i   (slot_factor_q),
+      .slot_wexp_i     (slot_wexp_q),
+      .slot_wsat_i     (slot_wsat_q),
+      .slot_take_o     (job_take),
+      .job_ptr_o       (job_ptr),
+      .abort_hit_i     (abort_hit),
+      .abort_ptr_i     (abort_ptr),
+      .start_ptr_i     (start_ptr_q),
+      .abort_tag_i     (abort_tag_i),
+      .job_valid_o     (job_valid_o),
+      .job_ready_i     (job_ready_i),
+      .job_o           (job_o),
+      .det_flush_o     (det_flush_o),
+      .det_flush_tag_o (det_flush_tag_o),
+      .det_wake_o      (det_wake)
+  );
 
   // --------------------------------------------------------------------------
   // Power requests and idle
@@ -801,14 +596,14 @@ module lnt_seq
 
   always_comb begin
     wake_o = '0;
-    wake_o[DOM_COV] = arm_q[PairCov];
-    wake_o[DOM_CHOL] = arm_q[PairCov];
-    wake_o[DOM_WHITE] = arm_q[PairWhite];
-    wake_o[DOM_CORR] = arm_q[PairCorr];
-    wake_o[DOM_DESC] = arm_q[PairCorr] || corr_active_q;
-    wake_o[DOM_BUFFER] = (|slot_valid_q) || (|arm_q);
+    wake_o[DOM_COV] = cov_armed;
+    wake_o[DOM_CHOL] = cov_armed;
+    wake_o[DOM_WHITE] = white_armed;
+    wake_o[DOM_CORR] = corr_armed;
+    wake_o[DOM_DESC] = corr_armed || corr_active;
+    wake_o[DOM_BUFFER] = (|slot_valid_q) || cov_armed || white_armed || corr_armed;
     wake_o[DOM_IFFT] = pad_busy;
-    wake_o[DOM_DET] = job_valid_q || det_flush_pend_q;
+    wake_o[DOM_DET] = det_wake;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -816,7 +611,7 @@ module lnt_seq
       idle_o <= 1'b1;
     end else begin
       idle_o <= (queue_count_i == '0) && !ingress_active_i && !writer_busy_i
-                && !(|slot_valid_q) && !job_valid_q && !fifo_valid;
+                && !(|slot_valid_q) && !job_valid_o && !fifo_valid;
     end
   end
 
@@ -825,34 +620,19 @@ module lnt_seq
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT_INIT(LanesMatchBuild_A, Lanes == ((NumStreams == 16) ? 2 : 1))
-  `LNT_ASSERT(JobStable_A, job_valid_o && !job_ready_i |=> job_valid_q && $stable(job_q))
   `LNT_ASSERT(ResultHeld_A, result_valid_i && !result_ready_o |=> result_valid_i)
-  `LNT_ASSERT(JobInOrder_A, job_from_result |-> !(|job_ready))
-  `LNT_ASSERT(OneJobSource_A, $onehot0({job_from_result, job_take}))
-  `LNT_ASSERT(StartWhileIdle_A, cov_start_o |-> !cov_busy_i && !chol_busy_i && domain_en_i[DOM_COV])
-  `LNT_ASSERT(WhiteStartIdle_A, white_start_o |-> !white_busy_i && !comb_busy_i)
-  `LNT_ASSERT(CorrStartIdle_A, corr_start_o |-> !corr_busy_i)
-  `LNT_ASSERT(CovFlushClocked_A, cov_flush_o |-> domain_en_i[DOM_COV])
-  `LNT_ASSERT(WhiteFlushClocked_A, white_flush_o |-> domain_en_i[DOM_WHITE])
-  `LNT_ASSERT(CorrFlushClocked_A, corr_flush_o |-> domain_en_i[DOM_CORR])
-  `LNT_ASSERT(CovHalfExclusive_A, cov_active_q && comb_active_q |-> cov_half_q != white_half_q)
-  `LNT_ASSERT(CorrHalfExclusive_A, corr_reading_q && comb_active_q |-> corr_half_q != white_half_q)
-  `LNT_ASSERT(CovCorrExclusive_A, cov_active_q && corr_reading_q |-> cov_half_q != corr_half_q)
-  `LNT_ASSERT(ReadDoneWhileActive_A, corr_read_done_i |-> corr_active_q)
   `LNT_ASSERT(GroupsInRange_A, |install |-> 32'(res_cfg.groups) <= MaxGroups)
   `LNT_ASSERT(InstallInOrder_A, |install |-> res_ptr_q != wr_ptr_i)
-  `LNT_ASSERT(JobBeforeStart_A, report_start_i |-> start_ptr_q != job_ptr_q)
+  `LNT_ASSERT(JobBeforeStart_A, report_start_i |-> start_ptr_q != job_ptr)
   `LNT_ASSERT(ReadReleaseOwned_A, |read_release |-> |(read_release & slot_valid_q))
   `LNT_ASSERT(ReadReleaseOwner_A, |read_release |-> |(read_release & half_proc_i))
   `LNT_ASSERT(ResultInOrder_A, fifo_valid |-> result.tag == res_cfg.tag)
   `LNT_ASSERT(LongNoOverflow_A, long_push |-> long_ready)
   `LNT_ASSERT(LongKnownAtOutput_A, pdp_fire_i |-> long_valid)
-  `LNT_ASSERT(OneDetFlush_A, det_flush_set |-> !det_flush_pend_q || (det_flush_o && !abort_flush))
   `LNT_COVER(AbortInProcessing_C, |kill)
   `LNT_COVER(AbortMiss_C, abort_miss_q)
   `LNT_COVER(TwoInProcessing_C, &slot_valid_q)
   `LNT_COVER(AbortBeforeInstall_C, fifo_valid && (result.status == ST_OK) && aborted_q[res_idx])
-  `LNT_COVER(AbortInDetection_C, abort_hit && abort_jobbed && !(|kill))
 
   // Abort in every phase of a slot
   for (genvar h = 0; h < NumHalves; h++) begin : gen_abort_cover

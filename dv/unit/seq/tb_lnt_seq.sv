@@ -1033,8 +1033,8 @@ module tb_lnt_seq
     if ($test$plusargs("trace")) begin
       $display(
           "%0d: abort tag %0d target %0d hit %b popped %b results %0d jobptr %0d startptr %0d flushset %b jobbed %b",
-          cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.job_ptr_q,
-          u_dut.start_ptr_q, u_dut.det_flush_set, u_dut.abort_jobbed);
+          cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.u_job.job_ptr_q,
+          u_dut.start_ptr_q, u_dut.u_job.det_flush_set, u_dut.u_job.abort_jobbed);
     end
     if (hit) begin
       occ_aborted[target] = 1;
