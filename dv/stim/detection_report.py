@@ -148,7 +148,7 @@ def compare_one(job):
                 interfered=bool(truth["interferers"]), decisions=decisions, extra=extra)
 
 
-def collect(dirs, model_only):
+def collect(dirs, model_only, beam_only=False):
     """Jobs of every shard, and the shards left out for missing reports."""
     jobs = []
     missing = []
@@ -168,6 +168,8 @@ def collect(dirs, model_only):
                 missing.append(f"{shard} ({len(records)} reports for {len(plans)} occasions)")
                 continue
         for i, (desc, rows) in enumerate(plans):
+            if beam_only and not desc.ports_log2:
+                continue
             jobs.append((shard, i, desc, rows, None if records is None else records[i], truth[i]))
     return jobs, missing
 
@@ -192,10 +194,11 @@ def main():
     parser.add_argument("--model-only", action="store_true",
                         help="use the bit-accurate model in place of dumped RTL records")
     parser.add_argument("--check", action="store_true", help="fail below the agreement target")
+    parser.add_argument("--beam-only", action="store_true", help="beam-mode occasions alone")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
 
-    jobs, missing = collect(args.dirs, args.model_only)
+    jobs, missing = collect(args.dirs, args.model_only, args.beam_only)
     for text in missing:
         print(f"left out: {text}")
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
@@ -233,11 +236,12 @@ def main():
                ("beam mode, 16 or 32 ports", lambda r: r["ports"] in (16, 32))]
     for title, member in groups:
         subset = [r for r in results if member(r)]
+        if not subset and title != "all occasions":
+            continue
         print(f"== {title}")
         same, total, timing_checked, timing_bad = figures(subset)
         passed = total > 0 and same >= AGREEMENT_TARGET * total and timing_bad == 0
-        if subset or title == "all occasions":
-            ok = ok and passed
+        ok = ok and passed
         print(f"agreement target {AGREEMENT_TARGET:.0%} and timing within one sample: "
               f"{'met' if passed else 'NOT MET'}")
         print()

@@ -63,6 +63,8 @@ def main():
     parser.add_argument("--shards", type=int, default=None, help="shards per build")
     parser.add_argument("--model-only", action="store_true",
                         help="compare the bit-accurate model, not the RTL, with the float model")
+    parser.add_argument("--beam-only", action="store_true",
+                        help="compare the beam-mode occasions alone")
     args = parser.parse_args()
 
     case = json.loads(CASE.read_text())
@@ -84,6 +86,7 @@ def main():
         print(f"{d.name:20} {'PASS' if ok else 'FAIL'} {seconds:8.1f} s")
     report = subprocess.run([sys.executable, "-m", "dv.stim.detection_report", "--check",
                              "-j", str(args.jobs)] + (["--model-only"] if args.model_only else [])
+                            + (["--beam-only"] if args.beam_only else [])
                             + [str(d) for d, _, _ in results], cwd=ROOT)
     print(f"detection set: {len(jobs) * case['per_shard']} occasions, "
           f"{time.monotonic() - start:.0f} s wall clock on {args.jobs} jobs")
