@@ -282,7 +282,7 @@ its four samples, and let ``(w_r, w_i)`` be ``W[b][p]`` (Q1.15, section 4.3).
 The product is taken at the beat's exponent:
 
     c_r = w_r x x_r - w_i x x_i,     c_i = w_r x x_i + w_i x x_r,
-    P_r = rnd(c_r, 15),              P_i = rnd(c_i, 15).
+    P_r = rne(c_r, 15),              P_i = rne(c_i, 15).
 
 Each part of ``P`` lies in [-65535, 65536], so it needs 18 bits. The first row of symbol ``s`` to
 arrive writes its words without reading the buffer, with ``T = P`` and
@@ -291,7 +291,7 @@ mantissas ``S`` and word exponent ``e_w``, brings both sides to the larger
 exponent so that only the smaller side is rounded, and adds them:
 
     E = max(e_w, e),
-    T = rnd(S, E - e_w) + rnd(P, E - e)   for each of the eight parts.
+    T = rne(S, E - e_w) + rne(P, E - e)   for each of the eight parts.
 
 The fit step then stores the word. With the fit set of section 2.2 (the I and
 Q of the word's sequence subcarriers for the sequence source, all eight parts
@@ -299,8 +299,24 @@ for the preamble-free source),
 
     h = max(0, max over the fit set of sbl(T) - 15),
 
-each of the eight parts is stored as ``sat15(rnd(T, h))`` and the word
+each of the eight parts is stored as ``sat15(rne(T, h))`` and the word
 exponent is ``E + h``. A word with an empty fit set is stored with ``h = 0``.
+
+Every rounding of the accumulation rounds half to even. Rounding half up
+would bias every shift by one bit by a quarter of a last place on average, and
+a word can take such a shift at each of its up to 64 steps, with the same sign
+in every beam. For ``n >= 1``
+
+    rne(v, n) = fl(v + 2^(n-1) - 1 + v[n], n),
+
+where ``v[n]`` is bit ``n`` of ``v`` in two's complement, which is the least
+significant bit of ``fl(v, n)``. The sum needs one bit more than ``v``. For
+``n = 0`` the value is passed unchanged, ``rne(v, 0) = v``. The result is
+``fl(v, n)`` when the discarded bits ``n-1`` to 0 are below one half (bit
+``n-1`` clear), ``fl(v, n) + 1`` when they are above one half (bit ``n-1`` set
+and a lower bit set), and whichever of the two is even at exactly one half.
+For example ``rne(5, 1) = 2``, ``rne(7, 1) = 4``, ``rne(-3, 1) = -2``,
+``rne(-1, 1) = 0``, ``rne(6, 2) = 2`` and ``rne(10, 2) = 2``.
 
 A word exponent never falls during the accumulation, and it never exceeds
 24 (15 from TUSER, 2 for a complex product at full scale, 6 for 64 ports and
@@ -773,6 +789,8 @@ used throughout.
 * ``rnd(v, n)`` is ``floor((v + 2^(n-1)) / 2^n)`` for ``n >= 1`` and ``v`` for
   ``n = 0``. It rounds half up.
 * ``fl(v, n)`` is ``floor(v / 2^n)``, an arithmetic right shift.
+* ``rne(v, n)`` rounds half to even. It is used by the beam accumulation
+  alone and is defined in section 2.5.
 * ``satw(v)`` limits ``v`` to [-2^(w-1), 2^(w-1)-1], for example ``sat15``.
 * ``bl(v)`` for ``v > 0`` is the bit length, ``floor(log2 v) + 1``.
 * ``sbl(v)`` is the smallest ``n`` with -2^(n-1) <= v < 2^(n-1).

@@ -66,6 +66,12 @@ def rnd(v, n):
     return (v + (1 << (n - 1))) >> n
 
 
+def rne(v, n):
+    if n == 0:
+        return v
+    return (v + (1 << (n - 1)) - 1 + ((v >> n) & 1)) >> n
+
+
 def fl(v, n):
     return v >> n
 
@@ -88,6 +94,13 @@ def rnd_np(v, n):
     n = np.asarray(n, dtype=np.int64)
     half = np.left_shift(np.int64(1), n) >> 1
     return np.right_shift(v + half, n)
+
+
+def rne_np(v, n):
+    n = np.asarray(n, dtype=np.int64)
+    half = np.left_shift(np.int64(1), n) >> 1
+    odd = np.right_shift(v, n) & 1
+    return np.where(n == 0, v, np.right_shift(v + half - 1 + odd, n))
 
 
 def sat_np(v, w):
@@ -465,10 +478,13 @@ def weight_word(weight):
 
 
 def beam_product(sample, weight):
-    """Section 2.5: W x x rounded at 15 bits, I in [-65535, 65535], Q in [-65534, 65536]."""
+    """Section 2.5: W x x rounded half to even at 15 bits.
+
+    I lies in [-65535, 65535] and Q in [-65534, 65536].
+    """
     xr, xi = sample
     wr, wi = weight
-    return rnd(wr * xr - wi * xi, 15), rnd(wr * xi + wi * xr, 15)
+    return rne(wr * xr - wi * xi, 15), rne(wr * xi + wi * xr, 15)
 
 
 def beam_accumulate_word(stored, stored_exp, first, samples, tuser_exp, weight,
@@ -487,11 +503,11 @@ def beam_accumulate_word(stored, stored_exp, first, samples, tuser_exp, weight,
         total, top = product, tuser_exp
     else:
         top = max(stored_exp, tuser_exp)
-        total = [rnd(s, top - stored_exp) + rnd(p, top - tuser_exp)
+        total = [rne(s, top - stored_exp) + rne(p, top - tuser_exp)
                  for s, p in zip(stored, product)]
     fit = [total[2 * j + k] for j in range(4) if fit_mask[j] for k in range(2)]
     h = max([0] + [sbl(v) - 15 for v in fit])
-    return [sat(rnd(v, h), 15) for v in total], top + h
+    return [sat(rne(v, h), 15) for v in total], top + h
 
 
 def _sbl_small(v):
@@ -515,8 +531,8 @@ def beam_accumulate_row(stored_re, stored_im, stored_exp, first, data, tuser_exp
     xi = parts[None, :, :, 1]
     wr = np.asarray(weight_re, dtype=np.int64)[:, None, None]
     wi = np.asarray(weight_im, dtype=np.int64)[:, None, None]
-    pr = rnd_np(wr * xr - wi * xi, 15)
-    pi = rnd_np(wr * xi + wi * xr, 15)
+    pr = rne_np(wr * xr - wi * xi, 15)
+    pi = rne_np(wr * xi + wi * xr, 15)
     e = np.broadcast_to(np.asarray(tuser_exp, dtype=np.int64)[None, :], pr.shape[:2])
     if first:
         tr, ti, top = pr, pi, e.copy()
@@ -524,12 +540,12 @@ def beam_accumulate_row(stored_re, stored_im, stored_exp, first, data, tuser_exp
         top = np.maximum(stored_exp, e)
         up_s = (top - stored_exp)[..., None]
         up_p = (top - e)[..., None]
-        tr = rnd_np(stored_re, up_s) + rnd_np(pr, up_p)
-        ti = rnd_np(stored_im, up_s) + rnd_np(pi, up_p)
+        tr = rne_np(stored_re, up_s) + rne_np(pr, up_p)
+        ti = rne_np(stored_im, up_s) + rne_np(pi, up_p)
     bits = np.where(fit[None], np.maximum(_sbl_small(tr), _sbl_small(ti)), 0).max(axis=-1)
     h = np.maximum(0, bits - 15)
-    out_re = sat_np(rnd_np(tr, h[..., None]), 15)
-    out_im = sat_np(rnd_np(ti, h[..., None]), 15)
+    out_re = sat_np(rne_np(tr, h[..., None]), 15)
+    out_im = sat_np(rne_np(ti, h[..., None]), 15)
     return out_re, out_im, top + h
 
 

@@ -877,9 +877,13 @@ def check_restricted():
 # ----------------------------------------------------------------------------
 
 
-def half_up(value):
-    """floor(value + 1/2) of a Fraction."""
-    return math.floor(value + Fraction(1, 2))
+def half_even(value):
+    """Nearest integer to a Fraction, an exact half going to the even neighbour."""
+    low = math.floor(value)
+    rest = value - low
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and low % 2):
+        return low + 1
+    return low
 
 
 def reference_word(stored, stored_exp, first, samples, tuser_exp, weight, fit_mask):
@@ -888,15 +892,15 @@ def reference_word(stored, stored_exp, first, samples, tuser_exp, weight, fit_ma
     product = []
     for j in range(4):
         xr, xi = samples[2 * j], samples[2 * j + 1]
-        product.append(half_up(Fraction(wr * xr - wi * xi, 1 << 15)))
-        product.append(half_up(Fraction(wr * xi + wi * xr, 1 << 15)))
+        product.append(half_even(Fraction(wr * xr - wi * xi, 1 << 15)))
+        product.append(half_even(Fraction(wr * xi + wi * xr, 1 << 15)))
     if first:
         top, total = tuser_exp, product
     else:
         top = max(stored_exp, tuser_exp)
 
         def align(v, shift):
-            return v if shift == 0 else half_up(Fraction(v, 1 << shift))
+            return v if shift == 0 else half_even(Fraction(v, 1 << shift))
 
         total = [align(s, top - stored_exp) + align(p, top - tuser_exp)
                  for s, p in zip(stored, product)]
@@ -906,7 +910,7 @@ def reference_word(stored, stored_exp, first, samples, tuser_exp, weight, fit_ma
         h += 1
 
     def store(v):
-        v = v if h == 0 else half_up(Fraction(v, 1 << h))
+        v = v if h == 0 else half_even(Fraction(v, 1 << h))
         return min(max(v, -16384), 16383)
 
     return [store(v) for v in total], top + h
@@ -979,6 +983,11 @@ def check_beam_limits():
     assert lm.beam_product((-32768, 32767), (-32768, -32768)) == (65535, 1)
     assert lm.beam_accumulate_word([0] * 8, 0, True, [-32768] * 8, 0,
                                    (-32768, -32768)) == ([0, 8192] * 4, 3)
+
+    # ties at the product, the alignment and the fit go to the even neighbour
+    tied = lm.beam_accumulate_word([100, -20, 7, 11, 0, 9, 16383, 4], 6, False,
+                                   [1, 5, 2, 6, -1, -3, 4, 2], 5, (16384, 0))
+    assert tied == ([50, -10, 4, 6, 0, 4, 8192, 2], 7), tied
 
     # zero weights keep zero mantissas at the largest row exponent
     rng = np.random.default_rng(43)
