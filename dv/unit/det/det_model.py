@@ -182,6 +182,7 @@ class Builder:
             "cov_src": len(self.jobs) % 2,
             "roots": [],
             "flush": None,
+            "leftover_delay": 0,
             "hold": 0,
             "cs_set": 0,
             "root_list": [],
@@ -420,7 +421,9 @@ class Builder:
                         job_beats.append("B " + " ".join(str(v) for v in fields + data))
             if job["flush"] is not None:
                 cut, leftover = job["flush"]
-                job_beats = job_beats[:cut] + ["F %d %d" % (job["tag"], job_index)] + \
+                delay = ["W %d %d" % (job["leftover_delay"], job_index)] \
+                    if job["leftover_delay"] else []
+                job_beats = job_beats[:cut] + ["F %d %d" % (job["tag"], job_index)] + delay + \
                     job_beats[cut:cut + leftover]
             beats += job_beats
         with open(stim_path, "w") as f:
@@ -829,6 +832,22 @@ def scenario(name, seed, lanes):
             b.job(status=status)
         random_jobs(b, 1, 0, 2, 2)
         b.jobs[-1].update(tag=aborted["tag"], late=1)
+        b.hold = (1, 3000)
+    elif name == "flush_held":
+        # An occasion is aborted with one whole transform still in the inverse
+        # FFT, and four failed jobs follow it, so the fourth takes the slot of
+        # the aborted job. Records are held from the abort report on, so an
+        # occasion that reuses the aborted tag waits at the job input when the
+        # leftover transform comes out. It must be dropped, not taken into the
+        # profile of the new occasion.
+        random_jobs(b, 1, 0, 2, 2)
+        aborted = b.jobs[-1]
+        aborted["flush"] = (64, 64)
+        aborted["leftover_delay"] = 100
+        for status in (ST_TIMEOUT, ST_ROW_DUP, ST_TIMEOUT, ST_ROW_DUP):
+            b.job(status=status)
+        random_jobs(b, 1, 0, 2, 2)
+        b.jobs[-1]["tag"] = aborted["tag"]
         b.hold = (1, 3000)
     elif name == "flush_early":
         # The flush arrives before its job, which is then pushed already aborted

@@ -25,6 +25,7 @@ module tb_lnt_det #(
 
   typedef struct {
     bit                  flush;
+    int                  delay;
     int                  wait_reports;
     int                  job;
     logic [TagW-1:0]     tag;
@@ -184,8 +185,16 @@ module tb_lnt_det #(
         beat_item_t item;
         code = $fscanf(fd, "%d %d", values[0], values[1]);
         item.flush = 1'b1;
+        item.delay = 0;
         item.tag = TagW'(values[0]);
         item.wait_reports = values[1];
+        item.job = values[1];
+        beats.push_back(item);
+      end else if (kind == "W") begin
+        beat_item_t item;
+        code = $fscanf(fd, "%d %d", values[0], values[1]);
+        item.flush = 1'b0;
+        item.delay = values[0];
         item.job = values[1];
         beats.push_back(item);
       end else if (kind == "B") begin
@@ -194,6 +203,7 @@ module tb_lnt_det #(
         int im;
         for (int i = 0; i < 14; i++) code = $fscanf(fd, "%d", values[i]);
         item.flush = 1'b0;
+        item.delay = 0;
         item.job = values[13];
         item.meta = '0;
         item.meta.tag = TagW'(values[0]);
@@ -329,6 +339,13 @@ module tb_lnt_det #(
         @(posedge clk);
         flush <= 1'b0;
         flushes_issued++;
+        beats_passed++;
+        continue;
+      end
+      // Transforms still in the inverse FFT leave it some cycles later
+      if (beats[i].delay != 0) begin
+        in_valid <= 1'b0;
+        repeat (beats[i].delay) @(posedge clk);
         beats_passed++;
         continue;
       end
