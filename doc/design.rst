@@ -200,6 +200,21 @@ accepted or the job is aborted. The header waits until the normalization is
 done. The threshold tests of the last root take longer than these four cycles,
 so the wait does not delay a report.
 
+An abort flushes the correlator, but the transforms already in the inverse
+FFT still reach the detector, and the tag of the aborted occasion can be
+pushed again once its report is committed. Every transform therefore carries
+the sequence number of its occasion beside the tag, taken by the correlator
+from the configuration at its start. A beat is taken only when its tag and
+sequence number both match the accumulating job, and any other beat is
+dropped while a job accumulates. While no job accumulates, every job in the
+detector queue has passed accumulation, so a beat whose sequence number is
+not after that of the newest job to enter is dropped as a leftover, and a
+beat of a later occasion waits until its job enters. The comparison is taken
+modulo 2^16. It is exact because a leftover is dropped within the latency of
+the transform path after its abort, long before half of the sequence numbers
+have been used. A leftover is thus never held for a later occasion of the
+same tag, however long a full ring holds the reports.
+
 3.5 Restricted Sets
 -------------------
 

@@ -92,6 +92,7 @@ module lnt_corr #(
   logic                         restricted_q;
   logic        [ RootSlotW-1:0] root_slot_q;
   logic        [      TagW-1:0] tag_q;
+  logic        [      SeqW-1:0] occ_seq_q;
   logic        [     BeatW-1:0] last_beat;
   logic        [     BeatW-1:0] last_read;
   logic        [     BeatW-1:0] full_beats;
@@ -191,6 +192,7 @@ module lnt_corr #(
       restricted_q   <= 1'b0;
       root_slot_q    <= '0;
       tag_q          <= '0;
+      occ_seq_q      <= '0;
     end else if (start_i) begin
       long_q         <= (ctx_i.cfg.lra == LRA_839);
       kbar_q         <= ctx_i.cfg.kbar;
@@ -201,6 +203,7 @@ module lnt_corr #(
       restricted_q   <= (ctx_i.cfg.cs_set != CS_UNRESTRICTED);
       root_slot_q    <= ctx_i.cfg.root_slot;
       tag_q          <= ctx_i.cfg.tag;
+      occ_seq_q      <= ctx_i.cfg.seq;
     end
   end
 
@@ -511,6 +514,7 @@ module lnt_corr #(
       s0_in_sequence[pos] = (beat_q < full_beats) || (tail_beat && (pos < TailSamples));
     end
     s0_ctl.meta.tag              = tag_q;
+    s0_ctl.meta.seq              = occ_seq_q;
     s0_ctl.meta.root             = cur_slot_q.root;
     s0_ctl.meta.group            = cur_slot_q.group;
     s0_ctl.meta.stream           = cur_slot_q.stream;

@@ -85,12 +85,13 @@ module lnt_det #(
 
   // Input
   logic [TagW-1:0] acc_tag;
+  logic [SeqW-1:0] acc_seq;
   wexp_t acc_exp_max;
   lra_e acc_lra;
   logic acc_valid;
   logic acc_ok;
   logic acc_advance;
-  logic tag_match;
+  logic own_beat;
   logic bank_ok;
   logic take_ready;
   logic drop_ready;
@@ -98,11 +99,11 @@ module lnt_det #(
   logic acc_open_q;
   logic acc_bank_q;
   logic first_xf_q;
-  logic drop_valid_q;
-  logic [TagW-1:0] drop_tag_q;
-  logic [SlotW-1:0] drop_slot_q;
-  logic drop_reused_q;
-  logic drop_stale;
+  logic entered_q;
+  logic [SeqW-1:0] entered_seq_q;
+  logic [SeqW-1:0] seq_ahead;
+  logic entered_beat;
+  logic [SeqW-1:0] push_ahead;
   logic [ShiftW-1:0] lane_shift[Lanes];
   logic root_close;
   logic acc_restricted;
@@ -248,41 +249,26 @@ module lnt_det #(
   assign push_aborted  = (pending_flush_q && (job_i.cfg.tag == pending_tag_q)) ||
       (flush_waits && (job_i.cfg.tag == flush_tag_i));
 
-  // The last aborted tag is kept with the slot of its job, and it is marked
-  // once a later job has entered that slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_flush_q <= 1'b0;
       pending_tag_q   <= '0;
-      drop_valid_q    <= 1'b0;
-      drop_tag_q      <= '0;
-      drop_slot_q     <= '0;
-      drop_reused_q   <= 1'b0;
-    end else begin
-      if (job_push) begin
-        pending_flush_q <= 1'b0;
-      end else if (flush_waits) begin
-        pending_flush_q <= 1'b1;
-        pending_tag_q   <= flush_tag_i;
-      end
-      if (abort_now) begin
-        drop_valid_q  <= 1'b1;
-        drop_tag_q    <= flush_tag_i;
-        drop_slot_q   <= target_slot;
-        drop_reused_q <= 1'b0;
-      end else if (job_push && push_aborted) begin
-        drop_valid_q  <= 1'b1;
-        drop_tag_q    <= job_i.cfg.tag;
-        drop_slot_q   <= tail_q;
-        drop_reused_q <= 1'b0;
-      end else begin
-        if (take) begin
-          drop_valid_q <= 1'b0;
-        end
-        if (job_push && tail_q == drop_slot_q) begin
-          drop_reused_q <= 1'b1;
-        end
-      end
+    end else if (job_push) begin
+      pending_flush_q <= 1'b0;
+    end else if (flush_waits) begin
+      pending_flush_q <= 1'b1;
+      pending_tag_q   <= flush_tag_i;
+    end
+  end
+
+  // Sequence number of the newest job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entered_q     <= 1'b0;
+      entered_seq_q <= '0;
+    end else if (job_push) begin
+      entered_q     <= 1'b1;
+      entered_seq_q <= job_i.cfg.seq;
     end
   end
 
@@ -290,34 +276,37 @@ module lnt_det #(
   // Input classification
   // --------------------------------------------------------------------------
 
-  // Beats of the accumulating job are taken. Beats with another tag while a
-  // job is accumulating are leftovers of an aborted occasion and are dropped,
-  // as are beats of the last aborted tag while no job accumulates. Anything
-  // else waits for its job. Every beat stalls in a flush cycle.
+  // A beat belongs to the accumulating job when its tag and its sequence
+  // number both match, so that a leftover of an aborted occasion is never
+  // taken by a later occasion that reuses the tag. Other beats while a job
+  // accumulates are leftovers and are dropped. While no job accumulates,
+  // every job in the queue has passed accumulation, so a beat of a job that
+  // has entered is a leftover and is dropped, and a beat of a later job waits
+  // for it. Every beat stalls in a flush cycle.
   assign acc_valid = (acc_count_q != '0);
   assign acc_tag = job_q[acc_q].cfg.tag;
+  assign acc_seq = job_q[acc_q].cfg.seq;
   assign acc_exp_max = job_q[acc_q].white_exp_max;
   assign acc_lra = job_q[acc_q].cfg.lra;
   assign acc_ok = acc_valid && (job_q[acc_q].status == ST_OK) && !aborted_q[acc_q];
-  assign tag_match = (in_meta_i.tag == acc_tag);
+  assign own_beat = (in_meta_i.tag == acc_tag) && (in_meta_i.seq == acc_seq);
   assign bank_ok = acc_open_q || (bank_state_q[acc_bank_q] == BankFree);
-  assign take_ready = acc_ok && tag_match && bank_ok && !flush_i;
-  assign drop_ready  = !flush_i && ((acc_ok && !tag_match && (!acc_restricted || acc_leftover)) ||
-      (!acc_valid && drop_valid_q && (in_meta_i.tag == drop_tag_q) && !drop_stale));
+  assign take_ready = acc_ok && own_beat && bank_ok && !flush_i;
+  assign drop_ready = !flush_i && ((acc_ok && !own_beat && (!acc_restricted || acc_leftover)) ||
+      (!acc_valid && entered_beat));
   assign in_ready_o = take_ready || drop_ready;
   assign take = in_valid_i && take_ready;
   assign root_close = take && in_last_i && in_meta_i.last_of_root;
   assign acc_restricted = (job_q[acc_q].cfg.cs_set != CS_UNRESTRICTED);
 
-  // A later occasion can reuse the aborted tag only after the aborted job has
-  // left. Its transforms can then arrive while its job waits outside a full
-  // queue, and by then a newer job holds the slot of the aborted job. Once
-  // that slot has been reused, beats of the tag are held while a job waits at
-  // the input, and are dropped as leftovers otherwise.
-  assign drop_stale = drop_reused_q && job_valid_i;
+  // Sequence numbers are compared modulo 2^SeqW. A leftover is dropped
+  // within the latency of the transform path after its abort, long before
+  // half of the numbers have been used.
+  assign seq_ahead = in_meta_i.seq - entered_seq_q;
+  assign entered_beat = entered_q && ((seq_ahead == '0) || seq_ahead[SeqW-1]);
 
   // The next occasion starts its transforms only after the PLAN_END of a
-  // restricted occasion has been taken, so a beat with another tag is a
+  // restricted occasion has been taken, so a beat of another occasion is a
   // leftover until then, and afterwards while this occasion expects a root
   assign acc_leftover = acc_open_q || !end_seen[acc_q] || (acc_closed_q != end_roots[acc_q]);
   assign acc_end = end_seen[acc_q] && (acc_closed_q == end_roots[acc_q]) && !acc_open_q;
@@ -693,6 +682,14 @@ module lnt_det #(
   `LNT_ASSERT(OneScan_A, !(plain_busy && rs_busy))
   `LNT_ASSERT(PlanMatchesRoot_A, rs_start |-> plan_root[scan_sel] == bank_info_q[scan_sel].root)
   `LNT_ASSERT(RestrictedLong_A, take && acc_restricted |-> acc_lra == LRA_839)
+
+  // Leftovers of aborted occasions
+  assign push_ahead = job_i.cfg.seq - entered_seq_q;
+  `LNT_ASSERT(JobsInOrder_A, job_push && entered_q |-> push_ahead != '0 && !push_ahead[SeqW-1])
+  `LNT_ASSERT(OwnBeatTaken_A,
+              take |-> in_meta_i.tag == acc_tag && in_meta_i.seq == acc_seq && !aborted_q[acc_q])
+  `LNT_ASSERT(LeftoverNotHeld_A,
+              in_valid_i && !acc_valid && entered_beat && !flush_i |-> in_ready_o)
   `LNT_COVER(FlushWhileScanning_C, scan_kill)
   `LNT_COVER(
       NoRootHeader_C,
@@ -700,5 +697,8 @@ module lnt_det #(
   `LNT_COVER(RestrictedFlush_C, scan_kill && scan_restricted_q)
   `LNT_COVER(FlushPending_C, job_push && push_aborted)
   `LNT_COVER(LeftoverDropped_C, in_valid_i && drop_ready)
+  `LNT_COVER(
+      ReusedTagDropped_C,
+      in_valid_i && drop_ready && !acc_valid && job_valid_i && (job_i.cfg.tag == in_meta_i.tag))
 
 endmodule

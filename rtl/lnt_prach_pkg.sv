@@ -252,10 +252,10 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // Occasion of the beam datapath, given at the first beat of a beam packet
   typedef struct packed {
-    logic               half;
-    logic [2:0]         streams_log2;
-    lra_e               lra;
-    logic               wset;
+    logic       half;
+    logic [2:0] streams_log2;
+    lra_e       lra;
+    logic       wset;
   } beam_occ_t;
 
   // One port beat from the ingress to the beam datapath. row_start marks the
@@ -264,26 +264,26 @@ package lnt_prach_pkg;
   // written without a read. fit holds the samples whose parts decide the fit
   // step, and track marks a word that sets the stream exponent.
   typedef struct packed {
-    logic                        row_start;
-    logic                        first;
-    logic [PortW-1:0]            port;
-    logic [SymbolW-1:0]          symbol;
-    logic [BeatW-1:0]            beat;
-    logic [InExpW-1:0]           exponent;
-    logic [SamplesPerBeat-1:0]   fit;
-    logic                        track;
-    logic [AxisDataW-1:0]        data;
+    logic                      row_start;
+    logic                      first;
+    logic [PortW-1:0]          port;
+    logic [SymbolW-1:0]        symbol;
+    logic [BeatW-1:0]          beat;
+    logic [InExpW-1:0]         exponent;
+    logic [SamplesPerBeat-1:0] fit;
+    logic                      track;
+    logic [AxisDataW-1:0]      data;
   } beam_beat_t;
 
   // Weight register access, from the register file to the weight domain. A
   // refused write never reaches it.
   typedef struct packed {
-    logic                        addr_we;
-    logic                        data_we;
-    logic                        data_re;
-    logic [WeightSets-1:0]       ready_set;
-    logic [ApbDataW-1:0]         wdata;
-    logic [3:0]                  strb;
+    logic                  addr_we;
+    logic                  data_we;
+    logic                  data_re;
+    logic [WeightSets-1:0] ready_set;
+    logic [ApbDataW-1:0]   wdata;
+    logic [3:0]            strb;
   } weight_req_t;
 
   // --------------------------------------------------------------------------
@@ -338,6 +338,7 @@ package lnt_prach_pkg;
 
   typedef struct packed {
     logic [TagW-1:0]       tag;
+    logic [SeqW-1:0]       seq;
     logic [RootCountW-1:0] root;
     logic [SymbolW-1:0]    group;
     logic [StreamW-1:0]    stream;

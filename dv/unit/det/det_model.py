@@ -188,6 +188,7 @@ class Builder:
             "root_list": [],
             "plan_hold": None,
             "late": 0,
+            "after_reports": 0,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -382,11 +383,11 @@ class Builder:
         for job in self.jobs:
             if job["threshold"] is None:
                 job["threshold"] = 0
-            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
                 job["tag"], job["seq"], job["lra"], job["ncs"], job["shifts"],
                 job["preambles"], job["threshold"], job["window"], job["status"],
                 job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"],
-                job["cov_src"], job["cs_set"], job["late"]))
+                job["cov_src"], job["cs_set"], job["late"], job["after_reports"]))
             if job["cs_set"] and job["status"] == ST_OK:
                 lines += self.plan_lines(job)
         beats = []
@@ -849,6 +850,16 @@ def scenario(name, seed, lanes):
         random_jobs(b, 1, 0, 2, 2)
         b.jobs[-1]["tag"] = aborted["tag"]
         b.hold = (1, 3000)
+    elif name == "flush_enter":
+        # As flush_held, but the leftover transform comes out after the
+        # occasion that reuses the aborted tag has entered, which it may do
+        # once the abort report has started
+        random_jobs(b, 1, 0, 2, 2)
+        aborted = b.jobs[-1]
+        aborted["flush"] = (64, 64)
+        aborted["leftover_delay"] = 100
+        random_jobs(b, 1, 0, 2, 2)
+        b.jobs[-1].update(tag=aborted["tag"], after_reports=1)
     elif name == "flush_early":
         # The flush arrives before its job, which is then pushed already aborted
         random_jobs(b, 1, 0, 2, 2)

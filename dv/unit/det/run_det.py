@@ -52,6 +52,8 @@ def main():
     parser.add_argument("--max-stalls", type=int, default=None)
     parser.add_argument("--max-scan", type=int, default=0, help="longest scan in cycles")
     parser.add_argument("--plan-gaps", type=int, default=0, help="plan item gaps in percent")
+    parser.add_argument("--max-leftover-wait", type=int, default=0,
+                        help="longest wait of a leftover transform beat in cycles")
     args = parser.parse_args()
 
     name = args.name or "det_" + args.scenario
@@ -73,7 +75,8 @@ def main():
     run = [os.path.join(obj, "tb_lnt_det"), "+name=" + name, "+stim=" + stim,
            "+expect=" + expect, "+bp=%d" % args.bp, "+gaps=%d" % args.gaps,
            "+seed=%d" % args.seed, "+max_latency=%d" % args.max_latency,
-           "+max_scan=%d" % args.max_scan, "+plan_gaps=%d" % args.plan_gaps]
+           "+max_scan=%d" % args.max_scan, "+plan_gaps=%d" % args.plan_gaps,
+           "+max_leftover_wait=%d" % args.max_leftover_wait]
     if args.max_stalls is not None:
         run.append("+max_stalls=%d" % args.max_stalls)
     run += shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", ""))

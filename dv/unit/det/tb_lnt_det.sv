@@ -15,6 +15,7 @@ module tb_lnt_det #(
     det_job_t job;
     int       hold;
     bit       late;
+    int       after_reports;
   } job_item_t;
 
   typedef struct {
@@ -76,6 +77,11 @@ module tb_lnt_det #(
   int unsigned max_stalls;
   int unsigned max_scan;
   int unsigned plan_gaps;
+  int unsigned max_leftover_wait;
+  int unsigned leftover_wait = 0;
+  int unsigned leftover_wait_max = 0;
+  bit flushed[int];
+  int beat_job = 0;
   int unsigned hold_records = 0;
   int unsigned hold_left = 0;
   bit plans_done = 1'b0;
@@ -133,7 +139,7 @@ module tb_lnt_det #(
   task automatic load_files();
     int fd;
     string kind;
-    int values[17];
+    int values[18];
     int code;
 
     fd = $fopen(stim_path, "r");
@@ -143,7 +149,7 @@ module tb_lnt_det #(
       if (code != 1 || kind == "E") break;
       if (kind == "J") begin
         job_item_t item;
-        for (int i = 0; i < 17; i++) code = $fscanf(fd, "%d", values[i]);
+        for (int i = 0; i < 18; i++) code = $fscanf(fd, "%d", values[i]);
         item.job = '0;
         item.job.cfg.tag = TagW'(values[0]);
         item.job.cfg.seq = SeqW'(values[1]);
@@ -163,6 +169,7 @@ module tb_lnt_det #(
         item.job.cfg.cs_set = cs_set_e'(values[15]);
         item.hold = values[13];
         item.late = values[16][0];
+        item.after_reports = values[17];
         jobs.push_back(item);
       end else if (kind == "P") begin
         plan_entry_t entry;
@@ -207,6 +214,7 @@ module tb_lnt_det #(
         item.job = values[13];
         item.meta = '0;
         item.meta.tag = TagW'(values[0]);
+        item.meta.seq = jobs[item.job].job.cfg.seq;
         item.meta.root = RootCountW'(values[1]);
         item.meta.group = SymbolW'(values[2]);
         item.meta.stream = StreamW'(values[3]);
@@ -262,7 +270,8 @@ module tb_lnt_det #(
         job_valid <= 1'b0;
         @(posedge clk);
       end
-      while (flushes_issued < jobs[i].hold || (jobs[i].late && beat_pending(
+      while (flushes_issued < jobs[i].hold || reports_started < jobs[i].after_reports ||
+             (jobs[i].late && beat_pending(
           i
       ))) begin
         job_valid <= 1'b0;
@@ -338,6 +347,7 @@ module tb_lnt_det #(
         flush_tag <= beats[i].tag;
         @(posedge clk);
         flush <= 1'b0;
+        flushed[beats[i].job] = 1'b1;
         flushes_issued++;
         beats_passed++;
         continue;
@@ -356,6 +366,7 @@ module tb_lnt_det #(
         @(posedge clk);
       end
       in_valid <= 1'b1;
+      beat_job = beats[i].job;
       in_data  <= beats[i].data;
       in_word  <= beats[i].word;
       in_meta  <= beats[i].meta;
@@ -379,6 +390,13 @@ module tb_lnt_det #(
       rec_ready <= ($urandom_range(99) >= backpressure);
       if (in_valid && in_ready) stream_started = 1'b1;
       if (in_valid && !in_ready && stream_started && !flush) stalls++;
+      // Longest wait of a leftover of an aborted occasion at the input
+      if (in_valid && !in_ready && flushed.exists(beat_job)) begin
+        leftover_wait++;
+        if (leftover_wait > leftover_wait_max) leftover_wait_max = leftover_wait;
+      end else begin
+        leftover_wait = 0;
+      end
       if (u_dut.u_scan.busy_o || u_dut.u_rscan.busy_o) begin
         scan_cycles++;
       end else if (scan_cycles != 0) begin
@@ -432,6 +450,7 @@ module tb_lnt_det #(
     if (!$value$plusargs("max_stalls=%d", max_stalls)) max_stalls = 32'hFFFF_FFFF;
     if (!$value$plusargs("max_scan=%d", max_scan)) max_scan = 0;
     if (!$value$plusargs("plan_gaps=%d", plan_gaps)) plan_gaps = 0;
+    if (!$value$plusargs("max_leftover_wait=%d", max_leftover_wait)) max_leftover_wait = 0;
     void'($urandom(seed));
     load_files();
     limit = 64'(beats.size()) * 4 + 200_000;
@@ -464,6 +483,11 @@ module tb_lnt_det #(
     if (stalls > max_stalls) $fatal(1, "input stalled %0d cycles", stalls);
     if (max_scan != 0 && scan_max > max_scan) begin
       $fatal(1, "scan of %0d cycles above %0d", scan_max, max_scan);
+    end
+    if (max_leftover_wait != 0) begin
+      $display("%s: a leftover of an aborted occasion waited at most %0d cycles", test_name,
+               leftover_wait_max);
+      if (leftover_wait_max > max_leftover_wait) $fatal(1, "leftover held at the input");
     end
     $display(
         "%s: %0d records, %0d scans, scan cycles max %0d mean %0d, input stalls %0d, last report %0d cycles after the occasion",

@@ -102,7 +102,7 @@ what these need and runs them.
 a clean clone with an empty HOME passed in 31 min 15 s on eight cores (JOBS
 unset: lint 19 s, elab 62 s, coverage 818 s, mutants 620 s, formal 352 s),
 beside a synthesis of the small build. The two-core time was not measured at
-this commit. At commit 4d176b6, with 169 tests and 56 mutant rows against 218
+this commit. At commit 4d176b6, with 169 tests and 56 mutant rows against 220
 and 71 now, it was 59 min 56 s (`taskset -c 0,1` with `JOBS=2`), and the
 added tests and rows take about a quarter more time on eight cores.
 
@@ -664,8 +664,7 @@ reason.
 - `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
 - Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
-- Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job, and from then on the detector holds transforms of that tag while a job waits at its input. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The transform rule of `lnt_det` is checked by these tests only and is in no proof.
-- Transforms that an abort leaves in flight are held at the detector input, not dropped, while no job accumulates and a job waits at the input, once the fourth later job has entered the detector queue and taken the slot of the aborted job. With four occasions without transforms (failed ones, for instance) right behind the aborted one and reports held long enough (a full ring), they can so wait until an occasion that reuses the aborted tag enters, which then takes them into its profile. No test covers this case.
+- Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
 - `make detection` misses its timing rule in beam mode: 3 of 744 beam-mode detections, all at 64 ports, are timed more than one sample from the float model, and the 64-port occasions alone agree on 98.9% (beam mode as a whole 99.4%, section Beam Domain Against Interference). The bit-accurate model and the RTL agree word for word, so the differences lie in the arithmetic of `doc/interface.rst` section 2.5, whose half-up rounding at every accumulation step biases every beam word. A rounding that does not bias (half to even, or a wider stored word) was not tried. This is the first attempt at the figure.
 - `lnt_beam_lane` cannot meet the flat port budget alone (-474.9 ps at WC from `sample_re_i`, `make pnr-synth-lnt_beam_lane`), because the sample operands reach the multipliers from the flop in `lnt_beam` without a flop inside the lane. In the whole unit the path meets timing (+564.8 ps at WC, `make synth-unit-large-lnt_beam`). The lane needs a port budget from `make budget` on a netlist with the beam front end, or a flop at its input, before it is laid out.
 - `lnt_beam` was not laid out (`make pnr-lnt_beam_lane`, `make pnr-lnt_beam_weights`), because the layout slot of this work went to `make synth-large` and the lane needs a port budget first.
@@ -676,7 +675,7 @@ reason.
 - The TIMEOUT rule of beam mode counts the cycles with TREADY high and TVALID low, and the specification does not fix the TREADY pattern of beam mode cycle by cycle. The bit-accurate model bounds the gap that never times out and the gap that always does (`beam_gap_bounds`), and `top_beam_timeout_*` uses gaps outside the band between them.
 - After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
 - A weight write decoded in the exact cycle in which a lock is released (`doc/interface.rst` section 5.6) is not stimulated by any test.
-- The flip-flop counts per domain used by `top_power_*` and `top_power_beam_*` (`dv/tests/cases/power_ffs_*.txt`) come from `make power-ffs` on the RTL with the beam front end, before the split of `lnt_ingress` and before the registered lane controls of `lnt_white` were merged. The split moved no flip-flop between domains, the lane controls add flip-flops to the gated whitener domain only, and the counts were not generated again.
+- The flip-flop counts per domain used by `top_power_*` and `top_power_beam_*` (`dv/tests/cases/power_ffs_*.txt`) come from `make power-ffs` on the RTL with the beam front end, before the split of `lnt_ingress` and before the registered lane controls of `lnt_white` were merged. The split moved no flip-flop between domains, the lane controls add flip-flops to the gated whitener domain only, and the counts were not generated again. The sequence number in the transform metadata adds 16 flip-flops on the ungated clock (the pad register in `lnt_seq`), 112 in the correlator domain and 128 in the transform domain, and these are not in the counts either.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
 - `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 8 GB are free.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
