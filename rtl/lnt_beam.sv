@@ -112,7 +112,6 @@ module lnt_beam
   op_t fit_q;
   logic [InExpW-1:0] op_exp_d, op_exp_q;
   logic [InExpW-1:0] sum_exp_q;
-  logic [InExpW-1:0] align_exp_q;
   logic [SamplesPerBeat-1:0] op_fit_d, op_fit_q;
   logic [SamplesPerBeat-1:0] sum_fit_q;
   logic [SamplesPerBeat-1:0] align_fit_q;
@@ -122,9 +121,9 @@ module lnt_beam
   logic write_first_q;
   logic write_track_q;
   iq16_t [SamplesPerBeat-1:0] beat_samples;
-  logic [SamplesPerBeat-1:0][InSampleW-1:0] sample_re_d, sample_re_q;
-  logic [SamplesPerBeat-1:0][OperandW-1:0] sample_sum_d, sample_sum_q;
-  logic [SamplesPerBeat-1:0][OperandW-1:0] sample_diff_d, sample_diff_q;
+  logic [SamplesPerBeat-1:0][InSampleW-1:0] sample_re;
+  logic [SamplesPerBeat-1:0][OperandW-1:0] sample_sum;
+  logic [SamplesPerBeat-1:0][OperandW-1:0] sample_diff;
   logic [MacLanes-1:0] lane_issue;
   logic [MacLanes-1:0] lane_read;
   buf_word_t lane_rdata[MacLanes];
@@ -309,14 +308,11 @@ module lnt_beam
   assign issue_high = op_q.valid && !op_q.high && full_q;
 
   always_comb begin
-    op_d          = op_q;
-    op_d.valid    = 1'b0;
-    op_exp_d      = op_exp_q;
-    op_fit_d      = op_fit_q;
-    sample_re_d   = '0;
-    sample_sum_d  = '0;
-    sample_diff_d = '0;
-    lane_issue    = '0;
+    op_d       = op_q;
+    op_d.valid = 1'b0;
+    op_exp_d   = op_exp_q;
+    op_fit_d   = op_fit_q;
+    lane_issue = '0;
     if (issue_low) begin
       op_d.valid = 1'b1;
       op_d.high  = 1'b0;
@@ -326,24 +322,25 @@ module lnt_beam
       op_d.addr  = beat_addr;
       op_exp_d   = beat_i.exponent;
       op_fit_d   = beat_i.fit;
-      for (int j = 0; j < SamplesPerBeat; j++) begin
-        sample_re_d[j]   = beat_samples[j].i;
-        sample_sum_d[j]  = OperandW'(beat_samples[j].i) + OperandW'(beat_samples[j].q);
-        sample_diff_d[j] = OperandW'(beat_samples[j].q) - OperandW'(beat_samples[j].i);
-      end
       lane_issue = low_lanes_q;
     end else if (issue_high) begin
       op_d.valid = 1'b1;
-      op_d.high = 1'b1;
-      op_d.base = HighBase;
-      sample_re_d = sample_re_q;
-      sample_sum_d = sample_sum_q;
-      sample_diff_d = sample_diff_q;
+      op_d.high  = 1'b1;
+      op_d.base  = HighBase;
       lane_issue = '1;
     end
   end
 
-  // Operands and metadata are zero or held while no beat is in the stage
+  // Sample operands, registered in each lane with its issue
+  always_comb begin
+    for (int j = 0; j < SamplesPerBeat; j++) begin
+      sample_re[j]   = beat_samples[j].i;
+      sample_sum[j]  = OperandW'(beat_samples[j].i) + OperandW'(beat_samples[j].q);
+      sample_diff[j] = OperandW'(beat_samples[j].q) - OperandW'(beat_samples[j].i);
+    end
+  end
+
+  // Metadata is held while no beat is in the stage
   always_ff @(posedge clk_beam_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_q          <= '0;
@@ -357,9 +354,6 @@ module lnt_beam
       write_high_q  <= 1'b0;
       write_first_q <= 1'b0;
       write_track_q <= 1'b0;
-      sample_re_q   <= '0;
-      sample_sum_q  <= '0;
-      sample_diff_q <= '0;
     end else begin
       op_q          <= op_d;
       op_exp_q      <= op_exp_d;
@@ -372,15 +366,11 @@ module lnt_beam
       write_high_q  <= fit_q.high;
       write_first_q <= fit_q.first;
       write_track_q <= fit_q.track;
-      sample_re_q   <= sample_re_d;
-      sample_sum_q  <= sample_sum_d;
-      sample_diff_q <= sample_diff_d;
     end
   end
 
   always_ff @(posedge clk_beam_i) begin
     sum_exp_q   <= op_exp_q;
-    align_exp_q <= sum_exp_q;
     sum_fit_q   <= op_fit_q;
     align_fit_q <= sum_fit_q;
     add_fit_q   <= align_fit_q;
@@ -403,14 +393,14 @@ module lnt_beam
         .weight_high_i(row_weights[l+MacLanes]),
         .issue_i      (lane_issue[l]),
         .issue_high_i (issue_high),
-        .sample_re_i  (sample_re_q),
-        .sample_sum_i (sample_sum_q),
-        .sample_diff_i(sample_diff_q),
+        .sample_re_i  (sample_re),
+        .sample_sum_i (sample_sum),
+        .sample_diff_i(sample_diff),
         .read_i       (lane_read[l]),
         .stored_i     (lane_rdata[l].sample),
         .stored_exp_i (lane_rdata[l].exponent),
-        .first_i      (align_q.first),
-        .exponent_i   (align_exp_q),
+        .first_i      (sum_q.first),
+        .exponent_i   (sum_exp_q),
         .fit_i        (add_fit_q),
         .valid_o      (lane_valid[l]),
         .word_o       (lane_word[l])
@@ -513,10 +503,6 @@ module lnt_beam
   `LNT_ASSERT_CLK(LoadClocked_A, load_grant |-> weight_clocked_q, clk_beam_i, rst_ni)
   `LNT_ASSERT_CLK(StartWhenIdle_A, occ_start_i |-> !busy_o, clk_beam_i, rst_ni)
   `LNT_ASSERT_CLK(OccasionHeld_A, busy_o |-> $stable(occ_i), clk_beam_i, rst_ni)
-  `LNT_ASSERT_CLK(
-      OperandZeroWhenIdle_A,
-      !op_q.valid |-> (sample_re_q == '0) && (sample_sum_q == '0) && (sample_diff_q == '0),
-      clk_beam_i, rst_ni)
   `LNT_ASSERT_CLK(ReadWriteApart_A, (read_banks & write_banks) == '0, clk_beam_i, rst_ni)
   `LNT_ASSERT_CLK(LanesInStep_A, lane_valid != '0 |-> write_valid_q, clk_beam_i, rst_ni)
   `LNT_ASSERT_CLK(BusyClocked_A, busy_o |-> clk_req_o, clk_beam_i, rst_ni)

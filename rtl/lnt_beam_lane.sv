@@ -26,7 +26,7 @@ module lnt_beam_lane
     input  logic                                          read_i,
     input  iq15_t     [SamplesPerBeat-1:0]                stored_i,
     input  wexp_t                                         stored_exp_i,
-    // align stage
+    // align stage, one cycle ahead
     input  logic                                          first_i,
     input  logic      [        InExpW-1:0]                exponent_i,
     // add stage
@@ -69,6 +69,9 @@ module lnt_beam_lane
   iq16_t weight_high_q;
   iq16_t weight_op_q;
   logic signed [OperandW-1:0] weight_sum_q;
+  logic [SamplesPerBeat-1:0][InSampleW-1:0] sample_re_q;
+  logic [SamplesPerBeat-1:0][OperandW-1:0] sample_sum_q;
+  logic [SamplesPerBeat-1:0][OperandW-1:0] sample_diff_q;
   logic signed [ProductW-1:0] term_sum_q[SamplesPerBeat];
   logic signed [ProductW-1:0] term_re_q[SamplesPerBeat];
   logic signed [ProductW-1:0] term_im_q[SamplesPerBeat];
@@ -80,6 +83,8 @@ module lnt_beam_lane
   wexp_t stored_exp_q;
 
   // Align stage
+  logic first_q;
+  logic [InExpW-1:0] exponent_q;
   wexp_t base_exp;
   logic signed [ShiftW-1:0] gap;
   logic stored_top;
@@ -137,21 +142,30 @@ module lnt_beam_lane
     end
   end
 
-  // The weight operand is zero in every cycle without a multiply, and the
-  // sample operand of the parent likewise
+  // Operands are zero in every cycle without a multiply. The upper beams
+  // keep the samples that the lower beams took in the cycle before.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      weight_op_q  <= '0;
-      weight_sum_q <= '0;
+      weight_op_q   <= '0;
+      weight_sum_q  <= '0;
+      sample_re_q   <= '0;
+      sample_sum_q  <= '0;
+      sample_diff_q <= '0;
     end else if (issue_i && issue_high_i) begin
       weight_op_q  <= weight_high_q;
       weight_sum_q <= OperandW'(weight_high_q.i) + OperandW'(weight_high_q.q);
     end else if (issue_i) begin
-      weight_op_q  <= weight_low_q;
-      weight_sum_q <= OperandW'(weight_low_q.i) + OperandW'(weight_low_q.q);
+      weight_op_q   <= weight_low_q;
+      weight_sum_q  <= OperandW'(weight_low_q.i) + OperandW'(weight_low_q.q);
+      sample_re_q   <= sample_re_i;
+      sample_sum_q  <= sample_sum_i;
+      sample_diff_q <= sample_diff_i;
     end else begin
-      weight_op_q  <= '0;
-      weight_sum_q <= '0;
+      weight_op_q   <= '0;
+      weight_sum_q  <= '0;
+      sample_re_q   <= '0;
+      sample_sum_q  <= '0;
+      sample_diff_q <= '0;
     end
   end
 
@@ -160,9 +174,9 @@ module lnt_beam_lane
   //   x_r (w_r + w_i) + w_r (x_i - x_r) = w_r x_i + w_i x_r
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < SamplesPerBeat; j++) begin
-      term_sum_q[j] <= $signed(sample_re_i[j]) * weight_sum_q;
-      term_re_q[j]  <= weight_op_q.q * $signed(sample_sum_i[j]);
-      term_im_q[j]  <= weight_op_q.i * $signed(sample_diff_i[j]);
+      term_sum_q[j] <= $signed(sample_re_q[j]) * weight_sum_q;
+      term_re_q[j]  <= weight_op_q.q * $signed(sample_sum_q[j]);
+      term_im_q[j]  <= weight_op_q.i * $signed(sample_diff_q[j]);
     end
   end
 
@@ -182,8 +196,17 @@ module lnt_beam_lane
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b0;
+    end else begin
+      first_q <= first_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    product_q <= product_d;
+    product_q  <= product_d;
+    exponent_q <= exponent_i;
     if (read_i) begin
       stored_q     <= stored_i;
       stored_exp_q <= stored_exp_i;
@@ -198,16 +221,16 @@ module lnt_beam_lane
   // one shifter and its rounding bit becomes a carry into the add. A first
   // row takes the stored side as zero at exponent zero.
   always_comb begin
-    base_exp = first_i ? '0 : stored_exp_q;
-    gap = ShiftW'(base_exp) - ShiftW'(exponent_i);
+    base_exp = first_q ? '0 : stored_exp_q;
+    gap = ShiftW'(base_exp) - ShiftW'(exponent_q);
     stored_top = (gap >= 0);
     distance = stored_top ? gap : -gap;
-    align_exp_d = stored_top ? base_exp : WordExpW'(exponent_i);
+    align_exp_d = stored_top ? base_exp : WordExpW'(exponent_q);
     for (int k = 0; k < Parts; k++) begin
       part_t                 stored_part;
       part_t                 source;
       logic signed [PartW:0] moved;
-      if (first_i) begin
+      if (first_q) begin
         stored_part = '0;
       end else if (k % 2 == 0) begin
         stored_part = part_t'(stored_q[k/2].i);
@@ -303,12 +326,15 @@ module lnt_beam_lane
   `LNT_ASSERT_INIT(FitStepsFit_A, FitSteps == 3)
   `LNT_ASSERT_INIT(OperandWidth_A, OperandW == InSampleW + 1)
   `LNT_ASSERT_KNOWN(IssueKnown_A, {issue_i, read_i, weight_load_i})
-  `LNT_ASSERT(OperandZeroWhenIdle_A, !mul_valid_q |-> (weight_op_q == '0) && (weight_sum_q == '0))
+  `LNT_ASSERT(
+      OperandZeroWhenIdle_A,
+      !mul_valid_q |-> {weight_op_q, weight_sum_q, sample_re_q, sample_sum_q, sample_diff_q} == '0)
+  `LNT_ASSERT(UpperAfterLower_A, issue_i && issue_high_i |-> mul_valid_q)
   `LNT_ASSERT(ReadInSumStage_A, read_i |-> sum_valid_q)
   `LNT_ASSERT(WeightsHeldInMultiply_A, issue_i |-> !weight_load_i)
   `LNT_ASSERT(ExponentBound_A, word_valid_q |-> word_q.exponent <= WordExpW'(ExpMax))
   `LNT_COVER(ExponentRiseByBeat_C,
-             align_valid_q && !first_i && (stored_exp_q < WordExpW'(exponent_i)))
+             align_valid_q && !first_q && (stored_exp_q < WordExpW'(exponent_q)))
   `LNT_COVER(ExponentRiseByFit_C, fit_valid_q && (step_q != '0))
   `LNT_COVER(WordSaturated_C, fit_valid_q && (|clipped))
 
