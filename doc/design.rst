@@ -476,6 +476,15 @@ the start and the vector of the accumulator from the input read of the stage
 before, and registers its saturation flag. Synthesized alone it has +546.3 ps
 of setup slack at WC (``make pnr-synth-lnt_white_lane``).
 
+The beam lane (``lnt_beam_lane``) meets the flat budget alone as well. It
+registers the sample operands of its multipliers at its inputs, rather than
+taking them from a register in ``lnt_beam`` that all lanes share, and takes
+the first flag and exponent of the beat in the sum stage and registers them
+for the align stage. The upper beams of a beat keep the samples that the lane
+took for the lower beams. Each lane thus holds its own 200 sample operand
+flip-flops. Synthesized alone it has +642.5 ps of setup slack at WC
+(``make pnr-synth-lnt_beam_lane``).
+
 ``make budget`` reads the netlist of ``make synth-small`` with its hierarchy
 and the constraints of the synthesis, and times it at the WC and BC corners
 with recovery and removal checks off, as the synthesis query does. The delays

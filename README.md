@@ -169,7 +169,7 @@ from an occasion's last beat to its committed report.
 | `lnt_white_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 4f36141 | no negative setup slack | 32,827 cells, 4,093.6 um2, 1,952 flip-flops. Worst setup +546.3 ps at WC (`z_vector_i` to the input read register) and +753.9 ps at BC, hold +72.5 ps at WC and +34.9 ps at BC | `make pnr-synth-lnt_white_lane` (417 s, 356 MB) |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 006c55b (restricted sets, before the registered lane controls of `lnt_white` and the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,074,910 cells, 367,487.2 um2, 124 macros, 203,473 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins | `make synth-large` (unit synthesis 315 min summed, 3 at a time beside eight other jobs, 2 h 26 min of wall time, at most 738 MB each, link 123 s and 4.9 GB, timing 556 s and 8.8 GB) |
 | Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +564.8 / +1,523.1 ps (267,129 cells, 12,542 flip-flops, 8 macros), small +783.9 / +1,607.1 ps (67,699 cells); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells, RTL of commit 6139e00), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros, RTL of commit 6139e00, flat budget, see Known Issues), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`) | `make synth-unit-<build>-<unit>` |
-| `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period | no negative setup slack | -474.9 ps at WC on 172 endpoints, from the sample operand ports `sample_re_i` through the multipliers to `term_sum_q`, +261.5 ps at BC (a miss, see Known Issues) | `make pnr-synth-lnt_beam_lane` |
+| `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 903377d (sample operands and align-stage beat fields registered in the lane) | no negative setup slack | 30,428 cells, 3,820.8 um2, 1,566 flip-flops. Worst setup +642.5 ps at WC (`issue_high_i` to the sample operand registers) and +795.6 ps at BC, hold +67.2 ps at WC and +30.8 ps at BC. Before the change -474.9 ps at WC on 172 endpoints, from `sample_re_i` through the multipliers to `term_sum_q` | `make pnr-synth-lnt_beam_lane` (273 s, 351 MB) |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141 and bccb9e6 (the final RTL, with the beam front end) | `make gls-reset` (7 min, 7.2 GB, and 403 s and 8.7 GB on the netlist of commit bccb9e6) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlists of commits 5b39b32 (with the restricted sets) and bccb9e6 (the final RTL, with the beam front end) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB, and 1,017 s and 2.3 GB on the netlist of commit bccb9e6) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
@@ -666,9 +666,9 @@ reason.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
 - `make detection` misses its timing rule in beam mode: 3 of 744 beam-mode detections, all at 64 ports, are timed more than one sample from the float model, and the 64-port occasions alone agree on 98.9% (beam mode as a whole 99.4%, section Beam Domain Against Interference). The bit-accurate model and the RTL agree word for word, so the differences lie in the arithmetic of `doc/interface.rst` section 2.5, whose half-up rounding at every accumulation step biases every beam word. A rounding that does not bias (half to even, or a wider stored word) was not tried. This is the first attempt at the figure.
-- `lnt_beam_lane` cannot meet the flat port budget alone (-474.9 ps at WC from `sample_re_i`, `make pnr-synth-lnt_beam_lane`), because the sample operands reach the multipliers from the flop in `lnt_beam` without a flop inside the lane. In the whole unit the path meets timing (+564.8 ps at WC, `make synth-unit-large-lnt_beam`). The lane needs a port budget from `make budget` on a netlist with the beam front end, or a flop at its input, before it is laid out.
-- `lnt_beam` was not laid out (`make pnr-lnt_beam_lane`, `make pnr-lnt_beam_weights`), because the layout slot of this work went to `make synth-large` and the lane needs a port budget first.
-- The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit bccb9e6, the final RTL (357 s, 4.3 GB). `make synth-unit-large-lnt_occ_buf` ran before that with `LNT_BUDGET_SDC=`, because the budget of commit 4f36141 still named the former `in_bank_i` port, and the unit is timed from register to register, so its port delays do not enter its figure. No unit was synthesized or laid out alone with the new budgets, and `lnt_beam_lane` and `lnt_det_rscan` are not in `BUDGET_BLOCKS` yet.
+- Up to commit 729b057 `lnt_beam_lane` missed the flat port budget alone (-474.9 ps at WC from `sample_re_i`), because the sample operands reached the multipliers from a register in `lnt_beam`. From commit 903377d every lane registers its own sample operands, and the first flag and exponent of the beat for its align stage, with no change of behaviour or cycle count. The lane then meets the flat budget with +642.5 ps at WC and +795.6 ps at BC after synthesis (`make pnr-synth-lnt_beam_lane`). The sample registers add 1,400 flip-flops to the large build and 200 to the small build (200 in each lane, less the 200 of the former shared register). The first flag and exponent add at most five per lane, less the four of the former exponent register, where synthesis keeps the equal copies apart. `lnt_beam` was not synthesized again after this change, so the figures of `make synth-unit-<build>-lnt_beam` and `make synth-small` above are those of the RTL before it. The counts of `dv/tests/cases/power_ffs_*.txt` were not generated again either (`make power-ffs`), so the power tests weigh the beam domain with those 200 and 1,400 flip-flops too few.
+- `lnt_beam` was not laid out (`make pnr-lnt_beam_lane`, `make pnr-lnt_beam_weights`), because the layout slot of this work went to `make synth-large`.
+- The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit bccb9e6, the final RTL (357 s, 4.3 GB). `make synth-unit-large-lnt_occ_buf` ran before that with `LNT_BUDGET_SDC=`, because the budget of commit 4f36141 still named the former `in_bank_i` port, and the unit is timed from register to register, so its port delays do not enter its figure. No unit was synthesized or laid out alone with the new budgets, and `lnt_det_rscan` is not in `BUDGET_BLOCKS` yet. `lnt_beam_lane` meets the flat budget and needs none.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
 - With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5). Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24, and no test stimulates it.
 - `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
