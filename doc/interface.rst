@@ -1173,7 +1173,7 @@ buffer half of the occasion is released at the last correlator read of the
 last correlated root or at the end of the walk, whichever comes later. Only
 the plans of the roots after the last correlated root show that the walk has
 ended, so with skipped roots at the end of the list the release waits for
-their plans, about ``U`` cycles each (section 8).
+their preparations, ``U_r`` cycles each (section 8).
 An occasion without a correlated root is reported with status OK and a header
 alone: no detection records, the roots-short flag set, a searched count of
 zero, ``NS = NB = 0``, and the covariance, factor and whitening fields as for
@@ -1183,75 +1183,121 @@ never stops the block from taking the next occasion.
 8 Processing Time
 =================
 
-An occasion that finds every unit free is reported after about the sum of its
-phase times, counted from its last beat. With ``n`` streams, ``S`` symbols,
-``G`` groups, ``R`` roots, sequence length ``L``, transform size ``N``, ``B``
-row beats that hold sequence subcarriers, ``A`` Cholesky attempts (1 or 2) and
-``P = NUM_STREAMS`` and ``F`` free subcarriers per row (5 for LRA 139 and 25
-for LRA 839), the phase times in cycles are given in the following
-table. They are estimates, and each test named beside a phase runs in
-``make test`` and prints the cycles it measured. An occasion that follows
-another waits, in each unit, for the previous occasion to leave it.
+An occasion that finds every unit free is reported within the sum of its
+phase times, counted from its last beat. The terms use ``n`` streams, ``S``
+symbols, ``G`` groups of ``NCOH`` symbols, ``R`` roots, sequence length ``L``,
+transform size ``N``, ``B`` row beats that hold sequence subcarriers, ``A``
+Cholesky attempts (1 or 2), ``P = NUM_STREAMS`` and ``V`` covariance vectors
+(``S x L`` with the sequence source and ``S x F`` with the preamble-free
+source, with ``F`` free subcarriers per row, 5 for LRA 139 and 25 for LRA
+839). The phase times in cycles are given in the following table, and each
+test named beside a phase runs in ``make test`` and prints the cycles it
+measured. The rows up to the whitening follow the schedules of their units.
+The correlation, transform latency and last scan rows hold for the
+unrestricted set and are estimates from their unit tests. An occasion that
+follows another waits, in each unit, for the previous occasion to leave it.
 
 ================= =========================================================== ==================
 Phase             Cycles                                                      Measured by
 ================= =========================================================== ==================
-End of packet     20
-Covariance        S x L x max((n + 1) / 2, 1.5) + 200, sequence source        cov_large
-Covariance        S x F x max((n + 1) / 2, 1.5) + 200, preamble-free          cov_free_large
-Cholesky          A x C(n), C = 32, 66, 147, 332, 1113 for n = 1, 2, 4, 8, 16 chol_large
-Whitening         G x ceil(B / (P / 2)) x (n (n + 1) + P / 2 + 4) + 600       white_large
+End of packet     12
+Covariance        ceil(V / 2) x max(n + 1, 3) + n (n + 1) / 2 + n + 24        cov_large
+Cholesky          A x C(n) + n (n + 1) / 2, C = 32, 66, 147, 332, 1113        chol_large
+                  for n = 1, 2, 4, 8, 16
+Whitening         (K + 1) x max(W_c, W_l) + P / 2 + 28                        white_large
 Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
 Transform latency 129 for N = 256, 469 for N = 1024                           ifft_latency_small
 Last scan, report 400 for N = 256, 1,400 for N = 1024                         det_budget (N = 256)
 ================= =========================================================== ==================
 
+The covariance unit takes a pair of vectors every ``max(n + 1, 3)`` cycles,
+then finds the largest diagonal entry in ``n`` cycles and hands the
+``n (n + 1) / 2`` entries to the Cholesky engine, one per cycle. The Cholesky
+phase ends when the whitener has taken the last factor entry. An attempt
+takes ``C(n)`` cycles from the last covariance entry to the first factor
+entry, and the factor follows at one entry per cycle.
+
+The whitener works on batches of ``P / 2`` row beats, and a batch can hold
+beats of two groups, so an occasion has ``K = ceil(G x B / (P / 2))``
+batches. A batch takes the longer of its forward substitution,
+``W_c = n (n + 1) + P / 2 + 4`` cycles, and its transfer,
+``W_l = P / 4 x (max(NCOH + 6, 2 x NCOH) + 2)`` cycles. The combiner keeps
+two beats in flight, a beat is ready ``NCOH + 6`` cycles after its first
+read, and the write-back of every whitened beat takes the buffer port for one
+cycle. The extra batch covers the transfer of the first batch and the forward
+substitution of the last, and the last ``P / 2 + 28`` cycles cover the
+write-back of the last batch and the start of the correlator. At one stream
+the transfer sets the pace (``W_l`` of 36 cycles per 8 beats in the large
+build and 9 per 2 beats in the small build). The small build then whitens
+faster, because the write-back of its short batches falls into the cycles in
+which the combiner waits for a free slot.
+
 The large build has two correlator lanes and the small build one. For the
 budget case in the large build (``n = 16``, ``S = G = 12``, ``L = 139``,
-``B = 35``, ``R = 4``, ``N = 256``) the sum is about 58,500 cycles. With the
-preamble-free source the covariance phase of that occasion takes about 700
-cycles instead of 14,400, because only the row beats that hold a free
+``B = 35``, ``R = 4``, ``N = 256``) the sum is about 56,300 cycles. With the
+preamble-free source the covariance phase of that occasion takes about 690
+cycles instead of 14,350, because only the row beats that hold a free
 subcarrier are read, so the same occasion is reported about 13,700 cycles
 earlier when it finds every unit free.
 
-In a restricted set the correlation phase and the last scan are replaced by
-the root walk of section 7.11.4. Each walked root first takes the generator's
-inverse search and the shift plan, about ``U = 260`` cycles, which is hidden
-under the previous root's transforms except for the first root and for
-skipped roots. A correlated root takes ``C = G x ceil(n / lanes) x N / 4``
-cycles of correlation and, once its last transform has left the inverse FFT,
-a scan of
+In a restricted set the correlation phase, the transform latency and the last
+scan are replaced by the root walk of section 7.11.4, and the report takes
+``4 x (D + 1) + 48`` cycles for a header and ``D`` detection records. This
+report time holds for a memory that takes a write beat within a few cycles
+and answers a burst within 12 cycles, as the memory of the top-level
+testbench does.
 
-    Scan_r = N / 4 + Z_r x (T x (ceil(Wz / 4) + 2) + 12) + 150
+Each walked root first takes the generator's inverse search, four candidates
+per cycle, and the shift plan, so root ``r`` is prepared in
+
+    U_r = ceil(q_r / 4) + 64
+
+cycles, where ``q_r`` is the inverse of the root modulo 839. A root that
+follows a correlated root is prepared while that root is fed to the inverse
+FFT, which takes longer than any preparation, so its ``U_r`` is hidden. The
+preparation of every other walked root counts, whether the root is
+correlated or skipped. A correlated root is fed to the inverse FFT in
+``M = G x ceil(n / lanes) x N / 4`` cycles, and its profile is complete 469
+cycles after its last word. The detector then scans it in
+
+    Scan_r = N / 4 + Z_r x (T x (ceil(Wz / 4) + 2) + 10) + 60
 
 cycles, where ``Wz = ceil(N_CS x N / L) + 1`` bins bound one zone. The noise
 pass reads the profile once, one word of four bins per cycle. Every zone reads
 one word per term to start and one per group of four zone bins, then one word
 per term at the ghost bins of its peak, and its metric pipeline drains before
-the next zone starts. The scan of a root runs while the next root is
-correlated, and a root's profile bank is free again only when its scan has
-ended, so the walk follows the longest of the paths in which the first
-``j + 1`` correlated roots are correlated back to back and the scans of root
-``j`` and every later root follow one another. With ``R_s`` skipped roots of
-the walk, the correlation phase of a restricted-set occasion therefore takes
-about
+the next zone starts.
 
-    U x (1 + R_s) + max over j of ((j + 1) x C + sum over correlated r >= j of Scan_r) + 250,
+The scans run one at a time, and a profile bank is written again only once
+the scan of the root it held has ended. The correlated roots are numbered in
+walk order, and times are counted from the start of the correlator. The walk
+then follows
 
-with the roots counted in walk order, and the transform latency of 469 cycles
-of the root on that path is added once. The scan of the last root is part of
-this phase. A restricted-set occasion is reported within 1.1 times the sum of
-its phase times, with this correlation phase, plus 1,000 cycles of its last
-beat when it finds every unit free. Without a correlated root the path and the
-transform latency fall away. This bound is checked by the tests
-``top_rs_time_one_<build>`` (one stream, one symbol) and
-``top_rs_time_full_<build>`` (full stream count, two symbols). At full
-stream count with two symbols the correlation of a root (2,048 cycles in the
-small build, 4,096 in the large) is longer than the scan of any root, so the
-path ends with the last root's scan alone. On one stream and one symbol the
-correlation of a root is 256 cycles and the path runs through the first
-root's correlation and every scan. Restricted sets never apply to LRA 139,
-so the budget case is unchanged.
+    F_r = max(F_(r-1), P_(r-1) - 469) + U'_r + M
+
+    P_r = max(F_r + 469, P_(r-1) + M, E_(r-2) + M)
+
+    E_r = max(P_r, E_(r-1)) + Scan_r
+
+where ``F_r`` is the end of the feed of root ``r``, ``P_r`` the end of its
+profile and ``E_r`` the end of its scan. ``U'_r`` is the sum of the
+preparations that count from the previous correlated root up to root ``r``,
+with ``F_0 = 0`` and the terms of missing roots left out. The
+correlation phase ends at ``E_r`` of the last correlated root. Skipped roots at
+the end of the walk add their counted preparations after the feed of the last
+correlated root, and the phase ends with the later of the two, because the
+report waits for the end of the plan. Without a correlated root the phase is
+the sum of the counted preparations.
+
+A restricted-set occasion that finds every unit free is reported within the
+sum of its phase times. The tests ``top_rs_time_one_<build>`` (one stream, one
+symbol) and ``top_rs_time_full_<build>`` (full stream count, two symbols)
+check this bound. At full stream count with two symbols the correlation of a
+root (2,048 cycles in the small build, 4,096 in the large) is longer than the
+scan of any root, so the phase ends with the last root's scan alone. On one
+stream and one symbol the correlation of a root is 256 cycles, every scan is
+longer, and the scans follow one another from the first profile on.
+Restricted sets never apply to LRA 139, so the budget case is unchanged.
 
 In beam mode the phases after the last beat are those of the table with
 ``n = B``, the beam count, and the end of the packet takes up to 64 more

@@ -376,52 +376,91 @@ def root_walk(desc):
 
 
 # ----------------------------------------------------------------------------
-# Processing time of a restricted-set occasion
+# Processing time
 # ----------------------------------------------------------------------------
 
 CHOL_CYCLES = {1: 32, 2: 66, 4: 147, 8: 332, 16: 1113}
-PLAN_CYCLES = 260
 TRANSFORM_LATENCY = {256: 129, 1024: 469}
+LAST_SCAN_CYCLES = {256: 400, 1024: 1400}
+
+
+def row_beats_used(desc):
+    """Beats of a row that hold sequence subcarriers."""
+    return (desc.kbar + desc.length - 1) // 4 - desc.kbar // 4 + 1
+
+
+def root_prep_cycles(u, length):
+    """Inverse search of the generator, four candidates a cycle, and the shift plan."""
+    return -(-pow(u, -1, length) // 4) + 64
 
 
 def restricted_scan_cycles(desc, zones):
     terms = len(ghost_terms(desc.cs_set))
     zone_bins = -(-desc.ncs * desc.nfft // desc.length) + 1
-    return desc.nfft // 4 + zones * (terms * (-(-zone_bins // 4) + 2) + 12) + 150
+    return desc.nfft // 4 + zones * (terms * (-(-zone_bins // 4) + 2) + 10) + 60
 
 
-def restricted_phase_times(desc, num_streams, lanes, attempts=1):
+def restricted_walk_cycles(desc, feed):
+    """Cycles from the correlator start to the end of the last scan of the walk."""
+    latency = TRANSFORM_LATENCY[desc.nfft]
+    walked, _, _ = root_walk(desc)
+    fed = 0
+    profiles = []
+    scans = []
+    exposed = True
+    for root in walked:
+        # a root after a correlated root is prepared while that root is fed
+        if exposed:
+            fed += root_prep_cycles(root.u, desc.length)
+        else:
+            fed = max(fed, profiles[-1] - latency)
+        exposed = not root.starts
+        if exposed:
+            continue
+
+        fed += feed
+        ready = fed + latency
+        if profiles:
+            ready = max(ready, profiles[-1] + feed)
+
+        # the profile bank of the root two back must have been scanned
+        if len(scans) >= 2:
+            ready = max(ready, scans[-2] + feed)
+        profiles.append(ready)
+        scans.append(max([ready] + scans[-1:]) + restricted_scan_cycles(desc, root.zones))
+    return max(scans[-1:] + [fed])
+
+
+def phase_times(desc, num_streams, lanes, attempts=1, records=None):
     """Phase times in cycles of an occasion that finds every unit free."""
     n = desc.streams
-    length = desc.length
-    nfft = desc.nfft
     half = num_streams // 2
-    beats = (desc.kbar + length - 1) // 4 - desc.kbar // 4 + 1
-    vectors = desc.free_bins if desc.cov_src == COV_FREE else length
-    walked, _, _ = root_walk(desc)
-    correlated = [root for root in walked if root.starts]
-    skipped = len(walked) - len(correlated)
-    transform = desc.groups * -(-n // lanes) * nfft // 4
-    scans = [restricted_scan_cycles(desc, root.zones) for root in correlated]
-
-    # longest path through the correlator and the scan of the roots, where
-    # roots up to j are correlated back to back and their scans follow in turn
-    walk = max(((j + 1) * transform + sum(scans[j:]) for j in range(len(scans))), default=0)
+    vectors = desc.symbols * (desc.free_bins if desc.cov_src == COV_FREE else desc.length)
+    batches = -(-desc.groups * row_beats_used(desc) // half)
+    compute = n * (n + 1) + half + 4
+    load = half * (max(desc.ncoh + 6, 2 * desc.ncoh) + 2) // 2
+    feed = desc.groups * -(-n // lanes) * desc.nfft // 4
     times = dict(
-        end=20,
-        covariance=desc.symbols * vectors * max((n + 1) / 2, 1.5) + 200,
-        cholesky=attempts * CHOL_CYCLES[n],
-        whitening=desc.groups * -(-beats // half) * (n * (n + 1) + half + 4) + 600,
-        correlation=PLAN_CYCLES * (1 + skipped) + walk + 250,
-        transform=TRANSFORM_LATENCY[nfft] if correlated else 0,
+        end=12,
+        covariance=-(-vectors // 2) * max(n + 1, 3) + n * (n + 1) // 2 + n + 24,
+        cholesky=attempts * CHOL_CYCLES[n] + n * (n + 1) // 2,
+        whitening=(batches + 1) * max(compute, load) + half + 28,
     )
+    if desc.cs_set == CS_UNRESTRICTED:
+        times["correlation"] = len(desc.roots) * feed + 250
+        times["transform"] = TRANSFORM_LATENCY[desc.nfft]
+        times["report"] = LAST_SCAN_CYCLES[desc.nfft]
+    else:
+        if records is None:
+            records = 1 + root_walk(desc)[1]
+        times["correlation"] = restricted_walk_cycles(desc, feed)
+        times["report"] = 4 * records + 48
     return times
 
 
-def restricted_time_estimate(desc, num_streams, lanes, attempts=1):
-    """Cycles from the last beat to the report of a restricted-set occasion."""
-    return int(math.ceil(sum(restricted_phase_times(desc, num_streams, lanes,
-                                                    attempts).values())))
+def time_estimate(desc, num_streams, lanes, attempts=1, records=None):
+    """Cycles from the last beat to the report of an occasion that finds every unit free."""
+    return sum(phase_times(desc, num_streams, lanes, attempts, records).values())
 
 
 # ----------------------------------------------------------------------------

@@ -845,18 +845,19 @@ def check_restricted_time():
           f"of the small build at full stream count")
     by_zones = roots_with_zones(26, lm.CS_TYPE_A)
     roots = [by_zones[0][0]] + by_zones[7][:3] + by_zones[0][1:3]
+    prep = sum(lm.root_prep_cycles(u, LONG) for u in roots[:2])
     for num_streams, lanes in ((16, 2), (4, 1)):
         for log2, symbols in ((0, 1), (num_streams.bit_length() - 1, 2)):
             desc = restricted_desc(lm.CS_TYPE_A, 26, roots=roots, streams_log2=log2,
                                    symbols=symbols, groups=symbols, preambles=64)
-            times = lm.restricted_phase_times(desc, num_streams, lanes)
+            times = lm.phase_times(desc, num_streams, lanes)
             transform = symbols * -(-(1 << log2) // lanes) * 256
             scan = lm.restricted_scan_cycles(desc, 7)
             walk = transform + 3 * scan if scan > transform else 3 * transform + scan
-            assert times["correlation"] == 260 * 4 + walk + 250
-            assert times["transform"] == 469 and "scan" not in times
+            assert times["correlation"] == prep + 469 + walk, (times, prep, walk)
+            assert times["report"] == 4 * 22 + 48 and "transform" not in times
             print(f"restricted time, {num_streams} streams, {1 << log2} x {symbols}: "
-                  f"{lm.restricted_time_estimate(desc, num_streams, lanes)} cycles, "
+                  f"{lm.time_estimate(desc, num_streams, lanes)} cycles, "
                   f"correlation phase {times['correlation']}")
 
 

@@ -2798,7 +2798,7 @@ def rs_lanes(sc):
 
 def rs_phase_starts(sc, desc):
     """Cycles from the last beat to the start of every phase and of every correlated root."""
-    times = lm.restricted_phase_times(desc, sc.num_streams, rs_lanes(sc))
+    times = lm.phase_times(desc, sc.num_streams, rs_lanes(sc))
     starts = {}
     clock = 0
     for phase in ("end", "covariance", "cholesky", "whitening"):
@@ -2806,11 +2806,13 @@ def rs_phase_starts(sc, desc):
         clock += times[phase]
     walked, _, _ = lm.root_walk(desc)
     transform = desc.groups * -(-desc.streams // rs_lanes(sc)) * desc.nfft // 4
-    clock += lm.PLAN_CYCLES
     roots = []
+    exposed = True
     for root in walked:
-        if not root.starts:
-            clock += lm.PLAN_CYCLES
+        if exposed:
+            clock += lm.root_prep_cycles(root.u, desc.length)
+        exposed = not root.starts
+        if exposed:
             continue
         roots.append(clock)
         clock += max(transform, lm.restricted_scan_cycles(desc, root.zones))
@@ -2947,12 +2949,14 @@ def scenario_rs_time(sc, case):
         desc, rows = rs_occasion(sc, item["desc"], tags.next(), item)
         result = lm.process_packet(desc, rows)
         attempts = 2 if result.flags & lm.FLAG_RETRY else 1
-        estimate = lm.restricted_time_estimate(desc, sc.num_streams, rs_lanes(sc), attempts)
-        bound = int(math.ceil(1.1 * estimate + 1000))
+        records = 1 + len(result.detections)
+        times = lm.phase_times(desc, sc.num_streams, rs_lanes(sc), attempts, records)
+        bound = sum(times.values())
         walked, searched, short = lm.root_walk(desc)
         print(f"tag {desc.tag}: {desc.streams} streams, {desc.symbols} symbols, "
-              f"{len(walked)} roots walked, {searched} zones, estimate {estimate} cycles, "
+              f"{len(walked)} roots walked, {searched} zones, {records} records, "
               f"limit {bound} cycles")
+        print("phases " + ", ".join(f"{name} {cycles}" for name, cycles in times.items()))
         sc.host.append(f"LATLIMIT {len(sc.block.entries)} {bound}")
         occ = sc.push("rs_time", desc, rows=rows, expect_reason=0)
         sc.send(sc.beats_of(occ, "natural"), gap_max=0)

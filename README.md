@@ -142,14 +142,14 @@ from an occasion's last beat to its committed report.
 | Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source, cyclic-shift set and mode | 99%, timing within one sample | 99.776% of 22,329 decisions: direct mode 99.961%, beam mode 99.362% (64 ports 98.936%), sequence source 99.787%, preamble-free source 99.741%, unrestricted set 99.747%, type A 100% (1,752), type B 100% (793). Timing within one sample for 3,246 of 3,249 decisions that both detect (the 3 others are beam-mode occasions of 64 ports, a miss), every shard equal to the bit-accurate model word for word | `make detection` (552 s on 3 jobs, shared machine, RTL of commit 16d29e0) |
 | Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 97.1% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
-| Covariance with the preamble-free source, 12 symbols, LRA 139, 16 streams / 2 symbols, LRA 839, 16 streams | about 710 / 625 cycles (estimate of the interface specification, section 8) | 683 / 597 | `make test` (`cov_free_large`) |
+| Covariance with the preamble-free source, 12 symbols, LRA 139, 16 streams / 2 symbols, LRA 839, 16 streams | 686 / 601 cycles (estimate of the interface specification, section 8) | 683 / 597 | `make test` (`cov_free_large`) |
 | Cholesky attempt, 16 streams | 1,500 cycles | 1,110 | `make test` (`chol_large`) |
 | Combining and whitening, 12 groups, LRA 139, 16 streams | 16,200 cycles | 15,541 | `make test` (`white_large`) |
 | Correlation, 4 roots x 16 streams x 12 groups | 24,600 cycles | 24,602 | `make test` (`corr_large`) |
 | Inverse FFT latency, N = 256 / 1024 | | 129 / 469 cycles | `make test` (`ifft_latency_small`) |
-| Restricted-set occasion from its last beat to its report, one stream and one symbol, large / small build (two occasions each) | 1.1 x the estimate of `doc/interface.rst` section 8 + 1,000 cycles (8,927 and 7,224 / 9,444 and 7,741) | 5,738 and 4,681 / 5,667 and 4,590 cycles | `make test` (`top_rs_time_one_*`) |
-| Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (51,073 and 46,659 / 21,370 and 19,210) | 44,264 and 40,260 / 17,214 and 15,248 cycles | `make test` (`top_rs_time_full_*`) |
-| Scan of a restricted root with 18 zones (type A, NCS 15) | 1,000 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
+| Restricted-set occasion from its last beat to its report, one stream and one symbol, large / small build (two occasions each) | the sum of the phase times of `doc/interface.rst` section 8 (6,022 and 4,914 / 5,979 and 4,867) | 5,738 and 4,681 / 5,667 and 4,590 cycles, the bound 1.05 / 1.06 times the measured time | `make test` (`top_rs_time_one_*`) |
+| Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (44,619 and 40,599 / 17,343 and 15,371) | 44,264 and 40,260 / 17,214 and 15,248 cycles, the bound 1.01 times the measured time | `make test` (`top_rs_time_full_*`) |
+| Scan of a restricted root with 18 zones (type A, NCS 15) | 874 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
 | Shift plan of one root, from its shift distance to its zone count | a few tens of cycles | 11 mean, 38 worst over 49,729 plans | `make test` (`plan_exhaustive`) |
 | Beam-mode B4 pair at 64 ports into 16 beams every 212,500 cycles, large build, from a source that never pauses: pair accepted / each report after its own last sample | 120,000 / 106,000 cycles, over at least four slots | 113,675 cycles for each of four pairs / 56,146 to 56,158 cycles | `make test` (`top_beam_pair_large`) |
 | Beam-mode B4 occasion at 64 ports (12 symbols, LRA 139) into 16 beams (large) and 4 beams (small), from its last beat to its report | 106,000 cycles | 56,150 / 22,863 cycles | `make test` (`top_beam_b4_*`) |
@@ -685,8 +685,7 @@ reason.
 - `top_power_*` looks inside the design for the domain enables, since the enables are not visible at the ports.
 - The preamble-free covariance source has the limits stated in section 9 of the interface specification, and `make gain` shows their size. It is blind to a neighbour-cell preamble of another root and to interference on interior resource blocks only (cases c and d, where its false alarm of 55 to 92% is close to the IRC bypass), and with a strong user 20 to 30 dB above a weak one it finds the weak user far more often than the sequence source but has no LOAD with at most 10% false alarm, because the strong user's correlation sidelobes and its frequency-error ghosts pass the whitening. The study covers 16 streams only.
 - The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise, LOAD 64 gives 0.60% to 2.25% of false alarms per zone on interferer-only occasions. The study now takes its LOAD by the rule of the README, which gives LOAD 4 for every shape with 0.05% to 0.15% (`make doppler`, interferer part run alone with 100 occasions per cell), so even the lightest LOAD of the list leaves some sets up to 0.15% against the 0.1% of the THRESHOLD table. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
-- A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by about 260 cycles each (`doc/interface.rst` section 7.11.4), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
-- The time bound of `top_rs_time_one_*` is still loose, though tighter than before. Section 8 now follows the longest path through the correlation and the scans of the roots, which no longer counts the last scan twice, and takes the noise pass at one word of four bins per cycle (`N / 4`). On one stream and one symbol the measured latency is 64% to 65% of the bound in the large build (5,738 and 4,681 cycles against 8,927 and 7,224) and 59% to 60% in the small build (5,667 and 4,590 against 9,444 and 7,741), against 53% and 49% to 50% with the former estimate (`make test`, `top_rs_time_one_*`). The bound is not within 25% of the measured time, because the covariance and whitening estimates of section 8 at one stream (1,458 cycles, and 978 or 1,448 cycles) and the fixed 1,000 cycles of the rule are large against an occasion of under 6,000 cycles, and these were not derived again. The small build is faster on these occasions than the large one although its whitening estimate is 470 cycles longer. The bound of `top_rs_time_full_*` is within 16% in the large build and 24% to 26% in the small build.
+- A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by their preparation, up to 274 cycles each (`doc/interface.rst` sections 7.11.4 and 8), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
 - Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. Row m071 of the mutant table turns the within-group comparison of `lnt_det_metric` from `>` into `>=`, and `det_rs_tie` kills it. No row changes the ghost-term order, so that these tests catch such a fault is argued from the stimulus.
 - The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
