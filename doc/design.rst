@@ -56,7 +56,7 @@ lnt_regs             APB4 completer, register map, interrupt status
 lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
 lnt_seq              Phase state per half, unit assignment, buffer half selects, report order, abort
 lnt_cov              Lower triangle of the covariance from either source, normalization and loading
-lnt_chol             Column Cholesky with one pipelined complex MAC, retry and fallback
+lnt_chol             Column Cholesky with one pipelined complex MAC, retry and fallback, column datapath in ``lnt_chol_column`` and factor stream in ``lnt_chol_stream``
 lnt_comb             Coherent combining of ``NCOH`` symbols per group
 lnt_white            Forward substitution of every combined vector, written back in place
 lnt_zc               Frequency-domain Zadoff-Chu reference from u and LRA, shift distance of the root

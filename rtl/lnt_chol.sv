@@ -35,23 +35,10 @@ module lnt_chol #(
   localparam int unsigned EntryW = $clog2(Entries + 1);
   localparam int unsigned RddAddrW = $clog2(Entries);
   localparam int unsigned WAddrW = (OffEntries > 1) ? $clog2(OffEntries) : 1;
-  localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
-  localparam int unsigned Gathers = (NumStreams > 1) ? NumStreams - 1 : 1;
 
-  // Working factor W is Q2.24 in 26 bits, the scaled residual h is clamped to 28 bits
+  // Working factor W is Q2.24 in 26 bits
   localparam int unsigned WorkW = 26;
-  localparam int unsigned ScaledW = 28;
   localparam int unsigned AccW = 56;
-  localparam int unsigned MacTagW = 2 + StreamW;
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-
-  localparam logic [1:0] KindPivot = 2'd0;
-  localparam logic [1:0] KindGather = 2'd1;
-  localparam logic [1:0] KindScale = 2'd2;
-
-  localparam logic [15:0] IdentityRecip = 16'h8000;
-  localparam logic [15:0] IdentityDiag = 16'h7fff;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -64,30 +51,9 @@ module lnt_chol #(
   } state_e;
 
   typedef struct packed {
-    logic               valid;
-    logic [1:0]         kind;
-    logic               first;
-    logic               last;
-    logic               zero;
-    logic [StreamW-1:0] row;
-    logic [StreamW-1:0] index;
-  } issue_t;
-
-  typedef struct packed {
-    logic [15:0]           recip;
-    logic [FactorExpW-1:0] exponent;
-    logic [15:0]           diag;
-  } diag_t;
-
-  typedef struct packed {
     logic signed [WorkW-1:0] re;
     logic signed [WorkW-1:0] im;
   } work_t;
-
-  typedef struct packed {
-    logic signed [AccW-1:0] re;
-    logic signed [AccW-1:0] im;
-  } gather_t;
 
   function automatic logic [7:0] triangle_base(logic [StreamCountW-1:0] row);
     logic [8:0] product;
@@ -106,35 +72,11 @@ module lnt_chol #(
     return rounded[WorkW-1:0];
   endfunction
 
-  function automatic logic signed [ScaledW-1:0] scale_gather(logic signed [AccW-1:0] value,
-                                                             logic [4:0] shift);
-    logic signed [AccW-1:0] shifted;
-    shifted = value >>> (shift - 5'd2);
-    if (shifted > AccW'((1 << (ScaledW - 1)) - 1)) begin
-      return {1'b0, {(ScaledW - 1) {1'b1}}};
-    end else if (shifted < -AccW'(1 << (ScaledW - 1))) begin
-      return {1'b1, {(ScaledW - 1) {1'b0}}};
-    end
-    return shifted[ScaledW-1:0];
-  endfunction
-
-  function automatic logic signed [RddW-1:0] round_factor(logic signed [WorkW-1:0] value);
-    logic signed [WorkW-9:0] rounded;
-    rounded = (WorkW - 8)'(value >>> 9) + (WorkW - 8)'($unsigned(value[8]));
-    if (rounded > (WorkW - 8)'(32767)) begin
-      return 16'sh7fff;
-    end else if (rounded < -(WorkW - 8)'(32768)) begin
-      return 16'sh8000;
-    end
-    return rounded[RddW-1:0];
-  endfunction
-
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
   state_e state_q;
   logic busy_q;
-  logic done_q;
   logic pivot_fail_q;
   logic [2:0] streams_log2_q;
   logic [LoadW-1:0] retry_load_q;
@@ -161,21 +103,11 @@ module lnt_chol #(
   logic column_issue;
 
   logic [StreamW-1:0] scale_index_q;
-  logic [StreamCountW-1:0] gather_count_q;
-  logic [StreamCountW-1:0] scale_count_q;
+  logic [StreamCountW-1:0] gather_count;
+  logic [StreamCountW-1:0] scale_count;
   logic [StreamCountW-1:0] column_rows;
-  logic pivot_ready_q;
-  logic pivot_failed_q;
-  logic [4:0] shift_q;
-  logic [23:0] recip_q;
-  logic signed [AccW-1:0] pivot_q;
-
-  issue_t issue_q;
-  logic signed [ScaledW-1:0] scaled_re_q;
-  logic signed [ScaledW-1:0] scaled_im_q;
-  work_t row_cache_q[Gathers];
-  gather_t gather_q[Gathers];
-  diag_t diag_q[NumStreams];
+  logic pivot_ready;
+  logic pivot_failed;
 
   logic rdd_ram_we;
   logic [RddAddrW-1:0] rdd_ram_waddr;
@@ -190,31 +122,16 @@ module lnt_chol #(
   logic [WAddrW-1:0] w_ram_raddr;
   work_t w_ram_rdata;
 
-  logic mac_valid;
-  logic mac_add;
-  logic signed [ScaledW-1:0] mac_a_re;
-  logic signed [ScaledW-1:0] mac_a_im;
-  logic signed [WorkW-1:0] mac_b_re;
-  logic signed [WorkW-1:0] mac_b_im;
-  logic signed [RddW-1:0] mac_init_re;
-  logic signed [RddW-1:0] mac_init_im;
   logic mac_busy;
-  logic res_valid;
-  logic [MacTagW-1:0] res_tag;
-  logic [1:0] res_kind;
-  logic [StreamW-1:0] res_row;
-  logic signed [AccW-1:0] res_re;
-  logic signed [AccW-1:0] res_im;
-
-  logic rsqrt_start;
-  logic rsqrt_busy;
-  logic rsqrt_done;
-  logic rsqrt_fail;
-  logic [4:0] rsqrt_shift;
-  logic [23:0] rsqrt_recip;
-  logic [15:0] rsqrt_recip_mant;
-  logic [FactorExpW-1:0] rsqrt_recip_exp;
-  logic [15:0] rsqrt_diag_mant;
+  logic scale_valid;
+  logic [StreamW-1:0] scale_row;
+  logic signed [AccW-1:0] scale_re;
+  logic signed [AccW-1:0] scale_im;
+  logic root_valid;
+  logic root_fail;
+  logic [15:0] root_recip;
+  logic [FactorExpW-1:0] root_exp;
+  logic [15:0] root_diag;
 
   logic write_valid_q;
   logic [WAddrW-1:0] write_addr_q;
@@ -223,18 +140,12 @@ module lnt_chol #(
   logic attempt_failed;
   logic attempt_passed;
   logic column_closed;
+  logic column_clear;
 
-  logic [StreamW-1:0] out_column_q;
-  logic [StreamW-1:0] out_row_q;
-  logic out_pending_q;
-  logic out_issue;
-  logic out_final;
-  logic out_stage_valid_q;
-  factor_entry_t out_stage_q;
-  factor_entry_t out_entry;
-  logic out_fifo_ready;
-  logic [OutCountW-1:0] out_count;
-  logic out_pop;
+  logic stream_read;
+  logic [StreamW-1:0] stream_read_row;
+  logic [StreamW-1:0] stream_read_column;
+  logic stream_done;
 
   // --------------------------------------------------------------------------
   // Occasion size
@@ -266,10 +177,10 @@ module lnt_chol #(
   assign column_issue = (state_q == StColumn);
   assign column_rows = StreamCountW'(last_stream) - StreamCountW'(column_q);
 
-  assign attempt_failed = (state_q == StWait) && pivot_ready_q && pivot_failed_q &&
-      (gather_count_q == column_rows);
-  assign column_closed = (state_q == StSettle) && (scale_count_q == column_rows) && !write_valid_q;
-  assign attempt_passed = ((state_q == StWait) && pivot_ready_q && !pivot_failed_q &&
+  assign attempt_failed = (state_q == StWait) && pivot_ready && pivot_failed &&
+      (gather_count == column_rows);
+  assign column_closed = (state_q == StSettle) && (scale_count == column_rows) && !write_valid_q;
+  assign attempt_passed = ((state_q == StWait) && pivot_ready && !pivot_failed &&
                            (column_q == last_stream)) ||
       (column_closed && (column_q == last_stream));
 
@@ -299,7 +210,7 @@ module lnt_chol #(
       pivot_fail_q <= 1'b0;
     end else begin
       pivot_fail_q <= 1'b0;
-      if (done_q) begin
+      if (stream_done) begin
         busy_q <= 1'b0;
       end
       unique case (state_q)
@@ -368,7 +279,7 @@ module lnt_chol #(
             end
           end else if (attempt_passed) begin
             state_q <= StStream;
-          end else if (pivot_ready_q && !pivot_failed_q && (gather_count_q == column_rows)) begin
+          end else if (pivot_ready && !pivot_failed && (gather_count == column_rows)) begin
             state_q       <= StScale;
             scale_index_q <= '0;
           end
@@ -395,79 +306,13 @@ module lnt_chol #(
         end
 
         StStream: begin
-          if (done_q) begin
+          if (stream_done) begin
             state_q <= StIdle;
           end
         end
 
         default: state_q <= StIdle;
       endcase
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Column bookkeeping
-  // --------------------------------------------------------------------------
-  assign res_kind = res_tag[MacTagW-1-:2];
-  assign res_row = res_tag[StreamW-1:0];
-
-  assign rsqrt_start = res_valid && (res_kind == KindPivot);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gather_count_q <= '0;
-      scale_count_q  <= '0;
-      pivot_ready_q  <= 1'b0;
-      pivot_failed_q <= 1'b0;
-      shift_q        <= '0;
-      recip_q        <= '0;
-      pivot_q        <= '0;
-    end else if (flush_i || (state_q == StIdle) || (state_q == StReceive) || attempt_failed ||
-                 column_closed) begin
-      gather_count_q <= '0;
-      scale_count_q  <= '0;
-      pivot_ready_q  <= 1'b0;
-      pivot_failed_q <= 1'b0;
-    end else begin
-      if (rsqrt_start) begin
-        pivot_q <= res_re;
-      end
-      if (res_valid && (res_kind == KindGather)) begin
-        gather_count_q <= gather_count_q + StreamCountW'(1);
-      end
-      if (res_valid && (res_kind == KindScale)) begin
-        scale_count_q <= scale_count_q + StreamCountW'(1);
-      end
-      if (rsqrt_done) begin
-        pivot_ready_q  <= 1'b1;
-        pivot_failed_q <= rsqrt_fail;
-        shift_q        <= rsqrt_shift;
-        recip_q        <= rsqrt_recip;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < NumStreams; s++) begin
-        diag_q[s] <= '0;
-      end
-    end else if (rsqrt_done && !rsqrt_fail) begin
-      diag_q[IndexW'(column_q)] <= '{
-          recip: rsqrt_recip_mant,
-          exponent: rsqrt_recip_exp,
-          diag: rsqrt_diag_mant
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < Gathers; s++) begin
-        gather_q[s] <= '0;
-      end
-    end else if (res_valid && (res_kind == KindGather)) begin
-      gather_q[IndexW'(res_row-column_q-StreamW'(1))] <= '{re: res_re, im: res_im};
     end
   end
 
@@ -498,9 +343,9 @@ module lnt_chol #(
     if (column_issue && (column_q != '0)) begin
       w_ram_re    = 1'b1;
       w_ram_raddr = WAddrW'(row_base_q + 8'(op_index_q));
-    end else if (out_issue && (out_row_q != out_column_q) && !identity_q) begin
-      w_ram_re    = 1'b1;
-      w_ram_raddr = WAddrW'(triangle_base(StreamCountW'(out_row_q)) + 8'(out_column_q));
+    end else if (stream_read) begin
+      w_ram_re = 1'b1;
+      w_ram_raddr = WAddrW'(triangle_base(StreamCountW'(stream_read_row)) + 8'(stream_read_column));
     end
   end
 
@@ -522,144 +367,44 @@ module lnt_chol #(
   );
 
   // --------------------------------------------------------------------------
-  // Operand issue
+  // Column datapath
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q     <= '0;
-      scaled_re_q <= '0;
-      scaled_im_q <= '0;
-    end else if (flush_i) begin
-      issue_q     <= '0;
-      scaled_re_q <= '0;
-      scaled_im_q <= '0;
-    end else if (column_issue) begin
-      issue_q <= '{
-          valid: 1'b1,
-          kind: (row_q == column_q) ? KindPivot : KindGather,
-          first: (op_index_q == '0),
-          last: last_op,
-          zero: (column_q == '0),
-          row: row_q,
-          index: op_index_q
-      };
-      scaled_re_q <= '0;
-      scaled_im_q <= '0;
-    end else if (state_q == StScale) begin
-      issue_q <= '{
-          valid: 1'b1,
-          kind: KindScale,
-          first: 1'b1,
-          last: 1'b1,
-          zero: 1'b0,
-          row: column_q + scale_index_q + StreamW'(1),
-          index: '0
-      };
-      scaled_re_q <= scale_gather(gather_q[IndexW'(scale_index_q)].re, shift_q);
-      scaled_im_q <= scale_gather(gather_q[IndexW'(scale_index_q)].im, shift_q);
-    end else begin
-      issue_q     <= '0;
-      scaled_re_q <= '0;
-      scaled_im_q <= '0;
-    end
-  end
+  assign column_clear = flush_i || (state_q == StIdle) || (state_q == StReceive) ||
+      attempt_failed || column_closed;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < Gathers; s++) begin
-        row_cache_q[s] <= '0;
-      end
-    end else if (issue_q.valid && (issue_q.kind == KindPivot) && !issue_q.zero) begin
-      row_cache_q[IndexW'(issue_q.index)] <= w_ram_rdata;
-    end
-  end
-
-  always_comb begin
-    mac_valid   = issue_q.valid;
-    mac_add     = 1'b0;
-    mac_a_re    = '0;
-    mac_a_im    = '0;
-    mac_b_re    = '0;
-    mac_b_im    = '0;
-    mac_init_re = '0;
-    mac_init_im = '0;
-    if (issue_q.valid && issue_q.first && (issue_q.kind != KindScale)) begin
-      mac_init_re = rdd_ram_rdata.re;
-      mac_init_im = rdd_ram_rdata.im;
-      if ((issue_q.kind == KindPivot) && retry_q) begin
-        mac_init_re = rdd_ram_rdata.re + RddW'(retry_load_q);
-      end
-    end
-    if (issue_q.valid && !issue_q.zero) begin
-      unique case (issue_q.kind)
-        KindPivot: begin
-          mac_a_re = ScaledW'(w_ram_rdata.re);
-          mac_a_im = ScaledW'(w_ram_rdata.im);
-          mac_b_re = w_ram_rdata.re;
-          mac_b_im = w_ram_rdata.im;
-        end
-        KindGather: begin
-          mac_a_re = ScaledW'(w_ram_rdata.re);
-          mac_a_im = ScaledW'(w_ram_rdata.im);
-          mac_b_re = row_cache_q[IndexW'(issue_q.index)].re;
-          mac_b_im = row_cache_q[IndexW'(issue_q.index)].im;
-        end
-        default: begin
-          mac_add  = 1'b1;
-          mac_a_re = scaled_re_q;
-          mac_a_im = scaled_im_q;
-          mac_b_re = WorkW'(recip_q);
-        end
-      endcase
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Complex MAC and reciprocal square root
-  // --------------------------------------------------------------------------
-  lnt_chol_mac #(
-      .AW  (ScaledW),
-      .BW  (WorkW),
-      .AccW(AccW),
-      .TagW(MacTagW)
-  ) u_mac (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .op_valid_i  (mac_valid),
-      .op_first_i  (issue_q.first),
-      .op_last_i   (issue_q.last),
-      .op_add_i    (mac_add),
-      .op_tag_i    ({issue_q.kind, issue_q.row}),
-      .op_a_re_i   (mac_a_re),
-      .op_a_im_i   (mac_a_im),
-      .op_b_re_i   (mac_b_re),
-      .op_b_im_i   (mac_b_im),
-      .op_init_re_i(mac_init_re),
-      .op_init_im_i(mac_init_im),
-      .busy_o      (mac_busy),
-      .res_valid_o (res_valid),
-      .res_tag_o   (res_tag),
-      .res_re_o    (res_re),
-      .res_im_o    (res_im)
-  );
-
-  lnt_chol_rsqrt #(
-      .PivotW(AccW)
-  ) u_rsqrt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .start_i     (rsqrt_start),
-      .pivot_i     (res_re),
-      .busy_o      (rsqrt_busy),
-      .done_o      (rsqrt_done),
-      .fail_o      (rsqrt_fail),
-      .shift_o     (rsqrt_shift),
-      .recip_o     (rsqrt_recip),
-      .recip_mant_o(rsqrt_recip_mant),
-      .recip_exp_o (rsqrt_recip_exp),
-      .diag_mant_o (rsqrt_diag_mant)
+  lnt_chol_column #(
+      .NumStreams(NumStreams)
+  ) u_column (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .clear_i       (column_clear),
+      .column_i      (column_q),
+      .issue_i       (column_issue),
+      .row_i         (row_q),
+      .index_i       (op_index_q),
+      .last_i        (last_op),
+      .scale_i       (state_q == StScale),
+      .scale_index_i (scale_index_q),
+      .retry_i       (retry_q),
+      .retry_load_i  (retry_load_q),
+      .rdd_i         (rdd_ram_rdata),
+      .work_re_i     (w_ram_rdata.re),
+      .work_im_i     (w_ram_rdata.im),
+      .mac_busy_o    (mac_busy),
+      .scale_valid_o (scale_valid),
+      .scale_row_o   (scale_row),
+      .scale_re_o    (scale_re),
+      .scale_im_o    (scale_im),
+      .pivot_ready_o (pivot_ready),
+      .pivot_failed_o(pivot_failed),
+      .gather_count_o(gather_count),
+      .scale_count_o (scale_count),
+      .root_valid_o  (root_valid),
+      .root_fail_o   (root_fail),
+      .root_recip_o  (root_recip),
+      .root_exp_o    (root_exp),
+      .root_diag_o   (root_diag)
   );
 
   // --------------------------------------------------------------------------
@@ -673,10 +418,10 @@ module lnt_chol #(
     end else if (flush_i) begin
       write_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= res_valid && (res_kind == KindScale);
-      if (res_valid && (res_kind == KindScale)) begin
-        write_addr_q <= WAddrW'(triangle_base(StreamCountW'(res_row)) + 8'(column_q));
-        write_data_q <= '{re: round_work(res_re), im: round_work(res_im)};
+      write_valid_q <= scale_valid;
+      if (scale_valid) begin
+        write_addr_q <= WAddrW'(triangle_base(StreamCountW'(scale_row)) + 8'(column_q));
+        write_data_q <= '{re: round_work(scale_re), im: round_work(scale_im)};
       end
     end
   end
@@ -684,97 +429,36 @@ module lnt_chol #(
   // --------------------------------------------------------------------------
   // Factor stream
   // --------------------------------------------------------------------------
-  assign out_issue = (state_q == StStream) && out_pending_q &&
-      ((OutCountW + 1)'(out_count) + (OutCountW + 1)'(out_stage_valid_q) < (OutCountW + 1)'(OutDepth));
-  assign out_final = (out_column_q == last_stream) && (out_row_q == last_stream);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_column_q      <= '0;
-      out_row_q         <= '0;
-      out_pending_q     <= 1'b0;
-      out_stage_valid_q <= 1'b0;
-      out_stage_q       <= '0;
-    end else if (flush_i) begin
-      out_pending_q     <= 1'b0;
-      out_stage_valid_q <= 1'b0;
-    end else begin
-      if (state_q != StStream) begin
-        out_column_q  <= '0;
-        out_row_q     <= '0;
-        out_pending_q <= 1'b1;
-      end else if (out_issue) begin
-        if (out_final) begin
-          out_pending_q <= 1'b0;
-        end else if (out_row_q == last_stream) begin
-          out_column_q <= out_column_q + StreamW'(1);
-          out_row_q    <= out_column_q + StreamW'(1);
-        end else begin
-          out_row_q <= out_row_q + StreamW'(1);
-        end
-      end
-      out_stage_valid_q <= out_issue;
-      if (out_issue) begin
-        out_stage_q <= '{
-            diag: (out_row_q == out_column_q),
-            row: out_row_q,
-            col: out_column_q,
-            last: out_final,
-            exponent: '0,
-            value: '0
-        };
-      end
-    end
-  end
-
-  always_comb begin
-    out_entry = out_stage_q;
-    if (out_stage_q.diag) begin
-      if (identity_q) begin
-        out_entry.value.re = IdentityRecip;
-        out_entry.value.im = IdentityDiag;
-      end else begin
-        out_entry.exponent = diag_q[IndexW'(out_stage_q.col)].exponent;
-        out_entry.value.re = diag_q[IndexW'(out_stage_q.col)].recip;
-        out_entry.value.im = diag_q[IndexW'(out_stage_q.col)].diag;
-      end
-    end else if (!identity_q) begin
-      out_entry.value.re = round_factor(w_ram_rdata.re);
-      out_entry.value.im = round_factor(w_ram_rdata.im);
-    end
-  end
-
-  lnt_fifo #(
-      .Width($bits(factor_entry_t)),
-      .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (out_stage_valid_q),
-      .in_ready_o (out_fifo_ready),
-      .in_data_i  (out_entry),
-      .out_valid_o(factor_valid_o),
-      .out_ready_i(factor_ready_i),
-      .out_data_o (factor_o),
-      .count_o    (out_count)
+  lnt_chol_stream #(
+      .NumStreams(NumStreams)
+  ) u_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .stream_i      (state_q == StStream),
+      .identity_i    (identity_q),
+      .last_stream_i (last_stream),
+      .diag_valid_i  (root_valid && !root_fail),
+      .diag_column_i (column_q),
+      .diag_recip_i  (root_recip),
+      .diag_exp_i    (root_exp),
+      .diag_mant_i   (root_diag),
+      .read_o        (stream_read),
+      .read_row_o    (stream_read_row),
+      .read_column_o (stream_read_column),
+      .work_re_i     (w_ram_rdata.re),
+      .work_im_i     (w_ram_rdata.im),
+      .factor_valid_o(factor_valid_o),
+      .factor_ready_i(factor_ready_i),
+      .factor_o      (factor_o),
+      .done_o        (stream_done)
   );
-
-  assign out_pop = factor_valid_o && factor_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= 1'b0;
-    end else begin
-      done_q <= out_pop && factor_o.last && !flush_i;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   assign busy_o = busy_q;
-  assign done_o = done_q;
+  assign done_o = stream_done;
   assign pivot_fail_o = pivot_fail_q;
   assign status_o = '{retry: retry_q, fallback: fallback_q, rdd_exp: rdd_exp_q};
 
@@ -782,22 +466,18 @@ module lnt_chol #(
   // Assertions
   // --------------------------------------------------------------------------
   `LNT_ASSERT(StartWhenIdle, start_i |-> !busy_q)
-  `LNT_ASSERT(FactorStable,
-              factor_valid_o && !factor_ready_i && !flush_i |=> factor_valid_o && $stable(factor_o))
   `LNT_ASSERT(RddLowerTriangle, rdd_accept |-> rdd_i.col <= rdd_i.row)
   `LNT_ASSERT(RddLastAtEnd,
               rdd_accept |-> rdd_i.last == (receive_count_q == total_entries - EntryW'(1)))
-  `LNT_ASSERT(PivotPositive, rsqrt_done && !rsqrt_fail |-> pivot_q > 0)
-  `LNT_ASSERT(FifoNoOverflow, out_stage_valid_q |-> out_fifo_ready)
   `LNT_ASSERT(ReadWriteApart, !(w_ram_we && w_ram_re && (w_ram_waddr == w_ram_raddr)))
-  `LNT_ASSERT(OneResultSource, !(rsqrt_start && rsqrt_busy))
   `LNT_ASSERT(MacIdleOnStream, (state_q == StStream) |-> !mac_busy)
-  `LNT_ASSERT(StatusStable, factor_valid_o && !done_q && !flush_i |=> $stable(status_o) || !busy_q)
+  `LNT_ASSERT(StatusStable, factor_valid_o && !stream_done && !flush_i |=> $stable(status_o)
+                            || !busy_q)
   `LNT_COVER(RetryTaken_C, attempt_failed && !retry_q)
   `LNT_COVER(Fallback_C, attempt_failed && retry_q)
 
   // Without loading, a first-attempt pivot below the limit comes from a
   // singular covariance
-  `LNT_COVER(SingularCovariance_C, rsqrt_done && rsqrt_fail && !retry_q && unloaded_q)
+  `LNT_COVER(SingularCovariance_C, root_valid && root_fail && !retry_q && unloaded_q)
 
 endmodule

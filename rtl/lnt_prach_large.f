@@ -13,9 +13,11 @@ rtl/lnt_beam_lane.sv
 rtl/lnt_beam.sv
 rtl/lnt_buf_mux.sv
 rtl/lnt_chol.sv
+rtl/lnt_chol_column.sv
 rtl/lnt_chol_mac.sv
 rtl/lnt_chol_rsqrt.sv
 rtl/lnt_chol_rsqrt_table.sv
+rtl/lnt_chol_stream.sv
 rtl/lnt_comb.sv
 rtl/lnt_shift_plan.sv
 rtl/lnt_corr_walk.sv

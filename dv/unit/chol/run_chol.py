@@ -21,6 +21,8 @@ SOURCES = [
     "lnt_chol_rsqrt_table.sv",
     "lnt_chol_rsqrt.sv",
     "lnt_chol_mac.sv",
+    "lnt_chol_column.sv",
+    "lnt_chol_stream.sv",
     "lnt_chol.sv",
 ]
 
