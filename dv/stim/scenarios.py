@@ -3589,6 +3589,145 @@ def beam_pair(sc, case):
     return case["latency_limit"]
 
 
+# ----------------------------------------------------------------------------
+# Weight writes around the release of a lock
+# ----------------------------------------------------------------------------
+
+LOCK_KINDS = {"commit": 0, "drop": 1, "abort": 2, "push": 3}
+
+# A refused push is locked from its access phase, a cycle in which only the
+# push itself is on the bus, so no write can land before its release.
+LOCK_NEED = {"push": (0, 1, 1)}
+
+
+def lock_port_words(sc, wset, port, beams, weights):
+    """Words of one port, beams outside the occasion set to a pattern of their own."""
+    words = []
+    for beam in range(sc.num_streams):
+        if beam < beams:
+            words.append(lm.weight_word(weights[beam][port]))
+        else:
+            words.append(lm.weight_word((1000 + 300 * beam + wset, -2000 - 7 * beam)))
+    return words
+
+
+def lock_store_port(sc, wset, port, words, ready):
+    sc.weight_write(st.REG_WADDR, (wset << 10) | (port << 4))
+    for word in words:
+        assert not sc.weight_write(st.REG_WDATA, word)
+    if ready:
+        sc.weight_write(st.REG_WCMD, 1 << wset)
+
+
+def lock_written_beats(sc, entry):
+    """Report records written up to and including the report of entry."""
+    total = 0
+    for other, records in sc.block.reports():
+        total += len(records)
+        if other is entry:
+            return total
+    raise AssertionError("entry has no report")
+
+
+def lock_sweep_write(sc, kind, key, offset, wset, port, words, value, ready):
+    """One timed WDATA write; the testbench judges it, so the model takes it as neither.
+
+    Either outcome leaves WADDR at the next port after the read-back, and the
+    port is stored again once the lock is gone, so the model agrees with the
+    block whatever the write's PSLVERR was.
+    """
+    target = (wset << 10) | (port << 4) | (sc.num_streams - 1)
+    sc.weight_write(st.REG_WADDR, target)
+    sc.host.append(f"LOCK {LOCK_KINDS[kind]} {key:x} {offset} {wset} {target:x} {value:08x} "
+                   f"{words[-1]:08x} {words[0]:08x} {int(ready)}")
+    return target
+
+
+def lock_read_back(sc, target):
+    regs = sc.block.weights
+    regs.write_waddr(target & ~0xF)
+    regs.read_wdata()
+    regs.write_waddr(target)
+    regs.read_wdata()
+
+
+def beam_lock_release(sc, case):
+    """Weight writes swept over the cycles around each timed release of a set's lock."""
+    tags, ports, beams, probe = beam_setup(sc, case, 0xC8)
+    port = case.get("port", 5)
+    weights = beam_weights_for(sc, probe)
+    words = lock_port_words(sc, 0, port, beams, weights)
+    lock_store_port(sc, 0, port, words, ready=True)
+    spare = lock_port_words(sc, 1, port, 0, weights)
+    lock_store_port(sc, 1, port, spare, ready=False)
+    spec = dict(BEAM_SPEC, timeout=0)
+    row = probe.row_beats
+    sweeps = case["sweeps"]
+
+    for kind, (first, last) in sweeps.items():
+        for offset in range(first, last + 1):
+            sc.wait_reports(len(sc.block.entries))
+            sc.write(st.REG_IRQ_STATUS, 0xFF)
+            value = lm.weight_word((-3000 - 64 * offset, 2500 + LOCK_KINDS[kind]))
+            if kind == "push":
+                # set 1 is never declared ready, so the push is refused with BEAM
+                desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 1, **spec)
+                for index, data in enumerate(desc.registers()):
+                    sc.write(st.REG_DESC0 + 4 * index, data)
+                sc.write(st.REG_CFG, desc.bypass)
+                sc.write(st.REG_TIMEOUT, desc.timeout)
+                for index, u in enumerate(desc.roots):
+                    sc.write(st.REG_ROOT + 4 * index, u)
+                    sc.root_written[index] = True
+                reason, _ = sc.block.push(desc, sc.root_written)
+                assert reason == BEAM_LIMIT_REASON, reason
+                result = (reason << 4) | (desc.tag << 8)
+                target = lock_sweep_write(sc, kind, result, offset, 1, port, spare, value, False)
+                sc.block.push_result_seen()
+                lock_read_back(sc, target)
+                lock_store_port(sc, 1, port, spare, ready=False)
+                continue
+
+            desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **spec)
+            occ = beam_push(sc, f"lock_{kind}", desc)
+            if kind == "commit":
+                sc.send_occasion(occ, gap_max=0)
+                key = lock_written_beats(sc, occ.entry)
+            elif kind == "drop":
+                # TLAST at the end of a row with two rows missing
+                beats = sc.beats_of(occ, "random")[:-2 * row]
+                beats[-1][2] = 1
+                sc.send(beats, gap_max=0)
+                key = sc.block.tlast_count
+            else:
+                key = desc.tag
+            target = lock_sweep_write(sc, kind, key, offset, 0, port, words, value, True)
+            if kind == "abort":
+                assert sc.block.abort(desc.tag) is occ.entry
+            lock_read_back(sc, target)
+            sc.wait_reports(len(sc.block.entries))
+            lock_store_port(sc, 0, port, words, ready=True)
+
+        before, at, after = LOCK_NEED.get(kind, (1, 1, 1))
+        sc.host.append(f"LOCKCHECK {LOCK_KINDS[kind]} {before} {at} {after}")
+
+    # both sets serve an occasion with the weights the model holds
+    sc.wait_reports(len(sc.block.entries))
+    beam_check_written(sc)
+    occ = beam_push(sc, "lock_after_set0", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                          beams, 0, **spec))
+    sc.send_occasion(occ)
+    sc.weight_write(st.REG_WCMD, 2)
+    occ = beam_push(sc, "lock_after_set1", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                          beams, 1, **spec))
+    sc.send_occasion(occ)
+    sc.wait_reports(len(sc.block.entries))
+    for entry in sc.block.entries:
+        if entry.desc.tag == occ.desc.tag:
+            assert entry.result.status == lm.STATUS_OK
+    return 0
+
+
 BEAM_ITEMS = {
     "basic": beam_basic,
     "errors": beam_errors,
@@ -3602,6 +3741,7 @@ BEAM_ITEMS = {
     "after_reset": beam_after_reset,
     "power": beam_power,
     "pair": beam_pair,
+    "lock_release": beam_lock_release,
 }
 
 

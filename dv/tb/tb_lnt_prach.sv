@@ -599,6 +599,403 @@ module tb_lnt_prach #(
   endtask
 
   // ==========================================================================
+  // Weight writes around a lock release
+  // ==========================================================================
+
+  localparam logic [11:0] RegWaddr = 12'h070;
+  localparam logic [11:0] RegWstatus = 12'h07C;
+
+  localparam int LockCommit = 0;
+  localparam int LockDrop = 1;
+  localparam int LockAbort = 2;
+  localparam int LockPush = 3;
+
+  // transfer kinds of one sweep chain
+  localparam int SlotWrite = 0;
+  localparam int SlotStatus = 1;
+  localparam int SlotProbe = 2;
+  localparam int SlotRelease = 3;
+
+  // Handshakes that a sweep is timed from, each with the cycle it was taken in
+  longint unsigned w_beats = 0;
+  longint unsigned w_last_cycle = 0;
+  longint unsigned b_last_cycle = 0;
+  longint unsigned tlast_beats = 0;
+  longint unsigned tlast_cycle = 0;
+  longint unsigned irq_rise_cycle = 0;
+  bit irq_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_beats <= 0;
+      tlast_beats <= 0;
+      irq_seen <= 0;
+    end else begin
+      if ($sampled(m_axi_wvalid && m_axi_wready)) begin
+        w_beats <= w_beats + 1;
+        w_last_cycle <= cycle;
+      end
+      if ($sampled(m_axi_bvalid && m_axi_bready)) b_last_cycle <= cycle;
+      if ($sampled(s_axis_tvalid && s_axis_tready && s_axis_tlast)) begin
+        tlast_beats <= tlast_beats + 1;
+        tlast_cycle <= cycle;
+      end
+      if ($sampled(irq) && !irq_seen) irq_rise_cycle <= cycle;
+      irq_seen <= $sampled(irq);
+    end
+  end
+
+  // one weight write of a sweep and the reads around it
+  typedef struct {
+    int kind;
+    int offset;
+    int shift;
+    bit error;
+  } lock_write_t;
+
+  typedef struct {
+    int kind;
+    int offset;
+    int shift;
+    bit spec_register;
+    bit value;
+  } lock_probe_t;
+
+  lock_write_t lock_writes[$];
+  lock_probe_t lock_probes[$];
+
+  function automatic string lock_kind_name(input int kind);
+    case (kind)
+      LockCommit: return "commit";
+      LockDrop: return "drop";
+      LockAbort: return "abort";
+      default: return "refused push";
+    endcase
+  endfunction
+
+  // Returns DriveSkew after the edge that starts the given cycle.
+  task automatic at_cycle(input longint unsigned target);
+    if (cycle > target) $fatal(1, "sweep transfer for cycle %0d is late at cycle %0d", target, cycle);
+    while (cycle < target) begin
+      @(posedge clk);
+      #(DriveSkew);
+    end
+  endtask
+
+  // Transfer whose setup phase is the given cycle. The next one may have its
+  // setup phase two cycles later.
+  task automatic timed_transfer(input longint unsigned setup, input bit write,
+                                input logic [11:0] addr, input logic [31:0] wdata,
+                                output logic [31:0] rdata, output bit error);
+    at_cycle(setup);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? 4'hF : 4'h0;
+    pprot   = 3'd0;
+    @(posedge clk);
+    #(DriveSkew);
+    penable = 1'b1;
+    @(apb_cb);
+    if (!apb_cb.pready) $fatal(1, "sweep transfer to %h set up in cycle %0d waited", addr, setup);
+    rdata = apb_cb.prdata;
+    error = apb_cb.pslverr;
+    #(DriveSkew);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  function automatic bit slot_free(input int slots[$], input int offset, input bit external);
+    if (external && offset < 1) return 0;
+    foreach (slots[i]) if (offset - slots[i] < 2 && slots[i] - offset < 2) return 0;
+    return 1;
+  endfunction
+
+  // One occasion of a sweep. The write to WDATA at the last beam of a port is
+  // set up offset cycles after the reference: the last W beat of the report
+  // (commit), the TLAST beat of a cut packet (drop), or the CMD write that
+  // aborts or pushes, which this task issues itself. Reads of WSTATUS and of
+  // RING_PROD or PUSH_RESULT two and four cycles on either side place the
+  // release, and the weights read back afterwards must match the PSLVERR.
+  task automatic lock_try(input int kind, input longint unsigned key, input int offset,
+                          input int wset, input logic [31:0] target, input logic [31:0] value,
+                          input logic [31:0] old_last, input logic [31:0] old_first,
+                          input bit ready_before);
+    longint unsigned reference;
+    int slots[$];
+    int slot_kinds[$];
+    int order[$];
+    logic [11:0] probe_addr;
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic [31:0] next_addr;
+    bit error;
+    bit external;
+    bit write_error;
+    int shift;
+    int waited;
+    lock_probe_t probe;
+    lock_probe_t probes[$];
+    lock_write_t entry;
+    int deltas[4] = '{-2, 2, -4, 4};
+
+    if (target[3:0] != 4'(NUM_STREAMS - 1) || target[9:4] == 6'd63)
+      $fatal(1, "sweep target %h is not the last beam of a port below 63", target);
+    next_addr = (target & ~32'hF) + 32'h10;
+    external = (kind == LockCommit || kind == LockDrop);
+    probe_addr = kind == LockCommit ? RegRingProd : kind == LockPush ? RegPushResult : RegWstatus;
+
+    poll_pause = 1;
+    while (poller_busy) @(posedge clk);
+    apb_lock.get(1);
+    @(posedge clk);
+    #(DriveSkew);
+
+    // reference
+    if (kind == LockCommit) begin
+      while (w_beats < key) begin
+        @(posedge clk);
+        #(DriveSkew);
+      end
+      if (w_beats != key) $fatal(1, "W beat %0d passed before the sweep saw it", key);
+      reference = w_last_cycle;
+    end else if (kind == LockDrop) begin
+      while (tlast_beats < key) begin
+        @(posedge clk);
+        #(DriveSkew);
+      end
+      if (tlast_beats != key) $fatal(1, "TLAST beat %0d passed before the sweep saw it", key);
+      reference = tlast_cycle;
+    end else begin
+      reference = cycle + 6;
+    end
+
+    // chain of transfers, two cycles apart at least
+    if (!external) begin
+      slots.push_back(0);
+      slot_kinds.push_back(SlotRelease);
+    end
+    if (!slot_free(slots, offset, external))
+      $fatal(1, "sweep write at offset %0d collides with the reference", offset);
+    slots.push_back(offset);
+    slot_kinds.push_back(SlotWrite);
+    foreach (deltas[i]) begin
+      if (slot_free(slots, offset + deltas[i], external)) begin
+        slots.push_back(offset + deltas[i]);
+        slot_kinds.push_back(i < 2 ? SlotProbe : SlotStatus);
+      end
+    end
+    // sorted by hand, because the simulator orders negative offsets last
+    foreach (slots[i]) begin
+      int place;
+      place = 0;
+      while (place < order.size() && order[place] < slots[i]) place++;
+      order.insert(place, slots[i]);
+    end
+
+    foreach (order[n]) begin
+      int index;
+      int slot_kind;
+      foreach (slots[i]) if (slots[i] == order[n]) index = i;
+      slot_kind = slot_kinds[index];
+      case (slot_kind)
+        SlotRelease: begin
+          timed_transfer(reference, 1'b1, RegCmd,
+                         kind == LockAbort ? 32'(2 | ((key & 8'hFF) << 8)) : 32'h1, data, error);
+          if (error) $fatal(1, "CMD write of the sweep: PSLVERR");
+        end
+        SlotWrite: begin
+          timed_transfer(longint'(reference) + order[n], 1'b1, RegWdata, value, data, write_error);
+        end
+        default: begin
+          timed_transfer(longint'(reference) + order[n], 1'b0,
+                         slot_kind == SlotStatus ? RegWstatus : probe_addr, 32'h0, data, error);
+          if (error) $fatal(1, "sweep read: PSLVERR");
+          probe.kind = kind;
+          probe.offset = order[n];
+          probe.spec_register = (slot_kind == SlotProbe && probe_addr != RegWstatus);
+          // high while the lock is set, or while the commit or refusal is not yet shown
+          if (!probe.spec_register) probe.value = data[2+wset];
+          else if (kind == LockCommit) probe.value = (data[19:0] != 20'(key % ring_size));
+          else probe.value = (data[15:0] != key[15:0]);
+          probes.push_back(probe);
+        end
+      endcase
+    end
+    apb_free_at = $realtime;
+    apb_lock.put(1);
+
+    // Cycles of a commit sweep count from the report's last write response,
+    // found once the interrupt shows the commit.
+    shift = 0;
+    if (kind == LockCommit) begin
+      waited = 0;
+      while (!(irq_seen && irq_rise_cycle > reference)) begin
+        @(posedge clk);
+        if (++waited > 100_000) $fatal(1, "no interrupt from the report commit");
+      end
+      shift = int'(longint'(b_last_cycle) - longint'(reference));
+      $display("LOCK %s reference %0d, write response at %0d, irq_o rise at %0d", lock_kind_name(
+               kind), reference, shift, int'(longint'(irq_rise_cycle) - longint'(reference)));
+    end
+    foreach (probes[i]) begin
+      probes[i].shift = shift;
+      lock_probes.push_back(probes[i]);
+      $display("LOCK %s read of %s at offset %0d: %0d", lock_kind_name(kind),
+               probes[i].spec_register ? "the commit register" : "WSTATUS.LOCK", probes[i].offset,
+               probes[i].value);
+    end
+    entry.kind = kind;
+    entry.offset = offset;
+    entry.shift = shift;
+    entry.error = write_error;
+    lock_writes.push_back(entry);
+    $display("LOCK %s write at offset %0d: PSLVERR %0d", lock_kind_name(kind), offset, write_error);
+
+    // read back
+    apb_read(RegWaddr, data, error);
+    expected = write_error ? target : next_addr;
+    if (data != expected)
+      $fatal(1, "WADDR %h after a write with PSLVERR %0d, expected %h", data, write_error, expected);
+    apb_read(RegWstatus, data, error);
+    if (data[wset] != (write_error && ready_before))
+      $fatal(1, "WSTATUS %h after a write with PSLVERR %0d", data, write_error);
+    apb_write(RegWaddr, target & ~32'hF, error);
+    apb_read(RegWdata, data, error);
+    expected = write_error ? old_first : 32'h0;
+    if (data != expected)
+      $fatal(1, "beam 0 of the port reads %h after a write with PSLVERR %0d, expected %h", data,
+             write_error, expected);
+    apb_write(RegWaddr, target, error);
+    apb_read(RegWdata, data, error);
+    expected = write_error ? old_last : value;
+    if (data != expected)
+      $fatal(1, "the written weight reads %h after a write with PSLVERR %0d, expected %h", data,
+             write_error, expected);
+    poll_pause = 0;
+  endtask
+
+  // State of a register bit per cycle, taken over every occasion of a
+  // sweep. It must agree between occasions and fall exactly once, and the
+  // last cycle in which it is high is returned.
+  task automatic lock_edge(input int kind, input bit spec_register, input string name,
+                           input int first, output int last_high);
+    int state[int];
+    int cycles[$];
+    int at;
+    int first_low;
+    bit any_high;
+    bit any_low;
+    string line;
+    any_high = 0;
+    any_low = 0;
+    last_high = 0;
+    first_low = 0;
+    foreach (lock_probes[i]) begin
+      if (lock_probes[i].kind != kind || lock_probes[i].spec_register != spec_register) continue;
+      at = lock_probes[i].offset - lock_probes[i].shift;
+      if (at < first) continue;
+      if (state.exists(at) && state[at] != int'(lock_probes[i].value))
+        $fatal(1, "%s sweep: %s differs between occasions in cycle %0d", lock_kind_name(kind),
+               name, at);
+      state[at] = int'(lock_probes[i].value);
+    end
+    line = "";
+    foreach (state[index]) begin
+      int place;
+      place = 0;
+      while (place < cycles.size() && cycles[place] < index) place++;
+      cycles.insert(place, index);
+    end
+    foreach (cycles[n]) line = {line, $sformatf(" %0d:%0d", cycles[n], state[cycles[n]])};
+    foreach (state[index]) begin
+      if (state[index] != 0 && (!any_high || index > last_high)) begin
+        last_high = index;
+        any_high  = 1;
+      end
+      if (state[index] == 0 && (!any_low || index < first_low)) begin
+        first_low = index;
+        any_low   = 1;
+      end
+    end
+    $display("LOCKCHECK %s %s per cycle:%s", lock_kind_name(kind), name, line);
+    if (!any_high || !any_low)
+      $fatal(1, "%s sweep: %s never changes inside the sweep", lock_kind_name(kind), name);
+    if (first_low < last_high)
+      $fatal(1, "%s sweep: %s is high again in cycle %0d after being low in cycle %0d",
+             lock_kind_name(kind), name, last_high, first_low);
+    if (first_low != last_high + 1)
+      $fatal(1, "%s sweep: %s falls between cycles %0d and %0d, not resolved to one cycle",
+             lock_kind_name(kind), name, last_high, first_low);
+  endtask
+
+  // Every write of a sweep against the release cycle. Cycles count from the
+  // last write response of the report for a commit and from the reference
+  // of the sweep otherwise.
+  task automatic lock_check(input int kind, input int need_before, input int need_at,
+                            input int need_after);
+    int lock_last;
+    int spec_last;
+    int first;
+    int release_cycle;
+    int at;
+    int writes_before;
+    int writes_at;
+    int writes_after;
+    bit expected;
+    // A push locks its set from its access phase, and the set is free before it.
+    first = -1000;
+    if (kind == LockPush) begin
+      first = 1;
+      foreach (lock_probes[i])
+      if (lock_probes[i].kind == kind && !lock_probes[i].spec_register &&
+          lock_probes[i].offset < 1 && lock_probes[i].value)
+        $fatal(1, "refused push sweep: WSTATUS.LOCK set in cycle %0d before the push",
+               lock_probes[i].offset);
+    end
+    lock_edge(kind, 0, "WSTATUS.LOCK", first, lock_last);
+    release_cycle = lock_last;
+    if (kind == LockCommit) begin
+      // A read of RING_PROD set up in the commit cycle still returns the old index.
+      lock_edge(kind, 1, "RING_PROD before the commit", first, spec_last);
+      if (spec_last < 0)
+        $fatal(1, "commit sweep: RING_PROD advanced before the last write response");
+      release_cycle = spec_last;
+    end else if (kind == LockPush) begin
+      // PUSH_RESULT shows the refusal from the second cycle after the access phase.
+      lock_edge(kind, 1, "PUSH_RESULT before the refusal", first, spec_last);
+      if (spec_last != 2)
+        $fatal(1, "refused push sweep: PUSH_RESULT changes after cycle %0d, not 2", spec_last);
+      release_cycle = spec_last;
+    end
+    if (lock_last != release_cycle)
+      $fatal(1, "%s sweep: WSTATUS.LOCK is last set in cycle %0d, the release is in cycle %0d",
+             lock_kind_name(kind), lock_last, release_cycle);
+
+    writes_before = 0;
+    writes_at = 0;
+    writes_after = 0;
+    foreach (lock_writes[i]) begin
+      if (lock_writes[i].kind != kind) continue;
+      at = lock_writes[i].offset - lock_writes[i].shift;
+      expected = (at <= release_cycle);
+      if (lock_writes[i].error != expected)
+        $fatal(1, "%s sweep: write in cycle %0d, release in cycle %0d, PSLVERR %0d, expected %0d",
+               lock_kind_name(kind), at, release_cycle, lock_writes[i].error, expected);
+      if (at < release_cycle) writes_before++;
+      else if (at == release_cycle) writes_at++;
+      else writes_after++;
+    end
+    $display("LOCKCHECK %s: release in cycle %0d, writes before %0d, at %0d, after %0d",
+             lock_kind_name(kind), release_cycle, writes_before, writes_at, writes_after);
+    if (writes_before < need_before || writes_at < need_at || writes_after < need_after)
+      $fatal(1, "%s sweep: writes before, at and after the release %0d %0d %0d, needed %0d %0d %0d",
+             lock_kind_name(kind), writes_before, writes_at, writes_after, need_before, need_at, need_after);
+  endtask
+
+  // ==========================================================================
   // Host script
   // ==========================================================================
 
@@ -686,6 +1083,7 @@ module tb_lnt_prach #(
     int count;
     int limit;
     int key;
+    int kind;
     bit error;
     longint unsigned worst;
     longint unsigned accept_cycles;
@@ -832,6 +1230,15 @@ module tb_lnt_prach #(
             $fatal(
                 1, "packets %0d to %0d took %0d cycles, above %0d", key, count, accept_cycles, limit
             );
+        end
+        "LOCK": begin
+          void'($sscanf(line, "LOCK %d %h %d %d %h %h %h %h %d", kind, base, count, key, addr,
+                        data, mask, value, limit));
+          lock_try(kind, base, count, key, addr, data, mask, value, limit != 0);
+        end
+        "LOCKCHECK": begin
+          void'($sscanf(line, "LOCKCHECK %d %d %d %d", kind, key, count, limit));
+          lock_check(kind, key, count, limit);
         end
         "WAITIDLE": begin
           count = 0;

@@ -674,7 +674,7 @@ reason.
 - `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
 - The TIMEOUT rule of beam mode counts the cycles with TREADY high and TVALID low, and the specification does not fix the TREADY pattern of beam mode cycle by cycle. The bit-accurate model bounds the gap that never times out and the gap that always does (`beam_gap_bounds`), and `top_beam_timeout_*` uses gaps outside the band between them.
 - After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
-- A weight write decoded in the exact cycle in which a lock is released (`doc/interface.rst` section 5.6) is not stimulated by any test.
+- `doc/interface.rst` fixes the cycle of a lock release only for a refused push (the write set up two cycles after the push is refused, the next one is accepted) and, through section 5.6, says that a write decoded in the release cycle is refused. It does not say in which cycle after the last write response a report is committed, nor how many cycles after an abort or after the beat that drops an occasion the lock is released. `top_beam_lock_release_*` sweeps a write to the locked set over every cycle around each of the four releases and judges it against the release cycle taken from the ports: the last cycle in which RING_PROD still reads the old index for a commit, PUSH_RESULT for a refused push, and WSTATUS.LOCK, which must agree with both, for an abort or a drop. Both builds release the lock at a commit in the second cycle after the report's last write response, in the third cycle after the setup phase of an abort of a waiting occasion, and in the thirteenth cycle after the TLAST beat of a beam packet dropped with ROWS_MISSING, and every write up to those cycles gets PSLVERR. No write can be decoded before the release of a refused push, because the only locked cycle before it is the push's own access phase. An abort in processing and the other drop statuses are not swept.
 - The flip-flop counts per domain used by `top_power_*` and `top_power_beam_*` (`dv/tests/cases/power_ffs_*.txt`) come from `make power-ffs` on the RTL with the beam front end, before the split of `lnt_ingress` and before the registered lane controls of `lnt_white` were merged. The split moved no flip-flop between domains, the lane controls add flip-flops to the gated whitener domain only, and the counts were not generated again. The sequence number in the transform metadata adds 16 flip-flops on the ungated clock (the pad register in `lnt_seq`), 112 in the correlator domain and 128 in the transform domain, and these are not in the counts either.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
 - `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 8 GB are free.
