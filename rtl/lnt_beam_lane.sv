@@ -44,7 +44,7 @@ module lnt_beam_lane
   // The complex parts are exact in this width, whatever the wrap of the terms
   localparam int unsigned SumW = ProductW;
   localparam int unsigned ProductShift = InSampleW - 1;
-  // A rounded product lies in [-65535, 65535] and a sum in [-81919, 81918]
+  // A rounded product lies in [-65535, 65536] and a sum in [-81919, 81919]
   localparam int unsigned PartW = SumW - ProductShift;
   localparam int unsigned ShiftW = WordExpW + 1;
   localparam int unsigned FitSteps = PartW - MantW;
@@ -55,6 +55,18 @@ module lnt_beam_lane
   localparam int unsigned ExpMax = 24;
 
   typedef logic signed [PartW-1:0] part_t;
+
+  // Carry that rounds fl(value, n) half to even, the carry out of the low n
+  // bits of value + 2^(n-1) - 1 + value[n]
+  function automatic logic even_carry(part_t value, logic [ShiftW-1:0] n);
+    logic signed [PartW:0] doubled;
+    logic        [    1:0] lsb_half;
+    logic                  sticky;
+    doubled  = {value, 1'b0};
+    lsb_half = 2'(doubled >>> n);
+    sticky   = |(doubled & ~({(PartW + 1) {1'b1}} << n));
+    return lsb_half[0] & (lsb_half[1] | sticky);
+  endfunction
 
   // Valid per stage
   logic mul_valid_q;
@@ -77,6 +89,7 @@ module lnt_beam_lane
   logic signed [ProductW-1:0] term_im_q[SamplesPerBeat];
 
   // Sum stage
+  logic [Parts-1:0] product_tie;
   part_t product_d[Parts];
   part_t product_q[Parts];
   iq15_t [SamplesPerBeat-1:0] stored_q;
@@ -184,15 +197,19 @@ module lnt_beam_lane
   // Sum stage
   // --------------------------------------------------------------------------
 
-  // Complex products rounded at 15 bits
+  // Complex products rounded at 15 bits, half to even. The half goes into
+  // the sum of the terms and an exact half then clears the LSB, which equals
+  // the carry-in of bit 15 but keeps the sum off a second adder.
   always_comb begin
     for (int j = 0; j < SamplesPerBeat; j++) begin
       logic signed [SumW-1:0] sum_re;
       logic signed [SumW-1:0] sum_im;
       sum_re = term_sum_q[j] - term_re_q[j] + ProductHalf;
       sum_im = term_sum_q[j] + term_im_q[j] + ProductHalf;
-      product_d[2*j] = part_t'(sum_re >>> ProductShift);
-      product_d[2*j+1] = part_t'(sum_im >>> ProductShift);
+      product_tie[2*j] = (sum_re[ProductShift-1:0] == '0);
+      product_tie[2*j+1] = (sum_im[ProductShift-1:0] == '0);
+      product_d[2*j] = part_t'(sum_re >>> ProductShift) & ~part_t'(product_tie[2*j]);
+      product_d[2*j+1] = part_t'(sum_im >>> ProductShift) & ~part_t'(product_tie[2*j+1]);
     end
   end
 
@@ -218,8 +235,8 @@ module lnt_beam_lane
   // --------------------------------------------------------------------------
 
   // Only the side with the smaller exponent is rounded, so each part needs
-  // one shifter and its rounding bit becomes a carry into the add. A first
-  // row takes the stored side as zero at exponent zero.
+  // one shifter and its half-to-even carry goes into the add. A first row
+  // takes the stored side as zero at exponent zero.
   always_comb begin
     base_exp = first_q ? '0 : stored_exp_q;
     gap = ShiftW'(base_exp) - ShiftW'(exponent_q);
@@ -227,9 +244,8 @@ module lnt_beam_lane
     distance = stored_top ? gap : -gap;
     align_exp_d = stored_top ? base_exp : WordExpW'(exponent_q);
     for (int k = 0; k < Parts; k++) begin
-      part_t                 stored_part;
-      part_t                 source;
-      logic signed [PartW:0] moved;
+      part_t stored_part;
+      part_t source;
       if (first_q) begin
         stored_part = '0;
       end else if (k % 2 == 0) begin
@@ -238,10 +254,9 @@ module lnt_beam_lane
         stored_part = part_t'(stored_q[k/2].q);
       end
       source = stored_top ? product_q[k] : stored_part;
-      moved = $signed({source, 1'b0}) >>> distance;
       kept_d[k] = stored_top ? stored_part : product_q[k];
-      shifted_d[k] = moved[PartW:1];
-      round_up_d[k] = moved[0];
+      shifted_d[k] = source >>> distance;
+      round_up_d[k] = even_carry(source, distance);
     end
   end
 
@@ -291,11 +306,9 @@ module lnt_beam_lane
     word_d.pad      = '0;
     word_d.exponent = total_exp_q + WordExpW'(step_q);
     for (int k = 0; k < Parts; k++) begin
-      logic signed [  PartW:0] moved;
       part_t                   rounded;
       logic signed [MantW-1:0] stored;
-      moved = $signed({total_q[k], 1'b0}) >>> step_q;
-      rounded = part_t'(moved[PartW:1]) + part_t'(moved[0]);
+      rounded = (total_q[k] >>> step_q) + part_t'(even_carry(total_q[k], ShiftW'(step_q)));
       clipped[k] = 1'b1;
       if (rounded > MantMax) begin
         stored = MantW'(MantMax);

@@ -218,8 +218,10 @@ def random_parts(rng, scale_bits):
 
 
 def special_weights(rng, n):
-    """Full-scale, zero and random weights per beam, every port."""
-    patterns = [(-32768, -32768), (0, 0), (32767, 32767), (-32768, 32767), (32767, -32768)]
+    """Full-scale, zero, half-scale and random weights per beam, every port."""
+    # A half-scale weight puts every product with an odd x_r + x_i on an exact half
+    patterns = [(-32768, -32768), (0, 0), (32767, 32767), (-32768, 32767), (32767, -32768),
+                (16384, -16384)]
     weights = []
     for beam in range(n):
         kind = beam % 8
