@@ -692,7 +692,7 @@ reason.
 - The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
 - The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
-- `lnt_seq` has about 710 lines of logic, `lnt_regs` about 600 (with the weight registers) and `lnt_prach_top` about 850 (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr`, `lnt_cov`, `lnt_ingress` and `lnt_chol` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`, `lnt_ingress_slice`, `lnt_ingress_queue`, `lnt_ingress_store`, `lnt_ingress_row`, `lnt_ingress_beam`, `lnt_chol_column`, `lnt_chol_stream`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`. `lnt_chol` now has about 400 lines of logic. The splits of `lnt_ingress` and `lnt_chol` were checked equal to the unsplit modules with Yosys (`equiv_simple` and `equiv_induct` after flattening, at 4 and 16 streams) outside the project's targets.
+- `lnt_prach_top` has about 850 lines (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr`, `lnt_cov`, `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`, `lnt_ingress_slice`, `lnt_ingress_queue`, `lnt_ingress_store`, `lnt_ingress_row`, `lnt_ingress_beam`, `lnt_regs_cmd`, `lnt_regs_irq`, `lnt_regs_weight`, `lnt_seq_pair`, `lnt_seq_job`, `lnt_chol_column`, `lnt_chol_stream`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`. After the split `lnt_regs` has about 525 lines of logic, `lnt_seq` about 530 and `lnt_chol` about 400. The splits of `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were checked equal to the unsplit modules with Yosys (`equiv_simple` and `equiv_induct` after flattening, at 4 and 16 streams) outside the project's targets.
 
 ## Not Run
 
@@ -704,4 +704,4 @@ The following checks were not run on the final RTL, or not run at all.
 - `make pnr` was not run in this round of work. `lnt_occ_buf` and `lnt_ingress`, which the beam front end changed, and `lnt_beam` were not laid out, and neither were the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan`. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
 - `make detection` ran on the RTL of commit 16d29e0 with the restricted occasions at the end of their shards. The set now places them at drawn positions of the whole shard, and the full set was not run again in that order. `make doppler` was run again for its interferer part only, with 100 occasions per cell.
 - The full `make coverage`, `make mutants` and `make formal` ran only in `.ci/run`.
-- The split of `lnt_chol` into `lnt_chol_column` and `lnt_chol_stream` came after the synthesis, gate-level and layout runs above. It was proved equal to the unsplit module with Yosys at 4 and 16 streams, and the lint and elaboration targets, `chol_*`, the chol rows of the mutant table and twelve top-level tests of both builds were run on it with unchanged cycle counts. No synthesis, gate-level simulation or layout was run on the split RTL.
+- `lnt_regs` and `lnt_seq` were split into blocks after the last `.ci/run`, `make synth-small` and `make budget`. The coverage and synthesis figures above come from the unsplit modules and were not measured again.
