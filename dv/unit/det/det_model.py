@@ -473,6 +473,17 @@ def random_jobs(builder, count, lra, roots, pairs):
                          deltas=builder.rng.choice(((0,), (0, 1, 2), (0, 3, 9), (0, 20, 40))))
 
 
+def peak_job(builder, tag, **kw):
+    """An occasion of LRA 139 with peaks far above a fixed threshold of 64,
+    so that every one of its reports carries detections."""
+    job = builder.job(tag=tag, lra=0, ncs=13, shifts=8, preambles=16, window=2,
+                      threshold=64 * 256, **kw)
+    for _ in range(2):
+        zones = builder.rng.sample(range(8), 3)
+        builder.root(job, pairs=2, peaks=[place(builder, job, zone, "any") for zone in zones])
+    return job
+
+
 # ----------------------------------------------------------------------------
 # Restricted sets
 # ----------------------------------------------------------------------------
@@ -867,6 +878,17 @@ def scenario(name, seed, lanes):
         b.jobs[-1]["flush"] = (0, 30)
         b.jobs[-1]["hold"] = 1
         random_jobs(b, 1, 0, 2, 2)
+    elif name == "flush_wait_reuse":
+        # Tag 0 on the job pushed right after the first one, then a flush
+        # that arrives before its job. Both tags come back once the aborted
+        # report has started, so neither occasion is queued any more.
+        peak_job(b, 5)
+        peak_job(b, 0)
+        aborted = peak_job(b, 40, hold=1)
+        aborted["flush"] = (0, 40)
+        peak_job(b, 0, after_reports=3)
+        peak_job(b, 40, after_reports=3)
+        peak_job(b, 77)
     elif name == "full_scale":
         # The largest legal profile: 192 transforms of -2^17 in both parts
         job = b.job(lra=0, ncs=13, shifts=8, preambles=64, window=2, threshold=255)
@@ -919,6 +941,8 @@ def main():
                                          detections, len(headers), no_bins, wide))
     if args.scenario == "noise_figure" and (no_bins == 0 or wide == 0):
         raise SystemExit("noise_figure: stimulus misses its header cases")
+    if args.scenario == "flush_wait_reuse" and any((word >> 32) & 0xFF == 0 for word in headers):
+        raise SystemExit("flush_wait_reuse: an occasion that is not aborted has no detection")
 
 
 if __name__ == "__main__":
