@@ -285,7 +285,7 @@ them sound. The cases are given in the following table.
      - Symbol 0, first row port 5 at exponent 2 stored at word exponent 4, then port 6 at exponent 9: a product aligned down to the stored exponent needs 22 bits, one right shift does not fit and every beam word of that block saturates. Rows in any order make this ordinary
      - critical
      - Both sides are brought to the larger exponent, only the smaller is rounded, and the fit step takes as many shifts as needed. The exponent bound is 24
-     - beam_step (every exponent difference from -24 to +24), beam_order, top_beam_order_* (random row order, port exponents 0 to 15)
+     - beam_step (every exponent difference that legal traffic gives, -15 to +23), beam_order, top_beam_order_* (random row order, port exponents 0 to 15)
    * - 34
      - TIMEOUT 2 with a source that never pauses: beam mode holds TREADY low every other cycle and at row starts, so a well-formed packet was dropped with TIMEOUT
      - minor

@@ -154,7 +154,7 @@ from an occasion's last beat to its committed report.
 | Beam-mode B4 pair at 64 ports into 16 beams every 212,500 cycles, large build, from a source that never pauses: pair accepted / each report after its own last sample | 120,000 / 106,000 cycles, over at least four slots | 113,675 cycles for each of four pairs / 56,146 to 56,158 cycles | `make test` (`top_beam_pair_large`) |
 | Beam-mode B4 occasion at 64 ports (12 symbols, LRA 139) into 16 beams (large) and 4 beams (small), from its last beat to its report | 106,000 cycles | 56,150 / 22,863 cycles | `make test` (`top_beam_b4_*`) |
 | Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
-| Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 2 cycles per beat and about 2 cycles per row (2,304 beats in 64 rows in 4,733 cycles), drain of 7 to 8 cycles | `make test` (`beam_order`) |
+| Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 1,728 beats in 48 rows in 3,575 cycles and 6,912 beats in 32 rows in 13,893 cycles from a source without gaps (bounds 3,794 and 14,066), drain of 7 to 8 cycles. The packet with source gaps takes 20,361 cycles for 6,912 beats in 192 rows and is not judged against the bound | `make test` (`beam_order`) |
 | Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.56% / 98.59% (96.72% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 71 rows, 68 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control | `make mutants` (620 s on 8 jobs in `.ci/run` at commit 6139e00, where 11 rows whose lines the beam front end had moved were skipped as gone; after `dv/mutants/run.py --follow` those 11 were run alone and all killed) |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% of lines (`lnt_ingress_store`) and 92.3% of branches (`lnt_white_lane`), 130 of 130 cover points, 6 exclusions with reasons | `make coverage` (218 tests, 806 s on 8 jobs in `.ci/run`, beside a synthesis) |
