@@ -707,6 +707,15 @@ module tb_lnt_prach #(
     penable = 1'b0;
   endtask
 
+  // Sorted by hand, because the simulator orders negative values last in
+  // sort() and in the keys of an associative array.
+  function automatic void insert_sorted(ref int values[$], input int value);
+    int place;
+    place = 0;
+    while (place < values.size() && values[place] < value) place++;
+    values.insert(place, value);
+  endfunction
+
   function automatic bit slot_free(input int slots[$], input int offset, input bit external);
     if (external && offset < 1) return 0;
     foreach (slots[i]) if (offset - slots[i] < 2 && slots[i] - offset < 2) return 0;
@@ -787,13 +796,7 @@ module tb_lnt_prach #(
         slot_kinds.push_back(i < 2 ? SlotProbe : SlotStatus);
       end
     end
-    // sorted by hand, because the simulator orders negative offsets last
-    foreach (slots[i]) begin
-      int place;
-      place = 0;
-      while (place < order.size() && order[place] < slots[i]) place++;
-      order.insert(place, slots[i]);
-    end
+    foreach (slots[i]) insert_sorted(order, slots[i]);
 
     foreach (order[n]) begin
       int index;
@@ -903,12 +906,7 @@ module tb_lnt_prach #(
       state[at] = int'(lock_probes[i].value);
     end
     line = "";
-    foreach (state[index]) begin
-      int place;
-      place = 0;
-      while (place < cycles.size() && cycles[place] < index) place++;
-      cycles.insert(place, index);
-    end
+    foreach (state[index]) insert_sorted(cycles, index);
     foreach (cycles[n]) line = {line, $sformatf(" %0d:%0d", cycles[n], state[cycles[n]])};
     foreach (state[index]) begin
       if (state[index] != 0 && (!any_high || index > last_high)) begin
