@@ -502,8 +502,8 @@ class Scenario:
         desc = lm.Descriptor(**kw)
         return desc
 
-    def push(self, name, desc, signal=None, rows=None, expect_reason=None,
-             roots_field=None, write_roots=True):
+    def write_descriptor(self, desc, roots_field=None, write_roots=True):
+        """Descriptor, CFG, TIMEOUT and root writes of a push, up to the command."""
         d0, d1, d2, d3 = desc.registers()
         if roots_field is not None:
             d1 = (d1 & ~0x7F) | roots_field
@@ -519,6 +519,10 @@ class Scenario:
                 self.write(REG_ROOT + 4 * i, u, error=bad)
                 if not bad:
                     self.root_written[i] = True
+
+    def push(self, name, desc, signal=None, rows=None, expect_reason=None,
+             roots_field=None, write_roots=True):
+        self.write_descriptor(desc, roots_field, write_roots)
         self.write(REG_CMD, 1)
         reason, entry = self.block.push(desc, self.root_written, roots_field)
         if expect_reason is not None:

@@ -3302,14 +3302,7 @@ def beam_alternate(sc, case):
 
 def beam_push_then_write(sc, desc, expect_reason, value=0x12345678):
     """Push followed by a WDATA write with no idle cycle between them."""
-    d0, d1, d2, d3 = desc.registers()
-    for offset, data in enumerate((d0, d1, d2, d3)):
-        sc.write(st.REG_DESC0 + 4 * offset, data)
-    sc.write(st.REG_CFG, desc.bypass)
-    sc.write(st.REG_TIMEOUT, desc.timeout)
-    for i, u in enumerate(desc.roots):
-        sc.write(st.REG_ROOT + 4 * i, u)
-        sc.root_written[i] = True
+    sc.write_descriptor(desc)
     sc.host.append("PAUSE")
     sc.host.append("B2B 100")
     sc.write(st.REG_CMD, 1)
@@ -3672,13 +3665,7 @@ def beam_lock_release(sc, case):
             if kind == "push":
                 # set 1 is never declared ready, so the push is refused with BEAM
                 desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 1, **spec)
-                for index, data in enumerate(desc.registers()):
-                    sc.write(st.REG_DESC0 + 4 * index, data)
-                sc.write(st.REG_CFG, desc.bypass)
-                sc.write(st.REG_TIMEOUT, desc.timeout)
-                for index, u in enumerate(desc.roots):
-                    sc.write(st.REG_ROOT + 4 * index, u)
-                    sc.root_written[index] = True
+                sc.write_descriptor(desc)
                 reason, _ = sc.block.push(desc, sc.root_written)
                 assert reason == BEAM_LIMIT_REASON, reason
                 result = (reason << 4) | (desc.tag << 8)
