@@ -482,7 +482,7 @@ taking them from a register in ``lnt_beam`` that all lanes share, and takes
 the first flag and exponent of the beat in the sum stage and registers them
 for the align stage. The upper beams of a beat keep the samples that the lane
 took for the lower beams. Each lane thus holds its own 200 sample operand
-flip-flops. Synthesized alone it has +642.5 ps of setup slack at WC
+flip-flops. Synthesized alone it has +661.8 ps of setup slack at WC
 (``make pnr-synth-lnt_beam_lane``).
 
 ``make budget`` reads the netlist of ``make synth-small`` with its hierarchy

@@ -169,7 +169,7 @@ from an occasion's last beat to its committed report.
 | `lnt_white_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 4f36141 | no negative setup slack | 32,827 cells, 4,093.6 um2, 1,952 flip-flops. Worst setup +546.3 ps at WC (`z_vector_i` to the input read register) and +753.9 ps at BC, hold +72.5 ps at WC and +34.9 ps at BC | `make pnr-synth-lnt_white_lane` (417 s, 356 MB) |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 006c55b (restricted sets, before the registered lane controls of `lnt_white` and the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,074,910 cells, 367,487.2 um2, 124 macros, 203,473 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins | `make synth-large` (unit synthesis 315 min summed, 3 at a time beside eight other jobs, 2 h 26 min of wall time, at most 738 MB each, link 123 s and 4.9 GB, timing 556 s and 8.8 GB) |
 | Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +564.8 / +1,523.1 ps (267,129 cells, 12,542 flip-flops, 8 macros), small +783.9 / +1,607.1 ps (67,699 cells); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells, RTL of commit 6139e00), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros, RTL of commit 6139e00, flat budget, see Known Issues), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`) | `make synth-unit-<build>-<unit>` |
-| `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 1e7c749 (accumulation rounded half to even) | no negative setup slack | 31,384 cells, 3,922.5 um2, 1,566 flip-flops. Worst setup +661.8 ps at WC (`issue_high_i` to `weight_sum_q`) and +808.3 ps at BC, hold +67.2 ps at WC and +30.8 ps at BC. From register to register at WC the product rounding keeps +801.6 ps, the alignment +1,310.1 ps and the fit rounding +1,262.5 ps. With half-up rounding the lane had 30,428 cells, 3,820.8 um2 and +642.5 ps at WC, and before the sample operands were registered in the lane -474.9 ps at WC on 172 endpoints, from `sample_re_i` through the multipliers to `term_sum_q` | `make pnr-synth-lnt_beam_lane` (255 s, 425 MB) |
+| `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit fef560d (accumulation rounded half to even) | no negative setup slack | 31,384 cells, 3,922.5 um2, 1,566 flip-flops. Worst setup +661.8 ps at WC (`issue_high_i` to `weight_sum_q`) and +808.3 ps at BC, hold +67.2 ps at WC and +30.8 ps at BC. From register to register at WC the product rounding keeps +801.6 ps, the alignment +1,310.1 ps and the fit rounding +1,262.5 ps. With half-up rounding the lane had 30,428 cells, 3,820.8 um2 and +642.5 ps at WC, and before the sample operands were registered in the lane -474.9 ps at WC on 172 endpoints, from `sample_re_i` through the multipliers to `term_sum_q` | `make pnr-synth-lnt_beam_lane` (255 s, 425 MB) |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141 and bccb9e6 (the final RTL, with the beam front end) | `make gls-reset` (7 min, 7.2 GB, and 403 s and 8.7 GB on the netlist of commit bccb9e6) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlists of commits 5b39b32 (with the restricted sets) and bccb9e6 (the final RTL, with the beam front end) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB, and 1,017 s and 2.3 GB on the netlist of commit bccb9e6) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 4 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
@@ -647,7 +647,7 @@ rounded half up at every step when the set was run. That biases each beam
 word by up to a quarter of its last place per port row whose exponent lies
 below the word's, the same in every beam, and this weighs most with mantissas
 of 9 bits at 64 ports. The accumulation rounds half to even from commit
-1e7c749, and the set was not run again on that RTL. With each
+fef560d, and the set was not run again on that RTL. With each
 beam at the smallest exponent that holds it, the loading weighs the beams
 differently from the block and the agreement drops to 98.6%, as the last row
 shows. The run took 552 s on 3 jobs on the shared machine, on the RTL of
@@ -667,8 +667,8 @@ reason.
 - Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
-- `make detection` misses its timing rule in beam mode: 3 of 744 beam-mode detections, all at 64 ports, are timed more than one sample from the float model, and the 64-port occasions alone agree on 98.9% (beam mode as a whole 99.4%, section Beam Domain Against Interference). The bit-accurate model and the RTL agree word for word, so the differences lie in the arithmetic of `doc/interface.rst` section 2.5, whose half-up rounding at every accumulation step biased every beam word when the figure was taken. Section 2.5 and the RTL round half to even from commit 1e7c749, and `make detection` was not run again on that RTL. This is the first attempt at the figure.
-- Up to commit 729b057 `lnt_beam_lane` missed the flat port budget alone (-474.9 ps at WC from `sample_re_i`), because the sample operands reached the multipliers from a register in `lnt_beam`. From commit 903377d every lane registers its own sample operands, and the first flag and exponent of the beat for its align stage, with no change of behaviour or cycle count. The lane then meets the flat budget with +642.5 ps at WC and +795.6 ps at BC after synthesis (`make pnr-synth-lnt_beam_lane`). The sample registers add 1,400 flip-flops to the large build and 200 to the small build (200 in each lane, less the 200 of the former shared register). The first flag and exponent add at most five per lane, less the four of the former exponent register, where synthesis keeps the equal copies apart. `lnt_beam` was not synthesized again after this change, so the figures of `make synth-unit-<build>-lnt_beam` and `make synth-small` above are those of the RTL before it. The counts of `dv/tests/cases/power_ffs_*.txt` were not generated again either (`make power-ffs`), so the power tests weigh the beam domain with those 200 and 1,400 flip-flops too few.
+- `make detection` misses its timing rule in beam mode: 3 of 744 beam-mode detections, all at 64 ports, are timed more than one sample from the float model, and the 64-port occasions alone agree on 98.9% (beam mode as a whole 99.4%, section Beam Domain Against Interference). The bit-accurate model and the RTL agree word for word, so the differences lie in the arithmetic of `doc/interface.rst` section 2.5, whose half-up rounding at every accumulation step biased every beam word when the figure was taken. Section 2.5 and the RTL round half to even from commit fef560d, and `make detection` was not run again on that RTL. This is the first attempt at the figure.
+- Up to commit 729b057 `lnt_beam_lane` missed the flat port budget alone (-474.9 ps at WC from `sample_re_i`), because the sample operands reached the multipliers from a register in `lnt_beam`. From commit 2dabdc9 every lane registers its own sample operands, and the first flag and exponent of the beat for its align stage, with no change of behaviour or cycle count. The lane then meets the flat budget with +642.5 ps at WC and +795.6 ps at BC after synthesis (`make pnr-synth-lnt_beam_lane`). The sample registers add 1,400 flip-flops to the large build and 200 to the small build (200 in each lane, less the 200 of the former shared register). The first flag and exponent add at most five per lane, less the four of the former exponent register, where synthesis keeps the equal copies apart. `lnt_beam` was not synthesized again after this change, so the figures of `make synth-unit-<build>-lnt_beam` and `make synth-small` above are those of the RTL before it. The counts of `dv/tests/cases/power_ffs_*.txt` were not generated again either (`make power-ffs`), so the power tests weigh the beam domain with those 200 and 1,400 flip-flops too few.
 - `lnt_beam` was not laid out (`make pnr-lnt_beam_lane`, `make pnr-lnt_beam_weights`), because the layout slot of this work went to `make synth-large`.
 - The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit bccb9e6, the final RTL (357 s, 4.3 GB). `make synth-unit-large-lnt_occ_buf` ran before that with `LNT_BUDGET_SDC=`, because the budget of commit 4f36141 still named the former `in_bank_i` port, and the unit is timed from register to register, so its port delays do not enter its figure. No unit was synthesized or laid out alone with the new budgets, and `lnt_det_rscan` is not in `BUDGET_BLOCKS` yet. `lnt_beam_lane` meets the flat budget and needs none.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
