@@ -139,7 +139,7 @@ from an occasion's last beat to its committed report.
 | Whitened output EVM of the bit-accurate model over its sweep (up to a condition number of 1.1e5) | below -45 dB | -47.3 dB worst, -52.1 dB up to 10^4 | `make test` (`model_accuracy`) |
 | Whitened output EVM of the bit-accurate model, covariances from 60 and 50 free-bin vectors at 16 streams and 10 and 25 at 4 streams | below -45 dB up to 10^4 | -57.7 dB worst up to 10^4, -46.3 dB worst above it (1.6e6, not judged) | `make test` (`model_accuracy`) |
 | Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source, cyclic-shift set and mode | 99%, timing within one sample | 99.776% of 22,329 decisions: direct mode 99.961%, beam mode 99.362% (64 ports 98.936%), sequence source 99.787%, preamble-free source 99.741%, unrestricted set 99.747%, type A 100% (1,752), type B 100% (793). Timing within one sample for 3,246 of 3,249 decisions that both detect (the 3 others are beam-mode occasions of 64 ports, a miss), every shard equal to the bit-accurate model word for word | `make detection` (552 s on 3 jobs, shared machine, RTL of commit 16d29e0) |
+| Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source, cyclic-shift set and mode | 99%, timing within one sample | 99.933% of 22,329 decisions: direct mode 99.981%, beam mode 99.826% (64 ports 99.700%), sequence source 99.935%, preamble-free source 99.926%, unrestricted set 99.924%, type A 100% (1,752), type B 100% (793). Timing within one sample for 3,290 of 3,291 decisions that both detect (the other is a beam-mode occasion of 64 ports, a miss), every shard equal to the bit-accurate model word for word | `make detection` (961 s on 3 jobs beside synthesis and layout, RTL of commit f92df7c) |
 | Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 97.1% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
 | Covariance with the preamble-free source, 12 symbols, LRA 139, 16 streams / 2 symbols, LRA 839, 16 streams | 686 / 601 cycles (estimate of the interface specification, section 8) | 683 / 597 | `make test` (`cov_free_large`) |
@@ -635,25 +635,26 @@ float model per mode is given in the following table.
 | Figure | Direct mode | Beam mode | 64 ports into 16 beams | 16 or 32 ports into 4 beams |
 |---|---|---|---|---|
 | Occasions | 1,600 | 400 | 200 | 200 |
-| Decisions equal to the float model | 99.961% (15,431 of 15,437) | 99.362% (6,848 of 6,892) | 98.936% (3,628 of 3,667) | 99.845% (3,220 of 3,225) |
-| Timing within one sample | 100% (2,505) | 99.597% (741 of 744) | 99.291% (420 of 423) | 100% (321) |
-| Decisions equal to the float model with each beam at the smallest exponent that holds it (information) | | 98.578% | 97.518% | 99.783% |
+| Decisions equal to the float model | 99.981% (15,434 of 15,437) | 99.826% (6,880 of 6,892) | 99.700% (3,656 of 3,667) | 99.969% (3,224 of 3,225) |
+| Timing within one sample | 100% (2,529) | 99.869% (761 of 762) | 99.772% (438 of 439) | 100% (323) |
+| Decisions equal to the float model with each beam at the smallest exponent that holds it (information) | | 98.984% | 98.173% | 99.907% |
 
-Direct mode meets the 99% target and the timing rule. Beam mode meets the 99%
-agreement but not the timing rule: 3 of 744 detections, all at 64 ports, are
-timed more than one sample from the float model, and the 64-port occasions
-alone agree on 98.9%. The differences come from the accumulation, which
-rounded half up at every step when the set was run. That biases each beam
+Direct mode and the 16 and 32 port occasions meet the 99% target and the
+timing rule. The 64-port occasions meet the 99% agreement but not the timing
+rule: one of 439 detections that both models make (shard 16_03, occasion 73,
+preamble 54) is placed at sample 612 by the block and at 1,168 by the float
+model. Its two largest peaks lie within 0.12% of each other, and the rounding
+of the accumulation decides between them. Rounding half up at every step,
+as the first run of the set did on the RTL of commit 16d29e0, biased each beam
 word by up to a quarter of its last place per port row whose exponent lies
-below the word's, the same in every beam, and this weighs most with mantissas
-of 9 bits at 64 ports. The accumulation rounds half to even from commit
-fef560d, and the set was not run again on that RTL. With each
-beam at the smallest exponent that holds it, the loading weighs the beams
-differently from the block and the agreement drops to 98.6%, as the last row
-shows. The run took 552 s on 3 jobs on the shared machine, on the RTL of
-commit 16d29e0, with the restricted occasions at the end of their shards.
-The restricted occasions now stand at drawn positions of the whole shard, and
-the set was not run again in that order.
+below the word's, and left 3 of 744 detections out of timing and the 64-port
+occasions at 98.9% agreement. The accumulation rounds half to even from
+commit fef560d, and the set was run again on the RTL of commit f92df7c with
+the restricted occasions at drawn positions of their shards. That run is the
+one in the table. With each beam at the smallest exponent that holds it, the
+loading weighs the beams differently from the block and the agreement drops
+to 99.0%, as the last row shows. The run took 961 s on 3 jobs beside
+synthesis and layout.
 
 ## Known Issues
 
@@ -667,7 +668,7 @@ reason.
 - Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
-- `make detection` misses its timing rule in beam mode: 3 of 744 beam-mode detections, all at 64 ports, are timed more than one sample from the float model, and the 64-port occasions alone agree on 98.9% (beam mode as a whole 99.4%, section Beam Domain Against Interference). The bit-accurate model and the RTL agree word for word, so the differences lie in the arithmetic of `doc/interface.rst` section 2.5, whose half-up rounding at every accumulation step biased every beam word when the figure was taken. Section 2.5 and the RTL round half to even from commit fef560d, and `make detection` was not run again on that RTL. This is the first attempt at the figure.
+- `make detection` misses its timing rule in beam mode after two attempts. On the RTL of commit f92df7c one of 439 detections of the 64-port occasions (shard 16_03, occasion 73, preamble 54) is placed at sample 612 by the block and at 1,168 by the float model, because its two largest peaks lie within 0.12% of each other and the rounding of the beam accumulation decides between them. Beam mode agrees on 99.826% of decisions and times 761 of 762 detections within one sample, and the block equals the bit-accurate model word for word (section Beam Domain Against Interference). The first attempt, with half-up rounding in `doc/interface.rst` section 2.5, missed 3 of 744. Rounding to odd was tried in the model alone and made the agreement worse on further seeds, so it was not taken.
 - Up to commit 729b057 `lnt_beam_lane` missed the flat port budget alone (-474.9 ps at WC from `sample_re_i`), because the sample operands reached the multipliers from a register in `lnt_beam`. From commit 2dabdc9 every lane registers its own sample operands, and the first flag and exponent of the beat for its align stage, with no change of behaviour or cycle count. The lane then meets the flat budget with +642.5 ps at WC and +795.6 ps at BC after synthesis (`make pnr-synth-lnt_beam_lane`). The sample registers add 1,400 flip-flops to the large build and 200 to the small build (200 in each lane, less the 200 of the former shared register). The first flag and exponent add at most five per lane, less the four of the former exponent register, where synthesis keeps the equal copies apart. `lnt_beam` was not synthesized again after this change, so the figures of `make synth-unit-<build>-lnt_beam` and `make synth-small` above are those of the RTL before it. The counts of `dv/tests/cases/power_ffs_*.txt` were not generated again either (`make power-ffs`), so the power tests weigh the beam domain with those 200 and 1,400 flip-flops too few.
 - `lnt_beam` was not laid out (`make pnr-lnt_beam_lane`, `make pnr-lnt_beam_weights`), because the layout slot of this work went to `make synth-large`.
 - The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit bccb9e6, the final RTL (357 s, 4.3 GB). `make synth-unit-large-lnt_occ_buf` ran before that with `LNT_BUDGET_SDC=`, because the budget of commit 4f36141 still named the former `in_bank_i` port, and the unit is timed from register to register, so its port delays do not enter its figure. No unit was synthesized or laid out alone with the new budgets, and `lnt_det_rscan` is not in `BUDGET_BLOCKS` yet. `lnt_beam_lane` meets the flat budget and needs none.
