@@ -3109,7 +3109,7 @@ def beam_basic(sc, case):
     for entry in sc.block.entries:
         assert entry.result.status == lm.STATUS_OK, lm.STATUS_NAMES[entry.result.status]
         assert max(entry.result.debug["beam_exp"]) < lm.BEAM_EXP_MAX
-    return 0
+    return case.get("latency_limit", 0)
 
 
 def beam_errors(sc, case):
