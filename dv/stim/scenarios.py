@@ -3579,6 +3579,9 @@ def beam_pair(sc, case):
         for occ in occs:
             sc.send(sc.beats_of(occ, "natural"), gap_max=0)
         sc.host.append(f"ACCEPT {2 * pair} {2 * pair + 1} {case.get('accept_limit', ACCEPT_PAIR)}")
+
+    # the last pair must also be accepted before its slot ends
+    sc.host.append(f"AT {case['pairs'] * period + 10000}")
     return case["latency_limit"]
 
 

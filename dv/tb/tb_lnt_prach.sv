@@ -1128,7 +1128,10 @@ module tb_lnt_prach #(
           end while ((value & mask) != data);
         end
         "AT": begin
+          // a slot start already past means the previous slot overran
           void'($sscanf(line, "AT %d", count));
+          if (cycle > longint'(count))
+            $fatal(1, "slot starting at cycle %0d reached late at cycle %0d", count, cycle);
           while (cycle < longint'(count)) @(posedge clk);
         end
         "WAIT": begin
@@ -1211,16 +1214,19 @@ module tb_lnt_prach #(
           apb_back_to_back = count;
         end
         "ACCEPT": begin
-          // packets first to last accepted within limit cycles of the first beat
+          // packets first to last accepted within limit cycles of the first offer
           void'($sscanf(line, "ACCEPT %d %d %d", key, count, limit));
           while (source.last_beat_cycle.size() <= count) @(posedge clk);
-          accept_cycles = source.last_beat_cycle[count] - source.first_beat_cycle[key] + 1;
-          $display("ACCEPT packets %0d to %0d in %0d cycles, limit %0d", key, count, accept_cycles,
-                   limit);
+          accept_cycles = source.last_beat_cycle[count] - source.first_offer_cycle[key] + 1;
+          $display("ACCEPT packets %0d to %0d in %0d cycles from the first offer, limit %0d", key,
+                   count, accept_cycles, limit);
+          $display("ACCEPT packets %0d to %0d in %0d cycles from the first beat", key, count,
+                   source.last_beat_cycle[count] - source.first_beat_cycle[key] + 1);
           for (int i = key; i <= count; i++)
           $display(
-              "ACCEPT packet %0d first beat %0d last beat %0d",
+              "ACCEPT packet %0d first offer %0d first beat %0d last beat %0d",
               i,
+              source.first_offer_cycle[i],
               source.first_beat_cycle[i],
               source.last_beat_cycle[i]
           );

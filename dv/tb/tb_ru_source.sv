@@ -22,6 +22,7 @@ module tb_ru_source #(
   bit mark_reached[MaxKeys];
   longint unsigned last_beat_cycle[$];
   longint unsigned first_beat_cycle[$];
+  longint unsigned first_offer_cycle[$];
   longint unsigned packet_stall[$];
   longint unsigned stall_total;
   bit finished;
@@ -99,6 +100,7 @@ module tb_ru_source #(
         skipping = 1;
         last_beat_cycle.delete();
         first_beat_cycle.delete();
+        first_offer_cycle.delete();
         packet_stall.delete();
         in_packet = 0;
         stall = 0;
@@ -115,6 +117,8 @@ module tb_ru_source #(
             tvalid_o = 1'b0;
             repeat (gap) step();
           end
+          // the first edge that sees the first beat of a packet
+          if (!in_packet) first_offer_cycle.push_back(cycle + 1);
           tvalid_o = 1'b1;
           tdata_o = tdata;
           tuser_o = tuser;
@@ -158,6 +162,7 @@ module tb_ru_source #(
           my_epoch = reset_epoch;
           last_beat_cycle.delete();
           first_beat_cycle.delete();
+          first_offer_cycle.delete();
           packet_stall.delete();
           in_packet = 0;
           stall = 0;
