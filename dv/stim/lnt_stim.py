@@ -663,12 +663,22 @@ class Scenario:
         self.alternatives[id(occ.entry)] = processed
         self.sync()
 
-    def reset(self, keep, cycles=20):
-        """Reset after the first keep reports of this section were read."""
+    def reset(self, keep, cycles=20, mode=0, open_beats=0):
+        """Reset after the first keep reports of this section were read.
+
+        mode picks the first transfer after reset, and open_beats above zero
+        makes the testbench fail unless the reset cuts a packet of which at
+        least that many beats were taken.
+        """
         del self.block.entries[keep:]
         self.sections[-1] = (self.block, self.alternatives)
         self.sections.append(None)
-        self.host.append(f"RESET {cycles}")
+        if open_beats:
+            self.host.append(f"RESET {cycles} {mode} {open_beats}")
+        elif mode:
+            self.host.append(f"RESET {cycles} {mode}")
+        else:
+            self.host.append(f"RESET {cycles}")
         self.source.append("S")
         self.block = lm.Block(self.num_streams)
         self.alternatives = {}

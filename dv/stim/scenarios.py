@@ -3244,8 +3244,10 @@ def beam_abort(sc, case):
 
 
 def beam_reset(sc, case):
-    """Reset mid-packet with a direct occasion queued behind, weights cleared by it."""
+    """Reset behind a received beam packet and inside an open one, a direct occasion queued."""
     tags, ports, beams, probe = beam_setup(sc, case, 0x60)
+
+    # reset once the first report is in, the next beam packet sent
     first = beam_push(sc, "before_reset", bm.beam_desc(sc.num_streams, tags.next(), ports, beams,
                                                         0, **BEAM_SPEC))
     sc.send_occasion(first)
@@ -3276,6 +3278,52 @@ def beam_reset(sc, case):
                                                           beams, 0, **BEAM_SPEC))
     sc.send(direct_beats(sc, nxt))
     sc.send_occasion(occ)
+
+    # reset inside a beam packet that streams without a pause, a direct occasion queued
+    sc.wait_reports(len(sc.block.entries))
+    kept = len(sc.block.entries)
+    target = beam_push(sc, "open_at_reset", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                          beams, 0, **BEAM_SPEC))
+    queued = beam_direct(sc, tags, "queued_behind_open")
+    sc.read(st.REG_STATUS, sc.block.queued() << 4, STATUS_QUEUE_COUNT)
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    beats = sc.beats_of(target, "random")
+    cut = int(sc.rng.integers(len(beats) // 4, len(beats) // 2))
+    sc.send(beats[:cut], gap_max=0)
+    sc.source_mark(2)
+    sc.send(beats[cut:], gap_max=0)
+    sc.wait_source(2)
+    # STATUS read in the first cycle after reset shows the queue empty and idle
+    sc.reset(keep=kept, mode=3, open_beats=cut)
+
+    sc.setup(ring_size=128, ring_base=0x8000_8000)
+    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.read(st.REG_WADDR, sc.block.weight_read(st.REG_WADDR))
+    beam_check_written(sc)
+    sc.read(st.REG_DISCARDS, sc.block.discards)
+    sc.read(st.REG_IRQ_STATUS, 0)
+
+    # the rest of the cut packet finds no descriptor and is discarded
+    sc.sync()
+    sc.send(beats[cut:], gap_max=0)
+    sc.source_mark(3)
+    sc.wait_source(3)
+    sc.read(st.REG_DISCARDS, sc.block.discards)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_DISCARD, st.IRQ_DISCARD)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # fresh occasions under the tags of the two that the reset removed
+    beam_write_set(sc, 0, beam_weights_for(sc, probe, -6.0), ports)
+    beam_check_written(sc)
+    occ = beam_push(sc, "fresh_beam", bm.beam_desc(sc.num_streams, target.desc.tag, ports, beams,
+                                                    0, **BEAM_SPEC))
+    nxt = beam_direct(sc, Tags(queued.desc.tag), "fresh_direct")
+    sc.send_occasion(occ)
+    sc.send(direct_beats(sc, nxt))
+    sc.wait_reports(len(sc.block.entries))
+    assert sc.block.discards == 1
+    for entry in sc.block.entries:
+        assert entry.result.status == lm.STATUS_OK, lm.STATUS_NAMES[entry.result.status]
     return 0
 
 

@@ -153,6 +153,18 @@ module tb_lnt_prach #(
                    !m_axi_wvalid && !m_axi_bready && !irq)
   else $fatal(1, "a port is active in reset");
 
+  // The logic behind the ports leaves reset at the second edge after rst_ni
+  // rises, so both edges must still see every port quiet.
+  logic ports_quiet;
+  assign ports_quiet = !s_axis_tready && !pready && !m_axi_awvalid && !m_axi_wvalid &&
+      !m_axi_bready && !irq;
+
+  assert property (@(posedge clk) $rose(rst_n) |-> ports_quiet)
+  else $fatal(1, "a port is active at the first edge after reset");
+
+  assert property (@(posedge clk) $rose(rst_n) |=> ports_quiet)
+  else $fatal(1, "a port is active at the second edge after reset");
+
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
                    m_axi_awvalid && $stable(
       m_axi_awaddr
@@ -1005,10 +1017,20 @@ module tb_lnt_prach #(
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
+  // beats accepted since the last TLAST
+  longint unsigned open_beats = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) open_beats <= 0;
+    else if ($sampled(s_axis_tvalid && s_axis_tready))
+      open_beats <= $sampled(s_axis_tlast) ? 0 : open_beats + 1;
+  end
+
   // The first transfer after reset has its setup phase in the first cycle:
   // mode 0 writes CTRL, 1 reads ID, 2 writes the read-only ID, 3 reads STATUS,
-  // 4 writes a weight through WDATA and 5 reads one.
-  task automatic do_reset(input int cycles, input int mode = 0);
+  // 4 writes a weight through WDATA and 5 reads one. With open_min above zero
+  // the reset must cut a packet of which at least open_min beats were taken.
+  task automatic do_reset(input int cycles, input int mode = 0, input int open_min = 0);
     logic [31:0] data;
     bit error;
     bit first_write;
@@ -1028,6 +1050,10 @@ module tb_lnt_prach #(
     #1;
     if (s_axis_tready || pready || m_axi_awvalid || m_axi_wvalid || m_axi_bready || irq)
       $fatal(1, "a port is active right after reset assertion");
+    $display("reset asserted at cycle %0d with %0d beats of an open packet taken, TVALID %0d",
+             cycle, open_beats, s_axis_tvalid);
+    if (open_beats < longint'(open_min))
+      $fatal(1, "reset with %0d beats of an open packet taken, %0d needed", open_beats, open_min);
     repeat (cycles) @(apb_cb);
     #(DriveSkew);
 
@@ -1260,9 +1286,10 @@ module tb_lnt_prach #(
           else power_stop(text);
         end
         "RESET": begin
-          key = 0;
-          void'($sscanf(line, "RESET %d %d", count, key));
-          do_reset(count, key);
+          key   = 0;
+          limit = 0;
+          void'($sscanf(line, "RESET %d %d %d", count, key, limit));
+          do_reset(count, key, limit);
         end
         "END": begin
           void'($sscanf(line, "END %d %d", count, limit));
