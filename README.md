@@ -151,7 +151,7 @@ from an occasion's last beat to its committed report.
 | Restricted-set occasion from its last beat to its report, full stream count and two symbols, large / small build | same rule (44,619 and 40,599 / 17,343 and 15,371) | 44,264 and 40,260 / 17,214 and 15,248 cycles, the bound 1.01 times the measured time | `make test` (`top_rs_time_full_*`) |
 | Scan of a restricted root with 18 zones (type A, NCS 15) | 874 cycles (`Scan_r` of section 8) | 834 cycles | `make test` (`det_rs_time`) |
 | Shift plan of one root, from its shift distance to its zone count | a few tens of cycles | 11 mean, 38 worst over 49,729 plans | `make test` (`plan_exhaustive`) |
-| Beam-mode B4 pair at 64 ports into 16 beams every 212,500 cycles, large build, from a source that never pauses: pair accepted from the first offer of its first beat, each pair inside its slot / each report after its own last sample | 120,000 / 106,000 cycles, over at least four slots | 113,677 cycles for each of four pairs (113,675 from the first beat) / 56,146 to 56,158 cycles | `make test` (`top_beam_pair_large`) |
+| Beam-mode B4 pair at 64 ports into 16 beams every 212,500 cycles, large build, from a source that never pauses: pair accepted from the first offer of its first beat, each pair inside its slot / each report after its own last sample | 120,000 / 106,000 cycles, over at least four slots | 113,677 cycles for each of four pairs (113,675 from the first beat) / 56,146 to 56,157 cycles | `make test` (`top_beam_pair_large`) |
 | Beam-mode B4 occasion at 64 ports (12 symbols, LRA 139) into 16 beams (large) and 4 beams (small), from its last beat to its report | 106,000 cycles | 56,150 / 22,863 cycles | `make test` (`top_beam_b4_*`) |
 | Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
 | Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 1,728 beats in 48 rows in 3,575 cycles and 6,912 beats in 32 rows in 13,893 cycles from a source without gaps (bounds 3,794 and 14,066), drain of 7 to 8 cycles. The packet with source gaps takes 20,361 cycles for 6,912 beats in 192 rows and is not judged against the bound | `make test` (`beam_order`) |
