@@ -155,7 +155,7 @@ from an occasion's last beat to its committed report.
 | Beam-mode B4 occasion at 64 ports (12 symbols, LRA 139) into 16 beams (large) and 4 beams (small), from its last beat to its report | 106,000 cycles | 56,150 / 22,863 cycles | `make test` (`top_beam_b4_*`) |
 | Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
 | Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 1,728 beats in 48 rows in 3,575 cycles and 6,912 beats in 32 rows in 13,893 cycles from a source without gaps (bounds 3,794 and 14,066), drain of 7 to 8 cycles. The packet with source gaps takes 20,361 cycles for 6,912 beats in 192 rows and is not judged against the bound | `make test` (`beam_order`) |
-| Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.56% / 98.59% (96.72% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
+| Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.57% / 98.59% (96.73% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
 | Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 71 rows, 68 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control | `make mutants` (620 s on 8 jobs in `.ci/run` at commit 6139e00, where 11 rows whose lines the beam front end had moved were skipped as gone; after `dv/mutants/run.py --follow` those 11 were run alone and all killed) |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% of lines (`lnt_ingress_store`) and 92.3% of branches (`lnt_white_lane`), 130 of 130 cover points, 6 exclusions with reasons | `make coverage` (218 tests, 806 s on 8 jobs in `.ci/run`, beside a synthesis) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit bccb9e6 (the final RTL, with the beam front end) | no negative setup slack | 843,800 cells, 139,216.9 um2, 58 macros, 71,766 flip-flops. Worst setup +405.6 ps at WC (`paddr_i` to the read data register) and +687.2 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (64 min of synthesis beside other jobs, 2.2 GB) |
@@ -176,11 +176,11 @@ from an occasion's last beat to its committed report.
 
 The power figure combines two measurements. `top_power_*` checks in
 simulation that every domain enable is off once the block is idle, and
-`make power-ffs` counts the flip-flops behind each enable (2,104 of 72,908 are
-always on in the small build, 2,104 of 232,138 in the large build, on the RTL
-with the beam front end). The beam front end adds 142 always-on flip-flops,
-among them the registered weight request of the register file and the lock
-bits of the queue.
+`make power-ffs` counts the flip-flops behind each enable (2,120 of 73,481 are
+always on in the small build, 2,120 of 233,965 in the large build, on the RTL
+of commit f92df7c). The beam front end adds 142 always-on flip-flops, among
+them the registered weight request of the register file and the lock bits of
+the queue, and the sequence number of the transform metadata adds 16.
 
 `make coverage` reports every RTL file and judges each against the goal. The
 files are grouped by unit in the following table (common holds the FIFO, RAM,
@@ -678,7 +678,6 @@ reason.
 - The TIMEOUT rule of beam mode counts the cycles with TREADY high and TVALID low, and the specification does not fix the TREADY pattern of beam mode cycle by cycle. The bit-accurate model bounds the gap that never times out and the gap that always does (`beam_gap_bounds`), and `top_beam_timeout_*` uses gaps outside the band between them.
 - After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
 - `doc/interface.rst` fixes the cycle of a lock release only for a refused push (the write set up two cycles after the push is refused, the next one is accepted) and, through section 5.6, says that a write decoded in the release cycle is refused. It does not say in which cycle after the last write response a report is committed, nor how many cycles after an abort or after the beat that drops an occasion the lock is released. `top_beam_lock_release_*` sweeps a write to the locked set over every cycle around each of the four releases and judges it against the release cycle taken from the ports: the last cycle in which RING_PROD still reads the old index for a commit, PUSH_RESULT for a refused push, and WSTATUS.LOCK, which must agree with both, for an abort or a drop. Both builds release the lock at a commit in the second cycle after the report's last write response, in the third cycle after the setup phase of an abort of a waiting occasion, and in the thirteenth cycle after the TLAST beat of a beam packet dropped with ROWS_MISSING, and every write up to those cycles gets PSLVERR. No write can be decoded before the release of a refused push, because the only locked cycle before it is the push's own access phase. An abort in processing and the other drop statuses are not swept.
-- The flip-flop counts per domain used by `top_power_*` and `top_power_beam_*` (`dv/tests/cases/power_ffs_*.txt`) come from `make power-ffs` on the RTL with the beam front end, before the split of `lnt_ingress` and before the registered lane controls of `lnt_white` were merged. The split moved no flip-flop between domains, the lane controls add flip-flops to the gated whitener domain only, and the counts were not generated again. The sequence number in the transform metadata adds 16 flip-flops on the ungated clock (the pad register in `lnt_seq`), 112 in the correlator domain and 128 in the transform domain, and these are not in the counts either.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
 - `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 8 GB are free.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
