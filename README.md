@@ -674,6 +674,7 @@ reason.
 - The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit bccb9e6, the final RTL (357 s, 4.3 GB). `make synth-unit-large-lnt_occ_buf` ran before that with `LNT_BUDGET_SDC=`, because the budget of commit 4f36141 still named the former `in_bank_i` port, and the unit is timed from register to register, so its port delays do not enter its figure. No unit was synthesized or laid out alone with the new budgets, and `lnt_det_rscan` is not in `BUDGET_BLOCKS` yet. `lnt_beam_lane` meets the flat budget and needs none.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
 - With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5). Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24, and no test stimulates it.
+- The weight lock, the refusal of a write to a locked set and a weight write straight after a push are checked at the top level only (`top_beam_rewrite_*`, `top_beam_lock_release_*`), not in the unit test of `lnt_beam`, because the lock is held in `lnt_desc_q` and decoded in `lnt_regs`, and the unit tests of those two blocks tie the weight interface off.
 - `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
 - The TIMEOUT rule of beam mode counts the cycles with TREADY high and TVALID low, and the specification does not fix the TREADY pattern of beam mode cycle by cycle. The bit-accurate model bounds the gap that never times out and the gap that always does (`beam_gap_bounds`), and `top_beam_timeout_*` uses gaps outside the band between them.
 - After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
