@@ -296,14 +296,16 @@ its worst path.
 
 `make pnr` lays out each unit of the small build alone through the stock
 OpenROAD flow, from `syn/config.mk` and `syn/constraint.sdc`, at 425 MHz with
-minimum and maximum delays on every port. `lnt_white`, `lnt_ifft`, `lnt_det`
-and `lnt_corr` are past 40,000 cells alone and have no smaller legal stream or
+minimum and maximum delays on every port. `lnt_white`, `lnt_ifft`, `lnt_det`,
+`lnt_corr` and `lnt_beam` are past 40,000 cells alone and have no smaller legal stream or
 lane count, so they are laid out as the blocks they instantiate, with the
 parameters of their instance in the small build: `lnt_white_lane` and
 `lnt_white_out` for `lnt_white`, the last two stages for `lnt_ifft`
 (`lnt_ifft_sdf` is stage 7 with the twiddle multiplier, `lnt_ifft_sdf_even`
 stage 6 without), `lnt_det_acc`, `lnt_det_thresh`, `lnt_det_scan` and
-`lnt_det_rscan` for `lnt_det`, and `lnt_zc` for `lnt_corr`. Units with RAM
+`lnt_det_rscan` for `lnt_det`, `lnt_zc` for `lnt_corr`, and one MAC lane
+(`lnt_beam_lane`) and the weight memory block (`lnt_beam_weights`) for
+`lnt_beam`. Units with RAM
 macros are repaired for hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
 18%, so that their port bits (2,900 and 4,007) fit on the die edge.
 
@@ -328,6 +330,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_det_acc` (block of `lnt_det`) | 17,531 | 2,492.0 | +181.6 / +607.5 | +51.3 / +24.3 | 0, 0 | pass (37 min, 6.1 GB) |
 | `lnt_det_thresh` (block of `lnt_det`) | 11,419 | 1,557.9 | +546.9 / +743.8 | +57.8 / +24.6 | 0, 0 | pass (23 min, 4.3 GB) |
 | `lnt_zc` (block of `lnt_corr`) | 15,849 | 1,739.8 | +494.4 / +712.7 | +101.3 / +48.1 | 0, 0 | pass (1 h 11 min, 13.9 GB) |
+| `lnt_beam_lane` (block of `lnt_beam`, RTL of commit f92df7c) | 32,493 | 3,995.4 | +450.7 / +753.4 | +67.1 / +30.4 | 0, 0 | pass (66 min beside unit synthesis and tests, 10.5 GB in detailed routing) |
 | `lnt_comb` | 41,043 after global routing | 5,091.7 after global routing | +14.8 after global routing | +41.8 after global routing | | not finished. The second attempt, with 3 router threads, ended in the third optimization pass of detailed routing (931 violations left, 11.6 GB) when the process that ran it stopped. The first was stopped by the kernel at 12.1 GB with 8 threads |
 | `lnt_cov` (with the preamble-free source) | 30,629 | 3,694.8 | +130.6 / +540.1 | +67.4 / +30.0 | 0, 0 | pass (RTL of commit 31d63ac, flat port budget; detailed routing resumed after a stop, 39 min for that part, 8.8 GB) |
 | `lnt_chol` | 42,280 after global routing | 5,312.5 after global routing | +169.5 after global routing | +15.2 after global routing | | miss after three attempts. The third detailed routing was stopped by the kernel at 10.5 GB, at 80% of the first pass with 3,491 violations, beside other layouts. The first two were stopped to keep the layouts within 14 GB beside `lnt_comb` |
