@@ -475,8 +475,9 @@ BUDGET_BLOCKS := lnt_occ_buf       u_occ_buf \
                  lnt_ifft_sdf      u_ifft/gen_sdf?7?.u_sdf \
                  lnt_ifft_sdf_even u_ifft/gen_sdf?6?.u_sdf \
                  lnt_det_scan      u_det/u_scan \
-                 lnt_det_rscan     u_det/u_rscan
-BUDGET_UNITS  := $(foreach i,1 3 5 7 9 11 13,$(word $(i),$(BUDGET_BLOCKS)))
+                 lnt_det_rscan     u_det/u_rscan \
+                 lnt_beam_weights  u_beam/u_weights
+BUDGET_UNITS  := $(foreach i,1 3 5 7 9 11 13 15,$(word $(i),$(BUDGET_BLOCKS)))
 BUDGET_TIMES  := arrival_max_rise arrival_max_fall slack_max_rise slack_max_fall \
                  arrival_min_rise arrival_min_fall slack_min_rise slack_min_fall
 
