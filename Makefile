@@ -761,7 +761,7 @@ $(FORMAL_SIM_TARGETS): formal-sim-%: | $(FORMAL_DIR)
 	  && $(FORMAL_DIR)/sim_$*/tb >> $(FORMAL_DIR)/sim_$*.log 2>&1; \
 	if grep -q "^PASS tb_fv_$*" $(FORMAL_DIR)/sim_$*.log && ! grep -q "%Error" $(FORMAL_DIR)/sim_$*.log; \
 	then result=PASS; else result=FAIL; fi; \
-	echo "formal sim_$*: $$result (Verilator, concurrent assertions of $(notdir $(or $(FORMAL_FV_$*),fv_$*)))" \
+	echo "formal sim_$*: $$result (Verilator, concurrent assertions of $(basename $(notdir $(or $(FORMAL_FV_$*),fv_$*))))" \
 	  > $(FORMAL_DIR)/sim_$*.result; \
 	test $$result = PASS
 
