@@ -156,7 +156,7 @@ from an occasion's last beat to its committed report.
 | Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
 | Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 1,728 beats in 48 rows in 3,575 cycles and 6,912 beats in 32 rows in 13,893 cycles from a source without gaps (bounds 3,794 and 14,066), drain of 7 to 8 cycles. The packet with source gaps takes 20,361 cycles for 6,912 beats in 192 rows and is not judged against the bound | `make test` (`beam_order`) |
 | Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.57% / 98.59% (96.73% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
-| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 71 rows, 68 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control | `make mutants` (620 s on 8 jobs in `.ci/run` at commit 6139e00, where 11 rows whose lines the beam front end had moved were skipped as gone; after `dv/mutants/run.py --follow` those 11 were run alone and all killed) |
+| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 75 rows, 72 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control, and m086 to m089 over the lines changed since commit 729b057 | `make mutants` (1,951 s on 2 cores at commit 0b7a416, beside a synthesis) |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% of lines (`lnt_ingress_store`) and 92.3% of branches (`lnt_white_lane`), 130 of 130 cover points, 6 exclusions with reasons | `make coverage` (218 tests, 806 s on 8 jobs in `.ci/run`, beside a synthesis) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit bccb9e6 (the final RTL, with the beam front end) | no negative setup slack | 843,800 cells, 139,216.9 um2, 58 macros, 71,766 flip-flops. Worst setup +405.6 ps at WC (`paddr_i` to the read data register) and +687.2 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (64 min of synthesis beside other jobs, 2.2 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
