@@ -164,11 +164,11 @@ from an occasion's last beat to its committed report.
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 73296dc (preamble-free source, without the restricted sets) | no negative setup slack | 701,305 cells, 120,386.6 um2, 56 macros, 58,333 flip-flops. Worst setup +395.6 ps at WC (`paddr_i` to the read data register) and +678.9 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (69 min on a shared machine, 1.9 GB) |
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
 | Units changed by the restricted sets, each linked with its blocks and timed from register to register, ASAP7, before placement, final RTL | no negative setup slack | setup at WC / BC, RTL of commit e80dfe8: large build `lnt_det` +761.1 / +1,582.7 ps (137,905 cells, with the restricted scan), `lnt_corr` +763.1 / +1,589.8 ps (99,308 cells, with the shift planner), `lnt_desc_q` +1,534.1 / +1,930.9 ps, `lnt_regs` +1,599.3 / +2,011.1 ps; small build `lnt_det` +705.4 ps (124,304 cells, worst inside the restricted scan) and `lnt_corr` +853.6 ps. Hold positive at both corners, at least +7.8 ps at BC | `make synth-unit-<build>-<unit>` |
-| Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 73296dc (without the restricted sets), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,018,356 cells, 359,774.2 um2, 124 macros, 195,082 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +665.6 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 399 macro data pins | `make synth-large` (unit synthesis 136 min summed, 3 at a time, about 2 h 10 min of wall time on a shared machine, at most 733 MB each, link 95 s and 4.8 GB, timing 292 s and 8.6 GB) |
+| Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit fef560d (the final RTL, with the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,372,037 cells, 405,794.5 um2, 132 macros, 218,905 flip-flops. Worst setup +402.8 ps at WC (`paddr_i` to the read data register) and +684.2 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins (left to the layout repair). Worst unit from register to register `lnt_cov` +423.5 ps at WC | `make synth-large` (unit synthesis 186 min summed, 2 or 3 at a time beside a layout and the small build, 1 h 50 min of wall time, at most 733 MB each, link 110 s and 5.6 GB, timing 337 s and 10.1 GB) |
 | `lnt_white` of the large build linked with its lanes and output block and timed from register to register, ASAP7, before placement, RTL of commit 4f36141 (accumulator controls registered in the lane) | no negative setup slack | 1,026,809 cells, 134,784.0 um2, 122,650 flip-flops. Worst setup +568.6 ps at WC (the L x X products of a lane) and +1,489.4 ps at BC, hold +71.5 ps at WC and +32.6 ps at BC | `make synth-unit-large-lnt_white` (unit synthesis 93 min summed, 3 at a time beside a whole synthesis and other jobs, at most 704 MB each, link 98 s and 2.5 GB, timing 286 s and 4.4 GB) |
 | `lnt_white_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 4f36141 | no negative setup slack | 32,827 cells, 4,093.6 um2, 1,952 flip-flops. Worst setup +546.3 ps at WC (`z_vector_i` to the input read register) and +753.9 ps at BC, hold +72.5 ps at WC and +34.9 ps at BC | `make pnr-synth-lnt_white_lane` (417 s, 356 MB) |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 006c55b (restricted sets, before the registered lane controls of `lnt_white` and the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,074,910 cells, 367,487.2 um2, 124 macros, 203,473 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins | `make synth-large` (unit synthesis 315 min summed, 3 at a time beside eight other jobs, 2 h 26 min of wall time, at most 738 MB each, link 123 s and 4.9 GB, timing 556 s and 8.8 GB) |
-| Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +564.8 / +1,523.1 ps (267,129 cells, 12,542 flip-flops, 8 macros), small +783.9 / +1,607.1 ps (67,699 cells); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells, RTL of commit 6139e00), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros, RTL of commit 6139e00, flat budget, see Known Issues), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`) | `make synth-unit-<build>-<unit>` |
+| Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +719.3 / +1,573.3 ps (272,680 cells, 13,977 flip-flops, 8 macros, RTL of commit fef560d), small +783.9 / +1,607.1 ps (67,699 cells, RTL before the sample operands moved into the lanes); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`). The large figures of `lnt_ingress` and `lnt_occ_buf` are those of `make synth-large` on the RTL of commit fef560d, and equal to those of commit 6139e00 | `make synth-unit-<build>-<unit>` |
 | `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit fef560d (accumulation rounded half to even) | no negative setup slack | 31,384 cells, 3,922.5 um2, 1,566 flip-flops. Worst setup +661.8 ps at WC (`issue_high_i` to `weight_sum_q`) and +808.3 ps at BC, hold +67.2 ps at WC and +30.8 ps at BC. From register to register at WC the product rounding keeps +801.6 ps, the alignment +1,310.1 ps and the fit rounding +1,262.5 ps. With half-up rounding the lane had 30,428 cells, 3,820.8 um2 and +642.5 ps at WC, and before the sample operands were registered in the lane -474.9 ps at WC on 172 endpoints, from `sample_re_i` through the multipliers to `term_sum_q` | `make pnr-synth-lnt_beam_lane` (255 s, 425 MB) |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141 and bccb9e6 (the final RTL, with the beam front end) | `make gls-reset` (7 min, 7.2 GB, and 403 s and 8.7 GB on the netlist of commit bccb9e6) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlists of commits 5b39b32 (with the restricted sets) and bccb9e6 (the final RTL, with the beam front end) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB, and 1,017 s and 2.3 GB on the netlist of commit bccb9e6) |
@@ -664,9 +664,9 @@ synthesis and layout.
 Each line is a check that is unmet or a limit of the release, with its
 reason.
 
-- `make synth-large` passes on the RTL of commit 006c55b, which has the restricted sets but neither the registered lane controls of `lnt_white` nor the beam front end: 2,074,910 cells, +41.0 ps of setup at WC and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins (Measured Results). The large build with the beam front end was not linked and timed whole, because its synthesis takes about 2 h 30 min beside other work. `lnt_beam`, `lnt_ingress` and `lnt_occ_buf` were synthesized alone at the parameters of the large build (`make synth-unit-large-<unit>`), so the paths between `lnt_ingress`, `lnt_beam` and `lnt_occ_buf` are timed in the small build only.
-- In `make synth-large` of commits 73296dc and 006c55b the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count, and `lnt_white` linked with its blocks has +568.6 ps at WC (`make synth-unit-large-lnt_white`). The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), so it no longer takes a port budget. The whole large build was not linked and timed again, and the lane was not laid out again with the flat budget.
-- The timing run of the linked large build needs 8.6 GB and its link 4.8 GB, so it is run where 9 GB are free.
+- The linked large build is timed before placement only. Its hold at BC is -2.0 ps on 288 macro data pins, left to the hold repair of the layout, and no netlist of the large build was simulated.
+- In `make synth-large` of commits 73296dc and 006c55b the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count. In `make synth-large` of commit fef560d `lnt_white` linked with its blocks has +568.6 ps at WC, and the worst path of the whole build is the APB read decode at +402.8 ps. The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), and it was not laid out again with the flat budget.
+- The timing run of the linked large build needs 10.1 GB and its link 5.6 GB, so it is run where 11 GB are free.
 - `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
 - Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
@@ -702,7 +702,7 @@ reason.
 
 The following checks were not run on the final RTL, or not run at all.
 
-- No netlist of the large build was simulated, and the large build with the beam front end and with the registered lane controls of `lnt_white` was not linked and timed whole (Known Issues). `make synth-large` ran on commit 006c55b.
+- No netlist of the large build was simulated.
 - `make synth-small` ran on the RTL of commit 4f36141 (restricted sets, registered lane controls of `lnt_white`, before the beam front end and the split of `lnt_det_rscan` and `lnt_cov`), and `make gls-reset` passes on its netlist. `make gls-smoke` passes on the netlist of commit 5b39b32 and was stopped unfinished on that of commit 4f36141. `make synth-small` passes on the final RTL (commit bccb9e6, Measured Results), and `make gls-reset` and `make gls-smoke` pass on its netlist.
 - `make budget` ran on the netlist of commit bccb9e6, and no unit was synthesized or laid out alone with those budgets.
 - `make pnr` was not run in this round of work. `lnt_occ_buf` and `lnt_ingress`, which the beam front end changed, and `lnt_beam` were not laid out, and neither were the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan`. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
