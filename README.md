@@ -310,8 +310,8 @@ macros are repaired for hold to 20 ps. `lnt_ingress` is placed at 20% utilizatio
 18%, so that their port bits (2,900 and 4,007) fit on the die edge.
 
 `lnt_occ_buf`, `lnt_seq`, the output block of `lnt_white`, the stages of
-`lnt_ifft` and the scan of `lnt_det` have port paths that do not fit the flat
-budget of 40% of the period. They take one input and output delay per port from the
+`lnt_ifft`, the scans of `lnt_det` and the weight memory block of `lnt_beam`
+have port paths that do not fit the flat budget of 40% of the period. They take one input and output delay per port from the
 full-design timing of `make synth-small`, which `make budget` writes to
 `syn/budget/` (`doc/design.rst` section 7.1). `make pnr-synth-<unit>`
 synthesizes a unit alone and times it with its budget, without layout.
