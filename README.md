@@ -170,7 +170,7 @@ from an occasion's last beat to its committed report.
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit 006c55b (restricted sets, before the registered lane controls of `lnt_white` and the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,074,910 cells, 367,487.2 um2, 124 macros, 203,473 flip-flops. Worst setup +41.0 ps at WC (`op_acc` of `lnt_white` to the accumulators of its 16 lanes) and +681.4 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins | `make synth-large` (unit synthesis 315 min summed, 3 at a time beside eight other jobs, 2 h 26 min of wall time, at most 738 MB each, link 123 s and 4.9 GB, timing 556 s and 8.8 GB) |
 | Units of the beam front end, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC: `lnt_beam` large +719.3 / +1,573.3 ps (272,680 cells, 13,977 flip-flops, 8 macros, RTL of commit fef560d), small +783.9 / +1,607.1 ps (67,699 cells, RTL before the sample operands moved into the lanes); `lnt_ingress` large +1,428.2 / +1,915.3 ps (15,397 cells), small +1,473.2 / +1,934.2 ps; `lnt_occ_buf` large +1,871.9 / +2,081.0 ps (64,836 cells, 64 macros), small +1,878.8 / +2,081.0 ps; `lnt_regs` small +1,606.7 / +1,999.9 ps; `lnt_desc_q` small +1,474.0 / +1,907.8 ps. Hold positive at both corners, at least +2.8 ps at BC (`lnt_beam`). The large figures of `lnt_ingress` and `lnt_occ_buf` are those of `make synth-large` on the RTL of commit fef560d, and equal to those of commit 6139e00 | `make synth-unit-<build>-<unit>` |
 | `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit fef560d (accumulation rounded half to even) | no negative setup slack | 31,384 cells, 3,922.5 um2, 1,566 flip-flops. Worst setup +661.8 ps at WC (`issue_high_i` to `weight_sum_q`) and +808.3 ps at BC, hold +67.2 ps at WC and +30.8 ps at BC. From register to register at WC the product rounding keeps +801.6 ps, the alignment +1,310.1 ps and the fit rounding +1,262.5 ps. With half-up rounding the lane had 30,428 cells, 3,820.8 um2 and +642.5 ps at WC, and before the sample operands were registered in the lane -474.9 ps at WC on 172 endpoints, from `sample_re_i` through the multipliers to `term_sum_q` | `make pnr-synth-lnt_beam_lane` (255 s, 425 MB) |
-| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141 and bccb9e6 (the final RTL, with the beam front end) | `make gls-reset` (7 min, 7.2 GB, and 403 s and 8.7 GB on the netlist of commit bccb9e6) |
+| Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141, bccb9e6 (with the beam front end) and fef560d (the final RTL) | `make gls-reset` (7 min, 7.2 GB, and 148 s and 8.7 GB on the netlist of commit fef560d) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlists of commits 5b39b32 (with the restricted sets), bccb9e6 (with the beam front end) and fef560d (the final RTL) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB, and 18 min 48 s and 2.3 GB on the netlist of commit fef560d) |
 | Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 6 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_white_lane` with its port budget, and both blocks of `lnt_beam`, `lnt_beam_lane` and `lnt_beam_weights` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
 
