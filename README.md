@@ -172,7 +172,7 @@ from an occasion's last beat to its committed report.
 | `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit fef560d (accumulation rounded half to even) | no negative setup slack | 31,384 cells, 3,922.5 um2, 1,566 flip-flops. Worst setup +661.8 ps at WC (`issue_high_i` to `weight_sum_q`) and +808.3 ps at BC, hold +67.2 ps at WC and +30.8 ps at BC. From register to register at WC the product rounding keeps +801.6 ps, the alignment +1,310.1 ps and the fit rounding +1,262.5 ps. With half-up rounding the lane had 30,428 cells, 3,820.8 um2 and +642.5 ps at WC, and before the sample operands were registered in the lane -474.9 ps at WC on 172 endpoints, from `sample_re_i` through the multipliers to `term_sum_q` | `make pnr-synth-lnt_beam_lane` (255 s, 425 MB) |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141, bccb9e6 (with the beam front end) and fef560d (the final RTL) | `make gls-reset` (7 min, 7.2 GB, and 148 s and 8.7 GB on the netlist of commit fef560d) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlists of commits 5b39b32 (with the restricted sets), bccb9e6 (with the beam front end) and fef560d (the final RTL) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB, and 18 min 48 s and 2.3 GB on the netlist of commit fef560d) |
-| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 6 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_white_lane` with its port budget, and both blocks of `lnt_beam`, `lnt_beam_lane` and `lnt_beam_weights` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
+| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 7 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_white_lane` and `lnt_ifft_sdf_even` with their port budgets, and both blocks of `lnt_beam`, `lnt_beam_lane` and `lnt_beam_weights` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
 simulation that every domain enable is off once the block is idle, and
@@ -341,7 +341,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_white_lane` (block of `lnt_white`, flat budget, RTL of commit 4f36141) | 32,827 after synthesis | 4,093.6 after synthesis | +546.3 / +753.9 after synthesis | +72.5 / +34.9 after synthesis | | not laid out with the flat budget |
 | `lnt_white_out` (block of `lnt_white`, port budget) | 24,958 after global routing | 3,523.0 after global routing | +417.9 after global routing | +39.2 after global routing | | detailed routing still running when this table was written (first attempt, RTL of commit 73296dc) |
 | `lnt_ifft_sdf` (stage 7 of `lnt_ifft`) | 28,840 after synthesis | 3,446.2 after synthesis | +807.2 / +1,017.7 after synthesis | +55.6 / +39.5 after synthesis | | not laid out, no free slot |
-| `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`) | 5,691 after synthesis | 709.3 after synthesis | +873.6 / +1,029.6 after synthesis | +62.1 / +38.0 after synthesis | | not laid out, no free slot |
+| `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`, port budget, RTL of commit fef560d) | 6,157 | 734.2 | +852.0 / +986.2 | +100.1 / +46.0 | 0, 0 | pass (19 min beside `.ci/run`, 4.7 GB) |
 | `lnt_det_scan` (block of `lnt_det`) | 44,971 after synthesis | 6,207.0 after synthesis | +429.1 / +644.8 after synthesis | +37.7 / -6.9 after synthesis (111 endpoints, before hold repair) | | not laid out, no free slot |
 
 `lnt_pwr` was laid out in an earlier run, and its RTL has not changed since.
@@ -668,7 +668,7 @@ reason.
 - The linked large build is timed before placement only. Its hold at BC is -2.0 ps on 288 macro data pins, left to the hold repair of the layout, and no netlist of the large build was simulated.
 - In `make synth-large` of commits 73296dc and 006c55b the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count. In `make synth-large` of commit fef560d `lnt_white` linked with its blocks has +568.6 ps at WC, and the worst path of the whole build is the APB read decode at +402.8 ps. The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), and it was not laid out again with the flat budget.
 - The timing run of the linked large build needs 10.1 GB and its link 5.6 GB, so it is run where 11 GB are free.
-- `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` (port budget). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
+- `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_white_lane` (port budget), `lnt_ifft_sdf_even` (port budget), `lnt_beam_lane` and `lnt_beam_weights` (port budget). The blocks `lnt_ifft_sdf`, `lnt_det_scan` and `lnt_det_rscan` were not laid out, and `lnt_white_out` has one unfinished attempt, because each layout needs a slot of the machine alone. Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
 - Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
@@ -684,7 +684,7 @@ reason.
 - After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
 - `doc/interface.rst` fixes the cycle of a lock release only for a refused push (the write set up two cycles after the push is refused, the next one is accepted) and, through section 5.6, says that a write decoded in the release cycle is refused. It does not say in which cycle after the last write response a report is committed, nor how many cycles after an abort or after the beat that drops an occasion the lock is released. `top_beam_lock_release_*` sweeps a write to the locked set over every cycle around each of the four releases and judges it against the release cycle taken from the ports: the last cycle in which RING_PROD still reads the old index for a commit, PUSH_RESULT for a refused push, and WSTATUS.LOCK, which must agree with both, for an abort or a drop. Both builds release the lock at a commit in the second cycle after the report's last write response, in the third cycle after the setup phase of an abort of a waiting occasion, and in the thirteenth cycle after the TLAST beat of a beam packet dropped with ROWS_MISSING, and every write up to those cycles gets PSLVERR. No write can be decoded before the release of a refused push, because the only locked cycle before it is the push's own access phase. An abort in processing and the other drop statuses are not swept.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
-- `make gls-reset` needs about 7.2 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 8 GB are free.
+- `make gls-reset` needs about 8.7 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 9 GB are free.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
 - The `lnt_ifft` delay lines hold 1,788 words per lane (1,020 in the feedback lines and 768 in the output reorder lines), not the 1,024 planned, because each output beat carries four adjacent bins.
 - The correlation of the budget case takes 24,602 cycles against the 24,600 planned for that phase (`corr_large`). The occasion latency targets, which include it, are met with a wide margin.
@@ -704,9 +704,6 @@ reason.
 The following checks were not run on the final RTL, or not run at all.
 
 - No netlist of the large build was simulated.
-- `make synth-small` ran on the RTL of commit 4f36141 (restricted sets, registered lane controls of `lnt_white`, before the beam front end and the split of `lnt_det_rscan` and `lnt_cov`), and `make gls-reset` passes on its netlist. `make gls-smoke` passes on the netlist of commit 5b39b32 and was stopped unfinished on that of commit 4f36141. `make synth-small` passes on the final RTL (commit bccb9e6, Measured Results), and `make gls-reset` and `make gls-smoke` pass on its netlist.
-- `make budget` ran on the netlist of commit bccb9e6, and no unit was synthesized or laid out alone with those budgets.
-- `make pnr` was not run in this round of work. `lnt_occ_buf` and `lnt_ingress`, which the beam front end changed, and `lnt_beam` were not laid out, and neither were the blocks `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan`. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
-- `make detection` ran on the RTL of commit 16d29e0 with the restricted occasions at the end of their shards. The set now places them at drawn positions of the whole shard, and the full set was not run again in that order. `make doppler` was run again for its interferer part only, with 100 occasions per cell.
-- The full `make coverage`, `make mutants` and `make formal` ran only in `.ci/run`.
-- `lnt_regs` and `lnt_seq` were split into blocks after the last `.ci/run`, `make synth-small` and `make budget`. The coverage and synthesis figures above come from the unsplit modules and were not measured again.
+- `make pnr` was not run whole. Of its units, only the blocks `lnt_beam_lane`, `lnt_beam_weights` and `lnt_ifft_sdf_even` were laid out on the final RTL. `lnt_occ_buf` and `lnt_ingress`, which the beam front end changed, were not laid out again, and neither were the blocks `lnt_ifft_sdf`, `lnt_det_scan` and `lnt_det_rscan` with the budgets of the final RTL. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
+- The units whose port budget changed when `make budget` ran on the final RTL (`lnt_occ_buf`, `lnt_seq`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_det_scan`, `lnt_det_rscan`) were not synthesized alone again with those budgets (`make pnr-synth-<unit>`).
+- `make gain`, `make doppler` and `make beam` use the float model only and were not run again on the final RTL. `make doppler` was run again for its interferer part only, with 100 occasions per cell.
