@@ -163,7 +163,7 @@ from an occasion's last beat to its committed report.
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 73296dc (preamble-free source, without the restricted sets) | no negative setup slack | 701,305 cells, 120,386.6 um2, 56 macros, 58,333 flip-flops. Worst setup +395.6 ps at WC (`paddr_i` to the read data register) and +678.9 ps at BC, hold +47.3 ps at WC and -2.3 ps at BC on 183 macro data pins (left to the layout repair) | `make synth-small` (69 min on a shared machine, 1.9 GB) |
 | Units changed by the preamble-free source, small build, each linked with its blocks and timed from register to register, ASAP7, before placement, RTL of commit 6e48edc | no negative setup slack | setup at WC: `lnt_cov` +458.7 ps (28,488 cells), `lnt_det` +1,009.8 ps (71,777 cells), `lnt_ingress` +1,375.7 ps, `lnt_desc_q` +1,468.1 ps, `lnt_regs` +1,687.8 ps. Hold positive at both corners except -2.3 ps at BC on macro data pins of `lnt_det`, as in the whole small build | `make synth-unit-small-<unit>` (each under 4 min, under 600 MB) |
-| Units changed by the restricted sets, each linked with its blocks and timed from register to register, ASAP7, before placement, final RTL | no negative setup slack | setup at WC / BC, RTL of commit e80dfe8: large build `lnt_det` +761.1 / +1,582.7 ps (137,905 cells, with the restricted scan), `lnt_corr` +763.1 / +1,589.8 ps (99,308 cells, with the shift planner), `lnt_desc_q` +1,534.1 / +1,930.9 ps, `lnt_regs` +1,599.3 / +2,011.1 ps; small build `lnt_det` +705.4 ps (124,304 cells, worst inside the restricted scan) and `lnt_corr` +853.6 ps. Hold positive at both corners, at least +7.8 ps at BC | `make synth-unit-<build>-<unit>` |
+| Units changed by the restricted sets, each linked with its blocks and timed from register to register, ASAP7, before placement | no negative setup slack | setup at WC / BC, RTL of commit e80dfe8: large build `lnt_det` +761.1 / +1,582.7 ps (137,905 cells, with the restricted scan), `lnt_corr` +763.1 / +1,589.8 ps (99,308 cells, with the shift planner), `lnt_desc_q` +1,534.1 / +1,930.9 ps, `lnt_regs` +1,599.3 / +2,011.1 ps; small build `lnt_det` +705.4 ps (124,304 cells, worst inside the restricted scan) and `lnt_corr` +853.6 ps. Hold positive at both corners, at least +7.8 ps at BC | `make synth-unit-<build>-<unit>` |
 | Synthesis of the large build unit by unit, ASAP7, before placement, RTL of commit fef560d (the final RTL, with the beam front end), every unit netlist linked under `lnt_prach_top` | no negative setup slack | 2,372,037 cells, 405,794.5 um2, 132 macros, 218,905 flip-flops. Worst setup +402.8 ps at WC (`paddr_i` to the read data register) and +684.2 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 288 macro data pins (left to the layout repair). Worst unit from register to register `lnt_cov` +423.5 ps at WC | `make synth-large` (unit synthesis 186 min summed, 2 or 3 at a time beside a layout and the small build, 1 h 50 min of wall time, at most 733 MB each, link 110 s and 5.6 GB, timing 337 s and 10.1 GB) |
 | `lnt_white` of the large build linked with its lanes and output block and timed from register to register, ASAP7, before placement, RTL of commit 4f36141 (accumulator controls registered in the lane) | no negative setup slack | 1,026,809 cells, 134,784.0 um2, 122,650 flip-flops. Worst setup +568.6 ps at WC (the L x X products of a lane) and +1,489.4 ps at BC, hold +71.5 ps at WC and +32.6 ps at BC | `make synth-unit-large-lnt_white` (unit synthesis 93 min summed, 3 at a time beside a whole synthesis and other jobs, at most 704 MB each, link 98 s and 2.5 GB, timing 286 s and 4.4 GB) |
 | `lnt_white_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit 4f36141 | no negative setup slack | 32,827 cells, 4,093.6 um2, 1,952 flip-flops. Worst setup +546.3 ps at WC (`z_vector_i` to the input read register) and +753.9 ps at BC, hold +72.5 ps at WC and +34.9 ps at BC | `make pnr-synth-lnt_white_lane` (417 s, 356 MB) |
@@ -675,7 +675,7 @@ reason.
 - `make detection` misses its timing rule in beam mode after two attempts. On the RTL of commit f92df7c one of 439 detections of the 64-port occasions (shard 16_03, occasion 73, preamble 54) is placed at sample 612 by the block and at 1,168 by the float model, because its two largest peaks lie within 0.12% of each other and the rounding of the beam accumulation decides between them. Beam mode agrees on 99.826% of decisions and times 761 of 762 detections within one sample, and the block equals the bit-accurate model word for word (section Beam Domain Against Interference). The first attempt, with half-up rounding in `doc/interface.rst` section 2.5, missed 3 of 744. Rounding to odd was tried in the model alone and made the agreement worse on further seeds, so it was not taken.
 - Up to commit 729b057 `lnt_beam_lane` missed the flat port budget alone (-474.9 ps at WC from `sample_re_i`), because the sample operands reached the multipliers from a register in `lnt_beam`. From commit 2dabdc9 every lane registers its own sample operands, and the first flag and exponent of the beat for its align stage, with no change of behaviour or cycle count. The sample registers add 1,400 flip-flops to the large build and 200 to the small build (200 in each lane, less the 200 of the former shared register). `make synth-unit-small-lnt_beam` was not run again after this change, and `lnt_beam` of the small build is timed on that RTL within `make synth-small` only.
 - `lnt_beam` is laid out as its two blocks, one MAC lane (`lnt_beam_lane`, the lane count of the small build is 2) and the weight memory block (`lnt_beam_weights`), not whole, and its control and read-modify-write pipeline outside the blocks is only synthesized. The first layout of `lnt_beam_weights` under the flat budget missed setup by -554.3 ps at WC on one path from `req_i` to `load_grant_o`, an input-to-output path of one gate that the flat budget leaves 20% of the period for. It takes a port budget from `make budget` since, and passes with it.
-- The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit bccb9e6, the final RTL (357 s, 4.3 GB). `make synth-unit-large-lnt_occ_buf` ran before that with `LNT_BUDGET_SDC=`, because the budget of commit 4f36141 still named the former `in_bank_i` port, and the unit is timed from register to register, so its port delays do not enter its figure. No unit was synthesized or laid out alone with the new budgets, and `lnt_det_rscan` is not in `BUDGET_BLOCKS` yet. `lnt_beam_lane` meets the flat budget and needs none.
+- The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit fef560d, the final RTL (156 s, 4.3 GB), for eight blocks with `lnt_det_rscan` and `lnt_beam_weights`. Of the blocks with budgets, only `lnt_beam_weights` and `lnt_ifft_sdf_even` were laid out with them (Not Run). `lnt_beam_lane` meets the flat budget and needs none.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
 - With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5). Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24, and no test stimulates it.
 - The weight lock, the refusal of a write to a locked set and a weight write straight after a push are checked at the top level only (`top_beam_rewrite_*`, `top_beam_lock_release_*`), not in the unit test of `lnt_beam`, because the lock is held in `lnt_desc_q` and decoded in `lnt_regs`, and the unit tests of those two blocks tie the weight interface off.
