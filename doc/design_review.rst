@@ -5,10 +5,11 @@ Lunette-PRACH Design Review
 1 Method
 ========
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it, recomputed
-its budgets and reported only faults they could show with a failing case. A
-second pass over the plan and the requirements added the cases of section 3.
+The plan was reviewed before design work against the requirements and the
+plan alone. Concrete cases were worked through it, its budgets were
+recomputed, and only faults that could be shown with a failing case were
+kept. A second pass over the plan and the requirements added the cases of
+section 3.
 Every case is listed with its severity, the fix taken into the specification
 or the design, and the test or run that exercises it. A test named here is in
 ``dv/tests.list`` and runs in ``make test`` unless the entry says otherwise.
@@ -71,7 +72,7 @@ The cases of the first review are given in the following table.
      - Whitening with one vector per lane stalls on the MAC latency
      - major
      - Two vectors interleaved per lane
-     - white_large
+     - white_large (cycles printed, not judged), top_pair_latency_* (latency judged)
    * - 10
      - With kbar = 2, beats hold samples of two resource blocks
      - major
@@ -93,10 +94,12 @@ The cases of the first review are given in the following table.
      - Occasions must arrive in push order, stated as a requirement on the source, with defined behavior otherwise
      - top_errors_*
 
-A name ending in ``_*`` stands for the test in both builds. Case 2 is run
+A name ending in ``_*`` is a pattern over the names of ``dv/tests.list`` and
+stands for every test that it matches, which is most often the same test in
+both builds. Case 2 is run
 with the packet of the next occasion following the target's, and the target is
 aborted at six delays of 1 to 12,000 cycles after its last beat
-(``top_abort_*``). In ``top_abort_full_*`` the ring is full, one report waits
+(``top_abort_large``, ``top_abort_small``). In ``top_abort_full_*`` the ring is full, one report waits
 in the writer, and the target is aborted after its correlation while the
 packets of the next two occasions arrive, and again while the target is in its
 Cholesky retry. Case 4 also includes a resume that is refused because the new
@@ -128,7 +131,7 @@ The cases of the second review are given in the following table.
      - A comb-2 interferer on the odd subcarriers is absent from a covariance taken over the even subcarriers only
      - major
      - Covariance over every sequence subcarrier, budget 14,400 cycles
-     - make detection, cov_*
+     - make detection, cov_* (cycles printed, not judged), top_pair_latency_*
    * - 15
      - The start of the second occasion copies new shadow values over the active set while the first still needs its retry loading
      - major
@@ -153,7 +156,7 @@ The cases of the second review are given in the following table.
      - An abort that arrives just after the target's report started aborts the next occasion instead
      - major
      - The abort carries the tag and acts only on a match, otherwise ABORT_MISS
-     - top_errors_*, top_abort_*, top_dup_tag_*
+     - top_errors_*, top_abort_*, top_dup_tag_*, top_soak_control_large, top_soak_control_small and top_soak_control_reset_small (abort_race episodes)
 
 4 Interference-Only Covariance Review
 =====================================
@@ -190,18 +193,18 @@ specification of release 1.0. The cases are given in the following table.
      - Stale plan text described the covariance over even subcarriers at 7,200 cycles, so "bit for bit" would have been read against the wrong rule
      - minor
      - The plan was corrected, and the sequence source is the behaviour of release 1.0
-     - every test of release 1.0 unchanged with reports equal to the model, cov_large (cycle count unchanged)
+     - every test of the sequence source, with reports equal to the model, and cov_large (cycle count printed, not judged)
 
 5 Doppler-Tolerant Correlation Review
 =====================================
 
 The plan for the restricted cyclic-shift sets was reviewed before their
 specification was written, from the requirements, the plan and the interface
-specification with the preamble-free source. The reviewer worked the cases
-with a small float model of the correlation at LRA 839 and N = 1024. The
-ghost arithmetic, the disjointness of the restricted-set positions,
-alternating sets and the preamble-free source with a restricted set were found
-sound. The cases are given in the following table.
+specification with the preamble-free source. The cases were worked at LRA
+839 and N = 1024. The ghost arithmetic, the disjointness of the
+restricted-set positions, alternating sets and the preamble-free source with
+a restricted set were found sound. The cases are given in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -248,19 +251,20 @@ sound. The cases are given in the following table.
      - The time per root is the larger of correlation and scan, and the combined metric is formed on zone bins only
      - det_rs_time, top_rs_time_one_*, top_rs_time_full_*
 
-The reviewer also raised u = 0, which has no inverse. A root write of 0 is
-refused with PSLVERR, as the interface specification already stated.
+The root u = 0 has no inverse. A root write of 0 is refused with PSLVERR,
+as the interface specification already stated, and ``regs_*`` and
+``top_errors_*`` check the refusal.
 
 6 Beam-Domain Front End Review
 ==============================
 
 The plan for the beam-domain front end was reviewed before its specification
 was written, from the requirements, the plan and the interface specification
-with the restricted sets. The reviewer recomputed the beat count and accepted
-rate of the B4 pair at 64 ports, its latency and sustained rate, the bank
-placement of beam rows at 4, 8 and 16 beams, the read-after-write distance,
-the multiplier count against the clock and the weight memory sizes, and found
-them sound. The cases are given in the following table.
+with the restricted sets. The beat count and accepted rate of the B4 pair
+at 64 ports, its latency and sustained rate, the bank placement of beam rows
+at 4, 8 and 16 beams, the read-after-write distance, the multiplier count
+against the clock and the weight memory sizes were recomputed and found
+sound. The cases are given in the following table.
 
 .. list-table::
    :header-rows: 1
