@@ -467,6 +467,8 @@ lnt_white_out     ``u_white/u_out``              ``streams_log2_i`` to ``rexp_wr
 lnt_ifft_sdf      ``u_ifft/gen_sdf[7]``          after ``in_data_i``, stage with twiddle multiplier
 lnt_ifft_sdf_even ``u_ifft/gen_sdf[6]``          not tried with the flat budget, stage without multiplier
 lnt_det_scan      ``u_det/u_scan``               ``kill_i`` to ``done_o``
+lnt_det_rscan     ``u_det/u_rscan``              not tried with the flat budget, budgeted as ``lnt_det_scan``
+lnt_beam_weights  ``u_beam/u_weights``           ``req_i`` to ``load_grant_o``
 ================= ============================== =================================================
 
 The whitening lane (``lnt_white_lane``) meets the flat budget alone. It
