@@ -96,22 +96,22 @@ The cases of the first review are given in the following table.
 
 A name ending in ``_*`` is a pattern over the names of ``dv/tests.list`` and
 stands for every test that it matches, which is most often the same test in
-both builds. Case 2 is run
-with the packet of the next occasion following the target's, and the target is
-aborted at six delays of 1 to 12,000 cycles after its last beat
-(``top_abort_large``, ``top_abort_small``). In ``top_abort_full_*`` the ring is full, one report waits
-in the writer, and the target is aborted after its correlation while the
-packets of the next two occasions arrive, and again while the target is in its
-Cholesky retry. Case 4 also includes a resume that is refused because the new
-ring would cross the top of the address space, and case 18 includes
-``RING_SIZE`` writes below 66 with the ring disabled, while the writer is
-halted and while it runs (``top_ring_size_*``). The tag check at push that
-case 19 relies on is run against waiting, open, processed and writer-held
-occasions in ``top_dup_tag_*``. Case 7 is checked in simulation, where every
-domain enable must be off while the block is idle, and the flop count behind
-each enable comes from ``make power-ffs``. Case 2 also has unbounded proofs in
-``make formal`` (``occ_buf``): a half changes owner only through a claim,
-handover or release that names its occasion, and only its owner writes it.
+both builds. Case 2 is run with the packet of the next occasion following the
+target's, and the target is aborted at six delays of 1 to 12,000 cycles after
+its last beat (``top_abort_large``, ``top_abort_small``). In
+``top_abort_full_*`` the ring is full, one report waits in the writer, and the
+target is aborted after its correlation while the packets of the next two
+occasions arrive, and again while the target is in its Cholesky retry. Case 4
+also includes a resume that is refused because the new ring would cross the
+top of the address space, and case 18 includes ``RING_SIZE`` writes below 66
+with the ring disabled, while the writer is halted and while it runs
+(``top_ring_size_*``). The tag check at push that case 19 relies on is run
+against waiting, open, processed and writer-held occasions in
+``top_dup_tag_*``. Case 7 is checked in simulation, where every domain enable
+must be off while the block is idle, and the flop count behind each enable
+comes from ``make power-ffs``. Case 2 also has unbounded proofs in ``make
+formal`` (``occ_buf``): a half changes owner only through a claim, handover or
+release that names its occasion, and only its owner writes it.
 
 3 Second Review
 ===============
