@@ -85,12 +85,15 @@ make lint elab coverage mutants formal
 
 `make lint` runs Verilator `-Wall` and slang on both builds, and `make elab`
 reads both builds into Yosys and fails on a latch outside the clock gate, a
-combinational loop, or an undriven or multiply driven net. `make test` runs
+combinational loop, or a net that `check -assert` reports as undriven or
+multiply driven. A variable that is never assigned gets a constant x driver
+from `read_slang`, so it is caught by the UNDRIVEN warning of `make lint`
+instead. `make test` runs
 every test of `dv/tests.list` with random initial state and assertions on.
 `make coverage` is the same regression built with line and cover-point
 coverage (it is `make test COVERAGE=1`), so CI runs every test once. It prints
-the test table and then the coverage of every RTL unit, and fails on a failed
-test, a unit below 90% of lines or branches, or an unhit cover point.
+the test table and then the coverage of every RTL file, and fails on a failed
+test, a file below 90% of lines or branches, or an unhit cover point.
 `make mutants` runs every row of the mutant table against its catching test on
 a copy of the tree (a row whose test is `eqy` is instead proved equal to the
 RTL by eqy), and `make formal` runs the SymbiYosys proofs of
@@ -118,7 +121,7 @@ small build), `make gls` (`gls-smoke` and `gls-reset` on the netlist of
 `make synth-small`) and `make power-ffs`.
 
 Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with
-Yices and Bitwuzla, Python 3.11 with NumPy and SciPy, and for the release targets Icarus
+Yices and Bitwuzla, eqy, Python 3.11 with NumPy and SciPy, and for the release targets Icarus
 Verilog 13 and the OpenROAD flow scripts with the ASAP7 platform are expected
 on the machine.
 
@@ -126,7 +129,9 @@ on the machine.
 
 The figures below were measured with the make target named beside each. The
 cycle figures come from simulation at the cycle level, and latency is counted
-from an occasion's last beat to its committed report.
+from an occasion's last beat to its committed report. The cycle figures of
+`cov_large`, `cov_free_large`, `chol_large`, `white_large` and `corr_large`
+are printed by those tests and are not judged against their targets.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -346,8 +351,8 @@ picoseconds, and the run times were taken on a shared machine.
 
 `lnt_pwr` was laid out in an earlier run, and its RTL has not changed since.
 The rows of `lnt_white_lane`, `lnt_occ_buf` and `lnt_chol` are runs on the
-RTL of commit 73296dc, whose units laid out here the restricted sets did not
-change, and the other rows are runs on earlier RTL of the same units.
+RTL of commit 73296dc, and a row that names a commit is a run on the RTL of
+that commit. The other rows are runs on earlier RTL of the same units.
 
 `make formal` runs the proofs in the following table. Each property is also a
 concurrent assertion that runs in a Verilator simulation of the same harness
@@ -669,7 +674,7 @@ reason.
 - In `make synth-large` of commits 73296dc and 006c55b the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count. In `make synth-large` of commit fef560d `lnt_white` linked with its blocks has +568.6 ps at WC, and the worst path of the whole build is the APB read decode at +402.8 ps. The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), and it was not laid out again with the flat budget.
 - The timing run of the linked large build needs 10.1 GB and its link 5.6 GB, so it is run where 11 GB are free.
 - `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_white_lane`, `lnt_ifft_sdf` and `lnt_ifft_sdf_even` (port budgets), `lnt_beam_lane` and `lnt_beam_weights` (port budget). The blocks `lnt_det_scan` and `lnt_det_rscan` were not laid out, and `lnt_white_out` has one unfinished attempt, because each layout needs a slot of the machine alone. Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
-- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft` and the scan of `lnt_det` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). They were generated again by `make budget` from `make synth-small` of commit 4f36141, and no unit was synthesized or laid out alone with the new budgets. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft`, the scan of `lnt_det` and the weight memory block of `lnt_beam` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). The budgets in `syn/budget/` come from `make synth-small` of commit fef560d, the final RTL. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
 - `make detection` misses its timing rule in beam mode after two attempts. On the RTL of commit f92df7c one of 439 detections of the 64-port occasions (shard 16_03, occasion 73, preamble 54) is placed at sample 612 by the block and at 1,168 by the float model, because its two largest peaks lie within 0.12% of each other and the rounding of the beam accumulation decides between them. Beam mode agrees on 99.826% of decisions and times 761 of 762 detections within one sample, and the block equals the bit-accurate model word for word (section Beam Domain Against Interference). The first attempt, with half-up rounding in `doc/interface.rst` section 2.5, missed 3 of 744. Rounding to odd was tried in the model alone and made the agreement worse on further seeds, so it was not taken.
@@ -696,8 +701,8 @@ reason.
 - Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. Row m071 of the mutant table turns the within-group comparison of `lnt_det_metric` from `>` into `>=`, and `det_rs_tie` kills it. No row changes the ghost-term order, so that these tests catch such a fault is argued from the stimulus.
 - The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
-- The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both extended for the preamble-free source by the designer of the RTL. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
-- `lnt_prach_top` has about 850 lines (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr`, `lnt_cov`, `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`, `lnt_ingress_slice`, `lnt_ingress_queue`, `lnt_ingress_store`, `lnt_ingress_row`, `lnt_ingress_beam`, `lnt_regs_cmd`, `lnt_regs_irq`, `lnt_regs_weight`, `lnt_seq_pair`, `lnt_seq_job`, `lnt_chol_column`, `lnt_chol_stream`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`. After the split `lnt_regs` has about 525 lines of logic, `lnt_seq` about 530 and `lnt_chol` about 400. The splits of `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were checked equal to the unsplit modules with Yosys (`equiv_simple` and `equiv_induct` after flattening, at 4 and 16 streams) outside the project's targets.
+- The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both written and extended for the preamble-free source together with the RTL, so they are not independent of it. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
+- `lnt_prach_top` has about 850 lines (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr`, `lnt_cov`, `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`, `lnt_ingress_slice`, `lnt_ingress_queue`, `lnt_ingress_store`, `lnt_ingress_row`, `lnt_ingress_beam`, `lnt_regs_cmd`, `lnt_regs_irq`, `lnt_regs_weight`, `lnt_seq_pair`, `lnt_seq_job`, `lnt_chol_column`, `lnt_chol_stream`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`. After the split `lnt_regs` has about 525 lines of logic, `lnt_seq` about 530 and `lnt_chol` about 400. The splits of `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were compared with the unsplit modules by Yosys (`equiv_simple` and `equiv_induct` after flattening, at 4 and 16 streams) outside the project's targets, and no script or log of that check is kept in the repository.
 
 ## Not Run
 
