@@ -3766,6 +3766,84 @@ def beam_lock_release(sc, case):
     return 0
 
 
+# ----------------------------------------------------------------------------
+# Beam exponent at its limit
+# ----------------------------------------------------------------------------
+
+# Every port carries the same full-scale QPSK row at TUSER exponent 15, so a
+# beam of WRAP_FULL on every port adds 64 products of up to 65536 in phase and
+# ends at word exponent 24. WRAP_HALF keeps a beam one step lower.
+WRAP_FULL = (-32768, -32768)
+WRAP_HALF = (-16384, -16384)
+WRAP_MODULUS = 32
+
+
+def wrap_port_rows(desc, delay=3.0):
+    """QPSK preamble of the first root at full scale, equal on every port and symbol."""
+    wave = st.zc_row(desc, desc.roots[0], 2 * desc.ncs_eff, delay)
+    mant = np.zeros((desc.ports, desc.symbols, desc.row_beats * 4, 2), dtype=np.int64)
+    mant[..., 0] = np.where(wave.real < 0, -32768, 32767)
+    mant[..., 1] = np.where(wave.imag < 0, -32768, 32767)
+    exps = np.full((desc.ports, desc.symbols, desc.row_beats // 3), 15)
+    return bm.pack_port_rows(desc, mant, exps)
+
+
+def identity_word_exps(desc, result):
+    """E_b + h of every whitened word under the identity factor, before the 5-bit field."""
+    x_re = result.debug["x_re"]
+    x_im = result.debug["x_im"]
+    shape = x_re.shape[:2] + (desc.row_beats * 4,)
+    seq = slice(desc.kbar, desc.kbar + desc.length)
+    bits = np.zeros(shape[:2] + (desc.row_beats,), dtype=np.int64)
+    for part in (x_re, x_im):
+        full = np.zeros(shape, dtype=np.int64)
+        full[:, :, seq] = part
+        words = full.reshape(shape[:2] + (desc.row_beats, 4))
+        bits = np.maximum(bits, lm.sbl_np(words).max(axis=-1))
+    stream_exp = np.asarray(result.debug["stream_exp"], dtype=np.int64)
+    return stream_exp[:, None, None] + np.maximum(0, bits - 15)
+
+
+def beam_exp_wrap(sc, case):
+    """Beams at stream exponent 24 with IRC bypass, in fallback and with IRC on."""
+    tags = Tags(case.get("first_tag", 0x60))
+    beams = sc.num_streams
+    mixed = [[WRAP_FULL if b % 2 == 0 else WRAP_HALF] * lm.MAX_PORTS for b in range(beams)]
+    equal = [[WRAP_FULL] * lm.MAX_PORTS for _ in range(beams)]
+    beam_write_set(sc, 0, mixed, lm.MAX_PORTS)
+    beam_write_set(sc, 1, equal, lm.MAX_PORTS)
+    beam_check_written(sc)
+
+    # Equal beams give an exactly singular covariance, so with no loading both
+    # Cholesky attempts fail and the whitener falls back to the identity factor.
+    plans = [("bypass", 0, dict(bypass=1), lm.FLAG_BYPASS),
+             ("fallback", 1, dict(load=0, retry_load=0), lm.FLAG_FALLBACK),
+             ("irc", 0, {}, 0)]
+    sent = []
+    for name, wset, fields, flag in plans:
+        desc = bm.beam_desc(sc.num_streams, tags.next(), lm.MAX_PORTS, beams, wset,
+                            **dict(BEAM_SPEC, **fields))
+        occ = beam_push(sc, f"exp_wrap_{name}", desc, rows=wrap_port_rows(desc))
+        sc.send(sc.beats_of(occ, "random"), gap_max=case.get("gap_max", 3))
+        sent.append((name, occ, flag))
+    sc.wait_reports(len(sc.block.entries))
+
+    # The wrap is seen in the reports only while wrapped and unwrapped words
+    # meet in one occasion, so the model must still place words on both sides.
+    for name, occ, flag in sent:
+        result = occ.entry.result
+        assert result.status == lm.STATUS_OK, lm.STATUS_NAMES[result.status]
+        beam_exp = result.debug["beam_exp"]
+        print(f"exp_wrap {name}: E_b {beam_exp}, flags {result.flags:#04x}")
+        assert max(beam_exp) == lm.BEAM_EXP_MAX, f"{name}: E_b {beam_exp}"
+        assert result.flags & (lm.FLAG_BYPASS | lm.FLAG_FALLBACK) == flag, result.flags
+        if flag:
+            words = identity_word_exps(occ.desc, result)
+            print(f"exp_wrap {name}: whitened word exponents {words.min()} to {words.max()}")
+            assert words.min() < WRAP_MODULUS <= words.max(), (words.min(), words.max())
+    return 0
+
+
 BEAM_ITEMS = {
     "basic": beam_basic,
     "errors": beam_errors,
@@ -3780,6 +3858,7 @@ BEAM_ITEMS = {
     "power": beam_power,
     "pair": beam_pair,
     "lock_release": beam_lock_release,
+    "exp_wrap": beam_exp_wrap,
 }
 
 
