@@ -1188,7 +1188,10 @@ def process_occasion(desc, rows, keep_profiles=False):
     out_re = sat_np(rnd_np(words_re, h[..., None]), 15)
     out_im = sat_np(rnd_np(words_im, h[..., None]), 15)
     base = stream_exp if identity else np.array(row_scales(fac), dtype=np.int64)
+    # the identity path holds E + h in 5 bits
     out_exp = base[:, None, None] + h
+    if identity:
+        out_exp = out_exp % 32
     row_exp = out_exp.max(axis=-1)
     f_max = int(row_exp.max())
     res.f_max = f_max
