@@ -698,7 +698,7 @@ reason.
 - The preamble-free covariance source has the limits stated in section 9 of the interface specification, and `make gain` shows their size. It is blind to a neighbour-cell preamble of another root and to interference on interior resource blocks only (cases c and d, where its false alarm of 55 to 92% is close to the IRC bypass), and with a strong user 20 to 30 dB above a weak one it finds the weak user far more often than the sequence source but has no LOAD with at most 10% false alarm, because the strong user's correlation sidelobes and its frequency-error ghosts pass the whitening. The study covers 16 streams only.
 - The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise, LOAD 64 gives 0.60% to 2.25% of false alarms per zone on interferer-only occasions. The study now takes its LOAD by the rule of the README, which gives LOAD 4 for every shape with 0.05% to 0.15% (`make doppler`, interferer part run alone with 100 occasions per cell), so even the lightest LOAD of the list leaves some sets up to 0.15% against the 0.1% of the THRESHOLD table. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
 - A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by their preparation, up to 274 cycles each (`doc/interface.rst` sections 7.11.4 and 8), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
-- Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. Row m071 of the mutant table turns the within-group comparison of `lnt_det_metric` from `>` into `>=`, and `det_rs_tie` kills it. No row changes the ghost-term order, so that these tests catch such a fault is argued from the stimulus.
+- Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. Row m071 of the mutant table turns the within-group comparison of `lnt_det_metric` from `>` into `>=`, and `det_rs_tie` kills it. Rows m090 and m091, placed by hand on the ghost-term comparison of `lnt_det_rscan` as m071 was, change the ghost-term order. Row m090 turns the comparison from `>` into `>=`, so the last of equal terms wins, and row m091 keeps term 0 first but lets the later of two equal side terms win (order 0, +2, -2, +1, -1). `det_rs_tie` kills m090 and `det_small_rs_tie` kills m091, and in a run outside the table each of `det_rs_tie`, `det_small_rs_tie` and `top_rs_tie_small` killed both.
 - The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
 - The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both written and extended for the preamble-free source together with the RTL, so they are not independent of it. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
