@@ -144,7 +144,7 @@ are printed by those tests and are not judged against their targets.
 | Whitened output EVM of the bit-accurate model over its sweep (up to a condition number of 1.1e5) | below -45 dB | -47.3 dB worst, -52.1 dB up to 10^4 | `make test` (`model_accuracy`) |
 | Whitened output EVM of the bit-accurate model, covariances from 60 and 50 free-bin vectors at 16 streams and 10 and 25 at 4 streams | below -45 dB up to 10^4 | -57.7 dB worst up to 10^4, -46.3 dB worst above it (1.6e6, not judged) | `make test` (`model_accuracy`) |
 | Factor L handed to the whitener, EVM | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source, cyclic-shift set and mode | 99%, timing within one sample | 99.933% of 22,329 decisions: direct mode 99.981%, beam mode 99.826% (64 ports 99.700%), sequence source 99.935%, preamble-free source 99.926%, unrestricted set 99.924%, type A 100% (1,752), type B 100% (793). Timing within one sample for 3,290 of 3,291 decisions that both detect (the other is a beam-mode occasion of 64 ports, a miss), every shard equal to the bit-accurate model word for word | `make detection` (961 s on 3 jobs beside synthesis and layout, RTL of commit f92df7c) |
+| Detection decisions equal to the floating-point model, 2,000 occasions, per covariance source, cyclic-shift set and mode | 99%, timing within one sample | 99.933% of 22,329 decisions: direct mode 99.981%, beam mode 99.826% (64 ports 99.700%), sequence source 99.935%, preamble-free source 99.926%, unrestricted set 99.924%, type A 100% (1,752), type B 100% (793). Timing within one sample for 3,290 of 3,291 decisions that both detect (the other is a beam-mode occasion of 64 ports, a miss), every shard equal to the bit-accurate model word for word | `make detection` (739 s on 2 jobs beside a layout, RTL of commit fef560d, the same figures as the run on the RTL of commit f92df7c) |
 | Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 97.1% / 99.1% | `make test` (`top_power_*`) with `make power-ffs` |
 | Covariance, 12 symbols, LRA 139, 16 streams | 14,400 cycles | 14,351 | `make test` (`cov_large`) |
 | Covariance with the preamble-free source, 12 symbols, LRA 139, 16 streams / 2 symbols, LRA 839, 16 streams | 686 / 601 cycles (estimate of the interface specification, section 8) | 683 / 597 | `make test` (`cov_free_large`) |
@@ -659,11 +659,12 @@ word by up to a quarter of its last place per port row whose exponent lies
 below the word's, and left 3 of 744 detections out of timing and the 64-port
 occasions at 98.9% agreement. The accumulation rounds half to even from
 commit fef560d, and the set was run again on the RTL of commit f92df7c with
-the restricted occasions at drawn positions of their shards. That run is the
-one in the table. With each beam at the smallest exponent that holds it, the
+the restricted occasions at drawn positions of their shards. It was run again on
+the RTL of commit fef560d, the final RTL, with the same figures, and that run
+is the one in the table. With each beam at the smallest exponent that holds it, the
 loading weighs the beams differently from the block and the agreement drops
-to 99.0%, as the last row shows. The run took 961 s on 3 jobs beside
-synthesis and layout.
+to 99.0%, as the last row shows. The run on the final RTL took 739 s on 2 jobs
+beside a layout.
 
 ## Known Issues
 
@@ -699,7 +700,7 @@ reason.
 - The restricted sets have the limits stated in section 10 of the interface specification, and `make doppler` shows their size: summing 3 or 5 bins costs detection at small offsets with few streams and symbols (85% and 74% at 4 streams and one symbol against 91% for the unrestricted set), detection drops beyond about 1.25 spacings for type A and 2.25 for type B, and a THRESHOLD must be chosen per set, stream count and symbol count from the table of the README. With a rank-one interferer 20 dB above the noise, LOAD 64 gives 0.60% to 2.25% of false alarms per zone on interferer-only occasions. The study now takes its LOAD by the rule of the README, which gives LOAD 4 for every shape with 0.05% to 0.15% (`make doppler`, interferer part run alone with 100 occasions per cell), so even the lightest LOAD of the list leaves some sets up to 0.15% against the 0.1% of the THRESHOLD table. 16 streams with 4 symbols is not in the study, because the FIT rule refuses it.
 - A restricted-set occasion releases its buffer half only when its walk has ended, so skipped roots at the end of the list delay the release by their preparation, up to 274 cycles each (`doc/interface.rst` sections 7.11.4 and 8), and the correlator starts the next occasion only once the detector has taken every plan item of the current one.
 - Exact ties of the restricted scan are stimulated at a detected peak, with the bit-accurate model reporting each tie (`Tie` records of `detect_root_restricted`) and the stimulus refused unless every planned kind was met. `det_rs_tie` and `det_small_rs_tie` feed crafted profiles: combined-metric ties at distances 1, 2 and 3 inside one group of four zone bins, counted from the zone start and by transform word, and across groups, in both sets, and ghost-term ties of every pair of 0, -1, +1, -2 and +2, two triples, one set of four and all five. `top_rs_tie_large` and `top_rs_tie_small` send ten one-stream occasions whose only samples, of a few units, sit at sequence subcarriers 0, 256, 512 and 768, so the profile has period 4 and few values. They meet 25 kinds of tie, every metric tie inside a group of four and every pair of ghost terms of both sets, and print each tie. Row m071 of the mutant table turns the within-group comparison of `lnt_det_metric` from `>` into `>=`, and `det_rs_tie` kills it. Rows m090 and m091, placed by hand on the ghost-term comparison of `lnt_det_rscan` as m071 was, change the ghost-term order. Row m090 turns the comparison from `>` into `>=`, so the last of equal terms wins, and row m091 keeps term 0 first but lets the later of two equal side terms win (order 0, +2, -2, +1, -1). `det_rs_tie` kills m090 and `det_small_rs_tie` kills m091, and in a run outside the table each of `det_rs_tie`, `det_small_rs_tie` and `top_rs_tie_small` killed both.
-- The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was not run again, so its figures in Measured Results come from the placement at the end of the shards.
+- The restricted occasions of the detection set stand at positions of their shard drawn by a generator of their own, so unrestricted occasions also follow restricted ones. The occasions themselves and the mix are unchanged. After this change shard 0 of each build was run by `python3 -m dv.stim.detection_run --shards 1` (200 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside other work): every report matched the bit-accurate model and all 1,994 decisions agreed with the float model. `top_detection_*` (12 occasions of shard 0, 2 restricted) passes too. The full set of `make detection` was run with the drawn positions on the RTL of commits f92df7c and fef560d, and its figures in Measured Results come from those runs.
 - The mutant rows for the preamble-free source (m038 to m046, m051 to m056) were placed on the new lines with the fault that `dv/mutants/draw.py` lists for each line, not drawn by `shuf`, because the script could not then restrict a draw to given lines. It can now (`--changed REV`), and the rows of the restricted sets (m057 to m070) were drawn with it by `shuf` over the lines changed since commit 73296dc. Row m062 survived the test recorded by the draw, `det_rs_type_a`, which aborts no occasion, and is caught by `det_rs_flush_late`, which the table now names. Row m046 survives and is waived as equivalent with its reason in the table, the second and last waiver the table allows. Rows m033, m035 and m013 left the table because their lines were removed or rewritten.
 - The expected values of the ingress unit test (`ingress_*`) come from the testbench's own model, and those of the push-check sweep in `regs_*` from the rule of the specification coded in the testbench, both written and extended for the preamble-free source together with the RTL, so they are not independent of it. The same storage and push rules are checked against the bit-accurate model, written apart from the RTL, in `top_free_guard_*`, `top_sweep_free_*` and `top_errors_*`, and the push checks of the restricted sets in `regs_cs_set_*` take their expected reasons from the bit-accurate model.
 - `lnt_prach_top` has about 850 lines (mostly unit instances), past the 600 at which a module is split. `lnt_det`, `lnt_corr`, `lnt_cov`, `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were split into blocks (`lnt_det_noise`, `lnt_det_report`, `lnt_det_zone`, `lnt_det_metric`, `lnt_corr_walk`, `lnt_cov_read`, `lnt_ingress_slice`, `lnt_ingress_queue`, `lnt_ingress_store`, `lnt_ingress_row`, `lnt_ingress_beam`, `lnt_regs_cmd`, `lnt_regs_irq`, `lnt_regs_weight`, `lnt_seq_pair`, `lnt_seq_job`, `lnt_chol_column`, `lnt_chol_stream`), and the zone table and threshold pass of both detector scans are one block, `lnt_det_zone`. After the split `lnt_regs` has about 525 lines of logic, `lnt_seq` about 530 and `lnt_chol` about 400. The splits of `lnt_ingress`, `lnt_regs`, `lnt_seq` and `lnt_chol` were compared with the unsplit modules by Yosys (`equiv_simple` and `equiv_induct` after flattening, at 4 and 16 streams) outside the project's targets, and no script or log of that check is kept in the repository.
