@@ -678,7 +678,7 @@ reason.
 - Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft`, the scan of `lnt_det` and the weight memory block of `lnt_beam` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). The budgets in `syn/budget/` come from `make synth-small` of commit fef560d, the final RTL. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
-- `make detection` misses its timing rule in beam mode after two attempts. On the RTL of commit f92df7c one of 439 detections of the 64-port occasions (shard 16_03, occasion 73, preamble 54) is placed at sample 612 by the block and at 1,168 by the float model, because its two largest peaks lie within 0.12% of each other and the rounding of the beam accumulation decides between them. Beam mode agrees on 99.826% of decisions and times 761 of 762 detections within one sample, and the block equals the bit-accurate model word for word (section Beam Domain Against Interference). The first attempt, with half-up rounding in `doc/interface.rst` section 2.5, missed 3 of 744. Rounding to odd was tried in the model alone and made the agreement worse on further seeds, so it was not taken.
+- `make detection` misses its timing rule in beam mode after two attempts. On the RTL of commits f92df7c and fef560d one of 439 detections of the 64-port occasions (shard 16_03, occasion 73, preamble 54) is placed at sample 612 by the block and at 1,168 by the float model, because its two largest peaks lie within 0.12% of each other and the rounding of the beam accumulation decides between them. Beam mode agrees on 99.826% of decisions and times 761 of 762 detections within one sample, and the block equals the bit-accurate model word for word (section Beam Domain Against Interference). The first attempt, with half-up rounding in `doc/interface.rst` section 2.5, missed 3 of 744. Rounding to odd was tried in the model alone and made the agreement worse on further seeds, so it was not taken.
 - Up to commit 729b057 `lnt_beam_lane` missed the flat port budget alone (-474.9 ps at WC from `sample_re_i`), because the sample operands reached the multipliers from a register in `lnt_beam`. From commit 2dabdc9 every lane registers its own sample operands, and the first flag and exponent of the beat for its align stage, with no change of behaviour or cycle count. The sample registers add 1,400 flip-flops to the large build and 200 to the small build (200 in each lane, less the 200 of the former shared register). On the RTL of commit fef560d `make synth-unit-small-lnt_beam` passes with +719.3 ps of setup at WC and +1,573.3 ps at BC and +59.6 / +3.0 ps of hold, 68,306 cells (inside the unit, register to register).
 - `lnt_beam` is laid out as its two blocks, one MAC lane (`lnt_beam_lane`, the lane count of the small build is 2) and the weight memory block (`lnt_beam_weights`), not whole, and its control and read-modify-write pipeline outside the blocks is only synthesized. The first layout of `lnt_beam_weights` under the flat budget missed setup by -554.3 ps at WC on one path from `req_i` to `load_grant_o`, an input-to-output path of one gate that the flat budget leaves 20% of the period for. It takes a port budget from `make budget` since, and passes with it.
 - The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit fef560d, the final RTL (156 s, 4.3 GB), for eight blocks with `lnt_det_rscan` and `lnt_beam_weights`. Of the blocks with budgets, only `lnt_beam_weights`, `lnt_ifft_sdf` and `lnt_ifft_sdf_even` were laid out with them (Not Run). `lnt_beam_lane` meets the flat budget and needs none.
