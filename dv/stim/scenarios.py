@@ -3713,6 +3713,10 @@ def beam_lock_release(sc, case):
             sc.wait_reports(len(sc.block.entries))
             sc.write(st.REG_IRQ_STATUS, 0xFF)
             value = lm.weight_word((-3000 - 64 * offset, 2500 + LOCK_KINDS[kind]))
+            if kind in LOCK_EVENTS:
+                lock_event_occasion(sc, case, kind, offset, tags, port, words, value)
+                continue
+
             if kind == "push":
                 # set 1 is never declared ready, so the push is refused with BEAM
                 desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 1, **spec)
@@ -3842,6 +3846,124 @@ def beam_exp_wrap(sc, case):
             print(f"exp_wrap {name}: whitened word exponents {words.min()} to {words.max()}")
             assert words.min() < WRAP_MODULUS <= words.max(), (words.min(), words.max())
     return 0
+
+
+# ----------------------------------------------------------------------------
+# Lock release at an abort in processing and at the other drops
+# ----------------------------------------------------------------------------
+
+LOCK_EVENTS = {
+    "processing":       (4,  lm.STATUS_ABORTED),
+    "missing_data":     (5,  lm.STATUS_MISSING_DATA),
+    "row_range":        (6,  lm.STATUS_ROW_RANGE),
+    "row_length":       (7,  lm.STATUS_ROW_LENGTH),
+    "row_length_tlast": (8,  lm.STATUS_ROW_LENGTH),
+    "row_dup":          (9,  lm.STATUS_ROW_DUP),
+    "overrun":          (10, lm.STATUS_OVERRUN),
+    "truncated":        (11, lm.STATUS_TRUNCATED),
+    "timeout":          (12, lm.STATUS_TIMEOUT),
+}
+LOCK_KINDS.update({kind: code for kind, (code, _) in LOCK_EVENTS.items()})
+
+LOCK_TIMEOUT = 8
+LOCK_MARK    = 3000
+
+# Source gap ahead of a failing beat that no beat of the occasion precedes,
+# so that the sweep is already waiting for it.
+LOCK_LEAD = 100
+
+# cycles from the last beat to the abort, spread over the processing phases
+PROCESSING_WAITS = (100, 250, 400, 550, 700, 850, 1000)
+
+
+def lock_beats_sent(sc):
+    """Beats since reset, which this scenario never asserts."""
+    return sum(1 for line in sc.source if line.startswith("B "))
+
+
+def lock_copy(beats, tlast=False):
+    out = [list(beat) for beat in beats]
+    for beat in out:
+        beat[2] = 0
+    if tlast:
+        out[-1][2] = 1
+    return out
+
+
+def lock_out_of_range(desc, beats):
+    """A row moved to the first port above the occasion's ports."""
+    assert desc.ports < lm.MAX_PORTS, "a port above the occasion needs fewer than 64 ports"
+    out = lock_copy(beats, tlast=True)
+    for beat in out:
+        beat[1] &= ~(0xF | (0x3 << 20))
+        beat[1] |= (desc.ports & 0xF) | ((desc.ports >> 4) << 20)
+    return out
+
+
+def lock_malformed(desc, kind, beats, later):
+    """Beats sent ahead of the failing beat, and the failing beat with the rest of the packet.
+
+    The timeout has no failing beat. Its second part is the beat sent after the gap.
+    """
+    row = desc.row_beats
+    cut = 3 * row
+    middle = cut + row // 2
+    if kind == "missing_data":
+        return [], later
+    if kind == "truncated":
+        return lock_copy(beats[:middle]), later
+    if kind == "row_range":
+        return lock_copy(beats[:cut]), lock_out_of_range(desc, beats[cut:cut + row])
+    if kind == "row_length":
+        return lock_copy(beats[:middle]), lock_copy(beats[cut + row:cut + 2 * row], tlast=True)
+    if kind == "row_dup":
+        return lock_copy(beats[:cut]), lock_copy(beats[:row], tlast=True)
+    if kind == "overrun":
+        return lock_copy(beats), lock_copy(beats[:row], tlast=True)
+    return lock_copy(beats[:middle]), lock_copy(beats[middle:middle + 1], tlast=True)
+
+
+def lock_event_occasion(sc, case, kind, offset, tags, port, words, value):
+    """One beam occasion on set 0 that ends in an abort in processing or in a drop."""
+    status = LOCK_EVENTS[kind][1]
+    timeout = LOCK_TIMEOUT if kind == "timeout" else 0
+    desc = bm.beam_desc(sc.num_streams, tags.next(), case.get("ports", 16), beam_count(sc, case),
+                        0, **dict(BEAM_SPEC, timeout=timeout))
+    occ = beam_push(sc, f"lock_{kind}", desc)
+
+    # abort in processing
+    if kind == "processing":
+        mark = LOCK_MARK + offset
+        sc.send(sc.beats_of(occ, "random"), gap_max=0)
+        sc.source_mark(mark)
+        sc.wait_source(mark)
+        sc.wait(PROCESSING_WAITS[offset % len(PROCESSING_WAITS)])
+        target = lock_sweep_write(sc, kind, desc.tag, offset, 0, port, words, value, True)
+        assert sc.block.abort(desc.tag) is occ.entry
+
+    # drop at the ingress
+    else:
+        later = None
+        if kind in ("missing_data", "truncated"):
+            later = direct_beats(sc, beam_direct(sc, tags, f"lock_{kind}_next"))
+        before, after = lock_malformed(desc, kind, sc.beats_of(occ, "random"), later)
+        sc.send(before, gap_max=0)
+        beat = lock_beats_sent(sc)
+        if kind == "timeout":
+            # written from the last beat, judged from the expiry seen at the ports
+            sc.source_gap(3 * lm.beam_gap_bounds(LOCK_TIMEOUT)[1])
+            key = beat | (LOCK_TIMEOUT << 32)
+        else:
+            key = beat + 1
+            if not before:
+                sc.source_gap(LOCK_LEAD)
+        sc.send(after, gap_max=0)
+        target = lock_sweep_write(sc, kind, key, offset, 0, port, words, value, True)
+
+    assert occ.entry.result.status == status, (kind, lm.STATUS_NAMES[occ.entry.result.status])
+    lock_read_back(sc, target)
+    sc.wait_reports(len(sc.block.entries))
+    lock_store_port(sc, 0, port, words, ready=True)
 
 
 BEAM_ITEMS = {

@@ -621,6 +621,15 @@ module tb_lnt_prach #(
   localparam int LockDrop = 1;
   localparam int LockAbort = 2;
   localparam int LockPush = 3;
+  localparam int LockProcessing = 4;
+  localparam int LockMissingData = 5;
+  localparam int LockRowRange = 6;
+  localparam int LockRowLength = 7;
+  localparam int LockRowLengthLast = 8;
+  localparam int LockRowDup = 9;
+  localparam int LockOverrun = 10;
+  localparam int LockTruncated = 11;
+  localparam int LockTimeout = 12;
 
   // transfer kinds of one sweep chain
   localparam int SlotWrite = 0;
@@ -681,7 +690,8 @@ module tb_lnt_prach #(
       LockCommit: return "commit";
       LockDrop: return "drop";
       LockAbort: return "abort";
-      default: return "refused push";
+      LockPush: return "refused push";
+      default: return lock_event_name(kind);
     endcase
   endfunction
 
@@ -736,10 +746,12 @@ module tb_lnt_prach #(
 
   // One occasion of a sweep. The write to WDATA at the last beam of a port is
   // set up offset cycles after the reference: the last W beat of the report
-  // (commit), the TLAST beat of a cut packet (drop), or the CMD write that
-  // aborts or pushes, which this task issues itself. Reads of WSTATUS and of
-  // RING_PROD or PUSH_RESULT two and four cycles on either side place the
-  // release, and the weights read back afterwards must match the PSLVERR.
+  // (commit), the TLAST beat of a cut packet (drop), the beat that drops the
+  // occasion or the last beat before a timeout (other drops), or the CMD
+  // write that aborts or pushes, which this task issues itself. Reads of
+  // WSTATUS and of RING_PROD or PUSH_RESULT two and four cycles on either side
+  // place the release, and the weights read back afterwards must match the
+  // PSLVERR.
   task automatic lock_try(input int kind, input longint unsigned key, input int offset,
                           input int wset, input logic [31:0] target, input logic [31:0] value,
                           input logic [31:0] old_last, input logic [31:0] old_first,
@@ -765,7 +777,7 @@ module tb_lnt_prach #(
     if (target[3:0] != 4'(NUM_STREAMS - 1) || target[9:4] == 6'd63)
       $fatal(1, "sweep target %h is not the last beam of a port below 63", target);
     next_addr = (target & ~32'hF) + 32'h10;
-    external = (kind == LockCommit || kind == LockDrop);
+    external = (kind == LockCommit || kind == LockDrop || lock_from_beat(kind));
     probe_addr = kind == LockCommit ? RegRingProd : kind == LockPush ? RegPushResult : RegWstatus;
 
     poll_pause = 1;
@@ -789,6 +801,8 @@ module tb_lnt_prach #(
       end
       if (tlast_beats != key) $fatal(1, "TLAST beat %0d passed before the sweep saw it", key);
       reference = tlast_cycle;
+    end else if (lock_from_beat(kind)) begin
+      lock_wait_beat(key, reference);
     end else begin
       reference = cycle + 6;
     end
@@ -818,7 +832,7 @@ module tb_lnt_prach #(
       case (slot_kind)
         SlotRelease: begin
           timed_transfer(reference, 1'b1, RegCmd,
-                         kind == LockAbort ? 32'(2 | ((key & 8'hFF) << 8)) : 32'h1, data, error);
+                         kind == LockPush ? 32'h1 : 32'(2 | ((key & 8'hFF) << 8)), data, error);
           if (error) $fatal(1, "CMD write of the sweep: PSLVERR");
         end
         SlotWrite: begin
@@ -854,6 +868,8 @@ module tb_lnt_prach #(
       shift = int'(longint'(b_last_cycle) - longint'(reference));
       $display("LOCK %s reference %0d, write response at %0d, irq_o rise at %0d", lock_kind_name(
                kind), reference, shift, int'(longint'(irq_rise_cycle) - longint'(reference)));
+    end else if (kind == LockTimeout) begin
+      lock_expiry_shift(key, reference, shift);
     end
     foreach (probes[i]) begin
       probes[i].shift = shift;
@@ -942,8 +958,9 @@ module tb_lnt_prach #(
   endtask
 
   // Every write of a sweep against the release cycle. Cycles count from the
-  // last write response of the report for a commit and from the reference
-  // of the sweep otherwise.
+  // last write response of the report for a commit, from the cycle in which
+  // the idle count reaches TIMEOUT for a timeout, and from the reference of
+  // the sweep otherwise.
   task automatic lock_check(input int kind, input int need_before, input int need_at,
                             input int need_after);
     int lock_last;
@@ -1003,6 +1020,87 @@ module tb_lnt_prach #(
     if (writes_before < need_before || writes_at < need_at || writes_after < need_after)
       $fatal(1, "%s sweep: writes before, at and after the release %0d %0d %0d, needed %0d %0d %0d",
              lock_kind_name(kind), writes_before, writes_at, writes_after, need_before, need_at, need_after);
+  endtask
+
+  // ==========================================================================
+  // Sweeps timed from an accepted beat
+  // ==========================================================================
+
+  longint unsigned stream_beats = 0;
+  longint unsigned stream_beat_cycle = 0;
+  int idle_limit = 0;
+  int idle_count = 0;
+  longint unsigned idle_expiry_cycle = 0;
+  longint unsigned idle_expiry_beats = 0;
+
+  // Cycles with TREADY high and TVALID low since the last accepted beat, as
+  // the beam-mode TIMEOUT check counts them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_beats <= 0;
+      idle_count   <= 0;
+    end else if ($sampled(s_axis_tvalid && s_axis_tready)) begin
+      stream_beats <= stream_beats + 1;
+      stream_beat_cycle <= cycle;
+      idle_count <= 0;
+    end else if ($sampled(s_axis_tready && !s_axis_tvalid)) begin
+      idle_count <= idle_count + 1;
+      if (idle_count + 1 == idle_limit) begin
+        idle_expiry_cycle <= cycle;
+        idle_expiry_beats <= stream_beats;
+      end
+    end
+  end
+
+  function automatic bit lock_from_beat(input int kind);
+    return kind >= LockMissingData && kind <= LockTimeout;
+  endfunction
+
+  function automatic string lock_event_name(input int kind);
+    case (kind)
+      LockProcessing: return "abort in processing";
+      LockMissingData: return "MISSING_DATA";
+      LockRowRange: return "ROW_RANGE";
+      LockRowLength: return "ROW_LENGTH";
+      LockRowLengthLast: return "ROW_LENGTH at TLAST";
+      LockRowDup: return "ROW_DUP";
+      LockOverrun: return "OVERRUN";
+      LockTruncated: return "TRUNCATED";
+      LockTimeout: return "TIMEOUT";
+      default: return $sformatf("kind %0d", kind);
+    endcase
+  endfunction
+
+  // The key holds the number of the beat since reset in bits 31:0 and, for
+  // a timeout, the TIMEOUT value above them.
+  task automatic lock_wait_beat(input longint unsigned key, output longint unsigned reference);
+    longint unsigned beat;
+    beat = key & 64'hFFFF_FFFF;
+    idle_limit = int'(key >> 32);
+    while (stream_beats < beat) begin
+      @(posedge clk);
+      #(DriveSkew);
+    end
+    if (stream_beats != beat) $fatal(1, "beat %0d passed before the sweep saw it", beat);
+    reference = stream_beat_cycle;
+  endtask
+
+  // A timeout sweep is written from its last beat and judged from the cycle
+  // in which the idle count at the ports reaches TIMEOUT.
+  task automatic lock_expiry_shift(input longint unsigned key, input longint unsigned reference,
+                                   output int shift);
+    longint unsigned beat;
+    int waited;
+    beat   = key & 64'hFFFF_FFFF;
+    waited = 0;
+    while (!(idle_expiry_beats == beat && idle_expiry_cycle > reference)) begin
+      @(posedge clk);
+      if (++waited > 100_000) $fatal(1, "no TIMEOUT expiry at the ports after beat %0d", beat);
+    end
+    shift = int'(longint'(idle_expiry_cycle) - longint'(reference));
+    idle_limit = 0;
+    $display("LOCK %s reference %0d, idle count reaches %0d at %0d", lock_kind_name(LockTimeout),
+             reference, int'(key >> 32), shift);
   endtask
 
   // ==========================================================================
