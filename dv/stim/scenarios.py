@@ -3849,7 +3849,7 @@ def beam_exp_wrap(sc, case):
 
 
 # ----------------------------------------------------------------------------
-# Lock release at an abort in processing and at the other drops
+# Lock release at an abort in processing or of an open packet, and at drops
 # ----------------------------------------------------------------------------
 
 LOCK_EVENTS = {
@@ -3862,6 +3862,7 @@ LOCK_EVENTS = {
     "overrun":          (10, lm.STATUS_OVERRUN),
     "truncated":        (11, lm.STATUS_TRUNCATED),
     "timeout":          (12, lm.STATUS_TIMEOUT),
+    "open":             (13, lm.STATUS_ABORTED),
 }
 LOCK_KINDS.update({kind: code for kind, (code, _) in LOCK_EVENTS.items()})
 
@@ -3924,8 +3925,9 @@ def lock_malformed(desc, kind, beats, later):
 
 
 def lock_event_occasion(sc, case, kind, offset, tags, port, words, value):
-    """One beam occasion on set 0 that ends in an abort in processing or in a drop."""
-    status = LOCK_EVENTS[kind][1]
+    """One beam occasion on set 0 that ends in an abort or in a drop at the ingress."""
+    code, status = LOCK_EVENTS[kind]
+    mark = LOCK_MARK + 64 * code + offset
     timeout = LOCK_TIMEOUT if kind == "timeout" else 0
     desc = bm.beam_desc(sc.num_streams, tags.next(), case.get("ports", 16), beam_count(sc, case),
                         0, **dict(BEAM_SPEC, timeout=timeout))
@@ -3933,13 +3935,23 @@ def lock_event_occasion(sc, case, kind, offset, tags, port, words, value):
 
     # abort in processing
     if kind == "processing":
-        mark = LOCK_MARK + offset
         sc.send(sc.beats_of(occ, "random"), gap_max=0)
         sc.source_mark(mark)
         sc.wait_source(mark)
         sc.wait(PROCESSING_WAITS[offset % len(PROCESSING_WAITS)])
         target = lock_sweep_write(sc, kind, desc.tag, offset, 0, port, words, value, True)
         assert sc.block.abort(desc.tag) is occ.entry
+
+    # abort with the source held inside a row, the rest of the packet discarded
+    elif kind == "open":
+        beats = sc.beats_of(occ, "random")
+        cut = 3 * desc.row_beats + desc.row_beats // 2
+        hold = beam_hold(sc, beats[:cut], mark)
+        sc.wait_source(mark)
+        target = lock_sweep_write(sc, kind, desc.tag, offset, 0, port, words, value, True)
+        assert sc.block.abort(desc.tag) is occ.entry
+        sc.host.append(f"SIGNAL {hold}")
+        sc.send(beats[cut:], gap_max=0)
 
     # drop at the ingress
     else:

@@ -630,6 +630,7 @@ module tb_lnt_prach #(
   localparam int LockOverrun = 10;
   localparam int LockTruncated = 11;
   localparam int LockTimeout = 12;
+  localparam int LockAbortOpen = 13;
 
   // transfer kinds of one sweep chain
   localparam int SlotWrite = 0;
@@ -1067,6 +1068,7 @@ module tb_lnt_prach #(
       LockOverrun: return "OVERRUN";
       LockTruncated: return "TRUNCATED";
       LockTimeout: return "TIMEOUT";
+      LockAbortOpen: return "abort of an open packet";
       default: return $sformatf("kind %0d", kind);
     endcase
   endfunction
