@@ -3873,7 +3873,10 @@ LOCK_MARK    = 3000
 # so that the sweep is already waiting for it.
 LOCK_LEAD = 100
 
-# cycles from the last beat to the abort, spread over the processing phases
+# Cycles from the last beat to an abort in processing, spread over the phases.
+# The report of this occasion is committed about 1,590 cycles after its last
+# beat in the large build and 1,820 in the small one, so the longest wait keeps
+# a wide margin before the report starts.
 PROCESSING_WAITS = (100, 250, 400, 550, 700, 850, 1000)
 
 
