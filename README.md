@@ -688,7 +688,7 @@ reason.
 - `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
 - The TIMEOUT rule of beam mode counts the cycles with TREADY high and TVALID low, and the specification does not fix the TREADY pattern of beam mode cycle by cycle. The bit-accurate model bounds the gap that never times out and the gap that always does (`beam_gap_bounds`), and `top_beam_timeout_*` uses gaps outside the band between them.
 - After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
-- `doc/interface.rst` fixes the cycle of a lock release only for a refused push (the write set up two cycles after the push is refused, the next one is accepted) and, through section 5.6, says that a write decoded in the release cycle is refused. It does not say in which cycle after the last write response a report is committed, nor how many cycles after an abort or after the beat that drops an occasion the lock is released. `top_beam_lock_release_*` sweeps a write to the locked set over every cycle around each of the four releases and judges it against the release cycle taken from the ports: the last cycle in which RING_PROD still reads the old index for a commit, PUSH_RESULT for a refused push, and WSTATUS.LOCK, which must agree with both, for an abort or a drop. Both builds release the lock at a commit in the second cycle after the report's last write response, in the third cycle after the setup phase of an abort of a waiting occasion, and in the thirteenth cycle after the TLAST beat of a beam packet dropped with ROWS_MISSING, and every write up to those cycles gets PSLVERR. No write can be decoded before the release of a refused push, because the only locked cycle before it is the push's own access phase. An abort in processing and the other drop statuses are not swept.
+- `doc/interface.rst` fixes the cycle of a lock release only for a refused push (the write set up two cycles after the push is refused, the next one is accepted) and, through section 5.6, says that a write decoded in the release cycle is refused. It does not say in which cycle after the last write response a report is committed, nor how many cycles after an abort or after the beat that drops an occasion the lock is released. `top_beam_lock_release_*` sweeps a write to the locked set over every cycle around each release and judges it against the release cycle taken from the ports: the last cycle in which RING_PROD still reads the old index for a commit, PUSH_RESULT for a refused push, and WSTATUS.LOCK, which must agree with both, for an abort or a drop. Both builds release the lock at a commit in the second cycle after the report's last write response, in the third cycle after the setup phase of an abort of a waiting occasion, and in the thirteenth cycle after the TLAST beat of a beam packet dropped with ROWS_MISSING, and every write up to those cycles gets PSLVERR. No write can be decoded before the release of a refused push, because the only locked cycle before it is the push's own access phase. The same test sweeps an abort of an occasion in processing, issued 100 to 1,000 cycles after its last beat, an abort of an open packet with the source held inside a row, and every other drop status that a beam-mode occasion can get: MISSING_DATA, ROW_RANGE, ROW_LENGTH (a row change inside a row and TLAST inside a row), ROW_DUP, OVERRUN, TRUNCATED and TIMEOUT. A drop is timed from the accepted beat that decides it, which is the first beat of the next packet for MISSING_DATA and TRUNCATED, and a timeout from the cycle in which the count of cycles with TREADY high and TVALID low reaches TIMEOUT at the ports. Both builds release the lock in the third cycle after the setup phase of either abort, in the second cycle after the deciding beat for MISSING_DATA, in the thirteenth cycle after it for the malformed-stream statuses and TRUNCATED, and in the sixth cycle after the expiry for TIMEOUT (the fifteenth after the last beat at a TIMEOUT of 8), and every write up to those cycles gets PSLVERR. These release cycles are measured at the ports and judged for consistency, because the specification does not fix them. ROW_RANGE is swept by port index only and TIMEOUT at a value of 8 only.
 - `make gls-smoke` uses the project's nonblocking models of the two flip-flop cells of the netlist (`DFFHQx4_ASAP7_75t_R`, `DFFASRHQNx1_ASAP7_75t_R`, in `dv/gls/`) and the platform models of every other cell. Verilator builds the platform's sequential primitive as a blocking assignment, which races between a flop on `clk_i` and a flop behind a clock gate. `make gls-reset` uses the platform models throughout.
 - `make gls-reset` needs about 8.7 GB, all in the Icarus elaboration of the netlist, so it is run alone or where 9 GB are free.
 - `lnt_seq` keeps combinational paths from its inputs to `det_flush_o` and `det_flush_tag_o`, because the collision rule for an abort racing a report start is decided in the same cycle, and to the unit starts and the transform handshake. In `make synth-small` these paths have more than half a period of slack, and the paths between units with less are listed in `doc/design.rst`.
