@@ -347,7 +347,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_white_out` (block of `lnt_white`, port budget) | 24,958 after global routing | 3,523.0 after global routing | +417.9 after global routing | +39.2 after global routing | | not finished. The first attempt, on the RTL of commit 73296dc, was still in detailed routing when its figures were last read, and no result of it was kept. It was not laid out again |
 | `lnt_ifft_sdf` (stage 7 of `lnt_ifft`, port budget, RTL of commit fef560d) | 29,103 | 3,450.7 | +390.3 / +994.9 | +85.3 / +37.9 | 0, 0 | pass (35 min beside `.ci/run`, 9.9 GB) |
 | `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`, port budget, RTL of commit fef560d) | 6,157 | 734.2 | +852.0 / +986.2 | +100.1 / +46.0 | 0, 0 | pass (19 min beside `.ci/run`, 4.7 GB) |
-| `lnt_det_scan` (block of `lnt_det`) | 44,971 after synthesis | 6,207.0 after synthesis | +429.1 / +644.8 after synthesis | +37.7 / -6.9 after synthesis (111 endpoints, before hold repair) | | not laid out, no free slot |
+| `lnt_det_scan` (block of `lnt_det`, port budget, RTL of commit fef560d) | 46,541 | 6,414.6 | +300.7 / +495.5 | +54.9 / +22.8 | 0, 0 | pass (61 min beside `make detection`, 15.1 GB in detailed routing). Its worst path, `kill_i` to `done_o`, is an input-to-output path of its port budget |
 
 `lnt_pwr` was laid out in an earlier run, and its RTL has not changed since.
 The rows of `lnt_white_lane`, `lnt_occ_buf` and `lnt_chol` are runs on the
