@@ -32,6 +32,11 @@ module tb_lnt_regs #(
   localparam logic [11:0] A_RING_PROD = 12'h04C;
   localparam logic [11:0] A_RING_CONS = 12'h050;
   localparam logic [11:0] A_DISCARDS = 12'h060;
+  localparam logic [11:0] A_WADDR = 12'h070;
+  localparam logic [11:0] A_WDATA = 12'h074;
+  localparam logic [11:0] A_WCMD = 12'h078;
+  localparam logic [11:0] A_WSTATUS = 12'h07C;
+  localparam logic [11:0] A_WWRITTEN = 12'h0C0;
   localparam logic [11:0] A_GATED = 12'h080;
   localparam logic [11:0] A_ROOT = 12'h100;
 
@@ -106,7 +111,17 @@ module tb_lnt_regs #(
   logic [RootSlotW-1:0] root_slot;
   logic [5:0] root_rindex;
   logic [RootW-1:0] root_rdata;
+  occ_status_e ingress_status;
+  logic [QueueDepth-1:0] aborted;
+
+  weight_req_t weight_req;
+  logic [WeightAddrW-1:0] weight_addr;
+  logic [31:0] weight_rdata;
+  logic weight_rvalid;
+  logic [WeightSets-1:0] weight_ready;
+  logic [WeightSets-1:0][MaxPorts-1:0] weight_written;
   logic [WeightSets-1:0] weight_lock;
+  logic weight_clk_req;
 
   domain_mask_t domain_req;
   domain_mask_t domain_en;
@@ -134,13 +149,16 @@ module tb_lnt_regs #(
       .paddr_i     (paddr),
       .pready_i    (pready),
       .req_o       (bank_req),
-      .weight_req_o()
+      .weight_req_o(weight_clk_req)
   );
 
   always_comb begin
     domain_req = unit_req;
     domain_req[DOM_REGS] = bank_req;
     domain_req[DOM_DESC] = push || root_we || store_hold;
+`ifdef TB_WEIGHT_BLOCK
+    domain_req[DOM_WEIGHT] = unit_req[DOM_WEIGHT] || weight_clk_req;
+`endif
   end
 
   // The register file runs on the external reset and the other units on the
@@ -210,12 +228,12 @@ module tb_lnt_regs #(
       .report_done_i   (report_done),
       .report_status_i (report_status),
       .writer_busy_i   (writer_busy),
-      .weight_req_o    (),
-      .waddr_i         ('0),
-      .weight_rdata_i  ('0),
-      .weight_rvalid_i (1'b0),
-      .weight_ready_i  ('0),
-      .weight_written_i('0),
+      .weight_req_o    (weight_req),
+      .waddr_i         (weight_addr),
+      .weight_rdata_i  (weight_rdata),
+      .weight_rvalid_i (weight_rvalid),
+      .weight_ready_i  (weight_ready),
+      .weight_written_i(weight_written),
       .weight_lock_i   (weight_lock),
       .gated_count_i   (gated_count),
       .irq_o           (irq)
@@ -242,17 +260,45 @@ module tb_lnt_regs #(
       .rd_ptr_o        (rd_ptr),
       .data_adv_i      (data_adv),
       .free_i          (free),
-      .weight_ready_i  ('0),
+      .weight_ready_i  (weight_ready),
       .weight_lock_o   (weight_lock),
       .ingress_valid_i (data_adv),
       .ingress_ready_i (1'b1),
-      .ingress_status_i(ST_OK),
-      .aborted_i       ('0),
+      .ingress_status_i(ingress_status),
+      .aborted_i       (aborted),
       .root_re_i       (root_re),
       .root_slot_i     (root_slot),
       .root_rindex_i   (root_rindex),
       .root_o          (root_rdata)
   );
+
+  // Weight block with its row load port idle. Builds without it see the
+  // weight interface tied off.
+`ifdef TB_WEIGHT_BLOCK
+  lnt_beam_weights #(
+      .NumStreams(NumStreams)
+  ) u_weights (
+      .clk_i         (domain_clk[DOM_WEIGHT]),
+      .rst_ni        (unit_rst_n),
+      .req_i         (weight_req),
+      .waddr_o       (weight_addr),
+      .rdata_o       (weight_rdata),
+      .rvalid_o      (weight_rvalid),
+      .ready_o       (weight_ready),
+      .written_o     (weight_written),
+      .load_i        (1'b0),
+      .load_set_i    (1'b0),
+      .load_port_i   ('0),
+      .load_grant_o  (),
+      .load_weights_o()
+  );
+`else
+  assign weight_addr = '0;
+  assign weight_rdata = '0;
+  assign weight_rvalid = 1'b0;
+  assign weight_ready = '0;
+  assign weight_written = '0;
+`endif
 
   // --------------------------------------------------------------------------
   // Producer index of the report writer
@@ -442,7 +488,7 @@ module tb_lnt_regs #(
        cfg.tag
        });
     wr(A_DESC1, {1'b0, cfg.preambles, cfg.shifts, cfg.ncs, cfg.roots});
-    wr(A_DESC2, {12'd0, cfg.window, cfg.threshold});
+    wr(A_DESC2, {8'd0, cfg.wset, cfg.ports_log2, cfg.window, cfg.threshold});
     wr(A_DESC3, {1'b0, cfg.retry_load, 1'b0, cfg.load});
   endtask
 
@@ -1530,8 +1576,679 @@ module tb_lnt_regs #(
     $display("PASS back_to_back");
   endtask
 
+`ifdef TB_WEIGHT_BLOCK
+
+  // --------------------------------------------------------------------------
+  // Weight sets and their locks
+  // --------------------------------------------------------------------------
+
+  // Transfers of the lock case run in one process, so that the transfer code
+  // is compiled once instead of at every call. A call made at the end of the
+  // previous transfer still follows it without an idle cycle, as with apb().
+  // A WDATA read may insert one or two wait states here.
+  logic request_write;
+  logic [11:0] request_addr;
+  logic [31:0] request_data;
+  logic [3:0] request_strb;
+  int unsigned last_waits;
+  event request_start;
+  event request_done;
+
+  initial begin
+    forever begin
+      @(request_start);
+      if ($time != apb_end) @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = request_write;
+      paddr = request_addr;
+      pwdata = request_write ? request_data : $urandom;
+      pstrb = request_write ? request_strb : 4'h0;
+      @(negedge clk);
+      penable = 1'b1;
+      last_waits = 0;
+      while (!pready) begin
+        if (request_write || request_addr != A_WDATA) fail("PREADY low in the access phase");
+        if (last_waits == 2) fail("WDATA read with more than two wait states");
+        last_waits++;
+        @(negedge clk);
+      end
+      last_rdata = prdata;
+      last_err   = pslverr;
+      if ($test$plusargs("debug")) begin
+        $display("[%0d] apb w%0d %h err %0d", cycle, request_write, request_addr, pslverr);
+      end
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      apb_end = $time;
+      ->request_done;
+    end
+  end
+
+  task automatic bus(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                     bit expect_err);
+    request_write = write;
+    request_addr  = addr;
+    request_data  = data;
+    request_strb  = strb;
+    ->request_start;
+    @(request_done);
+    if (last_err != expect_err) begin
+      fail($sformatf(
+           "%s %h: PSLVERR %0d, expected %0d", write ? "write" : "read", addr, last_err, expect_err
+           ));
+    end
+  endtask
+
+  task automatic bus_write(logic [11:0] addr, logic [31:0] data, bit expect_err = 0,
+                           logic [3:0] strb = 4'hF);
+    bus(1'b1, addr, data, strb, expect_err);
+  endtask
+
+  task automatic bus_read(logic [11:0] addr, output logic [31:0] data);
+    bus(1'b0, addr, '0, '0, 1'b0);
+    data = last_rdata;
+  endtask
+
+  task automatic bus_check(logic [11:0] addr, logic [31:0] expected);
+    bus(1'b0, addr, '0, '0, 1'b0);
+    if (last_rdata != expected) begin
+      fail($sformatf("read %h = %h, expected %h", addr, last_rdata, expected));
+    end
+  endtask
+
+  // Roots, descriptor and push, with the push write last
+  task automatic bus_push(occ_cfg_t cfg);
+    logic [31:0] words[9];
+    logic [11:0] addrs[9];
+    for (int i = 0; i < 4; i++) begin
+      addrs[i] = A_ROOT + 12'(4 * i);
+      words[i] = 32'(60 + i);
+    end
+    addrs[4] = A_DESC0;
+    words[4] = {
+      cfg.cs_set,
+      cfg.cov_src,
+      cfg.groups,
+      cfg.ncoh,
+      cfg.symbols,
+      cfg.streams_log2,
+      cfg.kbar,
+      cfg.lra,
+      cfg.tag
+    };
+    addrs[5] = A_DESC1;
+    words[5] = {1'b0, cfg.preambles, cfg.shifts, cfg.ncs, cfg.roots};
+    addrs[6] = A_DESC2;
+    words[6] = {8'd0, cfg.wset, cfg.ports_log2, cfg.window, cfg.threshold};
+    addrs[7] = A_DESC3;
+    words[7] = {1'b0, cfg.retry_load, 1'b0, cfg.load};
+    addrs[8] = A_CMD;
+    words[8] = 32'h1;
+    for (int i = 0; i < 9; i++) bus_write(addrs[i], words[i]);
+  endtask
+
+  typedef enum int {
+    RELEASE_COMMIT,
+    RELEASE_DROP,
+    RELEASE_ABORT
+  } release_e;
+
+  typedef enum int {
+    PROBE_WRITE,
+    PROBE_STATUS
+  } probe_e;
+
+  // Queued occasion as the push rules see it. A beam occasion holds the lock
+  // of its set until its commit, drop or abort.
+  typedef struct {
+    logic [7:0]  tag;
+    int unsigned slot;
+    bit          beam;
+    bit          set;
+    bit          holds;
+    bit          arrived;
+  } occasion_t;
+
+  occasion_t occasions[$];
+  bit enabled_model;
+  occ_status_e drop_status;
+
+  // Reference weight registers
+  logic [31:0] weight_model[WeightSets][MaxPorts][NumStreams];
+  logic [31:0] staging_model[NumStreams];
+  bit written_model[WeightSets][MaxPorts];
+  bit ready_model[WeightSets];
+  int unsigned waddr_set;
+  int unsigned waddr_port;
+  int unsigned waddr_beam;
+  int unsigned weight_writes;
+  int unsigned weight_refusals;
+
+  function automatic logic [31:0] waddr_word();
+    return {21'd0, 1'(waddr_set), 6'(waddr_port), 4'(waddr_beam)};
+  endfunction
+
+  function automatic void waddr_step();
+    waddr_beam++;
+    if (waddr_beam == NumStreams) begin
+      waddr_beam = 0;
+      waddr_port++;
+    end
+    if (waddr_port == MaxPorts) begin
+      waddr_port = 0;
+      waddr_set  = 1 - waddr_set;
+    end
+  endfunction
+
+  function automatic bit set_locked(int unsigned set);
+    foreach (occasions[i]) begin
+      if (occasions[i].beam && occasions[i].set == 1'(set) && occasions[i].holds) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] wstatus_word(bit lock0, bit lock1);
+    return {28'd0, lock1, lock0, ready_model[1], ready_model[0]};
+  endfunction
+
+  function automatic logic [31:0] written_word(int unsigned set, int unsigned half);
+    logic [31:0] word;
+    for (int n = 0; n < 32; n++) word[n] = written_model[set][32*half+n];
+    return word;
+  endfunction
+
+  function automatic void model_weight_write(logic [31:0] data, logic [3:0] strb);
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) staging_model[waddr_beam][8*b+:8] = data[8*b+:8];
+    end
+    ready_model[waddr_set] = 1'b0;
+    if (waddr_beam == NumStreams - 1) begin
+      for (int beam = 0; beam < NumStreams; beam++) begin
+        weight_model[waddr_set][waddr_port][beam] = staging_model[beam];
+        staging_model[beam] = '0;
+      end
+      written_model[waddr_set][waddr_port] = 1'b1;
+    end
+    waddr_step();
+  endfunction
+
+  // Push reasons that the lock tests can meet. The other fields come from
+  // base_cfg and pass every other check.
+  function automatic int unsigned lock_push_reason(occ_cfg_t cfg);
+    if (occasions.size() >= QueueDepth) return 1;
+    if (!enabled_model) return 2;
+    foreach (occasions[i]) if (occasions[i].tag == cfg.tag) return 11;
+    if (cfg.ports_log2 != 0 && (cfg.ports_log2 == 7 || cfg.ports_log2 < cfg.streams_log2 ||
+                                !ready_model[cfg.wset]))
+      return 14;
+    return 0;
+  endfunction
+
+  function automatic occ_cfg_t beam_cfg(logic [7:0] tag, int unsigned set,
+                                        int unsigned ports_log2 = MaxPortsLog2);
+    occ_cfg_t cfg = base_cfg(tag);
+    cfg.ports_log2 = 3'(ports_log2);
+    cfg.wset = 1'(set);
+    return cfg;
+  endfunction
+
+  task automatic waddr_write(int unsigned set, int unsigned port, int unsigned beam);
+    bus_write(A_WADDR, {21'd0, 1'(set), 6'(port), 4'(beam)});
+    waddr_set  = set;
+    waddr_port = port;
+    waddr_beam = beam;
+  endtask
+
+  task automatic weight_write(logic [31:0] data, bit refused, logic [3:0] strb = 4'hF);
+    bus_write(A_WDATA, data, refused, strb);
+    if (refused) begin
+      weight_refusals++;
+    end else begin
+      model_weight_write(data, strb);
+      weight_writes++;
+    end
+  endtask
+
+  // Fills the rest of the port at WADDR, so that the staging register is empty
+  task automatic finish_port();
+    while (waddr_beam != 0) weight_write($urandom, set_locked(waddr_set));
+  endtask
+
+  task automatic write_port(int unsigned set, int unsigned port);
+    waddr_write(set, port, 0);
+    for (int beam = 0; beam < NumStreams; beam++) weight_write($urandom, 1'b0);
+  endtask
+
+  task automatic declare_ready(logic [1:0] sets);
+    bus_write(A_WCMD, {30'd0, sets});
+    for (int set = 0; set < 2; set++) if (sets[set]) ready_model[set] = 1'b1;
+  endtask
+
+  task automatic check_weight_regs();
+    bus_check(A_WADDR, waddr_word());
+    bus_check(A_WSTATUS, wstatus_word(set_locked(0), set_locked(1)));
+    for (int set = 0; set < 2; set++) begin
+      for (int half = 0; half < 2; half++) begin
+        bus_check(A_WWRITTEN + 12'(4 * (2 * set + half)), written_word(set, half));
+      end
+    end
+  endtask
+
+  // Reads stored weights through WDATA and puts WADDR back afterwards
+  task automatic check_weights(int unsigned set, int unsigned first_port, int unsigned ports);
+    int unsigned saved[3] = '{waddr_set, waddr_port, waddr_beam};
+    logic [31:0] data;
+    logic [31:0] expected;
+    waddr_write(set, first_port, 0);
+    for (int n = 0; n < int'(ports * NumStreams); n++) begin
+      bus_read(A_WDATA, data);
+      if (last_waits == 0) fail("WDATA read without a wait state");
+      expected = written_model[waddr_set][waddr_port] ?
+          weight_model[waddr_set][waddr_port][waddr_beam] : '0;
+      if (data != expected) begin
+        fail($sformatf(
+             "set %0d port %0d beam %0d reads %h, expected %h",
+             waddr_set,
+             waddr_port,
+             waddr_beam,
+             data,
+             expected
+             ));
+      end
+      waddr_step();
+    end
+    waddr_write(saved[0], saved[1], saved[2]);
+  endtask
+
+  // Pushes without waiting, so the next transfer follows the push write
+  // directly. The reason comes from the rules, not from PUSH_RESULT.
+  task automatic push_beam(occ_cfg_t cfg, output int unsigned reason);
+    int unsigned slot = int'(wr_ptr) % QueueDepth;
+    reason = lock_push_reason(cfg);
+    bus_push(cfg);
+    if (reason == 0) begin
+      occasions.push_back('{tag: cfg.tag, slot: slot, beam: cfg.ports_log2 != 0, set: cfg.wset,
+                          holds: cfg.ports_log2 != 0, arrived: 1'b0});
+    end
+  endtask
+
+  // Waits one cycle first, because a result is not visible to a transfer
+  // that follows the push write directly
+  task automatic check_result(logic [7:0] tag, int unsigned reason);
+    @(negedge clk);
+    apb_end = $time;
+    bus_check(A_PUSH_RESULT, {16'd0, tag, 4'(reason), 3'd0, reason == 0});
+    if (reason != 0) bus_write(A_IRQ_STATUS, 32'(1 << IrqPushReject));
+  endtask
+
+  function automatic int first_waiting();
+    foreach (occasions[i]) if (!occasions[i].arrived) return i;
+    return -1;
+  endfunction
+
+  task automatic model_release(release_e kind, int index);
+    case (kind)
+      RELEASE_COMMIT: begin
+        if (occasions.size() == 0 || !occasions[0].arrived) fail("commit without an arrived entry");
+        void'(occasions.pop_front());
+      end
+      RELEASE_DROP: begin
+        if (index != first_waiting()) fail("drop of an occasion that is not the next to arrive");
+        occasions[index].arrived = 1'b1;
+        occasions[index].holds   = 1'b0;
+      end
+      default: occasions[index].holds = 1'b0;
+    endcase
+  endtask
+
+  // One cycle of a release event from the current falling edge
+  task automatic drive_release(release_e kind, int unsigned slot);
+    if ($test$plusargs("debug")) $display("[%0d] release %s slot %0d", cycle, kind.name(), slot);
+    case (kind)
+      RELEASE_COMMIT: free = 1'b1;
+      RELEASE_DROP: begin
+        data_adv = 1'b1;
+        ingress_status = drop_status;
+      end
+      default: aborted[slot] = 1'b1;
+    endcase
+    @(negedge clk);
+    free = 1'b0;
+    data_adv = 1'b0;
+    ingress_status = ST_OK;
+    aborted = '0;
+  endtask
+
+  // The ingress result of the next waiting occasion
+  task automatic arrive(occ_status_e status);
+    int index = first_waiting();
+    if (index < 0) fail("no waiting occasion");
+    @(negedge clk);
+    data_adv = 1'b1;
+    ingress_status = status;
+    @(negedge clk);
+    data_adv = 1'b0;
+    ingress_status = ST_OK;
+    apb_end = $time;
+    occasions[index].arrived = 1'b1;
+    if (status != ST_OK) occasions[index].holds = 1'b0;
+  endtask
+
+  task automatic commit();
+    model_release(RELEASE_COMMIT, 0);
+    @(negedge clk);
+    free = 1'b1;
+    @(negedge clk);
+    free = 1'b0;
+    apb_end = $time;
+  endtask
+
+  task automatic drain();
+    while (occasions.size() != 0) begin
+      if (!occasions[0].arrived) begin
+        arrive((occasions[0].beam && !occasions[0].holds) ? ST_ABORTED : ST_OK);
+      end
+      commit();
+    end
+    if (queue_count != 0) fail("queue not empty after the drain");
+  endtask
+
+  // Releases one occasion and starts a WDATA write or a WSTATUS read whose
+  // setup phase lies offset cycles after the release cycle. The release is
+  // seen from the next cycle, so the release cycle itself is still locked.
+  task automatic release_probe(release_e kind, int index, int unsigned offset, probe_e probe);
+    int unsigned slot = occasions[index].slot;
+    bit set = occasions[index].set;
+    bit locked_after;
+    bit expect_locked;
+    logic [31:0] data = $urandom;
+    logic [31:0] status;
+    if (!set_locked(set)) fail("probe on a set that is not locked");
+    if (waddr_set != set) fail("WADDR does not name the probed set");
+    model_release(kind, index);
+    locked_after = set_locked(set);
+    expect_locked = (offset == 0) || locked_after;
+    status = wstatus_word(set == 0 ? expect_locked : set_locked(0),
+                          set == 1 ? expect_locked : set_locked(1));
+    @(negedge clk);
+    fork
+      drive_release(kind, slot);
+      begin
+        repeat (offset) @(negedge clk);
+        apb_end = $time;
+        if (probe == PROBE_WRITE) weight_write(data, expect_locked);
+        else bus_check(A_WSTATUS, status);
+      end
+    join
+  endtask
+
+  // Reads, WADDR writes and WCMD of a locked set
+  task automatic access_locked_set(int unsigned set);
+    logic [31:0] data;
+    int unsigned port = 40 + set;
+    if (!set_locked(set)) fail("set expected locked");
+    waddr_write(set, 0, 0);
+    bus_read(A_WDATA, data);
+    if (data != (written_model[set][0] ? weight_model[set][0][0] : '0)) fail("locked WDATA read");
+    waddr_step();
+    bus_check(A_WADDR, waddr_word());
+    check_weights(set, 0, 2);
+    declare_ready(2'(1 << set));
+    waddr_write(set, port, NumStreams - 1);
+    check_weight_regs();
+  endtask
+
+  task automatic test_weight_lock();
+    int unsigned reason;
+    int unsigned scenarios = 0;
+    logic [7:0] tag = 8'h30;
+    logic [31:0] data;
+    bus_write(A_IRQ_STATUS, '1);
+    bus_write(A_CTRL, 32'h1);
+    enabled_model = 1'b1;
+    for (int set = 0; set < 2; set++) begin
+      ready_model[set] = 1'b0;
+      for (int port = 0; port < MaxPorts; port++) written_model[set][port] = 1'b0;
+    end
+    foreach (staging_model[beam]) staging_model[beam] = '0;
+    waddr_set = 0;
+    waddr_port = 0;
+    waddr_beam = 0;
+    weight_writes = 0;
+    weight_refusals = 0;
+
+    // Reset state and WADDR fields
+    check_weight_regs();
+    bus_write(A_WADDR, '1);
+    waddr_set  = 1;
+    waddr_port = MaxPorts - 1;
+    waddr_beam = NumStreams - 1;
+    bus_check(A_WADDR, waddr_word());
+    bus_read(A_WDATA, data);
+    if (data != 0 || last_waits == 0) fail("WDATA read of an unwritten port");
+    waddr_step();
+    check_weight_regs();
+
+    // Both sets loaded and ready
+    for (int set = 0; set < 2; set++) begin
+      for (int port = 0; port < 4; port++) write_port(set, port);
+    end
+    declare_ready(2'b11);
+    check_weight_regs();
+    check_weights(0, 0, 4);
+    check_weights(1, 0, 4);
+    $display("  weight sets loaded");
+
+    // Refused push, set not ready: back-to-back write refused
+    waddr_write(0, 8, 0);
+    weight_write(32'h1111_2222, 1'b0);
+    push_beam(beam_cfg(tag, 0), reason);
+    if (reason != 14) fail("set 0 expected not ready");
+    weight_write(32'hDEAD_BEEF, 1'b1);
+    check_weight_regs();
+    check_result(tag++, reason);
+
+    // Refused push: LOCK0 straight after it, the next write accepted. Only
+    // the low byte is strobed, so a leak of the refused write above shows in
+    // the upper bytes of the stored beam.
+    push_beam(beam_cfg(tag, 0), reason);
+    bus_check(A_WSTATUS, wstatus_word(1'b1, 1'b0));
+    weight_write(32'h0000_0033, 1'b0, 4'b0001);
+    check_result(tag++, reason);
+
+    // Refused push: write set up two cycles after the access phase accepted
+    push_beam(beam_cfg(tag, 0), reason);
+    @(negedge clk);
+    apb_end = $time;
+    weight_write(32'h4444_5555, 1'b0);
+    check_weight_regs();
+    check_result(tag++, reason);
+
+    // Refused push: status set up two cycles after the access phase is free
+    push_beam(beam_cfg(tag, 0), reason);
+    @(negedge clk);
+    apb_end = $time;
+    bus_check(A_WSTATUS, wstatus_word(1'b0, 1'b0));
+    check_result(tag++, reason);
+    finish_port();
+    check_weights(0, 8, 1);
+    $display("  refused push, set not ready");
+
+    // Refused while disabled, set 1 ready: locks as well
+    waddr_write(1, 8, 0);
+    bus_write(A_CTRL, 32'h0);
+    enabled_model = 1'b0;
+    push_beam(beam_cfg(tag, 1), reason);
+    if (reason != 2) fail("expected DISABLED");
+    weight_write(32'h6666_7777, 1'b1);
+    check_weight_regs();
+    check_result(tag++, reason);
+    bus_write(A_CTRL, 32'h1);
+    enabled_model = 1'b1;
+
+    // More than 64 ports and fewer ports than beams, set 1 ready
+    push_beam(beam_cfg(tag, 1, 7), reason);
+    if (reason != 14) fail("expected BEAM for 128 ports");
+    bus_check(A_WSTATUS, wstatus_word(1'b0, 1'b1));
+    check_result(tag++, reason);
+    push_beam(beam_cfg(tag, 1, StreamsLog2 - 1), reason);
+    if (reason != 14) fail("expected BEAM for fewer ports than beams");
+    weight_write(32'h8888_9999, 1'b1);
+    check_weight_regs();
+    check_result(tag++, reason);
+
+    // A direct push names no set, even with WSET 1
+    push_beam(beam_cfg(tag, 1, 0), reason);
+    if (reason != 0) fail("direct push expected accepted");
+    weight_write(32'hAAAA_BBBB, 1'b0);
+    check_result(tag++, reason);
+    finish_port();
+    declare_ready(2'b10);
+    drain();
+    check_weights(1, 8, 1);
+    check_weight_regs();
+    $display("  refused push, other reasons, direct push");
+
+    // Accepted push: refused writes leave staging, weights, flags, ready
+    // bit and WADDR alone
+    waddr_write(0, 10, 0);
+    weight_write(32'h0102_0304, 1'b0);
+    weight_write(32'h0506_0708, 1'b0);
+    declare_ready(2'b01);
+    push_beam(beam_cfg(tag, 0), reason);
+    if (reason != 0) fail("beam push expected accepted");
+    weight_write(32'hFFFF_FFFF, 1'b1);
+    weight_write(32'hFFFF_FFFF, 1'b1, 4'b0011);
+    check_weight_regs();
+    check_result(tag++, reason);
+
+    // A refused push leaves the lock of the queued occasion in place
+    push_beam(beam_cfg(tag, 0, 7), reason);
+    if (reason != 14) fail("expected BEAM for 128 ports");
+    @(negedge clk);
+    apb_end = $time;
+    weight_write(32'hFFFF_FFFF, 1'b1);
+    check_result(tag++, reason);
+    waddr_write(0, 3, NumStreams - 1);
+    weight_write(32'hFFFF_FFFF, 1'b1);
+    waddr_write(0, 20, NumStreams - 1);
+    weight_write(32'hFFFF_FFFF, 1'b1);
+    check_weight_regs();
+    check_weights(0, 3, 1);
+    access_locked_set(0);
+    waddr_write(0, 10, 2);
+    drain();
+    check_weight_regs();
+    finish_port();
+    check_weights(0, 10, 1);
+    check_weights(0, 20, 1);
+    $display("  accepted push, refused writes change nothing");
+
+    // Accepted push: a back-to-back write to the other set is accepted
+    declare_ready(2'b01);
+    waddr_write(1, 12, 0);
+    push_beam(beam_cfg(tag, 0), reason);
+    if (reason != 0) fail("beam push expected accepted");
+    weight_write(32'h1357_2468, 1'b0);
+    bus_check(A_WSTATUS, wstatus_word(1'b1, 1'b0));
+    check_result(tag++, reason);
+    finish_port();
+    check_weights(1, 12, 1);
+    waddr_write(0, 12, 0);
+    weight_write(32'h1357_2468, 1'b1);
+    drain();
+    $display("  accepted push, other set written");
+
+    // Two occasions on one set, one on the other and a direct one. The set
+    // stays locked until the last occasion naming it has gone.
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int offset = 0; offset < 2; offset++) begin
+        for (int probe = 0; probe < 2; probe++) begin
+          int unsigned set = (kind + offset + probe) % 2;
+          int unsigned port = 16 + scenarios;
+          int first = (release_e'(kind) == RELEASE_COMMIT) ? 0 : 1;
+          int unsigned beam_done;
+          string release_name;
+          declare_ready(2'b11);
+          waddr_write(set, port, 0);
+          push_beam(beam_cfg(tag, set), reason);
+          bus_check(A_WSTATUS, wstatus_word(set == 0, set == 1));
+          check_result(tag++, reason);
+          push_beam(beam_cfg(tag, set), reason);
+          weight_write($urandom, 1'b1);
+          check_result(tag++, reason);
+          push_beam(beam_cfg(tag, 1 - set), reason);
+          check_result(tag++, reason);
+          push_beam(beam_cfg(tag, 1, 0), reason);
+          check_result(tag++, reason);
+          if (occasions.size() != 4) fail("lock scenario pushes refused");
+
+          // First occasion released, the second still holds the set
+          case (release_e'(kind))
+            RELEASE_COMMIT: begin
+              arrive(ST_OK);
+              release_probe(RELEASE_COMMIT, 0, offset, PROBE_WRITE);
+              arrive(ST_OK);
+            end
+            // An abort of a waiting occasion is driven as an ingress result
+            // with status ABORTED, and aborted_i only for occasions in
+            // processing, because lnt_desc_q asserts that a waiting beam
+            // occasion still holds its lock (WaitingHeld_A).
+            RELEASE_DROP: begin
+              drop_status = probe == 0 ? ST_ROWS_MISSING : ST_ABORTED;
+              release_probe(RELEASE_DROP, 0, 1, PROBE_WRITE);
+            end
+            default: begin
+              arrive(ST_OK);
+              release_probe(RELEASE_ABORT, 0, 1, PROBE_STATUS);
+              arrive(ST_OK);
+            end
+          endcase
+          if (!set_locked(set)) fail("scenario lost its lock early");
+          weight_write($urandom, 1'b1);
+          check_weight_regs();
+
+          // Last occasion naming the set released
+          release_probe(release_e'(kind), first, offset, probe_e'(probe));
+          if (set_locked(set)) fail("scenario kept its lock");
+          if (!set_locked(1 - set)) fail("other set lost its lock");
+          weight_write($urandom, 1'b0);
+          check_weight_regs();
+          beam_done = waddr_beam;
+          waddr_write(1 - set, port, 0);
+          weight_write($urandom, 1'b1);
+          drain();
+          waddr_write(set, port, beam_done);
+          finish_port();
+          check_weights(set, port, 1);
+          case (release_e'(kind))
+            RELEASE_COMMIT: release_name = "commit";
+            RELEASE_DROP: release_name = $sformatf("drop (%s)", drop_status.name());
+            default: release_name = "abort in processing";
+          endcase
+          $display("  release by %-22s %-6s probe %0d cycle(s) after the release cycle",
+                   release_name, probe == 0 ? "write" : "status", offset);
+          scenarios++;
+        end
+      end
+    end
+
+    // Every stored weight of both sets
+    check_weight_regs();
+    check_weights(0, 0, MaxPorts);
+    check_weights(1, 0, MaxPorts);
+    bus_write(A_IRQ_STATUS, '1);
+    $display("PASS weight_lock (%0d weight writes, %0d refused, %0d release scenarios)",
+             weight_writes, weight_refusals, scenarios);
+  endtask
+
+`endif
+
   string test_name;
   string vector_path;
+  string case_name;
 
   // Reset is asserted with an edge before the first clock edge, because the
   // gated domains have no clock edge in reset that would apply it
@@ -1557,6 +2274,8 @@ module tb_lnt_regs #(
     writer_busy = 1'b0;
     data_adv = 1'b0;
     free = 1'b0;
+    ingress_status = ST_OK;
+    aborted = '0;
     root_re = 1'b0;
     root_slot = '0;
     root_rindex = '0;
@@ -1569,27 +2288,42 @@ module tb_lnt_regs #(
     rst_n = 1'b1;
     @(negedge clk);
 
-    test_reset_values();
-    test_slverr();
-    test_pstrb();
-    test_push_checks();
-    test_queue_full();
-    test_commands();
-    test_tag_checks();
-    test_free_count();
-    test_cs_set_field();
-    if ($value$plusargs("cs_vectors=%s", vector_path)) begin
-      test_cs_set_vectors(vector_path);
+    // A build with the weight block holds the lock case alone, to keep its
+    // compile short
+    if ($value$plusargs("case=%s", case_name)) begin
+`ifdef TB_WEIGHT_BLOCK
+      if (case_name != "weight_lock") fail($sformatf("unknown case %s", case_name));
+      test_weight_lock();
+`else
+      fail($sformatf("case %s needs a build with the weight block", case_name));
+`endif
     end else begin
-      $display("NOTE cs_set_vectors not run, no +cs_vectors file given");
+`ifdef TB_WEIGHT_BLOCK
+      fail("this build runs +case=weight_lock only");
+`else
+      test_reset_values();
+      test_slverr();
+      test_pstrb();
+      test_push_checks();
+      test_queue_full();
+      test_commands();
+      test_tag_checks();
+      test_free_count();
+      test_cs_set_field();
+      if ($value$plusargs("cs_vectors=%s", vector_path)) begin
+        test_cs_set_vectors(vector_path);
+      end else begin
+        $display("NOTE cs_set_vectors not run, no +cs_vectors file given");
+      end
+      test_back_to_back();
+      test_irq();
+      test_ring();
+      test_ring_size();
+      test_prod_clear();
+      test_gated();
+      test_reset_traffic();
+`endif
     end
-    test_back_to_back();
-    test_irq();
-    test_ring();
-    test_ring_size();
-    test_prod_clear();
-    test_gated();
-    test_reset_traffic();
 
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_regs";
     $display("PASS %s", test_name);
