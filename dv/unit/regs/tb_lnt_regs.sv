@@ -2289,41 +2289,36 @@ module tb_lnt_regs #(
     @(negedge clk);
 
     // A build with the weight block holds the lock case alone, to keep its
-    // compile short
-    if ($value$plusargs("case=%s", case_name)) begin
+    // compile short. The other cases stay at the top level of this block,
+    // where Verilator can split the code into several files.
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
 `ifdef TB_WEIGHT_BLOCK
-      if (case_name != "weight_lock") fail($sformatf("unknown case %s", case_name));
-      test_weight_lock();
+    if (case_name != "weight_lock") fail("this build runs +case=weight_lock only");
+    test_weight_lock();
 `else
-      fail($sformatf("case %s needs a build with the weight block", case_name));
-`endif
+    if (case_name != "") fail($sformatf("case %s needs a build with the weight block", case_name));
+    test_reset_values();
+    test_slverr();
+    test_pstrb();
+    test_push_checks();
+    test_queue_full();
+    test_commands();
+    test_tag_checks();
+    test_free_count();
+    test_cs_set_field();
+    if ($value$plusargs("cs_vectors=%s", vector_path)) begin
+      test_cs_set_vectors(vector_path);
     end else begin
-`ifdef TB_WEIGHT_BLOCK
-      fail("this build runs +case=weight_lock only");
-`else
-      test_reset_values();
-      test_slverr();
-      test_pstrb();
-      test_push_checks();
-      test_queue_full();
-      test_commands();
-      test_tag_checks();
-      test_free_count();
-      test_cs_set_field();
-      if ($value$plusargs("cs_vectors=%s", vector_path)) begin
-        test_cs_set_vectors(vector_path);
-      end else begin
-        $display("NOTE cs_set_vectors not run, no +cs_vectors file given");
-      end
-      test_back_to_back();
-      test_irq();
-      test_ring();
-      test_ring_size();
-      test_prod_clear();
-      test_gated();
-      test_reset_traffic();
-`endif
+      $display("NOTE cs_set_vectors not run, no +cs_vectors file given");
     end
+    test_back_to_back();
+    test_irq();
+    test_ring();
+    test_ring_size();
+    test_prod_clear();
+    test_gated();
+    test_reset_traffic();
+`endif
 
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_regs";
     $display("PASS %s", test_name);
