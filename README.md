@@ -344,7 +344,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_occ_buf` (port budget) | 31,076 after global routing | 25,985.7 after global routing | +313.7 after global routing | +45.5 after global routing | 32 maximum-slew violations after global routing | miss after two attempts with its budget. The first stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, after which the minimum port delays keep the flat budget. The second passed clock tree synthesis and global routing, and its detailed routing was stopped by the kernel twice, at 11.4 GB and at 14.9 GB, beside other jobs. Under the flat budget an earlier layout stopped in clock tree synthesis at -377.2 ps of setup |
 | `lnt_white_lane` (block of `lnt_white`, port budget) | 33,410 | 4,107.2 | +82.6 / +879.4 | +84.7 / +38.6 | 0, 0 | pass (about 1 h 40 min beside other layouts, up to 9 GB) |
 | `lnt_white_lane` (block of `lnt_white`, flat budget, RTL of commit 4f36141) | 32,827 after synthesis | 4,093.6 after synthesis | +546.3 / +753.9 after synthesis | +72.5 / +34.9 after synthesis | | not laid out with the flat budget |
-| `lnt_white_out` (block of `lnt_white`, port budget) | 24,958 after global routing | 3,523.0 after global routing | +417.9 after global routing | +39.2 after global routing | | not finished. The first attempt, on the RTL of commit 73296dc, was still in detailed routing when its figures were last read, and no result of it was kept. It was not laid out again |
+| `lnt_white_out` (block of `lnt_white`, port budget, RTL of commit fef560d) | 24,952 | 3,519.6 | +443.5 / +931.6 | +83.9 / +38.0 | 0, 0 | pass (25 min after synthesis, 10.0 GB in detailed routing). The first attempt, on the RTL of commit 73296dc, was still in detailed routing when its figures were last read, and no result of it was kept |
 | `lnt_ifft_sdf` (stage 7 of `lnt_ifft`, port budget, RTL of commit fef560d) | 29,103 | 3,450.7 | +390.3 / +994.9 | +85.3 / +37.9 | 0, 0 | pass (35 min beside `.ci/run`, 9.9 GB) |
 | `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`, port budget, RTL of commit fef560d) | 6,157 | 734.2 | +852.0 / +986.2 | +100.1 / +46.0 | 0, 0 | pass (19 min beside `.ci/run`, 4.7 GB) |
 | `lnt_det_scan` (block of `lnt_det`, port budget, RTL of commit fef560d) | 46,541 | 6,414.6 | +300.7 / +495.5 | +54.9 / +22.8 | 0, 0 | pass (61 min beside `make detection`, 15.1 GB in detailed routing). Its worst path, `kill_i` to `done_o`, is an input-to-output path of its port budget |
