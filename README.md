@@ -347,6 +347,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_ifft_sdf` (stage 7 of `lnt_ifft`, port budget, RTL of commit fef560d) | 29,103 | 3,450.7 | +390.3 / +994.9 | +85.3 / +37.9 | 0, 0 | pass (35 min beside `.ci/run`, 9.9 GB) |
 | `lnt_ifft_sdf_even` (stage 6 of `lnt_ifft`, port budget, RTL of commit fef560d) | 6,157 | 734.2 | +852.0 / +986.2 | +100.1 / +46.0 | 0, 0 | pass (19 min beside `.ci/run`, 4.7 GB) |
 | `lnt_det_scan` (block of `lnt_det`, port budget, RTL of commit fef560d) | 46,541 | 6,414.6 | +300.7 / +495.5 | +54.9 / +22.8 | 0, 0 | pass (61 min beside `make detection`, 15.1 GB in detailed routing). Its worst path, `kill_i` to `done_o`, is an input-to-output path of its port budget |
+| `lnt_det_rscan` (block of `lnt_det`, port budget, RTL of commit fef560d) | 51,932 | 7,124.4 | +185.0 / +486.5 | +54.0 / +21.7 | 0, 0 | pass (61 min after synthesis beside `.ci/run`, 17.4 GB in detailed routing) |
 
 `lnt_pwr` was laid out in an earlier run, and its RTL has not changed since.
 The rows of `lnt_white_lane`, `lnt_occ_buf` and `lnt_chol` are runs on the
