@@ -150,10 +150,14 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A unit with more port bits than pin positions on the edge of its die gets a
 # larger die. lnt_ingress has 2,900 port bits, and at 40% its perimeter of
 # 226 um holds 2,292 pins on M4 and M5, so it is floorplanned at 20% (313 um).
-# lnt_seq has 4,007 port bits, which need 385 um, and at 40% its perimeter is
-# 271 um, so it is floorplanned at 18% (405 um).
+# lnt_seq has 4,163 port bits, which need 406 um, and at 40% its perimeter is
+# 269 um, so it is floorplanned at 16% (426 um).
 LNT_UTILIZATION_lnt_ingress := 20
-LNT_UTILIZATION_lnt_seq     := 18
+LNT_UTILIZATION_lnt_seq     := 16
+
+# The hold buffers on the write pins of the 16 macros of lnt_occ_buf did not
+# fit beside the macros at 40%, so it is floorplanned at 30%.
+LNT_UTILIZATION_lnt_occ_buf := 30
 
 export CORE_UTILIZATION     ?= $(or $(LNT_UTILIZATION_$(LNT_TOP)),40)
 export CORE_ASPECT_RATIO    ?= 1
