@@ -155,10 +155,6 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 LNT_UTILIZATION_lnt_ingress := 20
 LNT_UTILIZATION_lnt_seq     := 16
 
-# The hold buffers on the write pins of the 16 macros of lnt_occ_buf did not
-# fit beside the macros at 40%, so it is floorplanned at 30%.
-LNT_UTILIZATION_lnt_occ_buf := 30
-
 export CORE_UTILIZATION     ?= $(or $(LNT_UTILIZATION_$(LNT_TOP)),40)
 export CORE_ASPECT_RATIO    ?= 1
 export CORE_MARGIN          ?= 2
