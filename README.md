@@ -104,9 +104,9 @@ what these need and runs them.
 257ee04, whose RTL, tests and scripts are those of this README, `.ci/run` on
 a clean clone with an empty HOME passed in 25 min 46 s on eight cores (JOBS
 unset: lint 13 s, elab 40 s, coverage 536 s, mutants 599 s, formal 355 s),
-beside a layout. The two-core time was not measured at this commit. At
-commit 4d176b6, with 169 tests and 56 mutant rows against 227 and 77 now, it
-was 59 min 56 s (`taskset -c 0,1` with `JOBS=2`).
+beside a layout. On two cores (`taskset -c 0,1` with `JOBS=2`, the layouts
+beside it kept to the other six) the same commit passed in 66 min 13 s
+(coverage 1,687 s, mutants 1,696 s, formal 537 s).
 
 Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
@@ -176,7 +176,7 @@ are printed by those tests and are not judged against their targets.
 | `lnt_beam_lane` of the small build alone under the flat port budget of 40% of the period, ASAP7, before placement, RTL of commit fef560d (accumulation rounded half to even) | no negative setup slack | 31,384 cells, 3,922.5 um2, 1,566 flip-flops. Worst setup +661.8 ps at WC (`issue_high_i` to `weight_sum_q`) and +808.3 ps at BC, hold +67.2 ps at WC and +30.8 ps at BC. From register to register at WC the product rounding keeps +801.6 ps, the alignment +1,310.1 ps and the fit rounding +1,262.5 ps. With half-up rounding the lane had 30,428 cells, 3,820.8 um2 and +642.5 ps at WC, and before the sample operands were registered in the lane -474.9 ps at WC on 172 endpoints, from `sample_re_i` through the multipliers to `term_sum_q` | `make pnr-synth-lnt_beam_lane` (255 s, 425 MB) |
 | Netlist of `make synth-small` started from unknown state in Icarus, control outputs after reset | every one known | all known from the second edge in reset and for 64 cycles after release, on the netlists of commits 73296dc, 5b39b32 (with the restricted sets), 4f36141, bccb9e6 (with the beam front end) and fef560d (the final RTL) | `make gls-reset` (7 min, 7.2 GB, and 148 s and 8.7 GB on the netlist of commit fef560d) |
 | `top_smoke_small` on the netlist of `make synth-small` | passes | passes on the netlist of commit 73296dc, its report equal word for word to the model's, register reads and port assertions checked over 6,208 cycles, and passes on the netlists of commits 5b39b32 (with the restricted sets), bccb9e6 (with the beam front end) and fef560d (the final RTL) | `make gls-smoke` (about 17 min with 2 jobs, 1.3 GB, and 18 min 48 s and 2.3 GB on the netlist of commit fef560d) |
-| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of 14 units pass whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and 8 blocks of larger units (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, and `lnt_white_lane`, `lnt_ifft_sdf` and `lnt_ifft_sdf_even` with their port budgets, and both blocks of `lnt_beam`, `lnt_beam_lane` and `lnt_beam_weights` with its port budget). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, and the others are listed under known issues | `make pnr-<unit>` |
+| Layout of the small build unit by unit, ASAP7, 425 MHz, WC and BC | no violations | 7 of the 10 units laid out whole pass (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget), and all 11 blocks laid out for larger units pass (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_beam_lane`, and with their port budgets `lnt_white_lane`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan`, `lnt_det_rscan` and `lnt_beam_weights`). `lnt_comb`, `lnt_chol` and `lnt_occ_buf` are misses with their best figures after global routing, listed under known issues | `make pnr-<unit>` |
 
 The power figure combines two measurements. `top_power_*` checks in
 simulation that every domain enable is off once the block is idle, and
@@ -340,7 +340,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_cov` (with the preamble-free source) | 30,629 | 3,694.8 | +130.6 / +540.1 | +67.4 / +30.0 | 0, 0 | pass (RTL of commit 31d63ac, flat port budget; detailed routing resumed after a stop, 39 min for that part, 8.8 GB) |
 | `lnt_chol` | 42,280 after global routing | 5,312.5 after global routing | +169.5 after global routing | +15.2 after global routing | | miss after three attempts. The third detailed routing was stopped by the kernel at 10.5 GB, at 80% of the first pass with 3,491 violations, beside other layouts. The first two were stopped to keep the layouts within 14 GB beside `lnt_comb` |
 | `lnt_seq` (port budget) | 23,530 | 2,252.4 | +68.0 / +521.2 | +45.1 / +21.6 | 0, 0 | pass (detailed routing resumed after a stop, 37 min for that part, 8.4 GB). Its worst path, `slot_idx_q` to `ifft_valid_o`, carries the clock insertion delay of the unit against a port budget taken with an ideal clock |
-| `lnt_occ_buf` (port budget) | 31,076 after global routing | 25,985.7 after global routing | +313.7 after global routing | +45.5 after global routing | 32 maximum-slew violations after global routing | miss after two attempts with its budget. The first stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, after which the minimum port delays keep the flat budget. The second passed clock tree synthesis and global routing, and its detailed routing was stopped by the kernel twice, at 11.4 GB and at 14.9 GB, beside other jobs. Under the flat budget an earlier layout stopped in clock tree synthesis at -377.2 ps of setup |
+| `lnt_occ_buf` (port budget) | 31,076 after global routing | 25,985.7 after global routing | +313.7 after global routing | +45.5 after global routing | 32 maximum-slew violations after global routing | miss after two attempts with its budget. The first stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, after which the minimum port delays keep the flat budget. The second passed clock tree synthesis and global routing, and its detailed routing was stopped by the kernel twice, at 11.4 GB and at 14.9 GB, beside other jobs. Under the flat budget an earlier layout stopped in clock tree synthesis at -377.2 ps of setup. On the RTL of commit fef560d with its new budget two more attempts stopped in detailed placement, in clock tree synthesis at 40% utilization (9 of 1,663 hold buffers at the macro write pins not placed) and after global placement at 30% (27 wire buffers not placed) |
 | `lnt_white_lane` (block of `lnt_white`, port budget) | 33,410 | 4,107.2 | +82.6 / +879.4 | +84.7 / +38.6 | 0, 0 | pass (about 1 h 40 min beside other layouts, up to 9 GB) |
 | `lnt_white_lane` (block of `lnt_white`, flat budget, RTL of commit 4f36141) | 32,827 after synthesis | 4,093.6 after synthesis | +546.3 / +753.9 after synthesis | +72.5 / +34.9 after synthesis | | not laid out with the flat budget |
 | `lnt_white_out` (block of `lnt_white`, port budget, RTL of commit fef560d) | 24,952 | 3,519.6 | +443.5 / +931.6 | +83.9 / +38.0 | 0, 0 | pass (25 min after synthesis, 10.0 GB in detailed routing). The first attempt, on the RTL of commit 73296dc, was still in detailed routing when its figures were last read, and no result of it was kept |
@@ -674,14 +674,14 @@ reason.
 - The linked large build is timed before placement only. Its hold at BC is -2.0 ps on 288 macro data pins, left to the hold repair of the layout, and no netlist of the large build was simulated.
 - In `make synth-large` of commits 73296dc and 006c55b the worst path of the whole large build was inside `lnt_white`, +41.0 ps at WC from the accumulator shift of `op_acc` to the accumulators of the 16 lanes. From commit 4f36141 the lane registers its accumulator controls at its ports (the shift two stages ahead, applied in the term stage), with no change of behaviour or cycle count. In `make synth-large` of commit fef560d `lnt_white` linked with its blocks has +568.6 ps at WC, and the worst path of the whole build is the APB read decode at +402.8 ps. The lane alone meets the flat budget with +546.3 ps at WC and +753.9 ps at BC after synthesis (`make pnr-synth-lnt_white_lane`), and it was not laid out again with the flat budget.
 - The timing run of the linked large build needs 10.1 GB and its link 5.6 GB, so it is run where 11 GB are free.
-- `make pnr` passes for 7 of the 14 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for the blocks `lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_white_lane`, `lnt_ifft_sdf` and `lnt_ifft_sdf_even` (port budgets), `lnt_beam_lane` and `lnt_beam_weights` (port budget). The blocks `lnt_det_scan` and `lnt_det_rscan` were not laid out, and `lnt_white_out` has one unfinished attempt, because each layout needs a slot of the machine alone. Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (its detailed routing was stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). Each needs a layout slot of about 15 GB of its own. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
-- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft`, the scan of `lnt_det` and the weight memory block of `lnt_beam` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. The detailed routing of `lnt_white_out` with its budget was still running when this README was written. The stages `lnt_ifft_sdf` and `lnt_ifft_sdf_even` and `lnt_det_scan` were not laid out, for lack of a layout slot within the memory of the machine. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). The budgets in `syn/budget/` come from `make synth-small` of commit fef560d, the final RTL. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
+- `make pnr` passes for 7 of the 10 units laid out whole (`lnt_pwr`, `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_cov`, and `lnt_seq` with its port budget) and for all 11 blocks (`lnt_det_acc`, `lnt_det_thresh`, `lnt_zc`, `lnt_beam_lane`, and with port budgets `lnt_white_lane`, `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan`, `lnt_det_rscan` and `lnt_beam_weights`). Three units are misses after two attempts or more, each with its best figure after global routing at WC: `lnt_comb` +14.8 ps of setup and +41.8 ps of hold (second detailed routing ended at 931 violations), `lnt_chol` +169.5 ps and +15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with 3,491 violations), and `lnt_occ_buf` with its port budget +313.7 ps and +45.5 ps with 32 maximum-slew violations (RTL of commit 73296dc, its detailed routing stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs). `lnt_comb` and `lnt_chol` each need a layout slot of about 15 GB of their own. On the final RTL and its budget `lnt_occ_buf` did not reach routing in two more attempts: at 40% utilization the detailed placement in clock tree synthesis could not place 9 of the 1,663 hold buffers that the hold repair to 20 ps put on the write pins of its 16 macros, and at 30% the detailed placement after global placement could not place 27 of its wire buffers. The first layout of `lnt_occ_buf` with its port budget stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, because the budget's minimum delays leave out the clock tree of the launching flop, so the minimum delays of every budget now keep the flat 20% (`doc/design.rst` section 7.1).
+- Under the flat budget of 40% of the period, `lnt_seq`, the output block of `lnt_white`, the stages of `lnt_ifft`, the scan of `lnt_det` and the weight memory block of `lnt_beam` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The worst at synthesis were `lnt_seq` -1,117.7 ps (`report_start_i` to `det_flush_tag_o`), `lnt_white_out` -764.1 ps (`streams_log2_i` to `rexp_wr_o`), `lnt_det_scan` -682.2 ps (`kill_i` to `done_o`) and `lnt_ifft_sdf` -227.1 ps (from `in_data_i`). These units take one budget per port from the full-design timing of `make synth-small`. With the budgets of commit 39c59de each met setup after synthesis alone, so no port had to be registered. `lnt_seq` was laid out with its budget and passes. `lnt_white_lane` had -797.7 ps from `acc_shift_i` under the flat budget and passed its layout with its budget on the RTL of commit 73296dc, and since commit 4f36141 it meets the flat budget alone. On the RTL of commit fef560d and its budgets `lnt_white_out`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_det_scan` and `lnt_det_rscan` pass their layouts. A port budget gives each side of a boundary the whole slack of the path, so two neighbours laid out alone are not checked against each other, and the budgets must be generated again after an RTL change (`doc/design.rst` section 7.1). The budgets in `syn/budget/` come from `make synth-small` of commit fef560d, the final RTL. The logic of `lnt_corr` around `lnt_zc` has no smaller legal size and was not laid out.
 - The report writer proofs from reset (`rpt_ring`, `rpt_commit`, `rpt_order`) are bounded at depth 16, where a ring does not wrap. The `_wrap` proofs start idle near the end of a 66-record ring and reach a wrap within 20 cycles, at that ring size and base and with reports of up to 4 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did not finish in five minutes.
 - Report order and the abort outcome through `lnt_seq` and `lnt_rpt` are bounded at depth 29 and 24, with the other units as free environments. The order proof reaches the header of the second report but not its commit, ring-full stalls are not in it, and abc pdr did not finish in five minutes. The plan items from the correlator to the detector are proved in two parts. `shift_plan_items` proves the item protocol of `lnt_shift_plan` to depth 27 (one occasion at a time, its tag, the order of the items, no gap from the hand-over of the last root plan to the PLAN_END, a stalled item held, a flush clearing the items, no item before the fifth cycle after a start). Depth 27 only reaches the first PLAN_ROOT of a root with zones, so the PLAN_ZONE items of a full plan are checked in simulation only. `plan_chan_drain`, `plan_chan_owner` and `plan_chan_drop` prove `lnt_det_plan` against a planner that keeps that protocol, with 2 job slots, 2 tag bits and the correlator, sequencer and detector jobs as free environments under the assumptions written out in `dv/formal/fv_lnt_plan_chan.sv`, to depth 17, and all three pass. Every item of an aborted occasion is dropped in each cycle after the abort that has no flush, so the planner leaves the rest of an aborted plan (at most 20 items) within 20 cycles plus one per later flush, no item is taken by a job other than that of its own occasion, and only items of aborted occasions are dropped. The 20-cycle counter itself is only reached in simulation, because depth 17 is shorter than the bound. `plan_chan_drop` found a defect at step 12, which is fixed. The plan store kept the last aborted tag until it took an item and dropped every item of that tag while no job accumulated, so with the detector queue full of jobs past accumulation (a full report ring, for instance) the plan of a restricted occasion that reused the tag was dropped before its job entered, and the job then waited for a PLAN_END that never came. The detector dropped transforms by the same rule. The plan store now forgets the tag once a later job enters the slot of the aborted job. `det_rs_flush_reuse` (plan items) and `det_flush_reuse` (transforms) reproduce the two cases in the detector unit test, with the expected reports from the model, and hang on the RTL before the fix. The detector later held the transforms of that tag while a job waited at its input, and so an occasion that reused the tag behind four occasions without transforms and a full ring took the leftovers of the aborted occasion into its profile. Transforms now carry the sequence number of their occasion, and while no job accumulates the detector drops every beat of a job that has already entered (`doc/design.rst` section 3.4). `det_flush_held` builds that case, and `det_flush_enter` the case in which the leftovers come out after the later occasion has entered. Both failed on the RTL before this change, the first with a wrong report and the second on the exponent assertion of the accumulator input, and both now also check that no leftover waits at the detector input. The transform rule of `lnt_det` is checked by these tests and its assertions only and is in no proof.
 - `make detection` misses its timing rule in beam mode after two attempts. On the RTL of commits f92df7c and fef560d one of 439 detections of the 64-port occasions (shard 16_03, occasion 73, preamble 54) is placed at sample 612 by the block and at 1,168 by the float model, because its two largest peaks lie within 0.12% of each other and the rounding of the beam accumulation decides between them. Beam mode agrees on 99.826% of decisions and times 761 of 762 detections within one sample, and the block equals the bit-accurate model word for word (section Beam Domain Against Interference). The first attempt, with half-up rounding in `doc/interface.rst` section 2.5, missed 3 of 744. Rounding to odd was tried in the model alone and made the agreement worse on further seeds, so it was not taken.
 - Up to commit 729b057 `lnt_beam_lane` missed the flat port budget alone (-474.9 ps at WC from `sample_re_i`), because the sample operands reached the multipliers from a register in `lnt_beam`. From commit 2dabdc9 every lane registers its own sample operands, and the first flag and exponent of the beat for its align stage, with no change of behaviour or cycle count. The sample registers add 1,400 flip-flops to the large build and 200 to the small build (200 in each lane, less the 200 of the former shared register). On the RTL of commit fef560d `make synth-unit-small-lnt_beam` passes with +719.3 ps of setup at WC and +1,573.3 ps at BC and +59.6 / +3.0 ps of hold, 68,306 cells (inside the unit, register to register).
 - `lnt_beam` is laid out as its two blocks, one MAC lane (`lnt_beam_lane`, the lane count of the small build is 2) and the weight memory block (`lnt_beam_weights`), not whole, and its control and read-modify-write pipeline outside the blocks is only synthesized. The first layout of `lnt_beam_weights` under the flat budget missed setup by -554.3 ps at WC on one path from `req_i` to `load_grant_o`, an input-to-output path of one gate that the flat budget leaves 20% of the period for. It takes a port budget from `make budget` since, and passes with it.
-- The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit fef560d, the final RTL (156 s, 4.3 GB), for eight blocks with `lnt_det_rscan` and `lnt_beam_weights`. Of the blocks with budgets, only `lnt_beam_weights`, `lnt_ifft_sdf` and `lnt_ifft_sdf_even` were laid out with them (Not Run). `lnt_beam_lane` meets the flat budget and needs none.
+- The port budgets of `syn/budget/` were generated again by `make budget` from `make synth-small` of commit fef560d, the final RTL (156 s, 4.3 GB), for eight blocks with `lnt_det_rscan` and `lnt_beam_weights`. Each block whose budget changed was synthesized alone with it (`make pnr-synth-<unit>`) and meets setup and hold at both corners, at WC `lnt_occ_buf` +1,289.8 ps, `lnt_seq` +598.2 ps, `lnt_white_out` +1,161.6 ps and `lnt_det_rscan` +427.2 ps of setup. Every block with a budget except `lnt_occ_buf` was laid out with it on that RTL and passes. `lnt_beam_lane` meets the flat budget and needs none.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
 - With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5), and such a beam loses the words that wrap. Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24. `top_beam_exp_wrap_*` sends such occasions with the bypass, in fallback (equal beams, LOAD and RETRY_LOAD of zero) and with IRC on, and every report equals the bit-accurate model. The test found that the model wrapped only the exponent field of the report header and not the word exponents, so the correlator input differed from the RTL, and the model was corrected to the specification.
 - The weight lock, the refusal of a write to a locked set and a weight write straight after a push are checked at the top level (`top_beam_rewrite_*`, `top_beam_lock_release_*`) and in the unit test of the register file (`regs_lock_large`, `regs_lock_small`), which connects `lnt_regs` and `lnt_desc_q` to `lnt_beam_weights` with its row load port idle. The unit test drives the commit, drop and abort inputs of `lnt_desc_q` directly, so it checks the release cycle at those inputs but not the delay from the last write response, an APB abort or a TLAST beat to them, which only the top-level sweep covers. It gives an abort of a waiting occasion as an ingress result with status ABORTED and raises `aborted_i` only for occasions in processing, so the abort flag on a waiting occasion, which the top level drives from `lnt_seq`, is exercised at the top level only. The unit test of `lnt_beam` does not check the lock.
@@ -710,6 +710,5 @@ reason.
 The following checks were not run on the final RTL, or not run at all.
 
 - No netlist of the large build was simulated.
-- `make pnr` was not run whole. Of its units, only the blocks `lnt_beam_lane`, `lnt_beam_weights`, `lnt_ifft_sdf` and `lnt_ifft_sdf_even` were laid out on the final RTL. `lnt_occ_buf`, `lnt_seq` and `lnt_ingress`, which the beam front end or the new budgets changed, were not laid out again, and the blocks `lnt_det_scan` and `lnt_det_rscan` were not laid out. `lnt_white_out` was laid out with its budget up to detailed routing on earlier RTL, which had not finished. No unit was laid out at the size of the large build.
-- The units whose port budget changed when `make budget` ran on the final RTL (`lnt_occ_buf`, `lnt_seq`, `lnt_white_out`, `lnt_det_scan`, `lnt_det_rscan`) were not synthesized alone again with those budgets (`make pnr-synth-<unit>`).
+- `make pnr` was not run whole. On the final RTL the blocks `lnt_beam_lane`, `lnt_beam_weights`, `lnt_ifft_sdf`, `lnt_ifft_sdf_even`, `lnt_white_out`, `lnt_det_scan` and `lnt_det_rscan` and the unit `lnt_seq` were laid out, and `lnt_occ_buf` was attempted twice without reaching routing. The other rows of the layout table are runs on earlier RTL, and of their units `lnt_regs`, `lnt_desc_q`, `lnt_ingress`, `lnt_cov`, `lnt_chol`, `lnt_det_thresh`, `lnt_zc` and `lnt_white_lane` have changed since commit 73296dc and were not laid out again. No unit was laid out at the size of the large build.
 - `make gain`, `make doppler` and `make beam` use the float model only and were not run again on the final RTL. `make doppler` was run again for its interferer part only, with 100 occasions per cell.
