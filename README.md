@@ -339,7 +339,7 @@ picoseconds, and the run times were taken on a shared machine.
 | `lnt_comb` | 41,043 after global routing | 5,091.7 after global routing | +14.8 after global routing | +41.8 after global routing | | not finished. The second attempt, with 3 router threads, ended in the third optimization pass of detailed routing (931 violations left, 11.6 GB) when the process that ran it stopped. The first was stopped by the kernel at 12.1 GB with 8 threads |
 | `lnt_cov` (with the preamble-free source) | 30,629 | 3,694.8 | +130.6 / +540.1 | +67.4 / +30.0 | 0, 0 | pass (RTL of commit 31d63ac, flat port budget; detailed routing resumed after a stop, 39 min for that part, 8.8 GB) |
 | `lnt_chol` | 42,280 after global routing | 5,312.5 after global routing | +169.5 after global routing | +15.2 after global routing | | miss after three attempts. The third detailed routing was stopped by the kernel at 10.5 GB, at 80% of the first pass with 3,491 violations, beside other layouts. The first two were stopped to keep the layouts within 14 GB beside `lnt_comb` |
-| `lnt_seq` (port budget) | 23,530 | 2,252.4 | +68.0 / +521.2 | +45.1 / +21.6 | 0, 0 | pass (detailed routing resumed after a stop, 37 min for that part, 8.4 GB). Its worst path, `slot_idx_q` to `ifft_valid_o`, carries the clock insertion delay of the unit against a port budget taken with an ideal clock |
+| `lnt_seq` (port budget, RTL of commit fef560d) | 20,573 | 2,037.5 | +317.7 / +661.3 | +81.0 / +36.7 | 0, 0 | pass (25 min after synthesis, 9.4 GB in detailed routing). Its worst path, `report_start_i` to `det_flush_tag_o`, is an input-to-output path of its port budget. It is floorplanned at 16% so that its 4,163 port bits fit on the die edge, after the first attempt at 18% stopped in pin placement. On earlier RTL and budget it passed with +68.0 / +521.2 ps of setup |
 | `lnt_occ_buf` (port budget) | 31,076 after global routing | 25,985.7 after global routing | +313.7 after global routing | +45.5 after global routing | 32 maximum-slew violations after global routing | miss after two attempts with its budget. The first stopped in clock tree synthesis at its buffer limit with -350 ps of hold at the macro pins, after which the minimum port delays keep the flat budget. The second passed clock tree synthesis and global routing, and its detailed routing was stopped by the kernel twice, at 11.4 GB and at 14.9 GB, beside other jobs. Under the flat budget an earlier layout stopped in clock tree synthesis at -377.2 ps of setup. On the RTL of commit fef560d with its new budget two more attempts stopped in detailed placement, in clock tree synthesis at 40% utilization (9 of 1,663 hold buffers at the macro write pins not placed) and after global placement at 30% (27 wire buffers not placed) |
 | `lnt_white_lane` (block of `lnt_white`, port budget) | 33,410 | 4,107.2 | +82.6 / +879.4 | +84.7 / +38.6 | 0, 0 | pass (about 1 h 40 min beside other layouts, up to 9 GB) |
 | `lnt_white_lane` (block of `lnt_white`, flat budget, RTL of commit 4f36141) | 32,827 after synthesis | 4,093.6 after synthesis | +546.3 / +753.9 after synthesis | +72.5 / +34.9 after synthesis | | not laid out with the flat budget |
