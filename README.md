@@ -311,7 +311,7 @@ stage 6 without), `lnt_det_acc`, `lnt_det_thresh`, `lnt_det_scan` and
 (`lnt_beam_lane`) and the weight memory block (`lnt_beam_weights`) for
 `lnt_beam`. Units with RAM
 macros are repaired for hold to 20 ps. `lnt_ingress` is placed at 20% utilization and `lnt_seq` at
-18%, so that their port bits (2,900 and 4,007) fit on the die edge.
+16%, so that their port bits (2,900 and 4,163) fit on the die edge.
 
 `lnt_occ_buf`, `lnt_seq`, the output block of `lnt_white`, the stages of
 `lnt_ifft`, the scans of `lnt_det` and the weight memory block of `lnt_beam`
