@@ -1188,14 +1188,14 @@ def process_occasion(desc, rows, keep_profiles=False):
     out_re = sat_np(rnd_np(words_re, h[..., None]), 15)
     out_im = sat_np(rnd_np(words_im, h[..., None]), 15)
     base = stream_exp if identity else np.array(row_scales(fac), dtype=np.int64)
+    word_exp = base[:, None, None] + h
     # the identity path holds E + h in 5 bits
-    out_exp = base[:, None, None] + h
-    if identity:
-        out_exp = out_exp % 32
+    out_exp = word_exp % 32 if identity else word_exp
     row_exp = out_exp.max(axis=-1)
     f_max = int(row_exp.max())
     res.f_max = f_max
-    res.debug.update(dict(x_re=x_re, x_im=x_im, row_exp=row_exp, z_re=z_re, z_im=z_im))
+    res.debug.update(dict(x_re=x_re, x_im=x_im, row_exp=row_exp, z_re=z_re, z_im=z_im,
+                          word_exp=word_exp))
 
     # correlator input aligned to the row exponent
     word_shift = (row_exp[:, :, None] - out_exp)

@@ -3792,22 +3792,6 @@ def wrap_port_rows(desc, delay=3.0):
     return bm.pack_port_rows(desc, mant, exps)
 
 
-def identity_word_exps(desc, result):
-    """E_b + h of every whitened word under the identity factor, before the 5-bit field."""
-    x_re = result.debug["x_re"]
-    x_im = result.debug["x_im"]
-    shape = x_re.shape[:2] + (desc.row_beats * 4,)
-    seq = slice(desc.kbar, desc.kbar + desc.length)
-    bits = np.zeros(shape[:2] + (desc.row_beats,), dtype=np.int64)
-    for part in (x_re, x_im):
-        full = np.zeros(shape, dtype=np.int64)
-        full[:, :, seq] = part
-        words = full.reshape(shape[:2] + (desc.row_beats, 4))
-        bits = np.maximum(bits, lm.sbl_np(words).max(axis=-1))
-    stream_exp = np.asarray(result.debug["stream_exp"], dtype=np.int64)
-    return stream_exp[:, None, None] + np.maximum(0, bits - 15)
-
-
 def beam_exp_wrap(sc, case):
     """Beams at stream exponent 24 with IRC bypass, in fallback and with IRC on."""
     tags = Tags(case.get("first_tag", 0x60))
@@ -3842,7 +3826,7 @@ def beam_exp_wrap(sc, case):
         assert max(beam_exp) == lm.BEAM_EXP_MAX, f"{name}: E_b {beam_exp}"
         assert result.flags & (lm.FLAG_BYPASS | lm.FLAG_FALLBACK) == flag, result.flags
         if flag:
-            words = identity_word_exps(occ.desc, result)
+            words = result.debug["word_exp"]
             print(f"exp_wrap {name}: whitened word exponents {words.min()} to {words.max()}")
             assert words.min() < WRAP_MODULUS <= words.max(), (words.min(), words.max())
     return 0

@@ -692,7 +692,17 @@ module tb_lnt_prach #(
       LockDrop: return "drop";
       LockAbort: return "abort";
       LockPush: return "refused push";
-      default: return lock_event_name(kind);
+      LockProcessing: return "abort in processing";
+      LockMissingData: return "MISSING_DATA";
+      LockRowRange: return "ROW_RANGE";
+      LockRowLength: return "ROW_LENGTH";
+      LockRowLengthLast: return "ROW_LENGTH at TLAST";
+      LockRowDup: return "ROW_DUP";
+      LockOverrun: return "OVERRUN";
+      LockTruncated: return "TRUNCATED";
+      LockTimeout: return "TIMEOUT";
+      LockAbortOpen: return "abort of an open packet";
+      default: return $sformatf("kind %0d", kind);
     endcase
   endfunction
 
@@ -1055,22 +1065,6 @@ module tb_lnt_prach #(
 
   function automatic bit lock_from_beat(input int kind);
     return kind >= LockMissingData && kind <= LockTimeout;
-  endfunction
-
-  function automatic string lock_event_name(input int kind);
-    case (kind)
-      LockProcessing: return "abort in processing";
-      LockMissingData: return "MISSING_DATA";
-      LockRowRange: return "ROW_RANGE";
-      LockRowLength: return "ROW_LENGTH";
-      LockRowLengthLast: return "ROW_LENGTH at TLAST";
-      LockRowDup: return "ROW_DUP";
-      LockOverrun: return "OVERRUN";
-      LockTruncated: return "TRUNCATED";
-      LockTimeout: return "TIMEOUT";
-      LockAbortOpen: return "abort of an open packet";
-      default: return $sformatf("kind %0d", kind);
-    endcase
   endfunction
 
   // The key holds the number of the beat since reset in bits 31:0 and, for
