@@ -101,12 +101,13 @@ RTL by eqy), and `make formal` runs the SymbiYosys proofs of
 what these need and runs them.
 
 `.ci/run` ends with a table of the seconds of each target. At commit
-257ee04, whose RTL, tests and scripts are those of this README, `.ci/run` on
-a clean clone with an empty HOME passed in 25 min 46 s on eight cores (JOBS
-unset: lint 13 s, elab 40 s, coverage 536 s, mutants 599 s, formal 355 s),
-beside a layout. On two cores (`taskset -c 0,1` with `JOBS=2`, the layouts
-beside it kept to the other six) the same commit passed in 66 min 13 s
-(coverage 1,687 s, mutants 1,696 s, formal 537 s).
+0f99ac3, whose RTL, tests and scripts are those of this README, `.ci/run` on
+a clean clone with an empty HOME passed in 19 min 13 s on eight cores (JOBS
+unset: lint 14 s, elab 38 s, coverage 491 s, mutants 476 s, formal 130 s) on
+an otherwise idle machine. On two cores (`taskset -c 0,1` with `JOBS=2`, with
+layouts kept to the other six cores) commit 257ee04, which differs from it
+only in two simplifications of the testbench and the scenario, passed in
+66 min 13 s (coverage 1,687 s, mutants 1,696 s, formal 537 s).
 
 Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
@@ -160,8 +161,8 @@ are printed by those tests and are not judged against their targets.
 | Beam-mode LRA 839 occasion at 64 ports with 2 symbols, large / small build, from its last beat to its report | | 36,958 / 13,993 cycles | `make test` (`top_beam_lra839_*`) |
 | Beam accumulation in `lnt_beam`, rows in random order | one beat per two cycles, `2 x beats + 6 x rows + 50` cycles per packet, drain within 64 cycles (`doc/interface.rst` section 2.4) | 1,728 beats in 48 rows in 3,575 cycles and 6,912 beats in 32 rows in 13,893 cycles from a source without gaps (bounds 3,794 and 14,066), drain of 7 to 8 cycles. The packet with source gaps takes 20,361 cycles for 6,912 beats in 192 rows and is not judged against the bound | `make test` (`beam_order`) |
 | Flip-flops behind a disabled clock enable while the host rewrites a weight set, worst cycle, small / large build | 95% | 96.57% / 98.59% (96.73% / 98.72% on average over the rewrite) | `make test` (`top_power_beam_*`) with `make power-ffs` |
-| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 77 rows, 74 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control, m086 to m089 over the lines changed since commit 729b057, and m090 and m091 were placed by hand on the ghost-term comparison of `lnt_det_rscan` | `make mutants` (599 s in `.ci/run` at commit 257ee04, beside a layout) |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% of lines (`lnt_ingress_store`) and 92.3% of branches (`lnt_white_lane`), 131 of 131 cover points, 6 exclusions with reasons | `make coverage` (227 tests, 536 s on 8 jobs in `.ci/run` at commit 257ee04, beside a layout) |
+| Mutants killed (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 rows, at most 2 waived | 77 rows, 74 killed, 1 proved equivalent by eqy (m082), 2 waived as equivalent (m017 and m046). The 14 rows of the beam front end (m072 to m085) were drawn by `shuf` over the lines changed since commit 80c52e6, 7 in control, m086 to m089 over the lines changed since commit 729b057, and m090 and m091 were placed by hand on the ghost-term comparison of `lnt_det_rscan` | `make mutants` (476 s in `.ci/run` at commit 0f99ac3) |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% of lines (`lnt_ingress_store`) and 92.3% of branches (`lnt_white_lane`), 131 of 131 cover points, 6 exclusions with reasons | `make coverage` (227 tests, 491 s on 8 jobs in `.ci/run` at commit 0f99ac3) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit fef560d (the final RTL) | no negative setup slack | 846,160 cells, 139,462.3 um2, 58 macros, 72,264 flip-flops. Worst setup +344.1 ps at WC (`s_axis_tvalid_i` to the owner registers of the ingress queue) and +658.2 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (84 min of synthesis beside a layout and the large build, 2.3 GB) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 4f36141 (restricted sets, blocks of `lnt_det` and `lnt_corr`, lane controls of `lnt_white` registered) | no negative setup slack | 764,447 cells, 128,899.0 um2, 56 macros, 67,177 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (97 min of synthesis and 100 min in all beside other jobs, 2.1 GB in synthesis and 3.5 GB in timing) |
 | Synthesis of the small build, ASAP7, before placement, RTL of commit 5b39b32 (restricted sets, before the split of `lnt_det` and `lnt_corr` into blocks) | no negative setup slack | 760,720 cells, 128,552.8 um2, 56 macros, 66,822 flip-flops. Worst setup +422.2 ps at WC (`paddr_i` to the read data register) and +697.6 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC on 72 macro data pins (left to the layout repair) | `make synth-small` (47 min on a shared machine, 2.1 GB) |
