@@ -106,7 +106,8 @@ a clean clone with an empty HOME passed in 19 min 13 s on eight cores (JOBS
 unset: lint 14 s, elab 38 s, coverage 491 s, mutants 476 s, formal 130 s) on
 an otherwise idle machine. On two cores (`taskset -c 0,1` with `JOBS=2`, with
 layouts kept to the other six cores) commit 257ee04, which differs from it
-only in two simplifications of the testbench and the scenario, passed in
+only in the README, a layout setting and a simplification of the test of
+the exponent wrap and of the lock sweep names, passed in
 66 min 13 s (coverage 1,687 s, mutants 1,696 s, formal 537 s).
 
 Targets outside CI are `make detection` (the full detection set),
