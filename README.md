@@ -687,6 +687,7 @@ reason.
 - The report header has one free bit, which holds the weight set of a beam-mode occasion, so the port count is not repeated in the report (`doc/interface.rst` section 6). Software takes it from its own descriptor through the sequence number.
 - With IRC bypass or in fallback, the whitened word exponent of a beam whose stream exponent is 24 wraps modulo 32 (`doc/interface.rst` section 2.5), and such a beam loses the words that wrap. Only 64 ports at TUSER exponent 15, at full scale and in phase under full-scale weights reach 24. `top_beam_exp_wrap_*` sends such occasions with the bypass, in fallback (equal beams, LOAD and RETRY_LOAD of zero) and with IRC on, and every report equals the bit-accurate model. The test found that the model wrapped only the exponent field of the report header and not the word exponents, so the correlator input differed from the RTL, and the model was corrected to the specification.
 - The weight lock, the refusal of a write to a locked set and a weight write straight after a push are checked at the top level (`top_beam_rewrite_*`, `top_beam_lock_release_*`) and in the unit test of the register file (`regs_lock_large`, `regs_lock_small`), which connects `lnt_regs` and `lnt_desc_q` to `lnt_beam_weights` with its row load port idle. The unit test drives the commit, drop and abort inputs of `lnt_desc_q` directly, so it checks the release cycle at those inputs but not the delay from the last write response, an APB abort or a TLAST beat to them, which only the top-level sweep covers. It gives an abort of a waiting occasion as an ingress result with status ABORTED and raises `aborted_i` only for occasions in processing, so the abort flag on a waiting occasion, which the top level drives from `lnt_seq`, is exercised at the top level only. The unit test of `lnt_beam` does not check the lock.
+- Item 15 of `doc/design_review.rst` (a second occasion's start overwriting the retry loading that the first still needs) is exercised by `top_corner_*` only in passing. Its retry and fallback occasions are pushed back to back with different RETRY_LOAD values and their reports must equal the model's, but nothing forces the second push to land while the first occasion is in its retry.
 - `beam_step` drives the accumulate step at exponent differences from -15 to +23 and reaches a word exponent of 24, not -24 to +24, because a TUSER exponent is at most 15 and a word exponent at least 0, so no legal traffic gives a difference below -15.
 - The TIMEOUT rule of beam mode counts the cycles with TREADY high and TVALID low, and the specification does not fix the TREADY pattern of beam mode cycle by cycle. The bit-accurate model bounds the gap that never times out and the gap that always does (`beam_gap_bounds`), and `top_beam_timeout_*` uses gaps outside the band between them.
 - After a beam-mode occasion is dropped, the rest of its packet is discarded at the beam-mode rate of one beat per two cycles, not at one beat per cycle.
