@@ -401,26 +401,57 @@ module tb_lnt_regs #(
 
   time apb_end = -1;
 
-  // Stimulus changes at falling edges. A transfer that follows another one
-  // directly starts its setup phase without an idle cycle.
+  // Every transfer runs in one process, so that the transfer code is compiled
+  // once instead of at every call. Stimulus changes at falling edges, and a
+  // transfer that follows another one directly starts its setup phase without
+  // an idle cycle. Only a WDATA read may insert wait states, one or two.
+  logic request_write;
+  logic [11:0] request_addr;
+  logic [31:0] request_data;
+  logic [3:0] request_strb;
+  int unsigned last_waits;
+  event request_start;
+  event request_done;
+
+  initial begin
+    forever begin
+      @(request_start);
+      if ($time != apb_end) @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = request_write;
+      paddr = request_addr;
+      pwdata = request_write ? request_data : $urandom;
+      pstrb = request_write ? request_strb : 4'h0;
+      @(negedge clk);
+      penable = 1'b1;
+      last_waits = 0;
+      while (!pready) begin
+        if (request_write || request_addr != A_WDATA) fail("PREADY low in the access phase");
+        if (last_waits == 2) fail("WDATA read with more than two wait states");
+        last_waits++;
+        @(negedge clk);
+      end
+      last_rdata = prdata;
+      last_err   = pslverr;
+      if ($test$plusargs("debug")) begin
+        $display("[%0d] apb w%0d %h err %0d", cycle, request_write, request_addr, pslverr);
+      end
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      apb_end = $time;
+      ->request_done;
+    end
+  end
+
   task automatic apb(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
-    if ($time != apb_end) @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? data : $urandom;
-    pstrb = write ? strb : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    if (!pready) fail("PREADY low in the access phase");
-    last_rdata = prdata;
-    last_err   = pslverr;
-    if ($test$plusargs("debug")) $display("[%0d] apb w%0d %h err %0d", cycle, write, addr, pslverr);
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    apb_end = $time;
+    request_write = write;
+    request_addr  = addr;
+    request_data  = data;
+    request_strb  = strb;
+    ->request_start;
+    @(request_done);
   endtask
 
   task automatic wr(logic [11:0] addr, logic [31:0] data, bit expect_err = 0,
@@ -1582,58 +1613,9 @@ module tb_lnt_regs #(
   // Weight sets and their locks
   // --------------------------------------------------------------------------
 
-  // Transfers of the lock case run in one process, so that the transfer code
-  // is compiled once instead of at every call. A call made at the end of the
-  // previous transfer still follows it without an idle cycle, as with apb().
-  // A WDATA read may insert one or two wait states here.
-  logic request_write;
-  logic [11:0] request_addr;
-  logic [31:0] request_data;
-  logic [3:0] request_strb;
-  int unsigned last_waits;
-  event request_start;
-  event request_done;
-
-  initial begin
-    forever begin
-      @(request_start);
-      if ($time != apb_end) @(negedge clk);
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = request_write;
-      paddr = request_addr;
-      pwdata = request_write ? request_data : $urandom;
-      pstrb = request_write ? request_strb : 4'h0;
-      @(negedge clk);
-      penable = 1'b1;
-      last_waits = 0;
-      while (!pready) begin
-        if (request_write || request_addr != A_WDATA) fail("PREADY low in the access phase");
-        if (last_waits == 2) fail("WDATA read with more than two wait states");
-        last_waits++;
-        @(negedge clk);
-      end
-      last_rdata = prdata;
-      last_err   = pslverr;
-      if ($test$plusargs("debug")) begin
-        $display("[%0d] apb w%0d %h err %0d", cycle, request_write, request_addr, pslverr);
-      end
-      @(negedge clk);
-      psel = 1'b0;
-      penable = 1'b0;
-      apb_end = $time;
-      ->request_done;
-    end
-  end
-
   task automatic bus(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
                      bit expect_err);
-    request_write = write;
-    request_addr  = addr;
-    request_data  = data;
-    request_strb  = strb;
-    ->request_start;
-    @(request_done);
+    apb(write, addr, data, strb);
     if (last_err != expect_err) begin
       fail($sformatf(
            "%s %h: PSLVERR %0d, expected %0d", write ? "write" : "read", addr, last_err, expect_err
