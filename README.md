@@ -101,14 +101,18 @@ RTL by eqy), and `make formal` runs the SymbiYosys proofs of
 what these need and runs them.
 
 `.ci/run` ends with a table of the seconds of each target. At commit
-0f99ac3, whose RTL, tests and scripts are those of this README, `.ci/run` on
+0f99ac3, whose RTL and scripts are those of this README, `.ci/run` on
 a clean clone with an empty HOME passed in 19 min 13 s on eight cores (JOBS
 unset: lint 14 s, elab 38 s, coverage 491 s, mutants 476 s, formal 130 s) on
 an otherwise idle machine. On two cores (`taskset -c 0,1` with `JOBS=2`, with
 layouts kept to the other six cores) commit 257ee04, which differs from it
 only in the README, a layout setting and a simplification of the test of
 the exponent wrap and of the lock sweep names, passed in
-66 min 13 s (coverage 1,687 s, mutants 1,696 s, formal 537 s).
+66 min 13 s (coverage 1,687 s, mutants 1,696 s, formal 537 s). The commit
+after 0f99ac3 that drives every transfer of the register-file testbench
+through one APB process was checked with the seven `regs_*` tests, their
+instrumented run and the eleven mutant rows that those tests catch, all
+passing, and not with a whole `.ci/run`.
 
 Targets outside CI are `make detection` (the full detection set),
 `make gain` (the float-model study of the two covariance sources),
