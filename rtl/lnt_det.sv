@@ -101,9 +101,7 @@ module lnt_det #(
   logic first_xf_q;
   logic entered_q;
   logic [SeqW-1:0] entered_seq_q;
-  logic [SeqW-1:0] seq_ahead;
   logic entered_beat;
-  logic [SeqW-1:0] push_ahead;
   logic [ShiftW-1:0] lane_shift[Lanes];
   logic root_close;
   logic acc_restricted;
@@ -302,14 +300,13 @@ module lnt_det #(
   // Sequence numbers are compared modulo 2^SeqW. A leftover is dropped
   // within the latency of the transform path after its abort, long before
   // half of the numbers have been used.
-  assign seq_ahead = in_meta_i.seq - entered_seq_q;
-  assign entered_beat = entered_q && ((seq_ahead == '0) || seq_ahead[SeqW-1]);
+  assign entered_beat = entered_q && !seq_after(in_meta_i.seq, entered_seq_q);
 
   // The next occasion starts its transforms only after the PLAN_END of a
   // restricted occasion has been taken, so a beat of another occasion is a
   // leftover until then, and afterwards while this occasion expects a root
   assign acc_leftover = acc_open_q || !end_seen[acc_q] || (acc_closed_q != end_roots[acc_q]);
-  assign acc_end = end_seen[acc_q] && (acc_closed_q == end_roots[acc_q]) && !acc_open_q;
+  assign acc_end = !acc_leftover;
   assign acc_advance = acc_valid && (!acc_ok ||
       (acc_restricted ? acc_end : (root_close && in_meta_i.last_of_occasion)));
 
@@ -684,8 +681,7 @@ module lnt_det #(
   `LNT_ASSERT(RestrictedLong_A, take && acc_restricted |-> acc_lra == LRA_839)
 
   // Leftovers of aborted occasions
-  assign push_ahead = job_i.cfg.seq - entered_seq_q;
-  `LNT_ASSERT(JobsInOrder_A, job_push && entered_q |-> push_ahead != '0 && !push_ahead[SeqW-1])
+  `LNT_ASSERT(JobsInOrder_A, job_push && entered_q |-> seq_after(job_i.cfg.seq, entered_seq_q))
   `LNT_ASSERT(OwnBeatTaken_A,
               take |-> in_meta_i.tag == acc_tag && in_meta_i.seq == acc_seq && !aborted_q[acc_q])
   `LNT_ASSERT(LeftoverNotHeld_A,

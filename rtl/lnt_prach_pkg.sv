@@ -445,4 +445,11 @@ package lnt_prach_pkg;
     return (lra == LRA_839) ? LraW'(LraLong) : LraW'(LraShort);
   endfunction
 
+  // Serial order of occasion sequence numbers, modulo 2^SeqW
+  function automatic logic seq_after(logic [SeqW-1:0] later, logic [SeqW-1:0] earlier);
+    logic [SeqW-1:0] ahead;
+    ahead = later - earlier;
+    return (ahead != '0) && !ahead[SeqW-1];
+  endfunction
+
 endpackage
