@@ -10,9 +10,12 @@ Zadoff-Chu roots through an inverse FFT and writes one report per occasion into
 a ring in system memory over AXI4. An optional beam-domain front end forms up
 to ``NUM_STREAMS`` beams from up to 64 antenna ports with weights written by
 the host, and the rest of the block then treats the beams as its streams. The
-host queues occasion descriptors and reads status over APB4. This document specifies everything that is seen at the
-ports and registers, including the exact arithmetic, so that the block can be
-verified without its RTL.
+host queues occasion descriptors and reads status over APB4. The block is
+shared in time by up to four cell contexts, each with its own register page,
+descriptors, report ring and weight sets, which are processed through one
+datapath. This document specifies everything that is seen at the ports and
+registers, including the exact arithmetic, so that the block can be verified
+without its RTL.
 
 1 Ports
 =======
@@ -24,6 +27,7 @@ the following table.
 Parameter      Default   Meaning
 ============== ========= ==================================================
 NUM_STREAMS    16        Receive streams of the build, 16 (large) or 4 (small)
+NUM_CONTEXTS   4         Cell contexts, 1, 2 or 4 (4 in both shipped builds)
 AXI_ADDR_W     40        AXI4 address width, 33 to 64
 ============== ========= ==================================================
 
@@ -39,12 +43,12 @@ test_en_i          in     1          Test mode: clock gates open, reset synchron
 s_axis_tvalid_i    in     1          Sample stream valid
 s_axis_tready_o    out    1          Sample stream ready
 s_axis_tdata_i     in     128        Four IQ samples
-s_axis_tuser_i     in     22         Stream or port, symbol, occasion tag and exponent
+s_axis_tuser_i     in     24         Stream or port, symbol, occasion tag, exponent and context
 s_axis_tlast_i     in     1          Last beat of an occasion
 psel_i             in     1          APB4 select
 penable_i          in     1          APB4 enable
 pwrite_i           in     1          APB4 write
-paddr_i            in     12         APB4 byte address
+paddr_i            in     15         APB4 byte address
 pwdata_i           in     32         APB4 write data
 pstrb_i            in     4          APB4 write strobes
 pprot_i            in     3          APB4 protection, ignored
@@ -95,6 +99,7 @@ TUSER bits   Field    Meaning
 [15:8]       tag      Occasion tag
 [19:16]      exponent Unsigned block exponent of the resource block, value = m x 2^e
 [21:20]      port     Port index bits 5:4 in beam mode (section 2.4), ignored in direct mode
+[23:22]      context  Cell context of the occasion (section 5.9)
 ============ ======== ==========================================================
 
 In beam mode the port index of a beat is ``{TUSER[21:20], TUSER[3:0]}``, and
@@ -116,9 +121,11 @@ With the preamble-free source the covariance of section 7.2 is taken over them
 and over nothing else, and every other result is independent of them apart
 from the stream exponent and the saturated beat count of section 2.2.
 
-An occasion is one packet: all its rows, with the same tag on every beat, ending
-with TLAST on the last beat. The source must send occasions whole and in the
-order in which their descriptors were pushed.
+An occasion is one packet: all its rows, with the same tag and context on
+every beat, ending with TLAST on the last beat. The source must send the
+occasions of a context whole and in the order in which that context's
+descriptors were pushed. Packets of different contexts may follow one another
+in any order.
 
 2.2 Storage Format
 ------------------
@@ -163,27 +170,36 @@ the count is reported.
 2.3 Occasion Matching and Malformed Streams
 -------------------------------------------
 
-The first beat of a packet is matched against the descriptors waiting for data,
-that is, accepted descriptors whose packet has not yet started. The packet
-belongs to the oldest waiting descriptor with the same tag. Every waiting
-descriptor older than that one is completed with status ``MISSING_DATA``. If no
-waiting descriptor has the tag, the packet is discarded, the discard counter is
-incremented and ``IRQ_STATUS.DISCARD`` is set. The descriptors stay waiting in
-that case, so a corrupted tag costs only its own occasion. The host can remove
-a descriptor whose data will never arrive with an abort. The host must give the
-descriptors that are queued at the same time distinct tags, because the tag
-identifies an occasion's work in every unit.
+The first beat of a packet is matched against the descriptors of its context
+(TUSER[23:22]) that wait for data, that is, accepted descriptors of that
+context whose packet has not yet started. The packet belongs to the oldest
+waiting descriptor of the context with the same tag. Every waiting descriptor
+of the context older than that one is completed with status ``MISSING_DATA``.
+Descriptors of other contexts are never compared. If no waiting descriptor of
+the context has the tag, the packet is discarded, the context's ``DISCARDS``
+counter is incremented and its ``IRQ_STATUS.DISCARD`` is set. The descriptors
+stay waiting in that case, so a corrupted tag costs only its own occasion. The
+host can remove a descriptor whose data will never arrive with an abort. A
+packet of a context whose ``CTRL.ENABLE`` is 0 or that is resetting (section
+5.9) is discarded and counted in the same way, whatever its tag. A packet
+whose context number is ``NUM_CONTEXTS`` or more is discarded, the global
+``DISCARDS`` counter is incremented and the global ``IRQ_STATUS.DISCARD`` is
+set. The host must give the descriptors of one context that are queued at the
+same time distinct tags. Tags of different contexts may be equal, because
+inside the block an occasion is identified by its queue entry, never by its
+tag.
 
 A packet that is discarded, or whose occasion is dropped, is discarded up to
-and including the first beat with TLAST, or up to the first beat whose tag
-differs from the packet's tag, whichever comes first. A beat with a different
-tag is treated as the first beat of a new packet.
+and including the first beat with TLAST, or up to the first beat whose tag or
+context differs from the packet's, whichever comes first. A beat with a
+different tag or context is treated as the first beat of a new packet.
 
 The ingress checks every packet as listed in the following table. The checks
 are made beat by beat, and the first that fails, in table order, sets the
-status, except that a beat with the packet's tag after every row was received
-is always OVERRUN. A beat with another tag is never part of the open packet, so
-it gives TRUNCATED even when every row was received.
+status, except that a beat with the packet's tag and context after every row
+was received is always OVERRUN. A beat with another tag or context is never
+part of the open packet, so it gives TRUNCATED even when every row was
+received.
 
 ================= =============================================================
 Status            Condition
@@ -193,14 +209,14 @@ ROW_LENGTH        stream or symbol changes before the row is complete, or TLAST 
 ROW_DUP           a row starts that was already received in this packet
 OVERRUN           a beat arrives after every row was received and TLAST was not seen
 ROWS_MISSING      TLAST at the end of a row while rows are missing
-TRUNCATED         a beat with another tag arrives inside an open packet without error
+TRUNCATED         a beat with another tag or context arrives inside an open packet without error
 TIMEOUT           no beat is accepted for TIMEOUT cycles inside an open packet
 ================= =============================================================
 
 A dropped occasion releases its buffer half and receives an error report in
 its place in the report order, with the saturated beats counted up to and
-including the failing beat. After TRUNCATED the beat with the new tag starts
-the next packet. After TIMEOUT the rest of the packet is discarded as above.
+including the failing beat. After TRUNCATED the beat with the new tag or
+context starts the next packet. After TIMEOUT the rest of the packet is discarded as above.
 A timeout of zero disables the check.
 
 The ingress takes the free buffer half with the lower index when a matched
@@ -341,8 +357,11 @@ Weights of zero give a beam of zero mantissas at the exponent of its rows.
 3.1 Fields
 ----------
 
-The host writes the descriptor fields into the staging registers and the root
-list into the staging root slot, then writes ``CMD.PUSH``. The fields are given
+The host writes the descriptor fields into the staging registers of a context
+page and the root list into that context's staging root slot, then writes
+``CMD.PUSH`` of the same page. Every context has its own staging registers and
+staging root slot, so the drivers of several cells can stage descriptors at
+the same time. The fields are given
 in the following table.
 
 ============ ====== =============================================================
@@ -370,9 +389,9 @@ WSET         1      Weight set of a beam-mode occasion
 ROOT[i]      10     Physical root index u of list entry i
 ============ ====== =============================================================
 
-The global configuration registers ``CFG`` and ``TIMEOUT`` are sampled at the
-push and travel with the descriptor. A later write to them never affects an
-accepted descriptor.
+The configuration registers ``CFG`` and ``TIMEOUT`` of the context page are
+sampled at the push and travel with the descriptor. A later write to them
+never affects an accepted descriptor.
 
 3.2 Push Checks
 ---------------
@@ -388,20 +407,20 @@ result.
 ====== ============ ===============================================================
 Reason Name         Condition
 ====== ============ ===============================================================
-1      QUEUE_FULL   16 descriptors are accepted and not yet reported
-2      DISABLED     ``CTRL.ENABLE`` is 0
+1      QUEUE_FULL   16 descriptors of all contexts, or QUOTA descriptors of the context, are accepted and not yet reported
+2      DISABLED     ``CTRL.ENABLE`` of the global page or of the context page is 0, or the context is resetting
 3      KBAR         KBAR above 5 for LRA 139 or above 25 for LRA 839
 4      STREAMS      2^STREAMS_LOG2 above NUM_STREAMS
 5      SYMBOLS      SYMBOLS is 0 or above 12, NCOH is 0, or NCOH x GROUPS differs from SYMBOLS
 6      FIT          ceil(SYMBOLS x 2^STREAMS_LOG2 / NUM_STREAMS) x row beats above 432
-7      ROOTS        ROOTS is 0 or above 64, or an entry below ROOTS was not written since the last accepted push, or holds u of LRA or more
+7      ROOTS        ROOTS is 0 or above 64, or an entry below ROOTS was not written since the last accepted push of the context, or holds u of LRA or more
 8      SHIFTS       CS_SET is 0, and SHIFTS is 0, NCS is above LRA or SHIFTS x NCS' is above LRA, where NCS' is LRA when NCS is 0
 9      PREAMBLES    PREAMBLES is 0 or above 64, or CS_SET is 0 and PREAMBLES is above ROOTS x SHIFTS
 10     LOAD         LOAD above 16384 or LOAD + RETRY_LOAD above 16384
-11     TAG          TAG equals the TAG of an accepted descriptor whose report is not yet committed
+11     TAG          TAG equals the TAG of an accepted descriptor of the same context whose report is not yet committed
 12     FREE_COUNT   COV_SRC is 1 and F x SYMBOLS is below 2 x 2^STREAMS_LOG2, where F is 5 for LRA 139 and 25 for LRA 839
 13     CS_SET       CS_SET is 3, or CS_SET is 1 or 2 and LRA is 139, NCS is below 15 or above 839, or NCOH is above 1
-14     BEAM         PORTS_LOG2 is not 0, and it is 7 (above 64 ports), or 2^PORTS_LOG2 is below 2^STREAMS_LOG2, or ``WSTATUS.READY`` of set WSET is 0
+14     BEAM         PORTS_LOG2 is not 0, and it is 7 (above 64 ports), or 2^PORTS_LOG2 is below 2^STREAMS_LOG2, or ``WSTATUS.READY`` of the context's set WSET is 0
 ====== ============ ===============================================================
 
 The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
@@ -429,10 +448,16 @@ The BEAM rule admits a beam-mode push only with at least as many ports as
 beams and with a weight set that the host has declared ready (section 4.3).
 A push with PORTS_LOG2 of zero ignores WSET.
 
-The TAG rule keeps the tags of all queued descriptors distinct, which the
-ingress matching of section 2.3 and the abort of section 5.2 rely on. The
-descriptor whose report is being written counts as queued until the producer
-index has moved past its report.
+The TAG rule keeps the tags of the queued descriptors of one context
+distinct, which the ingress matching of section 2.3 and the abort of section
+5.2 rely on. The descriptor whose report is being written counts as queued
+until the producer index of its ring has moved past its report.
+
+The QUEUE_FULL rule shares the 16 queue entries between the contexts. QUOTA
+of a context is set in the global page (section 4.2), where the software of
+one cell cannot raise its own share. The count of a context holds its
+accepted descriptors whose report is not committed, whatever their state, so
+a context whose ring is stuck holds at most QUOTA entries.
 
 4 Registers
 ===========
@@ -453,16 +478,40 @@ read as zero.
 4.2 Map
 -------
 
-The register map is given in the following table.
+The register space is divided into pages of 4 KB. Page 0, at byte address
+0x0000, is the global page. Context ``c`` has its own page ``c + 1`` at
+``0x1000 x (c + 1)``, so that an MMU can give the software of one cell its
+own context alone. A transfer to a page above ``NUM_CONTEXTS``, or to an
+offset that its page does not map, completes with PSLVERR. The global page is
+given in the following table.
 
 ======= ============== ====== ============ ==========================================================
 Offset  Name           Access Reset        Fields
 ======= ============== ====== ============ ==========================================================
 0x000   ID             RO     0x4C4E5450   Block identifier
-0x004   CAPS           RO     see fields   [7:0] version 4, [12:8] NUM_STREAMS, [20:16] queue depth 16, [31:24] largest port count 64
+0x004   CAPS           RO     see fields   [7:0] version 5, [12:8] NUM_STREAMS, [20:16] queue depth 16, [23:21] NUM_CONTEXTS, [31:24] largest port count 64
+0x008   CTRL           RW     0            [0] ENABLE
+0x010   STATUS         RO     0x1          [0] IDLE, [8:4] QUEUE_COUNT of all contexts, [9] WRITER_BUSY
+0x014   IRQ_STATUS     W1C    0            [3] DISCARD
+0x018   IRQ_ENABLE     RW     0            Same bits as IRQ_STATUS
+0x01C   IRQ_SUMMARY    RO     0            [c] context ``c`` has an enabled status bit set, [8] the global page has one
+0x020   QUOTA[c]       RW     see text     [4:0] queue quota of context ``c`` at 0x020 + 4c, for ``c`` below NUM_CONTEXTS
+0x060   DISCARDS       RO     0            [15:0] packets of a context number at or above NUM_CONTEXTS, saturating
+0x080   GATED[0..12]   RO     0            [31:0] gated cycles of power domain n at 0x080 + 4n, wrapping
+======= ============== ====== ============ ==========================================================
+
+Every context page has the registers of the following table at the same
+offsets. ID and CAPS repeat the global values, so the driver of one cell can
+identify the block from its own page.
+
+======= ============== ====== ============ ==========================================================
+Offset  Name           Access Reset        Fields
+======= ============== ====== ============ ==========================================================
+0x000   ID             RO     0x4C4E5450   Block identifier
+0x004   CAPS           RO     see fields   Same as the global CAPS
 0x008   CTRL           RW     0            [0] ENABLE, [1] RING_ENABLE
-0x00C   CMD            WO     0            [0] PUSH, [1] ABORT, [2] RESUME, [15:8] ABORT_TAG
-0x010   STATUS         RO     0x1          [0] IDLE, [1] RING_FULL, [2] HALTED, [3] QUEUE_FULL, [8:4] QUEUE_COUNT, [9] WRITER_BUSY
+0x00C   CMD            WO     0            [0] PUSH, [1] ABORT, [2] RESUME, [3] RESET, [15:8] ABORT_TAG
+0x010   STATUS         RO     0x1          [0] IDLE, [1] RING_FULL, [2] HALTED, [3] QUEUE_FULL, [8:4] QUEUE_COUNT, [9] WRITER_BUSY, [10] RESETTING
 0x014   IRQ_STATUS     W1C    0            [0] REPORT, [1] PUSH_REJECT, [2] OCC_ERROR, [3] DISCARD, [4] ABORT_MISS, [5] BUS_ERROR, [6] RING_FULL, [7] RING_CFG
 0x018   IRQ_ENABLE     RW     0            Same bits as IRQ_STATUS
 0x01C   PUSH_RESULT    RO     0            [0] ACCEPTED, [7:4] reject reason, [15:8] TAG of the last push
@@ -477,39 +526,65 @@ Offset  Name           Access Reset        Fields
 0x048   RING_SIZE      RW     0            [19:0] ring size in records
 0x04C   RING_PROD      RO     0            [19:0] producer index
 0x050   RING_CONS      RW     0            [19:0] consumer index
-0x060   DISCARDS       RO     0            [15:0] packets discarded without a descriptor, saturating
+0x060   DISCARDS       RO     0            [15:0] packets of the context discarded (section 2.3), saturating
 0x070   WADDR          RW     0            [3:0] BEAM, [9:4] PORT, [10] SET, weight address of section 4.3
 0x074   WDATA          RW     0            [15:0] I, [31:16] Q of weight W[BEAM][PORT] of SET
 0x078   WCMD           WO     0            [0] READY0, [1] READY1, declare weight set 0 or 1 ready
 0x07C   WSTATUS        RO     0            [0] READY0, [1] READY1, [2] LOCK0, [3] LOCK1
-0x080   GATED[0..12]   RO     0            [31:0] gated cycles of power domain n at 0x080 + 4n, wrapping
 0x0C0   WWRITTEN[0..3] RO     0            [31:0] written flags of set s, ports 32h to 32h + 31, at 0x0C0 + 4 (2s + h)
 0x100   ROOT[0..63]    WO     0            [9:0] root u of staging list entry n at 0x100 + 4n
 ======= ============== ====== ============ ==========================================================
 
-``STATUS.IDLE`` is 1 when no descriptor is queued, no packet is open, no
-occasion is in processing and the report writer holds no report.
+Each ``QUOTA`` resets to ``16 / NUM_CONTEXTS``. A ``QUOTA`` write that would
+make the quotas of all contexts add up to more than 16 completes with PSLVERR
+and has no effect, so every context can always have the share that its quota
+gives it. A quota may be written below the context's present count. The
+context's pushes are then refused with QUEUE_FULL until its count falls
+below the quota, and its accepted descriptors are unaffected. A quota of zero
+refuses every push of the context.
 
-``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while
-``CTRL.RING_ENABLE`` is 0 or ``STATUS.HALTED`` is 1. A write at any other time
-completes with PSLVERR and has no effect. While they may be written, a
-``RING_SIZE`` write of a value below 66 is refused. It completes without
-PSLVERR, leaves the register unchanged and sets ``IRQ_STATUS.RING_CFG``, so
-the size is never below 66 once it has been written, whether the writer is
-idle or halted. Setting
-``CTRL.RING_ENABLE`` while ``RING_SIZE`` is below 66 (as after reset) or the
-ring would cross the top of the address space leaves the bit at 0 and sets
-``IRQ_STATUS.RING_CFG``. Clearing
-``CTRL.RING_ENABLE`` is honored only while the writer holds no report.
-``RING_CONS`` must hold a value below ``RING_SIZE``. Enabling the ring resets
-``RING_PROD`` to zero and loads the writer's consumer copy.
+The global ``STATUS.IDLE`` is 1 when no descriptor of any context is queued,
+no packet is open, no occasion is in processing and the report writer holds
+no report. ``STATUS.IDLE`` of a context page is 1 when the context has no
+descriptor that is accepted and not yet reported, no open packet, and is not
+resetting. ``STATUS.QUEUE_FULL`` of a context is 1 while a push of the
+context would be refused with QUEUE_FULL. ``STATUS.WRITER_BUSY`` of the
+global page is 1 while the report writer has a write of any report
+outstanding or holds a halted report, and that of a context page while it
+does so for a report of that context. ``STATUS.RING_FULL`` of a context is 1
+while the oldest uncommitted report of the context is complete and waits for
+room in its ring.
+
+The global ``CTRL.ENABLE`` and the ``CTRL.ENABLE`` of a context must both be
+1 for a push of the context to be accepted. Clearing either never affects an
+accepted descriptor. While the ``CTRL.ENABLE`` of a context is 0, its packets
+are discarded (section 2.3).
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` of a context may be
+written only while its ``CTRL.RING_ENABLE`` is 0 or its ``STATUS.HALTED`` is
+1. A write at any other time completes with PSLVERR and has no effect. While
+they may be written, a ``RING_SIZE`` write of a value below 66 is refused. It
+completes without PSLVERR, leaves the register unchanged and sets
+``IRQ_STATUS.RING_CFG``, so the size is never below 66 once it has been
+written, whether the writer is idle or halted. Setting ``CTRL.RING_ENABLE``
+while ``RING_SIZE`` is below 66 (as after reset) or the ring would cross the
+top of the address space leaves the bit at 0 and sets ``IRQ_STATUS.RING_CFG``.
+Clearing ``CTRL.RING_ENABLE`` is honored only while the writer holds no
+report of the context. ``RING_CONS`` must hold a value below ``RING_SIZE``.
+Enabling the ring resets ``RING_PROD`` to zero and loads the writer's
+consumer copy of the context.
 
 A ROOT write with u of 0 or above 838 completes with PSLVERR and is not stored.
 
 4.3 Weight Sets
 ---------------
 
-The block holds two weight sets. Each has 64 ports of ``NUM_STREAMS`` complex
+Every context holds two weight sets of its own, reached only through the
+weight registers of its page, and a beam-mode occasion uses the set WSET of
+its own context. Each context also has its own ``WADDR``, staging register,
+written flags, ready bits and locks, so the rules of this section apply to
+every context separately, and the drivers of several cells can rewrite
+their weights at the same time. Each set has 64 ports of ``NUM_STREAMS`` complex
 weights, with the in-phase part in the lower 16 bits and the quadrature part
 in the upper 16 bits of a word, both Q1.15 two's complement. A set is stored
 one port at a time. The host writes the ``NUM_STREAMS`` weights of a port in
@@ -555,22 +630,38 @@ were ready at its push.
 
 An accepted descriptor waits for its packet, is stored in a free half of the
 occasion buffer, is processed and is reported. Two occasions can be in
-processing at once, one per buffer half. Each accepted descriptor yields
-exactly one report, and reports are committed in the order of acceptance.
-A descriptor leaves the queue when its report is committed.
+processing at once, one per buffer half. A descriptor leaves the queue when
+its report is committed.
+
+An occasion enters the processing order when its ingress outcome is decided:
+when its packet ends with TLAST and passes the checks of section 2.3, when the
+ingress drops it, or when an abort removes it before any beat of its packet
+has arrived. The sequencer and every unit serve occasions in the processing
+order, and an occasion that has no data (dropped or aborted before its
+packet) takes its place in that order with its error report. Within one
+context the processing order is the push order, so each accepted descriptor
+yields exactly one report and the reports of a context are committed in the
+order of its pushes. Across contexts the processing order is that in which
+the outcomes were decided, and nothing else is promised. Two outcomes of
+different contexts decided in the same cycle may enter in either order. The
+only exception to one report per descriptor is a reset: ``rst_ni`` ends every
+descriptor without a report, and a context reset (section 5.9) ends those of
+its context.
 
 5.2 Abort
 ---------
 
-Writing ``CMD.ABORT`` with ``ABORT_TAG`` aborts the oldest accepted descriptor
-whose report has not started, but only if its tag equals ``ABORT_TAG``. If the
-tags differ, or no such descriptor exists, the request is ignored and
-``IRQ_STATUS.ABORT_MISS`` is set. A report has started once its header record
-has left the detector. The report writer buffers 128 records, so while a full
-ring or a halted writer holds one report, the header of the next occasion
-leaves the detector as soon as that occasion finishes, if the buffer has room,
-and an abort of it then misses. The target can be an occasion that the
-ingress already dropped, whose error report then becomes an ABORTED report.
+Writing ``CMD.ABORT`` with ``ABORT_TAG`` in a context page aborts the oldest
+accepted descriptor of that context whose report has not started, but only if
+its tag equals ``ABORT_TAG``. If the tags differ, or no such descriptor
+exists, the request is ignored and the context's ``IRQ_STATUS.ABORT_MISS`` is
+set. Descriptors of other contexts are never aborted, even with an equal tag.
+A report has started once its header record has left the detector. The report
+store of section 5.3 has room for the report of every queue entry, so the
+header of an occasion leaves the detector as soon as the occasion finishes,
+whatever the state of its ring, and an abort of it then misses. The target
+can be an occasion that the ingress already dropped, whose error report then
+becomes an ABORTED report.
 
 An aborted occasion receives a report with status ``ABORTED`` in its place in
 the report order and no detection records. Its buffer half is released within
@@ -582,8 +673,12 @@ and a later packet with its tag falls under the matching rule.
 5.3 Report Ring
 ---------------
 
-The ring is ``RING_SIZE`` records of 16 bytes at ``RING_BASE``. The writer
-owns the producer index and the host owns the consumer index. The ring is
+Every context has its own ring, with its own base, size, producer and
+consumer index, enable and halt, and the reports of a context are written
+into its ring alone. The rules of this section and of section 5.4 apply to
+each ring separately. The ring is ``RING_SIZE`` records of 16 bytes at
+``RING_BASE``. The writer owns the producer index and the host owns the
+consumer index. The ring is
 empty when the two are equal, and one slot is always kept empty, so a report
 of ``n`` records is written only when ``(CONS - PROD - 1) mod SIZE`` is ``n``
 or more. While a report waits for room, ``STATUS.RING_FULL`` is 1 and
@@ -601,16 +696,34 @@ A consumer index written in the same cycle in which the writer checks the room
 is used from the next check. The host sees the new producer index and the
 interrupt bit in the same cycle.
 
+Finished reports wait in a report store with room for one report of up to 65
+records for each of the 16 queue entries, so the detector never waits for a
+ring. A report is complete once the detector has written all its records
+into the store. The writer writes one report at a time. Whenever it holds no
+report, it takes, among the complete reports that are the oldest uncommitted
+report of their context and whose ring is enabled, not halted and has room
+for them, the one that entered the processing order first. A report
+therefore never passes an earlier report of its own context, and a ring that
+is full, halted or disabled holds back only the reports of its own context,
+whose entries its quota bounds, never the processing or the reports of
+another context. No report is lost. With a single context in use at a quota
+of 16 and a ring with room, the reports and the order are those of a block
+without contexts.
+
 5.4 Write Errors
 ----------------
 
 On a SLVERR or DECERR response the writer issues no further address or data
 beats beyond the bursts whose addresses were already issued, collects every
-outstanding response, sets ``STATUS.HALTED`` and ``IRQ_STATUS.BUS_ERROR`` and
-keeps the report. The producer index is not advanced. While halted, the ring
-base and size may be rewritten. Writing ``CMD.RESUME`` clears ``HALTED``,
-resets ``RING_PROD`` to zero if the base or size was rewritten, and writes the
-whole report again from its first record. A resume while the writer is not
+outstanding response, sets ``STATUS.HALTED`` and ``IRQ_STATUS.BUS_ERROR`` of
+the report's context and keeps the report in the store. The producer index is
+not advanced. Only the ring of that context halts. Once the responses are
+collected the writer goes on with the reports of the other contexts. While
+halted, the ring base and size may be rewritten. Writing ``CMD.RESUME`` in the
+context's page clears ``HALTED``, resets ``RING_PROD`` to zero if the base or
+size was rewritten, and makes the report eligible again, and the writer
+writes it again from its first record when the rule of section 5.3 next
+takes it. A resume while the writer is not
 halted has no effect. A resume while the rewritten ring would cross the top of
 the address space is refused. The writer stays halted and
 ``IRQ_STATUS.RING_CFG`` is set.
@@ -618,8 +731,9 @@ the address space is refused. The writer stays halted and
 5.5 Interrupt
 -------------
 
-``irq_o`` is high while any bit of ``IRQ_STATUS`` is set together with the
-same bit of ``IRQ_ENABLE``.
+``irq_o`` is high while any page, global or context, has a bit of
+``IRQ_STATUS`` set together with the same bit of its ``IRQ_ENABLE``.
+``IRQ_SUMMARY`` in the global page shows which pages do, one bit per page.
 
 5.6 Collisions
 --------------
@@ -631,6 +745,19 @@ defined in the following table.
 Case                                                  Outcome
 ===================================================== ====================================================
 Push while 16 descriptors are queued                  Rejected with QUEUE_FULL, staging slot unchanged
+Push while the context holds QUOTA descriptors        Rejected with QUEUE_FULL, staging slot unchanged
+Push in the cycle another context's report commits    The commit frees its entry first, so a push refused only for the full queue is accepted
+QUOTA write making the quotas add up to more than 16  PSLVERR, no effect
+QUOTA write below the count of its context            Accepted, pushes of the context refused until the count is below it
+QUOTA write right after a push of that context        The push is decided with the quota before the write
+CMD write with RESET and PUSH, ABORT or RESUME        The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
+Push, abort or resume while the context is resetting  Push refused with DISABLED, abort and resume ignored without status
+Report of the context committed in the reset's cycle  The commit takes effect, and the reset then clears RING_PROD and IRQ_STATUS
+Reset with a burst of the context's report issued     The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
+First beat of the context's packet near its reset     A first beat accepted within 2 cycles of the reset's access phase may be counted in DISCARDS or not, and yields no report either way
+Weight write to a set locked by a resetting context   PSLVERR until the reset releases the lock, at the latest when RESETTING falls
+Two contexts' reports complete, both rings with room  The one that entered the processing order first is written first
+Abort in one context, equal tag queued in another     Only the descriptor of the aborting context can be the target
 Push in the cycle a report is committed               The commit frees its entry first, so the push is accepted
 Push with the TAG of the report committed that cycle  The commit frees its entry first, so the TAG rule does not reject it
 Root write while the running occasion uses a slot     Never the same slot, because the staging slot is free
@@ -652,7 +779,7 @@ Report commit of one beam occasion, another queued    The set stays locked while
 
 ``rst_ni`` clears every register to the reset value of section 4.2, empties
 the descriptor queue without reports, releases both buffer halves and
-abandons any write burst. TREADY, PREADY, AWVALID, WVALID, BREADY and
+abandons any write burst, in every context. TREADY, PREADY, AWVALID, WVALID, BREADY and
 ``irq_o`` are each ANDed with ``rst_ni`` itself, so they fall with ``rst_ni``
 without waiting for a clock edge and stay low while it is low, and no port
 accepts a transfer. With ``test_en_i`` low, the reset is released inside the
@@ -660,7 +787,9 @@ block at the second rising edge of ``clk_i`` after ``rst_ni`` rises. The flops
 behind those outputs are held in reset until then, so the outputs stay low. An
 APB transfer whose setup phase lies in the first cycle after ``rst_ni`` rises
 completes normally, with PREADY low until that release, which adds at most two
-wait states. The block has one clock domain, so there is no partial reset.
+wait states. The block has one clock domain, so there is no partial reset
+of the logic. A context reset (section 5.9) ends the work of one context and
+leaves the block and the other contexts running.
 
 5.8 Power
 ---------
@@ -693,10 +822,76 @@ n  Domain                   n  Domain
 6  combiner and whitener
 == ======================== == ========================
 
+The state of every context is held in the register bank, the report writer
+and RAM, so no domain is added for the contexts, and the figure of at least
+95% of flip-flops behind a disabled clock enable between occasions holds with
+every context and every ring enabled.
+
+5.9 Contexts
+------------
+
+The block holds ``NUM_CONTEXTS`` cell contexts. Each context has its own
+register page, staging registers and staging root slot, quota, abort, ring,
+weight sets, interrupt status and discard counter, and its occasions are
+matched, ordered and reported as sections 2.3, 5.1 and 5.3 describe. The
+datapath is shared, and the block switches from one context to another at
+occasion boundaries at no cost in cycles.
+
+Writing ``CMD.RESET`` in a context page ends the work of that context without
+reports, as ``rst_ni`` does for the whole block, and leaves the other
+contexts untouched. ``STATUS.RESETTING`` of the context is 1 from the cycle
+after the access phase until the reset has ended. The reset takes the
+following steps, in no order that software can see.
+
+* The context's ``IRQ_STATUS``, ``PUSH_RESULT`` and ``DISCARDS`` are cleared
+  in the cycle after the access phase. While ``RESETTING`` is 1, a push of the
+  context is refused with DISABLED and sets ``PUSH_RESULT`` and
+  ``IRQ_STATUS.PUSH_REJECT`` as usual, and a packet of the context is
+  discarded and counted in ``DISCARDS``. Abort and resume commands of the
+  context are ignored and set nothing.
+* Its descriptors that wait for data are removed. If its packet is open at
+  the ingress, the occasion is ended and the rest of the packet is discarded
+  by the rule of section 2.3. In beam mode the buffer writes already in the
+  beam pipeline land first.
+* Its occasions in processing are abandoned and their buffer halves are
+  released. The occasions of other contexts in processing, in the same half
+  or the other, continue unchanged.
+* Its reports in the store are discarded. A report of the context with a
+  write burst already issued keeps its records until the last data beat of
+  every issued burst has been sent and the last of their responses has
+  returned, and no further burst of it is issued. Those responses set no
+  status, keep no report and never move the producer index. A halted report
+  of the context is discarded.
+* Its weight locks are released, its root staging slot is marked as not
+  written, and the sequence number of its reports restarts from zero.
+* Its ring is disabled, with ``RING_PROD`` and ``RING_CONS`` at zero and
+  ``HALTED`` at 0, and its queue count is zero once the reset has ended.
+
+The configuration of the context is kept: ``CTRL.ENABLE``, the descriptor
+staging registers, ``CFG``, ``TIMEOUT``, ``RING_BASE``, ``RING_SIZE``,
+``IRQ_ENABLE``, the weights with their written flags and ready bits,
+``WADDR`` and the context's ``QUOTA`` in the global page.
+
+``RESETTING`` falls at most 128 cycles after the later of the access phase of
+the command and the last write response of a burst of the context that was
+issued before the reset. The reset never waits for the source: a packet that
+is being discarded is still discarded after the reset has ended, up to its
+TLAST or a beat with another tag or context. An APB transfer to the context in
+the first cycle after ``RESETTING`` falls sees the reset state above, and a
+push from then on is decided normally. The occasions, reports, order and
+latency of the other contexts are not changed by the reset. ``rst_ni`` still
+resets every context.
+
+A push after the reset may reuse the tags of the ended occasions at once,
+because the ended occasions no longer take part in matching. A packet of an
+ended occasion that is still arriving after the reset has ended is discarded
+up to its TLAST even when a new descriptor of the context has its tag.
+
 6 Reports
 =========
 
-Every report starts with a header record, followed by one detection record per
+A report is written into the ring of its own context, and the header does not
+name the context. Every report starts with a header record, followed by one detection record per
 detected preamble in increasing preamble order. Records are 128 bits, written
 little-endian. The header fields are given in the following table.
 
@@ -706,7 +901,7 @@ Bits       Field
 [3:0]      kind, 1
 [7:4]      status, see the following table
 [15:8]     TAG
-[31:16]    sequence number of the push, counting accepted pushes from 0 after reset
+[31:16]    sequence number of the push, counting accepted pushes of the context from 0 after reset or a context reset
 [38:32]    number of detection records
 [39]       weight set used, WSET of a beam-mode descriptor, zero in direct mode
 [45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] roots short, [5] whitener saturation
@@ -1310,6 +1505,31 @@ own last beat by about the time of the 16-stream budget case. The test
 cycles and each report against 106,000 cycles over four slots of 212,500
 cycles.
 
+Contexts add no cycles to the phases above. With a single context in use, a
+quota of 16 and a ring with room, every figure of this section holds
+unchanged. Two figures are measured with several contexts in both builds, each
+by the test named.
+
+* Rotation (``top_ctx_rotation_<build>``): four contexts with different
+  configurations (direct mode at the full stream count, beam mode from 64
+  ports, the preamble-free source, and a reduced stream count) each send
+  their B4 pair in turn, one pair per slot of 212,500 cycles, over eight
+  slots. Every report is committed within 106,000 cycles of its own last beat.
+* Shared slot (``top_ctx_shared_<build>``): two contexts send direct-mode B4
+  pairs at the full stream count in the same slot, four occasions back to
+  back with the source holding while TREADY is low, every 212,500 cycles over
+  four slots. The first pair of the slot is reported within 106,000 cycles of
+  its own last beat. The second pair waits for buffer halves, so its latency
+  is counted from its line-rate last beat, the cycle in which its last beat
+  would have arrived at one beat per cycle directly behind the first pair.
+  Every report of a slot is committed before the next slot begins. In the
+  large build the third occasion gets a half about 62,500 cycles into the
+  slot and the fourth about 87,300 cycles into it, and the fourth is reported
+  about 150,500 cycles into the slot, about 123,000 cycles after its
+  line-rate last beat, so the 106,000-cycle figure does not hold for the
+  second pair. The source must absorb TREADY holds of about 48,700 and 17,900
+  cycles. The test prints every latency and hold.
+
 9 Limits of the Preamble-Free Source
 ====================================
 
@@ -1392,3 +1612,30 @@ has the following limits, which the beam study of the README quantifies.
   accepts one beat per two cycles. An occasion of 64 ports carries four times
   the beats of one of 16 streams and takes about eight times as long to
   arrive.
+
+12 Limits of Contexts
+=====================
+
+Contexts share one datapath in time. They have the following limits.
+
+* The occasions of all contexts together must fit the processing time of
+  section 8. One B4 pair per slot is reported within 106,000 cycles in any
+  mix of modes. Two direct-mode pairs in one slot are sustained with the
+  second pair late, as section 8 states. Three pairs in one slot, or a
+  beam-mode pair in a shared slot, need more than a slot and are not
+  sustained. In every such case TREADY is held, the source must absorb the
+  hold, and no report is lost or reordered within a context.
+* The block keeps the registers, queue share, rings, weights and reports of
+  the contexts apart, but not their time. The latency of a context grows
+  while occasions of other contexts are ahead of it in the processing order,
+  and the block enforces no time share between contexts.
+* Across contexts the order of processing and reports follows the order in
+  which the ingress outcomes were decided, which is the order of data
+  arrival, and nothing else is promised.
+* A context whose ring is full, halted or disabled keeps its queue entries
+  until its reports are written, up to its quota, so a quota set above the
+  share a cell needs can still take entries from the others while its ring
+  is stuck. The sum rule of the quotas keeps the other shares available.
+* The context of a packet is taken from TUSER as it arrives. The block cannot
+  check that a packet belongs to the cell that its context field names, so
+  the source and the interconnect in front of the block must set it.

@@ -18,8 +18,11 @@ package lnt_prach_pkg;
   localparam int unsigned SeqW = 16;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueIdxW = 4;
-  localparam int unsigned RootSlots = 17;
+  localparam int unsigned MaxContexts = 4;
+  localparam int unsigned ContextW = 2;
+  localparam int unsigned RootSlots = QueueDepth + MaxContexts;
   localparam int unsigned RootSlotW = 5;
+  localparam int unsigned QuotaW = QueueIdxW + 1;
   localparam int unsigned MaxRoots = 64;
   localparam int unsigned RootCountW = 7;
   localparam int unsigned RootW = 10;
@@ -95,7 +98,9 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // Host interfaces
   // --------------------------------------------------------------------------
-  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbAddrW = 15;
+  localparam int unsigned PageW = 3;
+  localparam int unsigned PageOffsetW = 12;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned AxiDataW = 128;
   localparam int unsigned AxiStrbW = AxiDataW / 8;
@@ -111,6 +116,7 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // port_high extends the stream field to a port index in beam mode
   typedef struct packed {
+    logic [ContextW-1:0] context;
     logic [1:0]         port_high;
     logic [InExpW-1:0]  exponent;
     logic [TagW-1:0]    tag;
@@ -158,6 +164,11 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // Occasion configuration
   // --------------------------------------------------------------------------
+  // Inside the block an occasion is named by its queue entry, never by its
+  // tag, because tags repeat across contexts
+  typedef logic [QueueIdxW-1:0] entry_t;
+  typedef logic [ContextW-1:0] context_t;
+
   typedef enum logic [0:0] {
     LRA_139 = 1'b0,
     LRA_839 = 1'b1
@@ -176,7 +187,12 @@ package lnt_prach_pkg;
     CS_TYPE_B       = 2'd2
   } cs_set_e;
 
+  // seq is the header sequence number, counted per context. order numbers
+  // the processing order and is written when the occasion enters it.
   typedef struct packed {
+    entry_t                entry;
+    context_t              ctx;
+    logic [SeqW-1:0]       order;
     logic [SeqW-1:0]       seq;
     logic [TagW-1:0]       tag;
     lra_e                  lra;
@@ -231,7 +247,7 @@ package lnt_prach_pkg;
 
   // Result of one occasion at the ingress
   typedef struct packed {
-    logic [TagW-1:0] tag;
+    entry_t          entry;
     logic            half;
     occ_status_e     status;
     logic [15:0]     sat_count;
@@ -255,6 +271,7 @@ package lnt_prach_pkg;
     logic       half;
     logic [2:0] streams_log2;
     lra_e       lra;
+    context_t   ctx;
     logic       wset;
   } beam_occ_t;
 
@@ -278,6 +295,7 @@ package lnt_prach_pkg;
   // Weight register access, from the register file to the weight domain. A
   // refused write never reaches it.
   typedef struct packed {
+    context_t              ctx;
     logic                  addr_we;
     logic                  data_we;
     logic                  data_re;
@@ -337,8 +355,8 @@ package lnt_prach_pkg;
   } cplx18_t;
 
   typedef struct packed {
-    logic [TagW-1:0]       tag;
-    logic [SeqW-1:0]       seq;
+    entry_t                entry;
+    logic [SeqW-1:0]       order;
     logic [RootCountW-1:0] root;
     logic [SymbolW-1:0]    group;
     logic [StreamW-1:0]    stream;
@@ -378,7 +396,7 @@ package lnt_prach_pkg;
   //   PLAN_END:  base (preambles searched), roots (correlated roots), walk_short
   typedef struct packed {
     plan_kind_e            kind;
-    logic [TagW-1:0]       tag;
+    entry_t                entry;
     logic [RootCountW-1:0] root;
     logic [RootCountW-1:0] roots;
     logic [PreambleW-1:0]  base;
@@ -410,6 +428,63 @@ package lnt_prach_pkg;
     logic [RecordW-1:0] data;
     logic               last;
   } record_t;
+
+  // One record into the report store, at record index of the entry's report.
+  // last marks the header, written after every detection record, which
+  // completes the report.
+  typedef struct packed {
+    entry_t                entry;
+    context_t              ctx;
+    logic [PreambleW-1:0]  index;
+    logic [RecordW-1:0]    data;
+    logic                  last;
+  } store_rec_t;
+
+  // --------------------------------------------------------------------------
+  // Contexts
+  // --------------------------------------------------------------------------
+  // Report ring registers of one context, from the register file to the writer
+  typedef struct packed {
+    logic                 enable;
+    logic [RingIdxW-1:0]  size;
+    logic [RingIdxW-1:0]  cons;
+    logic                 reload;
+    logic                 resume;
+  } ring_cfg_t;
+
+  // Writer state of one context, back to the register file
+  typedef struct packed {
+    logic [RingIdxW-1:0]  prod;
+    logic                 reload_clears;
+    logic                 resume_clears;
+    logic                 ring_full;
+    logic                 halted;
+    logic                 busy;
+    logic                 bus_error;
+    logic                 report_done;
+    occ_status_e          report_status;
+  } ring_state_t;
+
+  // Host commands of one context, decoded by the register file
+  typedef struct packed {
+    logic                 push;
+    logic                 abort;
+    logic [TagW-1:0]      abort_tag;
+    logic                 reset;
+  } ctx_cmd_t;
+
+  // Queue state of one context, back to the register file
+  typedef struct packed {
+    logic                 push_done;
+    logic [3:0]           push_reason;
+    logic [QuotaW-1:0]    count;
+    logic                 queue_full;
+    logic                 abort_miss;
+    logic                 discard;
+    logic                 open;
+    logic                 resetting;
+    logic [WeightSets-1:0] weight_lock;
+  } ctx_state_t;
 
   // --------------------------------------------------------------------------
   // Power domains
