@@ -91,8 +91,8 @@ module lnt_corr #(
   logic        [RootCountW-1:0] roots_q;
   logic                         restricted_q;
   logic        [ RootSlotW-1:0] root_slot_q;
-  logic        [      TagW-1:0] tag_q;
-  logic        [      SeqW-1:0] occ_seq_q;
+  entry_t                       entry_q;
+  logic        [      SeqW-1:0] order_q;
   logic        [     BeatW-1:0] last_beat;
   logic        [     BeatW-1:0] last_read;
   logic        [     BeatW-1:0] full_beats;
@@ -191,8 +191,8 @@ module lnt_corr #(
       roots_q        <= '0;
       restricted_q   <= 1'b0;
       root_slot_q    <= '0;
-      tag_q          <= '0;
-      occ_seq_q      <= '0;
+      entry_q        <= '0;
+      order_q        <= '0;
     end else if (start_i) begin
       long_q         <= (ctx_i.cfg.lra == LRA_839);
       kbar_q         <= ctx_i.cfg.kbar;
@@ -202,8 +202,8 @@ module lnt_corr #(
       roots_q        <= ctx_i.cfg.roots;
       restricted_q   <= (ctx_i.cfg.cs_set != CS_UNRESTRICTED);
       root_slot_q    <= ctx_i.cfg.root_slot;
-      tag_q          <= ctx_i.cfg.tag;
-      occ_seq_q      <= ctx_i.cfg.seq;
+      entry_q        <= ctx_i.cfg.entry;
+      order_q        <= ctx_i.cfg.order;
     end
   end
 
@@ -394,7 +394,7 @@ module lnt_corr #(
       .ncs_i       (ctx_i.cfg.ncs),
       .preambles_i (ctx_i.cfg.preambles),
       .roots_i     (ctx_i.cfg.roots),
-      .tag_i       (ctx_i.cfg.tag),
+      .entry_i     (ctx_i.cfg.entry),
       .restricted_i(restricted_q),
       .du_valid_i  (gen_du_valid),
       .du_ready_o  (gen_du_ready),
@@ -513,8 +513,8 @@ module lnt_corr #(
     for (int pos = 0; pos < Samples; pos++) begin
       s0_in_sequence[pos] = (beat_q < full_beats) || (tail_beat && (pos < TailSamples));
     end
-    s0_ctl.meta.tag              = tag_q;
-    s0_ctl.meta.seq              = occ_seq_q;
+    s0_ctl.meta.entry            = entry_q;
+    s0_ctl.meta.order            = order_q;
     s0_ctl.meta.root             = cur_slot_q.root;
     s0_ctl.meta.group            = cur_slot_q.group;
     s0_ctl.meta.stream           = cur_slot_q.stream;

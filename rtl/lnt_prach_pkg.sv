@@ -47,6 +47,11 @@ package lnt_prach_pkg;
   localparam int unsigned WeightAddrW = 1 + PortW + BeamSelW;
   localparam int unsigned MaxPortRows = MaxPorts * MaxSymbols;
 
+  // Inside the block an occasion is named by its queue entry, never by its
+  // tag, because tags repeat across contexts
+  typedef logic [QueueIdxW-1:0] entry_t;
+  typedef logic [ContextW-1:0] context_t;
+
   // --------------------------------------------------------------------------
   // Sequence and transform sizes
   // --------------------------------------------------------------------------
@@ -116,7 +121,7 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // port_high extends the stream field to a port index in beam mode
   typedef struct packed {
-    logic [ContextW-1:0] context;
+    context_t           ctx;
     logic [1:0]         port_high;
     logic [InExpW-1:0]  exponent;
     logic [TagW-1:0]    tag;
@@ -164,11 +169,6 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // Occasion configuration
   // --------------------------------------------------------------------------
-  // Inside the block an occasion is named by its queue entry, never by its
-  // tag, because tags repeat across contexts
-  typedef logic [QueueIdxW-1:0] entry_t;
-  typedef logic [ContextW-1:0] context_t;
-
   typedef enum logic [0:0] {
     LRA_139 = 1'b0,
     LRA_839 = 1'b1
@@ -468,7 +468,7 @@ package lnt_prach_pkg;
   // Host commands of one context, decoded by the register file
   typedef struct packed {
     logic                 push;
-    logic                 abort;
+    logic                 abort_req;
     logic [TagW-1:0]      abort_tag;
     logic                 reset;
   } ctx_cmd_t;

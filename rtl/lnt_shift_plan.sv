@@ -12,7 +12,7 @@ module lnt_shift_plan (
     input  logic                      [      lnt_prach_pkg::LraW-1:0] ncs_i,
     input  logic                      [ lnt_prach_pkg::PreambleW-1:0] preambles_i,
     input  logic                      [lnt_prach_pkg::RootCountW-1:0] roots_i,
-    input  logic                      [      lnt_prach_pkg::TagW-1:0] tag_i,
+    input  lnt_prach_pkg::entry_t                                     entry_i,
     input  logic                                                      flush_i,
     input  logic                                                      du_valid_i,
     output logic                                                      du_ready_o,
@@ -52,7 +52,7 @@ module lnt_shift_plan (
   // Occasion
   plan_state_e                  state_d;
   plan_state_e                  state_q;
-  logic        [      TagW-1:0] tag_q;
+  entry_t                       entry_q;
   logic                         type_b_q;
   work_t                        ncs_q;
   logic        [ PreambleW-1:0] preambles_q;
@@ -132,13 +132,13 @@ module lnt_shift_plan (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q       <= '0;
+      entry_q     <= '0;
       type_b_q    <= 1'b0;
       ncs_q       <= '0;
       preambles_q <= '0;
       roots_q     <= '0;
     end else if (start_i) begin
-      tag_q       <= tag_i;
+      entry_q     <= entry_i;
       type_b_q    <= (cs_set_i == CS_TYPE_B);
       ncs_q       <= work_t'(ncs_i);
       preambles_q <= preambles_i;
@@ -547,8 +547,8 @@ module lnt_shift_plan (
       (state_q == PLAN_FINISH);
 
   always_comb begin
-    item_o     = '0;
-    item_o.tag = tag_q;
+    item_o       = '0;
+    item_o.entry = entry_q;
     unique case (state_q)
       PLAN_HEAD: begin
         item_o.kind     = PLAN_ROOT;
