@@ -305,3 +305,45 @@ sound. The cases are given in the following table.
      - minor
      - Removed with the sweep (case 31)
      - beam_weights and top_beam_after_reset_* (write and read back in the first cycle after reset)
+
+7 Multi-Cell Contexts Review
+============================
+
+The plan for the multi-cell contexts was reviewed before its specification was
+written, from the requirements, the whole plan and the interface specification
+with the beam front end. The cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 40 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 37
+     - Contexts 0 and 1 both queue tag 5, one in correlation in half 0 and one waiting for its covariance in half 1. An abort or reset of context 0 flushes tag 5 in every unit, so the occasion of context 1 is lost without a report and its later reports wait for ever, or half 1 is released unread and the next packet overwrites it
+     - critical
+     - Inside the block an occasion is identified by its queue entry: unit flushes, owner records of the halves, report store and weight locks carry the entry, and abort and context reset flush by it. Tags are only the host's names
+     - top_ctx_equal_tags_* (equal tags in both halves, abort and context reset of one context in every phase, the other's reports equal to the model's), ownership assertions of lnt_occ_buf on the entry, make formal
+   * - 38
+     - The ring of context 1 is full, halted after DECERR or disabled after a reset, and its reports are 65 records long. Two of its pairs fill a report buffer of four reports, the detector stalls, and the processing and stream of context 0 stop until the software of context 1 acts
+     - major
+     - The report store holds one report of the longest length for every queue entry, so the detector never waits for a ring, and a stuck ring holds only its own context's entries, which its quota bounds
+     - top_ctx_ring_stuck_* (long reports of context 1 held by a full, halted and disabled ring while context 0 keeps its latency over several slots)
+   * - 39
+     - Quotas in each context's own page with a reset value of 16 reserve nothing: the software of context 1 queues 16 descriptors that never match, and every push of context 0 is refused with QUEUE_FULL
+     - major
+     - Quotas sit in the global page, reset to 16 / NUM_CONTEXTS, and a write that makes them add up to more than 16 is refused with PSLVERR
+     - top_ctx_quota_* (context 1 fills its quota with unmatched descriptors while context 0 pushes and is reported, quota write refusals), regs_*
+   * - 40
+     - Shared slot: the fourth occasion gets a half only about 87,300 cycles into the slot and is reported about 150,500 cycles into it, 123,000 cycles after its last sample would have arrived at line rate. Measuring from the last accepted sample hides the wait in the source, and a beam-mode pair in a shared slot overruns the slot
+     - major
+     - The first pair keeps the 106,000-cycle figure, the second pair is measured from its line-rate last sample and stated, every report of a slot is committed within the slot, the TREADY holds are stated, and three pairs or a beam-mode pair in one slot are stated as not sustained
+     - top_ctx_shared_* (two direct-mode contexts in one slot over four slots, latency of every occasion from its line-rate last sample, slot bound)
+   * - 41
+     - Context 0 is reset while its 65-record report has four bursts issued and WREADY is stalled after 24 beats. Its records are discarded and reused by a report of context 1, whose records are then sent into the ring of context 0. An SLVERR among the collected responses halts ring 0 with a report whose descriptor was discarded
+     - major
+     - A report with an issued burst keeps its records until its last data beat and last response. Responses of a context being reset set no status and keep no report, and the reset ends only after them
+     - top_ctx_reset_* (reset with a report in mid-write under a stalled WREADY, and with an SLVERR response, memory contents and the ring of the other context checked), rpt unit test
