@@ -204,17 +204,20 @@ class Descriptor:
 
 
 def push_check(desc, num_streams, queued, enable, root_written=None,
-               roots_field=None, queued_tags=(), weight_ready=(0, 0)):
+               roots_field=None, queued_tags=(), weight_ready=(0, 0),
+               quota=QUEUE_DEPTH, context_count=0):
     """Return the reject reason of a push, 0 when it is accepted.
 
-    queued is the count and queued_tags the tags of the accepted descriptors
-    whose reports are not yet committed. A report committed in the cycle of
-    the push is already left out of both. weight_ready holds WSTATUS.READY0
-    and READY1 at the push.
+    queued counts the accepted descriptors of every context whose reports are
+    not yet committed, context_count those of the pushing context, and
+    queued_tags holds the tags of the pushing context alone. A report
+    committed in the cycle of the push is already left out of all three.
+    enable is the global and context CTRL.ENABLE with the context not
+    resetting. weight_ready holds WSTATUS.READY0 and READY1 of the context.
     """
     nroots = len(desc.roots) if roots_field is None else roots_field
     length = LRA_LENGTH[desc.lra]
-    if queued >= QUEUE_DEPTH:
+    if queued >= QUEUE_DEPTH or context_count >= quota:
         return 1
     if not enable:
         return 2
@@ -1390,6 +1393,41 @@ class RingRegisters:
 
 
 # ----------------------------------------------------------------------------
+# Register pages
+# ----------------------------------------------------------------------------
+
+NUM_CONTEXTS = 4
+PAGE_BYTES = 0x1000
+APB_ADDR_W = 15
+
+# global page
+GLOBAL_ID = 0x000
+GLOBAL_CAPS = 0x004
+GLOBAL_CTRL = 0x008
+GLOBAL_STATUS = 0x010
+GLOBAL_IRQ_STATUS = 0x014
+GLOBAL_IRQ_ENABLE = 0x018
+GLOBAL_IRQ_SUMMARY = 0x01C
+GLOBAL_QUOTA = 0x020
+GLOBAL_DISCARDS = 0x060
+GLOBAL_GATED = 0x080
+GATED_DOMAINS = 13
+
+
+def page_address(ctx, offset):
+    """Byte address of a register, in the global page when ctx is None."""
+    return (0 if ctx is None else PAGE_BYTES * (ctx + 1)) + offset
+
+
+def quota_address(ctx):
+    return page_address(None, GLOBAL_QUOTA + 4 * ctx)
+
+
+def default_quota(num_contexts=NUM_CONTEXTS):
+    return QUEUE_DEPTH // num_contexts
+
+
+# ----------------------------------------------------------------------------
 # Weight registers
 # ----------------------------------------------------------------------------
 
@@ -1494,7 +1532,7 @@ class WeightRegisters:
 
 
 # ----------------------------------------------------------------------------
-# Block: push, ingress matching, abort and report order
+# Block: contexts, push, ingress matching, abort and report order
 # ----------------------------------------------------------------------------
 
 # Beam mode counts only gap cycles with TREADY high. TREADY is low in every
@@ -1512,6 +1550,8 @@ def beam_gap_bounds(timeout):
 class Entry:
     desc: Descriptor
     seq: int
+    ctx: int = 0
+    section: int = 0
     state: str = "waiting"
     result: Result = None
     rows: dict = None
@@ -1520,81 +1560,158 @@ class Entry:
     reported: bool = False
     weights: list = None
     lock: bool = False
+    order: int = None
+    floating: bool = False
+    ended: bool = False
+
+
+class ContextState:
+    """Registers and counters that every context holds for itself."""
+
+    def __init__(self, num_streams, addr_width=40):
+        self.enable = 1
+        self.seq = 0
+        self.discards = 0
+        self.resetting = False
+        self.refused_lock = None
+        self.abort_miss = 0
+        self.section = 0
+        self.weights = WeightRegisters(num_streams)
+        self.ring = RingRegisters(addr_width)
 
 
 class Block:
-    def __init__(self, num_streams):
+    """Descriptor queue, ingress matching and report order of every context.
+
+    Occasions are told apart by their entry, never by their tag. The model
+    is not cycle accurate: every event is applied in the order in which the
+    caller gives it, which for the stream is the order of the beats.
+    """
+
+    def __init__(self, num_streams, num_contexts=NUM_CONTEXTS):
         self.num_streams = num_streams
-        self.enable = 1
-        self.seq = 0
+        self.num_contexts = num_contexts
+        self.global_enable = 1
+        self.quotas = [default_quota(num_contexts)] * num_contexts
+        self.contexts = [ContextState(num_streams) for _ in range(num_contexts)]
         self.entries = []
-        self.discards = 0
+        self.resets = []
+        self.discards_unknown = 0
         self.packet = None
         self.packet_index = -1
         self.tlast_count = 0
-        self.weights = WeightRegisters(num_streams)
-        self.refused_lock = None
+        self.order = 0
+
+    # single-context views, context 0
+
+    @property
+    def enable(self):
+        return self.global_enable
+
+    @enable.setter
+    def enable(self, value):
+        self.global_enable = value
+
+    @property
+    def weights(self):
+        return self.contexts[0].weights
+
+    @property
+    def discards(self):
+        return self.contexts[0].discards
+
+    @property
+    def seq(self):
+        return self.contexts[0].seq
+
+    # queue
+
+    def live(self, ctx=None):
+        """Accepted entries whose reports are not committed, of one context or all."""
+        return [e for e in self.entries if not e.reported and not e.ended
+                and (ctx is None or e.ctx == ctx)]
+
+    def queued(self, ctx=None):
+        return len(self.live(ctx))
+
+    def queued_tags(self, ctx=0):
+        return {e.desc.tag & 0xFF for e in self.live(ctx)}
+
+    def write_quota(self, ctx, value):
+        """QUOTA[ctx] write; return True when it completes with PSLVERR."""
+        value &= 0x1F
+        if sum(self.quotas) - self.quotas[ctx] + value > QUEUE_DEPTH:
+            return True
+        self.quotas[ctx] = value
+        return False
+
+    def queue_full(self, ctx):
+        """STATUS.QUEUE_FULL of a context."""
+        return self.queued() >= QUEUE_DEPTH or self.queued(ctx) >= self.quotas[ctx]
+
+    def _enter(self, entry, floating=False):
+        """The ingress outcome of entry is decided: it enters the processing order."""
+        entry.order = self.order
+        entry.floating = floating
+        self.order += 1
 
     # host side
 
-    def queued(self):
-        return sum(1 for e in self.entries if not e.reported)
-
-    def queued_tags(self):
-        return {e.desc.tag & 0xFF for e in self.entries if not e.reported}
-
-    def push(self, desc, root_written=None, roots_field=None):
+    def push(self, desc, root_written=None, roots_field=None, ctx=0):
         """Push decision; a beam-mode push locks its set whatever the outcome.
 
         The lock of a refused push lasts until PUSH_RESULT shows the refusal,
-        that is until push_result_seen or the next push.
+        that is until push_result_seen or the next push of the context.
         """
-        self.refused_lock = None
-        reason = push_check(desc, self.num_streams, self.queued(), self.enable,
-                            root_written, roots_field, self.queued_tags(),
-                            self.weights.ready)
+        state = self.contexts[ctx]
+        state.refused_lock = None
+        enable = self.global_enable and state.enable and not state.resetting
+        reason = push_check(desc, self.num_streams, self.queued(), enable, root_written,
+                            roots_field, self.queued_tags(ctx), state.weights.ready,
+                            self.quotas[ctx], self.queued(ctx))
         beam = desc.ports_log2 != 0
         if reason:
             if beam:
-                self.refused_lock = desc.wset & 1
+                state.refused_lock = desc.wset & 1
             return reason, None
-        entry = Entry(desc, self.seq)
+        entry = Entry(desc, state.seq, ctx=ctx, section=state.section)
         if beam:
             entry.lock = True
-            entry.weights = self.weights.matrix(desc.wset & 1)
-        self.seq = (self.seq + 1) & 0xFFFF
+            entry.weights = state.weights.matrix(desc.wset & 1)
+        state.seq = (state.seq + 1) & 0xFFFF
         self.entries.append(entry)
         return 0, entry
 
-    def push_result_seen(self):
-        self.refused_lock = None
+    def push_result_seen(self, ctx=0):
+        self.contexts[ctx].refused_lock = None
 
-    def locks(self):
-        """WSTATUS.LOCK0 and LOCK1."""
+    def locks(self, ctx=0):
+        """WSTATUS.LOCK0 and LOCK1 of a context."""
         held = [0] * WEIGHT_SETS
         for e in self.entries:
-            if e.lock:
+            if e.lock and e.ctx == ctx:
                 held[e.desc.wset & 1] = 1
-        if self.refused_lock is not None:
-            held[self.refused_lock] = 1
+        refused = self.contexts[ctx].refused_lock
+        if refused is not None:
+            held[refused] = 1
         return tuple(held)
 
-    def weight_write(self, addr, value, strobe=0xF):
+    def weight_write(self, addr, value, strobe=0xF, ctx=0):
         """Write to a weight register; return True when it completes with PSLVERR."""
-        regs = self.weights
+        regs = self.contexts[ctx].weights
         if addr == REG_WADDR:
             regs.write_waddr(value, strobe)
         elif addr == REG_WDATA:
-            return regs.write_wdata(value, strobe, self.locks())
+            return regs.write_wdata(value, strobe, self.locks(ctx))
         elif addr == REG_WCMD:
             regs.write_wcmd(value, strobe)
         else:
             return True
         return False
 
-    def weight_read(self, addr):
+    def weight_read(self, addr, ctx=0):
         """Read data of a weight register."""
-        regs = self.weights
+        regs = self.contexts[ctx].weights
         if addr == REG_WADDR:
             return regs.waddr
         if addr == REG_WDATA:
@@ -1602,40 +1719,102 @@ class Block:
         if addr == REG_WCMD:
             return 0
         if addr == REG_WSTATUS:
-            return regs.read_wstatus(self.locks())
+            return regs.read_wstatus(self.locks(ctx))
         return regs.read_wwritten((addr - REG_WWRITTEN) // 4)
 
-    def abort(self, tag):
-        target = next((e for e in self.entries if not e.reported and e.state != "started"), None)
+    def abort(self, tag, ctx=0, ordered=False):
+        """CMD.ABORT of a context; return the aborted entry or None.
+
+        A miss sets the context's ABORT_MISS, and an abort while the context
+        is resetting is ignored without status. An abort decides the outcome
+        of a waiting or open occasion at the APB write, whose cycle against
+        the stream the model knows only when the caller says ordered.
+        """
+        state = self.contexts[ctx]
+        if state.resetting:
+            return None
+        target = next((e for e in self.live(ctx) if e.state != "started"), None)
         if target is None or target.desc.tag != tag:
+            state.abort_miss = 1
             return None
         if target.state == "open":
             self.packet["dropped"] = True
+        if target.state in ("waiting", "open"):
+            self._enter(target, floating=not ordered)
         target.lock = False
         target.state = "done"
         target.result = Result(status=STATUS_ABORTED, sat_beats=target.sat_beats)
         return target
 
-    def mark_started(self, count):
+    def _first(self, count, ctx):
+        """The first count entries of a context's current section, or of all entries."""
+        if ctx is None:
+            return [e for e in self.entries if not e.ended][:count]
+        section = self.contexts[ctx].section
+        return [e for e in self.entries
+                if e.ctx == ctx and e.section == section and not e.ended][:count]
+
+    def mark_started(self, count, ctx=None):
         """Reports of the first count entries have started."""
-        for e in self.entries[:count]:
+        for e in self._first(count, ctx):
             if e.state in ("done", "complete"):
                 e.state = "started"
 
-    def mark_reported(self, count):
-        for e in self.entries[:count]:
+    def mark_reported(self, count, ctx=None):
+        for e in self._first(count, ctx):
             e.reported = True
             e.lock = False
 
+    def context_reset(self, ctx, may_commit=0):
+        """CMD.RESET of a context, up to the cycle in which RESETTING rises.
+
+        The first may_commit uncommitted reports of the context can still be
+        committed before the reset takes them, so they stay expected in the
+        old section of the context, and the testbench accepts them or their
+        absence. Every other occasion of the context is ended without a report.
+        """
+        state = self.contexts[ctx]
+        pending = self.live(ctx)
+        for e in pending[:may_commit]:
+            if e.result is None:
+                raise ValueError("an occasion without a result cannot commit")
+            e.reported = True
+            e.lock = False
+        for e in pending[may_commit:]:
+            e.ended = True
+            e.lock = False
+            if e.state == "open":
+                self.packet["dropped"] = True
+            e.state = "ended"
+        state.resetting = True
+        state.seq = 0
+        state.discards = 0
+        state.refused_lock = None
+        state.abort_miss = 0
+        state.section += 1
+        state.ring.enable = 0
+        state.ring.halted = 0
+        state.ring.rewritten = False
+        self.resets.append((len(self.entries), ctx))
+
+    def context_reset_done(self, ctx):
+        """RESETTING has fallen."""
+        self.contexts[ctx].resetting = False
+
     # stream side
 
-    def _start_packet(self, tag):
+    def _start_packet(self, tag, ctx):
         self.packet_index += 1
-        waiting = [e for e in self.entries if e.state == "waiting"]
+        if ctx >= self.num_contexts:
+            self.discards_unknown = min(self.discards_unknown + 1, 0xFFFF)
+            self.packet = dict(tag=tag, ctx=ctx, entry=None, dropped=True)
+            return
+        state = self.contexts[ctx]
+        waiting = [e for e in self.live(ctx) if e.state == "waiting"]
         match = next((e for e in waiting if e.desc.tag == tag), None)
-        if match is None:
-            self.discards = min(self.discards + 1, 0xFFFF)
-            self.packet = dict(tag=tag, entry=None, dropped=True)
+        if match is None or not state.enable or state.resetting:
+            state.discards = min(state.discards + 1, 0xFFFF)
+            self.packet = dict(tag=tag, ctx=ctx, entry=None, dropped=True)
             return
         for e in waiting:
             if e is match:
@@ -1643,10 +1822,11 @@ class Block:
             e.state = "done"
             e.lock = False
             e.result = Result(status=STATUS_MISSING_DATA)
+            self._enter(e)
         match.state = "open"
         match.rows = {}
         match.sat_beats = 0
-        self.packet = dict(tag=tag, entry=match, dropped=False, row=None, count=0)
+        self.packet = dict(tag=tag, ctx=ctx, entry=match, dropped=False, row=None, count=0)
 
     def _drop(self, status):
         entry = self.packet["entry"]
@@ -1654,6 +1834,7 @@ class Block:
         entry.lock = False
         entry.result = Result(status=status, sat_beats=entry.sat_beats)
         self.packet["dropped"] = True
+        self._enter(entry)
 
     def gap(self, cycles):
         pkt = self.packet
@@ -1684,13 +1865,14 @@ class Block:
         tag = (tuser >> 8) & 0xFF
         exponent = (tuser >> 16) & 0xF
         port_high = (tuser >> 20) & 0x3
+        ctx = (tuser >> 22) & 0x3
         pkt = self.packet
-        if pkt is not None and tag != pkt["tag"]:
+        if pkt is not None and (tag != pkt["tag"] or ctx != pkt["ctx"]):
             if not pkt["dropped"]:
                 self._drop(STATUS_TRUNCATED)
             pkt = None
         if pkt is None:
-            self._start_packet(tag)
+            self._start_packet(tag, ctx)
             pkt = self.packet
         if pkt["dropped"]:
             if tlast:
@@ -1753,13 +1935,40 @@ class Block:
                 entry.result.flags |= FLAG_INPUT_SAT
             entry.rows = None
             self.packet = None
+            self._enter(entry)
+
+    # reports
 
     def reports(self):
-        """Records of every entry in acceptance order; None while pending."""
+        """Records of every entry that can be reported, in push order; None while pending."""
         out = []
         for e in self.entries:
+            if e.ended:
+                continue
             if e.result is None:
                 out.append((e, None))
             else:
                 out.append((e, report_records(e.result, e.desc.tag, e.seq)))
         return out
+
+    def timeline(self):
+        """Entries in push order with ("reset", ctx) where a context reset falls."""
+        marks = {}
+        for position, ctx in self.resets:
+            marks.setdefault(position, []).append(ctx)
+        out = []
+        for index, e in enumerate(self.entries):
+            out.extend(("reset", ctx) for ctx in marks.get(index, []))
+            out.append(("entry", e))
+        out.extend(("reset", ctx) for ctx in marks.get(len(self.entries), []))
+        return out
+
+    def commit_order(self, ctx_set=None):
+        """Entries of the given contexts in the order in which the writer commits them.
+
+        With every ring of those contexts enabled, not halted and with room, the
+        writer follows the processing order (section 5.3 of the specification).
+        """
+        chosen = [e for e in self.entries if not e.ended and e.order is not None
+                  and (ctx_set is None or e.ctx in ctx_set)]
+        return sorted(chosen, key=lambda e: e.order)

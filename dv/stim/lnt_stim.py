@@ -40,6 +40,18 @@ REG_GATED = 0x080
 REG_WWRITTEN = lm.REG_WWRITTEN
 REG_ROOT = 0x100
 
+# global page, at page_address(None, offset)
+GLOBAL_ID = lm.GLOBAL_ID
+GLOBAL_CAPS = lm.GLOBAL_CAPS
+GLOBAL_CTRL = lm.GLOBAL_CTRL
+GLOBAL_STATUS = lm.GLOBAL_STATUS
+GLOBAL_IRQ_STATUS = lm.GLOBAL_IRQ_STATUS
+GLOBAL_IRQ_ENABLE = lm.GLOBAL_IRQ_ENABLE
+GLOBAL_IRQ_SUMMARY = lm.GLOBAL_IRQ_SUMMARY
+GLOBAL_QUOTA = lm.GLOBAL_QUOTA
+GLOBAL_DISCARDS = lm.GLOBAL_DISCARDS
+GLOBAL_GATED = lm.GLOBAL_GATED
+
 IRQ_REPORT = 1 << 0
 IRQ_PUSH_REJECT = 1 << 1
 IRQ_OCC_ERROR = 1 << 2
@@ -52,16 +64,25 @@ IRQ_RING_CFG = 1 << 7
 STATUS_IDLE = 1 << 0
 STATUS_RING_FULL = 1 << 1
 STATUS_HALTED = 1 << 2
+STATUS_QUEUE_FULL = 1 << 3
+STATUS_WRITER_BUSY = 1 << 9
+STATUS_RESETTING = 1 << 10
+
+CMD_PUSH = 1 << 0
+CMD_ABORT = 1 << 1
+CMD_RESUME = 1 << 2
+CMD_RESET = 1 << 3
 
 ID_VALUE = 0x4C4E5450
-CAPS_VERSION = 4
+CAPS_VERSION = 5
 CAPS_QUEUE_DEPTH = 16
 CAPS_PORTS = 64
 
 
-def caps_value(num_streams):
-    """CAPS: version, NUM_STREAMS, queue depth and largest port count."""
-    return CAPS_VERSION | (num_streams << 8) | (CAPS_QUEUE_DEPTH << 16) | (CAPS_PORTS << 24)
+def caps_value(num_streams, num_contexts=lm.NUM_CONTEXTS):
+    """CAPS: version, NUM_STREAMS, queue depth, NUM_CONTEXTS and largest port count."""
+    return CAPS_VERSION | (num_streams << 8) | (CAPS_QUEUE_DEPTH << 16) \
+        | (num_contexts << 21) | (CAPS_PORTS << 24)
 
 
 # ----------------------------------------------------------------------------
@@ -432,37 +453,105 @@ class Scenario:
         self.seed = seed
         self.host = []
         self.source = []
-        self.block = lm.Block(num_streams)
         self.sections = [[]]
-        self.root_written = [False] * 64
         self.keys = 0
         self.ring_base = 0x8000_0000
         self.ring_size = 1024
         self.alternatives = {}
         self.enable = 0
         self.outputs = {}
-        self.ring = lm.RingRegisters()
+        self.ctx = 0
+        self.multi = False
+        self.unordered = set()
+        self.new_block()
+
+    def new_block(self):
+        """Model state after rst_ni: every enable and staging slot at its reset value."""
+        self.block = lm.Block(self.num_streams)
+        self.block.global_enable = 0
+        for state in self.block.contexts:
+            state.enable = 0
+        self.roots_written = [[False] * 64 for _ in range(lm.NUM_CONTEXTS)]
+
+    # current context
+
+    @property
+    def ring(self):
+        return self.block.contexts[self.ctx].ring
+
+    @property
+    def root_written(self):
+        return self.roots_written[self.ctx]
+
+    @root_written.setter
+    def root_written(self, value):
+        self.roots_written[self.ctx] = value
+
+    def use(self, ctx):
+        """Direct the register accesses, pushes and beats that follow to context ctx."""
+        self.ctx = ctx
+        if ctx:
+            self.multi = True
 
     # host helpers
 
-    def write(self, addr, data, error=False):
-        self.host.append(f"{'WE' if error else 'W'} {addr:03x} {data & 0xFFFFFFFF:08x}")
+    def address(self, offset, ctx=None):
+        return lm.page_address(self.ctx if ctx is None else ctx, offset)
 
-    def read(self, addr, data, mask=0xFFFFFFFF):
-        self.host.append(f"R {addr:03x} {data & mask:08x} {mask:08x}")
+    def global_address(self, offset):
+        return lm.page_address(None, offset)
 
-    def read_error(self, addr):
-        self.host.append(f"RE {addr:03x}")
+    def write(self, addr, data, error=False, ctx=None):
+        """Write to a register of a context page, the current context by default."""
+        ctx = self.ctx if ctx is None else ctx
+        if addr == REG_CTRL and not error:
+            self.block.contexts[ctx].enable = data & 1
+        self.write_raw(self.address(addr, ctx), data, error)
 
-    def poll(self, addr, data, mask):
-        self.host.append(f"POLL {addr:03x} {data:08x} {mask:08x}")
+    def write_global(self, addr, data, error=False):
+        if addr == GLOBAL_CTRL and not error:
+            self.block.global_enable = data & 1
+        self.write_raw(self.global_address(addr), data, error)
+
+    def write_raw(self, addr, data, error=False):
+        self.host.append(f"{'WE' if error else 'W'} {addr:04x} {data & 0xFFFFFFFF:08x}")
+
+    def write_strobed(self, addr, data, strobe, ctx=None):
+        self.host.append(f"WS {self.address(addr, ctx):04x} {data & 0xFFFFFFFF:08x} {strobe:x}")
+
+    def read(self, addr, data, mask=0xFFFFFFFF, ctx=None):
+        self.read_raw(self.address(addr, ctx), data, mask)
+
+    def read_global(self, addr, data, mask=0xFFFFFFFF):
+        self.read_raw(self.global_address(addr), data, mask)
+
+    def read_raw(self, addr, data, mask=0xFFFFFFFF):
+        self.host.append(f"R {addr:04x} {data & mask:08x} {mask:08x}")
+
+    def read_error(self, addr, ctx=None):
+        self.host.append(f"RE {self.address(addr, ctx):04x}")
+
+    def read_error_raw(self, addr):
+        self.host.append(f"RE {addr:04x}")
+
+    def poll(self, addr, data, mask, ctx=None):
+        self.host.append(f"POLL {self.address(addr, ctx):04x} {data:08x} {mask:08x}")
+
+    def poll_global(self, addr, data, mask):
+        self.host.append(f"POLL {self.global_address(addr):04x} {data:08x} {mask:08x}")
 
     def wait(self, cycles):
         self.host.append(f"WAIT {cycles}")
 
-    def write_ring(self, addr, data):
+    def ring_arg(self, ctx=None):
+        """Context argument of a ring command, left out for context 0 of a one-context case."""
+        ctx = self.ctx if ctx is None else ctx
+        return f" {ctx}" if self.multi else ""
+
+    def write_ring(self, addr, data, ctx=None):
         """Ring register or CTRL write with the PSLVERR the ring model expects."""
-        ring = self.ring
+        ctx = self.ctx if ctx is None else ctx
+        ring = self.block.contexts[ctx].ring
         if addr == REG_CTRL:
             ring.set_enable((data >> 1) & 1)
             error = False
@@ -470,29 +559,58 @@ class Scenario:
             error = ring.write_size(data)
         else:
             error = ring.write_base(addr == REG_RING_BASE_HI, data)
-        self.write(addr, data, error)
+        self.write(addr, data, error, ctx)
 
     def comment(self, text):
         self.host.append(f"# {text}")
 
+    def write_quota(self, ctx, value):
+        """QUOTA write in the global page with the PSLVERR of the sum rule."""
+        error = self.block.write_quota(ctx, value)
+        self.write_raw(lm.quota_address(ctx), value, error)
+        return error
+
+    def single_context(self):
+        """Give context 0 the whole queue, so a one-context case runs as without contexts."""
+        if self.block.quotas[0] == lm.QUEUE_DEPTH:
+            return
+        for ctx in range(1, lm.NUM_CONTEXTS):
+            self.write_quota(ctx, 0)
+        assert not self.write_quota(0, lm.QUEUE_DEPTH)
+
+    def identify(self):
+        self.read_global(GLOBAL_ID, ID_VALUE)
+        self.read_global(GLOBAL_CAPS, caps_value(self.num_streams))
+
+    def global_setup(self):
+        """Identify the block, share the queue and set the global CTRL.ENABLE."""
+        self.identify()
+        if not self.multi:
+            self.single_context()
+        if not self.block.global_enable:
+            self.write_global(GLOBAL_CTRL, 1)
+
     def setup(self, ring_base=0x8000_0000, ring_size=1024, irq_enable=0xFF):
         self.ring_base = ring_base
         self.ring_size = ring_size
-        self.read(REG_ID, ID_VALUE)
-        self.read(REG_CAPS, caps_value(self.num_streams))
-        self.host.append(f"RING {ring_base:010x} {ring_size}")
-        self.write_ring(REG_RING_BASE_LO, ring_base & 0xFFFFFFF0)
-        self.write_ring(REG_RING_BASE_HI, ring_base >> 32)
-        self.write_ring(REG_RING_SIZE, ring_size)
-        self.write(REG_RING_CONS, 0)
-        self.write(REG_IRQ_ENABLE, irq_enable)
-        self.write_ring(REG_CTRL, 3)
-        assert self.ring.enable, "ring setup refused"
-        self.read(REG_CTRL, 3)
-        self.read(REG_RING_PROD, 0)
-        self.host.append("RINGGO")
+        self.global_setup()
+        self.setup_ring(ring_base, ring_size, irq_enable)
         self.enable = 1
-        self.block.enable = 1
+
+    def setup_ring(self, ring_base, ring_size, irq_enable=0xFF, ctx=None):
+        """Ring, interrupt enable and CTRL of one context page."""
+        ctx = self.ctx if ctx is None else ctx
+        self.host.append(f"RING {ring_base:010x} {ring_size}{self.ring_arg(ctx)}")
+        self.write_ring(REG_RING_BASE_LO, ring_base & 0xFFFFFFF0, ctx)
+        self.write_ring(REG_RING_BASE_HI, ring_base >> 32, ctx)
+        self.write_ring(REG_RING_SIZE, ring_size, ctx)
+        self.write(REG_RING_CONS, 0, ctx=ctx)
+        self.write(REG_IRQ_ENABLE, irq_enable, ctx=ctx)
+        self.write_ring(REG_CTRL, 3, ctx)
+        assert self.block.contexts[ctx].ring.enable, "ring setup refused"
+        self.read(REG_CTRL, 3, ctx=ctx)
+        self.read(REG_RING_PROD, 0, ctx=ctx)
+        self.host.append(f"RINGGO{self.ring_arg(ctx)}")
 
     # descriptors
 
@@ -523,15 +641,15 @@ class Scenario:
     def push(self, name, desc, signal=None, rows=None, expect_reason=None,
              roots_field=None, write_roots=True):
         self.write_descriptor(desc, roots_field, write_roots)
-        self.write(REG_CMD, 1)
-        reason, entry = self.block.push(desc, self.root_written, roots_field)
+        self.write(REG_CMD, CMD_PUSH)
+        reason, entry = self.block.push(desc, self.root_written, roots_field, self.ctx)
         if expect_reason is not None:
             assert reason == expect_reason, (name, reason, expect_reason)
         result = (1 if reason == 0 else 0) | (reason << 4) | ((desc.tag & 0xFF) << 8)
         # the push result is visible from the second cycle after the push write
         self.wait(1)
         self.read(REG_PUSH_RESULT, result, 0xFFFF)
-        self.block.push_result_seen()
+        self.block.push_result_seen(self.ctx)
         if reason == 0:
             self.root_written = [False] * 64
             if rows is None and desc.ports_log2:
@@ -549,23 +667,21 @@ class Scenario:
         self.host.append(f"SIGNAL {key}")
         self.source.append(f"H {key}")
 
-    # stream
-
     # weight sets
 
     def weight_write(self, addr, data, strobe=0xF):
         """Weight register write with the PSLVERR the model expects."""
-        error = self.block.weight_write(addr, data, strobe)
+        error = self.block.weight_write(addr, data, strobe, self.ctx)
         if strobe == 0xF:
             self.write(addr, data, error)
         else:
             assert not error, "a refused write with strobes has no host command"
-            self.host.append(f"WS {addr:03x} {data & 0xFFFFFFFF:08x} {strobe:x}")
+            self.write_strobed(addr, data, strobe)
         return error
 
     def weight_read(self, addr):
         """Weight register read checked against the model."""
-        value = self.block.weight_read(addr)
+        value = self.block.weight_read(addr, self.ctx)
         self.read(addr, value)
         return value
 
@@ -582,19 +698,28 @@ class Scenario:
         if ready:
             self.weight_write(REG_WCMD, 1 << wset)
 
+    # stream
+
+    def tuser(self, stream, symbol, tag, exponent, ctx=None):
+        ctx = self.ctx if ctx is None else ctx
+        return stream | (symbol << 4) | ((tag & 0xFF) << 8) | (exponent << 16) | (ctx << 22)
+
     def beats_of(self, occ, order="natural"):
         desc = occ.desc
+        ctx = occ.entry.ctx if occ.entry is not None else self.ctx
         if desc.ports_log2:
             from dv.stim import beams
-            return beams.port_beats(desc, beams.row_order(self.rng, occ.rows, order))
+            out = beams.port_beats(desc, beams.row_order(self.rng, occ.rows, order))
+            if ctx:
+                out = [[data, tuser | (ctx << 22), last] for data, tuser, last in out]
+            return out
         keys = [(a, s) for s in range(desc.symbols) for a in range(desc.streams)]
         if order == "random":
             keys = [keys[i] for i in self.rng.permutation(len(keys))]
         out = []
         for a, s in keys:
             for data, e in occ.rows[(a, s)]:
-                tuser = a | (s << 4) | ((desc.tag & 0xFF) << 8) | (e << 16)
-                out.append([data, tuser, 0])
+                out.append([data, self.tuser(a, s, desc.tag, e, ctx), 0])
         out[-1][2] = 1
         return out
 
@@ -602,7 +727,8 @@ class Scenario:
         """Queue beats on the source and feed them to the model."""
         for data, tuser, last in beats:
             gap = int(self.rng.integers(0, gap_max + 1)) if gap_max and self.rng.random() < 0.3 else 0
-            self.source.append(f"B {gap} {tuser:05x} {last} {data:032x}")
+            width = 6 if self.multi else 5
+            self.source.append(f"B {gap} {tuser:0{width}x} {last} {data:032x}")
             self.block.beat(data, tuser, last)
         if mark is not None:
             self.source.append(f"M {mark}")
@@ -620,16 +746,37 @@ class Scenario:
     def wait_source(self, key):
         self.host.append(f"WAITSRC {key}")
 
-    def wait_reports(self, count):
-        self.host.append(f"WAITREP {count}")
-        self.block.mark_reported(count)
+    def wait_reports(self, count, ctx=None):
+        """Wait for count reports of the section, or of a context's own section."""
+        if ctx is None:
+            self.host.append(f"WAITREP {count}")
+        else:
+            self.host.append(f"WAITREP {count} {ctx}")
+        self.block.mark_reported(count, ctx)
 
-    def abort(self, tag, expect_hit=True):
-        self.write(REG_CMD, 2 | ((tag & 0xFF) << 8))
-        target = self.block.abort(tag)
+    def abort(self, tag, expect_hit=True, ordered=False):
+        self.write(REG_CMD, CMD_ABORT | ((tag & 0xFF) << 8))
+        target = self.block.abort(tag, self.ctx, ordered)
         assert (target is not None) == expect_hit, (tag, expect_hit)
         self.sync()
         return target
+
+    def context_reset(self, ctx=None, may_commit=0, command=CMD_RESET):
+        """CMD.RESET of a context; the testbench closes the context's section first."""
+        ctx = self.ctx if ctx is None else ctx
+        self.multi = True
+        self.host.append(f"CTXRESET {ctx}")
+        self.write(REG_CMD, command, ctx=ctx)
+        self.block.context_reset(ctx, may_commit)
+        self.roots_written[ctx] = [False] * 64
+        if command & CMD_PUSH:
+            self.block.push_result_seen(ctx)
+
+    def context_reset_done(self, ctx=None):
+        """Poll RESETTING low; the access after it sees the reset state."""
+        ctx = self.ctx if ctx is None else ctx
+        self.poll(REG_STATUS, 0, STATUS_RESETTING, ctx=ctx)
+        self.block.context_reset_done(ctx)
 
     # expected reports
 
@@ -638,15 +785,30 @@ class Scenario:
         count = 0
         for section, (block, alternatives) in enumerate(self.sections_done()):
             lines.append(f"S {section}")
-            for entry, records in block.reports():
+            for kind, item in block.timeline():
+                if kind == "reset":
+                    lines.append(f"T {item}")
+                    continue
+                entry = item
+                if entry.ended:
+                    continue
+                records = None
+                if entry.result is not None:
+                    records = lm.report_records(entry.result, entry.desc.tag, entry.seq)
                 assert records is not None, f"entry {entry.seq} has no result"
                 packet = entry.last_packet if entry.result.status == lm.STATUS_OK else -1
+                extra = ""
+                if self.multi:
+                    order = entry.order
+                    if order is None or entry.floating or entry.ctx in self.unordered:
+                        order = -1
+                    extra = f" {entry.ctx} {order}"
                 alt = alternatives.get(id(entry))
                 if alt is None:
-                    lines.append(f"E {len(records)} {packet}")
+                    lines.append(f"E {len(records)} {packet}{extra}")
                     lines.extend(f"{r:032x}" for r in records)
                 else:
-                    lines.append(f"A {len(records)} {len(alt)} {packet}")
+                    lines.append(f"A {len(records)} {len(alt)} {packet}{extra}")
                     lines.extend(f"{r:032x}" for r in records)
                     lines.extend(f"{r:032x}" for r in alt)
                 count += 1
@@ -658,8 +820,8 @@ class Scenario:
     def abort_either(self, occ, tag):
         """Abort racing the report start: the report is aborted or processed."""
         processed = lm.report_records(occ.entry.result, occ.desc.tag, occ.entry.seq)
-        self.write(REG_CMD, 2 | ((tag & 0xFF) << 8))
-        self.block.abort(tag)
+        self.write(REG_CMD, CMD_ABORT | ((tag & 0xFF) << 8))
+        self.block.abort(tag, self.ctx)
         self.alternatives[id(occ.entry)] = processed
         self.sync()
 
@@ -668,9 +830,16 @@ class Scenario:
 
         mode picks the first transfer after reset, and open_beats above zero
         makes the testbench fail unless the reset cuts a packet of which at
-        least that many beats were taken.
+        least that many beats were taken. keep may also map every context to
+        the count of its reports that may be committed before the reset.
         """
-        del self.block.entries[keep:]
+        if isinstance(keep, dict):
+            for ctx in range(lm.NUM_CONTEXTS):
+                for e in self.block.live(ctx)[keep.get(ctx, 0):]:
+                    e.ended = True
+        else:
+            for e in self.block.entries[keep:]:
+                e.ended = True
         self.sections[-1] = (self.block, self.alternatives)
         self.sections.append(None)
         if open_beats:
@@ -680,17 +849,24 @@ class Scenario:
         else:
             self.host.append(f"RESET {cycles}")
         self.source.append("S")
-        self.block = lm.Block(self.num_streams)
+        self.new_block()
         self.alternatives = {}
-        self.root_written = [False] * 64
-        self.ring = lm.RingRegisters()
 
     # output
 
     def finish(self, outdir, latency_limit=0):
         lines, count = self.expected_lines()
-        self.wait_reports(len(self.block.entries))
-        self.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE)
+        if self.multi:
+            for ctx in range(lm.NUM_CONTEXTS):
+                section = self.block.contexts[ctx].section
+                total = len([e for e in self.block.entries if e.ctx == ctx
+                             and e.section == section and not e.ended])
+                if total:
+                    self.wait_reports(total, ctx)
+            self.poll_global(GLOBAL_STATUS, STATUS_IDLE, STATUS_IDLE)
+        else:
+            self.wait_reports(len([e for e in self.block.entries if not e.ended]))
+            self.poll(REG_STATUS, STATUS_IDLE, STATUS_IDLE)
         self.read(REG_IRQ_STATUS, 0, 0)
         self.host.append(f"END {count} {latency_limit}")
         os.makedirs(outdir, exist_ok=True)

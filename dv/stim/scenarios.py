@@ -339,7 +339,7 @@ def scenario_errors(sc, case):
 
     # bus error, relocation and resume
     sc.wait_reports(len(sc.block.entries))
-    sc.host.append("POLL 010 00000001 00000001")
+    sc.poll(st.REG_STATUS, st.STATUS_IDLE, st.STATUS_IDLE)
     sc.write(st.REG_CTRL, 1)
     bus_error_case(sc, good)
 
@@ -399,6 +399,7 @@ def bus_error_case(sc, good):
 
 
 def scenario_bus_error(sc, case):
+    sc.global_setup()
     sc.read(st.REG_ID, st.ID_VALUE)
     sc.write(st.REG_IRQ_ENABLE, 0xFF)
     sc.enable = 1
@@ -463,11 +464,9 @@ def scenario_push_rejects(sc, tags):
     sc.write(st.REG_IRQ_STATUS, 0xFF)
 
     # disabled
-    sc.write(st.REG_CTRL, 2)
-    sc.block.enable = 0
+    sc.write_global(st.GLOBAL_CTRL, 0)
     reject(2)
-    sc.write(st.REG_CTRL, 3)
-    sc.block.enable = 1
+    sc.write_global(st.GLOBAL_CTRL, 1)
 
     reject(3, kbar=6)
     reject(4, streams=2 * sc.num_streams)
@@ -707,6 +706,7 @@ def halt_on_decerr(sc, occ, base, size):
 
 def scenario_ring_size(sc, case):
     """RING_SIZE below 66 refused in every state, resume refused across the top."""
+    sc.global_setup()
     tags = Tags(0x30)
     ring = lm.RingRegisters()
     size = 128
@@ -758,7 +758,6 @@ def scenario_ring_size(sc, case):
     sc.read(st.REG_CTRL, 1 | (ring.enable << 1))
     sc.host.append("RINGGO")
     sc.enable = 1
-    sc.block.enable = 1
 
     # refused while halted, resume on the unchanged ring
     occ = good("halted")
@@ -1119,9 +1118,9 @@ def scenario_regs(sc, case):
 
     # byte strobes
     sc.write(st.REG_DESC0 + 4, 0x12345678)
-    sc.host.append(f"WS {st.REG_DESC0 + 4:03x} aabbccdd 5")
+    sc.write_strobed(st.REG_DESC0 + 4, 0xaabbccdd, 5)
     sc.read(st.REG_DESC0 + 4, 0x12bb56dd & 0x7FFFFFFF)
-    sc.host.append(f"WS {st.REG_DESC0 + 4:03x} 00000000 0")
+    sc.write_strobed(st.REG_DESC0 + 4, 0, 0)
     sc.read(st.REG_DESC0 + 4, 0x12bb56dd & 0x7FFFFFFF)
 
     # write-only registers read zero
@@ -1155,7 +1154,6 @@ def scenario_regs(sc, case):
 
     # push reject raises PUSH_REJECT, cleared by writing one, interrupt follows
     sc.write(st.REG_CTRL, 0)
-    sc.block.enable = 0
     sc.write(st.REG_IRQ_ENABLE, st.IRQ_PUSH_REJECT)
     desc = build_desc(sc, dict(streams=1, symbols=1, roots=[3]), 0x5A)
     sc.push("disabled", desc, expect_reason=2)
@@ -1684,13 +1682,11 @@ class Control:
         spec = dict(base, **bad)
         desc = build_desc(sc, spec, self.tags.next() if tag is None else tag)
         if reason == 2:
-            sc.write(st.REG_CTRL, sc.ring.enable << 1)
-            sc.block.enable = 0
+            sc.write_global(st.GLOBAL_CTRL, 0)
         occ = sc.push(f"refused_{lm.REJECT_NAMES[reason]}", desc)
         got = occ.entry is None
         if reason == 2:
-            sc.write(st.REG_CTRL, 1 | (sc.ring.enable << 1))
-            sc.block.enable = 1
+            sc.write_global(st.GLOBAL_CTRL, 1)
         if got:
             self.irq |= st.IRQ_PUSH_REJECT
         return occ
