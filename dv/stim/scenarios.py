@@ -1,6 +1,99 @@
 # ============================================================================
 # scenarios.py : top-level test scenarios from case descriptions
 # ============================================================================
+"""Top-level scenarios and the vector files that the testbench reads.
+
+Each case writes host.txt (APB and control script), beats.txt (stream
+source) and expect.txt (expected reports). The lines below are those that
+the cell contexts add or change. Every other line keeps its meaning, and a
+case that uses context 0 alone differs from the files of a block without
+contexts only in its addresses, in the setup writes of the global page and
+in the CAPS value.
+
+Addresses
+---------
+
+W, WE, WS, R, RE and POLL carry a 15-bit byte address in four hex digits,
+the whole value of paddr_i. Bits 14:12 select the page (0 for the global
+page, c + 1 for context c) and bits 11:0 the offset. A one-context case
+reaches context 0 at 0x1000 to 0x1FFF, and its setup writes QUOTA[1..3] = 0,
+QUOTA[0] = 16 and the global CTRL.ENABLE before the ring of context 0.
+
+Host commands
+-------------
+
+RING base size [c]
+    Geometry of the ring of context c (0 when left out) for the scoreboard
+    and the memory model. It pauses the poller of that ring, and the parsed
+    and consumed positions of the ring restart at zero.
+RINGGO [c], PAUSE [c], DRAINCONS [c]
+    As before, for the ring of context c.
+STALL n [c], CONSDELAY n [c]
+    Consumer stall and consumer delay of the ring of context c.
+WAITREP n [c]
+    Without c, wait until n reports of the current global section are seen
+    over all rings. With c, wait until n reports of context c are seen in
+    its current context section.
+CTXRESET c
+    Placed directly before the CMD write that resets context c. The poller
+    of ring c stops and the context section of c is closed. The reports of
+    c seen in it must be a prefix of its expected list, and the rest are
+    counted as cut off, as for RESET. Ring c then has no geometry until the
+    next RING with c, which opens the next context section of c.
+WHOLD v
+    With v = 1 the memory model holds WREADY low from the next cycle, for
+    every burst, until a WHOLD 0. AWREADY and BVALID keep their own timing.
+WAITAW c
+    Wait until a write address handshake whose address lies in the ring of
+    context c is taken at or after the cycle of this command.
+MEMSTALL c aw w b
+    AWREADY and WREADY stall percentages and the largest B delay in cycles
+    for the bursts into the ring of context c, in place of the plusargs. The
+    W beats of a burst follow the order of the address handshakes.
+MEMERR key base size resp
+    Unchanged. A region inside one ring injects the error into that ring.
+LINERATE first last
+    Latency reference of packets first + 1 to last (TLAST numbers of the
+    source). Packet k is timed from the last beat of packet first plus the
+    beats of packets first + 1 to k at one beat per cycle, its line-rate
+    last beat. LATENCY lines then give that latency for those packets.
+
+Source lines
+------------
+
+B gap tuser last data keeps its fields. TUSER has 24 bits, and bits 23:22
+hold the context. A multi-context case prints it in six hex digits and a
+one-context case in five.
+
+Expected reports
+----------------
+
+S n
+    Global section, ended by RESET (rst_ni), as before.
+T c
+    The expected reports of context c that follow belong to its next
+    context section, opened after the matching CTXRESET c (the k-th T c
+    line belongs to the k-th CTXRESET c).
+E count packet [c order]
+A count alt_count packet [c order]
+    A multi-context case gives every report its context c and its place in
+    the processing order. The reports of context c are compared, in the
+    order listed, with the records of ring c. Without the two fields the
+    report belongs to context 0 with order -1.
+
+Cross-context order
+-------------------
+
+Every report with order 0 or more comes from a context whose ring never
+waits for room, never halts and is never disabled in that case. The
+testbench attributes every write address handshake to the ring whose region
+holds it, and takes the start of a report as the handshake at its header
+slot (the last one, for a report that is written again after a resume).
+The starts of the reports with order 0 or more must follow increasing
+order. Order -1 puts no constraint across contexts, for example a report of
+a context whose ring is stuck or an occasion aborted by a write that is not
+synchronized with the stream.
+"""
 
 import math
 
