@@ -1972,3 +1972,79 @@ class Block:
         chosen = [e for e in self.entries if not e.ended and e.order is not None
                   and (ctx_set is None or e.ctx in ctx_set)]
         return sorted(chosen, key=lambda e: e.order)
+
+
+# ----------------------------------------------------------------------------
+# Report writer service rule
+# ----------------------------------------------------------------------------
+
+
+class ReportWriter:
+    """Which complete report the writer takes next, at the level of whole reports.
+
+    Reports are offered in the processing order as they complete. Whenever
+    the writer holds no report it takes, among the reports that are the
+    oldest uncommitted report of their context and whose ring is enabled,
+    not halted and has room, the one that entered the processing order
+    first. Room follows the producer and consumer indices of each ring.
+    """
+
+    def __init__(self, num_contexts=NUM_CONTEXTS):
+        self.pending = [[] for _ in range(num_contexts)]
+        self.size = [0] * num_contexts
+        self.prod = [0] * num_contexts
+        self.cons = [0] * num_contexts
+        self.enable = [0] * num_contexts
+        self.halted = [0] * num_contexts
+
+    def open_ring(self, ctx, size):
+        self.size[ctx] = size
+        self.prod[ctx] = 0
+        self.cons[ctx] = 0
+        self.enable[ctx] = 1
+        self.halted[ctx] = 0
+
+    def offer(self, ctx, order, length, name=None):
+        """A report of the context is complete in the store."""
+        self.pending[ctx].append((order, length, name))
+
+    def room(self, ctx):
+        return (self.cons[ctx] - self.prod[ctx] - 1) % self.size[ctx]
+
+    def eligible(self, ctx):
+        if not self.pending[ctx] or not self.enable[ctx] or self.halted[ctx]:
+            return False
+        return self.room(ctx) >= self.pending[ctx][0][1]
+
+    def take(self):
+        """Write and commit the next report; return (ctx, order, name) or None."""
+        ready = [ctx for ctx in range(len(self.pending)) if self.eligible(ctx)]
+        if not ready:
+            return None
+        ctx = min(ready, key=lambda c: self.pending[c][0][0])
+        order, length, name = self.pending[ctx].pop(0)
+        self.prod[ctx] = (self.prod[ctx] + length) % self.size[ctx]
+        return ctx, order, name
+
+    def consume(self, ctx, records=None):
+        """The host frees records of the ring, all of them by default."""
+        if records is None:
+            self.cons[ctx] = self.prod[ctx]
+        else:
+            self.cons[ctx] = (self.cons[ctx] + records) % self.size[ctx]
+
+    def drain(self):
+        out = []
+        while True:
+            step = self.take()
+            if step is None:
+                return out
+            out.append(step)
+
+    def reset_context(self, ctx):
+        """Context reset: the reports of the context are dropped and its ring disabled."""
+        self.pending[ctx] = []
+        self.enable[ctx] = 0
+        self.halted[ctx] = 0
+        self.prod[ctx] = 0
+        self.cons[ctx] = 0

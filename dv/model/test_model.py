@@ -17,6 +17,7 @@ import numpy as np  # noqa: E402
 
 from . import float_model as fm  # noqa: E402
 from . import lnt_model as lm  # noqa: E402
+from . import test_contexts  # noqa: E402
 
 EVM_LIMIT_DB = -45.0
 
@@ -1648,6 +1649,7 @@ def main():
     check_ring_registers()
     check_restricted()
     check_beam()
+    test_contexts.run()
     worst = accuracy_sweep(trials=args.trials)
     free = free_sweep(trials=args.trials)
     ok = all(w["white"] < EVM_LIMIT_DB and w["factor"] < EVM_LIMIT_DB
