@@ -8,7 +8,7 @@ import os
 import pickle
 import sys
 
-from dv.stim import detection_set, scenarios
+from dv.stim import ctx_scenarios, detection_set, scenarios
 from dv.stim.lnt_stim import Scenario
 
 SCENARIOS = {
@@ -42,6 +42,7 @@ SCENARIOS = {
     "rs_time": scenarios.scenario_rs_time,
     "rs_tie": scenarios.scenario_rs_tie,
     "beam": scenarios.scenario_beam,
+    **ctx_scenarios.SCENARIOS,
 }
 
 

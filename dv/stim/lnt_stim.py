@@ -835,7 +835,8 @@ class Scenario:
         """
         if isinstance(keep, dict):
             for ctx in range(lm.NUM_CONTEXTS):
-                for e in self.block.live(ctx)[keep.get(ctx, 0):]:
+                mine = [e for e in self.block.entries if e.ctx == ctx and not e.ended]
+                for e in mine[keep.get(ctx, 0):]:
                     e.ended = True
         else:
             for e in self.block.entries[keep:]:
