@@ -8,6 +8,7 @@ import numpy as np
 
 from dv.model import lnt_model as lm
 from dv.stim import beams as bm
+from dv.stim import ctx_scenarios
 from dv.stim import lnt_stim as st
 from dv.stim.lnt_stim import Interferer, Signal, Ue
 from dv.stim.scenarios import (DETECTION_NCS, Tags, build_desc, detection_occasion,
@@ -373,7 +374,8 @@ class BeamSource:
         ordered = bm.row_order(rng, rows, str(rng.choice(BEAM_ORDERS)))
         saved = sc.rng
         sc.rng = rng
-        sc.send(bm.port_beats(desc, ordered))
+        sc.send([[data, tuser | (sc.ctx << 22), last]
+                 for data, tuser, last in bm.port_beats(desc, ordered)])
         sc.rng = saved
         truth = beam_truth(kind, desc, sig, zones, occ.entry.weights, [k for k, _ in ordered])
         return occ, truth
@@ -385,7 +387,8 @@ def beam_kinds(rng, num_streams, count):
 
 
 def scenario_detection(sc, case, shard):
-    sc.setup(ring_size=2048)
+    # occasion i belongs to context i mod 4, so every draw is unchanged
+    ctx_scenarios.ctx_setup(sc, ring_size=2048)
     mix = case["mix"]
     count = case["per_shard"]
     rng = np.random.default_rng(case["seed"] * 1000 + shard + 100_000 * sc.num_streams)
@@ -423,6 +426,7 @@ def scenario_detection(sc, case, shard):
     plans = []
     truth = []
     for i, kind in enumerate(kinds):
+        sc.use(i % lm.NUM_CONTEXTS)
         if kind.startswith("beam_"):
             occ, occ_truth = beams.occasion(kind, tags.next())
             plans.append(occ)
@@ -452,5 +456,7 @@ def scenario_detection(sc, case, shard):
         truth.append(dict(detection_truth(kind, desc, sig), build_streams=sc.num_streams))
         if (i + 1) % 12 == 0:
             sc.wait_reports(i + 1 - 4)
+    for i, item in enumerate(truth):
+        item["context"] = i % lm.NUM_CONTEXTS
     sc.outputs["truth.json"] = truth
     return plans
