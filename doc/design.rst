@@ -521,3 +521,44 @@ A budget taken this way gives each unit the whole slack of every path that
 crosses its boundary. Two units that meet at a port can each use that slack
 in their own layout, so the sum is checked only by the full-design timing of
 ``make synth-small`` before placement. No layout of the whole design was made.
+
+8 Verification Model of the Contexts
+====================================
+
+The bit-accurate model (``dv/model/lnt_model.py``) holds the state of every
+context apart: enable, quota, staging root slot, weight sets, ring registers,
+discard counter and header sequence number. Occasions are held as queue
+entries and are told apart by entry, never by tag. The model is not cycle
+accurate. It applies events in the order in which the scenario gives them,
+and the stream side follows the order of the beats.
+
+An occasion enters the processing order when its ingress outcome is decided,
+at its TLAST beat, at the beat that drops it, at the first beat of the
+packet that makes it MISSING_DATA, or at the abort that removes it. An abort
+is a register write whose cycle against the stream the model knows only
+when the scenario has waited for the source, so its occasion carries no
+place in the cross-context order unless the scenario marks it as ordered.
+
+The writer's service rule of section 5.3 of the interface specification is
+modelled at the level of whole reports (``ReportWriter``). The top-level
+expectations give the exact records of every ring in push order and, for
+contexts whose ring never waits, never halts and is never disabled, the
+place of each report in the processing order. The case-file lines are given
+in the docstring of ``dv/stim/scenarios.py``.
+
+The rules below are not fixed by the specification and were chosen for the
+model and the stimulus.
+
+* A context reset ends every uncommitted occasion of its context. Where a
+  report of the context can commit just before the reset takes effect, the
+  scenario names it, and the testbench then accepts the report or its
+  absence. Every other report of the context must never appear.
+* A stimulus that resets a context in a processing phase holds WREADY
+  during the reset, so that no report of that context can commit between
+  the chosen cycle and the reset.
+* The detection set places occasion ``i`` of a shard in context ``i mod 4``.
+  Its draws are unchanged, and its reports differ from the one-context set
+  only in the header sequence number, which counts per context.
+* A one-context case writes QUOTA[1..3] as 0 and QUOTA[0] as 16 before its
+  ring setup, and its refused pushes with reason DISABLED clear the global
+  CTRL.ENABLE, which never discards a packet.
