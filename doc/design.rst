@@ -309,7 +309,8 @@ cycles after its last sample. The second arrives about 6,700 cycles later,
 runs its covariance once the first's covariance is done, is whitened after the
 first's whitening and is correlated after the first's correlation. It is
 reported about 75,400 cycles after its own last sample. A Cholesky retry adds 1,500 cycles. The measured
-figures are given in the README with the make target that produced them.
+figures are given in ``doc/results.rst`` section 3 with the make target that
+produced them.
 
 5 Departures from the Thesis
 ============================

@@ -1151,7 +1151,7 @@ the root list entry ``r`` and the ghost position. A sum of ``T`` bins has a
 lighter tail than one bin, so a THRESHOLD chosen for the unrestricted set gives
 a far lower false-alarm rate and a lower detection rate in a restricted set.
 The host chooses THRESHOLD per set, stream count and symbol count, from the
-table of the README.
+THRESHOLD table of ``doc/results.rst`` section 5.2.
 
 7.11.4 Root Walk and Report
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1322,8 +1322,8 @@ there.
 The preamble-free source estimates the covariance of interference and noise
 alone, so a user whose preamble is strong at every stream no longer whitens
 away itself or a weaker user with a similar spatial signature. It has the
-following limits, which the measured figures of the README quantify for each
-case.
+following limits, which the covariance source study of ``doc/results.rst``
+section 5.1 quantifies for each case.
 
 * It sees only the disturbance present in the 5 or 25 subcarriers at the edges
   of the allocation. A preamble of another root from a neighbour cell on the
@@ -1347,7 +1347,7 @@ case.
 ================================
 
 The restricted sets and the combined metric have the following limits, which
-the Doppler study of the README quantifies.
+the Doppler study of ``doc/results.rst`` section 5.2 quantifies.
 
 * The combining cannot separate two users whose positions coincide after the
   move. The restricted sets keep the ghost positions ``C_v + k du`` of the
@@ -1373,7 +1373,8 @@ the Doppler study of the README quantifies.
 
 Beam mode reduces the ports to the beams before the covariance is estimated,
 so interference rejection works only inside the space of the chosen beams. It
-has the following limits, which the beam study of the README quantifies.
+has the following limits, which the beam study of ``doc/results.rst``
+section 5.3 quantifies.
 
 * An interferer whose direction lies outside every chosen beam reaches the
   beams only through their sidelobes. A rank-one interferer stays rank one in
