@@ -136,7 +136,7 @@ The cases of the second review are given in the following table.
      - The start of the second occasion copies new shadow values over the active set while the first still needs its retry loading
      - major
      - Configuration sampled at push and carried with the occasion
-     - top_corner_*
+     - top_corner_*, top_retry_overlap_* (second packet ending at 16 offsets around the first occasion's retry and once in its fallback, other staging values written after the second push)
    * - 16
      - One packet with a corrupted tag completes every queued descriptor as missing and discards the good packets
      - major

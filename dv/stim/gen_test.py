@@ -18,6 +18,7 @@ SCENARIOS = {
     "errors": scenarios.scenario_errors,
     "reset": scenarios.scenario_reset,
     "corner": scenarios.scenario_corner,
+    "retry_overlap": scenarios.scenario_retry_overlap,
     "bus_error": scenarios.scenario_bus_error,
     "regs": scenarios.scenario_regs,
     "abort": scenarios.scenario_abort,

@@ -633,6 +633,114 @@ def scenario_corner(sc, case):
     return 0
 
 
+# ----------------------------------------------------------------------------
+# Second occasion started during the first one's Cholesky retry
+# ----------------------------------------------------------------------------
+
+RETRY_FIRST = dict(streams="full", symbols=2, roots=[29], ncs=17, shifts=8, load=0)
+RETRY_SECOND = dict(symbols=4, ncoh=2, kbar=4, roots=[53, 54], ncs=23, shifts=5, preambles=10,
+                    window=3, load=700, retry_load=1500, threshold=0x80, timeout=6000)
+RETRY_LOADS = {"retry": 3000, "fallback": 0}
+RETRY_FLAGS = {"retry": lm.FLAG_RETRY, "fallback": lm.FLAG_RETRY | lm.FLAG_FALLBACK}
+RETRY_DRAWS = 200
+
+# A packet sent after a gap of g cycles ends g + 2 cycles after its own beat
+# count past the last beat of the packet before it.
+PACKET_TURN = 2
+
+# Left in the staging registers after the second push and never pushed, so a
+# copy of staging values into either occasion changes its report.
+RETRY_STAGED = lm.Descriptor(tag=0xEE, lra=1, kbar=7, streams_log2=0, symbols=1, ncoh=1,
+                             groups=1, roots=[401, 402, 403], ncs=100, shifts=2, preambles=6,
+                             threshold=0xFFFF, window=9, load=8000, retry_load=8000, bypass=1,
+                             timeout=5)
+SAMPLED_FIELDS = (("load", "retry_load"), ("threshold",), ("window",), ("bypass",))
+
+
+def keeps_own_config(desc, rows, others):
+    """True when the LOAD pair, THRESHOLD, WINDOW or bypass of any other configuration
+    would change the model report of the occasion."""
+    own = lm.report_records(lm.process_packet(desc, rows), 0, 0)
+    for other in others:
+        for fields in SAMPLED_FIELDS:
+            values = {name: getattr(other, name) for name in fields}
+            if all(getattr(desc, name) == value for name, value in values.items()):
+                continue
+            changed = lm.Descriptor(**{**desc.__dict__, **values})
+            if lm.report_records(lm.process_packet(changed, rows), 0, 0) == own:
+                return False
+    return True
+
+
+def retry_first(sc, tag, want, others):
+    """Two identical last streams, so the first Cholesky attempt fails at its last column."""
+    desc = build_desc(sc, dict(RETRY_FIRST, retry_load=RETRY_LOADS[want]), tag)
+    for _ in range(RETRY_DRAWS):
+        ue = Ue(0, int(sc.rng.integers(0, desc.shifts)), float(sc.rng.uniform(0.5, 15.5)), -6.0)
+        sig = Signal(ues=[ue], interferers=[Interferer(10.0)], noise_rms=2.0 ** 11,
+                     copy_stream=desc.streams - 2)
+        rows = st.make_rows(sc.rng, desc, sig)
+        flags = lm.process_packet(desc, rows).flags & (lm.FLAG_RETRY | lm.FLAG_FALLBACK)
+        if flags == RETRY_FLAGS[want] and keeps_own_config(desc, rows, others):
+            return desc, rows
+    raise RuntimeError(f"no stimulus gives a Cholesky {want} that depends on its own loading")
+
+
+def retry_second(sc, desc, others):
+    for _ in range(RETRY_DRAWS):
+        rows = st.make_rows(sc.rng, desc, random_signal(sc.rng, desc, 10.0, ues=2))
+        if keeps_own_config(desc, rows, others):
+            return rows
+    raise RuntimeError("no stimulus for the second occasion depends on its own configuration")
+
+
+def retry_window(sc, desc):
+    """Offsets from the first occasion's last beat at which a second packet that ends there
+    starts its covariance inside the first occasion's retry, when the first finds every unit
+    free."""
+    times = lm.phase_times(desc, sc.num_streams, rs_lanes(sc), attempts=2)
+    low = times["covariance"] + lm.CHOL_CYCLES[desc.streams]
+    return low, times["covariance"] + times["cholesky"]
+
+
+def scenario_retry_overlap(sc, case):
+    """Second occasion whose packet ends at a sweep of offsets around the first one's retry."""
+    sc.setup(ring_size=1024)
+    tags = Tags(0x90)
+    template = build_desc(sc, RETRY_FIRST, 0)
+    low, high = retry_window(sc, template)
+    margin = max(64, (high - low) // 2)
+    offsets = np.linspace(low - margin, high + margin, case["offsets"]).round().astype(int)
+    pairs = [("retry", int(offset)) for offset in offsets]
+    pairs.append(("fallback", (low + high) // 2))
+    print(f"retry window {low} to {high} cycles after the first occasion's last beat, "
+          f"offsets {', '.join(str(offset) for _, offset in pairs)}")
+
+    packet = 0
+    for want, offset in pairs:
+        sc.wait_reports(len(sc.block.entries))
+        first_tag, second_tag = tags.next(), tags.next()
+        second = build_desc(sc, dict(RETRY_SECOND, streams=sc.num_streams // 2), second_tag)
+        first, first_rows = retry_first(sc, first_tag, want, [second, RETRY_STAGED])
+        second_rows = retry_second(sc, second, [first, RETRY_STAGED])
+        occ = sc.push(f"first_{want}", first, rows=first_rows, expect_reason=0)
+        nxt = sc.push("second", second, rows=second_rows, expect_reason=0)
+        sc.write_descriptor(RETRY_STAGED)
+        sc.sync()
+
+        # the gap puts the second last beat at the offset
+        beats = sc.beats_of(nxt, "natural")
+        gap = offset - len(beats) - PACKET_TURN
+        assert gap >= 0, f"offset {offset} is shorter than the second packet"
+        sc.send(sc.beats_of(occ, "natural"), gap_max=0)
+        sc.source_gap(gap)
+        sc.send(beats, gap_max=0)
+        sc.host.append(f"OVERLAP {packet} {packet + 1} {low} {high}")
+        packet += 2
+    sc.host.append(f"OVERLAPMIN {case['min_inside']}")
+    return 0
+
+
 def scenario_abort(sc, case):
     """Abort at staggered delays after the last beat, the next occasion queued."""
     sc.setup(ring_size=256)

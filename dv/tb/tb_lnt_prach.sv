@@ -280,6 +280,11 @@ module tb_lnt_prach #(
     chol_busy_q <= chol_busy;
   end
 
+  // cycle in which the Cholesky busy flag last rose
+  longint unsigned chol_rise_cycle = 0;
+
+  always @(posedge clk) if (chol_busy && !chol_busy_q) chol_rise_cycle <= cycle;
+
   // ==========================================================================
   // APB4 host
   // ==========================================================================
@@ -1104,6 +1109,8 @@ module tb_lnt_prach #(
   // ==========================================================================
 
   longint unsigned max_cycles = 5_000_000;
+  int unsigned overlap_offsets = 0;
+  int unsigned overlap_inside = 0;
   bit trace_host = 0;
   bit tready_report = 0;
 
@@ -1206,6 +1213,11 @@ module tb_lnt_prach #(
     longint unsigned worst;
     longint unsigned accept_cycles;
     string text;
+    int window_low;
+    int window_high;
+    longint signed overlap;
+    longint unsigned start;
+    bit in_window;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -1303,6 +1315,33 @@ module tb_lnt_prach #(
           end
           if (source.mark_reached[key]) $display("mark %0d reached by cycle %0d", key, cycle);
           else $display("mark %0d not reached by cycle %0d", key, cycle);
+        end
+        "OVERLAP": begin
+          // Last beat of packet count against that of packet key, judged against
+          // a window of offsets. The later occasion starts its covariance 12
+          // cycles after its last beat, and the Cholesky flag is sampled there.
+          void'($sscanf(line, "OVERLAP %d %d %d %d", key, count, window_low, window_high));
+          while (source.last_beat_cycle.size() <= count) @(posedge clk);
+          overlap = longint'(source.last_beat_cycle[count]) - longint'(source.last_beat_cycle[key]);
+          start = source.last_beat_cycle[count] + 12;
+          if (cycle > start) $fatal(1, "OVERLAP: packet %0d started before it was seen", count);
+          while (cycle < start) @(posedge clk);
+          in_window = overlap >= window_low && overlap <= window_high;
+          overlap_offsets++;
+          if (in_window) overlap_inside++;
+          if (!chol_busy) text = "idle";
+          else if (chol_rise_cycle < source.last_beat_cycle[count])
+            text = $sformatf("busy from %0d", longint'(chol_rise_cycle - source.last_beat_cycle[key]));
+          else text = "busy with the later packet";
+          $display("OVERLAP packet %0d last beat %0d cycles after packet %0d, window %0d to %0d %s",
+                   count, overlap, key, window_low, window_high, in_window ? "inside" : "outside");
+          $display("OVERLAP Cholesky flag at the start of packet %0d: %s", count, text);
+        end
+        "OVERLAPMIN": begin
+          void'($sscanf(line, "OVERLAPMIN %d", count));
+          $display("OVERLAP %0d of %0d offsets inside the window", overlap_inside, overlap_offsets);
+          if (overlap_inside < count)
+            $fatal(1, "OVERLAP: %0d offsets inside the window, %0d needed", overlap_inside, count);
         end
         "WAITCHOL": begin
           while (!chol_busy) @(posedge clk);
