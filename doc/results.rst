@@ -1711,11 +1711,14 @@ outside the table each of ``det_rs_tie``, ``det_small_rs_tie`` and
 -----------------------
 
 Item 15 of ``doc/design_review.rst`` (a second occasion's start overwriting the
-retry loading that the first still needs) is exercised by ``top_corner_*`` only
-in passing. Its retry and fallback occasions are pushed back to back with
-different RETRY_LOAD values and their reports must equal the model's, but
-nothing forces the second push to land while the first occasion is in its
-retry.
+retry loading that the first still needs) is exercised by
+``top_retry_overlap_large`` and ``top_retry_overlap_small``. The first occasion
+has two identical streams and LOAD 0, so its first attempt fails, and the
+second occasion, with other loadings, shape and staging values written after
+its push, ends its packet at 16 offsets around the first occasion's retry and
+once in its fallback. The retry window is taken from the phase times of the
+bit-accurate model, not observed in the design, and 9 of the 17 offsets fall
+inside it in both builds. Every report equals the model's.
 
 ``top_power_*`` looks inside the design for the domain enables, since the
 enables are not visible at the ports.

@@ -158,7 +158,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The preamble-free source is blind to foreign-root preambles and interior-only interference, because it sees only the edge subcarriers (11.9).
 - The restricted sets cost detection at small offsets with few streams, lose users beyond about 1.25 (type A) and 2.25 (type B) spacings and need a THRESHOLD per set and shape, because the combined metric sums 3 or 5 bins (11.9).
 - Exact ties of the restricted scan are reached only by crafted profiles and ten crafted occasions, whose stimulus is refused unless the bit-accurate model reports every planned kind of tie (11.9).
-- Design review item 15 is exercised by `top_corner_*` only in passing, because nothing forces the second push into the retry of the first occasion (11.10).
+- The retry window of `top_retry_overlap_*` is taken from the model's phase times rather than observed in the design, and 9 of 17 offsets fall inside it (11.10).
 - `top_power_*` reads the domain enables inside the design, because they are not visible at the ports (11.10).
 - The expected values of `ingress_*` and of the push checks of `regs_*` are not independent of the RTL, because they were written with it, so the top-level tests check the same rules against the bit-accurate model (11.10).
 - Rows m038 to m046 and m051 to m056 of the mutant table were placed by hand, because the draw script could not then restrict a draw to given lines, and m046 is waived as equivalent (10.1).
