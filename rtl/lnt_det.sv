@@ -5,7 +5,8 @@
 `include "lnt_assert.svh"
 
 module lnt_det #(
-    parameter int unsigned Lanes = 2
+    parameter int unsigned Lanes       = 2,
+    parameter int unsigned NumContexts = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,7 +15,8 @@ module lnt_det #(
     output logic job_ready_o,
     input lnt_prach_pkg::det_job_t job_i,
     input logic flush_i,
-    input logic [lnt_prach_pkg::TagW-1:0] flush_tag_i,
+    input lnt_prach_pkg::entry_t flush_entry_i,
+    input logic [NumContexts-1:0] ctx_resetting_i,
     input logic in_valid_i,
     output logic in_ready_o,
     input lnt_prach_pkg::cplx18_t in_data_i[Lanes][lnt_prach_pkg::SamplesPerBeat],
@@ -28,9 +30,9 @@ module lnt_det #(
     input lnt_prach_pkg::plan_item_t plan_item_i,
     output logic rec_valid_o,
     input logic rec_ready_i,
-    output lnt_prach_pkg::record_t rec_o,
+    output lnt_prach_pkg::store_rec_t rec_o,
     output logic report_start_o,
-    output logic [lnt_prach_pkg::TagW-1:0] report_tag_o
+    output lnt_prach_pkg::entry_t report_start_entry_o
 );
 
   import lnt_prach_pkg::*;
@@ -65,6 +67,8 @@ module lnt_det #(
   // Job queue
   det_job_t job_q[JobSlots];
   logic [JobSlots-1:0] aborted_q;
+  logic [JobSlots-1:0] silent_q;
+  logic [JobSlots-1:0] slot_valid;
   logic [SlotW-1:0] head_q;
   logic [SlotW-1:0] tail_q;
   logic [SlotW-1:0] acc_q;
@@ -73,19 +77,26 @@ module lnt_det #(
   logic job_push;
   logic job_pop;
   logic pending_flush_q;
-  logic [TagW-1:0] pending_tag_q;
+  entry_t pending_entry_q;
 
-  // Abort
-  logic started_now;
-  logic target_exists;
+  // Abort and context reset
+  logic [JobSlots-1:0] entry_hit;
+  logic [JobSlots-1:0] target_hit;
   logic [SlotW-1:0] target_slot;
   logic abort_now;
   logic flush_waits;
   logic push_aborted;
+  logic push_silent;
+  logic [JobSlots-1:0] reset_kill;
+  logic [JobSlots-1:0] kill;
+  logic acc_killed;
+  logic plan_drop;
+  entry_t plan_drop_entry;
+  logic [SlotW-1:0] plan_drop_slot;
 
   // Input
-  logic [TagW-1:0] acc_tag;
-  logic [SeqW-1:0] acc_seq;
+  entry_t acc_entry;
+  logic [SeqW-1:0] acc_order;
   wexp_t acc_exp_max;
   lra_e acc_lra;
   logic acc_valid;
@@ -100,7 +111,7 @@ module lnt_det #(
   logic acc_bank_q;
   logic first_xf_q;
   logic entered_q;
-  logic [SeqW-1:0] entered_seq_q;
+  logic [SeqW-1:0] entered_order_q;
   logic entered_beat;
   logic [ShiftW-1:0] lane_shift[Lanes];
   logic root_close;
@@ -189,7 +200,6 @@ module lnt_det #(
   logic head_passed;
   logic report_ready;
   logic report_idle;
-  logic report_body;
   logic report_busy;
   logic header_accept;
   logic busy_q;
@@ -206,6 +216,12 @@ module lnt_det #(
     end
   end
 
+  always_comb begin
+    for (int s = 0; s < JobSlots; s++) begin
+      slot_valid[s] = (SlotW + 1)'(SlotW'(s) - head_q) < count_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
@@ -214,13 +230,14 @@ module lnt_det #(
       count_q     <= '0;
       acc_count_q <= '0;
       aborted_q   <= '0;
+      silent_q    <= '0;
     end else begin
+      aborted_q <= aborted_q | kill;
+      silent_q  <= silent_q | reset_kill;
       if (job_push) begin
         tail_q            <= tail_q + SlotW'(1);
         aborted_q[tail_q] <= push_aborted;
-      end
-      if (abort_now) begin
-        aborted_q[target_slot] <= 1'b1;
+        silent_q[tail_q]  <= push_silent;
       end
       if (job_pop) begin
         head_q <= head_q + SlotW'(1);
@@ -237,36 +254,68 @@ module lnt_det #(
   // Abort
   // --------------------------------------------------------------------------
 
-  // The target is the oldest job whose header has not been accepted. A header
-  // accepted in the flush cycle wins, so the flush moves on to the next job.
-  assign started_now = report_body || header_accept;
-  assign target_exists = started_now ? (count_q >= (SlotW + 1)'(2)) : (count_q != '0);
-  assign target_slot = started_now ? head_q + SlotW'(1) : head_q;
-  assign abort_now = flush_i && target_exists && (job_q[target_slot].cfg.tag == flush_tag_i);
-  assign flush_waits = flush_i && !target_exists;
-  assign push_aborted  = (pending_flush_q && (job_i.cfg.tag == pending_tag_q)) ||
-      (flush_waits && (job_i.cfg.tag == flush_tag_i));
+  // A flush names the queue entry of its occasion, which at most one queued
+  // job holds. The target must not have started its report. A header
+  // accepted in the flush cycle wins, so the flush then misses. A flush whose
+  // job has not yet entered waits in one register for the next push.
+  always_comb begin
+    target_slot = '0;
+    for (int s = 0; s < JobSlots; s++) begin
+      entry_hit[s]  = slot_valid[s] && !silent_q[s] && (job_q[s].cfg.entry == flush_entry_i);
+      target_hit[s] = entry_hit[s] && !(SlotW'(s) == head_q && header_accept);
+      if (target_hit[s]) begin
+        target_slot = SlotW'(s);
+      end
+    end
+  end
+
+  assign abort_now = flush_i && (target_hit != '0);
+  assign flush_waits = flush_i && (entry_hit == '0);
+  assign push_silent = ctx_resetting_i[job_i.cfg.ctx];
+  assign push_aborted = push_silent ||
+      (pending_flush_q && (job_i.cfg.entry == pending_entry_q)) ||
+      (flush_waits && (job_i.cfg.entry == flush_entry_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_flush_q <= 1'b0;
-      pending_tag_q   <= '0;
+      pending_entry_q <= '0;
     end else if (job_push) begin
       pending_flush_q <= 1'b0;
     end else if (flush_waits) begin
       pending_flush_q <= 1'b1;
-      pending_tag_q   <= flush_tag_i;
+      pending_entry_q <= flush_entry_i;
     end
   end
 
-  // Sequence number of the newest job
+  // Context reset
+  // Every job of a resetting context that has not started its report is
+  // killed and marked silent. A silent job leaves the queue without records
+  // and without a report start, because its entry may already belong to a
+  // new occasion of the context by the time it reaches the head.
+  always_comb begin
+    for (int s = 0; s < JobSlots; s++) begin
+      reset_kill[s] = slot_valid[s] && !silent_q[s] && ctx_resetting_i[job_q[s].cfg.ctx] &&
+          !(SlotW'(s) == head_q && header_accept);
+      kill[s] = reset_kill[s] || (abort_now && target_slot == SlotW'(s));
+    end
+  end
+
+  // The plan store forgets the rest of one killed plan, that of the abort
+  // target or else that of the accumulating job
+  assign acc_killed = acc_valid && reset_kill[acc_q];
+  assign plan_drop = abort_now || acc_killed;
+  assign plan_drop_entry = abort_now ? job_q[target_slot].cfg.entry : acc_entry;
+  assign plan_drop_slot = abort_now ? target_slot : acc_q;
+
+  // Processing order number of the newest job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entered_q     <= 1'b0;
-      entered_seq_q <= '0;
+      entered_q       <= 1'b0;
+      entered_order_q <= '0;
     end else if (job_push) begin
-      entered_q     <= 1'b1;
-      entered_seq_q <= job_i.cfg.seq;
+      entered_q       <= 1'b1;
+      entered_order_q <= job_i.cfg.order;
     end
   end
 
@@ -274,20 +323,20 @@ module lnt_det #(
   // Input classification
   // --------------------------------------------------------------------------
 
-  // A beat belongs to the accumulating job when its tag and its sequence
+  // A beat belongs to the accumulating job when its entry and its order
   // number both match, so that a leftover of an aborted occasion is never
-  // taken by a later occasion that reuses the tag. Other beats while a job
+  // taken by a later occasion that reuses the entry. Other beats while a job
   // accumulates are leftovers and are dropped. While no job accumulates,
   // every job in the queue has passed accumulation, so a beat of a job that
   // has entered is a leftover and is dropped, and a beat of a later job waits
   // for it. Every beat stalls in a flush cycle.
   assign acc_valid = (acc_count_q != '0);
-  assign acc_tag = job_q[acc_q].cfg.tag;
-  assign acc_seq = job_q[acc_q].cfg.seq;
+  assign acc_entry = job_q[acc_q].cfg.entry;
+  assign acc_order = job_q[acc_q].cfg.order;
   assign acc_exp_max = job_q[acc_q].white_exp_max;
   assign acc_lra = job_q[acc_q].cfg.lra;
   assign acc_ok = acc_valid && (job_q[acc_q].status == ST_OK) && !aborted_q[acc_q];
-  assign own_beat = (in_meta_i.tag == acc_tag) && (in_meta_i.seq == acc_seq);
+  assign own_beat = (in_meta_i.entry == acc_entry) && (in_meta_i.order == acc_order);
   assign bank_ok = acc_open_q || (bank_state_q[acc_bank_q] == BankFree);
   assign take_ready = acc_ok && own_beat && bank_ok && !flush_i;
   assign drop_ready = !flush_i && ((acc_ok && !own_beat && (!acc_restricted || acc_leftover)) ||
@@ -297,10 +346,10 @@ module lnt_det #(
   assign root_close = take && in_last_i && in_meta_i.last_of_root;
   assign acc_restricted = (job_q[acc_q].cfg.cs_set != CS_UNRESTRICTED);
 
-  // Sequence numbers are compared modulo 2^SeqW. A leftover is dropped
-  // within the latency of the transform path after its abort, long before
-  // half of the numbers have been used.
-  assign entered_beat = entered_q && !seq_after(in_meta_i.seq, entered_seq_q);
+  // Order numbers are compared modulo 2^SeqW. A leftover is dropped within
+  // the latency of the transform path after its abort, long before half of
+  // the numbers have been used.
+  assign entered_beat = entered_q && !seq_after(in_meta_i.order, entered_order_q);
 
   // The next occasion starts its transforms only after the PLAN_END of a
   // restricted occasion has been taken, so a beat of another occasion is a
@@ -338,7 +387,7 @@ module lnt_det #(
         acc_open_q <= 1'b0;
         acc_bank_q <= !acc_bank_q;
       end
-      if (abort_now && acc_open_q && bank_info_q[acc_bank_q].slot == target_slot) begin
+      if (acc_open_q && kill[bank_info_q[acc_bank_q].slot]) begin
         acc_open_q <= 1'b0;
       end
     end
@@ -411,8 +460,7 @@ module lnt_det #(
       if (!rst_ni) begin
         bank_state_q[b] <= BankFree;
         bank_info_q[b]  <= '0;
-      end else if (abort_now && bank_state_q[b] != BankFree &&
-                   bank_info_q[b].slot == target_slot) begin
+      end else if (bank_state_q[b] != BankFree && kill[bank_info_q[b].slot]) begin
         bank_state_q[b] <= BankFree;
       end else if (take && !acc_open_q && acc_bank_q == 1'(b)) begin
         bank_state_q[b] <= BankAcc;
@@ -453,18 +501,20 @@ module lnt_det #(
       .plan_ready_o    (plan_ready_o),
       .plan_item_i     (plan_item_i),
       .flush_i         (flush_i),
-      .abort_i         (abort_now),
-      .abort_slot_i    (target_slot),
-      .abort_tag_i     (flush_tag_i),
+      .flush_entry_i   (flush_entry_i),
+      .kill_i          (kill),
+      .drop_i          (plan_drop),
+      .drop_slot_i     (plan_drop_slot),
+      .drop_entry_i    (plan_drop_entry),
       .push_i          (job_push),
       .push_slot_i     (tail_q),
       .push_aborted_i  (push_aborted),
-      .push_tag_i      (job_i.cfg.tag),
+      .push_entry_i    (job_i.cfg.entry),
       .acc_valid_i     (acc_valid),
       .acc_ok_i        (acc_ok),
       .acc_restricted_i(acc_restricted),
       .acc_slot_i      (acc_q),
-      .acc_tag_i       (acc_tag),
+      .acc_entry_i     (acc_entry),
       .acc_bank_i      (acc_bank_q),
       .acc_closed_odd_i(acc_closed_q[0]),
       .acc_advance_i   (acc_advance),
@@ -496,8 +546,7 @@ module lnt_det #(
       (count_q != '0) && (bank_info_q[scan_sel].slot == head_q) && !inflight[scan_sel] &&
       report_idle && !head_complete_q && !flush_i &&
       (!head_restricted || plan_complete[scan_sel]);
-  assign scan_kill  = abort_now && (bank_state_q[scan_bank_q] == BankScan) &&
-      (bank_info_q[scan_bank_q].slot == target_slot);
+  assign scan_kill = (bank_state_q[scan_bank_q] == BankScan) && kill[bank_info_q[scan_bank_q].slot];
   assign plain_start = scan_start && !head_restricted;
   assign rs_start = scan_start && head_restricted;
 
@@ -576,7 +625,7 @@ module lnt_det #(
   assign scan_rec         = rs_busy ? rs_rec : plain_rec;
 
   // Results of the head job
-  assign head_clear       = job_pop || (abort_now && target_slot == head_q);
+  assign head_clear       = job_pop || kill[head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -624,6 +673,7 @@ module lnt_det #(
       .head_ready_i      (report_ready),
       .head_job_i        (head_job),
       .head_status_i     (head_status),
+      .head_silent_i     (silent_q[head_q]),
       .head_restricted_i (head_restricted),
       .head_short_i      (end_short[head_q]),
       .head_searched_i   (end_searched[head_q]),
@@ -634,7 +684,6 @@ module lnt_det #(
       .det_wdata_i       (scan_rec),
       .det_count_i       (det_count_q),
       .idle_o            (report_idle),
-      .body_o            (report_body),
       .busy_o            (report_busy),
       .header_accept_o   (header_accept),
       .job_pop_o         (job_pop),
@@ -643,8 +692,8 @@ module lnt_det #(
       .rec_o             (rec_o)
   );
 
-  assign report_start_o = header_accept;
-  assign report_tag_o   = head_job.cfg.tag;
+  assign report_start_o       = header_accept && !silent_q[head_q];
+  assign report_start_entry_o = head_job.cfg.entry;
 
   // --------------------------------------------------------------------------
   // Activity
@@ -666,8 +715,9 @@ module lnt_det #(
   // Assertions
   // --------------------------------------------------------------------------
   `LNT_ASSERT_KNOWN(ControlKnown_A, {job_valid_i, in_valid_i, rec_ready_i, flush_i})
-  `LNT_ASSERT(RecordStable_A, rec_valid_o && !rec_ready_i && !flush_i |=> rec_valid_o && $stable
-                              (rec_o))
+  `LNT_ASSERT(RecordStable_A,
+              rec_valid_o && !rec_ready_i && !flush_i && kill == '0 |=> rec_valid_o && $stable
+              (rec_o))
   `LNT_ASSERT(JobStable_A, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
   `LNT_ASSERT(BeatStable_A, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_word_i)
                             && $stable(in_meta_i) && $stable(in_last_i))
@@ -681,9 +731,11 @@ module lnt_det #(
   `LNT_ASSERT(RestrictedLong_A, take && acc_restricted |-> acc_lra == LRA_839)
 
   // Leftovers of aborted occasions
-  `LNT_ASSERT(JobsInOrder_A, job_push && entered_q |-> seq_after(job_i.cfg.seq, entered_seq_q))
-  `LNT_ASSERT(OwnBeatTaken_A,
-              take |-> in_meta_i.tag == acc_tag && in_meta_i.seq == acc_seq && !aborted_q[acc_q])
+  `LNT_ASSERT(JobsInOrder_A, job_push && entered_q |-> seq_after(job_i.cfg.order, entered_order_q))
+  `LNT_ASSERT(OwnBeatTaken_A, take |-> own_beat && !aborted_q[acc_q])
+  `LNT_ASSERT(OneEntryQueued_A, $onehot0(entry_hit))
+  `LNT_ASSERT(SilentAborted_A, (silent_q & slot_valid & ~aborted_q) == '0)
+  `LNT_ASSERT(RecordOfHead_A, rec_valid_o |-> rec_o.entry == head_job.cfg.entry)
   `LNT_ASSERT(LeftoverNotHeld_A,
               in_valid_i && !acc_valid && entered_beat && !flush_i |-> in_ready_o)
   `LNT_COVER(FlushWhileScanning_C, scan_kill)
@@ -694,7 +746,9 @@ module lnt_det #(
   `LNT_COVER(FlushPending_C, job_push && push_aborted)
   `LNT_COVER(LeftoverDropped_C, in_valid_i && drop_ready)
   `LNT_COVER(
-      ReusedTagDropped_C,
-      in_valid_i && drop_ready && !acc_valid && job_valid_i && (job_i.cfg.tag == in_meta_i.tag))
+      ReusedEntryDropped_C,
+      in_valid_i && drop_ready && !acc_valid && job_valid_i && (job_i.cfg.entry == in_meta_i.entry))
+  `LNT_COVER(ResetKill_C, reset_kill != '0)
+  `LNT_COVER(SilentHeadPopped_C, job_pop && silent_q[head_q])
 
 endmodule

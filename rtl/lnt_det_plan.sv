@@ -17,18 +17,20 @@ module lnt_det_plan
     output logic                        plan_ready_o,
     input  plan_item_t                  plan_item_i,
     input  logic                        flush_i,
-    input  logic                        abort_i,
-    input  logic       [     SlotW-1:0] abort_slot_i,
-    input  logic       [      TagW-1:0] abort_tag_i,
+    input  entry_t                      flush_entry_i,
+    input  logic       [  JobSlots-1:0] kill_i,
+    input  logic                        drop_i,
+    input  logic       [     SlotW-1:0] drop_slot_i,
+    input  entry_t                      drop_entry_i,
     input  logic                        push_i,
     input  logic       [     SlotW-1:0] push_slot_i,
     input  logic                        push_aborted_i,
-    input  logic       [      TagW-1:0] push_tag_i,
+    input  entry_t                      push_entry_i,
     input  logic                        acc_valid_i,
     input  logic                        acc_ok_i,
     input  logic                        acc_restricted_i,
     input  logic       [     SlotW-1:0] acc_slot_i,
-    input  logic       [      TagW-1:0] acc_tag_i,
+    input  entry_t                      acc_entry_i,
     input  logic                        acc_bank_i,
     input  logic                        acc_closed_odd_i,
     input  logic                        acc_advance_i,
@@ -76,16 +78,16 @@ module lnt_det_plan
 
   // Classification
   logic open;
-  logic tag_match;
+  logic entry_match;
   logic room;
   logic take_ready;
   logic drop_ready;
   logic take;
   logic drop_valid_q;
-  logic [TagW-1:0] drop_tag_q;
+  entry_t drop_entry_q;
   logic [SlotW-1:0] drop_slot_q;
   logic leftover_q;
-  logic [TagW-1:0] leftover_tag_q;
+  entry_t leftover_entry_q;
   logic leftover;
 
   // --------------------------------------------------------------------------
@@ -93,37 +95,37 @@ module lnt_det_plan
   // --------------------------------------------------------------------------
 
   // Items of the accumulating job are taken until its PLAN_END. While that
-  // job still expects items, an item with another tag is a leftover of an
-  // aborted occasion and is dropped, as are items of the last aborted tag
+  // job still expects items, an item of another entry is a leftover of an
+  // aborted occasion and is dropped, as are items of the last aborted entry
   // while no job accumulates. Items of a later occasion wait for their job.
   assign next_bank = acc_bank_i ^ planned_q[0] ^ acc_closed_odd_i;
   assign open = acc_valid_i && acc_ok_i && acc_restricted_i && !end_seen_q[acc_slot_i];
-  assign tag_match = (plan_item_i.tag == acc_tag_i);
+  assign entry_match = (plan_item_i.entry == acc_entry_i);
   assign room = (plan_item_i.kind != PLAN_ROOT) || !valid_q[next_bank];
-  assign take_ready = open && tag_match && room && !flush_i;
-  assign leftover = leftover_q && (plan_item_i.tag == leftover_tag_q);
-  assign drop_ready = !flush_i && ((open && !tag_match) || leftover ||
-      (!acc_valid_i && drop_valid_q && (plan_item_i.tag == drop_tag_q)));
+  assign take_ready = open && entry_match && room && !flush_i;
+  assign leftover = leftover_q && (plan_item_i.entry == leftover_entry_q);
+  assign drop_ready = !flush_i && ((open && !entry_match) || leftover ||
+      (!acc_valid_i && drop_valid_q && (plan_item_i.entry == drop_entry_q)));
   assign plan_ready_o = take_ready || drop_ready;
   assign take = plan_valid_i && take_ready;
 
-  // The last aborted tag is forgotten once a job enters the slot of the
-  // aborted job. A later occasion can reuse the tag only after that job has
+  // The last aborted entry is forgotten once a job enters the slot of the
+  // aborted job. A later occasion can reuse the entry only after that job has
   // left, and its job can wait outside a full queue while its items arrive,
   // but a full queue has given the slot to a newer job by then. The rest of
   // an aborted plan after the last read is dropped by the rule below.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_valid_q <= 1'b0;
-      drop_tag_q   <= '0;
+      drop_entry_q <= '0;
       drop_slot_q  <= '0;
-    end else if (abort_i) begin
+    end else if (drop_i) begin
       drop_valid_q <= 1'b1;
-      drop_tag_q   <= abort_tag_i;
-      drop_slot_q  <= abort_slot_i;
+      drop_entry_q <= drop_entry_i;
+      drop_slot_q  <= drop_slot_i;
     end else if (push_i && push_aborted_i) begin
       drop_valid_q <= 1'b1;
-      drop_tag_q   <= push_tag_i;
+      drop_entry_q <= push_entry_i;
       drop_slot_q  <= push_slot_i;
     end else if (take || (push_i && push_slot_i == drop_slot_q)) begin
       drop_valid_q <= 1'b0;
@@ -136,11 +138,14 @@ module lnt_det_plan
   // later unrestricted job takes no item and would hold it forever.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      leftover_q     <= 1'b0;
-      leftover_tag_q <= '0;
-    end else if (flush_i && plan_valid_i && (plan_item_i.tag == abort_tag_i)) begin
-      leftover_q     <= 1'b1;
-      leftover_tag_q <= abort_tag_i;
+      leftover_q       <= 1'b0;
+      leftover_entry_q <= '0;
+    end else if (flush_i && plan_valid_i && (plan_item_i.entry == flush_entry_i)) begin
+      leftover_q       <= 1'b1;
+      leftover_entry_q <= flush_entry_i;
+    end else if (drop_i && plan_valid_i && (plan_item_i.entry == drop_entry_i)) begin
+      leftover_q       <= 1'b1;
+      leftover_entry_q <= drop_entry_i;
     end else if (!plan_valid_i || (plan_ready_o && plan_item_i.kind == PLAN_END)) begin
       leftover_q <= 1'b0;
     end
@@ -176,7 +181,7 @@ module lnt_det_plan
       if (!rst_ni) begin
         valid_q[b]  <= 1'b0;
         filled_q[b] <= '0;
-      end else if (abort_i && valid_q[b] && root_q[b].slot == abort_slot_i) begin
+      end else if (valid_q[b] && kill_i[root_q[b].slot]) begin
         valid_q[b] <= 1'b0;
       end else if (root_write) begin
         valid_q[b]  <= 1'b1;
@@ -259,7 +264,7 @@ module lnt_det_plan
   `LNT_ASSERT(ZonesAfterRoot_A, take && plan_item_i.kind == PLAN_ZONE |-> valid_q[write_bank_q])
   `LNT_ASSERT(KnownKind_A, plan_valid_i |-> plan_item_i.kind != 2'd3)
   `LNT_ASSERT(LeftoverNotTaken_A, leftover |-> !take)
-  `LNT_COVER(PlanHeldBack_C, plan_valid_i && open && tag_match && !room)
+  `LNT_COVER(PlanHeldBack_C, plan_valid_i && open && entry_match && !room)
   `LNT_COVER(PlanLeftoverDropped_C, plan_valid_i && drop_ready)
   `LNT_COVER(LeftoverAfterFlush_C, plan_valid_i && leftover && acc_valid_i && !acc_restricted_i)
   `LNT_COVER(NoRootEnd_C, take && plan_item_i.kind == PLAN_END && plan_item_i.roots == '0)

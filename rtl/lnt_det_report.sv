@@ -20,6 +20,7 @@ module lnt_det_report
     input  det_job_t                       head_job_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  occ_status_e                    head_status_i,
+    input  logic                           head_silent_i,
     input  logic                           head_restricted_i,
     input  logic                           head_short_i,
     input  logic        [   PreambleW-1:0] head_searched_i,
@@ -30,13 +31,12 @@ module lnt_det_report
     input  logic        [     RecordW-1:0] det_wdata_i,
     input  logic        [ReportCountW-1:0] det_count_i,
     output logic                           idle_o,
-    output logic                           body_o,
     output logic                           busy_o,
     output logic                           header_accept_o,
     output logic                           job_pop_o,
     output logic                           rec_valid_o,
     input  logic                           rec_ready_i,
-    output record_t                        rec_o
+    output store_rec_t                     rec_o
 );
 
   // --------------------------------------------------------------------------
@@ -53,9 +53,15 @@ module lnt_det_report
 
   typedef enum logic [1:0] {
     RptIdle,
-    RptHeader,
-    RptBody
+    RptBody,
+    RptHeader
   } rpt_state_e;
+
+  typedef struct packed {
+    logic [PreambleW-1:0] index;
+    logic [RecordW-1:0]   data;
+    logic                 last;
+  } body_rec_t;
 
   // Occasion noise figure
   logic [OccLowW:0] occ_low_sum;
@@ -74,21 +80,24 @@ module lnt_det_report
   // Report
   rpt_state_e rpt_state_q;
   logic report_ready;
-  logic header_last;
+  logic has_body;
   logic header_accept;
+  logic rec_taken;
+  logic [ReportCountW-1:0] body_count_q;
   logic [RecordW-1:0] header;
   occ_flags_t header_flags;
   logic [PreambleW-1:0] header_searched;
   logic [SatW-1:0] header_sat;
   logic [ReportCountW-1:0] read_idx_q;
   logic read_valid_q;
+  logic [PreambleW-1:0] read_index_q;
   logic read_last_q;
   logic read_issue;
   logic [RecordW-1:0] report_rdata;
   logic out_in_ready;
   logic out_valid;
   logic out_ready;
-  record_t out_data;
+  body_rec_t out_data;
   logic [OutCountW-1:0] out_count;
   logic body_accept;
 
@@ -173,27 +182,37 @@ module lnt_det_report
   // --------------------------------------------------------------------------
   // Report sequencing
   // --------------------------------------------------------------------------
+
+  // Detection records go first and the header last, because the header
+  // completes the report in the store. A silent head is drained through the
+  // same states with no record offered.
   assign report_ready = head_ready_i && !occ_busy;
-  assign header_last = (head_status_i != ST_OK) || (det_count_i == '0);
-  assign header_accept = (rpt_state_q == RptHeader) && rec_ready_i;
-  assign body_accept = (rpt_state_q == RptBody) && out_valid && rec_ready_i;
-  assign job_pop_o = (header_accept && header_last) || (body_accept && out_data.last);
+  assign has_body = (head_status_i == ST_OK) && (det_count_i != '0);
+  assign rec_taken = rec_ready_i || head_silent_i;
+  assign header_accept = (rpt_state_q == RptHeader) && rec_taken;
+  assign body_accept = (rpt_state_q == RptBody) && out_valid && rec_taken;
+  assign job_pop_o = header_accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rpt_state_q <= RptIdle;
+      rpt_state_q  <= RptIdle;
+      body_count_q <= '0;
     end else begin
       unique case (rpt_state_q)
-        RptIdle:   if (report_ready) rpt_state_q <= RptHeader;
-        RptHeader: if (header_accept) rpt_state_q <= header_last ? RptIdle : RptBody;
-        RptBody:   if (body_accept && out_data.last) rpt_state_q <= RptIdle;
+        RptIdle: begin
+          if (report_ready) begin
+            rpt_state_q  <= has_body ? RptBody : RptHeader;
+            body_count_q <= det_count_i;
+          end
+        end
+        RptBody:   if (body_accept && out_data.last) rpt_state_q <= RptHeader;
+        RptHeader: if (header_accept) rpt_state_q <= RptIdle;
         default:   rpt_state_q <= RptIdle;
       endcase
     end
   end
 
   assign idle_o = (rpt_state_q == RptIdle);
-  assign body_o = (rpt_state_q == RptBody);
   assign busy_o = (rpt_state_q != RptIdle) || (out_count != '0);
   assign header_accept_o = header_accept;
 
@@ -233,8 +252,10 @@ module lnt_det_report
   // Body reads
   // --------------------------------------------------------------------------
 
-  // Body reads run ahead of the output FIFO by at most its free space
-  assign read_issue = (rpt_state_q == RptBody) && (read_idx_q != det_count_i) &&
+  // Body reads run ahead of the output FIFO by at most its free space. The
+  // count is latched at the report start, because an abort of the head job
+  // during the body clears the scan count.
+  assign read_issue = (rpt_state_q == RptBody) && (read_idx_q != body_count_q) &&
       ((OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_valid_q) -
        (OutCountW + 1)'(body_accept) < (OutCountW + 1)'(OutDepth));
 
@@ -242,6 +263,7 @@ module lnt_det_report
     if (!rst_ni) begin
       read_idx_q   <= '0;
       read_valid_q <= 1'b0;
+      read_index_q <= '0;
       read_last_q  <= 1'b0;
     end else begin
       if (rpt_state_q != RptBody) begin
@@ -250,12 +272,13 @@ module lnt_det_report
         read_idx_q <= read_idx_q + ReportCountW'(1);
       end
       read_valid_q <= read_issue;
-      read_last_q  <= (read_idx_q + ReportCountW'(1) == det_count_i);
+      read_index_q <= PreambleW'(read_idx_q) + PreambleW'(1);
+      read_last_q  <= (read_idx_q + ReportCountW'(1) == body_count_q);
     end
   end
 
   lnt_fifo #(
-      .Width($bits(record_t)),
+      .Width($bits(body_rec_t)),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
@@ -263,16 +286,29 @@ module lnt_det_report
       .flush_i    (1'b0),
       .in_valid_i (read_valid_q),
       .in_ready_o (out_in_ready),
-      .in_data_i  ({report_rdata, read_last_q}),
+      .in_data_i  ({read_index_q, report_rdata, read_last_q}),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_data_o (out_data),
       .count_o    (out_count)
   );
 
-  assign out_ready = (rpt_state_q == RptBody) && rec_ready_i;
-  assign rec_valid_o = (rpt_state_q == RptHeader) || ((rpt_state_q == RptBody) && out_valid);
-  assign rec_o = (rpt_state_q == RptHeader) ? '{data: header, last: header_last} : out_data;
+  assign out_ready = (rpt_state_q == RptBody) && rec_taken;
+  assign rec_valid_o = !head_silent_i &&
+      ((rpt_state_q == RptHeader) || ((rpt_state_q == RptBody) && out_valid));
+
+  always_comb begin
+    rec_o       = '0;
+    rec_o.entry = head_job_i.cfg.entry;
+    rec_o.ctx   = head_job_i.cfg.ctx;
+    if (rpt_state_q == RptHeader) begin
+      rec_o.data = header;
+      rec_o.last = 1'b1;
+    end else begin
+      rec_o.index = out_data.index;
+      rec_o.data  = out_data.data;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -282,6 +318,9 @@ module lnt_det_report
   `LNT_ASSERT(
       NoiseCountFits_A,
       root_noise_valid_i |-> (OccCountW + 1)'(occ_count_q) + (OccCountW + 1)'(root_count_i) < (OccCountW + 1)'(1 << OccCountW))
+  `LNT_ASSERT(BodyIndexInRange_A,
+              rec_valid_o && !rec_o.last |-> rec_o.index != '0 && 32'(rec_o.index) <= MaxPreambles)
+  `LNT_COVER(AbortDuringBody_C, rpt_state_q == RptBody && head_status_i != ST_OK)
   `LNT_COVER(HeaderNoNoiseBins_C, header_accept && (head_status_i == ST_OK) && (occ_count_q == '0))
 
 endmodule

@@ -3,13 +3,16 @@
 // ============================================================================
 
 module tb_lnt_det #(
-    parameter int unsigned Lanes = 2
+    parameter int unsigned Lanes       = 2,
+    parameter int unsigned NumContexts = 4
 );
 
   import lnt_prach_pkg::*;
 
   localparam time ClockPeriod = 10ns;
   localparam int unsigned Samples = SamplesPerBeat;
+  // Order numbers start close to the wrap of their modulo-2^16 count
+  localparam int unsigned OrderOffset = 65500;
 
   typedef struct {
     det_job_t job;
@@ -45,7 +48,8 @@ module tb_lnt_det #(
   logic job_ready;
   det_job_t job;
   logic flush = 1'b0;
-  logic [TagW-1:0] flush_tag = '0;
+  entry_t flush_entry = '0;
+  logic [NumContexts-1:0] ctx_resetting = '0;
   logic in_valid = 1'b0;
   logic in_ready;
   cplx18_t in_data[Lanes][Samples];
@@ -59,9 +63,11 @@ module tb_lnt_det #(
   plan_item_t plan_item = '0;
   logic rec_valid;
   logic rec_ready = 1'b0;
-  record_t rec;
+  store_rec_t rec;
   logic report_start;
-  logic [TagW-1:0] report_tag;
+  entry_t report_start_entry;
+  logic [RecordW-1:0] store_image[QueueDepth][MaxReportRecords];
+  int unsigned body_next = 1;
 
   job_item_t jobs[$];
   beat_item_t beats[$];
@@ -105,33 +111,46 @@ module tb_lnt_det #(
   always #(ClockPeriod / 2) clk = ~clk;
 
   lnt_det #(
-      .Lanes(Lanes)
+      .Lanes      (Lanes),
+      .NumContexts(NumContexts)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .busy_o        (busy),
-      .job_valid_i   (job_valid),
-      .job_ready_o   (job_ready),
-      .job_i         (job),
-      .flush_i       (flush),
-      .flush_tag_i   (flush_tag),
-      .in_valid_i    (in_valid),
-      .in_ready_o    (in_ready),
-      .in_data_i     (in_data),
-      .in_word_i     (in_word),
-      .in_meta_i     (in_meta),
-      .in_long_i     (in_long),
-      .in_first_i    (in_first),
-      .in_last_i     (in_last),
-      .plan_valid_i  (plan_valid),
-      .plan_ready_o  (plan_ready),
-      .plan_item_i   (plan_item),
-      .rec_valid_o   (rec_valid),
-      .rec_ready_i   (rec_ready),
-      .rec_o         (rec),
-      .report_start_o(report_start),
-      .report_tag_o  (report_tag)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .busy_o              (busy),
+      .job_valid_i         (job_valid),
+      .job_ready_o         (job_ready),
+      .job_i               (job),
+      .flush_i             (flush),
+      .flush_entry_i       (flush_entry),
+      .ctx_resetting_i     (ctx_resetting),
+      .in_valid_i          (in_valid),
+      .in_ready_o          (in_ready),
+      .in_data_i           (in_data),
+      .in_word_i           (in_word),
+      .in_meta_i           (in_meta),
+      .in_long_i           (in_long),
+      .in_first_i          (in_first),
+      .in_last_i           (in_last),
+      .plan_valid_i        (plan_valid),
+      .plan_ready_o        (plan_ready),
+      .plan_item_i         (plan_item),
+      .rec_valid_o         (rec_valid),
+      .rec_ready_i         (rec_ready),
+      .rec_o               (rec),
+      .report_start_o      (report_start),
+      .report_start_entry_o(report_start_entry)
   );
+
+  // Inside the block an occasion is named by its queue entry. The tags of the
+  // stimulus are distinct among the jobs that can be queued together, and a
+  // reused tag models an entry reused after its report was committed.
+  function automatic entry_t entry_of(logic [TagW-1:0] tag);
+    return entry_t'(tag);
+  endfunction
+
+  function automatic context_t ctx_of(logic [TagW-1:0] tag);
+    return context_t'((tag >> QueueIdxW) % NumContexts);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Stimulus file
@@ -153,6 +172,9 @@ module tb_lnt_det #(
         item.job = '0;
         item.job.cfg.tag = TagW'(values[0]);
         item.job.cfg.seq = SeqW'(values[1]);
+        item.job.cfg.order = SeqW'(values[1] + OrderOffset);
+        item.job.cfg.entry = entry_of(item.job.cfg.tag);
+        item.job.cfg.ctx = ctx_of(item.job.cfg.tag);
         item.job.cfg.lra = lra_e'(values[2]);
         item.job.cfg.ncs = LraW'(values[3]);
         item.job.cfg.shifts = RootCountW'(values[4]);
@@ -176,7 +198,7 @@ module tb_lnt_det #(
         for (int i = 0; i < 11; i++) code = $fscanf(fd, "%d", values[i]);
         entry.item = '0;
         entry.item.kind = plan_kind_e'(values[0]);
-        entry.item.tag = TagW'(values[1]);
+        entry.item.entry = entry_of(TagW'(values[1]));
         entry.item.root = RootCountW'(values[2]);
         entry.item.roots = RootCountW'(values[3]);
         entry.item.base = PreambleW'(values[4]);
@@ -213,8 +235,8 @@ module tb_lnt_det #(
         item.delay = 0;
         item.job = values[13];
         item.meta = '0;
-        item.meta.tag = TagW'(values[0]);
-        item.meta.seq = jobs[item.job].job.cfg.seq;
+        item.meta.entry = entry_of(TagW'(values[0]));
+        item.meta.order = jobs[item.job].job.cfg.order;
         item.meta.root = RootCountW'(values[1]);
         item.meta.group = SymbolW'(values[2]);
         item.meta.stream = StreamW'(values[3]);
@@ -344,7 +366,7 @@ module tb_lnt_det #(
         in_valid <= 1'b0;
         while (reports_started < beats[i].wait_reports) @(posedge clk);
         flush <= 1'b1;
-        flush_tag <= beats[i].tag;
+        flush_entry <= entry_of(beats[i].tag);
         @(posedge clk);
         flush <= 1'b0;
         flushed[beats[i].job] = 1'b1;
@@ -407,23 +429,50 @@ module tb_lnt_det #(
       end
       if (report_start) begin
         reports_started++;
-        if (report_tag != rec.data[15:8])
-          $fatal(1, "report tag %0d differs from header", report_tag);
+        if (!(rec_valid && rec_ready && rec.last))
+          $fatal(1, "report start without a header accepted");
+        if (report_start_entry != rec.entry)
+          $fatal(1, "report start entry %0d differs from the header", report_start_entry);
       end
+      // The store takes the detection records at their index and the header
+      // last, so the report is rebuilt in ring order before it is compared
       if (rec_valid && rec_ready) begin
         logic [128:0] want;
-        if (expected.size() == 0) $fatal(1, "unexpected record %h", rec.data);
-        want = expected.pop_front();
-        if ({rec.data, rec.last} !== want) begin
-          $display("record %0d: got  last=%0d %h", records_seen, rec.last, rec.data);
-          $display("record %0d: want last=%0d %h", records_seen, want[0], want[128:1]);
-          $fatal(1, "record mismatch");
-        end
-        records_seen++;
-        if (rec.last && occasion_end_cycle != 0) begin
-          if (cycle - occasion_end_cycle > latency_max)
-            latency_max = int'(cycle - occasion_end_cycle);
-          occasion_end_cycle = 0;
+        int unsigned count;
+        if (!rec.last) begin
+          if (32'(rec.index) != body_next)
+            $fatal(1, "detection record at index %0d, expected %0d", rec.index, body_next);
+          store_image[rec.entry][rec.index] = rec.data;
+          body_next++;
+        end else begin
+          if (rec.index != '0) $fatal(1, "header at index %0d", rec.index);
+          if (expected.size() == 0) $fatal(1, "unexpected header %h", rec.data);
+          want = expected.pop_front();
+          if (rec.data !== want[128:1]) begin
+            $display("header %0d: got  %h", records_seen, rec.data);
+            $display("header %0d: want %h", records_seen, want[128:1]);
+            $fatal(1, "header mismatch");
+          end
+          records_seen++;
+          count = 32'(want[39:33]);
+          if (want[8:5] == ST_OK && body_next - 1 != count)
+            $fatal(1, "%0d detection records sent for a count of %0d", body_next - 1, count);
+          for (int unsigned k = 1; k <= count; k++) begin
+            if (expected.size() == 0) $fatal(1, "expected records run out");
+            want = expected.pop_front();
+            if (store_image[rec.entry][k] !== want[128:1]) begin
+              $display("record %0d: got  %h", records_seen, store_image[rec.entry][k]);
+              $display("record %0d: want %h", records_seen, want[128:1]);
+              $fatal(1, "record mismatch");
+            end
+            records_seen++;
+          end
+          body_next = 1;
+          if (occasion_end_cycle != 0) begin
+            if (cycle - occasion_end_cycle > latency_max)
+              latency_max = int'(cycle - occasion_end_cycle);
+            occasion_end_cycle = 0;
+          end
         end
       end
       // Records held back for a while, as by a full report ring
