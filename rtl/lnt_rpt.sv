@@ -5,28 +5,22 @@
 `include "lnt_assert.svh"
 
 module lnt_rpt #(
-    parameter int unsigned AxiAddrW = 40
+    parameter int unsigned AxiAddrW    = 40,
+    parameter int unsigned NumContexts = 4
 ) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
     output logic                                                     busy_o,
     input  logic                                                     rec_valid_i,
     output logic                                                     rec_ready_o,
-    input  lnt_prach_pkg::record_t                                   rec_i,
-    input  logic                                                     ring_enable_i,
-    input  logic                       [               AxiAddrW-1:0] ring_base_i,
-    input  logic                       [lnt_prach_pkg::RingIdxW-1:0] ring_size_i,
-    input  logic                       [lnt_prach_pkg::RingIdxW-1:0] ring_cons_i,
-    input  logic                                                     ring_reload_i,
-    input  logic                                                     resume_i,
-    output logic                       [lnt_prach_pkg::RingIdxW-1:0] ring_prod_o,
-    output logic                                                     reload_clears_o,
-    output logic                                                     resume_clears_o,
-    output logic                                                     ring_full_o,
-    output logic                                                     halted_o,
-    output logic                                                     bus_error_o,
-    output logic                                                     report_done_o,
-    output lnt_prach_pkg::occ_status_e                               report_status_o,
+    input  lnt_prach_pkg::store_rec_t                                rec_i,
+    input  lnt_prach_pkg::ring_cfg_t                                 ring_cfg_i     [NumContexts],
+    input  logic                       [               AxiAddrW-1:0] ring_base_i    [NumContexts],
+    output lnt_prach_pkg::ring_state_t                               ring_state_o   [NumContexts],
+    input  logic                       [            NumContexts-1:0] ctx_resetting_i,
+    output logic                       [            NumContexts-1:0] ctx_quiet_o,
+    output logic                                                     commit_o,
+    output lnt_prach_pkg::entry_t                                    commit_entry_o,
     output logic                       [  lnt_prach_pkg::AxiIdW-1:0] m_axi_awid_o,
     output logic                       [               AxiAddrW-1:0] m_axi_awaddr_o,
     output logic                       [                        7:0] m_axi_awlen_o,
@@ -53,11 +47,11 @@ module lnt_rpt #(
   // Constants
   // --------------------------------------------------------------------------
 
-  localparam int unsigned BufDepth = 128;
-  localparam int unsigned BufAddrW = $clog2(BufDepth);
-  localparam int unsigned UsedW = BufAddrW + 1;
-  localparam int unsigned Reports = 4;
+  localparam int unsigned StoreDepth = QueueDepth * MaxReportRecords;
+  localparam int unsigned StoreAddrW = $clog2(StoreDepth);
   localparam int unsigned LenW = $clog2(MaxReportRecords + 1);
+  localparam int unsigned StampW = QueueIdxW + 1;
+  localparam int unsigned CtxIdxW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
   localparam int unsigned BeatsW = 5;
   localparam int unsigned MaxBeats = 16;
   localparam int unsigned MaxBursts = 4;
@@ -71,260 +65,279 @@ module lnt_rpt #(
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
 
-  typedef struct packed {
-    logic [BufAddrW-1:0] base;
-    logic [LenW-1:0]     len;
-    occ_status_e         status;
-  } report_t;
-
   typedef enum logic [2:0] {
     S_IDLE,
-    S_WAIT,
     S_PLAN,
     S_ISSUE,
     S_DRAIN,
-    S_COMMIT,
-    S_HALT
+    S_COMMIT
   } state_e;
 
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
 
-  logic                       live_q;
-  state_e                     state_q;
-  state_e                     state_d;
+  state_e                         state_q;
+  state_e                         state_d;
 
-  // Report buffer
-  logic    [    BufAddrW-1:0] fill_ptr_q;
-  logic    [        LenW-1:0] fill_index_q;
-  report_t                    fill_report_q;
-  report_t                    fill_report;
-  logic    [       UsedW-1:0] used_q;
-  logic                       rec_accept;
-  logic                       rec_last;
-  logic                       report_space;
-  logic                       report_valid;
-  report_t                    drain_report;
-  logic    [        LenW-1:0] drain_len;
-  logic    [    BufAddrW-1:0] drain_base;
+  // Report store
+  logic                           store_busy;
+  logic        [ NumContexts-1:0] head_valid;
+  entry_t                         head_entry       [NumContexts];
+  logic        [        LenW-1:0] head_len         [NumContexts];
+  logic        [      StampW-1:0] head_stamp       [NumContexts];
+  occ_status_e                    head_status      [NumContexts];
+  logic                           store_release;
+  logic                           store_discard;
+  logic                           store_re;
+  logic        [  StoreAddrW-1:0] store_raddr;
+  logic        [     RecordW-1:0] store_rdata;
 
-  // Ring indices
-  logic    [    AxiAddrW-1:0] base_q;
-  logic    [    RingIdxW-1:0] size_q;
-  logic    [    RingIdxW-1:0] cons_q;
-  logic    [    RingIdxW-1:0] prod_q;
-  logic                       reload_pending_q;
-  logic                       prod_write;
-  logic                       fresh_q;
-  logic    [      RingIdxW:0] room_raw;
-  logic    [    RingIdxW-1:0] room_wrap;
-  logic    [    RingIdxW-1:0] room_q;
-  logic    [    RingIdxW-1:0] prod_sum;
-  logic    [      RingIdxW:0] prod_wrap;
-  logic    [    RingIdxW-1:0] prod_next_q;
-  logic    [    RingIdxW-1:0] start_to_end_q;
-  logic    [    AxiAddrW-1:0] start_addr_q;
-  logic                       room_ok;
-  logic                       start;
-  logic                       ring_full_q;
+  // Rings
+  logic        [    AxiAddrW-1:0] base_q           [NumContexts];
+  logic        [    RingIdxW-1:0] size_q           [NumContexts];
+  logic        [    RingIdxW-1:0] cons_q           [NumContexts];
+  logic        [    RingIdxW-1:0] prod_q           [NumContexts];
+  logic        [    RingIdxW-1:0] room_q           [NumContexts];
+  logic        [    RingIdxW-1:0] to_end_q         [NumContexts];
+  logic        [    AxiAddrW-1:0] start_addr_q     [NumContexts];
+  logic        [ NumContexts-1:0] reload_pending_q;
+  logic        [ NumContexts-1:0] halted_q;
+  logic        [ NumContexts-1:0] fresh_q;
+  logic        [ NumContexts-1:0] settled;
+  logic        [ NumContexts-1:0] prod_write;
+  logic        [ NumContexts-1:0] room_ok;
+  logic        [ NumContexts-1:0] waiting;
+  logic        [ NumContexts-1:0] eligible;
+  logic        [ NumContexts-1:0] pick;
+  logic        [ NumContexts-1:0] ring_full_q;
+  logic        [ NumContexts-1:0] bus_error_q;
+  logic        [ NumContexts-1:0] commit_ring;
+  logic                           start;
+
+  // Report in hand
+  logic        [     CtxIdxW-1:0] sel_ctx_q;
+  entry_t                         sel_entry_q;
+  logic        [        LenW-1:0] sel_len_q;
+  logic        [  StoreAddrW-1:0] sel_base_q;
+  occ_status_e                    sel_status_q;
+  logic        [    RingIdxW-1:0] prod_next_q;
+  logic                           dropping_q;
+  logic                           drop_now;
+  logic        [     CtxIdxW-1:0] pick_ctx;
 
   // Burst planner
-  logic    [    AxiAddrW-1:0] plan_addr_q;
-  logic    [    RingIdxW-1:0] plan_to_end_q;
-  logic    [        LenW-1:0] plan_left_q;
-  logic    [        LenW-1:0] plan_index_q;
-  logic    [      BeatsW-1:0] plan_beats_q;
-  logic    [      BeatsW-1:0] plan_beats;
-  logic    [  PageBeatsW-1:0] page_left;
-  logic                       aw_free;
-  logic                       issue;
+  logic        [    AxiAddrW-1:0] plan_addr_q;
+  logic        [    RingIdxW-1:0] plan_to_end_q;
+  logic        [        LenW-1:0] plan_left_q;
+  logic        [        LenW-1:0] plan_index_q;
+  logic        [      BeatsW-1:0] plan_beats_q;
+  logic        [      BeatsW-1:0] plan_beats;
+  logic        [  PageBeatsW-1:0] page_left;
+  logic                           aw_free;
+  logic                           issue;
 
   // Address channel
-  logic                       awvalid_q;
-  logic    [    AxiAddrW-1:0] awaddr_q;
-  logic    [             7:0] awlen_q;
-  logic    [      BeatsW-1:0] aw_beats_q;
-  logic    [    BufAddrW-1:0] aw_buf_addr_q;
-  logic                       aw_accept;
+  logic                           awvalid_q;
+  logic        [    AxiAddrW-1:0] awaddr_q;
+  logic        [             7:0] awlen_q;
+  logic        [      BeatsW-1:0] aw_beats_q;
+  logic        [  StoreAddrW-1:0] aw_store_addr_q;
+  logic                           aw_accept;
 
   // Responses
-  logic    [OutstandingW-1:0] outstanding_q;
-  logic                       b_accept;
-  logic                       b_error;
-  logic                       error_q;
-  logic                       bus_error_q;
-  logic                       wdata_idle;
-
-  // Buffer read port
-  logic                       buf_re;
-  logic    [    BufAddrW-1:0] buf_raddr;
-  logic    [     RecordW-1:0] buf_rdata;
+  logic        [OutstandingW-1:0] outstanding_q;
+  logic                           b_accept;
+  logic                           b_error;
+  logic                           error_q;
+  logic                           wdata_idle;
 
   function automatic logic [BeatsW-1:0] clamp_beats(logic [RingIdxW-1:0] value);
     return (value >= RingIdxW'(MaxBeats)) ? BeatsW'(MaxBeats) : BeatsW'(value);
   endfunction
 
+  // Serial order of completion stamps, modulo 2^StampW
+  function automatic logic stamp_before(logic [StampW-1:0] earlier, logic [StampW-1:0] later);
+    logic [StampW-1:0] ahead;
+    ahead = later - earlier;
+    return (ahead != '0) && !ahead[StampW-1];
+  endfunction
+
   // --------------------------------------------------------------------------
-  // Report intake
+  // Report store
   // --------------------------------------------------------------------------
 
-  // Ready comes from a flop so that nothing is accepted in reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
+  lnt_rpt_store #(
+      .NumContexts(NumContexts)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rec_valid_i    (rec_valid_i),
+      .rec_ready_o    (rec_ready_o),
+      .rec_i          (rec_i),
+      .ctx_resetting_i(ctx_resetting_i),
+      .head_valid_o   (head_valid),
+      .head_entry_o   (head_entry),
+      .head_len_o     (head_len),
+      .head_stamp_o   (head_stamp),
+      .head_status_o  (head_status),
+      .take_i         (start),
+      .take_entry_i   (head_entry[pick_ctx]),
+      .commit_i       (commit_o),
+      .release_i      (store_release),
+      .discard_i      (store_discard),
+      .read_i         (store_re),
+      .read_addr_i    (store_raddr),
+      .read_data_o    (store_rdata),
+      .ctx_quiet_o    (ctx_quiet_o),
+      .busy_o         (store_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Rings
+  // --------------------------------------------------------------------------
+
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_ring
+    logic [  RingIdxW:0] room_raw;
+    logic [RingIdxW-1:0] room_wrap;
+    logic                held;
+    logic                resume;
+
+    // The ring registers are copied into local flops, which keeps the room
+    // arithmetic off the input ports. They change only by a register write,
+    // whose reload or resume pulse holds off a start until the copies have
+    // caught up.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        base_q[c] <= '0;
+        size_q[c] <= '0;
+        cons_q[c] <= '0;
+      end else begin
+        base_q[c] <= ring_base_i[c];
+        size_q[c] <= ring_cfg_i[c].size;
+        cons_q[c] <= ring_cfg_i[c].cons;
+      end
     end
-  end
 
-  // The buffer is a ring of records. A report is queued once its last record
-  // is in, so the writer always starts with a whole report.
-  assign rec_ready_o = live_q && used_q != UsedW'(BufDepth) && report_space;
-  assign rec_accept  = rec_valid_i && rec_ready_o;
-  assign rec_last    = rec_accept && rec_i.last;
+    // Room and the start of a report are registered every cycle, and a
+    // start waits one cycle after any producer update so that they are
+    // never used stale. Both sides of the wrap are computed and picked by
+    // sign.
+    assign room_raw  = {1'b0, cons_q[c]} - {1'b0, prod_q[c]} - (RingIdxW + 1)'(1);
+    assign room_wrap = cons_q[c] + size_q[c] - prod_q[c] - RingIdxW'(1);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        room_q[c]       <= '0;
+        to_end_q[c]     <= '0;
+        start_addr_q[c] <= '0;
+        fresh_q[c]      <= 1'b0;
+      end else begin
+        room_q[c]       <= room_raw[RingIdxW] ? room_wrap : room_raw[RingIdxW-1:0];
+        to_end_q[c]     <= size_q[c] - prod_q[c];
+        start_addr_q[c] <= base_q[c] + (AxiAddrW'(prod_q[c]) << RecordBytesLog2);
+        fresh_q[c]      <= !prod_write[c];
+      end
+    end
+
+    // Service rule
+    assign room_ok[c] = room_q[c] >= RingIdxW'(head_len[c]);
+    assign waiting[c] = head_valid[c] && ring_cfg_i[c].enable && !halted_q[c] &&
+        !ctx_resetting_i[c] && fresh_q[c] && !ring_cfg_i[c].reload;
+    assign eligible[c] = waiting[c] && room_ok[c];
+    assign settled[c] = fresh_q[c] || ctx_resetting_i[c];
+
+    always_comb begin
+      pick[c] = eligible[c];
+      for (int other = 0; other < NumContexts; other++) begin
+        if (other != c && eligible[other] && !stamp_before(head_stamp[c], head_stamp[other])) begin
+          pick[c] = 1'b0;
+        end
+      end
+    end
+
+    // Producer index
+    // A reload while halted takes effect at the resume, otherwise at once. A
+    // context reset clears the index after any commit in its first cycle.
+    assign held = (state_q != S_IDLE) && (sel_ctx_q == CtxIdxW'(c));
+    assign commit_ring[c] = commit_o && (sel_ctx_q == CtxIdxW'(c));
+    assign resume = ring_cfg_i[c].resume && halted_q[c];
+    assign prod_write[c] = commit_ring[c] || (ring_cfg_i[c].reload && !halted_q[c]) ||
+        (resume && reload_pending_q[c]) || ctx_resetting_i[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prod_q[c]           <= '0;
+        reload_pending_q[c] <= 1'b0;
+        halted_q[c]         <= 1'b0;
+      end else begin
+        if (commit_ring[c]) begin
+          prod_q[c] <= prod_next_q;
+        end else if (ring_cfg_i[c].reload && !halted_q[c]) begin
+          prod_q[c] <= '0;
+        end else if (resume && reload_pending_q[c]) begin
+          prod_q[c] <= '0;
+        end else if (ctx_resetting_i[c]) begin
+          prod_q[c] <= '0;
+        end
+
+        if (ctx_resetting_i[c]) begin
+          reload_pending_q[c] <= 1'b0;
+        end else if (ring_cfg_i[c].reload && halted_q[c]) begin
+          reload_pending_q[c] <= 1'b1;
+        end else if (resume) begin
+          reload_pending_q[c] <= 1'b0;
+        end
+
+        if (ctx_resetting_i[c]) begin
+          halted_q[c] <= 1'b0;
+        end else if (store_release && sel_ctx_q == CtxIdxW'(c)) begin
+          halted_q[c] <= 1'b1;
+        end else if (resume) begin
+          halted_q[c] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_full_q[c] <= 1'b0;
+        bus_error_q[c] <= 1'b0;
+      end else begin
+        ring_full_q[c] <= waiting[c] && !room_ok[c];
+        bus_error_q[c] <= b_error && !error_q && !dropping_q && !drop_now &&
+            (sel_ctx_q == CtxIdxW'(c));
+      end
+    end
+
+    // Whether a reload or a resume in this cycle clears the producer index.
+    // The register bank reads the index as zero in that cycle, so a read
+    // right after the ring enable or the resume never returns the old index.
+    assign ring_state_o[c].prod          = prod_q[c];
+    assign ring_state_o[c].reload_clears = !halted_q[c] && !commit_ring[c];
+    assign ring_state_o[c].resume_clears = halted_q[c] && reload_pending_q[c];
+    assign ring_state_o[c].ring_full     = ring_full_q[c];
+    assign ring_state_o[c].halted        = halted_q[c];
+    assign ring_state_o[c].busy          = held || halted_q[c];
+    assign ring_state_o[c].bus_error     = bus_error_q[c];
+    assign ring_state_o[c].report_done   = commit_ring[c];
+    assign ring_state_o[c].report_status = sel_status_q;
+
+    `LNT_ASSERT(RingSized_A,
+                start && pick_ctx == CtxIdxW'(c) |-> size_q[c] >= RingIdxW'(MinRingRecords))
+    `LNT_ASSERT(RingCopyCurrent_A,
+                start && pick_ctx == CtxIdxW'(c) |->
+                                   size_q[c] == ring_cfg_i[c].size && base_q[c] == ring_base_i[c])
+    `LNT_COVER(RingFullWait_C, ring_full_q[c] && state_q != S_IDLE && sel_ctx_q != CtxIdxW'(c))
+    `LNT_COVER(HaltedWhileOtherWrites_C,
+               halted_q[c] && state_q != S_IDLE && sel_ctx_q != CtxIdxW'(c))
+  end
 
   always_comb begin
-    fill_report = fill_report_q;
-    if (fill_index_q == '0) begin
-      fill_report.base   = fill_ptr_q;
-      fill_report.len    = LenW'(rec_i.data[38:32]) + LenW'(1);
-      fill_report.status = occ_status_e'(rec_i.data[7:4]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_ptr_q    <= '0;
-      fill_index_q  <= '0;
-      fill_report_q <= '0;
-    end else if (rec_accept) begin
-      fill_ptr_q    <= fill_ptr_q + BufAddrW'(1);
-      fill_index_q  <= rec_i.last ? '0 : fill_index_q + LenW'(1);
-      fill_report_q <= fill_report;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_q <= '0;
-    end else begin
-      used_q <= used_q + UsedW'(rec_accept) - ((state_q == S_COMMIT) ? UsedW'(drain_len) : '0);
-    end
-  end
-
-  lnt_fifo #(
-      .Width($bits(report_t)),
-      .Depth(Reports)
-  ) u_reports (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rec_last),
-      .in_ready_o (report_space),
-      .in_data_i  (fill_report),
-      .out_valid_o(report_valid),
-      .out_ready_i(state_q == S_COMMIT),
-      .out_data_o (drain_report),
-      .count_o    ()
-  );
-
-  lnt_ram_1r1w #(
-      .Depth(BufDepth),
-      .Width(RecordW)
-  ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (rec_accept),
-      .waddr_i(fill_ptr_q),
-      .wdata_i(rec_i.data),
-      .re_i   (buf_re),
-      .raddr_i(buf_raddr),
-      .rdata_o(buf_rdata)
-  );
-
-  assign drain_len  = drain_report.len;
-  assign drain_base = drain_report.base;
-
-  // --------------------------------------------------------------------------
-  // Ring room
-  // --------------------------------------------------------------------------
-
-  // The ring registers are copied into local flops, which keeps the room
-  // arithmetic off the input ports. They change only by a register write,
-  // whose reload pulse holds off a start until the copies have caught up.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_q <= '0;
-      size_q <= '0;
-    end else begin
-      base_q <= ring_base_i;
-      size_q <= ring_size_i;
-    end
-  end
-
-  // Room, the next producer index and the start address are registered every
-  // cycle. A start waits one cycle after any producer update so that they
-  // are never used stale.
-  // Both sides of each wrap are computed in parallel and picked by sign
-  assign room_raw  = {1'b0, cons_q} - {1'b0, prod_q} - (RingIdxW + 1)'(1);
-  assign room_wrap = cons_q + size_q - prod_q - RingIdxW'(1);
-  assign prod_sum  = prod_q + RingIdxW'(drain_len);
-  assign prod_wrap = {1'b0, prod_q} + (RingIdxW + 1)'(drain_len) - {1'b0, size_q};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cons_q         <= '0;
-      room_q         <= '0;
-      prod_next_q    <= '0;
-      start_to_end_q <= '0;
-      start_addr_q   <= '0;
-      fresh_q        <= 1'b0;
-    end else begin
-      cons_q <= ring_cons_i;
-      room_q <= room_raw[RingIdxW] ? room_wrap : room_raw[RingIdxW-1:0];
-      prod_next_q <= prod_wrap[RingIdxW] ? prod_sum : prod_wrap[RingIdxW-1:0];
-      start_to_end_q <= size_q - prod_q;
-      start_addr_q <= base_q + (AxiAddrW'(prod_q) << RecordBytesLog2);
-      fresh_q <= !prod_write;
-    end
-  end
-
-  assign room_ok = room_q >= RingIdxW'(drain_len);
-  assign start   = state_q == S_WAIT && ring_enable_i && fresh_q && !ring_reload_i && room_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_full_q <= 1'b0;
-    end else begin
-      ring_full_q <= state_q == S_WAIT && ring_enable_i && fresh_q && !ring_reload_i && !room_ok;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Producer index
-  // --------------------------------------------------------------------------
-
-  // A reload while halted takes effect at the resume, otherwise at once
-  assign prod_write = (state_q == S_COMMIT) || (ring_reload_i && state_q != S_HALT) ||
-      (state_q == S_HALT && resume_i && reload_pending_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_q           <= '0;
-      reload_pending_q <= 1'b0;
-    end else begin
-      if (state_q == S_COMMIT) begin
-        prod_q <= prod_next_q;
-      end else if (ring_reload_i && state_q != S_HALT) begin
-        prod_q <= '0;
-      end else if (state_q == S_HALT && resume_i && reload_pending_q) begin
-        prod_q <= '0;
-      end
-
-      if (ring_reload_i && state_q == S_HALT) begin
-        reload_pending_q <= 1'b1;
-      end else if (resume_i && state_q == S_HALT) begin
-        reload_pending_q <= 1'b0;
+    pick_ctx = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (pick[c]) begin
+        pick_ctx = CtxIdxW'(c);
       end
     end
   end
@@ -333,29 +346,58 @@ module lnt_rpt #(
   // Report sequence
   // --------------------------------------------------------------------------
 
+  // Whenever the writer holds no report it takes the eligible head that
+  // entered the processing order first. The pick waits one cycle after a
+  // producer update of any ring, because the next head of that ring is seen
+  // only then and may be older than every head seen so far.
+  assign start = (state_q == S_IDLE) && (pick != '0) && (settled == '1);
+
+  // A context reset of the report in hand stops further bursts. The bursts
+  // already issued finish silently, and the report is discarded.
+  assign drop_now = (state_q != S_IDLE) && ctx_resetting_i[sel_ctx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_ctx_q    <= '0;
+      sel_entry_q  <= '0;
+      sel_len_q    <= '0;
+      sel_base_q   <= '0;
+      sel_status_q <= ST_OK;
+      dropping_q   <= 1'b0;
+    end else begin
+      if (start) begin
+        sel_ctx_q <= pick_ctx;
+        sel_entry_q <= head_entry[pick_ctx];
+        sel_len_q <= head_len[pick_ctx];
+        sel_base_q <= StoreAddrW'({head_entry[pick_ctx], 6'b0}) + StoreAddrW'(head_entry[pick_ctx]);
+        sel_status_q <= head_status[pick_ctx];
+      end
+      if (start) begin
+        dropping_q <= 1'b0;
+      end else if (drop_now) begin
+        dropping_q <= 1'b1;
+      end
+    end
+  end
+
   assign aw_free = !awvalid_q || m_axi_awready_i;
   // No new address in the cycle that takes an error response
-  assign issue = state_q == S_ISSUE && !error_q && !b_error && aw_free &&
-      outstanding_q < OutstandingW'(MaxBursts);
+  assign issue = state_q == S_ISSUE && !error_q && !b_error && !dropping_q && !drop_now &&
+      aw_free && outstanding_q < OutstandingW'(MaxBursts);
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       S_IDLE: begin
-        if (report_valid) begin
-          state_d = S_WAIT;
-        end
-      end
-      S_WAIT: begin
         if (start) begin
           state_d = S_PLAN;
         end
       end
       S_PLAN: begin
-        state_d = error_q ? S_DRAIN : S_ISSUE;
+        state_d = (error_q || dropping_q || drop_now) ? S_DRAIN : S_ISSUE;
       end
       S_ISSUE: begin
-        if (error_q) begin
+        if (error_q || dropping_q || drop_now) begin
           state_d = S_DRAIN;
         end else if (issue) begin
           state_d = (plan_left_q == LenW'(plan_beats_q)) ? S_DRAIN : S_PLAN;
@@ -363,16 +405,11 @@ module lnt_rpt #(
       end
       S_DRAIN: begin
         if (outstanding_q == '0 && wdata_idle) begin
-          state_d = error_q ? S_HALT : S_COMMIT;
+          state_d = (error_q || dropping_q || drop_now) ? S_IDLE : S_COMMIT;
         end
       end
       S_COMMIT: begin
         state_d = S_IDLE;
-      end
-      S_HALT: begin
-        if (resume_i) begin
-          state_d = S_WAIT;
-        end
       end
       default: state_d = S_IDLE;
     endcase
@@ -385,6 +422,32 @@ module lnt_rpt #(
       state_q <= state_d;
     end
   end
+
+  // A report that met an error goes back to its slot and its ring halts. A
+  // dropped report leaves its slot empty and touches no ring state.
+  assign store_discard  = state_q == S_DRAIN && state_d == S_IDLE && (dropping_q || drop_now);
+  assign store_release  = state_q == S_DRAIN && state_d == S_IDLE && !(dropping_q || drop_now);
+
+  assign commit_o       = state_q == S_COMMIT;
+  assign commit_entry_o = sel_entry_q;
+
+  // The next producer index is formed while the report is written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_next_q <= '0;
+    end else begin
+      prod_next_q <= next_prod(prod_q[sel_ctx_q], size_q[sel_ctx_q], sel_len_q);
+    end
+  end
+
+  function automatic logic [RingIdxW-1:0] next_prod(
+      logic [RingIdxW-1:0] prod, logic [RingIdxW-1:0] size, logic [LenW-1:0] len);
+    logic [RingIdxW-1:0] sum;
+    logic [  RingIdxW:0] wrap;
+    sum  = prod + RingIdxW'(len);
+    wrap = {1'b0, prod} + (RingIdxW + 1)'(len) - {1'b0, size};
+    return wrap[RingIdxW] ? sum : wrap[RingIdxW-1:0];
+  endfunction
 
   // --------------------------------------------------------------------------
   // Burst planner
@@ -412,14 +475,14 @@ module lnt_rpt #(
       plan_beats_q  <= '0;
     end else begin
       if (start) begin
-        plan_addr_q   <= start_addr_q;
-        plan_to_end_q <= start_to_end_q;
-        plan_left_q   <= drain_len;
+        plan_addr_q   <= start_addr_q[pick_ctx];
+        plan_to_end_q <= to_end_q[pick_ctx];
+        plan_left_q   <= head_len[pick_ctx];
         plan_index_q  <= '0;
       end else if (issue) begin
         if (RingIdxW'(plan_beats_q) == plan_to_end_q) begin
-          plan_addr_q   <= base_q;
-          plan_to_end_q <= size_q;
+          plan_addr_q   <= base_q[sel_ctx_q];
+          plan_to_end_q <= size_q[sel_ctx_q];
         end else begin
           plan_addr_q   <= plan_addr_q + (AxiAddrW'(plan_beats_q) << RecordBytesLog2);
           plan_to_end_q <= plan_to_end_q - RingIdxW'(plan_beats_q);
@@ -441,18 +504,18 @@ module lnt_rpt #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      awvalid_q     <= 1'b0;
-      awaddr_q      <= '0;
-      awlen_q       <= '0;
-      aw_beats_q    <= '0;
-      aw_buf_addr_q <= '0;
+      awvalid_q       <= 1'b0;
+      awaddr_q        <= '0;
+      awlen_q         <= '0;
+      aw_beats_q      <= '0;
+      aw_store_addr_q <= '0;
     end else begin
       if (issue) begin
-        awvalid_q     <= 1'b1;
-        awaddr_q      <= plan_addr_q;
-        awlen_q       <= 8'(plan_beats_q - BeatsW'(1));
-        aw_beats_q    <= plan_beats_q;
-        aw_buf_addr_q <= drain_base + BufAddrW'(plan_index_q);
+        awvalid_q       <= 1'b1;
+        awaddr_q        <= plan_addr_q;
+        awlen_q         <= 8'(plan_beats_q - BeatsW'(1));
+        aw_beats_q      <= plan_beats_q;
+        aw_store_addr_q <= sel_base_q + StoreAddrW'(plan_index_q);
       end else if (aw_accept) begin
         awvalid_q <= 1'b0;
       end
@@ -473,19 +536,19 @@ module lnt_rpt #(
   // --------------------------------------------------------------------------
 
   lnt_rpt_wdata #(
-      .BufAddrW(BufAddrW),
+      .BufAddrW(StoreAddrW),
       .BeatsW  (BeatsW),
       .Bursts  (MaxBursts)
   ) u_wdata (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cmd_valid_i   (aw_accept),
-      .cmd_addr_i    (aw_buf_addr_q),
+      .cmd_addr_i    (aw_store_addr_q),
       .cmd_beats_i   (aw_beats_q),
       .idle_o        (wdata_idle),
-      .buf_re_o      (buf_re),
-      .buf_raddr_o   (buf_raddr),
-      .buf_rdata_i   (buf_rdata),
+      .buf_re_o      (store_re),
+      .buf_raddr_o   (store_raddr),
+      .buf_rdata_i   (store_rdata),
       .m_axi_wdata_o (m_axi_wdata_o),
       .m_axi_wlast_o (m_axi_wlast_o),
       .m_axi_wvalid_o(m_axi_wvalid_o),
@@ -499,7 +562,7 @@ module lnt_rpt #(
   // --------------------------------------------------------------------------
 
   // Any address handed to the channel counts until its response returns
-  assign m_axi_bready_o = live_q;
+  assign m_axi_bready_o = rec_ready_o;
   assign b_accept = m_axi_bvalid_i && m_axi_bready_o;
   assign b_error = b_accept && (m_axi_bresp_i == RespSlvErr || m_axi_bresp_i == RespDecErr);
 
@@ -507,7 +570,6 @@ module lnt_rpt #(
     if (!rst_ni) begin
       outstanding_q <= '0;
       error_q       <= 1'b0;
-      bus_error_q   <= 1'b0;
     end else begin
       if (issue && !b_accept) begin
         outstanding_q <= outstanding_q + OutstandingW'(1);
@@ -519,7 +581,6 @@ module lnt_rpt #(
       end else if (b_error) begin
         error_q <= 1'b1;
       end
-      bus_error_q <= b_error && !error_q;
     end
   end
 
@@ -527,25 +588,13 @@ module lnt_rpt #(
   // Status
   // --------------------------------------------------------------------------
 
-  assign busy_o = state_q != S_IDLE || used_q != '0;
-  assign ring_prod_o = prod_q;
-
-  // Whether a reload or a resume in this cycle clears the producer index. The
-  // register bank reads the index as zero in that cycle, so a read right after
-  // the ring enable or the resume never returns the old index.
-  assign reload_clears_o = state_q != S_HALT && state_q != S_COMMIT;
-  assign resume_clears_o = state_q == S_HALT && reload_pending_q;
-  assign ring_full_o = ring_full_q;
-  assign halted_o = state_q == S_HALT;
-  assign bus_error_o = bus_error_q;
-  assign report_done_o = state_q == S_COMMIT;
-  assign report_status_o = drain_report.status;
+  assign busy_o = state_q != S_IDLE || store_busy || halted_q != '0;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
-  `LNT_ASSERT_INIT(BufferHoldsReport_A, BufDepth >= MaxReportRecords)
+  `LNT_ASSERT_INIT(ContextsFit_A, NumContexts >= 1 && NumContexts <= MaxContexts)
   `LNT_ASSERT(AwStable_A, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
                           ({m_axi_awaddr_o, m_axi_awlen_o}))
   `LNT_ASSERT(OutstandingBound_A, 32'(outstanding_q) <= MaxBursts)
@@ -555,22 +604,15 @@ module lnt_rpt #(
       BurstInPage_A,
       m_axi_awvalid_o |-> 32'(m_axi_awaddr_o[11:0]) + ((32'(m_axi_awlen_o) + 1) << 4) <= 4096)
   `LNT_ASSERT(BurstLength_A, m_axi_awvalid_o |-> 32'(m_axi_awlen_o) < MaxBeats)
-`ifndef SYNTHESIS
-  logic header_valid;
-  logic last_expected;
-
-  assign header_valid = rec_i.data[3:0] == REC_HEADER && 32'(rec_i.data[38:32]) < MaxReportRecords;
-  assign last_expected = (fill_index_q == '0) ? (rec_i.data[38:32] == '0) :
-      (fill_index_q + LenW'(1) == fill_report_q.len);
-
-  `LNT_ASSERT(HeaderFirst_A, rec_accept && fill_index_q == '0 |-> header_valid)
-  `LNT_ASSERT(LastMatchesCount_A, rec_accept |-> rec_i.last == last_expected)
-`endif
-  `LNT_ASSERT(UsedBound_A, 32'(used_q) <= BufDepth)
-  `LNT_ASSERT(ReportQueued_A, state_q != S_IDLE |-> report_valid)
-  `LNT_ASSERT(RingSized_A, start |-> size_q >= RingIdxW'(MinRingRecords))
-  `LNT_ASSERT(RingCopyCurrent_A, start |-> size_q == ring_size_i && base_q == ring_base_i)
+  `LNT_ASSERT(OnePick_A, $onehot0(pick))
+  `LNT_ASSERT(PickWhenEligible_A, state_q == S_IDLE && eligible != '0 && settled == '1 |-> start)
+  `LNT_ASSERT(NoIssueWhileDropping_A, dropping_q |-> !issue)
+  `LNT_ASSERT(CommitNotDropped_A, commit_o |-> !dropping_q && !error_q)
+  `LNT_ASSERT(HaltedNotPicked_A, start |-> !halted_q[pick_ctx])
+  `LNT_ASSERT(ContextInRange_A, 32'(sel_ctx_q) < NumContexts)
   `LNT_COVER(ErrorWhileIssuing_C, b_error && state_q == S_ISSUE)
-  `LNT_COVER(RingFullWait_C, ring_full_q && state_q == S_WAIT)
+  `LNT_COVER(DropWithBurstIssued_C, drop_now && outstanding_q != '0)
+  `LNT_COVER(DropBeforeBurst_C, drop_now && state_q == S_PLAN && plan_index_q == '0)
+  `LNT_COVER(TwoEligible_C, start && !$onehot(eligible))
 
 endmodule

@@ -7,20 +7,25 @@ module tb_lnt_rpt;
   import lnt_prach_pkg::*;
 
   localparam int unsigned AddrW = 40;
-  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned Contexts = 4;
+  localparam int unsigned WatchdogCycles = 3_000_000;
   localparam logic [AddrW-1:0] UnmappedBase = 40'hF0_0000_0000;
 
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [RecordW-1:0] rec_t;
 
   typedef struct {
+    int unsigned ctx;
+    int unsigned entry;
     int unsigned len;
     int unsigned status;
+    rec_t        records[$];
   } report_t;
 
   typedef struct {
     addr_t       addr;
     int unsigned beats;
+    int unsigned ring;
   } burst_t;
 
   typedef struct {
@@ -38,19 +43,14 @@ module tb_lnt_rpt;
   logic busy;
   logic rec_valid;
   logic rec_ready;
-  record_t rec;
-  logic ring_enable;
-  addr_t ring_base;
-  logic [RingIdxW-1:0] ring_size;
-  logic [RingIdxW-1:0] ring_cons;
-  logic ring_reload;
-  logic resume;
-  logic [RingIdxW-1:0] ring_prod;
-  logic ring_full;
-  logic halted;
-  logic bus_error;
-  logic report_done;
-  occ_status_e report_status;
+  store_rec_t rec;
+  ring_cfg_t ring_cfg[Contexts];
+  addr_t ring_base[Contexts];
+  ring_state_t ring_state[Contexts];
+  logic [Contexts-1:0] resetting;
+  logic [Contexts-1:0] quiet;
+  logic commit;
+  entry_t commit_entry;
   logic [AxiIdW-1:0] awid;
   addr_t awaddr;
   logic [7:0] awlen;
@@ -74,7 +74,8 @@ module tb_lnt_rpt;
   always #1 clk = !clk;
 
   lnt_rpt #(
-      .AxiAddrW(AddrW)
+      .AxiAddrW   (AddrW),
+      .NumContexts(Contexts)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -82,18 +83,13 @@ module tb_lnt_rpt;
       .rec_valid_i    (rec_valid),
       .rec_ready_o    (rec_ready),
       .rec_i          (rec),
-      .ring_enable_i  (ring_enable),
+      .ring_cfg_i     (ring_cfg),
       .ring_base_i    (ring_base),
-      .ring_size_i    (ring_size),
-      .ring_cons_i    (ring_cons),
-      .ring_reload_i  (ring_reload),
-      .resume_i       (resume),
-      .ring_prod_o    (ring_prod),
-      .ring_full_o    (ring_full),
-      .halted_o       (halted),
-      .bus_error_o    (bus_error),
-      .report_done_o  (report_done),
-      .report_status_o(report_status),
+      .ring_state_o   (ring_state),
+      .ctx_resetting_i(resetting),
+      .ctx_quiet_o    (quiet),
+      .commit_o       (commit),
+      .commit_entry_o (commit_entry),
       .m_axi_awid_o   (awid),
       .m_axi_awaddr_o (awaddr),
       .m_axi_awlen_o  (awlen),
@@ -123,42 +119,50 @@ module tb_lnt_rpt;
   int unsigned w_stall;
   int unsigned b_stall;
   int unsigned src_gap;
-  bit consumer_hold;
-  int unsigned consumer_rate;
+  bit w_hold;
+  bit b_hold;
   int unsigned burst_count;
   int unsigned error_burst;
   logic [1:0] error_resp;
   int unsigned errors_seen;
-  int unsigned bus_error_pulses;
-  int unsigned reports_done;
-  int unsigned max_outstanding;
   int unsigned outstanding;
-  int unsigned full_cycles;
+  int unsigned outstanding_of[Contexts];
+  int unsigned resp_ring_q[$];
+  bit done_q[Contexts];
+  int unsigned max_outstanding;
   int unsigned page_splits;
   int unsigned ring_wraps;
-  int unsigned model_prod;
-  bit check_prod;
-  bit cons_reset;
-  int unsigned consumer_pause;
-  bit slow_consumer;
-  bit b_hold;
-  int unsigned issue_errors;
-  int unsigned aw_after_error;
-  bit error_seen;
+  int unsigned reports_done;
+  int unsigned commits_of[Contexts];
+  int unsigned bus_errors_of[Contexts];
+  int unsigned full_cycles_of[Contexts];
+  int unsigned model_prod[Contexts];
+  bit consumer_hold[Contexts];
+  bit cons_clear[Contexts];
+  int unsigned consumer_rate;
+  bit strict_order;
+  int unsigned order_checked;
   bit debug;
 
-  rec_t src_q[$];
-  bit src_last_q[$];
-  rec_t expect_q[$];
-  report_t report_q[$];
+  // Report source and the reports in flight
+  report_t pending_q[$];
+  store_rec_t src_q[$];
+  bit entry_used[QueueDepth];
+  report_t held[QueueDepth];
+  int unsigned complete_q[$];
+  int unsigned complete_of[Contexts][$];
+  rec_t expect_of[Contexts][$];
   logic [RecordW-1:0] mem[logic [AddrW-5:0]];
 
-  function automatic int unsigned ring_index(addr_t addr);
-    return int'((addr - ring_base) >> 4);
+  function automatic int unsigned ring_of(addr_t addr);
+    for (int c = 0; c < Contexts; c++) begin
+      if (addr >= ring_base[c] && addr < ring_base[c] + 40'(ring_cfg[c].size) * 16) return c;
+    end
+    return Contexts;
   endfunction
 
-  function automatic int unsigned mod_size(longint value);
-    longint size = longint'(ring_size);
+  function automatic int unsigned mod_size(int unsigned c, longint value);
+    longint size = longint'(ring_cfg[c].size);
     value = value % size;
     if (value < 0) value += size;
     return int'(value);
@@ -169,55 +173,81 @@ module tb_lnt_rpt;
     $fatal(1, "tb_lnt_rpt failed");
   endtask
 
-  // --------------------------------------------------------------------------
-  // Watchdog
-  // --------------------------------------------------------------------------
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) fail("watchdog expired");
-    if (ring_full) full_cycles <= full_cycles + 1;
+    for (int c = 0; c < Contexts; c++) begin
+      if (ring_state[c].ring_full) full_cycles_of[c]++;
+    end
   end
 
   // --------------------------------------------------------------------------
   // Report source
   // --------------------------------------------------------------------------
 
-  task automatic make_report(int unsigned len);
-    rec_t header;
+  // Records of a report enter the store as the detector sends them: the
+  // detection records at index 1 to D, then the header at index 0
+  task automatic make_report(int unsigned ctx, int unsigned len);
     report_t report;
+    rec_t header;
+    report.ctx = ctx;
+    report.entry = QueueDepth;
     report.len = len;
     report.status = (len == 1) ? $urandom_range(9) : 0;
     header = {$urandom, $urandom, $urandom, $urandom};
     header[3:0] = 4'(REC_HEADER);
     header[7:4] = 4'(report.status);
     header[38:32] = 7'(len - 1);
-    src_q.push_back(header);
-    src_last_q.push_back(len == 1);
-    expect_q.push_back(header);
+    report.records.push_back(header);
     for (int unsigned r = 1; r < len; r++) begin
       rec_t detection = {$urandom, $urandom, $urandom, $urandom};
       detection[3:0] = 4'(REC_DETECTION);
-      src_q.push_back(detection);
-      src_last_q.push_back(r == len - 1);
-      expect_q.push_back(detection);
+      report.records.push_back(detection);
     end
-    report_q.push_back(report);
+    pending_q.push_back(report);
   endtask
+
+  // A report takes a free entry when its first record is queued
+  always @(posedge clk) begin
+    if (rst_n && pending_q.size() != 0) begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        if (!entry_used[e]) begin
+          automatic report_t report = pending_q.pop_front();
+          automatic store_rec_t record;
+          report.entry = e;
+          entry_used[e] = 1'b1;
+          held[e] = report;
+          for (int unsigned r = 1; r <= report.len; r++) begin
+            record.entry = entry_t'(e);
+            record.ctx   = context_t'(report.ctx);
+            record.index = (r == report.len) ? '0 : PreambleW'(r);
+            record.data  = report.records[r%report.len];
+            record.last  = (r == report.len);
+            src_q.push_back(record);
+          end
+          break;
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid <= 1'b0;
       rec <= '0;
-    end else if (!rec_valid || rec_ready) begin
-      if (rec_valid) begin
+    end else begin
+      if (rec_valid && rec_ready) begin
+        if (rec.last && !resetting[rec.ctx]) begin
+          complete_q.push_back(int'(rec.entry));
+          complete_of[rec.ctx].push_back(int'(rec.entry));
+          foreach (held[rec.entry].records[r])
+          expect_of[rec.ctx].push_back(held[rec.entry].records[r]);
+        end
         void'(src_q.pop_front());
-        void'(src_last_q.pop_front());
       end
       if (src_q.size() != 0 && $urandom_range(99) >= src_gap) begin
         rec_valid <= 1'b1;
-        rec.data  <= src_q[0];
-        rec.last  <= src_last_q[0];
+        rec <= src_q[0];
       end else begin
         rec_valid <= 1'b0;
       end
@@ -244,16 +274,18 @@ module tb_lnt_rpt;
       aw_q.delete();
       w_q.delete();
       b_q.delete();
+      resp_ring_q.delete();
       beat_index = 0;
       b_wait = 0;
       outstanding = 0;
+      foreach (outstanding_of[c]) outstanding_of[c] = 0;
     end else begin
       // Address channel
       if (awvalid && awready) begin
         automatic burst_t burst;
-        automatic longint span;
         burst.addr  = awaddr;
         burst.beats = int'(awlen) + 1;
+        burst.ring  = ring_of(awaddr);
         if (awsize != 3'd4 || awburst != 2'b01 || awcache != 4'b0011 || awid != '0 ||
             awprot != '0) begin
           fail("address channel attributes");
@@ -261,19 +293,17 @@ module tb_lnt_rpt;
         if (awlen > 8'd15) fail("burst longer than 16 beats");
         if ((awaddr & 40'hFFF) + 40'(burst.beats * 16) > 40'h1000) fail("burst crosses 4 KB");
         if (awaddr[3:0] != '0) fail("unaligned burst");
-        span = longint'(awaddr) - longint'(ring_base);
-        if (span < 0 || span + burst.beats * 16 > longint'(ring_size) * 16) begin
-          fail($sformatf("burst %h outside the ring", awaddr));
-        end
-        if (ring_index(awaddr) + burst.beats == ring_size) ring_wraps++;
-        if (((awaddr + 40'(burst.beats * 16)) & 40'hFFF) == 0 && ring_index(
-                awaddr
-            ) + burst.beats != ring_size) begin
-          page_splits++;
-        end
+        if (burst.ring == Contexts) fail($sformatf("burst %h outside every ring", awaddr));
+        if (ring_of(awaddr + 40'(burst.beats * 16 - 16)) != burst.ring)
+          fail("burst leaves its ring");
+        if ((awaddr - ring_base[burst.ring]) / 16 + 40'(burst.beats) == 40'(ring_cfg[burst.ring].size))
+          ring_wraps++;
+        if (((awaddr + 40'(burst.beats * 16)) & 40'hFFF) == 0) page_splits++;
         aw_q.push_back(burst);
+        resp_ring_q.push_back(burst.ring);
+        outstanding_of[burst.ring]++;
         if (debug)
-          $display("[%0d] AW %h idx %0d beats %0d", cycle, awaddr, ring_index(awaddr), burst.beats);
+          $display("[%0d] AW %h ring %0d beats %0d", cycle, awaddr, burst.ring, burst.beats);
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
       end
@@ -284,7 +314,7 @@ module tb_lnt_rpt;
         if (wstrb != '1) fail("partial write strobes");
         w_q.push_back({wlast, wdata});
       end
-      wready <= $urandom_range(99) >= w_stall;
+      wready <= !w_hold && $urandom_range(99) >= w_stall;
 
       // Write beats into memory once the address is known
       while (aw_q.size() != 0 && w_q.size() != 0) begin
@@ -293,10 +323,21 @@ module tb_lnt_rpt;
         automatic addr_t addr = burst.addr + 40'(beat_index * 16);
         automatic bit last = beat_index == burst.beats - 1;
         automatic bit error = (burst_count == error_burst) || (burst.addr >= UnmappedBase);
-        automatic int unsigned offset = mod_size(longint'(ring_index(addr)) - model_prod);
-        automatic int unsigned room = mod_size(longint'(ring_cons) - model_prod - 1);
+        automatic int unsigned ring = burst.ring;
+        automatic
+        int unsigned
+        offset = mod_size(
+            ring, longint'((addr - ring_base[ring]) / 16) - model_prod[ring]
+        );
+        automatic
+        int unsigned
+        room = mod_size(
+            ring, longint'(ring_cfg[ring].cons) - model_prod[ring] - 1
+        );
         if (beat[AxiDataW] != last) fail("WLAST on the wrong beat");
-        if (offset >= room) fail($sformatf("record written into unconsumed space at %0d", offset));
+        if (!resetting[ring] && offset >= room) begin
+          fail($sformatf("record written into unconsumed space of ring %0d at %0d", ring, offset));
+        end
         if (!error) mem[addr[AddrW-1:4]] = beat[AxiDataW-1:0];
         beat_index++;
         if (last) begin
@@ -315,6 +356,7 @@ module tb_lnt_rpt;
       if (bvalid && bready) begin
         if (bresp != 2'b00) errors_seen++;
         outstanding--;
+        outstanding_of[resp_ring_q.pop_front()]--;
         bvalid <= 1'b0;
       end
       if (!bvalid || bready) begin
@@ -333,76 +375,103 @@ module tb_lnt_rpt;
     end
   end
 
-  // Error responses that arrive while the writer still issues bursts of the
-  // same report, and addresses accepted after an error
+  // --------------------------------------------------------------------------
+  // Commit checks
+  // --------------------------------------------------------------------------
+
+  // Reports of a context commit in the order they completed. While every
+  // ring has room and none is halted, reports of all contexts commit in the
+  // order they completed, which is the processing order.
   always @(posedge clk) begin
-    if (rst_n && bvalid && bready && bresp != 2'b00) begin
-      error_seen = 1'b1;
-      if (dut.state_q == dut.S_ISSUE) issue_errors++;
-    end
-    if (rst_n && awvalid && awready && error_seen) aw_after_error++;
-  end
-
-  // --------------------------------------------------------------------------
-  // Consumer and commit checks
-  // --------------------------------------------------------------------------
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_prod <= 1'b0;
-    end else begin
-      if (check_prod && ring_prod != RingIdxW'(model_prod)) begin
-        fail($sformatf("producer index %0d, expected %0d", ring_prod, model_prod));
+    if (rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (ring_state[c].report_done) begin
+          automatic int unsigned e = commit_entry;
+          if (!commit) fail("report done without a commit");
+          if (held[e].ctx != c) fail("commit on the ring of another context");
+          if (complete_of[c].size() == 0 || complete_of[c][0] != e) begin
+            fail($sformatf("context %0d committed entry %0d out of order", c, e));
+          end
+          void'(complete_of[c].pop_front());
+          if (strict_order) begin
+            if (complete_q.size() == 0 || complete_q[0] != e)
+              fail($sformatf("entry %0d passed an older report", e));
+            order_checked++;
+          end
+          foreach (complete_q[i]) begin
+            if (complete_q[i] == e) begin
+              complete_q.delete(i);
+              break;
+            end
+          end
+          if (ring_state[c].report_status != occ_status_e'(held[e].status)) fail("report status");
+          model_prod[c] = mod_size(c, longint'(model_prod[c]) + held[e].len);
+          entry_used[e] = 1'b0;
+          commits_of[c]++;
+          reports_done++;
+          if (debug) $display("[%0d] commit ctx %0d entry %0d len %0d", cycle, c, e, held[e].len);
+        end
+        if (ring_state[c].bus_error) bus_errors_of[c]++;
+        if (ring_state[c].bus_error && resetting[c]) fail("bus error set by a resetting context");
       end
-      check_prod <= 1'b0;
-      if (report_done) begin
-        automatic report_t report;
-        if (report_q.size() == 0) fail("report done without a report");
-        report = report_q.pop_front();
-        if (report_status != occ_status_e'(report.status)) fail("report status");
-        model_prod = mod_size(longint'(model_prod) + report.len);
-        check_prod <= 1'b1;
-        reports_done++;
-        if (debug)
-          $display(
-              "[%0d] commit len %0d prod %0d cons %0d", cycle, report.len, model_prod, ring_cons
-          );
-      end
-      if (bus_error) bus_error_pulses++;
-      if (debug && (bus_error || resume || ring_reload || cons_reset)) begin
-        $display("[%0d] bus_error %0d resume %0d reload %0d cons_reset %0d prod %0d cons %0d",
-                 cycle, bus_error, resume, ring_reload, cons_reset, ring_prod, ring_cons);
+      if (commit && !(|{ring_state[0].report_done, ring_state[1].report_done,
+                        ring_state[2].report_done, ring_state[3].report_done})) begin
+        fail("commit without a report done");
       end
     end
   end
 
-  // The consumer reads every committed record and compares it with the
-  // expected record stream, which checks order and addresses together.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_cons <= '0;
-      consumer_pause = 0;
-    end else if (cons_reset) begin
-      ring_cons <= '0;
-      consumer_pause = 0;
-    end else if (consumer_pause != 0) begin
-      consumer_pause--;
-    end else if (!consumer_hold && ring_cons != ring_prod && $urandom_range(
-            99
-        ) < consumer_rate) begin
-      automatic addr_t addr = ring_base + 40'(ring_cons) * 16;
-      if (!mem.exists(addr[AddrW-1:4])) fail($sformatf("record %0d never written", ring_cons));
-      if (expect_q.size() == 0) fail("more records than expected");
-      if (mem[addr[AddrW-1:4]] != expect_q[0]) begin
-        fail($sformatf("record %0d is %h, expected %h", ring_cons, mem[addr[AddrW-1:4]], expect_q[0]
-             ));
+  // The producer index follows the model one cycle after a commit
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        done_q[c] <= ring_state[c].report_done;
+        if (done_q[c] && !resetting[c] && ring_state[c].prod != RingIdxW'(model_prod[c])) begin
+          fail($sformatf(
+               "producer %0d of ring %0d, expected %0d", ring_state[c].prod, c, model_prod[c]));
+        end
       end
-      void'(expect_q.pop_front());
-      mem.delete(addr[AddrW-1:4]);
-      ring_cons <= RingIdxW'(mod_size(longint'(ring_cons) + 1));
-      // Pauses let the writer see a settled consumer index
-      if (slow_consumer) consumer_pause = 300;
-      else if ($urandom_range(3) == 0) consumer_pause = $urandom_range(40, 5);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Consumers
+  // --------------------------------------------------------------------------
+
+  // Each consumer reads every committed record of its ring and compares it
+  // with the records coded for its context, which checks order and address
+  for (genvar c = 0; c < Contexts; c++) begin : gen_consumer
+    int unsigned pause;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_cfg[c].cons <= '0;
+        pause = 0;
+      end else if (resetting[c] || cons_clear[c]) begin
+        ring_cfg[c].cons <= '0;
+      end else if (pause != 0) begin
+        pause--;
+      end else if (!consumer_hold[c] && ring_cfg[c].cons != ring_state[c].prod && $urandom_range(
+              99
+          ) < consumer_rate) begin
+        automatic addr_t addr = ring_base[c] + 40'(ring_cfg[c].cons) * 16;
+        if (!mem.exists(addr[AddrW-1:4]))
+          fail($sformatf("ring %0d record %0d never written", c, ring_cfg[c].cons));
+        if (expect_of[c].size() == 0) fail($sformatf("more records than expected in ring %0d", c));
+        if (mem[addr[AddrW-1:4]] != expect_of[c][0]) begin
+          fail($sformatf(
+               "ring %0d record %0d is %h, expected %h",
+               c,
+               ring_cfg[c].cons,
+               mem[addr[AddrW-1:4]],
+               expect_of[c][0]
+               ));
+        end
+        void'(expect_of[c].pop_front());
+        mem.delete(addr[AddrW-1:4]);
+        ring_cfg[c].cons <= RingIdxW'(mod_size(c, longint'(ring_cfg[c].cons) + 1));
+        if ($urandom_range(3) == 0) pause = $urandom_range(40, 5);
+      end
     end
   end
 
@@ -410,36 +479,45 @@ module tb_lnt_rpt;
   // Sequences
   // --------------------------------------------------------------------------
 
-  task automatic configure(addr_t base, int unsigned size);
-    bit hold = consumer_hold;
-    consumer_hold = 1'b1;
-    ring_enable <= 1'b0;
-    cons_reset = 1'b1;
+  task automatic configure(int unsigned c, addr_t base, int unsigned size);
+    bit hold = consumer_hold[c];
+    consumer_hold[c] = 1'b1;
+    ring_cfg[c].enable <= 1'b0;
+    cons_clear[c] = 1'b1;
     @(posedge clk);
-    cons_reset = 1'b0;
-    ring_base <= base;
-    ring_size <= RingIdxW'(size);
+    cons_clear[c] = 1'b0;
+    ring_base[c] <= base;
+    ring_cfg[c].size <= RingIdxW'(size);
     @(posedge clk);
-    ring_enable <= 1'b1;
-    ring_reload <= 1'b1;
-    model_prod = 0;
+    ring_cfg[c].enable <= 1'b1;
+    ring_cfg[c].reload <= 1'b1;
+    model_prod[c] = 0;
     @(posedge clk);
-    ring_reload <= 1'b0;
+    ring_cfg[c].reload <= 1'b0;
     @(posedge clk);
-    consumer_hold = hold;
+    consumer_hold[c] = hold;
   endtask
+
+  task automatic pulse_resume(int unsigned c);
+    ring_cfg[c].resume <= 1'b1;
+    @(posedge clk);
+    ring_cfg[c].resume <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  function automatic bit drained();
+    if (pending_q.size() != 0 || src_q.size() != 0 || complete_q.size() != 0 || busy) return 1'b0;
+    for (int c = 0; c < Contexts; c++) begin
+      if (expect_of[c].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   task automatic wait_drained();
     int unsigned limit = cycle + 400_000;
-    while (src_q.size() != 0 || report_q.size() != 0 || expect_q.size() != 0 || busy) begin
+    while (!drained()) begin
       @(posedge clk);
       if (cycle > limit) fail("drain timed out");
-    end
-  endtask
-
-  task automatic random_reports(int unsigned count, int unsigned max_len);
-    for (int unsigned n = 0; n < count; n++) begin
-      make_report($urandom_range(max_len, 1));
     end
   endtask
 
@@ -450,207 +528,252 @@ module tb_lnt_rpt;
     src_gap  = gap;
   endtask
 
-  task automatic error_case(logic [1:0] resp, bit relocate, addr_t new_base, int unsigned new_size);
-    int unsigned errors_before = bus_error_pulses;
-    int unsigned done_before = reports_done;
-    int unsigned prod_before;
-    wait_drained();
-    prod_before = model_prod;
-    error_resp  = resp;
-    error_burst = burst_count + 2;
-    make_report(65);
-    make_report(20);
-    while (!halted) @(posedge clk);
-    if (bus_error_pulses != errors_before + 1) fail("one bus error pulse expected");
-    if (ring_prod != RingIdxW'(prod_before)) fail("producer index moved on an error");
-    if (reports_done != done_before) fail("report committed despite an error");
-    repeat (20) @(posedge clk);
-    if (!halted || outstanding != 0) fail("halt with responses outstanding");
-    error_burst = '1;
-    if (relocate) begin
-      // Host drains the old ring, then moves it while halted
-      consumer_hold = 1'b1;
-      @(posedge clk);
-      ring_base   <= new_base;
-      ring_size   <= RingIdxW'(new_size);
-      ring_reload <= 1'b1;
-      @(posedge clk);
-      ring_reload <= 1'b0;
-      repeat (3) @(posedge clk);
-      if (ring_prod != RingIdxW'(prod_before)) fail("producer index reloaded before resume");
-      mem.delete();
-      cons_reset = 1'b1;
-      @(posedge clk);
-      cons_reset = 1'b0;
-      model_prod = 0;
+  task automatic random_reports(int unsigned count, int unsigned max_len, int unsigned contexts);
+    for (int unsigned n = 0; n < count; n++) begin
+      make_report($urandom_range(contexts - 1), $urandom_range(max_len, 1));
     end
-    resume <= 1'b1;
-    @(posedge clk);
-    resume <= 1'b0;
-    @(posedge clk);
-    consumer_hold = 1'b0;
-    wait_drained();
   endtask
 
-  // Four bursts of a long report are outstanding and the fifth waits for a
-  // response, which is an error. The writer then issues nothing more, drains
-  // and halts, and the resume writes the whole report again.
-  task automatic error_while_issuing();
-    int unsigned done_before;
-    wait_drained();
-    configure(40'h00_0002_0000, 500);
-    set_stalls(0, 0, 0, 0);
-    done_before = reports_done;
-    b_hold = 1'b1;
-    error_resp = 2'b10;
-    error_burst = burst_count;
-    error_seen = 1'b0;
-    aw_after_error = 0;
-    make_report(65);
-    while (!(outstanding == 4 && dut.state_q == dut.S_ISSUE)) @(posedge clk);
-    repeat (10) @(posedge clk);
-    if (outstanding != 4 || dut.state_q != dut.S_ISSUE) fail("fifth burst did not wait");
-    b_hold = 1'b0;
-    while (!halted) @(posedge clk);
-    if (issue_errors == 0) fail("error response did not meet the issuing writer");
-    if (aw_after_error != 0) fail("address issued after an error response");
-    if (outstanding != 0) fail("halt with responses outstanding");
-    if (reports_done != done_before || ring_prod != '0) fail("report committed despite an error");
-    error_burst = '1;
-    resume <= 1'b1;
+  // Context reset of c as the queue side drives it: RESETTING until the
+  // writer is quiet, the ring disabled and its consumer index cleared
+  task automatic context_reset(int unsigned c, int unsigned hold_cycles);
+    int unsigned commits_at_start = commits_of[c];
+    int unsigned limit = cycle + 100_000;
+    resetting[c] <= 1'b1;
+    ring_cfg[c].enable <= 1'b0;
     @(posedge clk);
-    resume <= 1'b0;
-    wait_drained();
-    if (reports_done != done_before + 1) fail("report lost after the resume");
-    $display("error while issuing: %0d error responses met the issuing writer", issue_errors);
+    // A record of the resetting context is dropped by the store
+    make_report(c, 3);
+    repeat (hold_cycles) @(posedge clk);
+    while (!quiet[c] || pending_q.size() != 0 || src_q.size() != 0) begin
+      @(posedge clk);
+      if (cycle > limit) fail("context reset never quiet");
+    end
+    if (outstanding_of[c] != 0) fail("quiet with a burst of the context outstanding");
+    if (commits_of[c] != commits_at_start) fail("commit of a resetting context");
+    if (ring_state[c].prod != '0 || ring_state[c].halted || ring_state[c].busy) begin
+      fail("ring state not cleared by the context reset");
+    end
+    // The queue side frees the entries of the context
+    foreach (held[e]) begin
+      if (entry_used[e] && held[e].ctx == c) entry_used[e] = 1'b0;
+    end
+    complete_of[c].delete();
+    for (int i = complete_q.size() - 1; i >= 0; i--) begin
+      if (held[complete_q[i]].ctx == c) complete_q.delete(i);
+    end
+    expect_of[c].delete();
+    mem.delete();
+    model_prod[c] = 0;
+    resetting[c] <= 1'b0;
+    @(posedge clk);
   endtask
 
   string test_name;
+  int unsigned seed;
 
   initial begin
+    int unsigned count_before;
+    int unsigned errors_before;
+    int unsigned responses_before;
     cycle = 0;
     debug = $test$plusargs("debug");
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
-    ring_enable = 1'b0;
-    ring_base = '0;
-    ring_size = '0;
-    ring_reload = 1'b0;
-    resume = 1'b0;
-    consumer_hold = 1'b0;
-    cons_reset = 1'b0;
-    slow_consumer = 1'b0;
+    resetting = '0;
+    for (int c = 0; c < Contexts; c++) begin
+      ring_cfg[c].enable = 1'b0;
+      ring_cfg[c].size = '0;
+      ring_cfg[c].reload = 1'b0;
+      ring_cfg[c].resume = 1'b0;
+      ring_base[c] = '0;
+      consumer_hold[c] = 1'b0;
+      cons_clear[c] = 1'b0;
+      model_prod[c] = 0;
+    end
+    w_hold = 1'b0;
     b_hold = 1'b0;
-    issue_errors = 0;
-    error_seen = 1'b0;
-    aw_after_error = 0;
     consumer_rate = 60;
     error_burst = '1;
     error_resp = 2'b10;
     burst_count = 0;
+    strict_order = 1'b0;
     set_stalls(30, 30, 30, 30);
     repeat (5) @(posedge clk);
     if (rec_ready || awvalid || wvalid || bready) fail("handshake outputs active in reset");
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Ring of 66 records straddling a 4 KB page
-    configure(40'h12_0000_0E00, 66);
-    random_reports(60, 65);
+    // One context, ring of 66 records across a 4 KB page
+    configure(0, 40'h12_0000_0E00, 66);
+    random_reports(60, 65, 1);
     wait_drained();
     $display("ring66: %0d reports, %0d wraps, %0d page splits, %0d full cycles", reports_done,
-             ring_wraps, page_splits, full_cycles);
+             ring_wraps, page_splits, full_cycles_of[0]);
     if (ring_wraps == 0 || page_splits == 0) fail("ring66 missed the wrap or page cases");
 
-    // Ring of 1000 records with heavy stalls and a consumer that stops
-    configure(40'h00_FFFF_F400, 1000);
-    set_stalls(60, 50, 60, 10);
-    consumer_hold = 1'b1;
-    random_reports(40, 65);
-    while (!ring_full) @(posedge clk);
-    repeat (200) @(posedge clk);
-    if (!ring_full) fail("ring full not held");
-    // One record at a time, so that the writer sees every room value settled
-    slow_consumer = 1'b1;
-    consumer_hold = 1'b0;
-    repeat (9000) @(posedge clk);
-    slow_consumer = 1'b0;
-    consumer_rate = 90;
+    // Four contexts with roomy rings commit in the processing order
+    configure(0, 40'h00_0001_0000, 3000);
+    configure(1, 40'h00_0010_0000, 3000);
+    configure(2, 40'h00_0020_0F00, 500);
+    configure(3, 40'h01_0000_0000, 3000);
+    consumer_rate = 95;
+    set_stalls(85, 10, 40, 0);
+    strict_order = 1'b1;
+    random_reports(120, 20, 4);
     wait_drained();
-    $display("ring1000: %0d reports, %0d full cycles, %0d outstanding at most", reports_done,
-             full_cycles, max_outstanding);
+    strict_order = 1'b0;
+    $display("order: %0d commits checked against the processing order", order_checked);
+    if (order_checked < 100) fail("too few commits in the order check");
 
     // Fast slave to reach four outstanding bursts
     set_stalls(0, 0, 80, 0);
-    random_reports(30, 65);
+    random_reports(30, 65, 4);
     wait_drained();
     if (max_outstanding != 4) fail($sformatf("at most %0d bursts outstanding", max_outstanding));
 
-    // Many short reports queue up behind a slow response channel
-    set_stalls(0, 0, 95, 0);
-    random_reports(40, 3);
-    while (!(dut.report_valid && !dut.report_space)) @(posedge clk);
-    wait_drained();
-
-    // SLVERR, resume in place
+    // The ring of context 1 is full and context 0 goes on
+    configure(1, 40'h00_0030_0000, 66);
     set_stalls(20, 20, 20, 10);
-    error_case(2'b10, 1'b0, '0, 0);
-    random_reports(5, 65);
+    consumer_hold[1] = 1'b1;
+    for (int n = 0; n < 4; n++) make_report(1, 30);
+    while (!ring_state[1].ring_full) @(posedge clk);
+    count_before = commits_of[0];
+    for (int n = 0; n < 8; n++) make_report(0, $urandom_range(65, 1));
+    while (commits_of[0] != count_before + 8) @(posedge clk);
+    if (!ring_state[1].ring_full) fail("ring 1 no longer full");
+    consumer_hold[1] = 1'b0;
     wait_drained();
+    $display("ring full: context 0 wrote 8 reports past the full ring of context 1");
 
-    // DECERR on a chosen burst, relocate and resume
-    error_case(2'b11, 1'b1, 40'h34_5678_9000, 500);
-    random_reports(10, 65);
+    // Context 1 halts on a SLVERR and context 0 goes on, then resume
+    error_resp  = 2'b10;
+    error_burst = burst_count;
+    make_report(1, 40);
+    make_report(1, 5);
+    while (!ring_state[1].halted) @(posedge clk);
+    if (bus_errors_of[1] != 1) fail("one bus error of context 1 expected");
+    error_burst  = '1;
+    count_before = commits_of[0];
+    for (int n = 0; n < 6; n++) make_report(0, $urandom_range(65, 1));
+    while (commits_of[0] != count_before + 6) @(posedge clk);
+    if (!ring_state[1].halted || commits_of[1] == 0 && complete_of[1].size() != 2) begin
+      fail("halted ring lost its reports");
+    end
+    if (!ring_state[1].busy) fail("halted context not busy");
+    pulse_resume(1);
     wait_drained();
+    $display("halt: context 0 wrote 6 reports while ring 1 was halted, resume wrote ring 1");
 
-    error_while_issuing();
-    set_stalls(20, 20, 20, 10);
-
-    // Ring placed in an unmapped region, then moved back
-    configure(UnmappedBase + 40'h100, 200);
-    make_report(30);
-    while (!halted) @(posedge clk);
-    consumer_hold = 1'b1;
-    ring_base   <= 40'h00_0000_0FF0;
-    ring_size   <= 20'd300;
-    ring_reload <= 1'b1;
+    // DECERR of a ring in an unmapped region, moved while halted
+    configure(2, UnmappedBase + 40'h100, 200);
+    make_report(2, 30);
+    make_report(3, 10);
+    while (!ring_state[2].halted) @(posedge clk);
+    ring_base[2] <= 40'h00_0040_0FF0;
+    ring_cfg[2].size <= 20'd300;
+    ring_cfg[2].reload <= 1'b1;
     @(posedge clk);
-    ring_reload <= 1'b0;
+    ring_cfg[2].reload <= 1'b0;
+    repeat (3) @(posedge clk);
     mem.delete();
-    cons_reset = 1'b1;
-    @(posedge clk);
-    cons_reset = 1'b0;
-    model_prod = 0;
-    resume <= 1'b1;
-    @(posedge clk);
-    resume <= 1'b0;
-    @(posedge clk);
-    consumer_hold = 1'b0;
+    model_prod[2] = 0;
+    pulse_resume(2);
     wait_drained();
-    if (errors_seen < 3) fail("error responses missing");
+    if (ring_state[2].prod != RingIdxW'(30)) fail("relocated ring 2 producer index");
 
-    // Reset in the middle of a burst, memory model reset as well
+    // Context reset with reports waiting in the store behind a full ring
+    consumer_hold[3] = 1'b1;
+    configure(3, 40'h01_0000_0000, 66);
+    for (int n = 0; n < 4; n++) make_report(3, 40);
+    while (!ring_state[3].ring_full) @(posedge clk);
+    context_reset(3, 10);
+    consumer_hold[3] = 1'b0;
+    configure(3, 40'h01_0000_0000, 66);
+    random_reports(10, 65, 4);
+    wait_drained();
+    $display("reset in store: context 3 dropped its waiting reports");
+
+    // Context reset with bursts issued under a stalled WREADY
+    set_stalls(0, 0, 0, 0);
+    count_before = commits_of[0];
+    w_hold = 1'b1;
+    make_report(1, 65);
+    make_report(0, 12);
+    while (outstanding < 2) @(posedge clk);
+    fork
+      context_reset(1, 40);
+      begin
+        repeat (30) @(posedge clk);
+        if (quiet[1]) fail("quiet before the issued bursts completed");
+        w_hold = 1'b0;
+      end
+    join
+    configure(1, 40'h00_0010_0000, 3000);
+    wait_drained();
+    if (commits_of[0] != count_before + 1) fail("context 0 report lost by the reset of context 1");
+    $display("reset with bursts: issued bursts of context 1 completed silently");
+
+    // Context reset with a SLVERR among the collected responses. Ring 0 is
+    // left as it was and keeps working afterwards.
+    set_stalls(0, 0, 0, 0);
+    count_before = ring_state[0].prod;
+    errors_before = bus_errors_of[2];
+    b_hold = 1'b1;
+    error_resp = 2'b10;
+    error_burst = burst_count + 1;
+    make_report(2, 65);
+    while (outstanding < 3) @(posedge clk);
+    responses_before = errors_seen;
+    fork
+      context_reset(2, 20);
+      begin
+        repeat (10) @(posedge clk);
+        b_hold = 1'b0;
+      end
+    join
+    error_burst = '1;
+    if (errors_seen != responses_before + 1) fail("no SLVERR among the collected responses");
+    if (bus_errors_of[2] != errors_before || ring_state[2].halted)
+      fail("SLVERR of a resetting context set status");
+    if (ring_state[0].prod != RingIdxW'(count_before) || ring_state[0].halted)
+      fail("ring 0 touched");
+    configure(2, 40'h00_0020_0F00, 500);
+    random_reports(20, 65, 4);
+    wait_drained();
+    $display("reset with SLVERR: no status, ring 0 unchanged");
+
+    // Reset in the middle of a burst
     set_stalls(50, 50, 50, 0);
-    random_reports(10, 65);
+    random_reports(10, 65, 4);
     while (!(wvalid && outstanding >= 2)) @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
+    pending_q.delete();
     src_q.delete();
-    src_last_q.delete();
-    expect_q.delete();
-    report_q.delete();
+    complete_q.delete();
+    for (int c = 0; c < Contexts; c++) begin
+      complete_of[c].delete();
+      expect_of[c].delete();
+      ring_cfg[c].enable <= 1'b0;
+    end
+    foreach (entry_used[e]) entry_used[e] = 1'b0;
     mem.delete();
-    ring_enable <= 1'b0;
     repeat (2) @(posedge clk);
     if (rec_ready || awvalid || wvalid || bready) fail("handshake outputs active in reset");
     rst_n <= 1'b1;
     @(posedge clk);
-    if (ring_prod != '0 || halted || busy) fail("state after reset");
-    configure(40'h00_0001_0000, 66);
+    for (int c = 0; c < Contexts; c++) begin
+      if (ring_state[c].prod != '0 || ring_state[c].halted) fail("state after reset");
+    end
+    if (busy) fail("busy after reset");
+    configure(0, 40'h00_0001_0000, 66);
+    configure(1, 40'h00_0010_0000, 66);
     set_stalls(30, 30, 30, 20);
-    random_reports(20, 65);
+    random_reports(20, 65, 2);
     wait_drained();
 
-    $display("%0d reports, %0d bus errors, %0d cycles", reports_done, bus_error_pulses, cycle);
+    $display("%0d reports, %0d error responses, %0d cycles", reports_done, errors_seen, cycle);
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_rpt";
     $display("PASS %s", test_name);
     $finish;
