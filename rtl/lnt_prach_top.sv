@@ -278,11 +278,20 @@ module lnt_prach_top
   det_job_t                         job;
   logic                             det_flush;
   logic           [       TagW-1:0] det_flush_tag;
+  entry_t                           det_flush_entry;
+  logic           [NUM_CONTEXTS-1:0] ctx_resetting;
+  logic           [NUM_CONTEXTS-1:0] ctx_quiet;
+  entry_t                           report_start_entry;
+  ring_cfg_t                        ring_cfg           [NUM_CONTEXTS];
+  logic           [ AXI_ADDR_W-1:0] ring_base_ctx      [NUM_CONTEXTS];
+  ring_state_t                      ring_state         [NUM_CONTEXTS];
+  logic                             commit;
+  entry_t                           commit_entry;
   logic                             det_in_ready;
   logic                             det_plan_ready;
   logic                             rec_valid;
   logic                             rec_ready;
-  record_t                          rec;
+  store_rec_t                       rec;
   logic                             report_start;
   logic                             rpt_busy;
   logic                             rpt_rec_ready;
@@ -864,7 +873,8 @@ module lnt_prach_top
   assign plan_ready = det_plan_ready && plan_link;
 
   lnt_det #(
-      .Lanes(Lanes)
+      .Lanes      (Lanes),
+      .NumContexts(NUM_CONTEXTS)
   ) u_det (
       .clk_i         (dom_clk[DOM_DET]),
       .rst_ni        (rst_n),
@@ -873,7 +883,8 @@ module lnt_prach_top
       .job_ready_o   (det_job_ready),
       .job_i         (job),
       .flush_i       (det_flush),
-      .flush_tag_i   (det_flush_tag),
+      .flush_entry_i (det_flush_entry),
+      .ctx_resetting_i(ctx_resetting),
       .in_valid_i    (ifft_out_valid && pdp_link),
       .in_ready_o    (det_in_ready),
       .in_data_i     (ifft_out_data),
@@ -889,14 +900,15 @@ module lnt_prach_top
       .rec_ready_i   (rec_ready),
       .rec_o         (rec),
       .report_start_o(report_start),
-      .report_tag_o  (report_tag)
+      .report_start_entry_o(report_start_entry)
   );
 
   assign rec_link  = dom_en[DOM_DET] && dom_en[DOM_RPT];
   assign rec_ready = rpt_rec_ready && rec_link;
 
   lnt_rpt #(
-      .AxiAddrW(AXI_ADDR_W)
+      .AxiAddrW   (AXI_ADDR_W),
+      .NumContexts(NUM_CONTEXTS)
   ) u_rpt (
       .clk_i          (dom_clk[DOM_RPT]),
       .rst_ni         (rst_n),
@@ -904,20 +916,13 @@ module lnt_prach_top
       .rec_valid_i    (rec_valid && rec_link),
       .rec_ready_o    (rpt_rec_ready),
       .rec_i          (rec),
-      .ring_enable_i  (ring_enable),
-      .ring_base_i    (ring_base),
-      .ring_size_i    (ring_size),
-      .ring_cons_i    (ring_cons),
-      .ring_reload_i  (ring_reload),
-      .resume_i       (resume),
-      .ring_prod_o    (ring_prod),
-      .reload_clears_o(reload_clears),
-      .resume_clears_o(resume_clears),
-      .ring_full_o    (ring_full),
-      .halted_o       (halted),
-      .bus_error_o    (bus_error),
-      .report_done_o  (report_done),
-      .report_status_o(report_status),
+      .ring_cfg_i     (ring_cfg),
+      .ring_base_i    (ring_base_ctx),
+      .ring_state_o   (ring_state),
+      .ctx_resetting_i(ctx_resetting),
+      .ctx_quiet_o    (ctx_quiet),
+      .commit_o       (commit),
+      .commit_entry_o (commit_entry),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),
       .m_axi_awlen_o  (m_axi_awlen_o),
