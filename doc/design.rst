@@ -64,7 +64,7 @@ lnt_shift_plan       Shift plan of the restricted sets per root, inside the corr
 lnt_corr             Root walk, conjugate multiply, zero padding, one or two lanes
 lnt_ifft             Radix-2^2 inverse FFT of 256 or 1024 points, four samples per lane and cycle
 lnt_det              Power delay profile, zone peaks, combined metric of the restricted sets, noise floor, threshold, occasion noise figure, report records
-lnt_rpt              AXI4 write manager into the report ring
+lnt_rpt              Report store and AXI4 write manager into the ring of each context
 lnt_pwr              Clock enables, clock gates and gated-cycle counters
 lnt_buf_mux          Switch of the buffer halves between the covariance, combiner and correlator reads
 lnt_apb_clk_req      Register bank and weight domain clock requests for APB transfers
@@ -201,19 +201,45 @@ done. The threshold tests of the last root take longer than these four cycles,
 so the wait does not delay a report.
 
 An abort flushes the correlator, but the transforms already in the inverse
-FFT still reach the detector, and the tag of the aborted occasion can be
-pushed again once its report is committed. Every transform therefore carries
-the sequence number of its occasion beside the tag, taken by the correlator
-from the configuration at its start. A beat is taken only when its tag and
-sequence number both match the accumulating job, and any other beat is
-dropped while a job accumulates. While no job accumulates, every job in the
-detector queue has passed accumulation, so a beat whose sequence number is
-not after that of the newest job to enter is dropped as a leftover, and a
-beat of a later occasion waits until its job enters. The comparison is taken
-modulo 2^16. It is exact because a leftover is dropped within the latency of
-the transform path after its abort, long before half of the sequence numbers
-have been used. A leftover is thus never held for a later occasion of the
-same tag, however long a full ring holds the reports.
+FFT still reach the detector, and the queue entry of the aborted occasion can
+be pushed again once its report is committed. Every transform therefore
+carries the entry and the processing order number of its occasion, taken by
+the correlator from the configuration at its start. A beat is taken only
+when its entry and order number both match the accumulating job, and any
+other beat is dropped while a job accumulates. While no job accumulates,
+every job in the detector queue has passed accumulation, so a beat whose
+order number is not after that of the newest job to enter is dropped as a
+leftover, and a beat of a later occasion waits until its job enters. The
+comparison is taken modulo 2^16. It is exact because a leftover is dropped
+within the latency of the transform path after its abort, long before half
+of the order numbers have been used. Plan items are matched on the entry in
+the same way.
+
+The detector names every job by its queue entry. A flush carries the entry,
+and at most one queued job holds it. The target must not have started its
+report, and a header accepted in the flush cycle wins, so the flush then
+misses. A flush whose entry no queued job holds is kept in one register and
+applied to the next job that enters, which the sequencer guarantees is the
+job it flushed. The sequencer must therefore flush only an entry whose job
+has been issued and whose report start it has not seen, apart from a start
+in the flush cycle.
+
+A report leaves the detector as store records. The detection records go
+first, at record index 1 to D in increasing preamble order, and the header
+goes last, at index 0 with ``last`` set. The report has started when the
+header is accepted, and ``report_start_o`` with ``report_start_entry_o``
+marks that cycle. An abort that arrives while the detection records are
+being sent still succeeds. The records already sent stay in the store slot,
+but the header then carries status ABORTED and a count of zero, so the
+writer reads only the header. The record handshake waits only for the write
+port of the store, which is always free after reset.
+
+While ``ctx_resetting_i[c]`` is high, every queued job of context ``c`` that
+has not started its report is killed as by a flush and marked silent, and so
+is a job of ``c`` that enters in that time. A silent job leaves the queue
+without records and without a report start, because by the time it reaches
+the head its entry may belong to a new occasion of the context. The context
+reset therefore never waits for the detector.
 
 3.5 Restricted Sets
 -------------------
@@ -283,6 +309,85 @@ beat in flight before it hands the half over or releases it, and it keeps its
 own domain and the beam domain requested until then. The descriptor queue
 holds one lock bit per entry for the weight set it names and releases it at
 the report commit, at the ingress error result or at an abort.
+
+3.7 Report Store and Writer
+---------------------------
+
+The report store holds one slot of 65 records of 128 bits for each of the
+16 queue entries, 133,120 bits in one ``lnt_ram_1r1w`` of 1,040 words, which
+maps to 18 ``fakeregfile_128x64`` macros under ``LNT_ASAP7``. Record ``k``
+of entry ``e`` is stored at word ``65 e + k``. A record passes one register
+stage before the write, and the store never holds a record back. Each slot
+has a state, a context, a length, a status and a completion stamp in flops.
+The slot states are given in the following table.
+
+============ ==================================================================
+State        Meaning
+============ ==================================================================
+Empty        No record of a report is held
+Filling      Detection records arrived, the header has not
+Complete     The header arrived, the report waits for the writer
+Writing      The writer holds the report and may have bursts of it on the bus
+============ ==================================================================
+
+The header completes a report. Its length is the detection count of the
+header plus one, and it takes the next value of a 5-bit stamp. At most 16
+reports are held, so two stamps compared modulo 32 give their completion
+order, which is the processing order. The entry is also appended to the
+order list of its context, a FIFO of 16 entries. Reports of one context
+complete in push order, so the head of that list is the oldest uncommitted
+report of the context. The head entry, length, stamp and status of every
+context are registered towards the writer.
+
+A context is eligible when its head is complete, its ring is enabled, not
+halted and not reloading, the context is not resetting, and the room of the
+ring is at least the head length. Whenever the writer holds no report it
+takes, among the eligible heads, the one with the oldest stamp. The pick
+waits one cycle after a producer update of any ring, because the next head
+of that ring becomes visible only then and may be older than every other
+head. A report therefore never passes an older report of its own context,
+and a report of another context passes it only while its ring is full,
+halted or disabled.
+
+Every ring has its own copies of base, size and consumer index, its
+producer index, room, halt and pending reload. The writer works on one report
+at a time, with the bursts, the four outstanding addresses and the producer
+update of the single ring before contexts. The data channel reads the
+records from the store slot of the report. At the commit the producer index
+of the ring advances, the slot empties and ``commit_o`` with
+``commit_entry_o`` frees the queue entry. On a SLVERR or DECERR the writer
+issues nothing more, collects the outstanding responses, halts only that
+ring and returns the report to its slot as complete, where the halt keeps it
+from being taken. A resume clears the halt and the report is written again
+from its first record.
+
+While ``ctx_resetting_i[c]`` is high the store drops every record of
+context ``c``, empties its slots that are not in writing and flushes its
+order list, and the writer clears the producer index, the halt and the
+pending reload of ring ``c``. If the writer holds a report of ``c``, it
+issues no further burst, sends the data beats of the bursts already issued,
+collects their responses without status, halt or producer move, and then
+empties the slot. ``ctx_quiet_o[c]`` is registered high when no slot of
+``c`` holds a record or a report. The writer clock must run while any
+context resets, so that the producer index is cleared even when the writer
+holds no report.
+
+The per-context state of the writer, returned to the register file in
+``ring_state_o``, is given in the following table.
+
+============== ================================================================
+Field          Meaning
+============== ================================================================
+prod           Producer index of the ring
+reload_clears  A reload in this cycle clears the producer index
+resume_clears  A resume in this cycle clears the producer index
+ring_full      The head of the context is complete and waits for room
+halted         The ring is halted after a write error
+busy           The writer holds a report of the context or the ring is halted
+bus_error      One-cycle event at the first error response of a report
+report_done    One-cycle event at the commit of a report of the context
+report_status  Status of the committed report, valid with report_done
+============== ================================================================
 
 4 Processing Budget
 ===================
