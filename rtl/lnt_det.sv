@@ -88,6 +88,7 @@ module lnt_det #(
   logic push_aborted;
   logic push_silent;
   logic [JobSlots-1:0] reset_kill;
+  logic [MaxContexts-1:0] resetting;
   logic [JobSlots-1:0] kill;
   logic acc_killed;
   logic plan_drop;
@@ -271,7 +272,9 @@ module lnt_det #(
 
   assign abort_now = flush_i && (target_hit != '0);
   assign flush_waits = flush_i && (entry_hit == '0);
-  assign push_silent = ctx_resetting_i[job_i.cfg.ctx];
+  // Contexts above the build count never reset
+  assign resetting = MaxContexts'(ctx_resetting_i);
+  assign push_silent = resetting[job_i.cfg.ctx];
   assign push_aborted = push_silent ||
       (pending_flush_q && (job_i.cfg.entry == pending_entry_q)) ||
       (flush_waits && (job_i.cfg.entry == flush_entry_i));
@@ -295,7 +298,7 @@ module lnt_det #(
   // new occasion of the context by the time it reaches the head.
   always_comb begin
     for (int s = 0; s < JobSlots; s++) begin
-      reset_kill[s] = slot_valid[s] && !silent_q[s] && ctx_resetting_i[job_q[s].cfg.ctx] &&
+      reset_kill[s] = slot_valid[s] && !silent_q[s] && resetting[job_q[s].cfg.ctx] &&
           !(SlotW'(s) == head_q && header_accept);
       kill[s] = reset_kill[s] || (abort_now && target_slot == SlotW'(s));
     end

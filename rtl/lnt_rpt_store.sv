@@ -60,6 +60,7 @@ module lnt_rpt_store
   // --------------------------------------------------------------------------
 
   logic                          live_q;
+  logic        [MaxContexts-1:0] resetting;
   logic                          rec_accept;
   logic                          rec_keep;
 
@@ -98,9 +99,12 @@ module lnt_rpt_store
     end
   end
 
+  // Contexts above the build count never reset
+  assign resetting = MaxContexts'(ctx_resetting_i);
+
   assign rec_ready_o = live_q;
   assign rec_accept = rec_valid_i && rec_ready_o;
-  assign rec_keep = rec_accept && !ctx_resetting_i[rec_i.ctx];
+  assign rec_keep = rec_accept && !resetting[rec_i.ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,7 +124,7 @@ module lnt_rpt_store
 
   // A record of a context that started its reset while the record sat in the
   // write stage is still written to the RAM but never counted
-  assign write_keep = write_valid_q && !ctx_resetting_i[write_rec_q.ctx];
+  assign write_keep = write_valid_q && !resetting[write_rec_q.ctx];
   assign write_header = write_keep && write_rec_q.last;
 
   lnt_ram_1r1w #(
@@ -188,7 +192,7 @@ module lnt_rpt_store
           state_q[s] <= SlotEmpty;
         end else if (held_here && state_q[s] == SlotWriting && release_i) begin
           state_q[s] <= SlotComplete;
-        end else if (state_q[s] != SlotWriting && ctx_resetting_i[info_q[s].ctx]) begin
+        end else if (state_q[s] != SlotWriting && resetting[info_q[s].ctx]) begin
           // A report of a resetting context is dropped unless a burst of it
           // is on the bus, in which case the writer discards it when done
           state_q[s] <= SlotEmpty;
