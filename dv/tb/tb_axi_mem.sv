@@ -4,7 +4,8 @@
 
 module tb_axi_mem #(
     parameter int unsigned AddrWidth = 40,
-    parameter int unsigned MaxOutstanding = 4
+    parameter int unsigned MaxOutstanding = 4,
+    parameter int unsigned Rings = 4
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -31,6 +32,7 @@ module tb_axi_mem #(
   typedef struct {
     longint unsigned addr;
     int unsigned     len;
+    int              ring;
   } burst_t;
 
   typedef struct {
@@ -41,6 +43,9 @@ module tb_axi_mem #(
   typedef struct {
     logic [1:0]      resp;
     longint unsigned due;
+    longint unsigned addr;
+    int unsigned     len;
+    int              ring;
   } resp_t;
 
   logic [127:0] mem[longint unsigned];
@@ -58,13 +63,30 @@ module tb_axi_mem #(
   longint unsigned error_size[4];
   logic [1:0] error_resp[4];
 
-  // ring geometry and the unread window, kept by the scoreboard
-  longint unsigned ring_base;
-  int unsigned ring_size;
-  int unsigned unread_first;
-  int unsigned unread_count;
+  // stall percentages and response delay of each ring, from the host script
+  bit ring_stall_set[Rings];
+  int unsigned ring_aw_stall[Rings];
+  int unsigned ring_w_stall[Rings];
+  int unsigned ring_b_delay[Rings];
 
-  bit halted;
+  // WREADY held low by the host script
+  bit w_hold;
+
+  // ring geometry and the unread window of every context, kept by the scoreboard
+  longint unsigned ring_base[Rings];
+  int unsigned ring_size[Rings];
+  int unsigned unread_first[Rings];
+  int unsigned unread_count[Rings];
+
+  // Bursts of a halted ring wait for its resume. Every ring waits while the
+  // responses of a failed report are collected.
+  bit halted[Rings];
+  bit collecting;
+  // A context reset lets no new burst of its ring through, apart from one
+  // address already offered.
+  bit ring_closed[Rings];
+  bit close_grace[Rings];
+
   // The burst in progress at an error response must still complete: its
   // address may be waiting, or its data may have started ahead of it.
   bit aw_grace;
@@ -73,6 +95,12 @@ module tb_axi_mem #(
   longint unsigned cycle;
   longint unsigned bursts;
   longint unsigned error_bursts;
+
+  // time of the last address handshake at the first record of a burst, and
+  // of the last address handshake and response of every ring
+  realtime aw_time[longint unsigned];
+  realtime last_aw_time[Rings];
+  realtime last_resp_time[Rings];
 
   initial begin
     void'($value$plusargs("aw_stall=%d", aw_stall));
@@ -84,11 +112,20 @@ module tb_axi_mem #(
       error_size[i] = 0;
       error_resp[i] = 2'b00;
     end
-    ring_base = 0;
-    ring_size = 0;
-    unread_first = 0;
-    unread_count = 0;
-    halted = 0;
+    foreach (ring_base[r]) begin
+      ring_base[r] = 0;
+      ring_size[r] = 0;
+      unread_first[r] = 0;
+      unread_count[r] = 0;
+      halted[r] = 0;
+      ring_closed[r] = 0;
+      close_grace[r] = 0;
+      last_aw_time[r] = 0;
+      last_resp_time[r] = 0;
+      ring_stall_set[r] = 0;
+    end
+    collecting = 0;
+    w_hold = 0;
     aw_grace = 0;
     bursts = 0;
     error_bursts = 0;
@@ -99,12 +136,31 @@ module tb_axi_mem #(
     return '0;
   endfunction
 
+  // Time of the last address handshake of a burst starting at addr, or -1
+  function automatic realtime start_time(longint unsigned addr);
+    if (aw_time.exists(addr >> 4)) return aw_time[addr>>4];
+    return -1.0;
+  endfunction
+
   function automatic logic [1:0] region_resp(longint unsigned addr);
     for (int i = 0; i < 4; i++) begin
       if (error_size[i] != 0 && addr >= error_base[i] && addr < error_base[i] + error_size[i])
         return error_resp[i];
     end
     return 2'b00;
+  endfunction
+
+  function automatic int ring_of(longint unsigned addr);
+    for (int r = 0; r < Rings; r++) begin
+      if (ring_size[r] != 0 && addr >= ring_base[r] && addr < ring_base[r] + 16 * ring_size[r])
+        return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit any_ring();
+    for (int r = 0; r < Rings; r++) if (ring_size[r] != 0) return 1;
+    return 0;
   endfunction
 
   // Data beats taken or offered beyond those of the accepted addresses
@@ -114,35 +170,79 @@ module tb_axi_mem #(
     return w_queue.size() > needed || (w_queue.size() == needed && wvalid);
   endfunction
 
+  // Called by the testbench when a resume of the ring is written
+  function automatic void resume(int ring);
+    halted[ring] = 0;
+  endfunction
+
+  // Called by the testbench in the access phase of a context reset
+  function automatic void close_ring(int ring, bit aw_offered);
+    halted[ring] = 0;
+    ring_closed[ring] = 1;
+    close_grace[ring] = aw_offered && ring_of(64'(awaddr_i)) == ring;
+    unread_first[ring] = 0;
+    unread_count[ring] = 0;
+  endfunction
+
+  function automatic void set_ring_stall(int ring, int unsigned aw, int unsigned w,
+                                         int unsigned b);
+    ring_stall_set[ring] = 1;
+    ring_aw_stall[ring]  = aw;
+    ring_w_stall[ring]   = w;
+    ring_b_delay[ring]   = b;
+  endfunction
+
+  // Called by the testbench when the ring is set up again
+  function automatic void open_ring(int ring);
+    ring_closed[ring] = 0;
+    close_grace[ring] = 0;
+  endfunction
+
   // ==========================================================================
   // Burst checks
   // ==========================================================================
 
-  function automatic void check_burst(burst_t b);
+  function automatic int check_burst(burst_t b);
     longint unsigned last_byte;
     longint unsigned offset;
     int unsigned index;
+    int ring;
     last_byte = b.addr + 16 * (b.len + 1) - 1;
     if (b.addr[3:0] != 0) $fatal(1, "AW address %h not aligned to 16 bytes", b.addr);
     if (b.len > 15) $fatal(1, "AW burst of %0d beats", b.len + 1);
     if ((b.addr >> 12) != (last_byte >> 12)) $fatal(1, "AW burst at %h crosses 4 KB", b.addr);
-    if (ring_size != 0) begin
-      if (b.addr < ring_base || last_byte >= ring_base + 16 * ring_size)
-        $fatal(
-            1,
-            "AW burst at %h len %0d outside the ring %h size %0d",
-            b.addr,
-            b.len,
-            ring_base,
-            ring_size
-        );
-      for (int i = 0; i <= b.len; i++) begin
-        offset = (b.addr - ring_base) / 16 + i;
-        index  = (int'(offset) + ring_size - unread_first) % ring_size;
-        if (index < unread_count)
-          $fatal(1, "write to ring slot %0d that the host has not read", offset);
-      end
+    ring = ring_of(b.addr);
+    if (ring < 0) begin
+      if (any_ring()) $fatal(1, "AW burst at %h len %0d outside every ring", b.addr, b.len);
+      return -1;
     end
+    if (last_byte >= ring_base[ring] + 16 * ring_size[ring])
+      $fatal(
+          1,
+          "AW burst at %h len %0d leaves ring %0d at %h size %0d",
+          b.addr,
+          b.len,
+          ring,
+          ring_base[ring],
+          ring_size[ring]
+      );
+    for (int i = 0; i <= b.len; i++) begin
+      offset = (b.addr - ring_base[ring]) / 16 + i;
+      index  = (int'(offset) + ring_size[ring] - unread_first[ring]) % ring_size[ring];
+      if (index < unread_count[ring])
+        $fatal(1, "write to slot %0d of ring %0d that the host has not read", offset, ring);
+    end
+    return ring;
+  endfunction
+
+  // Ring of the next W beat, when its address has been taken
+  function automatic int w_ring();
+    int beats = w_queue.size();
+    foreach (aw_queue[i]) begin
+      if (beats <= int'(aw_queue[i].len)) return aw_queue[i].ring;
+      beats -= aw_queue[i].len + 1;
+    end
+    return -1;
   endfunction
 
   // ==========================================================================
@@ -182,7 +282,13 @@ module tb_axi_mem #(
       w_queue.delete();
       b_queue.delete();
       outstanding = 0;
-      halted = 0;
+      foreach (halted[r]) begin
+        halted[r] = 0;
+        ring_closed[r] = 0;
+        close_grace[r] = 0;
+      end
+      collecting = 0;
+      w_hold = 0;
       aw_grace = 0;
       cycle = 0;
     end else begin
@@ -191,8 +297,6 @@ module tb_axi_mem #(
       // address
       if (cb.awvalid_i && awready_o) begin
         burst_t b;
-        if (halted && !aw_grace) $fatal(1, "AW issued after an error response before resume");
-        aw_grace = 0;
         if (cb.awid_i != 0 || cb.awsize_i != 3'd4 || cb.awburst_i != 2'b01 ||
             cb.awcache_i != 4'b0011 || cb.awprot_i != 3'b000)
           $fatal(
@@ -207,7 +311,19 @@ module tb_axi_mem #(
         b.addr = 64'(cb.awaddr_i);
         b.len  = cb.awlen_i;
         if (trace) $display("axi %0d AW addr %h len %0d", cycle, b.addr, b.len);
-        check_burst(b);
+        b.ring = check_burst(b);
+        if (collecting && !aw_grace)
+          $fatal(1, "AW issued while the responses of a failed report are collected");
+        if (b.ring >= 0 && halted[b.ring] && !aw_grace)
+          $fatal(1, "AW to ring %0d issued after its error response before resume", b.ring);
+        if (b.ring >= 0 && ring_closed[b.ring] && !close_grace[b.ring])
+          $fatal(1, "AW to ring %0d issued after its context reset", b.ring);
+        if (b.ring >= 0) begin
+          close_grace[b.ring] = 0;
+          last_aw_time[b.ring] = $realtime;
+        end
+        aw_time[b.addr>>4] = $realtime;
+        aw_grace = 0;
         aw_queue.push_back(b);
         outstanding++;
         if (outstanding > MaxOutstanding) $fatal(1, "%0d bursts outstanding", outstanding);
@@ -229,6 +345,9 @@ module tb_axi_mem #(
         resp_t  r;
         b = aw_queue.pop_front();
         r.resp = region_resp(b.addr);
+        r.addr = b.addr;
+        r.len  = b.len;
+        r.ring = b.ring;
         for (int i = 0; i <= b.len; i++) begin
           beat_t w;
           w = w_queue.pop_front();
@@ -236,7 +355,8 @@ module tb_axi_mem #(
             $fatal(1, "WLAST on beat %0d of a %0d-beat burst", i, b.len + 1);
           if (r.resp == 2'b00) mem[(b.addr>>4)+i] = w.data;
         end
-        r.due = cycle + $urandom_range(b_delay_max, 1);
+        r.due = cycle + $urandom_range(
+            (b.ring >= 0 && ring_stall_set[b.ring]) ? ring_b_delay[b.ring] : b_delay_max, 1);
         b_queue.push_back(r);
         bursts++;
         if (r.resp != 2'b00) error_bursts++;
@@ -244,13 +364,17 @@ module tb_axi_mem #(
 
       // response
       if (bvalid_o && cb.bready_i) begin
+        resp_t r;
         if (trace) $display("axi %0d B resp %0d", cycle, bresp_o);
-        if (bresp_o != 2'b00 && !halted) begin
-          halted   = 1;
-          aw_grace = (cb.awvalid_i && !awready_o) || w_ahead(cb.wvalid_i);
+        r = b_queue.pop_front();
+        if (r.ring >= 0) last_resp_time[r.ring] = $realtime;
+        if (r.resp != 2'b00) begin
+          if (r.ring >= 0) halted[r.ring] = 1;
+          if (!collecting) aw_grace = (cb.awvalid_i && !awready_o) || w_ahead(cb.wvalid_i);
+          collecting = 1;
         end
-        void'(b_queue.pop_front());
         outstanding--;
+        if (outstanding == 0 && !w_ahead(1'b0)) collecting = 0;
         bvalid_o = 1'b0;
       end
       if (!(bvalid_o && !cb.bready_i)) begin
@@ -260,8 +384,19 @@ module tb_axi_mem #(
         end
       end
 
-      awready_o = ($urandom_range(99, 0) >= aw_stall);
-      wready_o  = ($urandom_range(99, 0) >= w_stall);
+      // Ready of the ring that the next address or data beat goes to. The
+      // address is looked at after the edge, as a ready that depends on valid.
+      begin
+        int aw_ring;
+        int data_ring;
+        aw_ring   = awvalid_i ? ring_of(64'(awaddr_i)) : -1;
+        data_ring = w_ring();
+        awready_o = ($urandom_range(99, 0) >= ((aw_ring >= 0 && ring_stall_set[aw_ring]) ?
+                                               ring_aw_stall[aw_ring] : aw_stall));
+        wready_o = !w_hold && ($urandom_range(99, 0) >= ((data_ring >= 0 &&
+                                                            ring_stall_set[data_ring]) ?
+                                                           ring_w_stall[data_ring] : w_stall));
+      end
     end
   end
 

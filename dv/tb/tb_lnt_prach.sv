@@ -5,20 +5,70 @@
 `timescale 1ns / 1ps
 
 module tb_lnt_prach #(
-    parameter int unsigned NUM_STREAMS = 16,
-    parameter int unsigned AXI_ADDR_W  = 40
+    parameter int unsigned NUM_STREAMS  = 16,
+    parameter int unsigned NUM_CONTEXTS = 4,
+    parameter int unsigned AXI_ADDR_W   = 40
 );
 
   localparam realtime ClockHalf = 1.176ns;
   localparam int unsigned MaxRecords = 65;
-
-  localparam logic [11:0] RegStatus = 12'h010;
-  localparam logic [11:0] RegCmd = 12'h00C;
-  localparam logic [11:0] RegRingProd = 12'h04C;
-  localparam logic [11:0] RegRingCons = 12'h050;
-  localparam logic [11:0] RegPushResult = 12'h01C;
-  localparam logic [11:0] RegWdata = 12'h074;
   localparam int unsigned NumDomains = 13;
+
+  // ==========================================================================
+  // Register pages
+  // ==========================================================================
+
+  typedef logic [14:0] apb_addr_t;
+  typedef logic [11:0] offset_t;
+
+  localparam int unsigned NumPages = NUM_CONTEXTS + 1;
+  localparam int unsigned PageBytes = 'h1000;
+
+  localparam offset_t RegId = 12'h000;
+  localparam offset_t RegCtrl = 12'h008;
+  localparam offset_t RegCmd = 12'h00C;
+  localparam offset_t RegStatus = 12'h010;
+  localparam offset_t RegIrqStatus = 12'h014;
+  localparam offset_t RegIrqEnable = 12'h018;
+  localparam offset_t RegPushResult = 12'h01C;
+  localparam offset_t RegIrqSummary = 12'h01C;
+  localparam offset_t RegRingProd = 12'h04C;
+  localparam offset_t RegRingCons = 12'h050;
+  localparam offset_t RegWaddr = 12'h070;
+  localparam offset_t RegWdata = 12'h074;
+  localparam offset_t RegWstatus = 12'h07C;
+
+  localparam int unsigned CmdPush = 0;
+  localparam int unsigned CmdResume = 2;
+  localparam int unsigned CmdReset = 3;
+  localparam int unsigned StatusResetting = 10;
+
+  // page 0 is global, context c is page c + 1
+  function automatic apb_addr_t page_addr(input int page, input offset_t offset);
+    return apb_addr_t'(page * PageBytes) | apb_addr_t'(offset);
+  endfunction
+
+  function automatic apb_addr_t ctx_addr(input int ctx, input offset_t offset);
+    return page_addr(ctx + 1, offset);
+  endfunction
+
+  function automatic int page_of(input apb_addr_t addr);
+    return int'(addr[14:12]);
+  endfunction
+
+  function automatic bit is_ctx_reg(input apb_addr_t addr, input offset_t offset);
+    return page_of(addr) >= 1 && page_of(addr) <= NUM_CONTEXTS && addr[11:0] == offset;
+  endfunction
+
+  // Host scripts give the whole paddr_i value in four hex digits. A shorter
+  // address is left from the map without pages and is refused.
+  function automatic apb_addr_t host_addr(input string token);
+    logic [31:0] value;
+    value = token.atohex();
+    if (token.len() != 4 || value > 32'h7FFF)
+      $fatal(1, "host address %s is not a 15-bit address in four digits", token);
+    return value[14:0];
+  endfunction
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -27,19 +77,23 @@ module tb_lnt_prach #(
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   longint unsigned cycle = 0;
+  realtime last_edge = 0;
 
   always #(ClockHalf) clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    last_edge = $realtime;
+  end
 
   logic                  s_axis_tvalid;
   logic                  s_axis_tready;
   logic [         127:0] s_axis_tdata;
-  logic [          21:0] s_axis_tuser;
+  logic [          23:0] s_axis_tuser;
   logic                  s_axis_tlast;
   logic                  psel;
   logic                  penable;
   logic                  pwrite;
-  logic [          11:0] paddr;
+  logic [          14:0] paddr;
   logic [          31:0] pwdata;
   logic [           3:0] pstrb;
   logic [           2:0] pprot;
@@ -67,8 +121,9 @@ module tb_lnt_prach #(
   logic                  irq;
 
   lnt_prach_top #(
-      .NUM_STREAMS(NUM_STREAMS),
-      .AXI_ADDR_W (AXI_ADDR_W)
+      .NUM_STREAMS (NUM_STREAMS),
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .AXI_ADDR_W  (AXI_ADDR_W)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -120,7 +175,8 @@ module tb_lnt_prach #(
   );
 
   tb_axi_mem #(
-      .AddrWidth(AXI_ADDR_W)
+      .AddrWidth(AXI_ADDR_W),
+      .Rings    (NUM_CONTEXTS)
   ) memory (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -206,8 +262,9 @@ module tb_lnt_prach #(
   always @(posedge clk) begin
     if (trace_beats && rst_n && s_axis_tvalid && $sampled(s_axis_tready))
       $display(
-          "beat %0d stream %0d symbol %0d tag %0d exp %0d last %0d",
+          "beat %0d context %0d stream %0d symbol %0d tag %0d exp %0d last %0d",
           cycle,
+          s_axis_tuser[23:22],
           s_axis_tuser[3:0],
           s_axis_tuser[7:4],
           s_axis_tuser[15:8],
@@ -297,12 +354,22 @@ module tb_lnt_prach #(
   endclocking
 
   localparam realtime DriveSkew = 100ps;
-  logic [7:0] irq_enable_shadow = '0;
+  logic [7:0] irq_enable_shadow[NumPages];
   realtime apb_free_at = -1.0;
 
   semaphore apb_lock = new(1);
-  bit push_pending = 0;
+  bit push_pending[NUM_CONTEXTS];
   int unsigned pushes_accepted = 0;
+
+  initial begin
+    foreach (irq_enable_shadow[p]) irq_enable_shadow[p] = '0;
+    foreach (push_pending[c]) push_pending[c] = 0;
+  end
+
+  function automatic bit other_irq_enabled(input int page);
+    foreach (irq_enable_shadow[p]) if (p != page && irq_enable_shadow[p] != '0) return 1;
+    return 0;
+  endfunction
 
   // percentage of transfers started right after the previous one
   int unsigned apb_back_to_back = 30;
@@ -322,11 +389,15 @@ module tb_lnt_prach #(
 
   // Call with the lock held. A transfer that starts when the previous one has
   // just completed may follow it back to back.
-  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+  task automatic apb_transfer(input bit write, input apb_addr_t addr, input logic [31:0] wdata,
                               output logic [31:0] rdata, output bit error,
                               input logic [3:0] strobe = 4'hF);
     int unsigned waits;
     bit weight_read;
+    int page;
+    int ctx;
+    page = page_of(addr);
+    ctx  = page - 1;
     if ($realtime != apb_free_at || $urandom_range(99, 0) >= apb_back_to_back) begin
       @(apb_cb);
       #(DriveSkew);
@@ -343,7 +414,7 @@ module tb_lnt_prach #(
     penable = 1'b1;
     waits = 0;
     // a weight read takes the weight from memory with one or two wait states
-    weight_read = !write && addr == RegWdata;
+    weight_read = !write && is_ctx_reg(addr, RegWdata);
     forever begin
       @(apb_cb);
       if (apb_cb.pready) break;
@@ -357,21 +428,31 @@ module tb_lnt_prach #(
     rdata = apb_cb.prdata;
     error = apb_cb.pslverr;
 
-    // the interrupt line follows IRQ_STATUS and IRQ_ENABLE
-    if (!write && addr == 12'h014 && !error && apb_cb.irq != |(rdata[7:0] & irq_enable_shadow))
-      $fatal(
-          1,
-          "irq_o %0d with IRQ_STATUS %h and IRQ_ENABLE %h",
-          apb_cb.irq,
-          rdata[7:0],
-          irq_enable_shadow
-      );
-    if (write && addr == 12'h018 && !error && strobe[0]) irq_enable_shadow = wdata[7:0];
+    // The interrupt line follows IRQ_STATUS and IRQ_ENABLE. It is judged
+    // exactly while no other page has an enabled bit.
+    if (!write && addr[11:0] == RegIrqStatus && page < NumPages && !error) begin
+      if (other_irq_enabled(page) ? (|(rdata[7:0] & irq_enable_shadow[page]) && !apb_cb.irq) :
+          apb_cb.irq != |(rdata[7:0] & irq_enable_shadow[page]))
+        $fatal(
+            1,
+            "irq_o %0d with IRQ_STATUS %h and IRQ_ENABLE %h of page %0d",
+            apb_cb.irq,
+            rdata[7:0],
+            irq_enable_shadow[page],
+            page
+        );
+    end
+    if (!write && addr == page_addr(0, RegIrqSummary) && !error &&
+        apb_cb.irq != (rdata[8] || |rdata[NUM_CONTEXTS-1:0]))
+      $fatal(1, "irq_o %0d with IRQ_SUMMARY %h", apb_cb.irq, rdata);
+    if (write && addr[11:0] == RegIrqEnable && page < NumPages && !error && strobe[0])
+      irq_enable_shadow[page] = wdata[7:0];
 
     // accepted pushes, counted from the result read that follows every push
-    if (write && addr == RegCmd && !error && strobe[0] && wdata[0]) push_pending = 1;
-    if (!write && addr == RegPushResult && !error && push_pending) begin
-      push_pending = 0;
+    if (write && is_ctx_reg(addr, RegCmd) && !error && strobe[0] && wdata[CmdPush])
+      push_pending[ctx] = 1;
+    if (!write && is_ctx_reg(addr, RegPushResult) && !error && push_pending[ctx]) begin
+      push_pending[ctx] = 0;
       if (rdata[0]) pushes_accepted++;
     end
     #(DriveSkew);
@@ -380,16 +461,19 @@ module tb_lnt_prach #(
     apb_free_at = $realtime;
   endtask
 
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output bit error,
+  task automatic apb_write(input apb_addr_t addr, input logic [31:0] data, output bit error,
                            input logic [3:0] strobe = 4'hF);
     logic [31:0] unused;
+    bit command;
     apb_lock.get(1);
     apb_transfer(1'b1, addr, data, unused, error, strobe);
+    command = is_ctx_reg(addr, RegCmd) && !error && strobe[0];
+    if (command && data[CmdReset]) memory.close_ring(page_of(addr) - 1, m_axi_awvalid);
+    else if (command && data[CmdResume]) memory.resume(page_of(addr) - 1);
     apb_lock.put(1);
-    if (addr == RegCmd && data[2] && !error) memory.halted = 0;
   endtask
 
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output bit error);
+  task automatic apb_read(input apb_addr_t addr, output logic [31:0] data, output bit error);
     apb_lock.get(1);
     apb_transfer(1'b0, addr, 32'd0, data, error);
     apb_lock.put(1);
@@ -401,6 +485,10 @@ module tb_lnt_prach #(
 
   typedef struct {
     int section;
+    int ctx;
+    int epoch;
+    int ordinal;
+    int order;
     int count;
     int alt_count;
     int packet;
@@ -411,37 +499,84 @@ module tb_lnt_prach #(
   report_t expected[$];
   int section_start[$];
   int current_section = 0;
-  int next_report = 0;
   int section_seen = 0;
+  int section_skipped = 0;
   int total_seen = 0;
-  // expected reports of a section that a reset cut off
+  // expected reports that a reset cut off
   int total_skipped = 0;
+
+  // next expected entry and context reset epoch of every context in the section
+  int expect_next[NUM_CONTEXTS];
+  int ctx_epoch[NUM_CONTEXTS];
+  int ctx_section_seen[NUM_CONTEXTS];
+
+  // S starts a section after rst_ni and T c the next epoch of context c
+  // after its context reset. E and A give one report, with its context and
+  // its place in the processing order when the case has several contexts.
+  function automatic int word_count(input string line);
+    int words = 0;
+    bit in_word = 0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r") in_word = 0;
+      else if (!in_word) begin
+        in_word = 1;
+        words++;
+      end
+    end
+    return words;
+  endfunction
 
   task automatic load_expected(input string path);
     int fd;
     string line;
     string op;
     int section;
+    int fields;
+    int epoch[NUM_CONTEXTS];
+    int ordinal[NUM_CONTEXTS];
     logic [127:0] word;
     section = -1;
+    foreach (epoch[c]) begin
+      epoch[c]   = 0;
+      ordinal[c] = 0;
+    end
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fgets(
         line, fd
     ) != 0) begin
       report_t r;
+      int      ctx;
+      int      order;
       if ($sscanf(line, "%s", op) != 1) continue;
       if (op == "X") break;
       if (op == "S") begin
         section++;
         section_start.push_back(expected.size());
+        foreach (epoch[c]) epoch[c] = 0;
         continue;
       end
-      r.section   = section;
+      if (op == "T") begin
+        if ($sscanf(line, "T %d", ctx) != 1 || ctx < 0 || ctx >= NUM_CONTEXTS)
+          $fatal(1, "bad expect line: %s", line);
+        epoch[ctx]++;
+        continue;
+      end
+      ctx = 0;
+      order = -1;
+      r.section = section;
       r.alt_count = 0;
-      if (op == "E") void'($sscanf(line, "E %d %d", r.count, r.packet));
-      else if (op == "A") void'($sscanf(line, "A %d %d %d", r.count, r.alt_count, r.packet));
+      fields = word_count(line);
+      if (op == "E" && (fields == 3 || fields == 5))
+        void'($sscanf(line, "E %d %d %d %d", r.count, r.packet, ctx, order));
+      else if (op == "A" && (fields == 4 || fields == 6))
+        void'($sscanf(line, "A %d %d %d %d %d", r.count, r.alt_count, r.packet, ctx, order));
       else $fatal(1, "bad expect line: %s", line);
+      if (ctx < 0 || ctx >= NUM_CONTEXTS) $fatal(1, "expected report of context %0d", ctx);
+      r.ctx = ctx;
+      r.order = order;
+      r.epoch = epoch[ctx];
+      r.ordinal = ordinal[ctx]++;
       r.records = new[r.count];
       r.alt_records = new[r.alt_count];
       for (int i = 0; i < r.count; i++) begin
@@ -458,56 +593,136 @@ module tb_lnt_prach #(
     end
     section_start.push_back(expected.size());
     $fclose(fd);
+    section_begin();
   endtask
+
+  task automatic section_begin();
+    foreach (expect_next[c]) begin
+      expect_next[c] = section_start[current_section];
+      ctx_epoch[c] = 0;
+      ctx_section_seen[c] = 0;
+    end
+    section_seen = 0;
+    section_skipped = 0;
+  endtask
+
+  // Next expected report of a context in its present epoch, or -1
+  function automatic int next_expected(input int ctx);
+    for (int i = expect_next[ctx]; i < section_start[current_section+1]; i++) begin
+      if (expected[i].ctx != ctx || expected[i].epoch < ctx_epoch[ctx]) continue;
+      if (expected[i].epoch > ctx_epoch[ctx]) return -1;
+      return i;
+    end
+    return -1;
+  endfunction
+
+  // A context reset drops what is left of the context's present epoch.
+  function automatic void skip_epoch(input int ctx);
+    int skipped = 0;
+    for (int i = expect_next[ctx]; i < section_start[current_section+1]; i++)
+    if (expected[i].ctx == ctx && expected[i].epoch == ctx_epoch[ctx]) skipped++;
+    section_skipped += skipped;
+    total_skipped += skipped;
+    ctx_epoch[ctx]++;
+    $display("context %0d reset: %0d expected reports cut off", ctx, skipped);
+  endfunction
 
   // ==========================================================================
   // Report scoreboard
   // ==========================================================================
 
-  longint unsigned ring_base = 0;
-  int unsigned ring_size = 0;
-  int unsigned parsed = 0;
-  int unsigned consumed = 0;
-  int unsigned last_prod = 0;
-  bit consumer_stall = 0;
-  int unsigned consumer_delay = 0;
-  int unsigned releasable = 0;
-  int unsigned release_index[$];
-  longint unsigned release_due[$];
+  // ring of every context as the host sees it
+  longint unsigned ring_base[NUM_CONTEXTS];
+  int unsigned ring_size[NUM_CONTEXTS];
+  int unsigned parsed[NUM_CONTEXTS];
+  int unsigned consumed[NUM_CONTEXTS];
+  int unsigned last_prod[NUM_CONTEXTS];
+  bit consumer_stall[NUM_CONTEXTS];
+  int unsigned consumer_delay[NUM_CONTEXTS];
+  int unsigned releasable[NUM_CONTEXTS];
+  int unsigned release_index[NUM_CONTEXTS][$];
+  longint unsigned release_due[NUM_CONTEXTS][$];
+
   bit poll_pause = 0;
+  bit ring_paused[NUM_CONTEXTS];
   int mismatches = 0;
   bit keep_going = 0;
   int dump_fd = 0;
-  longint unsigned latency[$];
-  int latency_report[$];
-  int latency_tag[$];
+
+  // one line per committed report that has a packet
+  typedef struct {
+    int ctx;
+    int ordinal;
+    int report;
+    int packet;
+    int tag;
+    longint unsigned cycles;
+    longint unsigned line_rate_cycles;
+  } latency_t;
+
+  latency_t latency[$];
   longint unsigned latency_limit[int];
+
+  // packets timed from their line-rate last beat, with the packet they follow
+  int line_rate_after[int];
+
+  // start of every report with a place in the processing order
+  typedef struct {
+    int      ctx;
+    int      ordinal;
+    int      order;
+    realtime start;
+  } start_t;
+
+  start_t report_starts[$];
+  bit ctx_used[NUM_CONTEXTS];
+
+  initial begin
+    foreach (ring_base[c]) begin
+      ring_base[c] = 0;
+      ring_size[c] = 0;
+      parsed[c] = 0;
+      consumed[c] = 0;
+      last_prod[c] = 0;
+      consumer_stall[c] = 0;
+      consumer_delay[c] = 0;
+      releasable[c] = 0;
+      ring_paused[c] = 0;
+      ctx_used[c] = 0;
+    end
+  end
 
   function automatic string hex128(logic [127:0] v);
     return $sformatf("%032h", v);
   endfunction
 
-  task automatic compare_report(input int unsigned start, input longint unsigned seen_cycle,
-                                output int unsigned length);
+  function automatic longint unsigned record_addr(input int ctx, input int unsigned slot);
+    return ring_base[ctx] + 16 * (slot % ring_size[ctx]);
+  endfunction
+
+  task automatic compare_report(input int ctx, input int unsigned start,
+                                input longint unsigned seen_cycle, output int unsigned length);
     logic [127:0] got[MaxRecords];
     report_t exp;
     bit match_main;
     bit match_alt;
     string outcome;
-    int global_index;
+    int index;
+    latency_t entry;
+    start_t report_start;
 
-    got[0] = memory.peek(ring_base + 16 * start);
+    got[0] = memory.peek(record_addr(ctx, start));
     length = 1 + int'(got[0][38:32]);
     if (got[0][3:0] != 4'd1)
-      $fatal(1, "record at slot %0d is no header: %s", start, hex128(got[0]));
+      $fatal(1, "record at slot %0d of context %0d is no header: %s", start, ctx, hex128(got[0]));
     if (length > MaxRecords) $fatal(1, "report of %0d records", length);
-    for (int i = 1; i < length; i++)
-      got[i] = memory.peek(ring_base + 16 * ((start + i) % ring_size));
+    for (int i = 1; i < length; i++) got[i] = memory.peek(record_addr(ctx, start + i));
 
-    global_index = section_start[current_section] + section_seen;
-    if (global_index >= section_start[current_section+1])
-      $fatal(1, "unexpected report %0d: %s", total_seen, hex128(got[0]));
-    exp = expected[global_index];
+    index = next_expected(ctx);
+    if (index < 0)
+      $fatal(1, "unexpected report %0d of context %0d: %s", total_seen, ctx, hex128(got[0]));
+    exp = expected[index];
+    expect_next[ctx] = index + 1;
 
     match_main = (length == exp.count);
     for (int i = 0; i < length && match_main; i++) match_main = (got[i] === exp.records[i]);
@@ -515,12 +730,13 @@ module tb_lnt_prach #(
     for (int i = 0; i < length && match_alt; i++) match_alt = (got[i] === exp.alt_records[i]);
     if (exp.alt_count != 0) begin
       outcome = match_main ? "first" : match_alt ? "alternative" : "neither";
-      $display("report %0d tag %0d took the %0s outcome", total_seen, int'(got[0][15:8]), outcome);
+      $display("report %0d context %0d tag %0d took the %0s outcome", total_seen, ctx,
+               int'(got[0][15:8]), outcome);
     end
 
     if (!match_main && !match_alt) begin
-      $display("MISMATCH report %0d (section %0d entry %0d)", total_seen, current_section,
-               section_seen);
+      $display("MISMATCH report %0d (section %0d, context %0d report %0d)", total_seen,
+               current_section, ctx, exp.ordinal);
       for (int i = 0; i < length || i < exp.count; i++) begin
         $display("  record %2d  got %s  expected %s", i, i < length ? hex128(got[i]) : "-",
                  i < exp.count ? hex128(exp.records[i]) : "-");
@@ -541,86 +757,152 @@ module tb_lnt_prach #(
     if (exp.packet >= 0 && (match_main || keep_going)) begin
       if (exp.packet >= source.last_beat_cycle.size())
         $fatal(1, "report %0d committed before its packet ended", total_seen);
-      latency.push_back(seen_cycle - source.last_beat_cycle[exp.packet]);
-      latency_report.push_back(total_seen);
-      latency_tag.push_back(int'(got[0][15:8]));
+      if (source.packet_context[exp.packet] != ctx)
+        $fatal(1, "report %0d of context %0d belongs to packet %0d of context %0d", total_seen,
+               ctx, exp.packet, source.packet_context[exp.packet]);
+      entry.ctx = ctx;
+      entry.ordinal = exp.ordinal;
+      entry.report = total_seen;
+      entry.packet = exp.packet;
+      entry.tag = int'(got[0][15:8]);
+      entry.cycles = seen_cycle - source.last_beat_cycle[exp.packet];
+      entry.line_rate_cycles = seen_cycle - line_rate_last_beat(exp.packet);
+      latency.push_back(entry);
     end
+
+    // the report starts with the last address handshake at its header slot
+    if (exp.order >= 0) begin
+      report_start.ctx = ctx;
+      report_start.ordinal = exp.ordinal;
+      report_start.order = exp.order;
+      report_start.start = memory.start_time(record_addr(ctx, start));
+      if (report_start.start < 0.0)
+        $fatal(1, "report %0d of context %0d has no burst at its header slot", exp.ordinal, ctx);
+      report_starts.push_back(report_start);
+    end
+    ctx_used[ctx] = 1;
     section_seen++;
+    ctx_section_seen[ctx]++;
     total_seen++;
   endtask
 
-  task automatic scoreboard_step();
+  task automatic scoreboard_step(input int ctx);
     logic [31:0] prod;
     bit error;
     int unsigned length;
     longint unsigned seen_cycle;
+    int unsigned size;
 
-    apb_read(RegRingProd, prod, error);
+    size = ring_size[ctx];
+    apb_read(ctx_addr(ctx, RegRingProd), prod, error);
     seen_cycle = cycle;
-    if (error) $fatal(1, "RING_PROD read error");
-    if (ring_size != 0 && prod[19:0] != last_prod) begin
-      if (prod[19:0] >= ring_size) $fatal(1, "RING_PROD %0d beyond ring size %0d", prod, ring_size);
-      while (parsed != prod[19:0]) begin
-        compare_report(parsed, seen_cycle, length);
-        if (((prod[19:0] + ring_size - parsed) % ring_size) < length)
-          $fatal(1, "report of %0d records overruns RING_PROD %0d from %0d", length, prod, parsed);
-        parsed = (parsed + length) % ring_size;
+    if (error) $fatal(1, "RING_PROD read error in context %0d", ctx);
+    if (size != 0 && prod[19:0] != last_prod[ctx]) begin
+      if (prod[19:0] >= size)
+        $fatal(1, "RING_PROD %0d beyond ring size %0d in context %0d", prod, size, ctx);
+      while (parsed[ctx] != prod[19:0]) begin
+        compare_report(ctx, parsed[ctx], seen_cycle, length);
+        if (((prod[19:0] + size - parsed[ctx]) % size) < length)
+          $fatal(1, "report of %0d records overruns RING_PROD %0d from %0d in context %0d",
+                 length, prod, parsed[ctx], ctx);
+        parsed[ctx] = (parsed[ctx] + length) % size;
       end
-      last_prod = prod[19:0];
-      memory.unread_count = (parsed + ring_size - consumed) % ring_size;
-      release_index.push_back(parsed);
-      release_due.push_back(seen_cycle + consumer_delay);
+      last_prod[ctx] = prod[19:0];
+      memory.unread_count[ctx] = (parsed[ctx] + size - consumed[ctx]) % size;
+      release_index[ctx].push_back(parsed[ctx]);
+      release_due[ctx].push_back(seen_cycle + consumer_delay[ctx]);
     end
 
     // A slow consumer frees the records of a report only after its delay
-    while (release_due.size() != 0 && release_due[0] <= cycle) begin
-      void'(release_due.pop_front());
-      releasable = release_index.pop_front();
+    while (release_due[ctx].size() != 0 && release_due[ctx][0] <= cycle) begin
+      void'(release_due[ctx].pop_front());
+      releasable[ctx] = release_index[ctx].pop_front();
     end
-    if (!consumer_stall && consumed != releasable) begin
-      apb_write(RegRingCons, releasable, error);
-      if (error) $fatal(1, "RING_CONS write error");
-      consumed = releasable;
-      memory.unread_first = consumed;
-      memory.unread_count = (parsed + ring_size - consumed) % ring_size;
+    if (!consumer_stall[ctx] && consumed[ctx] != releasable[ctx]) begin
+      apb_write(ctx_addr(ctx, RegRingCons), releasable[ctx], error);
+      if (error) $fatal(1, "RING_CONS write error in context %0d", ctx);
+      consumed[ctx] = releasable[ctx];
+      memory.unread_first[ctx] = consumed[ctx];
+      memory.unread_count[ctx] = (parsed[ctx] + size - consumed[ctx]) % size;
     end
   endtask
 
   bit poller_busy = 0;
 
+  int poller_ring = -1;
+
+  // Rings are read in turn, so a ring that the host has stalled never holds
+  // back the reports of another.
   initial begin
+    bit polled;
     @(posedge rst_n);
     forever begin
-      if (poll_pause || ring_size == 0) @(posedge clk);
-      else begin
-        poller_busy = 1;
-        scoreboard_step();
-        poller_busy = 0;
+      polled = 0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (!poll_pause && !ring_paused[c] && ring_size[c] != 0) begin
+          poller_busy = 1;
+          poller_ring = c;
+          scoreboard_step(c);
+          poller_busy = 0;
+          poller_ring = -1;
+          polled = 1;
+        end
       end
+      if (!polled) @(posedge clk);
     end
   end
 
-  task automatic ring_setup(input longint unsigned base, input int unsigned size);
-    ring_base = base;
-    ring_size = size;
-    parsed = 0;
-    consumed = 0;
-    last_prod = 0;
-    memory.ring_base = base;
-    memory.ring_size = size;
-    memory.unread_first = 0;
-    memory.unread_count = 0;
-    releasable = 0;
-    release_index.delete();
-    release_due.delete();
+  task automatic ring_setup(input int ctx, input longint unsigned base, input int unsigned size);
+    ring_base[ctx] = base;
+    ring_size[ctx] = size;
+    parsed[ctx] = 0;
+    consumed[ctx] = 0;
+    last_prod[ctx] = 0;
+    memory.ring_base[ctx] = base;
+    memory.ring_size[ctx] = size;
+    memory.unread_first[ctx] = 0;
+    memory.unread_count[ctx] = 0;
+    memory.open_ring(ctx);
+    releasable[ctx] = 0;
+    release_index[ctx].delete();
+    release_due[ctx].delete();
   endtask
+
+  // The ring stays in the memory for the bursts still on the bus, but the
+  // host stops reading it.
+  task automatic ring_forget(input int ctx);
+    ring_size[ctx] = 0;
+    parsed[ctx] = 0;
+    consumed[ctx] = 0;
+    last_prod[ctx] = 0;
+    releasable[ctx] = 0;
+    release_index[ctx].delete();
+    release_due[ctx].delete();
+  endtask
+
+  task automatic pause_poller();
+    poll_pause = 1;
+    while (poller_busy) @(posedge clk);
+  endtask
+
+  task automatic pause_ring(input int ctx);
+    ring_paused[ctx] = 1;
+    while (poller_ring == ctx) @(posedge clk);
+  endtask
+
+  // Line-rate last beat of a packet: the last beat of the packet it follows,
+  // then one beat per cycle
+  function automatic longint unsigned line_rate_last_beat(input int packet);
+    longint unsigned at;
+    if (!line_rate_after.exists(packet)) return source.last_beat_cycle[packet];
+    at = source.last_beat_cycle[line_rate_after[packet]];
+    for (int k = line_rate_after[packet] + 1; k <= packet; k++) at += source.packet_beats[k];
+    return at;
+  endfunction
 
   // ==========================================================================
   // Weight writes around a lock release
   // ==========================================================================
-
-  localparam logic [11:0] RegWaddr = 12'h070;
-  localparam logic [11:0] RegWstatus = 12'h07C;
 
   localparam int LockCommit = 0;
   localparam int LockDrop = 1;
@@ -723,7 +1005,7 @@ module tb_lnt_prach #(
   // Transfer whose setup phase is the given cycle. The next one may have its
   // setup phase two cycles later.
   task automatic timed_transfer(input longint unsigned setup, input bit write,
-                                input logic [11:0] addr, input logic [31:0] wdata,
+                                input apb_addr_t addr, input logic [31:0] wdata,
                                 output logic [31:0] rdata, output bit error);
     at_cycle(setup);
     psel    = 1'b1;
@@ -776,7 +1058,7 @@ module tb_lnt_prach #(
     int slots[$];
     int slot_kinds[$];
     int order[$];
-    logic [11:0] probe_addr;
+    offset_t probe_addr;
     logic [31:0] data;
     logic [31:0] expected;
     logic [31:0] next_addr;
@@ -796,8 +1078,7 @@ module tb_lnt_prach #(
     external = (kind == LockCommit || kind == LockDrop || lock_from_beat(kind));
     probe_addr = kind == LockCommit ? RegRingProd : kind == LockPush ? RegPushResult : RegWstatus;
 
-    poll_pause = 1;
-    while (poller_busy) @(posedge clk);
+    pause_poller();
     apb_lock.get(1);
     @(posedge clk);
     #(DriveSkew);
@@ -847,23 +1128,25 @@ module tb_lnt_prach #(
       slot_kind = slot_kinds[index];
       case (slot_kind)
         SlotRelease: begin
-          timed_transfer(reference, 1'b1, RegCmd,
+          timed_transfer(reference, 1'b1, ctx_addr(0, RegCmd),
                          kind == LockPush ? 32'h1 : 32'(2 | ((key & 8'hFF) << 8)), data, error);
           if (error) $fatal(1, "CMD write of the sweep: PSLVERR");
         end
         SlotWrite: begin
-          timed_transfer(longint'(reference) + order[n], 1'b1, RegWdata, value, data, write_error);
+          timed_transfer(longint'(reference) + order[n], 1'b1, ctx_addr(0, RegWdata), value, data,
+                         write_error);
         end
         default: begin
           timed_transfer(longint'(reference) + order[n], 1'b0,
-                         slot_kind == SlotStatus ? RegWstatus : probe_addr, 32'h0, data, error);
+                         ctx_addr(0, slot_kind == SlotStatus ? RegWstatus : probe_addr), 32'h0, data,
+                         error);
           if (error) $fatal(1, "sweep read: PSLVERR");
           probe.kind = kind;
           probe.offset = order[n];
           probe.spec_register = (slot_kind == SlotProbe && probe_addr != RegWstatus);
           // high while the lock is set, or while the commit or refusal is not yet shown
           if (!probe.spec_register) probe.value = data[2+wset];
-          else if (kind == LockCommit) probe.value = (data[19:0] != 20'(key % ring_size));
+          else if (kind == LockCommit) probe.value = (data[19:0] != 20'(key % ring_size[0]));
           else probe.value = (data[15:0] != key[15:0]);
           probes.push_back(probe);
         end
@@ -902,21 +1185,21 @@ module tb_lnt_prach #(
     $display("LOCK %s write at offset %0d: PSLVERR %0d", lock_kind_name(kind), offset, write_error);
 
     // read back
-    apb_read(RegWaddr, data, error);
+    apb_read(ctx_addr(0, RegWaddr), data, error);
     expected = write_error ? target : next_addr;
     if (data != expected)
       $fatal(1, "WADDR %h after a write with PSLVERR %0d, expected %h", data, write_error, expected);
-    apb_read(RegWstatus, data, error);
+    apb_read(ctx_addr(0, RegWstatus), data, error);
     if (data[wset] != (write_error && ready_before))
       $fatal(1, "WSTATUS %h after a write with PSLVERR %0d", data, write_error);
-    apb_write(RegWaddr, target & ~32'hF, error);
-    apb_read(RegWdata, data, error);
+    apb_write(ctx_addr(0, RegWaddr), target & ~32'hF, error);
+    apb_read(ctx_addr(0, RegWdata), data, error);
     expected = write_error ? old_first : 32'h0;
     if (data != expected)
       $fatal(1, "beam 0 of the port reads %h after a write with PSLVERR %0d, expected %h", data,
              write_error, expected);
-    apb_write(RegWaddr, target, error);
-    apb_read(RegWdata, data, error);
+    apb_write(ctx_addr(0, RegWaddr), target, error);
+    apb_read(ctx_addr(0, RegWdata), data, error);
     expected = write_error ? old_last : value;
     if (data != expected)
       $fatal(1, "the written weight reads %h after a write with PSLVERR %0d, expected %h", data,
@@ -1128,23 +1411,24 @@ module tb_lnt_prach #(
   end
 
   // The first transfer after reset has its setup phase in the first cycle:
-  // mode 0 writes CTRL, 1 reads ID, 2 writes the read-only ID, 3 reads STATUS,
-  // 4 writes a weight through WDATA and 5 reads one. With open_min above zero
-  // the reset must cut a packet of which at least open_min beats were taken.
+  // mode 0 writes the global CTRL, 1 reads ID, 2 writes the read-only ID, 3
+  // reads the global STATUS, 4 writes a weight of context 0 through WDATA and
+  // 5 reads one. With open_min above zero the reset must cut a packet of
+  // which at least open_min beats were taken.
   task automatic do_reset(input int cycles, input int mode = 0, input int open_min = 0);
     logic [31:0] data;
     bit error;
     bit first_write;
-    logic [11:0] first_addr;
+    apb_addr_t first_addr;
     logic [31:0] first_data;
     int unsigned apb_back_to_back_saved;
-    poll_pause = 1;
+    pause_poller();
     apb_lock.get(1);
     #(ClockHalf / 2);
     source.reset_epoch++;
     rst_n = 1'b0;
-    irq_enable_shadow = '0;
-    push_pending = 0;
+    foreach (irq_enable_shadow[p]) irq_enable_shadow[p] = '0;
+    foreach (push_pending[c]) push_pending[c] = 0;
     pushes_accepted = 0;
     psel = 1'b0;
     penable = 1'b0;
@@ -1166,12 +1450,12 @@ module tb_lnt_prach #(
     apb_back_to_back = 100;
     apb_wait_limit = 2;
     case (mode)
-      1: {first_write, first_addr, first_data} = {1'b0, 12'h000, 32'h4C4E5450};
-      2: {first_write, first_addr, first_data} = {1'b1, 12'h000, 32'hFFFFFFFF};
-      3: {first_write, first_addr, first_data} = {1'b0, RegStatus, 32'h1};
-      4: {first_write, first_addr, first_data} = {1'b1, RegWdata, 32'h7FFF8001};
-      5: {first_write, first_addr, first_data} = {1'b0, RegWdata, 32'h0};
-      default: {first_write, first_addr, first_data} = {1'b1, 12'h008, 32'h1};
+      1: {first_write, first_addr, first_data} = {1'b0, page_addr(0, RegId), 32'h4C4E5450};
+      2: {first_write, first_addr, first_data} = {1'b1, page_addr(0, RegId), 32'hFFFFFFFF};
+      3: {first_write, first_addr, first_data} = {1'b0, page_addr(0, RegStatus), 32'h1};
+      4: {first_write, first_addr, first_data} = {1'b1, ctx_addr(0, RegWdata), 32'h7FFF8001};
+      5: {first_write, first_addr, first_data} = {1'b0, ctx_addr(0, RegWdata), 32'h0};
+      default: {first_write, first_addr, first_data} = {1'b1, page_addr(0, RegCtrl), 32'h1};
     endcase
     apb_transfer(first_write, first_addr, first_write ? first_data : 32'h0, data, error);
     apb_back_to_back = apb_back_to_back_saved;
@@ -1179,28 +1463,111 @@ module tb_lnt_prach #(
     if (!first_write && data != first_data)
       $fatal(1, "first read of %h after reset: %h, expected %h", first_addr, data, first_data);
     if (mode != 0) begin
-      apb_transfer(1'b1, 12'h008, 32'h1, data, error);
-      if (error) $fatal(1, "CTRL write after reset failed");
+      apb_transfer(1'b1, page_addr(0, RegCtrl), 32'h1, data, error);
+      if (error) $fatal(1, "global CTRL write after reset failed");
     end
-    apb_transfer(1'b0, 12'h008, 32'h0, data, error);
-    if (error || data != 32'h1) $fatal(1, "CTRL reads %h after reset write", data);
-    apb_transfer(1'b0, 12'h000, 32'h0, data, error);
+    apb_transfer(1'b1, ctx_addr(0, RegCtrl), 32'h1, data, error);
+    if (error) $fatal(1, "CTRL write of context 0 after reset failed");
+    apb_transfer(1'b0, page_addr(0, RegCtrl), 32'h0, data, error);
+    if (error || data != 32'h1) $fatal(1, "global CTRL reads %h after reset write", data);
+    apb_transfer(1'b0, ctx_addr(0, RegCtrl), 32'h0, data, error);
+    if (error || data != 32'h1) $fatal(1, "CTRL of context 0 reads %h after reset write", data);
+    apb_transfer(1'b0, page_addr(0, RegId), 32'h0, data, error);
     if (error || data != 32'h4C4E5450) $fatal(1, "ID reads %h after reset", data);
     apb_lock.put(1);
 
     total_skipped += section_start[current_section+1] - section_start[current_section] -
-        section_seen;
+        section_seen - section_skipped;
     current_section++;
-    section_seen = 0;
-    ring_setup(0, 0);
+    section_begin();
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      ring_setup(c, 0, 0);
+      ring_paused[c] = 0;
+      reset_armed[c] = 0;
+    end
+    line_rate_after.delete();
     poll_pause = 0;
+  endtask
+
+  // Context reset: CTXRESET closes the context's section, and the CMD write
+  // that follows is made here. STATUS is then polled back to back until
+  // RESETTING falls, and the reset state is read without an idle cycle. The
+  // read that first shows RESETTING low has its setup phase in the first or
+  // the second cycle after the fall.
+  bit reset_armed[NUM_CONTEXTS];
+
+  initial foreach (reset_armed[c]) reset_armed[c] = 0;
+
+  task automatic ctx_reset_close(input int ctx);
+    pause_ring(ctx);
+    ring_forget(ctx);
+    skip_epoch(ctx);
+    ctx_section_seen[ctx] = 0;
+    ring_paused[ctx] = 0;
+    reset_armed[ctx] = 1;
+  endtask
+
+  task automatic ctx_reset_command(input int ctx, input logic [31:0] command,
+                                   input bit expect_error);
+    logic [31:0] data;
+    bit error;
+    realtime command_time;
+    realtime since;
+    longint unsigned setup_cycle;
+    longint unsigned high_cycle;
+    int unsigned apb_back_to_back_saved;
+
+    if (!reset_armed[ctx]) $fatal(1, "CMD.RESET of context %0d without CTXRESET", ctx);
+    reset_armed[ctx] = 0;
+    apb_lock.get(1);
+    apb_transfer(1'b1, ctx_addr(ctx, RegCmd), command, data, error);
+    if (error != expect_error)
+      $fatal(1, "CMD write %h of context %0d: PSLVERR %0d", command, ctx, error);
+    memory.close_ring(ctx, m_axi_awvalid);
+    command_time = $realtime - 2 * ClockHalf;
+    $display("context %0d reset: access phase in cycle %0d", ctx, cycle - 1);
+
+    apb_back_to_back_saved = apb_back_to_back;
+    apb_back_to_back = 100;
+    apb_free_at = $realtime;
+    high_cycle = 0;
+    do begin
+      setup_cycle = cycle;
+      since = $realtime - (memory.last_resp_time[ctx] > command_time ?
+                           memory.last_resp_time[ctx] : command_time);
+      apb_transfer(1'b0, ctx_addr(ctx, RegStatus), 32'h0, data, error);
+      if (error) $fatal(1, "STATUS read of context %0d: PSLVERR", ctx);
+      if (data[StatusResetting]) high_cycle = setup_cycle;
+      else if (high_cycle == 0)
+        $fatal(1, "context %0d: STATUS.RESETTING low in the first read after CMD.RESET", ctx);
+      if (data[StatusResetting] && since > 128 * 2 * ClockHalf)
+        $fatal(1, "context %0d: RESETTING high in cycle %0d, beyond 128 cycles", ctx, setup_cycle);
+    end while (data[StatusResetting]);
+    $display("context %0d reset: RESETTING read high in cycle %0d and low in cycle %0d", ctx,
+             high_cycle, setup_cycle);
+
+    // reset state
+    if ((data & 32'h0000_07F6) != 32'h0)
+      $fatal(1, "context %0d: STATUS %h when RESETTING falls", ctx, data);
+    apb_transfer(1'b0, ctx_addr(ctx, RegRingProd), 32'h0, data, error);
+    if (error || data != 32'h0) $fatal(1, "context %0d: RING_PROD %h after its reset", ctx, data);
+    apb_transfer(1'b0, ctx_addr(ctx, RegRingCons), 32'h0, data, error);
+    if (error || data != 32'h0) $fatal(1, "context %0d: RING_CONS %h after its reset", ctx, data);
+    apb_transfer(1'b0, ctx_addr(ctx, RegCtrl), 32'h0, data, error);
+    if (error || data[1]) $fatal(1, "context %0d: CTRL %h after its reset", ctx, data);
+    apb_transfer(1'b0, ctx_addr(ctx, RegWstatus), 32'h0, data, error);
+    if (error || data[3:2] != 2'b00) $fatal(1, "context %0d: WSTATUS %h after its reset", ctx, data);
+    apb_back_to_back = apb_back_to_back_saved;
+    apb_lock.put(1);
   endtask
 
   task automatic run_host(input string path);
     int fd;
     string line;
     string op;
-    logic [31:0] addr;
+    string token;
+    apb_addr_t addr;
+    logic [31:0] wadr;
     logic [31:0] data;
     logic [31:0] mask;
     logic [31:0] value;
@@ -1209,7 +1576,10 @@ module tb_lnt_prach #(
     int limit;
     int key;
     int kind;
+    int ctx;
+    int fields;
     bit error;
+    realtime since;
     longint unsigned worst;
     longint unsigned accept_cycles;
     string text;
@@ -1226,36 +1596,46 @@ module tb_lnt_prach #(
     ) != 0) begin
       if ($sscanf(line, "%s", op) != 1) continue;
       if (trace_host && op != "#") $write("host %0d %s", cycle, line);
+      ctx = 0;
       case (op)
         "#": ;
         "W", "WE": begin
-          void'($sscanf(line, "%s %h %h", op, addr, data));
-          apb_write(addr[11:0], data, error);
+          void'($sscanf(line, "%s %s %h", op, token, data));
+          addr = host_addr(token);
+          if (is_ctx_reg(addr, RegCmd) && data[CmdReset]) begin
+            ctx_reset_command(page_of(addr) - 1, data, op == "WE");
+            continue;
+          end
+          apb_write(addr, data, error);
           if (error != (op == "WE"))
             $fatal(1, "write %h of %h: PSLVERR %0d, expected %0d", addr, data, error, op == "WE");
         end
         "WS": begin
-          void'($sscanf(line, "WS %h %h %h", addr, data, mask));
-          apb_write(addr[11:0], data, error, mask[3:0]);
+          void'($sscanf(line, "WS %s %h %h", token, data, mask));
+          addr = host_addr(token);
+          apb_write(addr, data, error, mask[3:0]);
           if (error) $fatal(1, "write %h of %h with strobes %h: PSLVERR", addr, data, mask[3:0]);
         end
         "R": begin
-          void'($sscanf(line, "R %h %h %h", addr, data, mask));
-          apb_read(addr[11:0], value, error);
+          void'($sscanf(line, "R %s %h %h", token, data, mask));
+          addr = host_addr(token);
+          apb_read(addr, value, error);
           if (error) $fatal(1, "read %h: PSLVERR", addr);
           if (mask == 0) $display("read %h = %h", addr, value);
           if ((value & mask) != data)
             $fatal(1, "read %h: %h, expected %h under mask %h", addr, value, data, mask);
         end
         "RE": begin
-          void'($sscanf(line, "RE %h", addr));
-          apb_read(addr[11:0], value, error);
+          void'($sscanf(line, "RE %s", token));
+          addr = host_addr(token);
+          apb_read(addr, value, error);
           if (!error) $fatal(1, "read %h: no PSLVERR", addr);
         end
         "POLL": begin
-          void'($sscanf(line, "POLL %h %h %h", addr, data, mask));
+          void'($sscanf(line, "POLL %s %h %h", token, data, mask));
+          addr = host_addr(token);
           do begin
-            apb_read(addr[11:0], value, error);
+            apb_read(addr, value, error);
             repeat (8) @(posedge clk);
           end while ((value & mask) != data);
         end
@@ -1279,32 +1659,37 @@ module tb_lnt_prach #(
           while (!source.mark_reached[key]) @(posedge clk);
         end
         "WAITREP": begin
-          void'($sscanf(line, "WAITREP %d", count));
-          while (section_seen < count) @(posedge clk);
+          // reports of the section, of every context or of the one given
+          void'($sscanf(line, "WAITREP %d %d", count, ctx));
+          if (word_count(line) == 3) while (ctx_section_seen[ctx] < count) @(posedge clk);
+          else while (section_seen < count) @(posedge clk);
         end
         "STALL": begin
-          void'($sscanf(line, "STALL %d", count));
-          consumer_stall = (count != 0);
+          void'($sscanf(line, "STALL %d %d", count, ctx));
+          consumer_stall[ctx] = (count != 0);
         end
         "RING": begin
           // new geometry, polled again from RINGGO once the ring is enabled
-          void'($sscanf(line, "RING %h %d", base, count));
-          poll_pause = 1;
-          while (poller_busy) @(posedge clk);
-          ring_setup(base, count);
+          void'($sscanf(line, "RING %h %d %d", base, count, ctx));
+          pause_ring(ctx);
+          ring_setup(ctx, base, count);
         end
-        "RINGGO": poll_pause = 0;
+        "RINGGO": begin
+          void'($sscanf(line, "RINGGO %d", ctx));
+          ring_paused[ctx] = 0;
+        end
         "PAUSE": begin
-          poll_pause = 1;
-          while (poller_busy) @(posedge clk);
+          void'($sscanf(line, "PAUSE %d", ctx));
+          pause_ring(ctx);
         end
         "DRAINCONS": begin
           // every report seen so far released to the design
-          while (consumed != parsed || release_due.size() != 0) @(posedge clk);
+          void'($sscanf(line, "DRAINCONS %d", ctx));
+          while (consumed[ctx] != parsed[ctx] || release_due[ctx].size() != 0) @(posedge clk);
         end
         "CONSDELAY": begin
-          void'($sscanf(line, "CONSDELAY %d", count));
-          consumer_delay = count;
+          void'($sscanf(line, "CONSDELAY %d %d", count, ctx));
+          consumer_delay[ctx] = count;
         end
         "WAITSRCT": begin
           // a mark that the design may hold back, with a time limit
@@ -1362,10 +1747,32 @@ module tb_lnt_prach #(
           memory.error_size[key] = mask;
           memory.error_resp[key] = count[1:0];
         end
+        "MEMSTALL": begin
+          void'($sscanf(line, "MEMSTALL %d %d %d %d", ctx, count, limit, key));
+          memory.set_ring_stall(ctx, count, limit, key);
+        end
+        "WHOLD": begin
+          void'($sscanf(line, "WHOLD %d", count));
+          memory.w_hold = (count != 0);
+        end
+        "WAITAW": begin
+          // an address handshake of the ring sampled after this cycle began
+          void'($sscanf(line, "WAITAW %d", ctx));
+          since = last_edge;
+          while (memory.last_aw_time[ctx] <= since + DriveSkew / 2) @(posedge clk);
+        end
         "LATLIMIT": begin
           // own latency limit of one report, counted over the whole run
           void'($sscanf(line, "LATLIMIT %d %d", key, count));
           latency_limit[key] = count;
+        end
+        "LINERATE": begin
+          void'($sscanf(line, "LINERATE %d %d", key, count));
+          for (int k = key + 1; k <= count; k++) line_rate_after[k] = key;
+        end
+        "CTXRESET": begin
+          void'($sscanf(line, "CTXRESET %d", ctx));
+          ctx_reset_close(ctx);
         end
         "B2B": begin
           // share of transfers started right after the previous one, in percent
@@ -1395,9 +1802,9 @@ module tb_lnt_prach #(
             );
         end
         "LOCK": begin
-          void'($sscanf(line, "LOCK %d %h %d %d %h %h %h %h %d", kind, base, count, key, addr,
+          void'($sscanf(line, "LOCK %d %h %d %d %h %h %h %h %d", kind, base, count, key, wadr,
                         data, mask, value, limit));
-          lock_try(kind, base, count, key, addr, data, mask, value, limit != 0);
+          lock_try(kind, base, count, key, wadr, data, mask, value, limit != 0);
         end
         "LOCKCHECK": begin
           void'($sscanf(line, "LOCKCHECK %d %d %d %d", kind, key, count, limit));
@@ -1428,37 +1835,16 @@ module tb_lnt_prach #(
           void'($sscanf(line, "END %d %d", count, limit));
           while (total_seen + total_skipped < count) @(posedge clk);
           repeat (200) @(posedge clk);
-          poll_pause = 1;
+          pause_poller();
           repeat (4) @(posedge clk);
-          apb_read(RegRingProd, value, error);
-          if (value[19:0] != parsed) $fatal(1, "extra report after the last expected one");
-          worst = 0;
-          foreach (latency[i]) begin
-            $display("LATENCY report %0d tag %0d cycles %0d", latency_report[i], latency_tag[i],
-                     latency[i]);
-            if (latency[i] > worst) worst = latency[i];
-            if (limit > 0 && latency[i] > limit)
-              $fatal(
-                  1, "report %0d latency %0d above %0d cycles", latency_report[i], latency[i], limit
-              );
-            if (latency_limit.exists(latency_report[i])) begin
-              $display("LATENCY report %0d limit %0d cycles", latency_report[i],
-                       latency_limit[latency_report[i]]);
-              if (latency[i] > latency_limit[latency_report[i]])
-                $fatal(
-                    1,
-                    "report %0d latency %0d above its limit of %0d cycles",
-                    latency_report[i],
-                    latency[i],
-                    latency_limit[latency_report[i]]
-                );
-            end
+          for (int c = 0; c < NUM_CONTEXTS; c++) begin
+            if (ring_size[c] == 0) continue;
+            apb_read(ctx_addr(c, RegRingProd), value, error);
+            if (value[19:0] != parsed[c])
+              $fatal(1, "extra report in context %0d after the last expected one", c);
           end
-          foreach (latency_limit[index]) begin
-            bit measured = 0;
-            foreach (latency_report[i]) if (latency_report[i] == index) measured = 1;
-            if (!measured) $fatal(1, "report %0d has a latency limit but no latency", index);
-          end
+          check_latency(limit, worst);
+          check_order();
           $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles",
                    total_seen, worst, cycle);
           if (total_skipped != 0) $display("reports cut off by reset %0d", total_skipped);
@@ -1475,6 +1861,74 @@ module tb_lnt_prach #(
       endcase
     end
     $fatal(1, "host script ended without END");
+  endtask
+
+  // ==========================================================================
+  // Latency and commit order
+  // ==========================================================================
+
+  function automatic bit several_contexts();
+    int used = 0;
+    foreach (ctx_used[c]) used += ctx_used[c];
+    return used > 1;
+  endfunction
+
+  task automatic check_latency(input int limit, output longint unsigned worst);
+    longint unsigned cycles;
+    bit line_rate;
+    bit measured;
+    worst = 0;
+    foreach (latency[i]) begin
+      // a packet behind the line-rate reference is timed from there alone
+      line_rate = line_rate_after.exists(latency[i].packet);
+      cycles = line_rate ? latency[i].line_rate_cycles : latency[i].cycles;
+      if (line_rate)
+        $display("LATENCY report %0d context %0d tag %0d cycles %0d from the line-rate last beat, %0d from the last beat",
+                 latency[i].report, latency[i].ctx, latency[i].tag, cycles, latency[i].cycles);
+      else if (several_contexts())
+        $display("LATENCY report %0d context %0d tag %0d cycles %0d", latency[i].report,
+                 latency[i].ctx, latency[i].tag, cycles);
+      else
+        $display("LATENCY report %0d tag %0d cycles %0d", latency[i].report, latency[i].tag,
+                 cycles);
+      if (cycles > worst) worst = cycles;
+      if (limit > 0 && cycles > limit)
+        $fatal(1, "report %0d latency %0d above %0d cycles", latency[i].report, cycles, limit);
+      if (latency_limit.exists(latency[i].report)) begin
+        $display("LATENCY report %0d limit %0d cycles", latency[i].report,
+                 latency_limit[latency[i].report]);
+        if (cycles > latency_limit[latency[i].report])
+          $fatal(1, "report %0d latency %0d above its limit of %0d cycles", latency[i].report,
+                 cycles, latency_limit[latency[i].report]);
+      end
+    end
+    foreach (latency_limit[index]) begin
+      measured = 0;
+      foreach (latency[i]) if (latency[i].report == index) measured = 1;
+      if (!measured) $fatal(1, "report %0d has a latency limit but no latency", index);
+    end
+  endtask
+
+  // The reports with a place in the processing order must start on the bus
+  // in that order.
+  task automatic check_order();
+    start_t sorted[$];
+    string line;
+    int place;
+    foreach (report_starts[i]) begin
+      place = 0;
+      while (place < sorted.size() && sorted[place].start < report_starts[i].start) place++;
+      sorted.insert(place, report_starts[i]);
+    end
+    line = "";
+    foreach (sorted[i]) line = {line, $sformatf(" %0d:%0d", sorted[i].ctx, sorted[i].order)};
+    if (sorted.size() != 0) $display("ORDER report starts (context:order)%s", line);
+    for (int i = 1; i < sorted.size(); i++) begin
+      if (sorted[i].order <= sorted[i-1].order)
+        $fatal(1, "report %0d of context %0d (order %0d) started before report %0d of context %0d (order %0d)",
+               sorted[i-1].ordinal, sorted[i-1].ctx, sorted[i-1].order, sorted[i].ordinal,
+               sorted[i].ctx, sorted[i].order);
+    end
   endtask
 
   initial begin
@@ -1656,7 +2110,7 @@ module tb_lnt_prach #(
     // An unselected APB bus may carry any value, so it must not wake a domain
     apb_lock.get(1);
     pwrite = 1'b1;
-    paddr  = 12'h008;
+    paddr  = page_addr(0, RegCtrl);
     for (int k = 0; k < 256; k++) begin
       @(posedge clk);
       if (dut.dom_en != '0) $fatal(1, "domain enables %b while idle", dut.dom_en);

@@ -10,7 +10,7 @@ module tb_ru_source #(
     output logic         tvalid_o,
     input  logic         tready_i,
     output logic [127:0] tdata_o,
-    output logic [ 21:0] tuser_o,
+    output logic [ 23:0] tuser_o,
     output logic         tlast_o
 );
 
@@ -24,6 +24,8 @@ module tb_ru_source #(
   longint unsigned first_beat_cycle[$];
   longint unsigned first_offer_cycle[$];
   longint unsigned packet_stall[$];
+  longint unsigned packet_beats[$];
+  int packet_context[$];
   longint unsigned stall_total;
   bit finished;
   int unsigned beats_sent;
@@ -63,13 +65,15 @@ module tb_ru_source #(
     bit skipping;
     bit in_packet;
     longint unsigned stall;
-    logic [21:0] tuser;
+    longint unsigned beats;
+    logic [23:0] tuser;
     logic [127:0] tdata;
 
     cycle = 0;
     finished = 0;
     beats_sent = 0;
     stall = 0;
+    beats = 0;
     in_packet = 0;
     stall_total = 0;
     tvalid_o = 1'b0;
@@ -102,8 +106,11 @@ module tb_ru_source #(
         first_beat_cycle.delete();
         first_offer_cycle.delete();
         packet_stall.delete();
+        packet_beats.delete();
+        packet_context.delete();
         in_packet = 0;
         stall = 0;
+        beats = 0;
       end
       if (skipping) begin
         if (op == "S") skipping = 0;
@@ -132,12 +139,16 @@ module tb_ru_source #(
           end
           if (reset_epoch == my_epoch) begin
             beats_sent++;
+            beats++;
             if (!in_packet) first_beat_cycle.push_back(cycle);
             in_packet = (last == 0);
             if (last != 0) begin
               last_beat_cycle.push_back(cycle);
               packet_stall.push_back(stall);
+              packet_beats.push_back(beats);
+              packet_context.push_back(int'(tuser[23:22]));
               stall = 0;
+              beats = 0;
             end
           end
           tvalid_o = 1'b0;
@@ -164,8 +175,11 @@ module tb_ru_source #(
           first_beat_cycle.delete();
           first_offer_cycle.delete();
           packet_stall.delete();
+          packet_beats.delete();
+          packet_context.delete();
           in_packet = 0;
           stall = 0;
+          beats = 0;
         end
         "X": begin
           tvalid_o = 1'b0;
