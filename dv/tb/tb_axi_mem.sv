@@ -184,8 +184,7 @@ module tb_axi_mem #(
     unread_count[ring] = 0;
   endfunction
 
-  function automatic void set_ring_stall(int ring, int unsigned aw, int unsigned w,
-                                         int unsigned b);
+  function automatic void set_ring_stall(int ring, int unsigned aw, int unsigned w, int unsigned b);
     ring_stall_set[ring] = 1;
     ring_aw_stall[ring]  = aw;
     ring_w_stall[ring]   = w;
@@ -319,7 +318,7 @@ module tb_axi_mem #(
         if (b.ring >= 0 && ring_closed[b.ring] && !close_grace[b.ring])
           $fatal(1, "AW to ring %0d issued after its context reset", b.ring);
         if (b.ring >= 0) begin
-          close_grace[b.ring] = 0;
+          close_grace[b.ring]  = 0;
           last_aw_time[b.ring] = $realtime;
         end
         aw_time[b.addr>>4] = $realtime;
@@ -346,7 +345,7 @@ module tb_axi_mem #(
         b = aw_queue.pop_front();
         r.resp = region_resp(b.addr);
         r.addr = b.addr;
-        r.len  = b.len;
+        r.len = b.len;
         r.ring = b.ring;
         for (int i = 0; i <= b.len; i++) begin
           beat_t w;
@@ -355,8 +354,8 @@ module tb_axi_mem #(
             $fatal(1, "WLAST on beat %0d of a %0d-beat burst", i, b.len + 1);
           if (r.resp == 2'b00) mem[(b.addr>>4)+i] = w.data;
         end
-        r.due = cycle + $urandom_range(
-            (b.ring >= 0 && ring_stall_set[b.ring]) ? ring_b_delay[b.ring] : b_delay_max, 1);
+        r.due = cycle + $urandom_range((b.ring >= 0 && ring_stall_set[b.ring]) ?
+                                       ring_b_delay[b.ring] : b_delay_max, 1);
         b_queue.push_back(r);
         bursts++;
         if (r.resp != 2'b00) error_bursts++;
@@ -389,13 +388,12 @@ module tb_axi_mem #(
       begin
         int aw_ring;
         int data_ring;
-        aw_ring   = awvalid_i ? ring_of(64'(awaddr_i)) : -1;
+        aw_ring = awvalid_i ? ring_of(64'(awaddr_i)) : -1;
         data_ring = w_ring();
         awready_o = ($urandom_range(99, 0) >= ((aw_ring >= 0 && ring_stall_set[aw_ring]) ?
                                                ring_aw_stall[aw_ring] : aw_stall));
-        wready_o = !w_hold && ($urandom_range(99, 0) >= ((data_ring >= 0 &&
-                                                            ring_stall_set[data_ring]) ?
-                                                           ring_w_stall[data_ring] : w_stall));
+        wready_o = !w_hold && ($urandom_range(99, 0) >= ((data_ring >= 0 && ring_stall_set[data_ring
+                                                          ]) ? ring_w_stall[data_ring] : w_stall));
       end
     end
   end
