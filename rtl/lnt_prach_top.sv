@@ -7,8 +7,9 @@
 module lnt_prach_top
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NUM_STREAMS = 16,
-    parameter int unsigned AXI_ADDR_W  = 40
+    parameter int unsigned NUM_STREAMS  = 16,
+    parameter int unsigned NUM_CONTEXTS = 4,
+    parameter int unsigned AXI_ADDR_W   = 40
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
