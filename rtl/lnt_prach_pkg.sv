@@ -486,6 +486,41 @@ package lnt_prach_pkg;
     logic [WeightSets-1:0] weight_lock;
   } ctx_state_t;
 
+  // Register of an APB transfer, decoded once for the global page and the
+  // context pages
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CAPS,
+    REG_CTRL,
+    REG_CMD,
+    REG_STATUS,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_IRQ_SUMMARY,
+    REG_PUSH_RESULT,
+    REG_QUOTA,
+    REG_DESC0,
+    REG_DESC1,
+    REG_DESC2,
+    REG_DESC3,
+    REG_CFG,
+    REG_TIMEOUT,
+    REG_RING_BASE_LO,
+    REG_RING_BASE_HI,
+    REG_RING_SIZE,
+    REG_RING_PROD,
+    REG_RING_CONS,
+    REG_DISCARDS,
+    REG_WADDR,
+    REG_WDATA,
+    REG_WCMD,
+    REG_WSTATUS,
+    REG_WWRITTEN,
+    REG_GATED,
+    REG_ROOT
+  } reg_sel_e;
+
   // --------------------------------------------------------------------------
   // Power domains
   // --------------------------------------------------------------------------
