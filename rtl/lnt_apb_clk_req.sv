@@ -18,12 +18,14 @@ module lnt_apb_clk_req (
 
   import lnt_prach_pkg::*;
 
-  localparam logic [ApbAddrW-1:0] AddrWaddr = 12'h070;
-  localparam logic [ApbAddrW-1:0] AddrWdata = 12'h074;
-  localparam logic [ApbAddrW-1:0] AddrWcmd = 12'h078;
+  localparam logic [PageOffsetW-1:0] AddrWaddr = 12'h070;
+  localparam logic [PageOffsetW-1:0] AddrWdata = 12'h074;
+  localparam logic [PageOffsetW-1:0] AddrWcmd = 12'h078;
 
-  logic decode;
-  logic weight_access;
+  logic                   decode;
+  logic [PageOffsetW-1:0] offset;
+  logic                   context_page;
+  logic                   weight_access;
 
   // This is the decode condition of lnt_regs. It is repeated outside the
   // register file so that lnt_regs keeps no path from a port input to a port
@@ -31,10 +33,14 @@ module lnt_apb_clk_req (
   assign decode = psel_i && (!penable_i || !pready_i);
 
   // Weight accesses that the weight domain performs: WADDR and WCMD writes
-  // and WDATA reads and writes. The request also stays up in the wait states
-  // of a WDATA read, one cycle longer than needed.
-  assign weight_access = (paddr_i == AddrWdata) ||
-      (pwrite_i && (paddr_i == AddrWaddr || paddr_i == AddrWcmd));
+  // and WDATA reads and writes of a context page. The request also stays up
+  // in the wait states of a WDATA read, one cycle longer than needed. Pages
+  // above NUM_CONTEXTS are not told apart here, because their transfers
+  // change nothing.
+  assign offset = paddr_i[PageOffsetW-1:0];
+  assign context_page = paddr_i[ApbAddrW-1:PageOffsetW] != '0;
+  assign weight_access = context_page &&
+      ((offset == AddrWdata) || (pwrite_i && (offset == AddrWaddr || offset == AddrWcmd)));
   assign weight_req_o = decode && weight_access;
 
   // A weight register write changes no bank flop, and its request and

@@ -1,5 +1,5 @@
 // ============================================================================
-// lnt_regs_irq.sv : interrupt status and line
+// lnt_regs_irq.sv : interrupt status of one context page
 // ============================================================================
 
 `include "lnt_assert.svh"
@@ -22,10 +22,11 @@ module lnt_regs_irq
     input  logic                   ring_full_i,
     input  logic                   ring_cfg_i,
     // status register
+    input  logic                   reset_i,
     input  logic        [IrqW-1:0] clear_i,
     input  logic        [IrqW-1:0] enable_i,
     output logic        [IrqW-1:0] status_o,
-    output logic                   irq_o
+    output logic                   pending_o
 );
 
   typedef enum int unsigned {
@@ -42,7 +43,6 @@ module lnt_regs_irq
   logic [IrqW-1:0] event_bits;
   logic [IrqW-1:0] status_d;
   logic [IrqW-1:0] status_q;
-  logic            irq_q;
   logic            ring_full_q;
 
   // --------------------------------------------------------------------------
@@ -62,35 +62,35 @@ module lnt_regs_irq
   end
 
   // --------------------------------------------------------------------------
-  // Status and line
+  // Status
   // --------------------------------------------------------------------------
 
-  // A new event wins over a clear in the same cycle
-  assign status_d = (status_q & ~clear_i) | event_bits;
+  // A new event wins over a clear in the same cycle. The context reset wins
+  // over both, so a report committed in the reset's access phase leaves no
+  // bit behind.
+  assign status_d = reset_i ? '0 : ((status_q & ~clear_i) | event_bits);
 
-  // The line is registered from the next status and enable, so it follows
-  // the two registers in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q    <= '0;
-      irq_q       <= 1'b0;
       ring_full_q <= 1'b0;
     end else begin
       status_q    <= status_d;
-      irq_q       <= |(status_d & enable_i);
       ring_full_q <= ring_full_i;
     end
   end
 
-  assign status_o = status_d;
-  assign irq_o    = irq_q;
+  assign status_o  = status_d;
+  assign pending_o = |(status_d & enable_i);
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT_INIT(IrqWidth_A, IrqW == IRQ_RING_CFG + 1)
-  `LNT_ASSERT(IrqFollowsStatus_A, irq_o == |(status_q & $past(enable_i)))
-  `LNT_ASSERT(EventSets_A, |event_bits |=> (status_q & $past(event_bits)) == $past(event_bits))
+  `LNT_ASSERT(EventSets_A, |event_bits && !reset_i |=> (status_q & $past(event_bits)) == $past
+                           (event_bits))
+  `LNT_ASSERT(ResetClears_A, reset_i |=> status_q == '0)
+  `LNT_COVER(EventWinsClear_C, |(event_bits & clear_i & status_q))
 
 endmodule
