@@ -7,18 +7,19 @@
 module lnt_beam
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 16
+    parameter int unsigned NumStreams  = 16,
+    parameter int unsigned NumContexts = 4
 ) (
     input  logic                                        rst_ni,
     input  logic                                        clk_beam_i,
     input  logic                                        clk_weight_i,
     // weight registers
     input  weight_req_t                                 weight_req_i,
-    output logic        [WeightAddrW-1:0]               waddr_o,
+    output logic        [WeightAddrW-1:0]               waddr_o         [NumContexts],
     output logic        [   ApbDataW-1:0]               weight_rdata_o,
     output logic                                        weight_rvalid_o,
-    output logic        [ WeightSets-1:0]               weight_ready_o,
-    output logic        [ WeightSets-1:0][MaxPorts-1:0] weight_written_o,
+    output logic        [ WeightSets-1:0]               weight_ready_o  [NumContexts],
+    output logic        [ WeightSets-1:0][MaxPorts-1:0] weight_written_o[NumContexts],
     output logic                                        weight_clk_req_o,
     // occasion and beats
     input  logic                                        occ_start_i,
@@ -30,9 +31,9 @@ module lnt_beam
     output logic                                        clk_req_o,
     output stream_exp_t                                 beam_exp_o,
     // ingress side of the occasion buffer
-    output buf_req_t                                    buf_req_o       [NumStreams],
+    output buf_req_t                                    buf_req_o       [ NumStreams],
     /* verilator lint_off UNUSEDSIGNAL */  // the pad bits of a buffer word carry nothing
-    input  buf_word_t                                   buf_rdata_i     [NumStreams]
+    input  buf_word_t                                   buf_rdata_i     [ NumStreams]
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -78,6 +79,7 @@ module lnt_beam
   logic [2:0] streams_log2_q;
   lra_e lra_q;
   logic wset_q;
+  context_t ctx_q;
 
   // Beat acceptance
   logic accept;
@@ -165,6 +167,7 @@ module lnt_beam
       streams_log2_q <= '0;
       lra_q          <= LRA_139;
       wset_q         <= 1'b0;
+      ctx_q          <= '0;
     end else if (occ_start_i) begin
       full_q         <= full_d;
       group_mask_q   <= ~BankSelW'((1 << lane_log2) - 1);
@@ -172,6 +175,7 @@ module lnt_beam
       streams_log2_q <= occ_i.streams_log2;
       lra_q          <= occ_i.lra;
       wset_q         <= occ_i.wset;
+      ctx_q          <= occ_i.ctx;
     end
   end
 
@@ -279,7 +283,8 @@ module lnt_beam
   assign weight_clk_req_o = (expect_q != '0) || load_req_q;
 
   lnt_beam_weights #(
-      .NumStreams(NumStreams)
+      .NumStreams (NumStreams),
+      .NumContexts(NumContexts)
   ) u_weights (
       .clk_i         (clk_weight_i),
       .rst_ni        (rst_ni),
@@ -290,6 +295,7 @@ module lnt_beam
       .ready_o       (weight_ready_o),
       .written_o     (weight_written_o),
       .load_i        (load_issue),
+      .load_ctx_i    (ctx_q),
       .load_set_i    (wset_q),
       .load_port_i   (load_port),
       .load_grant_o  (load_grant),
