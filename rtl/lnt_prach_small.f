@@ -57,6 +57,7 @@ rtl/lnt_regs.sv
 rtl/lnt_regs_cmd.sv
 rtl/lnt_regs_irq.sv
 rtl/lnt_regs_weight.sv
+rtl/lnt_regs_page.sv
 rtl/lnt_rpt.sv
 rtl/lnt_rpt_wdata.sv
 rtl/lnt_seq.sv

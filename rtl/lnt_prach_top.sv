@@ -94,7 +94,7 @@ module lnt_prach_top
   logic                             discard;
   logic                             idle;
   logic                             ring_enable;
-  logic           [ AXI_ADDR_W-1:0] ring_base;
+  logic           [ AXI_ADDR_W-1:0] ring_base          [NUM_CONTEXTS];
   logic           [   RingIdxW-1:0] ring_size;
   logic           [   RingIdxW-1:0] ring_cons;
   logic                             ring_reload;
@@ -115,6 +115,16 @@ module lnt_prach_top
   logic           [  RootSlotW-1:0] root_slot;
   logic           [            5:0] root_rindex;
   logic           [      RootW-1:0] root_value;
+
+  // Contexts
+  ctx_cmd_t                         ctx_cmd            [NUM_CONTEXTS];
+  context_t                         root_ctx;
+  logic                             ctx_enable         [NUM_CONTEXTS];
+  logic           [     QuotaW-1:0] quota              [NUM_CONTEXTS];
+  ring_cfg_t                        ring_cfg           [NUM_CONTEXTS];
+  ctx_state_t                       ctx_state          [NUM_CONTEXTS];
+  ring_state_t                      ring_state         [NUM_CONTEXTS];
+  logic                             discard_unknown;
 
   // Ingress and buffer
   logic                             ingress_wake;
@@ -165,11 +175,11 @@ module lnt_prach_top
   buf_req_t                         beam_req           [NUM_STREAMS];
   weight_req_t                      weight_req;
   logic                             weight_access;
-  logic           [WeightAddrW-1:0] waddr;
+  logic           [WeightAddrW-1:0] waddr              [NUM_CONTEXTS];
   logic           [   ApbDataW-1:0] weight_rdata;
   logic                             weight_rvalid;
-  logic           [ WeightSets-1:0] weight_ready;
-  weight_flags_t                    weight_written;
+  logic           [ WeightSets-1:0] weight_ready       [NUM_CONTEXTS];
+  weight_flags_t                    weight_written     [NUM_CONTEXTS];
   logic                             weight_clk_req;
   logic           [ WeightSets-1:0] weight_lock;
 
@@ -376,60 +386,47 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   lnt_regs #(
-      .NumStreams(NUM_STREAMS),
-      .AxiAddrW  (AXI_ADDR_W)
+      .NumStreams (NUM_STREAMS),
+      .NumContexts(NUM_CONTEXTS),
+      .AxiAddrW   (AXI_ADDR_W)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .clk_bank_i      (dom_clk[DOM_REGS]),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .prdata_o        (prdata_o),
-      .pready_o        (pready_unit),
-      .pslverr_o       (pslverr_o),
-      .push_o          (push),
-      .stage_cfg_o     (stage_cfg),
-      .root_we_o       (root_we),
-      .root_index_o    (root_windex),
-      .root_value_o    (root_wvalue),
-      .push_done_i     (push_done),
-      .push_reason_i   (push_reason),
-      .queue_count_i   (queue_count),
-      .enable_o        (enable),
-      .abort_o         (abort),
-      .abort_tag_o     (abort_tag),
-      .abort_miss_i    (abort_miss),
-      .discard_i       (discard),
-      .idle_i          (idle),
-      .ring_enable_o   (ring_enable),
-      .ring_base_o     (ring_base),
-      .ring_size_o     (ring_size),
-      .ring_cons_o     (ring_cons),
-      .ring_reload_o   (ring_reload),
-      .resume_o        (resume),
-      .ring_prod_i     (ring_prod),
-      .reload_clears_i (reload_clears),
-      .resume_clears_i (resume_clears),
-      .ring_full_i     (ring_full),
-      .halted_i        (halted),
-      .bus_error_i     (bus_error),
-      .report_done_i   (report_done),
-      .report_status_i (report_status),
-      .writer_busy_i   (rpt_busy),
-      .weight_req_o    (weight_req),
-      .waddr_i         (waddr),
-      .weight_rdata_i  (weight_rdata),
-      .weight_rvalid_i (weight_rvalid),
-      .weight_ready_i  (weight_ready),
-      .weight_written_i(weight_written),
-      .weight_lock_i   (weight_lock),
-      .gated_count_i   (gated_count),
-      .irq_o           (irq_unit)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .clk_bank_i       (dom_clk[DOM_REGS]),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .prdata_o         (prdata_o),
+      .pready_o         (pready_unit),
+      .pslverr_o        (pslverr_o),
+      .ctx_cmd_o        (ctx_cmd),
+      .stage_cfg_o      (stage_cfg),
+      .root_we_o        (root_we),
+      .root_ctx_o       (root_ctx),
+      .root_index_o     (root_windex),
+      .root_value_o     (root_wvalue),
+      .enable_o         (enable),
+      .ctx_enable_o     (ctx_enable),
+      .quota_o          (quota),
+      .ring_cfg_o       (ring_cfg),
+      .ring_base_o      (ring_base),
+      .ctx_state_i      (ctx_state),
+      .discard_unknown_i(discard_unknown),
+      .ring_state_i     (ring_state),
+      .idle_i           (idle),
+      .writer_busy_i    (rpt_busy),
+      .weight_req_o     (weight_req),
+      .waddr_i          (waddr),
+      .weight_rdata_i   (weight_rdata),
+      .weight_rvalid_i  (weight_rvalid),
+      .weight_ready_i   (weight_ready),
+      .weight_written_i (weight_written),
+      .gated_count_i    (gated_count),
+      .irq_o            (irq_unit)
   );
 
   lnt_desc_q #(
@@ -551,7 +548,8 @@ module lnt_prach_top
   // The beam datapath stores its beams through the ingress half of the
   // buffer, and its occasion and beats come from the ingress
   lnt_beam #(
-      .NumStreams(NUM_STREAMS)
+      .NumStreams (NUM_STREAMS),
+      .NumContexts(NUM_CONTEXTS)
   ) u_beam (
       .rst_ni          (rst_n),
       .clk_beam_i      (dom_clk[DOM_BEAM]),
