@@ -1,17 +1,23 @@
 // ============================================================================
-// tb_lnt_regs.sv : register file, descriptor queue and power testbench
+// tb_lnt_regs.sv : register file and weight sets testbench
 // ============================================================================
 
 module tb_lnt_regs #(
-    parameter int unsigned NumStreams = 16
+    parameter int unsigned NumStreams  = 16,
+    parameter int unsigned NumContexts = 4
 );
 
   import lnt_prach_pkg::*;
 
-  localparam int unsigned StreamsLog2 = $clog2(NumStreams);
   localparam int unsigned AddrW = 40;
-  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned BeamBits = $clog2(NumStreams);
 
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+
+  // Offsets of both page kinds
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_CAPS = 12'h004;
   localparam logic [11:0] A_CTRL = 12'h008;
@@ -19,7 +25,9 @@ module tb_lnt_regs #(
   localparam logic [11:0] A_STATUS = 12'h010;
   localparam logic [11:0] A_IRQ_STATUS = 12'h014;
   localparam logic [11:0] A_IRQ_ENABLE = 12'h018;
+  localparam logic [11:0] A_IRQ_SUMMARY = 12'h01C;
   localparam logic [11:0] A_PUSH_RESULT = 12'h01C;
+  localparam logic [11:0] A_QUOTA = 12'h020;
   localparam logic [11:0] A_DESC0 = 12'h020;
   localparam logic [11:0] A_DESC1 = 12'h024;
   localparam logic [11:0] A_DESC2 = 12'h028;
@@ -36,10 +44,11 @@ module tb_lnt_regs #(
   localparam logic [11:0] A_WDATA = 12'h074;
   localparam logic [11:0] A_WCMD = 12'h078;
   localparam logic [11:0] A_WSTATUS = 12'h07C;
-  localparam logic [11:0] A_WWRITTEN = 12'h0C0;
   localparam logic [11:0] A_GATED = 12'h080;
+  localparam logic [11:0] A_WWRITTEN = 12'h0C0;
   localparam logic [11:0] A_ROOT = 12'h100;
 
+  // Fields
   localparam int unsigned IrqReport = 0;
   localparam int unsigned IrqPushReject = 1;
   localparam int unsigned IrqOccError = 2;
@@ -48,6 +57,24 @@ module tb_lnt_regs #(
   localparam int unsigned IrqBusError = 5;
   localparam int unsigned IrqRingFull = 6;
   localparam int unsigned IrqRingCfg = 7;
+
+  localparam logic [31:0] CmdPush = 32'h1;
+  localparam logic [31:0] CmdAbort = 32'h2;
+  localparam logic [31:0] CmdResume = 32'h4;
+  localparam logic [31:0] CmdReset = 32'h8;
+
+  localparam logic [31:0] ExpectedId = 32'h4C4E_5450;
+  localparam logic [31:0] ExpectedCaps = (32'd64 << 24) | (32'(NumContexts) << 21) |
+                                         (32'd16 << 16) | (32'(NumStreams) << 8) | 32'd5;
+  localparam int unsigned QuotaReset = 16 / NumContexts;
+
+  function automatic logic [14:0] global_addr(logic [11:0] offset);
+    return {3'd0, offset};
+  endfunction
+
+  function automatic logic [14:0] ctx_addr(int unsigned c, logic [11:0] offset);
+    return {3'(c + 1), offset};
+  endfunction
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -61,72 +88,43 @@ module tb_lnt_regs #(
   logic psel;
   logic penable;
   logic pwrite;
-  logic [11:0] paddr;
+  logic [14:0] paddr;
   logic [31:0] pwdata;
   logic [3:0] pstrb;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
 
-  logic push;
+  ctx_cmd_t ctx_cmd[NumContexts];
   occ_cfg_t stage_cfg;
   logic root_we;
+  context_t root_ctx;
   logic [5:0] root_index;
   logic [RootW-1:0] root_value;
-  logic push_done;
-  logic [3:0] push_reason;
-  logic [4:0] queue_count;
   logic enable;
-  logic abort;
-  logic [TagW-1:0] abort_tag;
-  logic abort_miss;
-  logic discard;
+  logic ctx_enable[NumContexts];
+  logic [QuotaW-1:0] quota[NumContexts];
+  ring_cfg_t ring_cfg[NumContexts];
+  logic [AddrW-1:0] ring_base[NumContexts];
+  ctx_state_t ctx_state[NumContexts];
+  ring_state_t ring_state[NumContexts];
+  logic discard_unknown;
   logic idle;
-  logic ring_enable;
-  logic [AddrW-1:0] ring_base;
-  logic [RingIdxW-1:0] ring_size;
-  logic [RingIdxW-1:0] ring_cons;
-  logic ring_reload;
-  logic resume;
-  logic [RingIdxW-1:0] ring_prod;
-  logic reload_clears;
-  logic resume_clears;
-  logic ring_rewritten;
-  logic ring_full;
-  logic halted;
-  logic bus_error;
-  logic report_done;
-  occ_status_e report_status;
   logic writer_busy;
   logic [31:0] gated_count[NumDomains];
   logic irq;
 
-  occ_cfg_t entry_cfg[QueueDepth];
-  logic [QueueIdxW:0] wr_ptr;
-  logic [QueueIdxW:0] data_ptr;
-  logic [QueueIdxW:0] rd_ptr;
-  logic data_adv;
-  logic free;
-  logic root_re;
-  logic [RootSlotW-1:0] root_slot;
-  logic [5:0] root_rindex;
-  logic [RootW-1:0] root_rdata;
-  occ_status_e ingress_status;
-  logic [QueueDepth-1:0] aborted;
-
   weight_req_t weight_req;
-  logic [WeightAddrW-1:0] weight_addr;
+  logic [WeightAddrW-1:0] waddr[NumContexts];
   logic [31:0] weight_rdata;
   logic weight_rvalid;
-  logic [WeightSets-1:0] weight_ready;
-  logic [WeightSets-1:0][MaxPorts-1:0] weight_written;
-  logic [WeightSets-1:0] weight_lock;
+  logic [WeightSets-1:0] weight_ready[NumContexts];
+  logic [WeightSets-1:0][MaxPorts-1:0] weight_written[NumContexts];
   logic weight_clk_req;
+  logic bank_req;
 
   domain_mask_t domain_req;
   domain_mask_t domain_en;
-  domain_mask_t unit_req;
-  logic store_hold;
   logic domain_clk[NumDomains];
 
   initial begin
@@ -135,11 +133,6 @@ module tb_lnt_regs #(
     forever #1 clk = !clk;
   end
 
-  logic bank_req;
-
-  // Clock requests as the top level makes them: the bank for the access
-  // phase of every write outside the weight registers, the store for every
-  // push and root write
   lnt_apb_clk_req u_apb_clk_req (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -152,17 +145,14 @@ module tb_lnt_regs #(
       .weight_req_o(weight_clk_req)
   );
 
+  // Clock requests as the top level makes them
   always_comb begin
-    domain_req = unit_req;
+    domain_req = '0;
     domain_req[DOM_REGS] = bank_req;
-    domain_req[DOM_DESC] = push || root_we || store_hold;
-`ifdef TB_WEIGHT_BLOCK
-    domain_req[DOM_WEIGHT] = unit_req[DOM_WEIGHT] || weight_clk_req;
-`endif
+    domain_req[DOM_WEIGHT] = weight_clk_req || weight_req.addr_we || weight_req.data_we ||
+                             weight_req.data_re || (|weight_req.ready_set);
   end
 
-  // The register file runs on the external reset and the other units on the
-  // synchronized one, with their clock gates open in reset, as in the top level
   lnt_rst_sync u_rst_sync (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -183,142 +173,122 @@ module tb_lnt_regs #(
   );
 
   lnt_regs #(
-      .NumStreams(NumStreams),
-      .AxiAddrW  (AddrW)
+      .NumStreams (NumStreams),
+      .NumContexts(NumContexts),
+      .AxiAddrW   (AddrW)
   ) u_regs (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .clk_bank_i      (domain_clk[DOM_REGS]),
-      .psel_i          (psel),
-      .penable_i       (penable),
-      .pwrite_i        (pwrite),
-      .paddr_i         (paddr),
-      .pwdata_i        (pwdata),
-      .pstrb_i         (pstrb),
-      .pprot_i         (3'b000),
-      .prdata_o        (prdata),
-      .pready_o        (pready),
-      .pslverr_o       (pslverr),
-      .push_o          (push),
-      .stage_cfg_o     (stage_cfg),
-      .root_we_o       (root_we),
-      .root_index_o    (root_index),
-      .root_value_o    (root_value),
-      .push_done_i     (push_done),
-      .push_reason_i   (push_reason),
-      .queue_count_i   (queue_count),
-      .enable_o        (enable),
-      .abort_o         (abort),
-      .abort_tag_o     (abort_tag),
-      .abort_miss_i    (abort_miss),
-      .discard_i       (discard),
-      .idle_i          (idle),
-      .ring_enable_o   (ring_enable),
-      .ring_base_o     (ring_base),
-      .ring_size_o     (ring_size),
-      .ring_cons_o     (ring_cons),
-      .ring_reload_o   (ring_reload),
-      .resume_o        (resume),
-      .ring_prod_i     (ring_prod),
-      .reload_clears_i (reload_clears),
-      .resume_clears_i (resume_clears),
-      .ring_full_i     (ring_full),
-      .halted_i        (halted),
-      .bus_error_i     (bus_error),
-      .report_done_i   (report_done),
-      .report_status_i (report_status),
-      .writer_busy_i   (writer_busy),
-      .weight_req_o    (weight_req),
-      .waddr_i         (weight_addr),
-      .weight_rdata_i  (weight_rdata),
-      .weight_rvalid_i (weight_rvalid),
-      .weight_ready_i  (weight_ready),
-      .weight_written_i(weight_written),
-      .weight_lock_i   (weight_lock),
-      .gated_count_i   (gated_count),
-      .irq_o           (irq)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .clk_bank_i       (domain_clk[DOM_REGS]),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pprot_i          (3'b000),
+      .prdata_o         (prdata),
+      .pready_o         (pready),
+      .pslverr_o        (pslverr),
+      .ctx_cmd_o        (ctx_cmd),
+      .stage_cfg_o      (stage_cfg),
+      .root_we_o        (root_we),
+      .root_ctx_o       (root_ctx),
+      .root_index_o     (root_index),
+      .root_value_o     (root_value),
+      .enable_o         (enable),
+      .ctx_enable_o     (ctx_enable),
+      .quota_o          (quota),
+      .ring_cfg_o       (ring_cfg),
+      .ring_base_o      (ring_base),
+      .ctx_state_i      (ctx_state),
+      .discard_unknown_i(discard_unknown),
+      .ring_state_i     (ring_state),
+      .idle_i           (idle),
+      .writer_busy_i    (writer_busy),
+      .weight_req_o     (weight_req),
+      .waddr_i          (waddr),
+      .weight_rdata_i   (weight_rdata),
+      .weight_rvalid_i  (weight_rvalid),
+      .weight_ready_i   (weight_ready),
+      .weight_written_i (weight_written),
+      .gated_count_i    (gated_count),
+      .irq_o            (irq)
   );
 
-  lnt_desc_q #(
-      .NumStreams(NumStreams)
-  ) u_desc_q (
-      .clk_i           (clk),
-      .rst_ni          (unit_rst_n),
-      .clk_store_i     (domain_clk[DOM_DESC]),
-      .enable_i        (enable),
-      .push_i          (push),
-      .push_cfg_i      (stage_cfg),
-      .root_we_i       (root_we),
-      .root_windex_i   (root_index),
-      .root_wvalue_i   (root_value),
-      .push_done_o     (push_done),
-      .push_reason_o   (push_reason),
-      .count_o         (queue_count),
-      .entry_cfg_o     (entry_cfg),
-      .wr_ptr_o        (wr_ptr),
-      .data_ptr_o      (data_ptr),
-      .rd_ptr_o        (rd_ptr),
-      .data_adv_i      (data_adv),
-      .free_i          (free),
-      .weight_ready_i  (weight_ready),
-      .weight_lock_o   (weight_lock),
-      .ingress_valid_i (data_adv),
-      .ingress_ready_i (1'b1),
-      .ingress_status_i(ingress_status),
-      .aborted_i       (aborted),
-      .root_re_i       (root_re),
-      .root_slot_i     (root_slot),
-      .root_rindex_i   (root_rindex),
-      .root_o          (root_rdata)
-  );
-
-  // Weight block with its row load port idle. Builds without it see the
-  // weight interface tied off.
-`ifdef TB_WEIGHT_BLOCK
+  // The row load port is idle, so every weight read is a register read
   lnt_beam_weights #(
-      .NumStreams(NumStreams)
+      .NumStreams (NumStreams),
+      .NumContexts(NumContexts)
   ) u_weights (
       .clk_i         (domain_clk[DOM_WEIGHT]),
       .rst_ni        (unit_rst_n),
       .req_i         (weight_req),
-      .waddr_o       (weight_addr),
+      .waddr_o       (waddr),
       .rdata_o       (weight_rdata),
       .rvalid_o      (weight_rvalid),
       .ready_o       (weight_ready),
       .written_o     (weight_written),
       .load_i        (1'b0),
+      .load_ctx_i    ('0),
       .load_set_i    (1'b0),
       .load_port_i   ('0),
       .load_grant_o  (),
       .load_weights_o()
   );
-`else
-  assign weight_addr = '0;
-  assign weight_rdata = '0;
-  assign weight_rvalid = 1'b0;
-  assign weight_ready = '0;
-  assign weight_written = '0;
-`endif
 
   // --------------------------------------------------------------------------
-  // Producer index of the report writer
+  // Queue side and report writer
   // --------------------------------------------------------------------------
 
-  // A reload clears the index unless the writer is halted. A ring rewritten
-  // while halted is remembered, and the resume then clears the index. The
-  // flags tell the register file that the clear happens at the end of the
-  // cycle.
-  assign reload_clears = !halted;
-  assign resume_clears = halted && ring_rewritten;
+  // Inputs that the cases set directly
+  logic [3:0] tb_reason[NumContexts];
+  logic [QuotaW-1:0] tb_count[NumContexts];
+  logic tb_queue_full[NumContexts];
+  logic tb_open[NumContexts];
+  logic tb_resetting[NumContexts];
+  logic [WeightSets-1:0] tb_lock[NumContexts];
+  logic tb_discard[NumContexts];
+  logic tb_abort_miss[NumContexts];
+  logic [RingIdxW-1:0] tb_prod[NumContexts];
+  logic tb_ring_full[NumContexts];
+  logic tb_halted[NumContexts];
+  logic tb_busy[NumContexts];
+  logic tb_bus_error[NumContexts];
+  logic tb_report_done[NumContexts];
+  occ_status_e tb_report_status[NumContexts];
 
-  always @(posedge clk) begin
-    if (!halted) begin
-      ring_rewritten <= 1'b0;
-    end else if (ring_reload) begin
-      ring_rewritten <= 1'b1;
+  // A push answers two cycles after its access phase, as the queue does
+  logic push_done_q[NumContexts];
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      push_done_q <= '{default: 1'b0};
+    end else begin
+      for (int c = 0; c < NumContexts; c++) push_done_q[c] <= ctx_cmd[c].push;
     end
-    if ((ring_reload && reload_clears) || (resume && resume_clears)) begin
-      ring_prod <= '0;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_state[c].push_done = push_done_q[c];
+      ctx_state[c].push_reason = push_done_q[c] ? tb_reason[c] : '0;
+      ctx_state[c].count = tb_count[c];
+      ctx_state[c].queue_full = tb_queue_full[c];
+      ctx_state[c].abort_miss = tb_abort_miss[c];
+      ctx_state[c].discard = tb_discard[c];
+      ctx_state[c].open = tb_open[c];
+      ctx_state[c].resetting = tb_resetting[c];
+      ctx_state[c].weight_lock = tb_lock[c];
+      ring_state[c].prod = tb_prod[c];
+      ring_state[c].reload_clears = !tb_halted[c];
+      ring_state[c].resume_clears = tb_halted[c];
+      ring_state[c].ring_full = tb_ring_full[c];
+      ring_state[c].halted = tb_halted[c];
+      ring_state[c].busy = tb_busy[c];
+      ring_state[c].bus_error = tb_bus_error[c];
+      ring_state[c].report_done = tb_report_done[c];
+      ring_state[c].report_status = tb_report_status[c];
     end
   end
 
@@ -327,16 +297,22 @@ module tb_lnt_regs #(
   // --------------------------------------------------------------------------
 
   int unsigned cycle;
-  int unsigned gated_model[NumDomains];
-  int unsigned gated_snap[NumDomains];
-  int unsigned push_pulses;
-  int unsigned abort_pulses;
-  int unsigned resume_pulses;
-  int unsigned reload_pulses;
-  int unsigned prod_reads_on_reload;
-  int unsigned prod_reads_on_resume;
-  bit random_domains;
-  logic [RootW-1:0] roots_of_slot[RootSlots][MaxRoots];
+  int unsigned push_pulses[NumContexts];
+  int unsigned abort_pulses[NumContexts];
+  int unsigned reset_pulses[NumContexts];
+  int unsigned resume_pulses[NumContexts];
+  int unsigned reload_pulses[NumContexts];
+  logic [TagW-1:0] last_abort_tag[NumContexts];
+  occ_cfg_t last_stage;
+  int unsigned root_writes;
+  int unsigned last_root_ctx;
+  int unsigned last_root_index;
+  int unsigned last_root_value;
+  int unsigned bank_cycles;
+  int unsigned weight_cycles;
+  int unsigned discard_model[NumContexts];
+  int unsigned global_discard_model;
+  int unsigned ring_size_model[NumContexts];
 
   task automatic fail(string msg);
     $display("[%0d] ERROR %s", cycle, msg);
@@ -346,50 +322,53 @@ module tb_lnt_regs #(
   always @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       cycle <= cycle;
-      for (int d = 0; d < NumDomains; d++) gated_model[d] = 0;
-      unit_req <= '0;
     end else begin
+      int unsigned commands;
       cycle <= cycle + 1;
       if (cycle > WatchdogCycles) fail("watchdog expired");
-      if (psel && !penable) gated_snap = gated_model;
-      for (int d = 0; d < NumDomains; d++) begin
-        if (!domain_en[d]) gated_model[d]++;
-      end
-      if (push) push_pulses++;
-      if (abort) abort_pulses++;
-      if (resume) resume_pulses++;
-      if (ring_reload) reload_pulses++;
-      if (psel && !penable && paddr == A_RING_PROD) begin
-        if (ring_reload) prod_reads_on_reload++;
-        if (resume) prod_reads_on_resume++;
-      end
-      if (random_domains) begin
-        for (int d = DOM_INGRESS; d < NumDomains; d++) begin
-          if ($urandom_range(9) == 0) unit_req[d] <= !unit_req[d];
+      commands = 0;
+      for (int c = 0; c < NumContexts; c++) begin
+        if (ctx_cmd[c].push) push_pulses[c]++;
+        if (ctx_cmd[c].abort_req) begin
+          abort_pulses[c]++;
+          last_abort_tag[c] = ctx_cmd[c].abort_tag;
+        end
+        if (ctx_cmd[c].reset) reset_pulses[c]++;
+        if (ring_cfg[c].resume) resume_pulses[c]++;
+        if (ring_cfg[c].reload) reload_pulses[c]++;
+        if (ctx_cmd[c].push || ctx_cmd[c].abort_req || ctx_cmd[c].reset || ring_cfg[c].resume) begin
+          commands++;
+        end
+        if (ctx_cmd[c].push) begin
+          if (32'(stage_cfg.ctx) != c) fail($sformatf("stage_cfg.ctx %0d with a push of context %0d",
+                                                      stage_cfg.ctx, c));
+          last_stage = stage_cfg;
         end
       end
+      if (commands > 1) fail("commands of two contexts in one cycle");
+      for (int c = 0; c < NumContexts; c++) begin
+        if (ctx_cmd[c].reset) discard_model[c] = 0;
+        else if (tb_discard[c] && discard_model[c] < 32'hFFFF) discard_model[c]++;
+      end
+      if (discard_unknown && global_discard_model < 32'hFFFF) global_discard_model++;
+      if (root_we) begin
+        root_writes++;
+        last_root_ctx = 32'(root_ctx);
+        last_root_index = 32'(root_index);
+        last_root_value = 32'(root_value);
+      end
+      if (domain_en[DOM_REGS]) bank_cycles++;
+      if (domain_en[DOM_WEIGHT]) weight_cycles++;
     end
   end
 
-  // Port outputs of the block change only at a rising clock edge, never
-  // with an input between edges
+  // Port outputs of the block change only at a rising clock edge
   realtime last_edge = 0;
 
   always @(posedge clk) last_edge = $realtime;
 
   always @(pready or prdata or pslverr or irq) begin
-    if (rst_n && $realtime != last_edge)
-      fail("APB or interrupt output changed between clock edges");
-  end
-
-  // Every control output is low while in reset
-  logic rst_seen_n;
-
-  always @(negedge clk) begin
-    rst_seen_n <= rst_n;
-    if (!rst_n && !rst_seen_n && (pready || irq || push || abort || resume || root_we || push_done)) begin
-      fail("output active in reset");
-    end
+    if (rst_n && $realtime != last_edge) fail("APB or interrupt output changed between clock edges");
   end
 
   // --------------------------------------------------------------------------
@@ -398,15 +377,13 @@ module tb_lnt_regs #(
 
   logic [31:0] last_rdata;
   logic last_err;
-
   time apb_end = -1;
 
-  // Every transfer runs in one process, so that the transfer code is compiled
-  // once instead of at every call. Stimulus changes at falling edges, and a
-  // transfer that follows another one directly starts its setup phase without
-  // an idle cycle. Only a WDATA read may insert wait states, one or two.
+  // Every transfer runs in one process. Stimulus changes at falling edges,
+  // and a transfer that follows another directly starts its setup phase
+  // without an idle cycle. Only a WDATA read may insert wait states.
   logic request_write;
-  logic [11:0] request_addr;
+  logic [14:0] request_addr;
   logic [31:0] request_data;
   logic [3:0] request_strb;
   int unsigned last_waits;
@@ -427,7 +404,7 @@ module tb_lnt_regs #(
       penable = 1'b1;
       last_waits = 0;
       while (!pready) begin
-        if (request_write || request_addr != A_WDATA) fail("PREADY low in the access phase");
+        if (request_write || request_addr[11:0] != A_WDATA) fail("PREADY low in the access phase");
         if (last_waits == 2) fail("WDATA read with more than two wait states");
         last_waits++;
         @(negedge clk);
@@ -435,7 +412,8 @@ module tb_lnt_regs #(
       last_rdata = prdata;
       last_err   = pslverr;
       if ($test$plusargs("debug")) begin
-        $display("[%0d] apb w%0d %h err %0d", cycle, request_write, request_addr, pslverr);
+        $display("[%0d] apb w%0d %h %h err %0d", cycle, request_write, request_addr,
+                 request_write ? request_data : prdata, pslverr);
       end
       @(negedge clk);
       psel = 1'b0;
@@ -445,7 +423,7 @@ module tb_lnt_regs #(
     end
   end
 
-  task automatic apb(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+  task automatic apb(bit write, logic [14:0] addr, logic [31:0] data, logic [3:0] strb);
     request_write = write;
     request_addr  = addr;
     request_data  = data;
@@ -454,7 +432,7 @@ module tb_lnt_regs #(
     @(request_done);
   endtask
 
-  task automatic wr(logic [11:0] addr, logic [31:0] data, bit expect_err = 0,
+  task automatic wr(logic [14:0] addr, logic [31:0] data, bit expect_err = 0,
                     logic [3:0] strb = 4'hF);
     apb(1'b1, addr, data, strb);
     if (last_err != expect_err) begin
@@ -462,15 +440,16 @@ module tb_lnt_regs #(
     end
   endtask
 
-  task automatic rd(logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
+  task automatic rd(logic [14:0] addr, output logic [31:0] data, input bit expect_err = 0);
     apb(1'b0, addr, '0, '0);
     if (last_err != expect_err) begin
       fail($sformatf("read %h: PSLVERR %0d, expected %0d", addr, last_err, expect_err));
     end
+    if (expect_err && last_rdata != '0) fail($sformatf("read %h: data on PSLVERR", addr));
     data = last_rdata;
   endtask
 
-  task automatic check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
+  task automatic check(logic [14:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
     logic [31:0] data;
     rd(addr, data);
     if ((data & mask) != (expected & mask)) begin
@@ -482,1825 +461,1098 @@ module tb_lnt_regs #(
     repeat (n) @(negedge clk);
   endtask
 
-  // --------------------------------------------------------------------------
-  // Descriptors
-  // --------------------------------------------------------------------------
+  // An event input raised for exactly the access phase of the next transfer
+  // to hook_addr, so that it meets the write in the same cycle
+  typedef enum int unsigned {
+    HOOK_DISCARD,
+    HOOK_REPORT,
+    HOOK_ABORT_MISS
+  } hook_e;
 
-  function automatic occ_cfg_t base_cfg(logic [7:0] tag);
-    occ_cfg_t cfg = '0;
-    cfg.tag = tag;
-    cfg.lra = LRA_139;
-    cfg.kbar = 5'd2;
-    cfg.streams_log2 = 3'(StreamsLog2);
-    cfg.symbols = 4'd12;
-    cfg.ncoh = 4'd3;
-    cfg.groups = 4'd4;
-    cfg.roots = 7'd4;
-    cfg.ncs = 10'd13;
-    cfg.shifts = 7'd10;
-    cfg.preambles = 7'd40;
-    cfg.threshold = 16'h0A00;
-    cfg.window = 4'd3;
-    cfg.load = 15'd100;
-    cfg.retry_load = 15'd2000;
-    return cfg;
-  endfunction
+  bit hook_armed;
+  bit hook_fired;
+  logic [14:0] hook_addr;
+  hook_e hook_kind;
+  int unsigned hook_ctx;
 
-  task automatic write_desc(occ_cfg_t cfg);
-    wr(A_DESC0, {
-       cfg.cs_set,
-       cfg.cov_src,
-       cfg.groups,
-       cfg.ncoh,
-       cfg.symbols,
-       cfg.streams_log2,
-       cfg.kbar,
-       cfg.lra,
-       cfg.tag
-       });
-    wr(A_DESC1, {1'b0, cfg.preambles, cfg.shifts, cfg.ncs, cfg.roots});
-    wr(A_DESC2, {8'd0, cfg.wset, cfg.ports_log2, cfg.window, cfg.threshold});
-    wr(A_DESC3, {1'b0, cfg.retry_load, 1'b0, cfg.load});
-  endtask
-
-  task automatic write_roots(int unsigned count, int unsigned first);
-    for (int unsigned i = 0; i < count; i++) begin
-      wr(A_ROOT + 12'(4 * i), 32'(first + i));
-    end
-  endtask
-
-  // Push and check the result; returns the staging slot that was used
-  task automatic do_push(occ_cfg_t cfg, int unsigned reason, int unsigned root_base = 0);
-    logic [31:0] data;
-    int unsigned slot = u_desc_q.staging_q;
-    int unsigned wr_before = wr_ptr;
-    write_desc(cfg);
-    wr(A_CMD, 32'h1);
-    // The result is readable with one idle cycle after the push
-    @(negedge clk);
-    apb_end = $time;
-    check(A_PUSH_RESULT, {16'd0, cfg.tag, 4'(reason), 3'd0, reason == 0});
-    rd(A_IRQ_STATUS, data);
-    if (data[IrqPushReject] != (reason != 0)) fail("PUSH_REJECT status");
-    if (reason != 0) begin
-      wr(A_IRQ_STATUS, 32'(1 << IrqPushReject));
-      if (wr_ptr != 5'(wr_before)) fail("rejected push moved the queue");
-    end else begin
-      occ_cfg_t entry = entry_cfg[wr_before%16];
-      occ_cfg_t expect_cfg = cfg;
-      expect_cfg.seq = entry.seq;
-      expect_cfg.root_slot = 5'(slot);
-      expect_cfg.irc_bypass = entry.irc_bypass;
-      expect_cfg.timeout = entry.timeout;
-      if (entry != expect_cfg) fail("entry fields");
-      if (wr_ptr != 5'(wr_before + 1)) fail("accepted push did not move the queue");
-      for (int unsigned i = 0; i < cfg.roots && i < MaxRoots; i++) begin
-        roots_of_slot[slot][i] = RootW'(root_base + i);
+  task automatic apply_hook(logic value);
+    case (hook_kind)
+      HOOK_DISCARD:    tb_discard[hook_ctx] = value;
+      HOOK_REPORT: begin
+        tb_report_done[hook_ctx]   = value;
+        tb_report_status[hook_ctx] = value ? ST_TIMEOUT : ST_OK;
       end
-    end
-  endtask
-
-  task automatic push_reason_case(occ_cfg_t cfg, int unsigned reason, string name);
-    do_push(cfg, reason);
-    $display("  reject %-10s reason %0d", name, reason);
-  endtask
-
-  // Reads the roots of every queued entry through the read port
-  task automatic check_entry_roots();
-    store_hold = 1'b1;
-    idle_cycles(2);
-    for (int e = 0; e < int'(queue_count); e++) begin
-      occ_cfg_t entry = entry_cfg[(int'(rd_ptr)+e)%16];
-      for (int i = 0; i < int'(entry.roots); i++) begin
-        root_re = 1'b1;
-        root_slot = entry.root_slot;
-        root_rindex = 6'(i);
-        @(negedge clk);
-        root_re = 1'b0;
-        @(negedge clk);
-        if (root_rdata != roots_of_slot[entry.root_slot][i]) begin
-          fail($sformatf(
-               "slot %0d root %0d is %0d, expected %0d",
-               entry.root_slot,
-               i,
-               root_rdata,
-               roots_of_slot[entry.root_slot][i]
-               ));
-        end
-        @(negedge clk);
-      end
-    end
-    store_hold = 1'b0;
-  endtask
-
-  task automatic retire(int unsigned n);
-    for (int unsigned k = 0; k < n; k++) begin
-      if (data_ptr == wr_ptr) fail("retire without entries");
-      data_adv = 1'b1;
-      @(negedge clk);
-      data_adv = 1'b0;
-      free = 1'b1;
-      @(negedge clk);
-      free = 1'b0;
-    end
-  endtask
-
-  // --------------------------------------------------------------------------
-  // Tests
-  // --------------------------------------------------------------------------
-
-  task automatic test_reset_values();
-    check(A_ID, 32'h4C4E_5450);
-    check(A_CAPS, {8'd64, 3'd0, 5'd16, 3'd0, 5'(NumStreams), 8'd4});
-    check(A_CTRL, 0);
-    check(A_CMD, 0);
-    check(A_STATUS, 32'h1);
-    check(A_IRQ_STATUS, 0);
-    check(A_IRQ_ENABLE, 0);
-    check(A_PUSH_RESULT, 0);
-    check(A_DESC0, 0);
-    check(A_DESC1, 0);
-    check(A_DESC2, 0);
-    check(A_DESC3, 0);
-    check(A_CFG, 0);
-    check(A_TIMEOUT, 0);
-    check(A_RING_BASE_LO, 0);
-    check(A_RING_BASE_HI, 0);
-    check(A_RING_SIZE, 0);
-    check(A_RING_PROD, 0);
-    check(A_RING_CONS, 0);
-    check(A_DISCARDS, 0);
-    for (int n = 0; n < 64; n++) check(A_ROOT + 12'(4 * n), 0);
-    $display("PASS reset_values");
-  endtask
-
-  task automatic test_slverr();
-    logic [31:0] data;
-    logic [11:0] unmapped[$] = '{
-        12'h038,
-        12'h03C,
-        12'h054,
-        12'h05C,
-        12'h064,
-        12'h06C,
-        12'h0B4,
-        12'h0D0,
-        12'h0FC,
-        12'h200,
-        12'h400,
-        12'hFFC
-    };
-    logic [11:0] read_only[$] = '{
-        A_ID,
-        A_CAPS,
-        A_STATUS,
-        A_PUSH_RESULT,
-        A_RING_PROD,
-        A_DISCARDS,
-        A_GATED + 12'd12,
-        12'h07C,
-        12'h0C0,
-        12'h0CC
-    };
-    foreach (unmapped[i]) begin
-      rd(unmapped[i], data, 1);
-      if (data != 0) fail("error read returned data");
-      wr(unmapped[i], '1, 1);
-    end
-    rd(12'h001, data, 1);
-    rd(12'h10A, data, 1);
-    wr(12'h009, 32'h3, 1);
-    wr(12'h022, 32'hFFFF_FFFF, 1);
-    foreach (read_only[i]) wr(read_only[i], '1, 1);
-    check(A_ID, 32'h4C4E_5450);
-    check(A_CTRL, 0);
-    check(A_DESC0, 0);
-    // Illegal roots are refused and not stored
-    wr(A_ROOT, 0, 1);
-    wr(A_ROOT + 12'd4, 839, 1);
-    wr(A_ROOT + 12'd8, 1023, 1);
-    wr(A_ROOT + 12'd12, 32'h0001_0000, 1);
-    wr(A_ROOT + 12'd12, 838, 1, 4'b0000);
-    wr(A_ROOT + 12'd16, 838);
-    wr(A_ROOT + 12'd20, 1);
-    wr(A_ROOT + 12'd24, 32'h0000_0346, 0, 4'b0010);
-    idle_cycles(2);
-    if (u_desc_q.written_q != 64'h70) begin
-      fail($sformatf("root written mask %h after refused roots", u_desc_q.written_q));
-    end
-    $display("PASS pslverr");
-  endtask
-
-  task automatic test_pstrb();
-    wr(A_DESC0, 32'h1234_5678);
-    wr(A_DESC0, 32'hAABB_CCDD, 0, 4'b0101);
-    check(A_DESC0, 32'h12BB_56DD);
-    wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b0000);
-    check(A_DESC0, 32'h12BB_56DD);
-    wr(A_DESC0, 32'hFFFF_FFFF, 0, 4'b1000);
-    check(A_DESC0, 32'hFFBB_56DD);
-    wr(A_TIMEOUT, 32'hFFFF_FFFF, 0, 4'b0100);
-    check(A_TIMEOUT, 32'h000F_0000);
-    wr(A_DESC3, 32'hFFFF_FFFF);
-    check(A_DESC3, 32'h7FFF_7FFF);
-    wr(A_IRQ_ENABLE, 32'hFFFF_FFFF, 0, 4'b0010);
-    check(A_IRQ_ENABLE, 0);
-    wr(A_CMD, 32'h7, 0, 4'b0000);
-    idle_cycles(3);
-    if (push_pulses != 0 || abort_pulses != 0 || resume_pulses != 0)
-      fail("strobed-off command ran");
-    wr(A_DESC0, 0);
-    wr(A_DESC3, 0);
-    wr(A_TIMEOUT, 0);
-    $display("PASS pstrb");
-  endtask
-
-  task automatic test_push_checks();
-    occ_cfg_t cfg;
-    wr(A_CFG, 1);
-    wr(A_TIMEOUT, 32'd1234);
-    write_roots(4, 100);
-    cfg = base_cfg(8'h11);
-    push_reason_case(cfg, 2, "DISABLED");
-    wr(A_CTRL, 32'h1);
-    cfg.kbar = 6;
-    push_reason_case(cfg, 3, "KBAR");
-    cfg = base_cfg(8'h12);
-    cfg.streams_log2 = 3'(StreamsLog2 + 1);
-    push_reason_case(cfg, 4, "STREAMS");
-    cfg = base_cfg(8'h13);
-    cfg.symbols = 0;
-    push_reason_case(cfg, 5, "SYMBOLS");
-    cfg = base_cfg(8'h14);
-    cfg.symbols = 13;
-    cfg.ncoh = 13;
-    cfg.groups = 1;
-    push_reason_case(cfg, 5, "SYMBOLS");
-    cfg = base_cfg(8'h15);
-    cfg.ncoh = 0;
-    push_reason_case(cfg, 5, "SYMBOLS");
-    cfg = base_cfg(8'h16);
-    cfg.groups = 3;
-    push_reason_case(cfg, 5, "SYMBOLS");
-    cfg = base_cfg(8'h17);
-    cfg.lra = LRA_839;
-    cfg.kbar = 25;
-    cfg.symbols = 4;
-    cfg.ncoh = 2;
-    cfg.groups = 2;
-    cfg.ncs = 0;
-    cfg.shifts = 1;
-    cfg.preambles = 4;
-    push_reason_case(cfg, 6, "FIT");
-    cfg.kbar = 26;
-    push_reason_case(cfg, 3, "KBAR");
-    cfg = base_cfg(8'h18);
-    cfg.roots = 0;
-    push_reason_case(cfg, 7, "ROOTS");
-    cfg.roots = 65;
-    push_reason_case(cfg, 7, "ROOTS");
-    cfg.roots = 5;
-    push_reason_case(cfg, 7, "ROOTS");
-    cfg = base_cfg(8'h19);
-    cfg.shifts = 0;
-    push_reason_case(cfg, 8, "SHIFTS");
-    cfg.shifts = 1;
-    cfg.ncs = 140;
-    push_reason_case(cfg, 8, "SHIFTS");
-    cfg.shifts = 11;
-    cfg.ncs = 13;
-    push_reason_case(cfg, 8, "SHIFTS");
-    cfg = base_cfg(8'h1A);
-    cfg.preambles = 0;
-    push_reason_case(cfg, 9, "PREAMBLES");
-    cfg.preambles = 41;
-    push_reason_case(cfg, 9, "PREAMBLES");
-    cfg = base_cfg(8'h1B);
-    cfg.load = 16385;
-    push_reason_case(cfg, 10, "LOAD");
-    cfg.load = 8000;
-    cfg.retry_load = 8385;
-    push_reason_case(cfg, 10, "LOAD");
-    // First reason in table order wins
-    cfg = base_cfg(8'h1C);
-    cfg.kbar = 31;
-    cfg.load = 20000;
-    cfg.preambles = 0;
-    push_reason_case(cfg, 3, "ORDER");
-    cfg.streams_log2 = 7;
-    cfg.kbar = 2;
-    push_reason_case(cfg, 4, "ORDER");
-    // Accepted with the roots written before the rejects
-    cfg = base_cfg(8'h20);
-    cfg.retry_load = 16284;
-    cfg.irc_bypass = 1'b1;
-    cfg.timeout = 20'd1234;
-    do_push(cfg, 0, 100);
-    if (entry_cfg[0].seq != 0 || entry_cfg[0].root_slot != 0) fail("first entry");
-    // The accepted push cleared the written mask
-    do_push(base_cfg(8'h21), 7);
-    write_roots(4, 20);
-    do_push(base_cfg(8'h21), 0, 20);
-    if (entry_cfg[1].seq != 1 || entry_cfg[1].root_slot != 1) fail("second entry");
-    // Long roots are refused for LRA 139 and accepted for LRA 839
-    wr(A_ROOT, 32'd139);
-    write_roots(1, 139);
-    wr(A_ROOT + 12'd4, 32'd5);
-    roots_of_slot[u_desc_q.staging_q][1] = 5;
-    cfg = base_cfg(8'h22);
-    cfg.roots = 2;
-    cfg.preambles = 20;
-    do_push(cfg, 7);
-    wr(A_ROOT, 32'd138);
-    do_push(cfg, 0, 138);
-    roots_of_slot[entry_cfg[2].root_slot][1] = 5;
-    wr(A_ROOT, 32'd838);
-    wr(A_ROOT + 12'd4, 32'd139);
-    cfg = base_cfg(8'h23);
-    cfg.lra = LRA_839;
-    cfg.kbar = 25;
-    cfg.streams_log2 = 3'(StreamsLog2 - 1);
-    cfg.symbols = 4;
-    cfg.ncoh = 4;
-    cfg.groups = 1;
-    cfg.roots = 2;
-    cfg.ncs = 0;
-    cfg.shifts = 1;
-    cfg.preambles = 2;
-    do_push(cfg, 0, 0);
-    roots_of_slot[entry_cfg[3].root_slot][0] = 838;
-    roots_of_slot[entry_cfg[3].root_slot][1] = 139;
-    // A full list of 64 roots written in reverse order
-    for (int i = 63; i >= 0; i--) wr(A_ROOT + 12'(4 * i), 32'(1 + (37 * i) % 130));
-    cfg = base_cfg(8'h24);
-    cfg.roots = 64;
-    cfg.shifts = 2;
-    cfg.preambles = 64;
-    do_push(cfg, 0, 0);
-    for (int i = 0; i < 64; i++)
-      roots_of_slot[entry_cfg[4].root_slot][i] = RootW'(1 + (37 * i) % 130);
-    // One shift of NCS equal to LRA spans the sequence exactly
-    write_roots(4, 40);
-    cfg = base_cfg(8'h25);
-    cfg.ncs = 139;
-    cfg.shifts = 1;
-    cfg.preambles = 4;
-    do_push(cfg, 0, 40);
-    check_entry_roots();
-    $display("PASS push_checks");
-  endtask
-
-  task automatic test_queue_full();
-    occ_cfg_t cfg;
-    int unsigned freed_slot;
-    int unsigned staging_before;
-    logic [31:0] data;
-    // Fill up to 16 entries, each with its own root list
-    while (queue_count < 16) begin
-      int unsigned base = 1 + (7 * int'(wr_ptr)) % 130;
-      write_roots(4, base);
-      do_push(base_cfg(8'(8'h40 + wr_ptr)), 0, base);
-    end
-    check(A_STATUS, {22'd0, 1'b0, 5'd16, 1'b1, 3'b001});
-    // A seventeenth root list goes into the staging slot
-    staging_before = u_desc_q.staging_q;
-    write_roots(4, 70);
-    do_push(base_cfg(8'h77), 1);
-    if (u_desc_q.staging_q != 5'(staging_before)) fail("staging slot moved on a full queue");
-    check_entry_roots();
-    // Free and push in the same cycle: the free is applied first
-    data_adv = 1'b1;
-    @(negedge clk);
-    data_adv   = 1'b0;
-    freed_slot = entry_cfg[rd_ptr%16].root_slot;
-    wr(A_CMD, 32'h1);
-    // push_o is high now, and the push is decided in this cycle
-    if (!push) fail("push pulse timing");
-    free = 1'b1;
-    @(negedge clk);
-    free = 1'b0;
-    idle_cycles(2);
-    check(A_PUSH_RESULT, {16'd0, 8'h77, 4'd0, 3'd0, 1'b1});
-    if (queue_count != 16) fail("count after free and push");
-    if (entry_cfg[(wr_ptr-1)%16].root_slot != 5'(staging_before)) fail("slot handover");
-    if (u_desc_q.staging_q != 5'(freed_slot)) fail("freed slot did not become staging");
-    for (int i = 0; i < 4; i++) roots_of_slot[staging_before][i] = RootW'(70 + i);
-    check_entry_roots();
-    // Drain the queue
-    while (data_ptr != wr_ptr) retire(1);
-    check(A_STATUS, 32'h1);
-    wr(A_IRQ_STATUS, '1);
-    $display("PASS queue_full");
-  endtask
-
-  task automatic test_commands();
-    int unsigned push_before = push_pulses;
-    logic [31:0] data;
-    wr(A_CMD, 32'h0000_A502);
-    idle_cycles(1);
-    if (abort_pulses != 1 || abort_tag != 8'hA5) fail("abort pulse");
-    wr(A_CMD, 32'h4);
-    idle_cycles(1);
-    if (resume_pulses != 1) fail("resume pulse");
-    write_roots(4, 30);
-    wr(A_CMD, 32'h1);
-    idle_cycles(4);
-    if (push_pulses != push_before + 1) fail("push pulse count");
-    check(A_CMD, 0);
-    retire(1);
-    // Each pulse lasts one cycle
-    wr(A_CMD, 32'h0000_3C06);
-    if (!abort || !resume || abort_tag != 8'h3C) fail("command pulses");
-    @(negedge clk);
-    if (abort || resume) fail("command pulse longer than one cycle");
-    $display("PASS commands");
-  endtask
-
-  task automatic test_irq();
-    logic [31:0] data;
-    wr(A_IRQ_STATUS, '1);
-    check(A_IRQ_STATUS, 0);
-    if (irq) fail("irq with no status");
-    // Events
-    discard = 1'b1;
-    abort_miss = 1'b1;
-    bus_error = 1'b1;
-    report_done = 1'b1;
-    report_status = ST_TIMEOUT;
-    @(negedge clk);
-    discard = 1'b0;
-    abort_miss = 1'b0;
-    bus_error = 1'b0;
-    report_done = 1'b0;
-    report_status = ST_OK;
-    check(A_IRQ_STATUS, 32'h3D);
-    check(A_DISCARDS, 1);
-    if (irq) fail("irq while disabled");
-    wr(A_IRQ_ENABLE, 32'h08);
-    if (!irq) fail("irq level");
-    wr(A_IRQ_ENABLE, 32'h02);
-    if (irq) fail("irq with unrelated enable");
-    wr(A_IRQ_ENABLE, 32'h08);
-    // Write-one-to-clear with a new event in the access phase: the event wins
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = A_IRQ_STATUS;
-    pwdata = 32'h0000_0009;
-    pstrb = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
-    discard = 1'b1;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    discard = 1'b0;
-    check(A_IRQ_STATUS, 32'h3C);
-    if (!irq) fail("irq dropped although the event won");
-    wr(A_IRQ_STATUS, 32'h08);
-    check(A_IRQ_STATUS, 32'h34);
-    if (irq) fail("irq after clear");
-    // Ring full is raised once per wait
-    ring_full = 1'b1;
-    idle_cycles(3);
-    wr(A_IRQ_STATUS, 32'h40);
-    idle_cycles(3);
-    check(A_IRQ_STATUS, 32'h34);
-    ring_full = 1'b0;
-    @(negedge clk);
-    ring_full = 1'b1;
-    @(negedge clk);
-    check(A_IRQ_STATUS, 32'h74);
-    check(A_STATUS, 32'h3, 32'h3);
-    ring_full = 1'b0;
-    wr(A_IRQ_STATUS, '1);
-    // A report with status OK sets only REPORT
-    report_done = 1'b1;
-    @(negedge clk);
-    report_done = 1'b0;
-    check(A_IRQ_STATUS, 32'h01);
-    wr(A_IRQ_STATUS, '1);
-    // Saturating discard counter
-    discard = 1'b1;
-    idle_cycles(65_600);
-    discard = 1'b0;
-    check(A_DISCARDS, 32'hFFFF);
-    wr(A_IRQ_STATUS, '1);
-    wr(A_IRQ_ENABLE, 0);
-    $display("PASS irq");
-  endtask
-
-  task automatic test_ring();
-    int unsigned reloads;
-    // Configuration check on enable
-    wr(A_RING_SIZE, 65);
-    wr(A_CTRL, 32'h3);
-    check(A_CTRL, 32'h1);
-    check(A_IRQ_STATUS, 32'h80);
-    wr(A_IRQ_STATUS, 32'h80);
-    wr(A_RING_SIZE, 66);
-    wr(A_RING_BASE_HI, 32'hFF);
-    wr(A_RING_BASE_LO, 32'hFFFF_FBF0);
-    wr(A_CTRL, 32'h3);
-    check(A_CTRL, 32'h1);
-    check(A_IRQ_STATUS, 32'h80);
-    wr(A_IRQ_STATUS, 32'h80);
-    reloads = reload_pulses;
-    wr(A_RING_BASE_LO, 32'hFFFF_FBE7);
-    check(A_RING_BASE_LO, 32'hFFFF_FBE0);
-    wr(A_CTRL, 32'h3);
-    check(A_CTRL, 32'h3);
-    check(A_IRQ_STATUS, 0);
-    if (reload_pulses != reloads + 1) fail("reload on enable");
-    if (ring_base != 40'hFF_FFFF_FBE0 || ring_size != 66) fail("ring outputs");
-    // Protected while enabled and not halted
-    wr(A_RING_BASE_LO, 32'h1000, 1);
-    wr(A_RING_BASE_HI, 32'h1, 1);
-    wr(A_RING_SIZE, 32'd500, 1);
-    check(A_RING_BASE_LO, 32'hFFFF_FBE0);
-    check(A_RING_BASE_HI, 32'hFF);
-    check(A_RING_SIZE, 66);
-    wr(A_RING_CONS, 32'd12);
-    check(A_RING_CONS, 12);
-    if (ring_cons != 12) fail("consumer output");
-    ring_prod = 20'd34;
-    @(negedge clk);
-    check(A_RING_PROD, 34);
-    // Writable while halted, each write reloads the writer
-    halted = 1'b1;
-    @(negedge clk);
-    check(A_STATUS, 32'h5, 32'h5);
-    reloads = reload_pulses;
-    wr(A_RING_BASE_HI, 32'h12);
-    wr(A_RING_BASE_LO, 32'h3456_7800);
-    wr(A_RING_SIZE, 32'd1000);
-    idle_cycles(1);
-    if (reload_pulses != reloads + 3) fail("reload while halted");
-    if (ring_base != 40'h12_3456_7800 || ring_size != 1000) fail("relocated ring");
-    halted = 1'b0;
-    @(negedge clk);
-    wr(A_RING_SIZE, 32'd66, 1);
-    // Disable is refused while the writer holds a report
-    writer_busy = 1'b1;
-    @(negedge clk);
-    check(A_STATUS, 32'h200, 32'h200);
-    wr(A_CTRL, 32'h1);
-    check(A_CTRL, 32'h3);
-    writer_busy = 1'b0;
-    @(negedge clk);
-    wr(A_CTRL, 32'h1);
-    check(A_CTRL, 32'h1);
-    wr(A_RING_SIZE, 32'd66);
-    $display("PASS ring");
-  endtask
-
-  task automatic test_gated();
-    logic [31:0] data;
-    random_domains = 1'b1;
-    for (int round = 0; round < 4; round++) begin
-      idle_cycles($urandom_range(300, 50));
-      for (int d = 0; d < NumDomains; d++) begin
-        rd(A_GATED + 12'(4 * d), data);
-        if (data != gated_snap[d]) begin
-          fail($sformatf("GATED[%0d] = %0d, expected %0d", d, data, gated_snap[d]));
-        end
-      end
-    end
-    random_domains = 1'b0;
-    if (gated_snap[DOM_REGS] == 0 || gated_snap[DOM_IFFT] == 0) fail("counters did not move");
-    $display("PASS gated_counters");
-  endtask
-
-  task automatic test_reset_traffic();
-    occ_cfg_t cfg = base_cfg(8'h55);
-    fork
-      begin
-        for (int n = 0; n < 3; n++) begin
-          write_roots(4, 40);
-          do_push(cfg, 0, 40);
-          cfg.tag++;
-        end
-      end
-      begin
-        idle_cycles(40 + $urandom_range(20));
-        @(negedge clk);
-        rst_n = 1'b0;
-      end
-    join_any
-    disable fork;
-    psel = 1'b0;
-    penable = 1'b0;
-    discard = 1'b1;
-    report_done = 1'b1;
-    idle_cycles(3);
-    if (pready || irq || queue_count != 0) fail("state in reset");
-    discard = 1'b0;
-    report_done = 1'b0;
-    // Release at a falling edge and start a transfer whose setup phase is
-    // the first cycle after reset
-    @(negedge clk);
-    rst_n   = 1'b1;
-    apb_end = $time;
-    wr(A_DESC0, 32'h0000_1234);
-    check(A_DESC0, 32'h0000_1234);
-    check(A_CTRL, 0);
-    check(A_IRQ_STATUS, 0);
-    check(A_PUSH_RESULT, 0);
-    check(A_DISCARDS, 0);
-    if (queue_count != 0 || u_desc_q.staging_q != 0 || u_desc_q.seq_q != 0)
-      fail("queue after reset");
-    wr(A_CTRL, 1);
-    write_roots(4, 50);
-    do_push(base_cfg(8'h66), 0, 50);
-    if (entry_cfg[0].seq != 0) fail("sequence after reset");
-    $display("PASS reset_traffic");
-  endtask
-
-  // Writes a descriptor with fresh roots and pushes it without waiting
-  task automatic push_now(occ_cfg_t cfg);
-    write_roots(4, 60);
-    write_desc(cfg);
-    wr(A_CMD, 32'h1);
-  endtask
-
-  task automatic expect_result(logic [7:0] tag, int unsigned reason);
-    @(negedge clk);
-    apb_end = $time;
-    check(A_PUSH_RESULT, {16'd0, tag, 4'(reason), 3'd0, reason == 0});
-  endtask
-
-  task automatic test_tag_checks();
-    occ_cfg_t cfg;
-    logic [31:0] data;
-    int unsigned tag_pulses;
-    wr(A_IRQ_STATUS, '1);
-    if (queue_count != 0) fail("queue not empty before the tag checks");
-    wr(A_CTRL, 32'h1);
-
-    // A tag that is queued is refused with reason 11
-    push_now(base_cfg(8'h90));
-    expect_result(8'h90, 0);
-    push_now(base_cfg(8'h91));
-    expect_result(8'h91, 0);
-    push_now(base_cfg(8'h90));
-    expect_result(8'h90, 11);
-    check(A_IRQ_STATUS, 32'(1 << IrqPushReject));
-    wr(A_IRQ_STATUS, '1);
-    if (queue_count != 2) fail("refused tag entered the queue");
-
-    // The first failing check in table order is reported
-    cfg = base_cfg(8'h91);
-    cfg.load = 16385;
-    push_now(cfg);
-    expect_result(8'h91, 10);
-    cfg = base_cfg(8'h91);
-    cfg.roots = 0;
-    push_now(cfg);
-    expect_result(8'h91, 7);
-    wr(A_CTRL, 32'h0);
-    push_now(base_cfg(8'h91));
-    expect_result(8'h91, 2);
-    wr(A_CTRL, 32'h1);
-
-    // A result read right after the push write is still the previous one
-    push_now(base_cfg(8'h90));
-    check(A_PUSH_RESULT, {16'd0, 8'h91, 4'd2, 3'd0, 1'b0});
-    expect_result(8'h90, 11);
-
-    // The occasion in the report writer still holds its tag
-    data_adv = 1'b1;
-    @(negedge clk);
-    data_adv = 1'b0;
-    data_adv = 1'b1;
-    @(negedge clk);
-    data_adv = 1'b0;
-    push_now(base_cfg(8'h90));
-    expect_result(8'h90, 11);
-    push_now(base_cfg(8'h91));
-    expect_result(8'h91, 11);
-
-    // A push decided in the cycle that commits the report with the same tag
-    // is accepted
-    write_roots(4, 61);
-    write_desc(base_cfg(8'h90));
-    wr(A_CMD, 32'h1);
-    if (!push) fail("push pulse timing");
-    free = 1'b1;
-    @(negedge clk);
-    free = 1'b0;
-    apb_end = $time;
-    check(A_PUSH_RESULT, {16'd0, 8'h90, 4'd0, 3'd0, 1'b1});
-    if (queue_count != 2) fail("count after the commit and the push");
-
-    // Once its report is committed, a tag may be pushed again
-    free = 1'b1;
-    @(negedge clk);
-    free = 1'b0;
-    push_now(base_cfg(8'h91));
-    expect_result(8'h91, 0);
-    push_now(base_cfg(8'h90));
-    expect_result(8'h90, 11);
-
-    // Queue full comes before the tag
-    while (queue_count < 16) begin
-      int unsigned queued = queue_count;
-      push_now(base_cfg(8'(8'hA0 + queued)));
-      expect_result(8'(8'hA0 + queued), 0);
-    end
-    push_now(base_cfg(8'h90));
-    expect_result(8'h90, 1);
-
-    while (data_ptr != wr_ptr) begin
-      data_adv = 1'b1;
-      @(negedge clk);
-      data_adv = 1'b0;
-    end
-    while (queue_count != 0) begin
-      free = 1'b1;
-      @(negedge clk);
-      free = 1'b0;
-    end
-    wr(A_IRQ_STATUS, '1);
-    $display("PASS tag_checks");
-  endtask
-
-  // --------------------------------------------------------------------------
-  // Preamble-free source
-  // --------------------------------------------------------------------------
-
-  // Reasons 4, 5, 6 and 12 of the push check table, for a descriptor whose
-  // other fields are legal and whose tag is not queued
-  function automatic int unsigned free_source_reason(occ_cfg_t cfg);
-    int unsigned streams = 1 << cfg.streams_log2;
-    int unsigned symbols = int'(cfg.symbols);
-    int unsigned row_beats = (cfg.lra == LRA_839) ? 216 : 36;
-    int unsigned free_per_row = (cfg.lra == LRA_839) ? 25 : 5;
-    if (streams > NumStreams) return 4;
-    if (symbols == 0 || symbols > 12 || cfg.ncoh == 0 || int'(cfg.ncoh) * int'(cfg.groups) != symbols)
-      return 5;
-    if ((symbols * streams + NumStreams - 1) / NumStreams * row_beats > 432) return 6;
-    if (cfg.cov_src == COV_FREE && free_per_row * symbols < 2 * streams) return 12;
-    return 0;
-  endfunction
-
-  function automatic occ_cfg_t free_cfg(logic [7:0] tag, lra_e lra, int unsigned streams_log2,
-                                        int unsigned symbols, cov_src_e cov_src);
-    occ_cfg_t cfg = base_cfg(tag);
-    cfg.lra = lra;
-    cfg.streams_log2 = 3'(streams_log2);
-    cfg.symbols = 4'(symbols);
-    cfg.ncoh = 4'(symbols);
-    cfg.groups = 4'd1;
-    cfg.cov_src = cov_src;
-    return cfg;
-  endfunction
-
-  // Pushes and checks one descriptor, and retires it when it was accepted
-  task automatic free_push(occ_cfg_t cfg, int unsigned reason);
-    if (u_desc_q.written_q[3:0] != 4'hF) write_roots(4, 100);
-    do_push(cfg, reason, 100);
-    if (reason == 0) retire(1);
-  endtask
-
-  task automatic test_free_count();
-    // Smallest symbol count at the full stream count, by LRA 139 and 839
-    int unsigned limit[2] = (NumStreams == 16) ? '{7, 2} : '{2, 1};
-    int unsigned pushes = 0;
-    int unsigned refused = 0;
-    logic [7:0] tag = 8'hC0;
-    occ_cfg_t cfg;
-    wr(A_IRQ_STATUS, '1);
-    if (queue_count != 0) fail("queue not empty before the free count checks");
-    wr(A_CTRL, 32'h1);
-
-    // COV_SRC is DESC0 bit 29 and reaches the staged configuration
-    wr(A_DESC0, 32'h2000_0000);
-    check(A_DESC0, 32'h2000_0000);
-    if (stage_cfg.cov_src != COV_FREE) fail("COV_SRC not staged");
-    wr(A_DESC0, 32'h0000_0000, 0, 4'b0111);
-    check(A_DESC0, 32'h2000_0000);
-    wr(A_DESC0, 32'h1FFF_FFFF, 0, 4'b1000);
-    check(A_DESC0, 32'h1F00_0000);
-    if (stage_cfg.cov_src != COV_SEQUENCE) fail("COV_SRC not cleared");
-    wr(A_DESC0, 0);
-
-    // One below, at and one above the limit at the full stream count. The
-    // counts come from the worked figures of the push check section and the
-    // reasons from the table rule.
-    for (int lra = 0; lra < 2; lra++) begin
-      for (int symbols = int'(limit[lra]) - 1; symbols <= int'(limit[lra]) + 1; symbols++) begin
-        int unsigned reason;
-        cfg = free_cfg(tag++, lra_e'(lra), StreamsLog2, symbols, COV_FREE);
-        reason = free_source_reason(cfg);
-        if (symbols == int'(limit[lra]) - 1 && symbols > 0 && reason != 12)
-          fail("reference rule disagrees with the worked limit");
-        if (symbols == int'(limit[lra]) && reason != 0)
-          fail("reference rule disagrees with the worked limit");
-        free_push(cfg, reason);
-        $display("  free count LRA %0d streams %0d symbols %2d reason %0d", lra ? 839 : 139,
-                 NumStreams, symbols, reason);
-        // The sequence source is not subject to the rule
-        if (reason == 12)
-          free_push(free_cfg(tag++, lra_e'(lra), StreamsLog2, symbols, COV_SEQUENCE), 0);
-      end
-    end
-
-    // Every stream count, symbol count, LRA and source of the build
-    for (int lra = 0; lra < 2; lra++) begin
-      for (int source = 0; source < 2; source++) begin
-        for (int streams_log2 = 0; streams_log2 <= int'(StreamsLog2) + 1; streams_log2++) begin
-          for (int symbols = 0; symbols <= 13; symbols++) begin
-            int unsigned reason;
-            cfg = free_cfg(tag++, lra_e'(lra), streams_log2, symbols, cov_src_e'(source));
-            reason = free_source_reason(cfg);
-            free_push(cfg, reason);
-            pushes++;
-            if (reason == 12) refused++;
-          end
-        end
-      end
-    end
-    if (refused == 0) fail("sweep refused nothing with FREE_COUNT");
-
-    // FREE_COUNT is last in table order, after LOAD and TAG
-    cfg = free_cfg(8'hE0, LRA_139, StreamsLog2, 1, COV_FREE);
-    cfg.load = 16385;
-    free_push(cfg, 10);
-    write_roots(4, 100);
-    do_push(free_cfg(8'hE2, LRA_139, StreamsLog2, 12, COV_FREE), 0, 100);
-    free_push(free_cfg(8'hE2, LRA_139, StreamsLog2, 1, COV_FREE), 11);
-    free_push(free_cfg(8'hE3, LRA_139, StreamsLog2, 1, COV_FREE), 12);
-    if (entry_cfg[(wr_ptr-1)%16].cov_src != COV_FREE) fail("COV_SRC of the queued entry");
-    retire(1);
-    wr(A_IRQ_STATUS, '1);
-    $display("PASS free_count (%0d sweep pushes, %0d refused with reason 12)", pushes, refused);
-  endtask
-
-
-  // --------------------------------------------------------------------------
-  // Cyclic-shift sets
-  // --------------------------------------------------------------------------
-
-  // Root list of every vector, as written by cs_set_vectors.py
-  localparam int unsigned VectorRootBase = 1;
-
-  task automatic test_cs_set_field();
-    wr(A_IRQ_STATUS, '1);
-
-    // CS_SET is DESC0 bits 31:30 and reaches the staged configuration
-    wr(A_DESC0, 32'hC000_0000);
-    check(A_DESC0, 32'hC000_0000);
-    if (2'(stage_cfg.cs_set) != 2'd3) fail("CS_SET 3 not staged");
-    wr(A_DESC0, 32'h4000_0000, 0, 4'b1000);
-    check(A_DESC0, 32'h4000_0000);
-    if (stage_cfg.cs_set != CS_TYPE_A || stage_cfg.cov_src != COV_SEQUENCE)
-      fail("CS_SET type A not staged");
-    wr(A_DESC0, 32'h3FFF_FFFF, 0, 4'b0111);
-    check(A_DESC0, 32'h40FF_FFFF);
-    wr(A_DESC0, 32'h8000_0000);
-    check(A_DESC0, 32'h8000_0000);
-    if (stage_cfg.cs_set != CS_TYPE_B) fail("CS_SET type B not staged");
-    wr(A_DESC0, 32'h7FFF_FFFF, 0, 4'b1000);
-    check(A_DESC0, 32'h7F00_0000);
-    if (stage_cfg.cs_set != CS_TYPE_A || stage_cfg.cov_src != COV_FREE)
-      fail("CS_SET beside COV_SRC");
-    wr(A_DESC0, 0);
-    check(A_DESC0, 0);
-    if (stage_cfg.cs_set != CS_UNRESTRICTED) fail("CS_SET not cleared");
-    $display("PASS cs_set_field");
-  endtask
-
-  // Pushes every descriptor of the vector file and checks the result against
-  // the reason that the model's push check gave it
-  task automatic test_cs_set_vectors(string path);
-    int fd;
-    int line = 0;
-    int accepted = 0;
-    int count_by_reason[16];
-    int unsigned field[16];
-    occ_cfg_t cfg;
-    foreach (count_by_reason[r]) count_by_reason[r] = 0;
-    fd = $fopen(path, "r");
-    if (fd == 0) fail($sformatf("cannot open %s", path));
-    wr(A_IRQ_STATUS, '1);
-    wr(A_CTRL, 32'h1);
-    if (queue_count != 0) fail("queue not empty before the cyclic-shift set vectors");
-    while (!$feof(
-        fd
-    )) begin
-      int got;
-      got = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
-          field[0],
-          field[1],
-          field[2],
-          field[3],
-          field[4],
-          field[5],
-          field[6],
-          field[7],
-          field[8],
-          field[9],
-          field[10],
-          field[11],
-          field[12],
-          field[13],
-          field[14],
-          field[15]
-      );
-      if (got <= 0) break;
-      if (got != 16) fail($sformatf("%s line %0d: %0d fields", path, line + 1, got));
-      line++;
-      cfg = '0;
-      cfg.tag = 8'(field[0]);
-      cfg.lra = lra_e'(field[1]);
-      cfg.kbar = 5'(field[2]);
-      cfg.streams_log2 = 3'(field[3]);
-      cfg.symbols = 4'(field[4]);
-      cfg.ncoh = 4'(field[5]);
-      cfg.groups = 4'(field[6]);
-      cfg.roots = 7'(field[7]);
-      cfg.ncs = 10'(field[8]);
-      cfg.shifts = 7'(field[9]);
-      cfg.preambles = 7'(field[10]);
-      cfg.load = 15'(field[11]);
-      cfg.retry_load = 15'(field[12]);
-      cfg.cov_src = cov_src_e'(field[13]);
-      cfg.cs_set = cs_set_e'(field[14]);
-      cfg.threshold = 16'h0A00;
-      cfg.window = 4'd3;
-      write_roots(field[7] > MaxRoots ? MaxRoots : field[7], VectorRootBase);
-      do_push(cfg, field[15], VectorRootBase);
-      if ($test$plusargs("debug") || field[15] == 13) begin
-        $display("  cs_set %0d lra %0d ncs %4d ncoh %0d shifts %3d preambles %3d reason %0d",
-                 field[14], field[1] ? 839 : 139, field[8], field[5], field[9], field[10],
-                 field[15]);
-      end
-      count_by_reason[field[15]]++;
-      if (field[15] == 0) begin
-        accepted++;
-        if (entry_cfg[(wr_ptr-1)%16].cs_set != cfg.cs_set) fail("CS_SET of the queued entry");
-        retire(1);
-      end
-    end
-    $fclose(fd);
-    if (line == 0) fail("no cyclic-shift set vectors");
-    if (count_by_reason[13] == 0 || count_by_reason[8] == 0 || count_by_reason[9] == 0 ||
-        accepted == 0)
-      fail("vectors miss a reason");
-    wr(A_IRQ_STATUS, '1);
-    $display("PASS cs_set_vectors (%0d pushes, %0d accepted, %0d refused with reason 13)", line,
-             accepted, count_by_reason[13]);
-  endtask
-
-  task automatic test_ring_size();
-    int unsigned reloads;
-    int unsigned resumes;
-    wr(A_CTRL, 32'h0);
-    wr(A_IRQ_STATUS, '1);
-
-    // Ring disabled: a size below 66 completes without error and is refused
-    wr(A_RING_SIZE, 32'd100);
-    check(A_RING_SIZE, 100);
-    wr(A_RING_SIZE, 32'd65);
-    check(A_RING_SIZE, 100);
-    check(A_IRQ_STATUS, 32'h80);
-    wr(A_IRQ_STATUS, 32'h80);
-    wr(A_RING_SIZE, 32'h0000_0010, 0, 4'b0001);
-    check(A_RING_SIZE, 100);
-    check(A_IRQ_STATUS, 32'h80);
-    wr(A_IRQ_STATUS, 32'h80);
-    wr(A_RING_SIZE, 32'h0010_0000);
-    check(A_RING_SIZE, 100);
-    check(A_IRQ_STATUS, 32'h80);
-    wr(A_IRQ_STATUS, 32'h80);
-    wr(A_RING_SIZE, 32'd66);
-    check(A_RING_SIZE, 66);
-    check(A_IRQ_STATUS, 0);
-    wr(A_RING_SIZE, 32'h0001_0000, 0, 4'b0100);
-    check(A_RING_SIZE, 32'h1_0042);
-    wr(A_RING_SIZE, 32'd200);
-
-    // Ring enabled and halted: refused, no reload
-    wr(A_RING_BASE_HI, 32'h0);
-    wr(A_RING_BASE_LO, 32'h0001_0000);
-    wr(A_CTRL, 32'h3);
-    check(A_CTRL, 32'h3);
-    halted = 1'b1;
-    @(negedge clk);
-    reloads = reload_pulses;
-    wr(A_RING_SIZE, 32'd65);
-    check(A_RING_SIZE, 200);
-    check(A_IRQ_STATUS, 32'h80);
-    wr(A_IRQ_STATUS, 32'h80);
-    idle_cycles(2);
-    if (reload_pulses != reloads) fail("refused ring size reloaded the writer");
-    if (ring_size != 200) fail("refused ring size reached the writer");
-
-    // A resume while the relocated ring would cross the top of the address
-    // space is refused and the writer stays halted
-    resumes = resume_pulses;
-    wr(A_RING_BASE_HI, 32'hFF);
-    wr(A_RING_BASE_LO, 32'hFFFF_FC00);
-    wr(A_CMD, 32'h4);
-    idle_cycles(2);
-    if (resume_pulses != resumes) fail("resume passed with a ring across the top");
-    check(A_IRQ_STATUS, 32'h80);
-    wr(A_IRQ_STATUS, 32'h80);
-    // A ring that ends exactly at the top is legal
-    wr(A_RING_BASE_LO, 32'hFFFF_F380);
-    wr(A_CMD, 32'h4);
-    idle_cycles(2);
-    if (resume_pulses != resumes + 1) fail("resume refused with a legal ring");
-    check(A_IRQ_STATUS, 0);
-    halted = 1'b0;
-    @(negedge clk);
-
-    // Running: the write protection wins and the status bit stays clear
-    wr(A_RING_SIZE, 32'd65, 1);
-    wr(A_RING_SIZE, 32'd300, 1);
-    check(A_RING_SIZE, 200);
-    check(A_IRQ_STATUS, 0);
-    // A resume while not halted is passed on and needs no check
-    wr(A_CMD, 32'h4);
-    idle_cycles(2);
-    if (resume_pulses != resumes + 2) fail("resume while running");
-    check(A_IRQ_STATUS, 0);
-
-    wr(A_CTRL, 32'h1);
-    check(A_CTRL, 32'h1);
-    wr(A_RING_BASE_HI, 32'h0);
-    wr(A_RING_BASE_LO, 32'h0);
-    $display("PASS ring_size");
-  endtask
-
-  // RING_PROD read back to back after the write that clears it, so that its
-  // setup phase falls into the cycle of the reload or resume pulse
-  task automatic prod_read_after(logic [11:0] addr, logic [31:0] data, logic [31:0] expected,
-                                 bit on_resume);
-    int unsigned reads_seen;
-    reads_seen = on_resume ? prod_reads_on_resume : prod_reads_on_reload;
-    wr(addr, data);
-    check(A_RING_PROD, expected);
-    if ((on_resume ? prod_reads_on_resume : prod_reads_on_reload) != reads_seen + 1) begin
-      fail($sformatf("RING_PROD read missed the %s cycle", on_resume ? "resume" : "reload"));
-    end
-  endtask
-
-  task automatic test_prod_clear();
-    wr(A_CTRL, 32'h1);
-    wr(A_RING_BASE_HI, 32'h0);
-    wr(A_RING_BASE_LO, 32'h0002_0000);
-    wr(A_RING_SIZE, 32'd100);
-    check(A_CTRL, 32'h1);
-
-    // Enabling the ring clears the index left by an earlier run
-    ring_prod = 20'd57;
-    @(negedge clk);
-    check(A_RING_PROD, 57);
-    prod_read_after(A_CTRL, 32'h3, 0, 0);
-    check(A_RING_PROD, 0);
-
-    // A rewrite while halted keeps the index, and the resume clears it
-    ring_prod = 20'd41;
-    halted = 1'b1;
-    @(negedge clk);
-    prod_read_after(A_RING_SIZE, 32'd120, 41, 0);
-    check(A_RING_PROD, 41);
-    prod_read_after(A_CMD, 32'h4, 0, 1);
-    check(A_RING_PROD, 0);
-    halted = 1'b0;
-    @(negedge clk);
-
-    // A resume without a rewrite keeps the index
-    ring_prod = 20'd23;
-    halted = 1'b1;
-    @(negedge clk);
-    prod_read_after(A_CMD, 32'h4, 23, 1);
-    check(A_RING_PROD, 23);
-    halted = 1'b0;
-    @(negedge clk);
-
-    ring_prod = '0;
-    wr(A_CTRL, 32'h1);
-    check(A_CTRL, 32'h1);
-    wr(A_RING_BASE_LO, 32'h0);
-    $display("PASS prod_clear");
-  endtask
-
-  task automatic test_back_to_back();
-    logic [31:0] data;
-    // Transfers without idle cycles, each with its response in the access
-    // phase
-    apb_end = $time;
-    for (int n = 0; n < 32; n++) begin
-      apb_end = $time;
-      wr(A_DESC2, 32'(n * 32'h0001_0101));
-      apb_end = $time;
-      rd(A_DESC2, data);
-      if (data != (32'(n * 32'h0001_0101) & 32'h00FF_FFFF)) fail("back-to-back write and read");
-      apb_end = $time;
-      rd(12'h038, data, 1);
-    end
-    wr(A_DESC2, 0);
-    $display("PASS back_to_back");
-  endtask
-
-`ifdef TB_WEIGHT_BLOCK
-
-  // --------------------------------------------------------------------------
-  // Weight sets and their locks
-  // --------------------------------------------------------------------------
-
-  task automatic bus(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
-                     bit expect_err);
-    apb(write, addr, data, strb);
-    if (last_err != expect_err) begin
-      fail($sformatf(
-           "%s %h: PSLVERR %0d, expected %0d", write ? "write" : "read", addr, last_err, expect_err
-           ));
-    end
-  endtask
-
-  task automatic bus_write(logic [11:0] addr, logic [31:0] data, bit expect_err = 0,
-                           logic [3:0] strb = 4'hF);
-    bus(1'b1, addr, data, strb, expect_err);
-  endtask
-
-  task automatic bus_read(logic [11:0] addr, output logic [31:0] data);
-    bus(1'b0, addr, '0, '0, 1'b0);
-    data = last_rdata;
-  endtask
-
-  task automatic bus_check(logic [11:0] addr, logic [31:0] expected);
-    bus(1'b0, addr, '0, '0, 1'b0);
-    if (last_rdata != expected) begin
-      fail($sformatf("read %h = %h, expected %h", addr, last_rdata, expected));
-    end
-  endtask
-
-  // Roots, descriptor and push, with the push write last
-  task automatic bus_push(occ_cfg_t cfg);
-    logic [31:0] words[9];
-    logic [11:0] addrs[9];
-    for (int i = 0; i < 4; i++) begin
-      addrs[i] = A_ROOT + 12'(4 * i);
-      words[i] = 32'(60 + i);
-    end
-    addrs[4] = A_DESC0;
-    words[4] = {
-      cfg.cs_set,
-      cfg.cov_src,
-      cfg.groups,
-      cfg.ncoh,
-      cfg.symbols,
-      cfg.streams_log2,
-      cfg.kbar,
-      cfg.lra,
-      cfg.tag
-    };
-    addrs[5] = A_DESC1;
-    words[5] = {1'b0, cfg.preambles, cfg.shifts, cfg.ncs, cfg.roots};
-    addrs[6] = A_DESC2;
-    words[6] = {8'd0, cfg.wset, cfg.ports_log2, cfg.window, cfg.threshold};
-    addrs[7] = A_DESC3;
-    words[7] = {1'b0, cfg.retry_load, 1'b0, cfg.load};
-    addrs[8] = A_CMD;
-    words[8] = 32'h1;
-    for (int i = 0; i < 9; i++) bus_write(addrs[i], words[i]);
-  endtask
-
-  typedef enum int {
-    RELEASE_COMMIT,
-    RELEASE_DROP,
-    RELEASE_ABORT
-  } release_e;
-
-  typedef enum int {
-    PROBE_WRITE,
-    PROBE_STATUS
-  } probe_e;
-
-  // Queued occasion as the push rules see it. A beam occasion holds the lock
-  // of its set until its commit, drop or abort.
-  typedef struct {
-    logic [7:0]  tag;
-    int unsigned slot;
-    bit          beam;
-    bit          set;
-    bit          holds;
-    bit          arrived;
-  } occasion_t;
-
-  occasion_t occasions[$];
-  bit enabled_model;
-  occ_status_e drop_status;
-
-  // Reference weight registers
-  logic [31:0] weight_model[WeightSets][MaxPorts][NumStreams];
-  logic [31:0] staging_model[NumStreams];
-  bit written_model[WeightSets][MaxPorts];
-  bit ready_model[WeightSets];
-  int unsigned waddr_set;
-  int unsigned waddr_port;
-  int unsigned waddr_beam;
-  int unsigned weight_writes;
-  int unsigned weight_refusals;
-
-  function automatic logic [31:0] waddr_word();
-    return {21'd0, 1'(waddr_set), 6'(waddr_port), 4'(waddr_beam)};
-  endfunction
-
-  function automatic void waddr_step();
-    waddr_beam++;
-    if (waddr_beam == NumStreams) begin
-      waddr_beam = 0;
-      waddr_port++;
-    end
-    if (waddr_port == MaxPorts) begin
-      waddr_port = 0;
-      waddr_set  = 1 - waddr_set;
-    end
-  endfunction
-
-  function automatic bit set_locked(int unsigned set);
-    foreach (occasions[i]) begin
-      if (occasions[i].beam && occasions[i].set == 1'(set) && occasions[i].holds) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic [31:0] wstatus_word(bit lock0, bit lock1);
-    return {28'd0, lock1, lock0, ready_model[1], ready_model[0]};
-  endfunction
-
-  function automatic logic [31:0] written_word(int unsigned set, int unsigned half);
-    logic [31:0] word;
-    for (int n = 0; n < 32; n++) word[n] = written_model[set][32*half+n];
-    return word;
-  endfunction
-
-  function automatic void model_weight_write(logic [31:0] data, logic [3:0] strb);
-    for (int b = 0; b < 4; b++) begin
-      if (strb[b]) staging_model[waddr_beam][8*b+:8] = data[8*b+:8];
-    end
-    ready_model[waddr_set] = 1'b0;
-    if (waddr_beam == NumStreams - 1) begin
-      for (int beam = 0; beam < NumStreams; beam++) begin
-        weight_model[waddr_set][waddr_port][beam] = staging_model[beam];
-        staging_model[beam] = '0;
-      end
-      written_model[waddr_set][waddr_port] = 1'b1;
-    end
-    waddr_step();
-  endfunction
-
-  // Push reasons that the lock tests can meet. The other fields come from
-  // base_cfg and pass every other check.
-  function automatic int unsigned lock_push_reason(occ_cfg_t cfg);
-    if (occasions.size() >= QueueDepth) return 1;
-    if (!enabled_model) return 2;
-    foreach (occasions[i]) if (occasions[i].tag == cfg.tag) return 11;
-    if (cfg.ports_log2 != 0 && (cfg.ports_log2 == 7 || cfg.ports_log2 < cfg.streams_log2 ||
-                                !ready_model[cfg.wset]))
-      return 14;
-    return 0;
-  endfunction
-
-  function automatic occ_cfg_t beam_cfg(logic [7:0] tag, int unsigned set,
-                                        int unsigned ports_log2 = MaxPortsLog2);
-    occ_cfg_t cfg = base_cfg(tag);
-    cfg.ports_log2 = 3'(ports_log2);
-    cfg.wset = 1'(set);
-    return cfg;
-  endfunction
-
-  task automatic waddr_write(int unsigned set, int unsigned port, int unsigned beam);
-    bus_write(A_WADDR, {21'd0, 1'(set), 6'(port), 4'(beam)});
-    waddr_set  = set;
-    waddr_port = port;
-    waddr_beam = beam;
-  endtask
-
-  task automatic weight_write(logic [31:0] data, bit refused, logic [3:0] strb = 4'hF);
-    bus_write(A_WDATA, data, refused, strb);
-    if (refused) begin
-      weight_refusals++;
-    end else begin
-      model_weight_write(data, strb);
-      weight_writes++;
-    end
-  endtask
-
-  // Fills the rest of the port at WADDR, so that the staging register is empty
-  task automatic finish_port();
-    while (waddr_beam != 0) weight_write($urandom, set_locked(waddr_set));
-  endtask
-
-  task automatic write_port(int unsigned set, int unsigned port);
-    waddr_write(set, port, 0);
-    for (int beam = 0; beam < NumStreams; beam++) weight_write($urandom, 1'b0);
-  endtask
-
-  task automatic declare_ready(logic [1:0] sets);
-    bus_write(A_WCMD, {30'd0, sets});
-    for (int set = 0; set < 2; set++) if (sets[set]) ready_model[set] = 1'b1;
-  endtask
-
-  task automatic check_weight_regs();
-    bus_check(A_WADDR, waddr_word());
-    bus_check(A_WSTATUS, wstatus_word(set_locked(0), set_locked(1)));
-    for (int set = 0; set < 2; set++) begin
-      for (int half = 0; half < 2; half++) begin
-        bus_check(A_WWRITTEN + 12'(4 * (2 * set + half)), written_word(set, half));
-      end
-    end
-  endtask
-
-  // Reads stored weights through WDATA and puts WADDR back afterwards
-  task automatic check_weights(int unsigned set, int unsigned first_port, int unsigned ports);
-    int unsigned saved[3] = '{waddr_set, waddr_port, waddr_beam};
-    logic [31:0] data;
-    logic [31:0] expected;
-    waddr_write(set, first_port, 0);
-    for (int n = 0; n < int'(ports * NumStreams); n++) begin
-      bus_read(A_WDATA, data);
-      if (last_waits == 0) fail("WDATA read without a wait state");
-      expected = written_model[waddr_set][waddr_port] ?
-          weight_model[waddr_set][waddr_port][waddr_beam] : '0;
-      if (data != expected) begin
-        fail($sformatf(
-             "set %0d port %0d beam %0d reads %h, expected %h",
-             waddr_set,
-             waddr_port,
-             waddr_beam,
-             data,
-             expected
-             ));
-      end
-      waddr_step();
-    end
-    waddr_write(saved[0], saved[1], saved[2]);
-  endtask
-
-  // Pushes without waiting, so the next transfer follows the push write
-  // directly. The reason comes from the rules, not from PUSH_RESULT.
-  task automatic push_beam(occ_cfg_t cfg, output int unsigned reason);
-    int unsigned slot = int'(wr_ptr) % QueueDepth;
-    reason = lock_push_reason(cfg);
-    bus_push(cfg);
-    if (reason == 0) begin
-      occasions.push_back('{tag: cfg.tag, slot: slot, beam: cfg.ports_log2 != 0, set: cfg.wset,
-                          holds: cfg.ports_log2 != 0, arrived: 1'b0});
-    end
-  endtask
-
-  // Waits one cycle first, because a result is not visible to a transfer
-  // that follows the push write directly
-  task automatic check_result(logic [7:0] tag, int unsigned reason);
-    @(negedge clk);
-    apb_end = $time;
-    bus_check(A_PUSH_RESULT, {16'd0, tag, 4'(reason), 3'd0, reason == 0});
-    if (reason != 0) bus_write(A_IRQ_STATUS, 32'(1 << IrqPushReject));
-  endtask
-
-  function automatic int first_waiting();
-    foreach (occasions[i]) if (!occasions[i].arrived) return i;
-    return -1;
-  endfunction
-
-  task automatic model_release(release_e kind, int index);
-    case (kind)
-      RELEASE_COMMIT: begin
-        if (occasions.size() == 0 || !occasions[0].arrived) fail("commit without an arrived entry");
-        void'(occasions.pop_front());
-      end
-      RELEASE_DROP: begin
-        if (index != first_waiting()) fail("drop of an occasion that is not the next to arrive");
-        occasions[index].arrived = 1'b1;
-        occasions[index].holds   = 1'b0;
-      end
-      default: occasions[index].holds = 1'b0;
+      HOOK_ABORT_MISS: tb_abort_miss[hook_ctx] = value;
+      default:         ;
     endcase
   endtask
 
-  // One cycle of a release event from the current falling edge
-  task automatic drive_release(release_e kind, int unsigned slot);
-    if ($test$plusargs("debug")) $display("[%0d] release %s slot %0d", cycle, kind.name(), slot);
-    case (kind)
-      RELEASE_COMMIT: free = 1'b1;
-      RELEASE_DROP: begin
-        data_adv = 1'b1;
-        ingress_status = drop_status;
-      end
-      default: aborted[slot] = 1'b1;
-    endcase
-    @(negedge clk);
-    free = 1'b0;
-    data_adv = 1'b0;
-    ingress_status = ST_OK;
-    aborted = '0;
-  endtask
-
-  // The ingress result of the next waiting occasion
-  task automatic arrive(occ_status_e status);
-    int index = first_waiting();
-    if (index < 0) fail("no waiting occasion");
-    @(negedge clk);
-    data_adv = 1'b1;
-    ingress_status = status;
-    @(negedge clk);
-    data_adv = 1'b0;
-    ingress_status = ST_OK;
-    apb_end = $time;
-    occasions[index].arrived = 1'b1;
-    if (status != ST_OK) occasions[index].holds = 1'b0;
-  endtask
-
-  task automatic commit();
-    model_release(RELEASE_COMMIT, 0);
-    @(negedge clk);
-    free = 1'b1;
-    @(negedge clk);
-    free = 1'b0;
-    apb_end = $time;
-  endtask
-
-  task automatic drain();
-    while (occasions.size() != 0) begin
-      if (!occasions[0].arrived) begin
-        arrive((occasions[0].beam && !occasions[0].holds) ? ST_ABORTED : ST_OK);
-      end
-      commit();
-    end
-    if (queue_count != 0) fail("queue not empty after the drain");
-  endtask
-
-  // Releases one occasion and starts a WDATA write or a WSTATUS read whose
-  // setup phase lies offset cycles after the release cycle. The release is
-  // seen from the next cycle, so the release cycle itself is still locked.
-  task automatic release_probe(release_e kind, int index, int unsigned offset, probe_e probe);
-    int unsigned slot = occasions[index].slot;
-    bit set = occasions[index].set;
-    bit locked_after;
-    bit expect_locked;
-    logic [31:0] data = $urandom;
-    logic [31:0] status;
-    if (!set_locked(set)) fail("probe on a set that is not locked");
-    if (waddr_set != set) fail("WADDR does not name the probed set");
-    model_release(kind, index);
-    locked_after = set_locked(set);
-    expect_locked = (offset == 0) || locked_after;
-    status = wstatus_word(set == 0 ? expect_locked : set_locked(0),
-                          set == 1 ? expect_locked : set_locked(1));
-    @(negedge clk);
-    fork
-      drive_release(kind, slot);
-      begin
-        repeat (offset) @(negedge clk);
-        apb_end = $time;
-        if (probe == PROBE_WRITE) weight_write(data, expect_locked);
-        else bus_check(A_WSTATUS, status);
-      end
-    join
-  endtask
-
-  // Reads, WADDR writes and WCMD of a locked set
-  task automatic access_locked_set(int unsigned set);
-    logic [31:0] data;
-    int unsigned port = 40 + set;
-    if (!set_locked(set)) fail("set expected locked");
-    waddr_write(set, 0, 0);
-    bus_read(A_WDATA, data);
-    if (data != (written_model[set][0] ? weight_model[set][0][0] : '0)) fail("locked WDATA read");
-    waddr_step();
-    bus_check(A_WADDR, waddr_word());
-    check_weights(set, 0, 2);
-    declare_ready(2'(1 << set));
-    waddr_write(set, port, NumStreams - 1);
-    check_weight_regs();
-  endtask
-
-  task automatic test_weight_lock();
-    int unsigned reason;
-    int unsigned scenarios = 0;
-    logic [7:0] tag = 8'h30;
-    logic [31:0] data;
-    bus_write(A_IRQ_STATUS, '1);
-    bus_write(A_CTRL, 32'h1);
-    enabled_model = 1'b1;
-    for (int set = 0; set < 2; set++) begin
-      ready_model[set] = 1'b0;
-      for (int port = 0; port < MaxPorts; port++) written_model[set][port] = 1'b0;
-    end
-    foreach (staging_model[beam]) staging_model[beam] = '0;
-    waddr_set = 0;
-    waddr_port = 0;
-    waddr_beam = 0;
-    weight_writes = 0;
-    weight_refusals = 0;
-
-    // Reset state and WADDR fields
-    check_weight_regs();
-    bus_write(A_WADDR, '1);
-    waddr_set  = 1;
-    waddr_port = MaxPorts - 1;
-    waddr_beam = NumStreams - 1;
-    bus_check(A_WADDR, waddr_word());
-    bus_read(A_WDATA, data);
-    if (data != 0 || last_waits == 0) fail("WDATA read of an unwritten port");
-    waddr_step();
-    check_weight_regs();
-
-    // Both sets loaded and ready
-    for (int set = 0; set < 2; set++) begin
-      for (int port = 0; port < 4; port++) write_port(set, port);
-    end
-    declare_ready(2'b11);
-    check_weight_regs();
-    check_weights(0, 0, 4);
-    check_weights(1, 0, 4);
-    $display("  weight sets loaded");
-
-    // Refused push, set not ready: back-to-back write refused
-    waddr_write(0, 8, 0);
-    weight_write(32'h1111_2222, 1'b0);
-    push_beam(beam_cfg(tag, 0), reason);
-    if (reason != 14) fail("set 0 expected not ready");
-    weight_write(32'hDEAD_BEEF, 1'b1);
-    check_weight_regs();
-    check_result(tag++, reason);
-
-    // Refused push: LOCK0 straight after it, the next write accepted. Only
-    // the low byte is strobed, so a leak of the refused write above shows in
-    // the upper bytes of the stored beam.
-    push_beam(beam_cfg(tag, 0), reason);
-    bus_check(A_WSTATUS, wstatus_word(1'b1, 1'b0));
-    weight_write(32'h0000_0033, 1'b0, 4'b0001);
-    check_result(tag++, reason);
-
-    // Refused push: write set up two cycles after the access phase accepted
-    push_beam(beam_cfg(tag, 0), reason);
-    @(negedge clk);
-    apb_end = $time;
-    weight_write(32'h4444_5555, 1'b0);
-    check_weight_regs();
-    check_result(tag++, reason);
-
-    // Refused push: status set up two cycles after the access phase is free
-    push_beam(beam_cfg(tag, 0), reason);
-    @(negedge clk);
-    apb_end = $time;
-    bus_check(A_WSTATUS, wstatus_word(1'b0, 1'b0));
-    check_result(tag++, reason);
-    finish_port();
-    check_weights(0, 8, 1);
-    $display("  refused push, set not ready");
-
-    // Refused while disabled, set 1 ready: locks as well
-    waddr_write(1, 8, 0);
-    bus_write(A_CTRL, 32'h0);
-    enabled_model = 1'b0;
-    push_beam(beam_cfg(tag, 1), reason);
-    if (reason != 2) fail("expected DISABLED");
-    weight_write(32'h6666_7777, 1'b1);
-    check_weight_regs();
-    check_result(tag++, reason);
-    bus_write(A_CTRL, 32'h1);
-    enabled_model = 1'b1;
-
-    // More than 64 ports and fewer ports than beams, set 1 ready
-    push_beam(beam_cfg(tag, 1, 7), reason);
-    if (reason != 14) fail("expected BEAM for 128 ports");
-    bus_check(A_WSTATUS, wstatus_word(1'b0, 1'b1));
-    check_result(tag++, reason);
-    push_beam(beam_cfg(tag, 1, StreamsLog2 - 1), reason);
-    if (reason != 14) fail("expected BEAM for fewer ports than beams");
-    weight_write(32'h8888_9999, 1'b1);
-    check_weight_regs();
-    check_result(tag++, reason);
-
-    // A direct push names no set, even with WSET 1
-    push_beam(beam_cfg(tag, 1, 0), reason);
-    if (reason != 0) fail("direct push expected accepted");
-    weight_write(32'hAAAA_BBBB, 1'b0);
-    check_result(tag++, reason);
-    finish_port();
-    declare_ready(2'b10);
-    drain();
-    check_weights(1, 8, 1);
-    check_weight_regs();
-    $display("  refused push, other reasons, direct push");
-
-    // Accepted push: refused writes leave staging, weights, flags, ready
-    // bit and WADDR alone
-    waddr_write(0, 10, 0);
-    weight_write(32'h0102_0304, 1'b0);
-    weight_write(32'h0506_0708, 1'b0);
-    declare_ready(2'b01);
-    push_beam(beam_cfg(tag, 0), reason);
-    if (reason != 0) fail("beam push expected accepted");
-    weight_write(32'hFFFF_FFFF, 1'b1);
-    weight_write(32'hFFFF_FFFF, 1'b1, 4'b0011);
-    check_weight_regs();
-    check_result(tag++, reason);
-
-    // A refused push leaves the lock of the queued occasion in place
-    push_beam(beam_cfg(tag, 0, 7), reason);
-    if (reason != 14) fail("expected BEAM for 128 ports");
-    @(negedge clk);
-    apb_end = $time;
-    weight_write(32'hFFFF_FFFF, 1'b1);
-    check_result(tag++, reason);
-    waddr_write(0, 3, NumStreams - 1);
-    weight_write(32'hFFFF_FFFF, 1'b1);
-    waddr_write(0, 20, NumStreams - 1);
-    weight_write(32'hFFFF_FFFF, 1'b1);
-    check_weight_regs();
-    check_weights(0, 3, 1);
-    access_locked_set(0);
-    waddr_write(0, 10, 2);
-    drain();
-    check_weight_regs();
-    finish_port();
-    check_weights(0, 10, 1);
-    check_weights(0, 20, 1);
-    $display("  accepted push, refused writes change nothing");
-
-    // Accepted push: a back-to-back write to the other set is accepted
-    declare_ready(2'b01);
-    waddr_write(1, 12, 0);
-    push_beam(beam_cfg(tag, 0), reason);
-    if (reason != 0) fail("beam push expected accepted");
-    weight_write(32'h1357_2468, 1'b0);
-    bus_check(A_WSTATUS, wstatus_word(1'b1, 1'b0));
-    check_result(tag++, reason);
-    finish_port();
-    check_weights(1, 12, 1);
-    waddr_write(0, 12, 0);
-    weight_write(32'h1357_2468, 1'b1);
-    drain();
-    $display("  accepted push, other set written");
-
-    // Two occasions on one set, one on the other and a direct one. The set
-    // stays locked until the last occasion naming it has gone.
-    for (int kind = 0; kind < 3; kind++) begin
-      for (int offset = 0; offset < 2; offset++) begin
-        for (int probe = 0; probe < 2; probe++) begin
-          int unsigned set = (kind + offset + probe) % 2;
-          int unsigned port = 16 + scenarios;
-          int first = (release_e'(kind) == RELEASE_COMMIT) ? 0 : 1;
-          int unsigned beam_done;
-          string release_name;
-          declare_ready(2'b11);
-          waddr_write(set, port, 0);
-          push_beam(beam_cfg(tag, set), reason);
-          bus_check(A_WSTATUS, wstatus_word(set == 0, set == 1));
-          check_result(tag++, reason);
-          push_beam(beam_cfg(tag, set), reason);
-          weight_write($urandom, 1'b1);
-          check_result(tag++, reason);
-          push_beam(beam_cfg(tag, 1 - set), reason);
-          check_result(tag++, reason);
-          push_beam(beam_cfg(tag, 1, 0), reason);
-          check_result(tag++, reason);
-          if (occasions.size() != 4) fail("lock scenario pushes refused");
-
-          // First occasion released, the second still holds the set
-          case (release_e'(kind))
-            RELEASE_COMMIT: begin
-              arrive(ST_OK);
-              release_probe(RELEASE_COMMIT, 0, offset, PROBE_WRITE);
-              arrive(ST_OK);
-            end
-            // An abort of a waiting occasion is driven as an ingress result
-            // with status ABORTED, and aborted_i only for occasions in
-            // processing, because lnt_desc_q asserts that a waiting beam
-            // occasion still holds its lock (WaitingHeld_A).
-            RELEASE_DROP: begin
-              drop_status = probe == 0 ? ST_ROWS_MISSING : ST_ABORTED;
-              release_probe(RELEASE_DROP, 0, 1, PROBE_WRITE);
-            end
-            default: begin
-              arrive(ST_OK);
-              release_probe(RELEASE_ABORT, 0, 1, PROBE_STATUS);
-              arrive(ST_OK);
-            end
-          endcase
-          if (!set_locked(set)) fail("scenario lost its lock early");
-          weight_write($urandom, 1'b1);
-          check_weight_regs();
-
-          // Last occasion naming the set released
-          release_probe(release_e'(kind), first, offset, probe_e'(probe));
-          if (set_locked(set)) fail("scenario kept its lock");
-          if (!set_locked(1 - set)) fail("other set lost its lock");
-          weight_write($urandom, 1'b0);
-          check_weight_regs();
-          beam_done = waddr_beam;
-          waddr_write(1 - set, port, 0);
-          weight_write($urandom, 1'b1);
-          drain();
-          waddr_write(set, port, beam_done);
-          finish_port();
-          check_weights(set, port, 1);
-          case (release_e'(kind))
-            RELEASE_COMMIT: release_name = "commit";
-            RELEASE_DROP: release_name = $sformatf("drop (%s)", drop_status.name());
-            default: release_name = "abort in processing";
-          endcase
-          $display("  release by %-22s %-6s probe %0d cycle(s) after the release cycle",
-                   release_name, probe == 0 ? "write" : "status", offset);
-          scenarios++;
-        end
-      end
-    end
-
-    // Every stored weight of both sets
-    check_weight_regs();
-    check_weights(0, 0, MaxPorts);
-    check_weights(1, 0, MaxPorts);
-    bus_write(A_IRQ_STATUS, '1);
-    $display("PASS weight_lock (%0d weight writes, %0d refused, %0d release scenarios)",
-             weight_writes, weight_refusals, scenarios);
-  endtask
-
-`endif
-
-  string test_name;
-  string vector_path;
-  string case_name;
-
-  // Reset is asserted with an edge before the first clock edge, because the
-  // gated domains have no clock edge in reset that would apply it
   initial begin
-    cycle = 0;
-    rst_n = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (hook_armed && psel && !penable && paddr == hook_addr) begin
+        hook_armed = 1'b0;
+        @(negedge clk);
+        apply_hook(1'b1);
+        @(negedge clk);
+        apply_hook(1'b0);
+        hook_fired = 1'b1;
+      end
+    end
+  end
+
+  task automatic arm_hook(hook_e kind, int unsigned c, logic [14:0] addr);
+    hook_kind  = kind;
+    hook_ctx   = c;
+    hook_addr  = addr;
+    hook_fired = 1'b0;
+    hook_armed = 1'b1;
+  endtask
+
+  // One-cycle event pulse between two falling edges
+  task automatic pulse(hook_e kind, int unsigned c);
+    hook_kind = kind;
+    hook_ctx  = c;
+    @(negedge clk);
+    apply_hook(1'b1);
+    @(negedge clk);
+    apply_hook(1'b0);
+  endtask
+
+  task automatic drive_idle();
+    for (int c = 0; c < NumContexts; c++) begin
+      tb_reason[c] = '0;
+      tb_count[c] = '0;
+      tb_queue_full[c] = 1'b0;
+      tb_open[c] = 1'b0;
+      tb_resetting[c] = 1'b0;
+      tb_lock[c] = '0;
+      tb_discard[c] = 1'b0;
+      tb_abort_miss[c] = 1'b0;
+      tb_prod[c] = '0;
+      tb_ring_full[c] = 1'b0;
+      tb_halted[c] = 1'b0;
+      tb_busy[c] = 1'b0;
+      tb_bus_error[c] = 1'b0;
+      tb_report_done[c] = 1'b0;
+      tb_report_status[c] = ST_OK;
+    end
+    discard_unknown = 1'b0;
+    idle = 1'b1;
+    writer_busy = 1'b0;
+  endtask
+
+  task automatic reset_dut();
+    drive_idle();
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;
     pwdata = '0;
     pstrb = '0;
-    abort_miss = 1'b0;
-    discard = 1'b0;
-    idle = 1'b1;
-    ring_prod = '0;
-    ring_rewritten = 1'b0;
-    ring_full = 1'b0;
-    halted = 1'b0;
-    bus_error = 1'b0;
-    report_done = 1'b0;
-    report_status = ST_OK;
-    writer_busy = 1'b0;
-    data_adv = 1'b0;
-    free = 1'b0;
-    ingress_status = ST_OK;
-    aborted = '0;
-    root_re = 1'b0;
-    root_slot = '0;
-    root_rindex = '0;
-    store_hold = 1'b0;
-    random_domains = 1'b0;
-    #2;
+    hook_armed = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
-    @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
+    repeat (3) @(negedge clk);
+  endtask
 
-    // A build with the weight block holds the lock case alone, to keep its
-    // compile short. The other cases stay at the top level of this block,
-    // where Verilator can split the code into several files.
-    if (!$value$plusargs("case=%s", case_name)) case_name = "";
-`ifdef TB_WEIGHT_BLOCK
-    if (case_name != "weight_lock") fail("this build runs +case=weight_lock only");
-    test_weight_lock();
-`else
-    if (case_name != "") fail($sformatf("case %s needs a build with the weight block", case_name));
-    test_reset_values();
-    test_slverr();
-    test_pstrb();
-    test_push_checks();
-    test_queue_full();
-    test_commands();
-    test_tag_checks();
-    test_free_count();
-    test_cs_set_field();
-    if ($value$plusargs("cs_vectors=%s", vector_path)) begin
-      test_cs_set_vectors(vector_path);
-    end else begin
-      $display("NOTE cs_set_vectors not run, no +cs_vectors file given");
+  // --------------------------------------------------------------------------
+  // Reset values and map
+  // --------------------------------------------------------------------------
+
+  task automatic test_reset_values();
+    $display("case reset_values");
+    check(global_addr(A_ID), ExpectedId);
+    check(global_addr(A_CAPS), ExpectedCaps);
+    check(global_addr(A_CTRL), 32'h0);
+    check(global_addr(A_STATUS), 32'h1);
+    check(global_addr(A_IRQ_STATUS), 32'h0);
+    check(global_addr(A_IRQ_ENABLE), 32'h0);
+    check(global_addr(A_IRQ_SUMMARY), 32'h0);
+    check(global_addr(A_DISCARDS), 32'h0);
+    for (int c = 0; c < NumContexts; c++) begin
+      check(global_addr(A_QUOTA + 12'(4 * c)), 32'(QuotaReset));
+      if (32'(quota[c]) != QuotaReset) fail($sformatf("quota_o[%0d] after reset", c));
+      check(ctx_addr(c, A_ID), ExpectedId);
+      check(ctx_addr(c, A_CAPS), ExpectedCaps);
+      check(ctx_addr(c, A_CTRL), 32'h0);
+      check(ctx_addr(c, A_STATUS), 32'h1);
+      check(ctx_addr(c, A_IRQ_STATUS), 32'h0);
+      check(ctx_addr(c, A_PUSH_RESULT), 32'h0);
+      check(ctx_addr(c, A_DISCARDS), 32'h0);
+      check(ctx_addr(c, A_RING_SIZE), 32'h0);
+      check(ctx_addr(c, A_WSTATUS), 32'h0);
+      check(ctx_addr(c, A_WADDR), 32'h0);
+      for (int w = 0; w < 4; w++) check(ctx_addr(c, A_WWRITTEN + 12'(4 * w)), 32'h0);
+      if (ctx_enable[c] || ring_cfg[c].enable) fail("context enabled after reset");
     end
-    test_back_to_back();
-    test_irq();
-    test_ring();
-    test_ring_size();
-    test_prod_clear();
-    test_gated();
-    test_reset_traffic();
-`endif
+    if (irq) fail("interrupt after reset");
+  endtask
+
+  task automatic test_unmapped();
+    logic [31:0] data;
+    $display("case unmapped");
+    // Pages above NUM_CONTEXTS
+    for (int p = NumContexts + 1; p < 8; p++) begin
+      rd({3'(p), A_ID}, data, 1'b1);
+      rd({3'(p), A_STATUS}, data, 1'b1);
+      wr({3'(p), A_CTRL}, 32'h1, 1'b1);
+      wr({3'(p), A_WDATA}, 32'h1, 1'b1);
+    end
+    // Offsets that only the other page kind maps, unaligned and free offsets
+    rd(global_addr(A_CMD), data, 1'b1);
+    wr(global_addr(A_CMD), CmdPush, 1'b1);
+    rd(global_addr(A_CFG), data, 1'b1);
+    rd(global_addr(A_RING_SIZE), data, 1'b1);
+    rd(global_addr(A_WDATA), data, 1'b1);
+    wr(global_addr(A_WADDR), 32'h0, 1'b1);
+    wr(global_addr(A_WCMD), 32'h1, 1'b1);
+    rd(global_addr(A_WWRITTEN), data, 1'b1);
+    wr(global_addr(A_ROOT), 32'd5, 1'b1);
+    rd(global_addr(12'h03C), data, 1'b1);
+    rd(global_addr(12'h0BC), data, 1'b1);
+    rd(global_addr(12'hFFC), data, 1'b1);
+    rd(global_addr(12'h009), data, 1'b1);
+    rd(global_addr(12'h022), data, 1'b1);
+    rd(global_addr(A_GATED + 12'(4 * NumDomains)), data, 1'b1);
+    for (int c = NumContexts; c < 4; c++) begin
+      rd(global_addr(A_QUOTA + 12'(4 * c)), data, 1'b1);
+      wr(global_addr(A_QUOTA + 12'(4 * c)), 32'h0, 1'b1);
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      rd(ctx_addr(c, A_GATED), data, 1'b1);
+      rd(ctx_addr(c, 12'h038), data, 1'b1);
+      rd(ctx_addr(c, 12'h054), data, 1'b1);
+      rd(ctx_addr(c, 12'h0D0), data, 1'b1);
+      rd(ctx_addr(c, 12'h200), data, 1'b1);
+      rd(ctx_addr(c, 12'hFFC), data, 1'b1);
+      rd(ctx_addr(c, 12'h011), data, 1'b1);
+      wr(ctx_addr(c, 12'h0E0), 32'h1, 1'b1);
+      // Read-only registers refuse writes
+      wr(ctx_addr(c, A_ID), 32'h1, 1'b1);
+      wr(ctx_addr(c, A_STATUS), 32'h1, 1'b1);
+      wr(ctx_addr(c, A_PUSH_RESULT), 32'h1, 1'b1);
+      wr(ctx_addr(c, A_RING_PROD), 32'h1, 1'b1);
+      wr(ctx_addr(c, A_DISCARDS), 32'h1, 1'b1);
+      wr(ctx_addr(c, A_WSTATUS), 32'h1, 1'b1);
+      wr(ctx_addr(c, A_WWRITTEN), 32'h1, 1'b1);
+      // Write-only registers read as zero
+      check(ctx_addr(c, A_CMD), 32'h0);
+      check(ctx_addr(c, A_WCMD), 32'h0);
+      check(ctx_addr(c, A_ROOT), 32'h0);
+    end
+    wr(global_addr(A_STATUS), 32'h1, 1'b1);
+    wr(global_addr(A_IRQ_SUMMARY), 32'h1, 1'b1);
+    wr(global_addr(A_DISCARDS), 32'h1, 1'b1);
+    wr(global_addr(A_GATED), 32'h1, 1'b1);
+    wr(global_addr(A_CAPS), 32'h1, 1'b1);
+    for (int c = 0; c < NumContexts; c++) begin
+      if (push_pulses[c] != 0 || root_writes != 0) fail("refused transfer had an effect");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Quotas
+  // --------------------------------------------------------------------------
+
+  int unsigned quota_model[NumContexts];
+
+  task automatic quota_write(int unsigned c, logic [31:0] value, logic [3:0] strb = 4'hF);
+    int unsigned sum;
+    logic [31:0] merged;
+    merged = 32'(quota_model[c]);
+    for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = value[8*b+:8];
+    sum = 32'(merged[4:0]);
+    for (int k = 0; k < NumContexts; k++) if (k != c) sum += quota_model[k];
+    wr(global_addr(A_QUOTA + 12'(4 * c)), value, sum > 16, strb);
+    if (sum <= 16) quota_model[c] = 32'(merged[4:0]);
+    for (int k = 0; k < NumContexts; k++) begin
+      check(global_addr(A_QUOTA + 12'(4 * k)), 32'(quota_model[k]));
+      if (32'(quota[k]) != quota_model[k]) fail($sformatf("quota_o[%0d] = %0d, expected %0d", k,
+                                                          quota[k], quota_model[k]));
+    end
+  endtask
+
+  task automatic test_quota();
+    $display("case quota");
+    for (int c = 0; c < NumContexts; c++) quota_model[c] = QuotaReset;
+    // The reset quotas add up to 16, so any raise is refused
+    for (int c = 0; c < NumContexts; c++) quota_write(c, 32'(QuotaReset + 1));
+    quota_write(0, 32'd17);
+    quota_write(0, 32'd31);
+    // Lower one and raise another into the room
+    quota_write(0, 32'd1);
+    if (NumContexts > 1) begin
+      quota_write(1, 32'(QuotaReset + 16 / NumContexts - 1));
+      quota_write(1, 32'(QuotaReset + 16 / NumContexts));
+      quota_write(0, 32'd2);
+      quota_write(0, 32'd0);
+      quota_write(NumContexts - 1, 32'(quota_model[NumContexts - 1] + 1));
+    end else begin
+      quota_write(0, 32'd16);
+    end
+    // Bits above the field are reserved, and strobes apply per byte
+    quota_write(0, 32'hFFFF_FF00, 4'hE);
+    quota_write(0, 32'h0000_0021, 4'h1);
+    quota_write(0, 32'h0000_0000, 4'h1);
+    // A quota below the count of its context is accepted
+    tb_count[0] = 5'd3;
+    tb_queue_full[0] = 1'b1;
+    quota_write(0, 32'd1);
+    check(ctx_addr(0, A_STATUS), 32'h38, 32'h1F9);
+    tb_count[0] = '0;
+    tb_queue_full[0] = 1'b0;
+    // Back to the reset shares
+    for (int c = 0; c < NumContexts; c++) quota_write(c, 32'd0);
+    for (int c = 0; c < NumContexts; c++) quota_write(c, 32'(QuotaReset));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Status words
+  // --------------------------------------------------------------------------
+
+  task automatic test_status();
+    int unsigned total;
+    $display("case status");
+    total = 0;
+    for (int c = 0; c < NumContexts; c++) begin
+      tb_count[c] = QuotaW'(c + 1);
+      total += c + 1;
+    end
+    idle = 1'b0;
+    writer_busy = 1'b1;
+    check(global_addr(A_STATUS), (1 << 9) | (total << 4));
+    idle = 1'b1;
+    writer_busy = 1'b0;
+    check(global_addr(A_STATUS), (total << 4) | 1);
+    for (int c = 0; c < NumContexts; c++) check(ctx_addr(c, A_STATUS), 32'((c + 1) << 4));
+    for (int c = 0; c < NumContexts; c++) tb_count[c] = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      check(ctx_addr(c, A_STATUS), 32'h1);
+      tb_open[c] = 1'b1;
+      check(ctx_addr(c, A_STATUS), 32'h0);
+      tb_open[c] = 1'b0;
+      tb_ring_full[c] = 1'b1;
+      tb_halted[c] = 1'b1;
+      tb_busy[c] = 1'b1;
+      tb_queue_full[c] = 1'b1;
+      check(ctx_addr(c, A_STATUS), 32'h20F);
+      tb_resetting[c] = 1'b1;
+      check(ctx_addr(c, A_STATUS), 32'h60E);
+      tb_ring_full[c] = 1'b0;
+      tb_halted[c] = 1'b0;
+      tb_busy[c] = 1'b0;
+      tb_queue_full[c] = 1'b0;
+      tb_resetting[c] = 1'b0;
+      // The other pages see nothing of it
+      for (int k = 0; k < NumContexts; k++) check(ctx_addr(k, A_STATUS), 32'h1);
+    end
+    check(global_addr(A_STATUS), 32'h1);
+    // The ring full rises above set their interrupt bits
+    for (int c = 0; c < NumContexts; c++) begin
+      check(ctx_addr(c, A_IRQ_STATUS), 32'(1 << IrqRingFull));
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Staging registers, push and roots
+  // --------------------------------------------------------------------------
+
+  logic [31:0] desc_model[NumContexts][4];
+
+  task automatic write_stage(int unsigned c);
+    desc_model[c][0] = $urandom;
+    desc_model[c][1] = $urandom & 32'h7FFF_FFFF;
+    desc_model[c][2] = $urandom & 32'h00FF_FFFF;
+    desc_model[c][3] = $urandom & 32'h7FFF_7FFF;
+    for (int w = 0; w < 4; w++) wr(ctx_addr(c, A_DESC0 + 12'(4 * w)), desc_model[c][w] | ~32'(
+                                   w == 0 ? 32'hFFFF_FFFF : w == 1 ? 32'h7FFF_FFFF :
+                                   w == 2 ? 32'h00FF_FFFF : 32'h7FFF_7FFF));
+    wr(ctx_addr(c, A_CFG), 32'(c[0]));
+    wr(ctx_addr(c, A_TIMEOUT), 32'h000F_0000 | 32'(c * 77 + 5));
+  endtask
+
+  task automatic check_stage(int unsigned c);
+    occ_cfg_t s = last_stage;
+    if (s.tag != desc_model[c][0][7:0] || s.lra != lra_e'(desc_model[c][0][8]) ||
+        s.kbar != desc_model[c][0][13:9] || s.streams_log2 != desc_model[c][0][16:14] ||
+        s.symbols != desc_model[c][0][20:17] || s.ncoh != desc_model[c][0][24:21] ||
+        s.groups != desc_model[c][0][28:25] || s.cov_src != cov_src_e'(desc_model[c][0][29]) ||
+        s.cs_set != cs_set_e'(desc_model[c][0][31:30]) || s.roots != desc_model[c][1][6:0] ||
+        s.ncs != desc_model[c][1][16:7] || s.shifts != desc_model[c][1][23:17] ||
+        s.preambles != desc_model[c][1][30:24] || s.threshold != desc_model[c][2][15:0] ||
+        s.window != desc_model[c][2][19:16] || s.ports_log2 != desc_model[c][2][22:20] ||
+        s.wset != desc_model[c][2][23] || s.load != desc_model[c][3][14:0] ||
+        s.retry_load != desc_model[c][3][30:16] || s.irc_bypass != c[0] ||
+        s.timeout != TimeoutW'(32'h000F_0000 | 32'(c * 77 + 5)) || 32'(s.ctx) != c) begin
+      fail($sformatf("staging sample of context %0d differs", c));
+    end
+  endtask
+
+  task automatic test_push_and_roots();
+    int unsigned pushes;
+    $display("case push_and_roots");
+    for (int c = 0; c < NumContexts; c++) write_stage(c);
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int w = 0; w < 4; w++) check(ctx_addr(c, A_DESC0 + 12'(4 * w)), desc_model[c][w]);
+    end
+    // Pushes of every page, each answered with its own reason
+    for (int c = NumContexts - 1; c >= 0; c--) begin
+      pushes = push_pulses[c];
+      tb_reason[c] = 4'(c + 1);
+      wr(ctx_addr(c, A_CMD), CmdPush);
+      idle_cycles(1);
+      if (push_pulses[c] != pushes + 1) fail("push not forwarded");
+      check_stage(c);
+      check(ctx_addr(c, A_PUSH_RESULT), {16'd0, desc_model[c][0][7:0], 4'(c + 1), 4'd0});
+      check(ctx_addr(c, A_IRQ_STATUS), 32'h2);
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+      tb_reason[c] = 4'd0;
+      wr(ctx_addr(c, A_CMD), CmdPush);
+      idle_cycles(1);
+      check(ctx_addr(c, A_PUSH_RESULT), {16'd0, desc_model[c][0][7:0], 8'd1});
+      check(ctx_addr(c, A_IRQ_STATUS), 32'h0);
+    end
+    // A push result read right after the push still shows the previous one
+    tb_reason[0] = 4'd9;
+    wr(ctx_addr(0, A_CMD), CmdPush);
+    check(ctx_addr(0, A_PUSH_RESULT), {16'd0, desc_model[0][0][7:0], 8'd1});
+    check(ctx_addr(0, A_PUSH_RESULT), {16'd0, desc_model[0][0][7:0], 4'd9, 4'd0});
+    tb_reason[0] = 4'd0;
+    wr(ctx_addr(0, A_IRQ_STATUS), 32'hFF);
+    // Root writes name their page
+    for (int c = 0; c < NumContexts; c++) begin
+      int unsigned writes = root_writes;
+      wr(ctx_addr(c, A_ROOT + 12'(4 * (7 + c))), 32'(100 + c));
+      idle_cycles(1);
+      if (root_writes != writes + 1 || last_root_ctx != c || last_root_index != 7 + c ||
+          last_root_value != 100 + c) fail($sformatf("root write of context %0d", c));
+      wr(ctx_addr(c, A_ROOT), 32'd0, 1'b1);
+      wr(ctx_addr(c, A_ROOT), 32'd839, 1'b1);
+      wr(ctx_addr(c, A_ROOT + 12'd252), 32'd838);
+      idle_cycles(1);
+      if (root_writes != writes + 2 || last_root_index != 63 || last_root_value != 838) begin
+        fail("root write 63");
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Commands with several bits
+  // --------------------------------------------------------------------------
+
+  task automatic expect_pulses(int unsigned c, int unsigned push, int unsigned abort,
+                               int unsigned reset, int unsigned resume, string what);
+    idle_cycles(1);
+    if (push_pulses[c] != push || abort_pulses[c] != abort || reset_pulses[c] != reset ||
+        resume_pulses[c] != resume) begin
+      fail($sformatf("%s: pulses push %0d abort %0d reset %0d resume %0d, expected %0d %0d %0d %0d",
+                     what, push_pulses[c], abort_pulses[c], reset_pulses[c], resume_pulses[c], push,
+                     abort, reset, resume));
+    end
+  endtask
+
+  task automatic test_commands();
+    int unsigned c;
+    int unsigned p, a, r, m;
+    $display("case commands");
+    c = NumContexts - 1;
+    tb_halted[c] = 1'b1;
+    wr(ctx_addr(c, A_RING_SIZE), 32'd100);
+    ring_size_model[c] = 100;
+    wr(ctx_addr(c, A_RING_BASE_LO), 32'h1000);
+    p = push_pulses[c];
+    a = abort_pulses[c];
+    r = reset_pulses[c];
+    m = resume_pulses[c];
+    // Abort with its tag, and abort together with push
+    wr(ctx_addr(c, A_CMD), CmdAbort | 32'hA500);
+    expect_pulses(c, p, a + 1, r, m, "abort");
+    if (last_abort_tag[c] != 8'hA5) fail("abort tag");
+    wr(ctx_addr(c, A_CMD), CmdAbort | CmdPush | 32'h3C00);
+    expect_pulses(c, p + 1, a + 2, r, m, "push and abort");
+    if (last_abort_tag[c] != 8'h3C) fail("abort tag with push");
+    wr(ctx_addr(c, A_CMD), CmdResume);
+    expect_pulses(c, p + 1, a + 2, r, m + 1, "resume");
+    // The reset is taken, the push goes on to be refused, abort and resume
+    // are dropped without status
+    tb_reason[c] = 4'd2;
+    wr(ctx_addr(c, A_CMD), CmdReset | CmdPush | CmdAbort | CmdResume | 32'h1100);
+    tb_resetting[c] = 1'b1;
+    expect_pulses(c, p + 2, a + 2, r + 1, m + 1, "reset with every bit");
+    check(ctx_addr(c, A_PUSH_RESULT), {16'd0, desc_model[c][0][7:0], 4'd2, 4'd0});
+    check(ctx_addr(c, A_IRQ_STATUS), 32'h2);
+    // While resetting: push forwarded, abort and resume ignored
+    wr(ctx_addr(c, A_CMD), CmdAbort);
+    wr(ctx_addr(c, A_CMD), CmdResume);
+    wr(ctx_addr(c, A_CMD), CmdPush);
+    expect_pulses(c, p + 3, a + 2, r + 1, m + 1, "while resetting");
+    check(ctx_addr(c, A_IRQ_STATUS), 32'h2);
+    tb_resetting[c] = 1'b0;
+    tb_reason[c] = 4'd0;
+    wr(ctx_addr(c, A_CMD), CmdAbort | CmdResume);
+    expect_pulses(c, p + 3, a + 3, r + 1, m + 2, "after resetting");
+    // Other contexts never see these commands
+    for (int k = 0; k < NumContexts; k++) begin
+      if (k != c && (abort_pulses[k] != 0 || reset_pulses[k] != 0 || resume_pulses[k] != 0)) begin
+        fail("command reached another context");
+      end
+    end
+    // Strobes: a CMD write without byte 0 does nothing
+    wr(ctx_addr(c, A_CMD), CmdReset | CmdPush, 1'b0, 4'hE);
+    expect_pulses(c, p + 3, a + 3, r + 1, m + 2, "no strobe");
+    tb_halted[c] = 1'b0;
+    wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+  endtask
+
+  // RESETTING reads as 1 in the first cycle after the access phase, before
+  // the queue side shows it
+  task automatic test_resetting_read();
+    int unsigned c;
+    $display("case resetting_read");
+    c = 0;
+    apb(1'b1, ctx_addr(c, A_CMD), CmdReset, 4'hF);
+    apb(1'b0, ctx_addr(c, A_STATUS), '0, '0);
+    if (last_rdata[10] != 1'b1 || last_rdata[0] != 1'b0) begin
+      fail($sformatf("STATUS right after RESET = %h", last_rdata));
+    end
+    check(ctx_addr(c, A_STATUS), 32'h1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupt status, enable and summary
+  // --------------------------------------------------------------------------
+
+  logic [7:0] irq_model[NumContexts];
+  logic [7:0] irq_enable_model[NumContexts];
+  logic global_irq_model;
+  logic global_enable_model;
+
+  function automatic logic [31:0] summary_model();
+    logic [31:0] s = '0;
+    for (int c = 0; c < NumContexts; c++) s[c] = (irq_model[c] & irq_enable_model[c]) != 0;
+    s[8] = global_irq_model && global_enable_model;
+    return s;
+  endfunction
+
+  task automatic check_irq();
+    for (int c = 0; c < NumContexts; c++) check(ctx_addr(c, A_IRQ_STATUS), 32'(irq_model[c]));
+    check(global_addr(A_IRQ_STATUS), 32'(global_irq_model) << 3);
+    check(global_addr(A_IRQ_SUMMARY), summary_model());
+    idle_cycles(1);
+    if (irq != (summary_model() != 0)) fail($sformatf("irq_o %0d, summary %h", irq, summary_model()));
+  endtask
+
+  task automatic test_irq();
+    $display("case irq");
+    for (int c = 0; c < NumContexts; c++) begin
+      irq_model[c] = '0;
+      irq_enable_model[c] = '0;
+    end
+    global_irq_model = 1'b0;
+    global_enable_model = 1'b0;
+    check_irq();
+    // Events of each page set its own bits
+    for (int c = 0; c < NumContexts; c++) begin
+      pulse(HOOK_DISCARD, c);
+      irq_model[c][IrqDiscard] = 1'b1;
+      if (c % 2 == 1) begin
+        pulse(HOOK_REPORT, c);
+        irq_model[c][IrqReport] = 1'b1;
+        irq_model[c][IrqOccError] = 1'b1;
+      end
+      if (c == 2) begin
+        pulse(HOOK_ABORT_MISS, c);
+        irq_model[c][IrqAbortMiss] = 1'b1;
+      end
+    end
+    discard_unknown = 1'b1;
+    idle_cycles(1);
+    discard_unknown = 1'b0;
+    global_irq_model = 1'b1;
+    check_irq();
+    // Enables one page at a time
+    for (int c = 0; c < NumContexts; c++) begin
+      irq_enable_model[c] = 8'(1 << IrqReport);
+      wr(ctx_addr(c, A_IRQ_ENABLE), 32'(irq_enable_model[c]));
+      check(ctx_addr(c, A_IRQ_ENABLE), 32'(irq_enable_model[c]));
+      check_irq();
+    end
+    global_enable_model = 1'b1;
+    wr(global_addr(A_IRQ_ENABLE), 32'hFFFF_FFFF);
+    check(global_addr(A_IRQ_ENABLE), 32'h8);
+    check_irq();
+    // Clearing drops the summary bit of that page only
+    for (int c = 0; c < NumContexts; c++) begin
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'(1 << IrqReport));
+      irq_model[c][IrqReport] = 1'b0;
+      check_irq();
+    end
+    wr(global_addr(A_IRQ_STATUS), 32'h8);
+    global_irq_model = 1'b0;
+    check_irq();
+    // A write-one-to-clear that meets a new event keeps the bit, per page
+    for (int c = 0; c < NumContexts; c++) begin
+      irq_enable_model[c] = 8'(1 << IrqDiscard);
+      wr(ctx_addr(c, A_IRQ_ENABLE), 32'(irq_enable_model[c]));
+      arm_hook(HOOK_DISCARD, c, ctx_addr(c, A_IRQ_STATUS));
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+      if (!hook_fired) fail("event hook did not fire");
+      irq_model[c] = 8'(1 << IrqDiscard);
+      check_irq();
+      // The same event on another page does not save this one's bit
+      if (NumContexts > 1) begin
+        arm_hook(HOOK_DISCARD, (c + 1) % NumContexts, ctx_addr(c, A_IRQ_STATUS));
+        wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+        irq_model[c] = '0;
+        irq_model[(c+1)%NumContexts][IrqDiscard] = 1'b1;
+        check_irq();
+      end
+    end
+    // The same race on the global page
+    discard_unknown = 1'b1;
+    idle_cycles(1);
+    discard_unknown = 1'b0;
+    global_irq_model = 1'b1;
+    check_irq();
+    fork
+      wr(global_addr(A_IRQ_STATUS), 32'h8);
+      begin
+        @(posedge clk iff (psel && !penable));
+        @(negedge clk);
+        discard_unknown = 1'b1;
+        @(negedge clk);
+        discard_unknown = 1'b0;
+      end
+    join
+    check_irq();
+    wr(global_addr(A_IRQ_STATUS), 32'h8);
+    global_irq_model = 1'b0;
+    for (int c = 0; c < NumContexts; c++) begin
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+      irq_model[c] = '0;
+    end
+    check_irq();
+    // Ring full sets its bit once per rise
+    tb_ring_full[0] = 1'b1;
+    idle_cycles(3);
+    check(ctx_addr(0, A_IRQ_STATUS), 32'(1 << IrqRingFull));
+    wr(ctx_addr(0, A_IRQ_STATUS), 32'hFF);
+    idle_cycles(3);
+    check(ctx_addr(0, A_IRQ_STATUS), 32'h0);
+    tb_ring_full[0] = 1'b0;
+    for (int c = 0; c < NumContexts; c++) begin
+      irq_enable_model[c] = '0;
+      wr(ctx_addr(c, A_IRQ_ENABLE), 32'h0);
+    end
+    global_enable_model = 1'b0;
+    wr(global_addr(A_IRQ_ENABLE), 32'h0);
+    check_irq();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Discard counters
+  // --------------------------------------------------------------------------
+
+  task automatic test_discards();
+    $display("case discards");
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int n = 0; n < c + 2; n++) pulse(HOOK_DISCARD, c);
+    end
+    for (int n = 0; n < 3; n++) begin
+      discard_unknown = 1'b1;
+      idle_cycles(1);
+      discard_unknown = 1'b0;
+      idle_cycles(1);
+    end
+    for (int c = 0; c < NumContexts; c++) check(ctx_addr(c, A_DISCARDS), discard_model[c]);
+    check(global_addr(A_DISCARDS), global_discard_model);
+    // Saturation at 16 bits
+    @(negedge clk);
+    tb_discard[0] = 1'b1;
+    discard_unknown = 1'b1;
+    repeat (65540) @(negedge clk);
+    tb_discard[0] = 1'b0;
+    discard_unknown = 1'b0;
+    check(ctx_addr(0, A_DISCARDS), 32'hFFFF);
+    check(global_addr(A_DISCARDS), 32'hFFFF);
+    if (NumContexts > 1) check(ctx_addr(1, A_DISCARDS), discard_model[1]);
+    for (int c = 0; c < NumContexts; c++) wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+    wr(global_addr(A_IRQ_STATUS), 32'h8);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Report rings
+  // --------------------------------------------------------------------------
+
+  task automatic test_rings();
+    int unsigned reloads;
+    $display("case rings");
+    for (int c = 0; c < NumContexts; c++) begin
+      // Enable refused below the minimum size
+      if (ring_size_model[c] < 66) begin
+        wr(ctx_addr(c, A_CTRL), 32'h2);
+        check(ctx_addr(c, A_CTRL), 32'h0);
+        check(ctx_addr(c, A_IRQ_STATUS), 32'(1 << IrqRingCfg));
+        wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+      end
+      // A size write below 66 is refused without PSLVERR
+      wr(ctx_addr(c, A_RING_SIZE), 32'd65);
+      check(ctx_addr(c, A_RING_SIZE), 32'(ring_size_model[c]));
+      check(ctx_addr(c, A_IRQ_STATUS), 32'(1 << IrqRingCfg));
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+      wr(ctx_addr(c, A_RING_SIZE), 32'd0, 1'b0, 4'h1);
+      check(ctx_addr(c, A_RING_SIZE), 32'(ring_size_model[c]));
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+      wr(ctx_addr(c, A_RING_SIZE), 32'(66 + c));
+      wr(ctx_addr(c, A_RING_BASE_LO), 32'h0001_0000 * (c + 1) | 32'hF);
+      wr(ctx_addr(c, A_RING_BASE_HI), 32'(c));
+      wr(ctx_addr(c, A_RING_CONS), 32'(c + 3));
+      check(ctx_addr(c, A_RING_BASE_LO), 32'h0001_0000 * (c + 1));
+      reloads = reload_pulses[c];
+      wr(ctx_addr(c, A_CTRL), 32'h3);
+      check(ctx_addr(c, A_CTRL), 32'h3);
+      if (reload_pulses[c] != reloads + 1) fail("ring enable did not reload");
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      if (!ring_cfg[c].enable || 32'(ring_cfg[c].size) != 66 + c || 32'(ring_cfg[c].cons) != c + 3 ||
+          ring_base[c] != {8'(c), 32'h0001_0000 * (c + 1)} || !ctx_enable[c]) begin
+        fail($sformatf("ring outputs of context %0d", c));
+      end
+      // Ring registers are locked while enabled and not halted
+      wr(ctx_addr(c, A_RING_SIZE), 32'd100, 1'b1);
+      wr(ctx_addr(c, A_RING_BASE_LO), 32'h0, 1'b1);
+      wr(ctx_addr(c, A_RING_BASE_HI), 32'h0, 1'b1);
+      wr(ctx_addr(c, A_RING_CONS), 32'd1);
+    end
+    // A disabled ring is writable while the others stay locked
+    if (NumContexts > 1) begin
+      wr(ctx_addr(NumContexts - 1, A_CTRL), 32'h1);
+      wr(ctx_addr(NumContexts - 1, A_RING_SIZE), 32'd90);
+      check(ctx_addr(NumContexts - 1, A_RING_SIZE), 32'd90);
+      wr(ctx_addr(0, A_RING_SIZE), 32'd90, 1'b1);
+      wr(ctx_addr(NumContexts - 1, A_CTRL), 32'h3);
+    end
+    // Halted: writable, and a rewrite reloads
+    tb_halted[0] = 1'b1;
+    reloads = reload_pulses[0];
+    wr(ctx_addr(0, A_RING_SIZE), 32'd200);
+    idle_cycles(1);
+    if (reload_pulses[0] != reloads + 1) fail("rewrite while halted did not reload");
+    // A resume of a ring that would cross the top is refused
+    wr(ctx_addr(0, A_RING_BASE_HI), 32'hFF);
+    wr(ctx_addr(0, A_RING_BASE_LO), 32'hFFFF_FF00);
+    idle_cycles(2);
+    wr(ctx_addr(0, A_CMD), CmdResume);
+    check(ctx_addr(0, A_IRQ_STATUS), 32'(1 << IrqRingCfg));
+    wr(ctx_addr(0, A_RING_BASE_HI), 32'h0);
+    idle_cycles(2);
+    wr(ctx_addr(0, A_IRQ_STATUS), 32'hFF);
+    tb_halted[0] = 1'b0;
+    // Clearing the enable waits for the writer of that context only
+    tb_busy[0] = 1'b1;
+    wr(ctx_addr(0, A_CTRL), 32'h1);
+    check(ctx_addr(0, A_CTRL), 32'h3);
+    if (NumContexts > 1) begin
+      wr(ctx_addr(1, A_CTRL), 32'h1);
+      check(ctx_addr(1, A_CTRL), 32'h1);
+    end
+    tb_busy[0] = 1'b0;
+    wr(ctx_addr(0, A_CTRL), 32'h1);
+    check(ctx_addr(0, A_CTRL), 32'h1);
+    // The producer index reads as zero in the cycle of its clear
+    tb_prod[0] = 20'd7;
+    check(ctx_addr(0, A_RING_PROD), 32'd7);
+    for (int c = 0; c < NumContexts; c++) begin
+      wr(ctx_addr(c, A_CTRL), 32'h0);
+      check(ctx_addr(c, A_IRQ_STATUS), 32'h0);
+    end
+    tb_prod[0] = '0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Global control and gated counters
+  // --------------------------------------------------------------------------
+
+  task automatic test_global();
+    logic [31:0] data;
+    int unsigned bank_before;
+    $display("case global");
+    wr(global_addr(A_CTRL), 32'hFFFF_FFFF);
+    check(global_addr(A_CTRL), 32'h1);
+    if (!enable) fail("enable_o");
+    for (int c = 0; c < NumContexts; c++) begin
+      check(ctx_addr(c, A_CTRL), 32'h0);
+      wr(ctx_addr(c, A_CTRL), 32'h1);
+      if (!ctx_enable[c]) fail("ctx_enable_o");
+    end
+    wr(global_addr(A_CTRL), 32'h0);
+    if (enable) fail("enable_o cleared");
+    for (int c = 0; c < NumContexts; c++) check(ctx_addr(c, A_CTRL), 32'h1);
+    // Gated counters count the cycles each domain was off. The bank runs only
+    // for writes, so a read-only stretch leaves it off.
+    bank_before = bank_cycles;
+    for (int n = 0; n < 8; n++) begin
+      rd(global_addr(A_GATED + 12'(4 * DOM_REGS)), data);
+      rd(ctx_addr(0, A_STATUS), data);
+    end
+    idle_cycles(10);
+    if (bank_cycles != bank_before) fail("bank clocked without a write");
+    rd(global_addr(A_GATED + 12'(4 * DOM_INGRESS)), data);
+    if (data < 100) fail("GATED of an idle domain");
+    rd(global_addr(A_GATED + 12'(4 * (NumDomains - 1))), data);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Weight window per context
+  // --------------------------------------------------------------------------
+
+  logic [31:0] weight_model[NumContexts][WeightSets][MaxPorts][NumStreams];
+  logic [WeightSets-1:0][MaxPorts-1:0] written_model[NumContexts];
+  logic [WeightSets-1:0] ready_model[NumContexts];
+  int unsigned waddr_model[NumContexts];
+  logic [31:0] staging_model[NumContexts][NumStreams];
+
+  function automatic int unsigned waddr_word(int unsigned set, int unsigned port,
+                                             int unsigned beam);
+    return (set << 10) | (port << 4) | beam;
+  endfunction
+
+  task automatic waddr_write(int unsigned c, int unsigned set, int unsigned port,
+                             int unsigned beam);
+    wr(ctx_addr(c, A_WADDR), 32'(waddr_word(set, port, beam)));
+    waddr_model[c] = waddr_word(set, port, beam);
+  endtask
+
+  function automatic int unsigned next_waddr(int unsigned w);
+    int unsigned set = (w >> 10) & 1;
+    int unsigned port = (w >> 4) & 63;
+    int unsigned beam = w & 15;
+    int unsigned linear = (set * 64 + port) * NumStreams + beam + 1;
+    linear = linear % (2 * 64 * NumStreams);
+    return waddr_word(linear / (64 * NumStreams), (linear / NumStreams) % 64, linear % NumStreams);
+  endfunction
+
+  // A WDATA write of context c, expected to be refused while its set is locked
+  task automatic weight_write(int unsigned c, logic [31:0] data, bit locked);
+    int unsigned set = (waddr_model[c] >> 10) & 1;
+    int unsigned port = (waddr_model[c] >> 4) & 63;
+    int unsigned beam = waddr_model[c] & 15;
+    wr(ctx_addr(c, A_WDATA), data, locked);
+    if (locked) return;
+    staging_model[c][beam] = data;
+    ready_model[c][set] = 1'b0;
+    if (beam == NumStreams - 1) begin
+      for (int b = 0; b < NumStreams; b++) weight_model[c][set][port][b] = staging_model[c][b];
+      written_model[c][set][port] = 1'b1;
+      for (int b = 0; b < NumStreams; b++) staging_model[c][b] = '0;
+    end
+    waddr_model[c] = next_waddr(waddr_model[c]);
+  endtask
+
+  task automatic check_weight_regs(int unsigned c);
+    check(ctx_addr(c, A_WADDR), 32'(waddr_model[c]));
+    for (int w = 0; w < 4; w++) begin
+      check(ctx_addr(c, A_WWRITTEN + 12'(4 * w)), written_model[c][w/2][32*(w%2)+:32]);
+    end
+    check(ctx_addr(c, A_WSTATUS), 32'(ready_model[c]), 32'h3);
+  endtask
+
+  task automatic check_weight_read(int unsigned c, int unsigned set, int unsigned port,
+                                   int unsigned beam);
+    logic [31:0] expected;
+    waddr_write(c, set, port, beam);
+    expected = written_model[c][set][port] ? weight_model[c][set][port][beam] : '0;
+    check(ctx_addr(c, A_WDATA), expected);
+    waddr_model[c] = next_waddr(waddr_model[c]);
+  endtask
+
+  task automatic test_weights();
+    int unsigned other;
+    $display("case weights");
+    for (int c = 0; c < NumContexts; c++) begin
+      written_model[c] = '0;
+      ready_model[c] = '0;
+      waddr_model[c] = 0;
+      for (int b = 0; b < NumStreams; b++) staging_model[c][b] = '0;
+    end
+    // Interleaved ports of every context: half a port in each, then the rest
+    for (int c = 0; c < NumContexts; c++) waddr_write(c, c % 2, 5 + c, 0);
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int b = 0; b < NumStreams / 2; b++) weight_write(c, {16'(c), 8'(b), 8'h5A}, 1'b0);
+    end
+    for (int c = 0; c < NumContexts; c++) check_weight_regs(c);
+    for (int c = NumContexts - 1; c >= 0; c--) begin
+      for (int b = NumStreams / 2; b < NumStreams; b++) weight_write(c, {16'(c), 8'(b), 8'hA5}, 1'b0);
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      check_weight_regs(c);
+      check_weight_read(c, c % 2, 5 + c, 0);
+      check_weight_read(c, c % 2, 5 + c, NumStreams - 1);
+      // The same port of another context is unwritten and reads as zero
+      other = (c + 1) % NumContexts;
+      if (other != c) check_weight_read(other, c % 2, 5 + c, 3);
+    end
+    // Ready bits per context and set
+    for (int c = 0; c < NumContexts; c++) begin
+      wr(ctx_addr(c, A_WCMD), 32'(1 << (c % 2)));
+      ready_model[c][c%2] = 1'b1;
+    end
+    for (int c = 0; c < NumContexts; c++) check_weight_regs(c);
+    // A write to set 0 of context 0 clears only that ready bit
+    wr(ctx_addr(0, A_WCMD), 32'h3);
+    ready_model[0] = 2'b11;
+    waddr_write(0, 0, 9, 0);
+    weight_write(0, 32'h1234_5678, 1'b0);
+    for (int c = 0; c < NumContexts; c++) check_weight_regs(c);
+    // The address wraps from the last beam of port 63 of set 1 to zero
+    waddr_write(0, 1, 63, NumStreams - 1);
+    weight_write(0, 32'h0BAD_F00D, 1'b0);
+    check_weight_regs(0);
+    if (waddr_model[0] != 0) fail("weight address model did not wrap");
+    // Beam bits above the build are reserved
+    wr(ctx_addr(0, A_WADDR), 32'h0000_000F);
+    check(ctx_addr(0, A_WADDR), 32'(NumStreams - 1) & 32'hF);
+    waddr_model[0] = (NumStreams - 1) & 15;
+  endtask
+
+  // Locks per context and set, from the queue side and from a push
+  task automatic test_locks();
+    int unsigned c;
+    int unsigned other;
+    $display("case locks");
+    for (c = 0; c < NumContexts; c++) begin
+      other = (c + 1) % NumContexts;
+      // A lock from the queue side refuses writes to that set of that
+      // context only, and changes nothing
+      tb_lock[c] = 2'b10;
+      check(ctx_addr(c, A_WSTATUS), 32'h8, 32'hC);
+      waddr_write(c, 1, 2, 0);
+      weight_write(c, 32'hDEAD_0001, 1'b1);
+      check_weight_regs(c);
+      waddr_write(c, 0, 2, 0);
+      weight_write(c, 32'hDEAD_0002, 1'b0);
+      if (other != c) begin
+        check(ctx_addr(other, A_WSTATUS), 32'h0, 32'hC);
+        waddr_write(other, 1, 2, 0);
+        weight_write(other, 32'hDEAD_0003, 1'b0);
+      end
+      // Reads, WADDR and WCMD are never refused
+      check_weight_read(c, 1, 2, 0);
+      wr(ctx_addr(c, A_WCMD), 32'h2);
+      ready_model[c][1] = 1'b1;
+      check_weight_regs(c);
+      tb_lock[c] = 2'b00;
+      waddr_write(c, 1, 2, 0);
+      weight_write(c, 32'hDEAD_0004, 1'b0);
+      // A beam push locks its set from the cycle after its access phase, so
+      // a write set up right behind it is refused, in that context only
+      wr(ctx_addr(c, A_DESC2), 32'h00A0_0000 | 32'(1 << 23));
+      tb_reason[c] = 4'd14;
+      waddr_write(c, 1, 3, 0);
+      apb(1'b1, ctx_addr(c, A_CMD), CmdPush, 4'hF);
+      apb(1'b1, ctx_addr(c, A_WDATA), 32'hBEEF_0001, 4'hF);
+      if (!last_err) fail("weight write right after a beam push was accepted");
+      // The refusal is shown two cycles after the access phase, so the next
+      // write is accepted
+      weight_write(c, 32'hBEEF_0002, 1'b0);
+      if (other != c) begin
+        waddr_write(c, 1, 4, 0);
+        waddr_write(other, 1, 4, 0);
+        apb(1'b1, ctx_addr(c, A_CMD), CmdPush, 4'hF);
+        apb(1'b1, ctx_addr(other, A_WDATA), 32'hBEEF_0003, 4'hF);
+        if (last_err) fail("push locked another context's set");
+        staging_model[other][0] = 32'hBEEF_0003;
+        ready_model[other][1] = 1'b0;
+        waddr_model[other] = next_waddr(waddr_model[other]);
+      end
+      // A direct-mode push locks nothing
+      wr(ctx_addr(c, A_DESC2), 32'h0080_0000);
+      tb_reason[c] = 4'd0;
+      waddr_write(c, 1, 5, 0);
+      apb(1'b1, ctx_addr(c, A_CMD), CmdPush, 4'hF);
+      apb(1'b1, ctx_addr(c, A_WDATA), 32'hBEEF_0004, 4'hF);
+      if (last_err) fail("direct-mode push locked a set");
+      staging_model[c][0] = 32'hBEEF_0004;
+      ready_model[c][1] = 1'b0;
+      waddr_model[c] = next_waddr(waddr_model[c]);
+      for (int k = 0; k < NumContexts; k++) check_weight_regs(k);
+      wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Context reset
+  // --------------------------------------------------------------------------
+
+  task automatic test_context_reset();
+    int unsigned c;
+    logic [31:0] kept[string];
+    $display("case context_reset");
+    for (int k = 0; k < NumContexts; k++) begin
+      write_stage(k);
+      wr(ctx_addr(k, A_CTRL), 32'h1);
+      wr(ctx_addr(k, A_RING_SIZE), 32'(80 + k));
+      wr(ctx_addr(k, A_RING_BASE_LO), 32'h0020_0000);
+      wr(ctx_addr(k, A_RING_CONS), 32'd9);
+      wr(ctx_addr(k, A_CTRL), 32'h3);
+      wr(ctx_addr(k, A_IRQ_ENABLE), 32'h81);
+      tb_reason[k] = 4'd7;
+      wr(ctx_addr(k, A_CMD), CmdPush);
+      pulse(HOOK_DISCARD, k);
+      pulse(HOOK_DISCARD, k);
+      pulse(HOOK_REPORT, k);
+    end
+    c = NumContexts / 2;
+    // Weights, address and quota of the context are kept
+    waddr_write(c, 0, 11, 0);
+    for (int b = 0; b < NumStreams; b++) weight_write(c, 32'(b * 3 + 1), 1'b0);
+    wr(ctx_addr(c, A_WCMD), 32'h1);
+    ready_model[c][0] = 1'b1;
+    waddr_write(c, 1, 12, 2);
+    quota_model[c] = QuotaReset > 0 ? QuotaReset - 1 : 0;
+    wr(global_addr(A_QUOTA + 12'(4 * c)), 32'(quota_model[c]));
+    check(ctx_addr(c, A_DISCARDS), discard_model[c]);
+    check(ctx_addr(c, A_IRQ_STATUS), 32'h0F);
+    // A report committed in the access phase of the reset is cleared with it
+    arm_hook(HOOK_REPORT, c, ctx_addr(c, A_CMD));
+    wr(ctx_addr(c, A_CMD), CmdReset);
+    if (!hook_fired) fail("report hook did not fire");
+    tb_resetting[c] = 1'b1;
+    // Cleared
+    check(ctx_addr(c, A_IRQ_STATUS), 32'h0);
+    check(ctx_addr(c, A_PUSH_RESULT), 32'h0);
+    check(ctx_addr(c, A_DISCARDS), 32'h0);
+    check(ctx_addr(c, A_CTRL), 32'h1);
+    check(ctx_addr(c, A_RING_CONS), 32'h0);
+    if (ring_cfg[c].enable || ring_cfg[c].cons != '0) fail("ring outputs after context reset");
+    check(ctx_addr(c, A_STATUS), 32'h400);
+    // Kept
+    for (int w = 0; w < 4; w++) check(ctx_addr(c, A_DESC0 + 12'(4 * w)), desc_model[c][w]);
+    check(ctx_addr(c, A_CFG), 32'(c[0]));
+    check(ctx_addr(c, A_TIMEOUT), 32'h000F_0000 | 32'(c * 77 + 5));
+    check(ctx_addr(c, A_RING_SIZE), 32'(80 + c));
+    check(ctx_addr(c, A_RING_BASE_LO), 32'h0020_0000);
+    check(ctx_addr(c, A_IRQ_ENABLE), 32'h81);
+    check(global_addr(A_QUOTA + 12'(4 * c)), 32'(quota_model[c]));
+    check_weight_regs(c);
+    check_weight_read(c, 0, 11, 5);
+    // Events while resetting: a refused push and a discard are counted
+    tb_reason[c] = 4'd2;
+    wr(ctx_addr(c, A_CMD), CmdPush);
+    pulse(HOOK_DISCARD, c);
+    check(ctx_addr(c, A_PUSH_RESULT), {16'd0, desc_model[c][0][7:0], 4'd2, 4'd0});
+    check(ctx_addr(c, A_DISCARDS), 32'd1);
+    check(ctx_addr(c, A_IRQ_STATUS), 32'h0A);
+    // The ring cannot be enabled while resetting
+    wr(ctx_addr(c, A_CTRL), 32'h3);
+    check(ctx_addr(c, A_CTRL), 32'h1);
+    check(ctx_addr(c, A_IRQ_STATUS), 32'h0A);
+    tb_resetting[c] = 1'b0;
+    check(ctx_addr(c, A_STATUS), 32'h1);
+    wr(ctx_addr(c, A_CTRL), 32'h3);
+    check(ctx_addr(c, A_CTRL), 32'h3);
+    // Other contexts untouched
+    for (int k = 0; k < NumContexts; k++) begin
+      if (k == c) continue;
+      check(ctx_addr(k, A_IRQ_STATUS), 32'h0F);
+      check(ctx_addr(k, A_PUSH_RESULT), {16'd0, desc_model[k][0][7:0], 4'd7, 4'd0});
+      check(ctx_addr(k, A_DISCARDS), discard_model[k]);
+      check(ctx_addr(k, A_CTRL), 32'h3);
+      check(ctx_addr(k, A_RING_CONS), 32'd9);
+      if (!ring_cfg[k].enable) fail("context reset disabled another ring");
+    end
+    for (int k = 0; k < NumContexts; k++) begin
+      wr(ctx_addr(k, A_CTRL), 32'h0);
+      wr(ctx_addr(k, A_IRQ_ENABLE), 32'h0);
+      wr(ctx_addr(k, A_IRQ_STATUS), 32'hFF);
+      tb_reason[k] = 4'd0;
+    end
+    wr(global_addr(A_QUOTA + 12'(4 * c)), 32'(QuotaReset));
+    quota_model[c] = QuotaReset;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Power
+  // --------------------------------------------------------------------------
+
+  // Weight accesses clock the weight domain and leave the bank gated
+  task automatic test_power();
+    int unsigned bank_before;
+    int unsigned weight_before;
+    logic [31:0] data;
+    $display("case power");
+    bank_before = bank_cycles;
+    weight_before = weight_cycles;
+    waddr_write(0, 0, 1, 0);
+    rd(ctx_addr(0, A_WDATA), data);
+    waddr_model[0] = next_waddr(waddr_model[0]);
+    wr(ctx_addr(0, A_WCMD), 32'h0);
+    if (bank_cycles != bank_before) fail("weight accesses clocked the bank");
+    if (weight_cycles == weight_before) fail("weight accesses did not clock the weight domain");
+    weight_before = weight_cycles;
+    wr(ctx_addr(0, A_DESC3), 32'h0);
+    idle_cycles(20);
+    if (weight_cycles != weight_before) fail("weight domain clocked without a weight access");
+    if (bank_cycles == bank_before) fail("bank not clocked by a write");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+
+  string case_name;
+  string test_name;
+
+  initial begin
+    for (int c = 0; c < NumContexts; c++) begin
+      push_pulses[c] = 0;
+      abort_pulses[c] = 0;
+      reset_pulses[c] = 0;
+      resume_pulses[c] = 0;
+      reload_pulses[c] = 0;
+      quota_model[c] = QuotaReset;
+      discard_model[c] = 0;
+      ring_size_model[c] = 0;
+    end
+    global_discard_model = 0;
+    root_writes = 0;
+    bank_cycles = 0;
+    weight_cycles = 0;
+    cycle = 0;
+    reset_dut();
+
+    // The push checks of the descriptor queue are not in this testbench
+    // since the queue side is driven by it, so a push-check vector file is
+    // refused rather than ignored.
+    if ($test$plusargs("cs_vectors")) begin
+      fail("push-check vectors need lnt_desc_q, which this testbench does not contain");
+    end
+
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    if (case_name == "weight_lock") begin
+      test_weights();
+      test_locks();
+      test_power();
+    end else if (case_name == "") begin
+      test_reset_values();
+      test_unmapped();
+      test_quota();
+      test_status();
+      test_push_and_roots();
+      test_commands();
+      test_resetting_read();
+      test_irq();
+      test_discards();
+      test_rings();
+      test_global();
+      test_weights();
+      test_context_reset();
+    end else begin
+      fail($sformatf("unknown case %s", case_name));
+    end
 
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_regs";
     $display("PASS %s", test_name);
