@@ -21,7 +21,7 @@
 // ----------------------------------------------------------------------------
 
 #define LNT_ID_VALUE              0x4C4E5450u
-#define LNT_VERSION               4u
+#define LNT_VERSION               5u
 #define LNT_QUEUE_DEPTH           16u
 #define LNT_MAX_ROOTS             64u
 #define LNT_MAX_PREAMBLES         64u
@@ -39,9 +39,36 @@
 #define LNT_MAX_PORTS             64u
 #define LNT_MAX_PORTS_LOG2        6u
 #define LNT_WEIGHT_SETS           2u
+#define LNT_MAX_CONTEXTS          4u
+#define LNT_QUOTA_TOTAL           16u
 
 // ----------------------------------------------------------------------------
-// Register offsets
+// Pages
+// ----------------------------------------------------------------------------
+
+// Page 0 is the global page and context c has page c + 1. Offsets below are
+// added to the page base.
+#define LNT_PAGE_BYTES            0x1000u
+#define LNT_GLOBAL_BASE           0x0000u
+#define LNT_CTX_BASE(c)           (LNT_PAGE_BYTES * ((uint32_t)(c) + 1u))
+
+// ----------------------------------------------------------------------------
+// Global page offsets
+// ----------------------------------------------------------------------------
+
+#define LNT_GREG_ID               0x000u
+#define LNT_GREG_CAPS             0x004u
+#define LNT_GREG_CTRL             0x008u
+#define LNT_GREG_STATUS           0x010u
+#define LNT_GREG_IRQ_STATUS       0x014u
+#define LNT_GREG_IRQ_ENABLE       0x018u
+#define LNT_GREG_IRQ_SUMMARY      0x01Cu
+#define LNT_GREG_QUOTA(c)         (0x020u + 4u * (uint32_t)(c))
+#define LNT_GREG_DISCARDS         0x060u
+#define LNT_GREG_GATED(n)         (0x080u + 4u * (uint32_t)(n))
+
+// ----------------------------------------------------------------------------
+// Context page offsets
 // ----------------------------------------------------------------------------
 
 #define LNT_REG_ID                0x000u
@@ -68,7 +95,6 @@
 #define LNT_REG_WDATA             0x074u
 #define LNT_REG_WCMD              0x078u
 #define LNT_REG_WSTATUS           0x07Cu
-#define LNT_REG_GATED(n)          (0x080u + 4u * (uint32_t)(n))
 #define LNT_REG_WWRITTEN(s, h) \
   (0x0C0u + 4u * (2u * (uint32_t)(s) + (uint32_t)(h)))
 #define LNT_REG_ROOT(n)           (0x100u + 4u * (uint32_t)(n))
@@ -83,6 +109,8 @@
 #define LNT_CAPS_STREAMS_MASK     0x00001F00u
 #define LNT_CAPS_DEPTH_SHIFT      16u
 #define LNT_CAPS_DEPTH_MASK       0x001F0000u
+#define LNT_CAPS_CONTEXTS_SHIFT   21u
+#define LNT_CAPS_CONTEXTS_MASK    0x00E00000u
 #define LNT_CAPS_PORTS_SHIFT      24u
 #define LNT_CAPS_PORTS_MASK       0xFF000000u
 
@@ -96,6 +124,7 @@
 #define LNT_CMD_PUSH              0x00000001u
 #define LNT_CMD_ABORT             0x00000002u
 #define LNT_CMD_RESUME            0x00000004u
+#define LNT_CMD_RESET             0x00000008u
 #define LNT_CMD_ABORT_TAG_SHIFT   8u
 #define LNT_CMD_ABORT_TAG_MASK    0x0000FF00u
 
@@ -110,6 +139,9 @@
 #define LNT_STATUS_QUEUE_COUNT_SHIFT 4u
 #define LNT_STATUS_QUEUE_COUNT_MASK  0x000001F0u
 #define LNT_STATUS_WRITER_BUSY    0x00000200u
+#define LNT_STATUS_RESETTING      0x00000400u
+
+// The global STATUS has IDLE, QUEUE_COUNT of all contexts and WRITER_BUSY
 
 // ----------------------------------------------------------------------------
 // IRQ_STATUS and IRQ_ENABLE
@@ -124,6 +156,15 @@
 #define LNT_IRQ_RING_FULL         0x00000040u
 #define LNT_IRQ_RING_CFG          0x00000080u
 #define LNT_IRQ_ALL               0x000000FFu
+
+// The global IRQ_STATUS has DISCARD alone, for unknown context numbers
+#define LNT_GIRQ_ALL              LNT_IRQ_DISCARD
+
+#define LNT_IRQ_SUMMARY_CTX(c)    (0x00000001u << (uint32_t)(c))
+#define LNT_IRQ_SUMMARY_GLOBAL    0x00000100u
+
+#define LNT_QUOTA_SHIFT           0u
+#define LNT_QUOTA_MASK            0x0000001Fu
 
 // ----------------------------------------------------------------------------
 // PUSH_RESULT and reject reasons
