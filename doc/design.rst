@@ -52,7 +52,7 @@ Module               Function
 lnt_ingress          AXI4-Stream sink, storage format per source, row and packet checks, tag matching, beam-mode pacing and drain
 lnt_beam             Weight sets, port staging and beam forming by read-modify-write of the ingress half
 lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner records, row exponents
-lnt_regs             APB4 completer, register map, interrupt status
+lnt_regs             APB4 completer, global page, one page per context, quotas, interrupt status and summary
 lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
 lnt_seq              Phase state per half, unit assignment, buffer half selects, report order, abort
 lnt_cov              Lower triangle of the covariance from either source, normalization and loading
@@ -71,11 +71,13 @@ lnt_apb_clk_req      Register bank and weight domain clock requests for APB tran
 ==================== ====================================================================
 
 A unit of more than about 600 lines of logic is split along its stages into
-blocks named after it. ``lnt_regs`` contains the APB decode, the register
-bank and the read multiplexer. Its block ``lnt_regs_cmd`` holds the command
-pulses, the root writes and the push result, ``lnt_regs_irq`` the interrupt
-status and line, and ``lnt_regs_weight`` the weight window requests, the
-WDATA read wait and the lock lookup of the addressed set. ``lnt_seq``
+blocks named after it. ``lnt_regs`` contains the APB decode, the global
+page, the staging sample, the root writes and the read multiplexer. Its block
+``lnt_regs_page`` holds the registers of one context page and is placed once
+per context. Each page contains ``lnt_regs_cmd``, with the command pulses and
+the push result, and ``lnt_regs_irq``, with the interrupt status.
+``lnt_regs_weight`` holds the weight window requests, the WDATA read wait and
+the lock lookup of the addressed context and set. ``lnt_seq``
 contains the result FIFO, the abort flags, the slot state of each half and
 the half release. Its block ``lnt_seq_pair`` arms, starts and flushes the
 unit pairs and builds their start contexts, ``lnt_seq_job`` issues the
@@ -276,6 +278,14 @@ bubble. The weight domain is clocked for a few cycles after each row end for
 that read, and otherwise only for register accesses. APB reads of the weight
 RAM have priority over a row load, which then waits a cycle.
 
+The weight RAM holds ``NUM_CONTEXTS x 2 x 64`` ports of ``NUM_STREAMS``
+words, and port ``p`` of set ``s`` of context ``c`` is entry
+``128 c + 64 s + p``. Every context has its own ``WADDR``, staging register,
+written flags and ready bits in the weight domain, and a register access
+reaches only those of the context named in its request. ``lnt_beam`` takes
+the context of the occasion from ``beam_occ_t.ctx`` at the occasion start and
+names it in every row load.
+
 The ingress keeps one received flag per symbol and port (768 flags) for the
 ROW_DUP check, one first-row flag per symbol and a row count. On TLAST, a drop
 or an abort it stops sending beats and waits until ``lnt_beam`` reports no
@@ -283,6 +293,46 @@ beat in flight before it hands the half over or releases it, and it keeps its
 own domain and the beam domain requested until then. The descriptor queue
 holds one lock bit per entry for the weight set it names and releases it at
 the report commit, at the ingress error result or at an abort.
+
+3.7 Register Pages
+------------------
+
+The APB address is split into a page (``paddr_i[14:12]``) and an offset. The
+offset is decoded once in the setup phase into a register select, and the
+page chooses between the global page, one of the ``lnt_regs_page`` instances
+and PSLVERR. Every response still comes from flops, with no wait state except
+for a WDATA read and a setup phase in reset. The bank registers of all pages,
+the quotas and the staging sample run on the register bank clock, which is
+enabled only for APB writes outside the weight registers. The interrupt
+status, push result, command pulses, discard counter and ring check of every
+page run on the ungated clock, about 60 flops per context.
+
+The staging registers of the pushing page are sampled into ``stage_cfg_o`` in
+the access phase of the push write, with ``ctx`` set and ``entry``, ``order``
+and ``seq`` at zero. The sample holds until the next push of any context, so
+it is stable in both cycles in which the queue reads it. Root writes leave
+through one port with the context of their page, because one APB write is
+decoded at a time. ``irq_o`` is a flop of the OR of the enabled status bits
+of all pages, and ``IRQ_SUMMARY`` reads the same terms.
+
+The specification leaves the rules of the following table to the design.
+Each is the behaviour of ``lnt_regs`` and its blocks, and the unit testbench
+checks each of them.
+
+======================================== ==================================================================
+Case                                     Rule
+======================================== ==================================================================
+Weight lock of a push                    The register file adds the lock in the cycle of the push pulse (the cycle after the access phase). The queue side holds it from its decision onwards.
+CMD with RESET and PUSH                  Both pulses are sent in the same cycle, and the queue side refuses the push with DISABLED. ABORT and RESUME of that write are dropped by the register file.
+Resetting view                           The context counts as resetting from its reset pulse until ``ctx_state.resetting`` falls, so ``STATUS.RESETTING`` reads 1 in the first cycle after the access phase.
+RESET while resetting                    The write clears the registers again and sends another reset pulse, which the queue side may take as part of the running reset.
+Ring at a context reset                  ``CTRL.RING_ENABLE`` and ``RING_CONS`` are cleared at the end of the access phase. A write that sets ``RING_ENABLE`` while resetting leaves it at 0 and sets no status, and a ``RING_CONS`` write is taken.
+Clearing RING_ENABLE                     Honored while ``ring_state.busy`` of that context is 0, whatever the writer does for other contexts.
+Event in the reset's access phase        Cleared with the rest of ``IRQ_STATUS``, ``PUSH_RESULT`` and ``DISCARDS``.
+QUOTA write                              Only bits 4:0 count. PSLVERR when the five-bit quotas after the write add up to more than 16.
+Global IRQ_ENABLE                        Bit 3 alone is stored. The other bits read as zero.
+Global page offsets of a context page    PSLVERR, as for any offset that the global page does not map, and the same for the global offsets in a context page.
+======================================== ==================================================================
 
 4 Processing Budget
 ===================
