@@ -1446,10 +1446,24 @@ module tb_lnt_regs #(
     check(ctx_addr(c, A_PUSH_RESULT), {16'd0, desc_model[c][0][7:0], 4'd2, 4'd0});
     check(ctx_addr(c, A_DISCARDS), 32'd1);
     check(ctx_addr(c, A_IRQ_STATUS), 32'h0A);
-    // The ring cannot be enabled while resetting
+    // The ring cannot be enabled while resetting, the consumer index can be
+    // written
     wr(ctx_addr(c, A_CTRL), 32'h3);
     check(ctx_addr(c, A_CTRL), 32'h1);
     check(ctx_addr(c, A_IRQ_STATUS), 32'h0A);
+    wr(ctx_addr(c, A_RING_CONS), 32'd5);
+    check(ctx_addr(c, A_RING_CONS), 32'd5);
+    // A second reset while resetting clears again and is sent on
+    begin
+      int unsigned resets = reset_pulses[c];
+      wr(ctx_addr(c, A_CMD), CmdReset);
+      idle_cycles(1);
+      if (reset_pulses[c] != resets + 1) fail("reset while resetting not sent on");
+    end
+    check(ctx_addr(c, A_IRQ_STATUS), 32'h0);
+    check(ctx_addr(c, A_PUSH_RESULT), 32'h0);
+    check(ctx_addr(c, A_DISCARDS), 32'h0);
+    check(ctx_addr(c, A_RING_CONS), 32'h0);
     tb_resetting[c] = 1'b0;
     check(ctx_addr(c, A_STATUS), 32'h1);
     wr(ctx_addr(c, A_CTRL), 32'h3);
