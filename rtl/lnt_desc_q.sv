@@ -1,55 +1,74 @@
 // ============================================================================
-// lnt_desc_q.sv : descriptor queue, push checks and root lists
+// lnt_desc_q.sv : descriptor pool, push checks and root lists
 // ============================================================================
 
 `include "lnt_assert.svh"
 
-module lnt_desc_q #(
-    parameter int unsigned NumStreams = 16,
-    parameter int unsigned Depth      = lnt_prach_pkg::QueueDepth
-) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic clk_store_i,
-    input logic enable_i,
-    input logic push_i,
-    input lnt_prach_pkg::occ_cfg_t push_cfg_i,
-    input logic root_we_i,
-    input logic [5:0] root_windex_i,
-    input logic [lnt_prach_pkg::RootW-1:0] root_wvalue_i,
-    output logic push_done_o,
-    output logic [3:0] push_reason_o,
-    output logic [$clog2(Depth):0] count_o,
-    // queue state for the ingress and sequencer
-    output lnt_prach_pkg::occ_cfg_t entry_cfg_o[Depth],
-    output logic [$clog2(Depth):0] wr_ptr_o,
-    output logic [$clog2(Depth):0] data_ptr_o,
-    output logic [$clog2(Depth):0] rd_ptr_o,
-    input logic data_adv_i,
-    input logic free_i,
-    // weight sets and the events that release their locks
-    input logic [lnt_prach_pkg::WeightSets-1:0] weight_ready_i,
-    output logic [lnt_prach_pkg::WeightSets-1:0] weight_lock_o,
-    input logic ingress_valid_i,
-    input logic ingress_ready_i,
-    input lnt_prach_pkg::occ_status_e ingress_status_i,
-    input logic [Depth-1:0] aborted_i,
-    // root list read port (correlator)
-    input logic root_re_i,
-    input logic [lnt_prach_pkg::RootSlotW-1:0] root_slot_i,
-    input logic [5:0] root_rindex_i,
-    output logic [lnt_prach_pkg::RootW-1:0] root_o
-);
-
+module lnt_desc_q
   import lnt_prach_pkg::*;
+#(
+    parameter int unsigned NumStreams  = 16,
+    parameter int unsigned NumContexts = MaxContexts,
+    parameter int unsigned Depth       = QueueDepth
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clk_store_i,
+    // register file
+    input  logic                          enable_i,
+    input  logic        [NumContexts-1:0] ctx_enable_i,
+    input  logic        [     QuotaW-1:0] quota_i             [NumContexts],
+    input  ctx_cmd_t                      ctx_cmd_i           [NumContexts],
+    input  occ_cfg_t                      stage_cfg_i,
+    input  logic                          root_we_i,
+    input  context_t                      root_ctx_i,
+    input  logic        [            5:0] root_index_i,
+    input  logic        [      RootW-1:0] root_value_i,
+    output ctx_state_t                    ctx_state_o         [NumContexts],
+    output logic        [NumContexts-1:0] ctx_resetting_o,
+    output logic        [     QuotaW-1:0] count_o,
+    // entry state for the ingress and the sequencer
+    output occ_cfg_t                      entry_cfg_o         [      Depth],
+    output logic        [      Depth-1:0] entry_live_o,
+    output logic        [      Depth-1:0] entry_waiting_o,
+    output logic        [      Depth-1:0] entry_started_o,
+    output logic        [      Depth-1:0] entry_older_o       [      Depth],
+    output logic                          waiting_aborted_o,
+    // ingress
+    input  logic                          data_adv_i,
+    input  entry_t                        data_adv_entry_i,
+    input  logic                          ingress_valid_i,
+    input  logic                          ingress_ready_i,
+    input  entry_t                        ingress_entry_i,
+    input  occ_status_e                   ingress_status_i,
+    input  logic        [NumContexts-1:0] ingress_discard_i,
+    input  logic        [NumContexts-1:0] ingress_open_i,
+    // sequencer and report path
+    input  logic        [      Depth-1:0] aborted_i,
+    input  logic        [      Depth-1:0] settle_i,
+    input  logic        [NumContexts-1:0] abort_miss_i,
+    input  logic        [NumContexts-1:0] proc_busy_i,
+    input  logic                          report_start_i,
+    input  entry_t                        report_start_entry_i,
+    input  logic                          commit_i,
+    input  entry_t                        commit_entry_i,
+    input  logic        [NumContexts-1:0] ctx_quiet_i,
+    // weight sets
+    input  logic        [ WeightSets-1:0] weight_ready_i      [NumContexts],
+    // root list read port (correlator)
+    input  logic                          root_re_i,
+    input  logic        [  RootSlotW-1:0] root_slot_i,
+    input  logic        [            5:0] root_rindex_i,
+    output logic        [      RootW-1:0] root_o
+);
 
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
 
   localparam int unsigned IdxW = $clog2(Depth);
-  localparam int unsigned PtrW = IdxW + 1;
-  localparam int unsigned Slots = Depth + 1;
+  localparam int unsigned Slots = Depth + NumContexts;
+  localparam int unsigned CtxSelW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
   localparam int unsigned StreamsLog2 = $clog2(NumStreams);
   localparam int unsigned RootIndexW = 6;
   localparam int unsigned RootsPerWord = 6;
@@ -65,8 +84,7 @@ module lnt_desc_q #(
   localparam int unsigned SearchW = 2 * RootCountW;
   localparam int unsigned FreeCountW = 9;
 
-  localparam logic [PtrW-1:0] FullCount = PtrW'(Depth);
-  localparam logic [IdxW-1:0] LastIndex = IdxW'(Depth - 1);
+  localparam logic [QuotaW-1:0] FullCount = QuotaW'(Depth);
   localparam logic [RowCountW-1:0] RowsShortMax = RowCountW'(BankDepth / RowBeatsShort);
   localparam logic [RowCountW-1:0] RowsLongMax = RowCountW'(BankDepth / RowBeatsLong);
   localparam logic [LoadW:0] LoadMax = 16'd16384;
@@ -142,100 +160,150 @@ module lnt_desc_q #(
     return 1'b1;
   endfunction
 
-  // Pointers hold an index below Depth and a phase bit that flips at the wrap
-  function automatic logic [PtrW-1:0] ptr_next(logic [PtrW-1:0] ptr);
-    if (ptr[IdxW-1:0] == LastIndex) begin
-      return {!ptr[IdxW], IdxW'(0)};
-    end
-    return ptr + PtrW'(1);
-  endfunction
-
-  function automatic logic [PtrW-1:0] ptr_distance(logic [PtrW-1:0] to, logic [PtrW-1:0] from);
-    logic [PtrW-1:0] span;
-    span = PtrW'(to[IdxW-1:0]) - PtrW'(from[IdxW-1:0]);
-    if (to[IdxW] != from[IdxW]) begin
-      span = span + PtrW'(Depth);
-    end
-    return span;
+  function automatic logic [Depth-1:0] entry_bit(logic [IdxW-1:0] index);
+    return Depth'(1) << index;
   endfunction
 
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
 
-  // Queue pointers and entries
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] data_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW-1:0] count;
-  logic [Depth-1:0] live_q;
-  logic [Depth-1:0] freeing;
-  occ_cfg_t entry_q[Depth];
-  logic [SeqW-1:0] seq_q;
+  // Entry pool
+  logic         [      Depth-1:0] live_q;
+  logic         [      Depth-1:0] live_d;
+  logic         [      Depth-1:0] waiting_q;
+  logic         [      Depth-1:0] waiting_d;
+  logic         [      Depth-1:0] started_q;
+  logic         [      Depth-1:0] started_d;
+  logic         [      Depth-1:0] older_q         [      Depth];
+  logic         [      Depth-1:0] older_than      [      Depth];
+  logic         [      Depth-1:0] in_ctx          [NumContexts];
+  logic         [      Depth-1:0] freeing;
+  logic         [      Depth-1:0] reset_free;
+  logic         [      Depth-1:0] adv_bit;
+  logic         [      Depth-1:0] start_bit;
+  logic         [       IdxW-1:0] alloc;
+  occ_cfg_t                       entry_q         [      Depth];
+
+  // Per-context counts and state
+  logic         [     QuotaW-1:0] count_q         [NumContexts];
+  logic         [     QuotaW-1:0] total;
+  logic         [       SeqW-1:0] seq_q           [NumContexts];
+  logic         [NumContexts-1:0] resetting_q;
+  logic         [NumContexts-1:0] reset_settled_q;
+  logic         [NumContexts-1:0] reset_cmd;
+  logic         [NumContexts-1:0] reset_done;
+  logic         [NumContexts-1:0] commit_ctx;
+  logic         [NumContexts-1:0] adv_ctx;
 
   // Push decision
-  logic beam_push;
-  field_fail_t field_fail;
-  field_fail_t field_fail_q;
-  logic [FreeCountW-1:0] free_count;
-  logic [FreeCountW-1:0] free_needed;
-  logic [RootCountW-1:0] list_roots_q;
-  lra_e list_lra_q;
-  logic [MaxRoots-1:0] listed;
-  logic roots_unwritten;
-  logic roots_long;
-  logic [Depth-1:0] tag_match;
-  logic tag_taken;
-  push_reason_e reason;
-  logic done_q;
-  push_reason_e reason_q;
-  logic accept_q;
+  logic         [NumContexts-1:0] push_bits;
+  logic                           push;
+  context_t                       push_ctx;
+  context_t                       push_ctx_q;
+  logic                           beam_push;
+  field_fail_t                    field_fail;
+  logic         [ FreeCountW-1:0] free_count;
+  logic         [ FreeCountW-1:0] free_needed;
+  logic         [   MaxRoots-1:0] listed;
+  logic                           roots_unwritten;
+  logic                           roots_long;
+  logic         [      Depth-1:0] tag_match;
+  logic                           tag_taken;
+  logic                           ctx_full;
+  logic                           pool_full;
+  logic                           ctx_off;
+  push_reason_e                   reason;
+  logic                           done_q;
+  push_reason_e                   reason_q;
+  logic                           accept_q;
 
   // Weight set locks
-  logic ingress_done;
-  logic [PtrW-1:0] result_ptr_q;
-  logic [Depth-1:0] dropping;
-  logic [Depth-1:0] held_q;
-  logic [Depth-1:0] held_d;
-  logic [WeightSets-1:0][Depth-1:0] in_set;
-  logic [WeightSets-1:0] held_lock;
-  logic [WeightSets-1:0] push_lock;
+  logic         [      Depth-1:0] dropping;
+  logic         [      Depth-1:0] held_q;
+  logic         [      Depth-1:0] held_d;
+  logic         [      Depth-1:0] in_set          [ WeightSets];
+  logic         [ WeightSets-1:0] weight_lock     [NumContexts];
 
   // Root slot ownership
-  logic [Slots-1:0] free_mask_q;
-  logic [Slots-1:0] free_mask_d;
-  logic [Slots-1:0] freed_onehot;
-  logic [Slots-1:0] available;
-  logic [RootSlotW-1:0] staging_q;
-  logic [RootSlotW-1:0] staging_d;
+  logic         [      Slots-1:0] free_mask_q;
+  logic         [      Slots-1:0] free_mask_d;
+  logic         [      Slots-1:0] freed_slots;
+  logic         [      Slots-1:0] available;
+  logic         [  RootSlotW-1:0] staging_q       [NumContexts];
+  logic         [  RootSlotW-1:0] staging_next;
 
   // Root lists
-  logic [MaxRoots-1:0] written_q;
-  logic [MaxRoots-1:0] long_q;
-  logic root_wr_q;
-  logic [RootIndexW-1:0] root_windex_q;
-  logic [RootW-1:0] root_wvalue_q;
-  logic [RootW-1:0] shadow_q[MaxRoots];
-  logic [RootWordW-1:0] root_wword;
-  logic [RootWordW-1:0] root_rword;
-  logic [LaneW-1:0] read_lane_q;
+  logic         [   MaxRoots-1:0] written_q       [NumContexts];
+  logic         [   MaxRoots-1:0] long_q          [NumContexts];
+  logic         [   MaxRoots-1:0] written         [NumContexts];
+  logic         [   MaxRoots-1:0] long_root       [NumContexts];
+  logic         [NumContexts-1:0] list_clear_q;
+  logic                           root_wr_q;
+  context_t                       root_ctx_q;
+  logic         [ RootIndexW-1:0] root_index_q;
+  logic         [      RootW-1:0] root_value_q;
+  logic         [      RootW-1:0] shadow_q        [NumContexts] [MaxRoots];
+  logic         [  RootWordW-1:0] root_wword;
+  logic         [  RootWordW-1:0] root_rword;
+  logic         [      LaneW-1:0] read_lane_q;
+
+  // --------------------------------------------------------------------------
+  // Entry masks
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int e = 0; e < Depth; e++) begin
+        in_ctx[c][e] = live_q[e] && (entry_q[e].ctx == context_t'(c));
+      end
+    end
+  end
+
+  assign freeing   = commit_i ? entry_bit(IdxW'(commit_entry_i)) : '0;
+  assign adv_bit   = data_adv_i ? entry_bit(IdxW'(data_adv_entry_i)) : '0;
+  assign start_bit = report_start_i ? entry_bit(IdxW'(report_start_entry_i)) : '0;
+
+  // older_than[e] marks the entries pushed before entry e
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      for (int i = 0; i < Depth; i++) begin
+        older_than[e][i] = older_q[i][e];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      commit_ctx[c] = commit_i && (entry_q[IdxW'(commit_entry_i)].ctx == context_t'(c));
+      adv_ctx[c]    = data_adv_i && (entry_q[IdxW'(data_adv_entry_i)].ctx == context_t'(c));
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Field checks
   // --------------------------------------------------------------------------
 
-  assign beam_push = push_cfg_i.ports_log2 != '0;
+  always_comb begin
+    push_bits = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      push_bits[c] = ctx_cmd_i[c].push;
+    end
+  end
+
+  assign push = |push_bits;
+  assign push_ctx = stage_cfg_i.ctx;
+  assign beam_push = stage_cfg_i.ports_log2 != '0;
 
   // Free vector count and its limit
-  assign free_count = (push_cfg_i.lra == LRA_839) ?
-      FreeCountW'(push_cfg_i.symbols) * FreeCountW'(FreeLong) :
-      FreeCountW'(push_cfg_i.symbols) * FreeCountW'(FreeShort);
-  assign free_needed = FreeCountW'(2) << push_cfg_i.streams_log2;
+  assign free_count = (stage_cfg_i.lra == LRA_839) ?
+      FreeCountW'(stage_cfg_i.symbols) * FreeCountW'(FreeLong) :
+      FreeCountW'(stage_cfg_i.symbols) * FreeCountW'(FreeShort);
+  assign free_needed = FreeCountW'(2) << stage_cfg_i.streams_log2;
 
-  // The staging registers change only at the end of an APB write, so they
-  // already hold the pushed values in the access phase of the CMD write. The
-  // checks are registered every cycle, which takes the multipliers off the
-  // decision path.
+  // The staging registers of a page are given with its push only, so the
+  // checks are taken in the decision cycle. The products are narrow (seven
+  // by ten bits at most) and sit in front of a flop.
   always_comb begin
     logic [LraW-1:0] lra_len;
     logic [RowCountW-1:0] rows;
@@ -246,178 +314,261 @@ module lnt_desc_q #(
     logic [LoadW:0] load_sum;
     logic unrestricted;
 
-    lra_len = lra_length(push_cfg_i.lra);
-    rows = RowCountW'(push_cfg_i.symbols) << push_cfg_i.streams_log2;
+    lra_len = lra_length(stage_cfg_i.lra);
+    rows = RowCountW'(stage_cfg_i.symbols) << stage_cfg_i.streams_log2;
     rows_per_bank = (rows + RowCountW'(NumStreams - 1)) >> StreamsLog2;
-    symbol_product = push_cfg_i.ncoh * push_cfg_i.groups;
-    shift_span = push_cfg_i.shifts * push_cfg_i.ncs;
-    search_size = push_cfg_i.roots * push_cfg_i.shifts;
-    load_sum = {1'b0, push_cfg_i.load} + {1'b0, push_cfg_i.retry_load};
-    unrestricted = push_cfg_i.cs_set == CS_UNRESTRICTED;
+    symbol_product = stage_cfg_i.ncoh * stage_cfg_i.groups;
+    shift_span = stage_cfg_i.shifts * stage_cfg_i.ncs;
+    search_size = stage_cfg_i.roots * stage_cfg_i.shifts;
+    load_sum = {1'b0, stage_cfg_i.load} + {1'b0, stage_cfg_i.retry_load};
+    unrestricted = stage_cfg_i.cs_set == CS_UNRESTRICTED;
 
-    field_fail.kbar = (push_cfg_i.lra == LRA_839) ? (push_cfg_i.kbar > KbarW'(KbarMaxLong)) :
-        (push_cfg_i.kbar > KbarW'(KbarMaxShort));
-    field_fail.streams = 32'(push_cfg_i.streams_log2) > StreamsLog2;
-    field_fail.symbols = (push_cfg_i.symbols == '0) ||
-        (push_cfg_i.symbols > SymbolW'(MaxSymbols)) || (push_cfg_i.ncoh == '0) ||
-        (symbol_product != 8'(push_cfg_i.symbols));
-    field_fail.fit = rows_per_bank > ((push_cfg_i.lra == LRA_839) ? RowsLongMax : RowsShortMax);
-    field_fail.roots = (push_cfg_i.roots == '0) || (push_cfg_i.roots > RootCountW'(MaxRoots));
+    field_fail.kbar = (stage_cfg_i.lra == LRA_839) ? (stage_cfg_i.kbar > KbarW'(KbarMaxLong)) :
+        (stage_cfg_i.kbar > KbarW'(KbarMaxShort));
+    field_fail.streams = 32'(stage_cfg_i.streams_log2) > StreamsLog2;
+    field_fail.symbols = (stage_cfg_i.symbols == '0) ||
+        (stage_cfg_i.symbols > SymbolW'(MaxSymbols)) || (stage_cfg_i.ncoh == '0) ||
+        (symbol_product != 8'(stage_cfg_i.symbols));
+    field_fail.fit = rows_per_bank > ((stage_cfg_i.lra == LRA_839) ? RowsLongMax : RowsShortMax);
+    field_fail.roots = (stage_cfg_i.roots == '0) || (stage_cfg_i.roots > RootCountW'(MaxRoots));
     // A restricted set plans its own shifts, so SHIFTS and the search size
     // bound apply to the unrestricted set only. With NCS of 0 the span is
-    // SHIFTS x LRA, which fits only for one shift. Taking that case apart
-    // keeps the multiplier operands straight from the staging registers.
-    field_fail.shifts = unrestricted && ((push_cfg_i.shifts == '0) ||
-        (push_cfg_i.ncs > lra_len) ||
-        ((push_cfg_i.ncs == '0) ? (push_cfg_i.shifts > RootCountW'(1)) :
+    // SHIFTS x LRA, which fits only for one shift.
+    field_fail.shifts = unrestricted && ((stage_cfg_i.shifts == '0) ||
+        (stage_cfg_i.ncs > lra_len) ||
+        ((stage_cfg_i.ncs == '0) ? (stage_cfg_i.shifts > RootCountW'(1)) :
         (shift_span > ShiftSpanW'(lra_len))));
-    field_fail.preambles = (push_cfg_i.preambles == '0) ||
-        (unrestricted && (SearchW'(push_cfg_i.preambles) > search_size)) ||
-        (push_cfg_i.preambles > PreambleW'(MaxPreambles));
-    field_fail.load = ({1'b0, push_cfg_i.load} > LoadMax) || (load_sum > LoadMax);
-    field_fail.free_count = push_cfg_i.cov_src == COV_FREE && free_count < free_needed;
-    field_fail.cs_set = (2'(push_cfg_i.cs_set) == CsSetReserved) || (!unrestricted &&
-        ((push_cfg_i.lra == LRA_139) || (push_cfg_i.ncs < RestrictedNcsMin) ||
-        (push_cfg_i.ncs > RestrictedNcsMax) || (push_cfg_i.ncoh > SymbolW'(1))));
-    // No weight write can land between this cycle and the decision, because
-    // the push write itself holds the APB
-    field_fail.beam = beam_push && ((push_cfg_i.ports_log2 > PortsLog2W'(MaxPortsLog2)) ||
-        (push_cfg_i.ports_log2 < push_cfg_i.streams_log2) || !weight_ready_i[push_cfg_i.wset]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      field_fail_q <= '0;
-      list_roots_q <= '0;
-      list_lra_q   <= LRA_139;
-    end else begin
-      field_fail_q <= field_fail;
-      list_roots_q <= push_cfg_i.roots;
-      list_lra_q   <= push_cfg_i.lra;
-    end
+    field_fail.preambles = (stage_cfg_i.preambles == '0) ||
+        (unrestricted && (SearchW'(stage_cfg_i.preambles) > search_size)) ||
+        (stage_cfg_i.preambles > PreambleW'(MaxPreambles));
+    field_fail.load = ({1'b0, stage_cfg_i.load} > LoadMax) || (load_sum > LoadMax);
+    field_fail.free_count = stage_cfg_i.cov_src == COV_FREE && free_count < free_needed;
+    field_fail.cs_set = (2'(stage_cfg_i.cs_set) == CsSetReserved) || (!unrestricted &&
+        ((stage_cfg_i.lra == LRA_139) || (stage_cfg_i.ncs < RestrictedNcsMin) ||
+        (stage_cfg_i.ncs > RestrictedNcsMax) || (stage_cfg_i.ncoh > SymbolW'(1))));
+    field_fail.beam = beam_push && ((stage_cfg_i.ports_log2 > PortsLog2W'(MaxPortsLog2)) ||
+        (stage_cfg_i.ports_log2 < stage_cfg_i.streams_log2) ||
+        !weight_ready_i[CtxSelW'(push_ctx)][stage_cfg_i.wset]);
   end
 
   // The list marks are read in the decision cycle, because a root write just
   // before the push lands in them only then
   always_comb begin
     for (int i = 0; i < MaxRoots; i++) begin
-      listed[i] = RootCountW'(i) < list_roots_q;
+      listed[i] = RootCountW'(i) < stage_cfg_i.roots;
     end
   end
 
-  assign roots_unwritten = (listed & ~written_q) != '0;
-  assign roots_long = list_lra_q == LRA_139 && (listed & long_q) != '0;
+  assign roots_unwritten = (listed & ~written[CtxSelW'(push_ctx)]) != '0;
+  assign roots_long = stage_cfg_i.lra == LRA_139 && (listed & long_root[CtxSelW'(push_ctx)]) != '0;
 
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
 
-  // The push is decided in the cycle of push_i. A report committed in that
-  // cycle frees its entry first, for the count and for the tag check.
-  assign count = ptr_distance(wr_ptr_q, rd_ptr_q);
-  assign freeing = free_i ? (Depth'(1) << rd_ptr_q[IdxW-1:0]) : '0;
-
+  // A report committed in the decision cycle frees its entry first, for the
+  // counts and for the tag check
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
-      tag_match[e] = entry_q[e].tag == push_cfg_i.tag;
+      tag_match[e] = entry_q[e].tag == stage_cfg_i.tag;
     end
   end
 
-  assign tag_taken = (tag_match & live_q & ~freeing) != '0;
+  assign tag_taken = (tag_match & in_ctx[CtxSelW'(push_ctx)] & ~freeing) != '0;
+  assign pool_full = (total == FullCount) && !commit_i;
+  assign ctx_full = (count_q[CtxSelW'(push_ctx)] - QuotaW'(commit_ctx[CtxSelW'(push_ctx)])) >=
+      quota_i[CtxSelW'(push_ctx)];
+  assign ctx_off = !enable_i || !ctx_enable_i[CtxSelW'(push_ctx)];
 
+  // A resetting context refuses with DISABLED ahead of QUEUE_FULL, since its
+  // count still holds the entries that the reset is about to free
   always_comb begin
     reason = PUSH_ACCEPTED;
-    if (count == FullCount && !free_i) begin
-      reason = PUSH_QUEUE_FULL;
-    end else if (!enable_i) begin
+    if (resetting_q[CtxSelW'(push_ctx)] || reset_cmd[CtxSelW'(push_ctx)]) begin
       reason = PUSH_DISABLED;
-    end else if (field_fail_q.kbar) begin
+    end else if (pool_full || ctx_full) begin
+      reason = PUSH_QUEUE_FULL;
+    end else if (ctx_off) begin
+      reason = PUSH_DISABLED;
+    end else if (field_fail.kbar) begin
       reason = PUSH_KBAR;
-    end else if (field_fail_q.streams) begin
+    end else if (field_fail.streams) begin
       reason = PUSH_STREAMS;
-    end else if (field_fail_q.symbols) begin
+    end else if (field_fail.symbols) begin
       reason = PUSH_SYMBOLS;
-    end else if (field_fail_q.fit) begin
+    end else if (field_fail.fit) begin
       reason = PUSH_FIT;
-    end else if (field_fail_q.roots || roots_unwritten || roots_long) begin
+    end else if (field_fail.roots || roots_unwritten || roots_long) begin
       reason = PUSH_ROOTS;
-    end else if (field_fail_q.shifts) begin
+    end else if (field_fail.shifts) begin
       reason = PUSH_SHIFTS;
-    end else if (field_fail_q.preambles) begin
+    end else if (field_fail.preambles) begin
       reason = PUSH_PREAMBLES;
-    end else if (field_fail_q.load) begin
+    end else if (field_fail.load) begin
       reason = PUSH_LOAD;
     end else if (tag_taken) begin
       reason = PUSH_TAG;
-    end else if (field_fail_q.free_count) begin
+    end else if (field_fail.free_count) begin
       reason = PUSH_FREE_COUNT;
-    end else if (field_fail_q.cs_set) begin
+    end else if (field_fail.cs_set) begin
       reason = PUSH_CS_SET;
-    end else if (field_fail_q.beam) begin
+    end else if (field_fail.beam) begin
       reason = PUSH_BEAM;
     end
   end
 
-  // The result and the entry write follow one cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q   <= 1'b0;
-      reason_q <= PUSH_ACCEPTED;
-      accept_q <= 1'b0;
+      done_q     <= 1'b0;
+      reason_q   <= PUSH_ACCEPTED;
+      accept_q   <= 1'b0;
+      push_ctx_q <= '0;
     end else begin
-      done_q   <= push_i;
-      reason_q <= push_i ? reason : PUSH_ACCEPTED;
-      accept_q <= push_i && reason == PUSH_ACCEPTED;
+      done_q   <= push;
+      reason_q <= push ? reason : PUSH_ACCEPTED;
+      accept_q <= push && reason == PUSH_ACCEPTED;
+      if (push) begin
+        push_ctx_q <= push_ctx;
+      end
     end
   end
 
-  assign push_done_o   = done_q;
-  assign push_reason_o = reason_q;
-
   // --------------------------------------------------------------------------
-  // Pointers
+  // Entry pool
   // --------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q   <= '0;
-      data_ptr_q <= '0;
-      rd_ptr_q   <= '0;
-      live_q     <= '0;
-    end else begin
-      if (accept_q) begin
-        wr_ptr_q <= ptr_next(wr_ptr_q);
+  // Lowest free entry. The decision kept one free.
+  always_comb begin
+    alloc = '0;
+    for (int e = Depth - 1; e >= 0; e--) begin
+      if (!live_q[e]) begin
+        alloc = IdxW'(e);
       end
-      if (data_adv_i) begin
-        data_ptr_q <= ptr_next(data_ptr_q);
-      end
-      if (free_i) begin
-        rd_ptr_q <= ptr_next(rd_ptr_q);
-      end
-      live_q <= (live_q & ~freeing) | (accept_q ? (Depth'(1) << wr_ptr_q[IdxW-1:0]) : '0);
     end
   end
 
-  assign wr_ptr_o   = wr_ptr_q;
-  assign data_ptr_o = data_ptr_q;
-  assign rd_ptr_o   = rd_ptr_q;
-  assign count_o    = count;
+  always_comb begin
+    reset_free = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (reset_done[c]) begin
+        reset_free |= in_ctx[c];
+      end
+    end
+  end
+
+  // A waiting entry removed by a context reset counts as started, because
+  // it will never report. The ingress clears that mark again for an entry
+  // whose packet it opened in the reset's cycle.
+  always_comb begin
+    live_d    = live_q & ~freeing & ~reset_free;
+    waiting_d = waiting_q & ~adv_bit;
+    started_d = (started_q | start_bit | settle_i) & ~adv_bit;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (reset_cmd[c]) begin
+        started_d |= waiting_q & in_ctx[c];
+        waiting_d &= ~in_ctx[c];
+      end
+    end
+    if (accept_q) begin
+      live_d[alloc]    = 1'b1;
+      waiting_d[alloc] = 1'b1;
+      started_d[alloc] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q    <= '0;
+      waiting_q <= '0;
+      started_q <= '0;
+    end else begin
+      live_q    <= live_d;
+      waiting_q <= waiting_d;
+      started_q <= started_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Context counts, sequence numbers and reset
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      reset_cmd[c] = ctx_cmd_i[c].reset && !resetting_q[c];
+    end
+  end
+
+  // The reset ends once nothing of the context is left in the ingress, the
+  // sequencer, the detector or the writer. The settle cycle lets the strobes
+  // that the ingress decided before the reset arrive.
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      reset_done[c] = resetting_q[c] && reset_settled_q[c] &&
+          ((in_ctx[c] & ~waiting_q & ~started_q) == '0) && !adv_ctx[c] &&
+          !ingress_open_i[c] && !proc_busy_i[c] && ctx_quiet_i[c];
+    end
+  end
+
+  always_comb begin
+    total = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      total = total + count_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resetting_q     <= '0;
+      reset_settled_q <= '0;
+      for (int c = 0; c < NumContexts; c++) begin
+        count_q[c] <= '0;
+        seq_q[c]   <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumContexts; c++) begin
+        logic accept_here;
+        accept_here = accept_q && (push_ctx_q == context_t'(c));
+        count_q[c] <= count_q[c] + QuotaW'(accept_here) - QuotaW'(commit_ctx[c]);
+        if (accept_here) begin
+          seq_q[c] <= seq_q[c] + SeqW'(1);
+        end
+        reset_settled_q[c] <= resetting_q[c] && !reset_done[c];
+        if (reset_cmd[c]) begin
+          resetting_q[c] <= 1'b1;
+          seq_q[c]       <= '0;
+        end else if (reset_done[c]) begin
+          resetting_q[c] <= 1'b0;
+          count_q[c]     <= '0;
+        end
+      end
+    end
+  end
+
+  assign ctx_resetting_o = resetting_q;
+  assign count_o         = total;
 
   // --------------------------------------------------------------------------
   // Root slot ownership
   // --------------------------------------------------------------------------
 
-  // Every slot is free, the staging slot, or held by exactly one live entry
-  // (entry_q[e].root_slot) until its report is committed
-  assign freed_onehot = free_i ? (Slots'(1) << entry_q[rd_ptr_q[IdxW-1:0]].root_slot) : '0;
-  assign available = free_mask_q | freed_onehot;
-
-  // Lowest free slot becomes the next staging slot
+  // Every slot is free, the staging slot of one context, or held by exactly
+  // one live entry until its report is committed or its context reset ends
   always_comb begin
-    staging_d = staging_q;
+    freed_slots = '0;
+    for (int e = 0; e < Depth; e++) begin
+      if (freeing[e] || reset_free[e]) begin
+        freed_slots[entry_q[e].root_slot] = 1'b1;
+      end
+    end
+  end
+
+  assign available = free_mask_q | freed_slots;
+
+  always_comb begin
+    staging_next = '0;
     for (int s = Slots - 1; s >= 0; s--) begin
       if (available[s]) begin
-        staging_d = RootSlotW'(s);
+        staging_next = RootSlotW'(s);
       end
     end
   end
@@ -425,18 +576,20 @@ module lnt_desc_q #(
   always_comb begin
     free_mask_d = available;
     if (accept_q) begin
-      free_mask_d[staging_d] = 1'b0;
+      free_mask_d[staging_next] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_mask_q <= {{(Slots - 1) {1'b1}}, 1'b0};
-      staging_q   <= '0;
+      free_mask_q <= {{Depth{1'b1}}, {NumContexts{1'b0}}};
+      for (int c = 0; c < NumContexts; c++) begin
+        staging_q[c] <= RootSlotW'(c);
+      end
     end else begin
       free_mask_q <= free_mask_d;
       if (accept_q) begin
-        staging_q <= staging_d;
+        staging_q[CtxSelW'(push_ctx_q)] <= staging_next;
       end
     end
   end
@@ -445,31 +598,24 @@ module lnt_desc_q #(
   // Weight set locks
   // --------------------------------------------------------------------------
 
-  // A push naming a set locks it in its decision cycle and, once accepted, in
-  // the cycle of its entry write. The entry then holds the lock until its
-  // report is committed, the ingress returns an error result for it or an
-  // abort marks it. A release is seen from the next cycle.
-  // Ingress results come one per entry in queue order, so a pointer of their
-  // own names the entry of each.
-  assign ingress_done = ingress_valid_i && ingress_ready_i;
-  assign dropping = (ingress_done && ingress_status_i != ST_OK) ?
-      (Depth'(1) << result_ptr_q[IdxW-1:0]) : '0;
+  // An accepted beam entry holds its set until its report is committed, the
+  // ingress drops it, an abort or a context reset ends it. The push cycle
+  // and the entry write cycle lock the set on their own.
+  assign dropping = (ingress_valid_i && ingress_ready_i && ingress_status_i != ST_OK) ? entry_bit(
+      IdxW'(ingress_entry_i)
+  ) : '0;
 
   always_comb begin
-    held_d = held_q & ~(freeing | dropping | aborted_i);
+    held_d = held_q & ~(freeing | dropping | aborted_i | reset_free);
     if (accept_q && beam_push) begin
-      held_d[wr_ptr_q[IdxW-1:0]] = 1'b1;
+      held_d[alloc] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_ptr_q <= '0;
-      held_q       <= '0;
+      held_q <= '0;
     end else begin
-      if (ingress_done) begin
-        result_ptr_q <= ptr_next(result_ptr_q);
-      end
       held_q <= held_d;
     end
   end
@@ -479,35 +625,72 @@ module lnt_desc_q #(
       for (int e = 0; e < Depth; e++) begin
         in_set[s][e] = entry_q[e].wset == 1'(s);
       end
-      held_lock[s] = (held_q & in_set[s]) != '0;
-      push_lock[s] = (push_i || accept_q) && beam_push && push_cfg_i.wset == 1'(s);
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int s = 0; s < WeightSets; s++) begin
+        weight_lock[c][s] = ((held_q & in_set[s] & in_ctx[c]) != '0) ||
+            ((push || accept_q) && beam_push && push_ctx == context_t'(c) &&
+             stage_cfg_i.wset == 1'(s));
+      end
     end
   end
 
-  assign weight_lock_o = held_lock | push_lock;
+  // --------------------------------------------------------------------------
+  // Context state
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_state_o[c]             = '0;
+      ctx_state_o[c].push_done   = done_q && push_ctx_q == context_t'(c);
+      ctx_state_o[c].push_reason = reason_q;
+      ctx_state_o[c].count       = count_q[c];
+      ctx_state_o[c].queue_full  = (total == FullCount) || (count_q[c] >= quota_i[c]);
+      ctx_state_o[c].abort_miss  = abort_miss_i[c];
+      ctx_state_o[c].discard     = ingress_discard_i[c];
+      ctx_state_o[c].open        = ingress_open_i[c];
+      ctx_state_o[c].resetting   = resetting_q[c];
+      ctx_state_o[c].weight_lock = weight_lock[c];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Entry store
   // --------------------------------------------------------------------------
 
-  // The store clock must be requested in the cycle of push_i and root_we_i,
-  // which are flops in the register file: the entry is written in the cycle
-  // after the push and root writes are delayed by one cycle.
+  // The store clock runs from the cycle after push, so the entry is written
+  // in the cycle after the decision and root writes are delayed by one cycle
   always_ff @(posedge clk_store_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int e = 0; e < Depth; e++) begin
         entry_q[e] <= '0;
+        older_q[e] <= '0;
       end
-      seq_q <= '0;
     end else if (accept_q) begin
-      entry_q[wr_ptr_q[IdxW-1:0]]           <= push_cfg_i;
-      entry_q[wr_ptr_q[IdxW-1:0]].seq       <= seq_q;
-      entry_q[wr_ptr_q[IdxW-1:0]].root_slot <= staging_q;
-      seq_q                                 <= seq_q + SeqW'(1);
+      entry_q[alloc]           <= stage_cfg_i;
+      entry_q[alloc].entry     <= entry_t'(alloc);
+      entry_q[alloc].ctx       <= push_ctx_q;
+      entry_q[alloc].order     <= '0;
+      entry_q[alloc].seq       <= seq_q[CtxSelW'(push_ctx_q)];
+      entry_q[alloc].root_slot <= staging_q[CtxSelW'(push_ctx_q)];
+      // The new entry is younger than every other
+      older_q[alloc]           <= '0;
+      for (int e = 0; e < Depth; e++) begin
+        if (e != int'(alloc)) begin
+          older_q[e][alloc] <= 1'b1;
+        end
+      end
     end
   end
 
-  assign entry_cfg_o = entry_q;
+  assign entry_cfg_o       = entry_q;
+  assign entry_live_o      = live_q;
+  assign entry_waiting_o   = waiting_q;
+  assign entry_started_o   = started_q;
+  assign entry_older_o     = older_q;
+
+  // Wakes the ingress, which reports an aborted waiting entry in its place
+  assign waiting_aborted_o = (waiting_q & aborted_i) != '0;
 
   // --------------------------------------------------------------------------
   // Root lists
@@ -515,51 +698,88 @@ module lnt_desc_q #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      root_wr_q     <= 1'b0;
-      root_windex_q <= '0;
-      root_wvalue_q <= '0;
+      root_wr_q    <= 1'b0;
+      root_ctx_q   <= '0;
+      root_index_q <= '0;
+      root_value_q <= '0;
     end else begin
       root_wr_q <= root_we_i;
       if (root_we_i) begin
-        root_windex_q <= root_windex_i;
-        root_wvalue_q <= root_wvalue_i;
+        root_ctx_q   <= root_ctx_i;
+        root_index_q <= root_index_i;
+        root_value_q <= root_value_i;
       end
     end
   end
 
-  // Written and long-root marks of the staging list
-  always_ff @(posedge clk_store_i or negedge rst_ni) begin
+  // Written and long-root marks of each staging list. The store clock may be
+  // gated at a context reset, so the reset only raises a clear flag on the
+  // ungated clock, and the marks read as clear until the next root write of
+  // the context lands in them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q <= '0;
-      long_q    <= '0;
-    end else if (accept_q) begin
-      written_q <= '0;
-      long_q    <= '0;
-    end else if (root_wr_q) begin
-      written_q[root_windex_q] <= 1'b1;
-      long_q[root_windex_q]    <= root_wvalue_q > RootShortMax;
+      list_clear_q <= '0;
+    end else begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (ctx_cmd_i[c].reset) begin
+          list_clear_q[c] <= 1'b1;
+        end else if ((root_wr_q || accept_q) && root_ctx_q == context_t'(c)) begin
+          list_clear_q[c] <= 1'b0;
+        end
+      end
     end
   end
 
-  // Copy of the staging list, so that a root write can store its whole RAM
-  // word without reading it back. Lanes not written since the last push hold
-  // stale roots, which the written mask keeps out of every accepted list.
+  always_ff @(posedge clk_store_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        written_q[c] <= '0;
+        long_q[c]    <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (accept_q && push_ctx_q == context_t'(c)) begin
+          written_q[c] <= '0;
+          long_q[c]    <= '0;
+        end else if (root_wr_q && root_ctx_q == context_t'(c)) begin
+          if (list_clear_q[c]) begin
+            written_q[c] <= '0;
+            long_q[c]    <= '0;
+          end
+          written_q[c][root_index_q] <= 1'b1;
+          long_q[c][root_index_q]    <= root_value_q > RootShortMax;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      written[c]   = list_clear_q[c] ? '0 : written_q[c];
+      long_root[c] = list_clear_q[c] ? '0 : long_q[c];
+    end
+  end
+
+  // Copy of each staging list, so that a root write can store its whole RAM
+  // word without reading it back. The RAM read port belongs to the
+  // correlator, and contexts stage their lists at the same time, so every
+  // context keeps its own copy.
   always_ff @(posedge clk_store_i) begin
     if (root_wr_q) begin
-      shadow_q[root_windex_q] <= root_wvalue_q;
+      shadow_q[CtxSelW'(root_ctx_q)][root_index_q] <= root_value_q;
     end
   end
 
   always_comb begin
     logic [RootWordIdxW-1:0] word;
-    word = root_word(root_windex_q);
+    word = root_word(root_index_q);
     for (int lane = 0; lane < RootsPerWord; lane++) begin
       int index;
       index = int'(word) * RootsPerWord + lane;
       root_wword[lane*RootW+:RootW] = '0;
       if (index < MaxRoots) begin
-        root_wword[lane*RootW+:RootW] = (index == int'(root_windex_q)) ? root_wvalue_q :
-            shadow_q[index];
+        root_wword[lane*RootW+:RootW] = (index == int'(root_index_q)) ? root_value_q :
+            shadow_q[CtxSelW'(root_ctx_q)][index];
       end
     end
   end
@@ -570,7 +790,7 @@ module lnt_desc_q #(
   ) u_roots (
       .clk_i  (clk_store_i),
       .we_i   (root_wr_q),
-      .waddr_i(root_addr(staging_q, root_windex_q)),
+      .waddr_i(root_addr(staging_q[CtxSelW'(root_ctx_q)], root_index_q)),
       .wdata_i(root_wword),
       .re_i   (root_re_i),
       .raddr_i(root_addr(root_slot_i, root_rindex_i)),
@@ -593,139 +813,102 @@ module lnt_desc_q #(
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT_INIT(RootWordMap_A, root_map_exact())
-  `LNT_ASSERT_INIT(DepthRange_A, Depth >= 2 && Depth <= QueueDepth)
+  `LNT_ASSERT_INIT(DepthRange_A, Depth >= 2 && Depth <= QueueDepth && 2 ** IdxW == Depth)
+  `LNT_ASSERT_INIT(ContextRange_A, NumContexts inside {1, 2, 4})
   `LNT_ASSERT_INIT(SlotWidth_A, Slots <= 2 ** RootSlotW)
-  `LNT_ASSERT_INIT(DefaultSlots_A, Depth != QueueDepth || Slots == RootSlots)
+  `LNT_ASSERT_INIT(DefaultSlots_A, Depth != QueueDepth || Slots <= RootSlots)
   `LNT_ASSERT_INIT(FreeCountWidth_A,
                    (2 ** SymbolW - 1) * FreeLong < 2 ** FreeCountW && (2 << 7) < 2 ** FreeCountW)
   `LNT_ASSERT(RootReadSlot_A, root_re_i |-> 32'(root_slot_i) < Slots)
-  `LNT_ASSERT(PointerOrder_A, ptr_distance(data_ptr_q, rd_ptr_q) <= count && count <= FullCount)
-  `LNT_ASSERT(FreeOnlyPastIngress_A, free_i |-> rd_ptr_q != data_ptr_q)
-  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_i |-> data_ptr_q != wr_ptr_q)
-  `LNT_ASSERT(SinglePush_A, push_i |-> !done_q)
-  `LNT_ASSERT(StagingStable_A, push_i || accept_q |-> $stable(push_cfg_i))
+  `LNT_ASSERT(OnePush_A, $onehot0(push_bits))
+  `LNT_ASSERT(PushContext_A, push |-> push_bits[CtxSelW'(push_ctx)] && 32'(push_ctx) < NumContexts)
+  `LNT_ASSERT(SinglePush_A, push |-> !done_q)
+  `LNT_ASSERT(StagingStable_A, push |=> $stable(stage_cfg_i))
   `LNT_ASSERT(RootWriteApart_A, !(root_wr_q && accept_q))
-  `LNT_ASSERT(RootValueLegal_A,
-              root_we_i |-> root_wvalue_i != '0 && root_wvalue_i < RootW'(LraLong))
+  `LNT_ASSERT(RootContext_A, root_we_i |-> 32'(root_ctx_i) < NumContexts)
+  `LNT_ASSERT(RootValueLegal_A, root_we_i |-> root_value_i != '0 && root_value_i < RootW'(LraLong))
+  `LNT_ASSERT(EntryForAccept_A, accept_q |-> !live_q[alloc])
   `LNT_ASSERT(SlotForStaging_A, accept_q |-> available != '0)
-  `LNT_ASSERT(StagingNotFree_A, !free_mask_q[staging_q])
-  `LNT_COVER(PushWithFree_C, push_i && reason == PUSH_ACCEPTED && free_i && count == FullCount)
-  `LNT_COVER(PushRejectTag_C, push_i && reason == PUSH_TAG)
-  `LNT_COVER(PushTagFreed_C,
-             push_i && reason == PUSH_ACCEPTED && (tag_match & live_q & freeing) != '0)
-  `LNT_COVER(PushRejectFreeCount_C, push_i && reason == PUSH_FREE_COUNT)
-  `LNT_COVER(PushRejectCsSet_C, push_i && reason == PUSH_CS_SET)
-  `LNT_COVER(PushRestricted_C,
-             push_i && reason == PUSH_ACCEPTED && push_cfg_i.cs_set != CS_UNRESTRICTED)
-
-  `LNT_COVER(PushRejectBeam_C, push_i && reason == PUSH_BEAM)
-  `LNT_COVER(PushBeam_C, push_i && reason == PUSH_ACCEPTED && beam_push)
-
-  // Weight set locks
-  logic ports_legal;
-  logic [IdxW-1:0] rd_index;
-  logic shared_release;
-
-  assign ports_legal = push_cfg_i.ports_log2 <= PortsLog2W'(MaxPortsLog2) &&
-      push_cfg_i.ports_log2 >= push_cfg_i.streams_log2;
-  assign rd_index = rd_ptr_q[IdxW-1:0];
-  assign shared_release = free_i && held_q[rd_index] &&
-      (held_q & ~freeing & in_set[entry_q[rd_index].wset]) != '0;
-
-  `LNT_ASSERT(ResultPastIngress_A, ingress_done |-> result_ptr_q != data_ptr_q || data_adv_i)
-  `LNT_ASSERT(FreeAfterResult_A, free_i |-> rd_ptr_q != result_ptr_q)
+  `LNT_ASSERT(CommitLive_A, commit_i |-> live_q[IdxW'(commit_entry_i)])
+  `LNT_ASSERT(CommitStarted_A, commit_i |-> started_q[IdxW'(commit_entry_i)])
+  `LNT_ASSERT(
+      AdvanceWaiting_A,
+      data_adv_i |-> live_q[IdxW'(data_adv_entry_i)] && (waiting_q[IdxW'(data_adv_entry_i)] || resetting_q[CtxSelW'(entry_q[IdxW'(data_adv_entry_i)].ctx)]))
+  `LNT_ASSERT(
+      StartDecided_A,
+      report_start_i |-> live_q[IdxW'(report_start_entry_i)] && !waiting_q[IdxW'(report_start_entry_i)])
+  `LNT_ASSERT(WaitingLive_A, (waiting_q & ~live_q) == '0)
   `LNT_ASSERT(HeldOnlyLive_A, (held_q & ~live_q) == '0)
-  `LNT_ASSERT(LockFromDecision_A, push_i && beam_push |-> weight_lock_o[push_cfg_i.wset])
-  `LNT_ASSERT(LockAfterAccept_A, accept_q && beam_push |=> held_lock[$past(push_cfg_i.wset)])
-  `LNT_ASSERT(ReleaseSeen_A, (held_q & $past(freeing | dropping | aborted_i)) == '0)
-  `LNT_ASSERT(AcceptedBeam_A, accept_q && beam_push |-> ports_legal)
-  `LNT_COVER(PushLock_C, push_i && beam_push && !held_lock[push_cfg_i.wset])
-  `LNT_COVER(RefusedUnlock_C, done_q && !accept_q && beam_push && !weight_lock_o[push_cfg_i.wset])
-  `LNT_COVER(CommitRelease_C, free_i && held_q[rd_index])
-  `LNT_COVER(DropRelease_C, (dropping & held_q) != '0)
-  `LNT_COVER(AbortRelease_C, (aborted_i & held_q) != '0)
-  `LNT_COVER(SharedLock_C, shared_release)
-
-  `LNT_ASSERT(AcceptedShifts_A,
-              accept_q && push_cfg_i.cs_set == CS_UNRESTRICTED |-> push_cfg_i.shifts != '0)
+  `LNT_ASSERT(CountsWithinPool_A, total <= FullCount)
+  `LNT_ASSERT(LockFromDecision_A,
+              push && beam_push |-> weight_lock[CtxSelW'(push_ctx)][stage_cfg_i.wset])
+  `LNT_ASSERT(ReleaseSeen_A, (held_q & $past(freeing | dropping | aborted_i | reset_free)) == '0)
+  `LNT_COVER(PushWithFree_C, push && reason == PUSH_ACCEPTED && commit_i && total == FullCount)
+  `LNT_COVER(PushRejectTag_C, push && reason == PUSH_TAG)
+  `LNT_COVER(PushRejectQuota_C, push && reason == PUSH_QUEUE_FULL && total != FullCount)
+  `LNT_COVER(PushRejectFreeCount_C, push && reason == PUSH_FREE_COUNT)
+  `LNT_COVER(PushRejectCsSet_C, push && reason == PUSH_CS_SET)
+  `LNT_COVER(PushRejectBeam_C, push && reason == PUSH_BEAM)
+  `LNT_COVER(PushBeam_C, push && reason == PUSH_ACCEPTED && beam_push)
+  `LNT_COVER(CommitOutOfOrder_C, commit_i && (live_q & older_than[IdxW'(commit_entry_i)]) != '0)
+  `LNT_COVER(ResetWithWaiting_C, |reset_cmd && (waiting_q != '0))
+  `LNT_COVER(ResetDone_C, |reset_done)
 
 `ifndef SYNTHESIS
+  // Every slot is free, a staging slot or owned by one live entry, and the
+  // tags of live entries of one context differ
   logic [Slots-1:0] owned_mask;
+  logic [Slots-1:0] staging_mask;
   logic owned_twice;
-  logic [Depth-1:0] live_expected;
   logic [Depth-1:0] tags_twice;
+  logic order_broken;
+  logic [QuotaW-1:0] count_seen[NumContexts];
 
   always_comb begin
-    owned_mask    = '0;
-    owned_twice   = 1'b0;
-    live_expected = '0;
-    tags_twice    = '0;
-    for (int e = 0; e < Depth; e++) begin
-      live_expected[e] = ptr_distance({rd_ptr_q[IdxW], IdxW'(e)}, rd_ptr_q) < count ||
-          ptr_distance({!rd_ptr_q[IdxW], IdxW'(e)}, rd_ptr_q) < count;
+    owned_mask   = '0;
+    staging_mask = '0;
+    owned_twice  = 1'b0;
+    tags_twice   = '0;
+    order_broken = 1'b0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (staging_mask[staging_q[c]]) begin
+        owned_twice = 1'b1;
+      end
+      staging_mask[staging_q[c]] = 1'b1;
+      count_seen[c] = '0;
     end
     for (int e = 0; e < Depth; e++) begin
       if (live_q[e]) begin
+        count_seen[CtxSelW'(entry_q[e].ctx)] += QuotaW'(1);
         if (owned_mask[entry_q[e].root_slot]) begin
           owned_twice = 1'b1;
         end
         owned_mask[entry_q[e].root_slot] = 1'b1;
-        for (int other = e + 1; other < Depth; other++) begin
-          if (live_q[other] && entry_q[other].tag == entry_q[e].tag) begin
-            tags_twice[e] = 1'b1;
+        for (int other = 0; other < Depth; other++) begin
+          if (other != e && live_q[other]) begin
+            if (older_q[e][other] == older_q[other][e]) begin
+              order_broken = 1'b1;
+            end
+            if (other > e && entry_q[other].tag == entry_q[e].tag &&
+                entry_q[other].ctx == entry_q[e].ctx) begin
+              tags_twice[e] = 1'b1;
+            end
           end
         end
       end
     end
   end
 
-  `LNT_ASSERT(LiveMatchesPointers_A, live_q == live_expected)
   `LNT_ASSERT(SlotOwnedOnce_A, !owned_twice)
-  `LNT_ASSERT(StagingNotOwned_A, !owned_mask[staging_q])
-  `LNT_ASSERT(SlotsDisjoint_A, (owned_mask & free_mask_q) == '0)
-  `LNT_ASSERT(SlotsCovered_A, (owned_mask | free_mask_q | (Slots'(1) << staging_q)) == '1)
+  `LNT_ASSERT(StagingNotOwned_A, (owned_mask & staging_mask) == '0)
+  `LNT_ASSERT(SlotsDisjoint_A, ((owned_mask | staging_mask) & free_mask_q) == '0)
+  `LNT_ASSERT(SlotsCovered_A, (owned_mask | free_mask_q | staging_mask) == '1)
   `LNT_ASSERT(TagsDistinct_A, tags_twice == '0)
+  `LNT_ASSERT(AgeOrderTotal_A, !order_broken)
 
-  // Every queued restricted-set entry is one the planner can walk
-  logic set_legal;
-
-  assign set_legal = push_cfg_i.cs_set == CS_UNRESTRICTED ||
-      (push_cfg_i.cs_set inside {CS_TYPE_A, CS_TYPE_B} && push_cfg_i.lra == LRA_839 &&
-       push_cfg_i.ncoh == SymbolW'(1) && push_cfg_i.ncs >= RestrictedNcsMin &&
-       push_cfg_i.ncs <= RestrictedNcsMax);
-
-  `LNT_ASSERT(AcceptedCsSet_A, accept_q |-> set_legal)
-
-  // Every entry that holds a lock is a beam entry, and a beam entry still
-  // waiting for its ingress result holds its lock unless it was aborted
-  logic [Depth-1:0] beam_entry;
-  logic [Depth-1:0] result_waiting;
-
-  always_comb begin
-    for (int e = 0; e < Depth; e++) begin
-      logic [PtrW-1:0] pending;
-      logic [PtrW-1:0] same_phase;
-      logic [PtrW-1:0] other_phase;
-      pending = ptr_distance(wr_ptr_q, result_ptr_q);
-      same_phase = ptr_distance({result_ptr_q[IdxW], IdxW'(e)}, result_ptr_q);
-      other_phase = ptr_distance({!result_ptr_q[IdxW], IdxW'(e)}, result_ptr_q);
-      beam_entry[e] = entry_q[e].ports_log2 != '0;
-      result_waiting[e] = live_q[e] && (same_phase < pending || other_phase < pending);
-    end
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_count_check
+    `LNT_ASSERT(CountMatchesPool_A, count_q[c] == count_seen[c])
   end
-
-  `LNT_ASSERT(HeldOnlyBeam_A, (held_q & ~beam_entry) == '0)
-  `LNT_ASSERT(WaitingHeld_A, (result_waiting & beam_entry & ~aborted_i & ~held_q) == '0)
-
-  // No free count equals the limit, so the limit case is the smallest
-  // accepted symbol count: one symbol fewer would be refused
-  logic [FreeCountW-1:0] free_per_row;
-  logic free_at_limit;
-
-  assign free_per_row  = FreeCountW'((push_cfg_i.lra == LRA_839) ? FreeLong : FreeShort);
-  assign free_at_limit = push_cfg_i.cov_src == COV_FREE && free_count - free_per_row < free_needed;
-
-  `LNT_COVER(PushFreeAtLimit_C, push_i && reason == PUSH_ACCEPTED && free_at_limit)
 `endif
 
 endmodule

@@ -7,59 +7,64 @@
 module lnt_ingress
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 16
+    parameter int unsigned NumStreams  = 16,
+    parameter int unsigned NumContexts = MaxContexts
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           domain_en_i,
-    output logic                           wake_o,
-    output logic                           active_o,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            domain_en_i,
+    output logic                            wake_o,
+    output logic                            active_o,
     // sample stream
-    input  logic                           s_axis_tvalid_i,
-    output logic                           s_axis_tready_o,
-    input  logic          [ AxisDataW-1:0] s_axis_tdata_i,
-    input  logic          [ AxisUserW-1:0] s_axis_tuser_i,
-    input  logic                           s_axis_tlast_i,
-    // descriptor queue
-    input  occ_cfg_t                       entry_cfg_i    [QueueDepth],
-    input  logic          [   QueueIdxW:0] wr_ptr_i,
-    input  logic          [   QueueIdxW:0] data_ptr_i,
-    output logic                           data_adv_o,
-    input  logic          [QueueDepth-1:0] aborted_i,
-    output logic                           discard_o,
+    input  logic                            s_axis_tvalid_i,
+    output logic                            s_axis_tready_o,
+    input  logic          [  AxisDataW-1:0] s_axis_tdata_i,
+    input  logic          [  AxisUserW-1:0] s_axis_tuser_i,
+    input  logic                            s_axis_tlast_i,
+    // descriptor pool and contexts
+    input  occ_cfg_t                        entry_cfg_i      [QueueDepth],
+    input  logic          [ QueueDepth-1:0] entry_waiting_i,
+    input  logic          [ QueueDepth-1:0] entry_older_i    [QueueDepth],
+    input  logic          [ QueueDepth-1:0] aborted_i,
+    input  logic          [NumContexts-1:0] ctx_enable_i,
+    input  logic          [NumContexts-1:0] ctx_resetting_i,
+    output logic                            data_adv_o,
+    output entry_t                          data_adv_entry_o,
+    output logic          [NumContexts-1:0] discard_o,
+    output logic                            discard_unknown_o,
+    output logic          [NumContexts-1:0] ctx_open_o,
     // buffer ownership
-    input  logic          [           1:0] half_free_i,
-    output logic                           claim_o,
-    output logic                           claim_half_o,
-    output logic          [      TagW-1:0] claim_tag_o,
-    output logic          [ QueueIdxW-1:0] claim_index_o,
-    output logic                           handover_o,
-    output logic                           release_o,
-    output logic                           own_half_o,
-    output logic          [      TagW-1:0] own_tag_o,
-    output logic          [ QueueIdxW-1:0] own_index_o,
+    input  logic          [            1:0] half_free_i,
+    output logic                            claim_o,
+    output logic                            claim_half_o,
+    output entry_t                          claim_index_o,
+    output logic                            handover_o,
+    output logic                            release_o,
+    output logic                            own_half_o,
+    output entry_t                          own_index_o,
     // buffer port of the ingress half
-    output buf_req_t                       buf_req_o      [NumStreams],
-    output logic                           buf_half_o,
+    output buf_req_t                        buf_req_o        [NumStreams],
+    output logic                            buf_half_o,
     // beam datapath
-    output logic                           beam_wake_o,
-    output logic                           beam_start_o,
-    output beam_occ_t                      beam_occ_o,
-    output logic                           beam_valid_o,
-    input  logic                           beam_ready_i,
-    output beam_beat_t                     beam_beat_o,
-    input  logic                           beam_busy_i,
-    input  stream_exp_t                    beam_exp_i,
-    input  buf_req_t                       beam_req_i     [NumStreams],
+    output logic                            beam_wake_o,
+    output logic                            beam_start_o,
+    output beam_occ_t                       beam_occ_o,
+    output logic                            beam_valid_o,
+    input  logic                            beam_ready_i,
+    output beam_beat_t                      beam_beat_o,
+    input  logic                            beam_busy_i,
+    input  stream_exp_t                     beam_exp_i,
+    input  buf_req_t                        beam_req_i       [NumStreams],
     // occasion results
-    output logic                           done_valid_o,
-    input  logic                           done_ready_i,
-    output ingress_done_t                  done_o
+    output logic                            done_valid_o,
+    input  logic                            done_ready_i,
+    output ingress_done_t                   done_o
 );
 
   localparam int unsigned BankSelW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned RowCountW = $clog2(MaxPortRows + 1);
   localparam int unsigned SatCountW = 13;
+  localparam int unsigned CtxSelW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
 
   typedef enum logic [2:0] {
     StIdle    = 3'd0,
@@ -70,41 +75,51 @@ module lnt_ingress
   } state_e;
 
   // Input slice
-  logic                       accept;
-  logic                       pop;
-  logic                       beat_valid_q;
-  logic                       skid_valid_q;
-  logic       [AxisDataW-1:0] beat_data_q;
-  axis_user_t                 beat_user_q;
-  logic                       beat_last_q;
-  logic                       first_ready;
-  logic                       port_first_q;
-  logic                       beat_tag_eq;
+  logic                         accept;
+  logic                         pop;
+  logic                         beat_valid_q;
+  logic                         skid_valid_q;
+  logic       [  AxisDataW-1:0] beat_data_q;
+  axis_user_t                   beat_user_q;
+  logic                         beat_last_q;
+  logic                         first_ready;
+  logic                         port_first_q;
+  logic                         beat_same;
+  logic                         beat_known;
+  logic                         beat_ctx_ok;
 
   // Queue view
-  logic       [QueueIdxW-1:0] head_idx;
-  logic                       head_valid;
-  logic                       head_abort;
-  logic                       head_match;
-  logic                       later_match;
-  logic       [     TagW-1:0] head_tag;
-  logic                       can_emit;
-  logic                       half_avail;
-  logic                       half_pick;
-  logic                       resolve;
+  entry_t                       head_idx;
+  logic                         head_valid;
+  logic                         head_match;
+  logic                         later_match;
+  logic       [NumContexts-1:0] head_beam_ctx;
+  logic                         abort_valid;
+  entry_t                       abort_idx;
+  entry_t                       adv_entry_d;
+  entry_t                       emit_entry;
+  logic                         can_emit;
+  logic                         half_avail;
+  logic                         half_pick;
+  logic                         resolve;
 
   // Strobes
-  logic                       data_adv_d;
-  logic                       claim_d;
-  logic                       discard_d;
-  logic                       handover_d;
-  logic                       release_d;
+  logic                         data_adv_d;
+  logic                         claim_d;
+  logic       [NumContexts-1:0] discard_d;
+  logic                         discard_unknown_d;
+  logic       [NumContexts-1:0] discard_q;
+  logic                         discard_unknown_q;
+  logic                         handover_d;
+  logic                         release_d;
 
   // Packet state
   state_e state_d, state_q;
   logic     [     TagW-1:0] tag_d;
   logic     [     TagW-1:0] tag_q;
-  logic     [QueueIdxW-1:0] pkt_idx_q;
+  context_t                 ctx_d;
+  context_t                 ctx_q;
+  entry_t                   pkt_idx_q;
   logic                     pkt_half_q;
   logic     [          2:0] streams_log2_q;
   logic     [  SymbolW-1:0] symbols_q;
@@ -180,8 +195,13 @@ module lnt_ingress
   // Input slice
   // --------------------------------------------------------------------------
 
-  assign beat_tag_eq = (beat_user_q.tag == tag_q);
-  assign pop = beat_valid_q && ((((state_q == StOpen) || (state_q == StDiscard)) && beat_tag_eq)
+  // A beat belongs to the open or discarded packet only with the same tag
+  // and context
+  assign beat_same = (beat_user_q.tag == tag_q) && (beat_user_q.ctx == ctx_q);
+  assign beat_known = 32'(beat_user_q.ctx) < NumContexts;
+  assign beat_ctx_ok = ctx_enable_i[CtxSelW'(beat_user_q.ctx)] &&
+      !ctx_resetting_i[CtxSelW'(beat_user_q.ctx)];
+  assign pop = beat_valid_q && ((((state_q == StOpen) || (state_q == StDiscard)) && beat_same)
                                || start_pkt) && !s1_block;
 
   // The first beat after TLAST needs a free half and a closed previous
@@ -189,11 +209,14 @@ module lnt_ingress
   assign first_ready = half_avail && (state_d == StIdle) && !pend_d && !wait_d;
 
   // A beam-mode packet is taken at most every other cycle. Before its first
-  // beat is matched, the mode of the oldest waiting descriptor is assumed.
+  // beat is matched, the slice assumes the mode of the oldest waiting
+  // descriptor of the context that the beat names.
   assign head_beam = head_valid && (entry_cfg_i[head_idx].ports_log2 != '0);
-  assign pace = ((state_q == StOpen) || (state_q == StClose)) ? beam_q : head_beam;
+  assign pace = (state_q == StOpen) || (state_q == StClose);
 
-  lnt_ingress_slice u_slice (
+  lnt_ingress_slice #(
+      .NumContexts(NumContexts)
+  ) u_slice (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .s_axis_tvalid_i(s_axis_tvalid_i),
@@ -204,7 +227,9 @@ module lnt_ingress
       .accept_o       (accept),
       .active_i       (active_o),
       .first_ready_i  (first_ready),
-      .pace_i         (pace),
+      .pace_open_i    (pace),
+      .pace_beam_i    (beam_q),
+      .head_beam_i    (head_beam_ctx),
       .port_first_o   (port_first_q),
       .beat_valid_o   (beat_valid_q),
       .beat_data_o    (beat_data_q),
@@ -218,43 +243,58 @@ module lnt_ingress
   // Waiting descriptors and strobes
   // --------------------------------------------------------------------------
 
-  lnt_ingress_queue u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .entry_cfg_i  (entry_cfg_i),
-      .wr_ptr_i     (wr_ptr_i),
-      .data_ptr_i   (data_ptr_i),
-      .aborted_i    (aborted_i),
-      .data_adv_o   (data_adv_o),
-      .discard_o    (discard_o),
-      .beat_tag_i   (beat_user_q.tag),
-      .head_idx_o   (head_idx),
-      .head_valid_o (head_valid),
-      .head_tag_o   (head_tag),
-      .head_abort_o (head_abort),
-      .head_match_o (head_match),
-      .later_match_o(later_match),
-      .half_free_i  (half_free_i),
-      .half_avail_o (half_avail),
-      .half_pick_o  (half_pick),
-      .data_adv_i   (data_adv_d),
-      .claim_i      (claim_d),
-      .discard_i    (discard_d),
-      .handover_i   (handover_d),
-      .release_i    (release_d),
-      .pkt_half_i   (pkt_half_q),
-      .pkt_tag_i    (tag_q),
-      .pkt_idx_i    (pkt_idx_q),
-      .claim_o      (claim_o),
-      .claim_half_o (claim_half_o),
-      .claim_tag_o  (claim_tag_o),
-      .claim_index_o(claim_index_o),
-      .handover_o   (handover_o),
-      .release_o    (release_o),
-      .own_half_o   (own_half_o),
-      .own_tag_o    (own_tag_o),
-      .own_index_o  (own_index_o)
+  lnt_ingress_queue #(
+      .NumContexts(NumContexts)
+  ) u_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_cfg_i     (entry_cfg_i),
+      .entry_waiting_i (entry_waiting_i),
+      .entry_older_i   (entry_older_i),
+      .aborted_i       (aborted_i),
+      .data_adv_o      (data_adv_o),
+      .data_adv_entry_o(data_adv_entry_o),
+      .beat_ctx_i      (beat_user_q.ctx),
+      .beat_tag_i      (beat_user_q.tag),
+      .head_idx_o      (head_idx),
+      .head_valid_o    (head_valid),
+      .head_match_o    (head_match),
+      .later_match_o   (later_match),
+      .head_beam_o     (head_beam_ctx),
+      .abort_valid_o   (abort_valid),
+      .abort_idx_o     (abort_idx),
+      .half_free_i     (half_free_i),
+      .half_avail_o    (half_avail),
+      .half_pick_o     (half_pick),
+      .data_adv_i      (data_adv_d),
+      .data_adv_entry_i(adv_entry_d),
+      .claim_i         (claim_d),
+      .handover_i      (handover_d),
+      .release_i       (release_d),
+      .pkt_half_i      (pkt_half_q),
+      .pkt_idx_i       (pkt_idx_q),
+      .claim_o         (claim_o),
+      .claim_half_o    (claim_half_o),
+      .claim_index_o   (claim_index_o),
+      .handover_o      (handover_o),
+      .release_o       (release_o),
+      .own_half_o      (own_half_o),
+      .own_index_o     (own_index_o)
   );
+
+  // Discard counts leave from flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q         <= '0;
+      discard_unknown_q <= 1'b0;
+    end else begin
+      discard_q         <= discard_d;
+      discard_unknown_q <= discard_unknown_d;
+    end
+  end
+
+  assign discard_o = discard_q;
+  assign discard_unknown_o = discard_unknown_q;
 
   assign can_emit = (!done_valid_q || done_ready_i) && !pend_q && !wait_q;
 
@@ -296,38 +336,55 @@ module lnt_ingress
   assign resolve = ((state_q == StIdle) && beat_valid_q) || (state_q == StMatch);
 
   always_comb begin
-    state_d     = state_q;
-    tag_d       = tag_q;
-    good_d      = good_q;
-    truncate_d  = truncate_q;
-    timer_d     = timer_q;
-    status_d    = status_q;
-    pend_d      = pend_q;
-    wait_d      = wait_q;
-    start_pkt   = 1'b0;
-    emit_head   = 1'b0;
-    emit_status = ST_MISSING_DATA;
-    data_adv_d  = 1'b0;
-    claim_d     = 1'b0;
-    discard_d   = 1'b0;
-    handover_d  = 1'b0;
-    release_d   = 1'b0;
+    state_d           = state_q;
+    tag_d             = tag_q;
+    ctx_d             = ctx_q;
+    good_d            = good_q;
+    truncate_d        = truncate_q;
+    timer_d           = timer_q;
+    status_d          = status_q;
+    pend_d            = pend_q;
+    wait_d            = wait_q;
+    start_pkt         = 1'b0;
+    emit_head         = 1'b0;
+    emit_status       = ST_MISSING_DATA;
+    emit_entry        = head_idx;
+    data_adv_d        = 1'b0;
+    adv_entry_d       = head_idx;
+    claim_d           = 1'b0;
+    discard_d         = '0;
+    discard_unknown_d = 1'b0;
+    handover_d        = 1'b0;
+    release_d         = 1'b0;
 
     unique case (state_q)
       StIdle, StMatch: begin
         if (!resolve) begin
-          if (head_abort) begin
+          if (abort_valid) begin
             state_d = StMatch;
           end
-        end else if (head_abort) begin
+        end else if (abort_valid) begin
           state_d = StMatch;
           if (can_emit) begin
             emit_head   = 1'b1;
             emit_status = ST_ABORTED;
+            emit_entry  = abort_idx;
             data_adv_d  = 1'b1;
+            adv_entry_d = abort_idx;
           end
         end else if (!beat_valid_q) begin
           state_d = StIdle;
+        end else if (!beat_known || !beat_ctx_ok || !(head_match || later_match)) begin
+          // Unknown, disabled or resetting context, or no waiting descriptor
+          // of the context with the tag
+          if (beat_known) begin
+            discard_d[CtxSelW'(beat_user_q.ctx)] = 1'b1;
+          end else begin
+            discard_unknown_d = 1'b1;
+          end
+          tag_d   = beat_user_q.tag;
+          ctx_d   = beat_user_q.ctx;
+          state_d = StDiscard;
         end else if (head_match) begin
           state_d = StMatch;
           if (half_avail && !pend_q && !wait_q) begin
@@ -335,13 +392,14 @@ module lnt_ingress
             claim_d    = 1'b1;
             data_adv_d = 1'b1;
             tag_d      = beat_user_q.tag;
+            ctx_d      = beat_user_q.ctx;
             good_d     = 1'b1;
             truncate_d = 1'b0;
             timer_d    = '0;
             status_d   = ST_OK;
             state_d    = StOpen;
           end
-        end else if (later_match) begin
+        end else begin
           // One waiting descriptor is resolved per cycle
           state_d = StMatch;
           if (can_emit) begin
@@ -349,15 +407,11 @@ module lnt_ingress
             emit_status = ST_MISSING_DATA;
             data_adv_d  = 1'b1;
           end
-        end else begin
-          discard_d = 1'b1;
-          tag_d     = beat_user_q.tag;
-          state_d   = StDiscard;
         end
       end
 
       StOpen: begin
-        if (beat_valid_q && !beat_tag_eq) begin
+        if (beat_valid_q && !beat_same) begin
           truncate_d = 1'b1;
           state_d    = StClose;
         end else if (pop && beat_last_q) begin
@@ -383,7 +437,7 @@ module lnt_ingress
       end
 
       StDiscard: begin
-        if ((beat_valid_q && !beat_tag_eq) || (pop && beat_last_q)) begin
+        if ((beat_valid_q && !beat_same) || (pop && beat_last_q)) begin
           state_d = StIdle;
         end
       end
@@ -432,6 +486,7 @@ module lnt_ingress
     if (!rst_ni) begin
       state_q        <= StIdle;
       tag_q          <= '0;
+      ctx_q          <= '0;
       good_q         <= 1'b0;
       truncate_q     <= 1'b0;
       timer_q        <= '0;
@@ -452,6 +507,7 @@ module lnt_ingress
     end else begin
       state_q    <= state_d;
       tag_q      <= tag_d;
+      ctx_q      <= ctx_d;
       good_q     <= good_d;
       truncate_q <= truncate_d;
       timer_q    <= timer_d;
@@ -586,6 +642,7 @@ module lnt_ingress
     beam_occ.half         = half_pick;
     beam_occ.streams_log2 = entry_cfg_i[head_idx].streams_log2;
     beam_occ.lra          = entry_cfg_i[head_idx].lra;
+    beam_occ.ctx          = entry_cfg_i[head_idx].ctx;
     beam_occ.wset         = entry_cfg_i[head_idx].wset;
   end
 
@@ -640,14 +697,14 @@ module lnt_ingress
     done_d = done_q;
     if (emit_head) begin
       done_valid_d      = 1'b1;
-      done_d.tag        = head_tag;
+      done_d.entry      = emit_entry;
       done_d.half       = 1'b0;
       done_d.status     = emit_status;
       done_d.sat_count  = '0;
       done_d.stream_exp = '0;
     end else if (pend_q && (!done_valid_q || done_ready_i)) begin
       done_valid_d      = 1'b1;
-      done_d.tag        = tag_q;
+      done_d.entry      = pkt_idx_q;
       done_d.half       = pkt_half_q;
       done_d.status     = status_q;
       done_d.sat_count  = 16'(sat_count_q);
@@ -680,6 +737,21 @@ module lnt_ingress
   assign wake_o = active_o;
 
   // --------------------------------------------------------------------------
+  // Open occasion per context
+  // --------------------------------------------------------------------------
+
+  // From the start of a matched packet until its result has left, which
+  // also holds a context reset until its open occasion has been ended
+  always_comb begin
+    logic pkt_live;
+    pkt_live = (((state_q == StOpen) || (state_q == StClose)) && good_q) || pend_q || wait_q;
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_open_o[c] = (pkt_live && ctx_q == context_t'(c)) ||
+          (done_valid_q && entry_cfg_i[done_q.entry].ctx == context_t'(c));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
@@ -688,10 +760,10 @@ module lnt_ingress
   `LNT_ASSERT(OneResultSource_A, !(emit_head && pend_q))
   `LNT_ASSERT(
       StrobesWhileActive_A,
-      data_adv_d || claim_d || discard_d || handover_d || release_d || done_valid_d |-> active_o)
+      data_adv_d || claim_d || (|discard_d) || discard_unknown_d || handover_d || release_d || done_valid_d |-> active_o)
   `LNT_ASSERT(
       StrobesClocked_A,
-      data_adv_o || claim_o || discard_o || handover_o || release_o || done_valid_q |-> domain_en_i)
+      data_adv_o || claim_o || (|discard_o) || discard_unknown_o || handover_o || release_o || done_valid_q |-> domain_en_i)
   `LNT_ASSERT(ReadyOnlyWhenEnabled_A, s_axis_tready_o |-> domain_en_i)
   `LNT_ASSERT(StartWithStageFree_A, start_pkt |-> !(s1_valid_q && good_q))
   `LNT_ASSERT(DrainOnlyBeam_A, wait_q |-> beam_q && !good_q)
@@ -701,6 +773,12 @@ module lnt_ingress
   `LNT_COVER(BeamDropDrained_C, wait_q && beam_drained)
   `LNT_COVER(BeamStageHeld_C, s1_block)
   `LNT_COVER(Truncated_C, pkt_close && truncate_q)
+  `LNT_COVER(
+      TruncatedByContext_C,
+      (state_q == StOpen) && good_q && beat_valid_q && !beat_same && beat_user_q.tag == tag_q)
+  `LNT_COVER(DiscardUnknown_C, discard_unknown_d)
+  `LNT_COVER(DiscardResetting_C,
+             |discard_d && beat_known && ctx_resetting_i[CtxSelW'(beat_user_q.ctx)])
   `LNT_COVER(Timeout_C, timeout_hit)
   `LNT_COVER(MissingData_C, emit_head && emit_status == ST_MISSING_DATA)
   `LNT_COVER(

@@ -6,94 +6,152 @@
 
 module lnt_ingress_queue
   import lnt_prach_pkg::*;
-(
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    // descriptor queue
-    input  occ_cfg_t                  entry_cfg_i  [QueueDepth],
-    input  logic     [   QueueIdxW:0] wr_ptr_i,
-    input  logic     [   QueueIdxW:0] data_ptr_i,
-    input  logic     [QueueDepth-1:0] aborted_i,
-    output logic                      data_adv_o,
-    output logic                      discard_o,
-    // waiting head against the beat at the slice output
-    input  logic     [      TagW-1:0] beat_tag_i,
-    output logic     [ QueueIdxW-1:0] head_idx_o,
-    output logic                      head_valid_o,
-    output logic     [      TagW-1:0] head_tag_o,
-    output logic                      head_abort_o,
-    output logic                      head_match_o,
-    output logic                      later_match_o,
+#(
+    parameter int unsigned NumContexts = MaxContexts
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // descriptor pool
+    input  occ_cfg_t                   entry_cfg_i     [QueueDepth],
+    input  logic     [ QueueDepth-1:0] entry_waiting_i,
+    input  logic     [ QueueDepth-1:0] entry_older_i   [QueueDepth],
+    input  logic     [ QueueDepth-1:0] aborted_i,
+    output logic                       data_adv_o,
+    output entry_t                     data_adv_entry_o,
+    // waiting head of the context of the beat at the slice output
+    input  context_t                   beat_ctx_i,
+    input  logic     [       TagW-1:0] beat_tag_i,
+    output entry_t                     head_idx_o,
+    output logic                       head_valid_o,
+    output logic                       head_match_o,
+    output logic                       later_match_o,
+    output logic     [NumContexts-1:0] head_beam_o,
+    // aborted waiting entry, reported in its place
+    output logic                       abort_valid_o,
+    output entry_t                     abort_idx_o,
     // buffer halves
-    input  logic     [           1:0] half_free_i,
-    output logic                      half_avail_o,
-    output logic                      half_pick_o,
+    input  logic     [            1:0] half_free_i,
+    output logic                       half_avail_o,
+    output logic                       half_pick_o,
     // strobes decided by the packet control
-    input  logic                      data_adv_i,
-    input  logic                      claim_i,
-    input  logic                      discard_i,
-    input  logic                      handover_i,
-    input  logic                      release_i,
-    input  logic                      pkt_half_i,
-    input  logic     [      TagW-1:0] pkt_tag_i,
-    input  logic     [ QueueIdxW-1:0] pkt_idx_i,
+    input  logic                       data_adv_i,
+    input  entry_t                     data_adv_entry_i,
+    input  logic                       claim_i,
+    input  logic                       handover_i,
+    input  logic                       release_i,
+    input  logic                       pkt_half_i,
+    input  entry_t                     pkt_idx_i,
     // buffer ownership
-    output logic                      claim_o,
-    output logic                      claim_half_o,
-    output logic     [      TagW-1:0] claim_tag_o,
-    output logic     [ QueueIdxW-1:0] claim_index_o,
-    output logic                      handover_o,
-    output logic                      release_o,
-    output logic                      own_half_o,
-    output logic     [      TagW-1:0] own_tag_o,
-    output logic     [ QueueIdxW-1:0] own_index_o
+    output logic                       claim_o,
+    output logic                       claim_half_o,
+    output entry_t                     claim_index_o,
+    output logic                       handover_o,
+    output logic                       release_o,
+    output logic                       own_half_o,
+    output entry_t                     own_index_o
 );
 
-  logic [ QueueIdxW-1:0] head_idx;
-  logic                  head_valid;
-  logic [   QueueIdxW:0] waiting_count;
-  logic [QueueDepth-1:0] waiting;
-  logic [QueueDepth-1:0] tag_hit;
-  logic [           1:0] half_open;
-  logic                  half_pick;
-  logic                  data_adv_q;
-  logic                  claim_q;
-  logic                  discard_q;
-  logic                  handover_q;
-  logic                  release_q;
-  logic                  claim_half_q;
-  logic [      TagW-1:0] claim_tag_q;
-  logic [ QueueIdxW-1:0] claim_idx_q;
-  logic                  own_half_q;
-  logic [      TagW-1:0] own_tag_q;
-  logic [ QueueIdxW-1:0] own_idx_q;
+  localparam int unsigned CtxSelW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
+
+  logic   [QueueDepth-1:0] waiting;
+  logic   [QueueDepth-1:0] in_ctx           [NumContexts];
+  logic   [QueueDepth-1:0] head_onehot      [NumContexts];
+  logic   [QueueDepth-1:0] older_than       [ QueueDepth];
+  logic   [QueueDepth-1:0] tag_hit;
+  logic   [QueueDepth-1:0] beat_cand;
+  logic   [QueueDepth-1:0] beat_head;
+  logic   [QueueDepth-1:0] abort_wait;
+  entry_t                  head_idx;
+  entry_t                  abort_idx;
+  logic   [           1:0] half_open;
+  logic                    half_pick;
+  logic                    data_adv_q;
+  entry_t                  data_adv_entry_q;
+  logic                    claim_q;
+  logic                    handover_q;
+  logic                    release_q;
+  logic                    claim_half_q;
+  entry_t                  claim_idx_q;
+  logic                    own_half_q;
+  entry_t                  own_idx_q;
 
   // --------------------------------------------------------------------------
   // Waiting descriptors
   // --------------------------------------------------------------------------
 
-  // The queue sees an advance one cycle after it is decided, so the advance
-  // in flight is added here to keep one resolution per cycle
-  assign head_idx = data_ptr_i[QueueIdxW-1:0] + QueueIdxW'(data_adv_q);
-  assign waiting_count = wr_ptr_i - data_ptr_i - (QueueIdxW + 1)'(data_adv_q);
-  assign head_valid = (waiting_count != '0);
-
-  // A packet is matched on the tag of the beat at the slice output
+  // The pool sees an advance one cycle after it is decided, so the advance
+  // in flight is taken out here to keep one resolution per cycle
   always_comb begin
-    for (int i = 0; i < QueueDepth; i++) begin
-      logic [QueueIdxW:0] offset;
-      offset = {1'b0, QueueIdxW'(QueueIdxW'(i) - head_idx)};
-      waiting[i] = (offset < waiting_count);
-      tag_hit[i] = (entry_cfg_i[i].tag == beat_tag_i);
+    waiting = entry_waiting_i;
+    if (data_adv_q) begin
+      waiting[data_adv_entry_q] = 1'b0;
+    end
+  end
+
+  // The head of a context is its oldest waiting entry, found by the age
+  // matrix of the pool
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        older_than[e][i] = entry_older_i[i][e];
+      end
+      tag_hit[e] = entry_cfg_i[e].tag == beat_tag_i;
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        in_ctx[c][e] = waiting[e] && (entry_cfg_i[e].ctx == context_t'(c));
+      end
+      for (int e = 0; e < QueueDepth; e++) begin
+        head_onehot[c][e] = in_ctx[c][e] && ((in_ctx[c] & older_than[e]) == '0);
+      end
+      head_beam_o[c] = 1'b0;
+      for (int e = 0; e < QueueDepth; e++) begin
+        if (head_onehot[c][e] && entry_cfg_i[e].ports_log2 != '0) begin
+          head_beam_o[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A context number at or above NumContexts has no waiting entry
+  always_comb begin
+    beat_cand = '0;
+    beat_head = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (beat_ctx_i == context_t'(c)) begin
+        beat_cand = in_ctx[c];
+        beat_head = head_onehot[c];
+      end
+    end
+    head_idx = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (beat_head[e]) begin
+        head_idx = entry_t'(e);
+      end
     end
   end
 
   assign head_idx_o    = head_idx;
-  assign head_valid_o  = head_valid;
-  assign head_tag_o    = entry_cfg_i[head_idx].tag;
-  assign head_abort_o  = head_valid && aborted_i[head_idx];
-  assign head_match_o  = head_valid && (entry_cfg_i[head_idx].tag == beat_tag_i);
-  assign later_match_o = |(waiting & tag_hit & ~(QueueDepth'(1) << head_idx));
+  assign head_valid_o  = beat_head != '0;
+  assign head_match_o  = (beat_head & tag_hit) != '0;
+  assign later_match_o = (beat_cand & ~beat_head & tag_hit) != '0;
+
+  // An aborted waiting entry is the head of its own context, because the
+  // abort takes the oldest entry whose report has not started. Two contexts
+  // may have one each, and the lower entry goes first.
+  assign abort_wait = waiting & aborted_i;
+
+  always_comb begin
+    abort_idx = '0;
+    for (int e = QueueDepth - 1; e >= 0; e--) begin
+      if (abort_wait[e]) begin
+        abort_idx = entry_t'(e);
+      end
+    end
+  end
+
+  assign abort_valid_o = abort_wait != '0;
+  assign abort_idx_o   = abort_idx;
 
   // --------------------------------------------------------------------------
   // Buffer halves
@@ -115,59 +173,57 @@ module lnt_ingress_queue
   // Strobes to the queue and the buffer
   // --------------------------------------------------------------------------
 
-  // Every strobe leaves from a flop together with the identity it refers to,
+  // Every strobe leaves from a flop together with the entry it refers to,
   // so no port of this unit depends on another port in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_adv_q   <= 1'b0;
-      claim_q      <= 1'b0;
-      claim_half_q <= 1'b0;
-      claim_tag_q  <= '0;
-      claim_idx_q  <= '0;
-      discard_q    <= 1'b0;
-      handover_q   <= 1'b0;
-      release_q    <= 1'b0;
-      own_half_q   <= 1'b0;
-      own_tag_q    <= '0;
-      own_idx_q    <= '0;
+      data_adv_q       <= 1'b0;
+      data_adv_entry_q <= '0;
+      claim_q          <= 1'b0;
+      claim_half_q     <= 1'b0;
+      claim_idx_q      <= '0;
+      handover_q       <= 1'b0;
+      release_q        <= 1'b0;
+      own_half_q       <= 1'b0;
+      own_idx_q        <= '0;
     end else begin
       data_adv_q <= data_adv_i;
       claim_q    <= claim_i;
-      discard_q  <= discard_i;
       handover_q <= handover_i;
       release_q  <= release_i;
+      if (data_adv_i) begin
+        data_adv_entry_q <= data_adv_entry_i;
+      end
       if (claim_i) begin
         claim_half_q <= half_pick;
-        claim_tag_q  <= beat_tag_i;
         claim_idx_q  <= head_idx;
       end
       if (handover_i || release_i) begin
         own_half_q <= pkt_half_i;
-        own_tag_q  <= pkt_tag_i;
         own_idx_q  <= pkt_idx_i;
       end
     end
   end
 
-  assign data_adv_o    = data_adv_q;
-  assign claim_o       = claim_q;
-  assign claim_half_o  = claim_half_q;
-  assign claim_tag_o   = claim_tag_q;
-  assign claim_index_o = claim_idx_q;
-  assign discard_o     = discard_q;
-  assign handover_o    = handover_q;
-  assign release_o     = release_q;
-  assign own_half_o    = own_half_q;
-  assign own_tag_o     = own_tag_q;
-  assign own_index_o   = own_idx_q;
+  assign data_adv_o       = data_adv_q;
+  assign data_adv_entry_o = data_adv_entry_q;
+  assign claim_o          = claim_q;
+  assign claim_half_o     = claim_half_q;
+  assign claim_index_o    = claim_idx_q;
+  assign handover_o       = handover_q;
+  assign release_o        = release_q;
+  assign own_half_o       = own_half_q;
+  assign own_index_o      = own_idx_q;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
-  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_i |-> head_valid)
+  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_i |-> waiting[data_adv_entry_i])
   `LNT_ASSERT(ClaimNeedsHalf_A, claim_i |-> half_open[half_pick])
   `LNT_ASSERT(ClaimNotRepeated_A, claim_q |-> !claim_i)
   `LNT_ASSERT(HandoverOrRelease_A, !(handover_i && release_i))
+  `LNT_ASSERT(OneHeadPerContext_A, $onehot0(beat_head))
+  `LNT_COVER(AbortWaitingTwo_C, $countones(abort_wait) > 1)
 
 endmodule

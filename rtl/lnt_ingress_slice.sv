@@ -6,28 +6,32 @@
 
 module lnt_ingress_slice
   import lnt_prach_pkg::*;
-(
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+#(
+    parameter int unsigned NumContexts = MaxContexts
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // sample stream
-    input  logic                       s_axis_tvalid_i,
-    output logic                       s_axis_tready_o,
-    input  logic       [AxisDataW-1:0] s_axis_tdata_i,
-    input  logic       [AxisUserW-1:0] s_axis_tuser_i,
-    input  logic                       s_axis_tlast_i,
-    output logic                       accept_o,
+    input  logic                         s_axis_tvalid_i,
+    output logic                         s_axis_tready_o,
+    input  logic       [  AxisDataW-1:0] s_axis_tdata_i,
+    input  logic       [  AxisUserW-1:0] s_axis_tuser_i,
+    input  logic                         s_axis_tlast_i,
+    output logic                         accept_o,
     // pacing from the packet control
-    input  logic                       active_i,
-    input  logic                       first_ready_i,
-    input  logic                       pace_i,
-    output logic                       port_first_o,
+    input  logic                         active_i,
+    input  logic                         first_ready_i,
+    input  logic                         pace_open_i,
+    input  logic                         pace_beam_i,
+    input  logic       [NumContexts-1:0] head_beam_i,
+    output logic                         port_first_o,
     // beat at the slice output
-    output logic                       beat_valid_o,
-    output logic       [AxisDataW-1:0] beat_data_o,
-    output axis_user_t                 beat_user_o,
-    output logic                       beat_last_o,
-    input  logic                       pop_i,
-    output logic                       skid_valid_o
+    output logic                         beat_valid_o,
+    output logic       [  AxisDataW-1:0] beat_data_o,
+    output axis_user_t                   beat_user_o,
+    output logic                         beat_last_o,
+    input  logic                         pop_i,
+    output logic                         skid_valid_o
 );
 
   logic accept;
@@ -43,6 +47,8 @@ module lnt_ingress_slice
   logic                       beat_from_skid;
   logic ready_d, ready_q;
   logic port_first_d, port_first_q;
+  context_t port_ctx;
+  logic     pace;
 
   // --------------------------------------------------------------------------
   // Beat and skid registers
@@ -127,8 +133,24 @@ module lnt_ingress_slice
   // TREADY is computed a cycle ahead. It is low in the wake cycle because
   // the last clock edge before gating saw neither activity nor TVALID, and
   // it is high only in cycles that the power controller was asked to clock.
+  // Inside a packet the pace is its own mode. Otherwise the beat taken now
+  // is paced by the oldest waiting descriptor of the context it names.
+  assign port_ctx = s_axis_tuser_i[AxisUserW-1-:ContextW];
+
+  always_comb begin
+    pace = pace_beam_i;
+    if (!pace_open_i) begin
+      pace = 1'b0;
+      for (int c = 0; c < NumContexts; c++) begin
+        if (port_ctx == context_t'(c)) begin
+          pace = head_beam_i[c];
+        end
+      end
+    end
+  end
+
   assign ready_d = (active_i || s_axis_tvalid_i) && !skid_valid_d
-                   && !(port_first_d && !first_ready_i) && !(pace_i && accept);
+                   && !(port_first_d && !first_ready_i) && !(pace && accept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,7 +174,7 @@ module lnt_ingress_slice
   `LNT_ASSERT(SkidBehindHead_A, skid_valid_q |-> beat_valid_q)
   `LNT_ASSERT(NoAcceptWhenFull_A, skid_valid_q |-> !s_axis_tready_o)
   `LNT_ASSERT(PopOnlyValid_A, pop_i |-> beat_valid_q)
-  `LNT_ASSERT(BeamPaced_A, pace_i && accept |=> !s_axis_tready_o)
+  `LNT_ASSERT(BeamPaced_A, pace && accept |=> !s_axis_tready_o)
   `LNT_COVER(SkidUsed_C, skid_valid_q && pop_i)
 
 endmodule

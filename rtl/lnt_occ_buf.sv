@@ -10,38 +10,35 @@ module lnt_occ_buf
     parameter int unsigned NumStreams = 16,
     parameter int unsigned Lanes = 2
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clk_mem_i,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 clk_mem_i,
     // ingress port, one request per bank of the ingress half
-    input  buf_req_t                  in_req_i            [NumStreams],
-    input  logic                      in_half_i,
-    output buf_word_t                 in_rdata_o          [NumStreams],
+    input  buf_req_t             in_req_i            [NumStreams],
+    input  logic                 in_half_i,
+    output buf_word_t            in_rdata_o          [NumStreams],
     // processing ports, one per half
-    input  buf_req_t                  proc_req_i          [         2][NumStreams],
-    output buf_word_t                 proc_rdata_o        [         2][NumStreams],
+    input  buf_req_t             proc_req_i          [         2][NumStreams],
+    output buf_word_t            proc_rdata_o        [         2][NumStreams],
     // row exponent table
-    input  rexp_wr_t                  rexp_wr_i,
-    input  logic                      rexp_wr_half_i,
-    input  logic                      rexp_rd_half_i,
-    input  logic      [     RowW-1:0] rexp_rd_row_i       [     Lanes],
-    output wexp_t                     rexp_rd_o           [     Lanes],
+    input  rexp_wr_t             rexp_wr_i,
+    input  logic                 rexp_wr_half_i,
+    input  logic                 rexp_rd_half_i,
+    input  logic      [RowW-1:0] rexp_rd_row_i       [     Lanes],
+    output wexp_t                rexp_rd_o           [     Lanes],
     // owner records
-    input  logic                      claim_i,
-    input  logic                      claim_half_i,
-    input  logic      [     TagW-1:0] claim_tag_i,
-    input  logic      [QueueIdxW-1:0] claim_index_i,
-    input  logic                      in_handover_i,
-    input  logic                      in_release_i,
-    input  logic                      in_half_sel_i,
-    input  logic      [     TagW-1:0] in_tag_i,
-    input  logic      [QueueIdxW-1:0] in_index_i,
-    input  logic      [          1:0] proc_release_i,
-    input  logic      [     TagW-1:0] proc_release_tag_i  [         2],
-    input  logic      [QueueIdxW-1:0] proc_release_index_i[         2],
-    output logic      [          1:0] half_free_o,
-    output logic      [          1:0] half_proc_o,
-    output logic      [QueueIdxW-1:0] half_index_o        [         2]
+    input  logic                 claim_i,
+    input  logic                 claim_half_i,
+    input  entry_t               claim_index_i,
+    input  logic                 in_handover_i,
+    input  logic                 in_release_i,
+    input  logic                 in_half_sel_i,
+    input  entry_t               in_index_i,
+    input  logic      [     1:0] proc_release_i,
+    input  entry_t               proc_release_index_i[         2],
+    output logic      [     1:0] half_free_o,
+    output logic      [     1:0] half_proc_o,
+    output entry_t               half_index_o        [         2]
 );
 
   localparam int unsigned NumHalves = 2;
@@ -54,10 +51,8 @@ module lnt_occ_buf
 
   owner_e                     owner_d    [NumHalves];
   owner_e                     owner_q    [NumHalves];
-  logic      [      TagW-1:0] owner_tag_d[NumHalves];
-  logic      [      TagW-1:0] owner_tag_q[NumHalves];
-  logic      [ QueueIdxW-1:0] owner_idx_d[NumHalves];
-  logic      [ QueueIdxW-1:0] owner_idx_q[NumHalves];
+  entry_t                     owner_idx_d[NumHalves];
+  entry_t                     owner_idx_q[NumHalves];
   logic      [ NumHalves-1:0] in_match;
   logic      [ NumHalves-1:0] proc_match;
   logic      [NumStreams-1:0] in_en;
@@ -70,18 +65,17 @@ module lnt_occ_buf
   // Owner records
   // --------------------------------------------------------------------------
 
-  // Releases carry the tag and queue index of the occasion, so a stale
-  // release for an earlier occasion of a reused half is ignored.
+  // Releases carry the queue entry of the occasion, so a stale release for
+  // an earlier occasion of a reused half is ignored. The entry alone names
+  // the occasion, because tags repeat across contexts.
   always_comb begin
     for (int h = 0; h < NumHalves; h++) begin
       owner_d[h] = owner_q[h];
-      owner_tag_d[h] = owner_tag_q[h];
       owner_idx_d[h] = owner_idx_q[h];
 
       in_match[h] = (owner_q[h] == OwnerIngress) && (in_half_sel_i == 1'(h))
-                    && (owner_tag_q[h] == in_tag_i) && (owner_idx_q[h] == in_index_i);
-      proc_match[h] = (owner_q[h] == OwnerProc) && (owner_tag_q[h] == proc_release_tag_i[h])
-                    && (owner_idx_q[h] == proc_release_index_i[h]);
+                    && (owner_idx_q[h] == in_index_i);
+      proc_match[h] = (owner_q[h] == OwnerProc) && (owner_idx_q[h] == proc_release_index_i[h]);
 
       if (in_handover_i && in_match[h]) begin
         owner_d[h] = OwnerProc;
@@ -94,7 +88,6 @@ module lnt_occ_buf
       end
       if (claim_i && (claim_half_i == 1'(h)) && (owner_q[h] == OwnerFree)) begin
         owner_d[h]     = OwnerIngress;
-        owner_tag_d[h] = claim_tag_i;
         owner_idx_d[h] = claim_index_i;
       end
     end
@@ -104,13 +97,11 @@ module lnt_occ_buf
     if (!rst_ni) begin
       for (int h = 0; h < NumHalves; h++) begin
         owner_q[h]     <= OwnerFree;
-        owner_tag_q[h] <= '0;
         owner_idx_q[h] <= '0;
       end
     end else begin
       for (int h = 0; h < NumHalves; h++) begin
         owner_q[h]     <= owner_d[h];
-        owner_tag_q[h] <= owner_tag_d[h];
         owner_idx_q[h] <= owner_idx_d[h];
       end
     end

@@ -7,112 +7,117 @@
 module lnt_seq
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 16,
-    parameter int unsigned Lanes = 2
+    parameter int unsigned NumStreams  = 16,
+    parameter int unsigned Lanes       = 2,
+    parameter int unsigned NumContexts = MaxContexts
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Not every domain is started from here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  domain_mask_t                    domain_en_i,
+    input  domain_mask_t                     domain_en_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output domain_mask_t                    wake_o,
-    output logic                            idle_o,
+    output domain_mask_t                     wake_o,
+    output logic                             idle_o,
     // ingress results
-    input  logic                            result_valid_i,
-    output logic                            result_ready_o,
-    input  ingress_done_t                   result_i,
-    input  logic                            ingress_active_i,
-    // descriptor queue
-    input  occ_cfg_t                        entry_cfg_i         [QueueDepth],
-    input  logic           [   QueueIdxW:0] wr_ptr_i,
-    input  logic           [ QueueIdxW-1:0] rd_index_i,
-    input  logic           [           4:0] queue_count_i,
-    output logic           [QueueDepth-1:0] aborted_o,
-    // abort and report order
-    input  logic                            abort_i,
-    input  logic           [      TagW-1:0] abort_tag_i,
-    output logic                            abort_miss_o,
-    input  logic                            report_start_i,
-    input  logic                            report_done_i,
-    input  logic                            writer_busy_i,
+    input  logic                             result_valid_i,
+    output logic                             result_ready_o,
+    input  ingress_done_t                    result_i,
+    input  logic                             ingress_active_i,
+    // descriptor pool
+    input  occ_cfg_t                         entry_cfg_i         [ QueueDepth],
+    input  logic           [ QueueDepth-1:0] entry_live_i,
+    input  logic           [ QueueDepth-1:0] entry_started_i,
+    input  logic           [ QueueDepth-1:0] entry_older_i       [ QueueDepth],
+    input  logic           [     QuotaW-1:0] queue_count_i,
+    output logic           [ QueueDepth-1:0] aborted_o,
+    output logic           [ QueueDepth-1:0] settle_o,
+    // host commands, abort and report order
+    input  ctx_cmd_t                         ctx_cmd_i           [NumContexts],
+    input  logic           [NumContexts-1:0] ctx_resetting_i,
+    output logic           [NumContexts-1:0] abort_miss_o,
+    output logic           [NumContexts-1:0] proc_busy_o,
+    input  logic                             report_start_i,
+    input  entry_t                           report_start_entry_i,
+    input  logic                             commit_i,
+    input  entry_t                           commit_entry_i,
+    input  logic                             writer_busy_i,
     // occasion buffer
-    output logic           [           1:0] release_o,
-    output logic           [      TagW-1:0] release_tag_o       [         2],
-    output logic           [ QueueIdxW-1:0] release_index_o     [         2],
-    input  logic           [           1:0] half_proc_i,
-    input  logic           [ QueueIdxW-1:0] half_index_i        [         2],
-    output logic                            white_half_o,
-    output logic                            corr_half_o,
+    output logic           [            1:0] release_o,
+    output entry_t                           release_index_o     [          2],
+    input  logic           [            1:0] half_proc_i,
+    input  entry_t                           half_index_i        [          2],
+    output logic                             white_half_o,
+    output logic                             corr_half_o,
     // covariance and Cholesky
-    output logic                            cov_start_o,
-    output logic                            cov_flush_o,
-    output occ_ctx_t                        cov_ctx_o,
-    input  logic                            cov_busy_i,
-    input  logic                            cov_done_i,
-    output logic                            cov_sel_o,
-    output logic                            cov_half_o,
-    output logic                            chol_start_o,
-    output logic                            chol_flush_o,
-    input  logic                            chol_busy_i,
-    input  logic                            chol_done_i,
-    input  logic                            chol_factor_valid_i,
-    output logic                            factor_pair_o,
-    input  logic                            chol_factor_last_i,
-    input  factor_status_t                  chol_status_i,
+    output logic                             cov_start_o,
+    output logic                             cov_flush_o,
+    output occ_ctx_t                         cov_ctx_o,
+    input  logic                             cov_busy_i,
+    input  logic                             cov_done_i,
+    output logic                             cov_sel_o,
+    output logic                             cov_half_o,
+    output logic                             chol_start_o,
+    output logic                             chol_flush_o,
+    input  logic                             chol_busy_i,
+    input  logic                             chol_done_i,
+    input  logic                             chol_factor_valid_i,
+    output logic                             factor_pair_o,
+    input  logic                             chol_factor_last_i,
+    input  factor_status_t                   chol_status_i,
     // combiner and whitener
-    output logic                            comb_start_o,
-    output logic                            comb_flush_o,
-    output occ_ctx_t                        white_ctx_o,
-    input  logic                            comb_busy_i,
-    input  logic                            comb_done_i,
-    output logic                            comb_sel_o,
-    output logic                            white_start_o,
-    output logic                            white_flush_o,
-    input  logic                            white_busy_i,
-    input  logic                            white_done_i,
-    input  logic                            white_factor_ready_i,
-    input  wexp_t                           white_exp_max_i,
-    input  logic                            white_sat_i,
+    output logic                             comb_start_o,
+    output logic                             comb_flush_o,
+    output occ_ctx_t                         white_ctx_o,
+    input  logic                             comb_busy_i,
+    input  logic                             comb_done_i,
+    output logic                             comb_sel_o,
+    output logic                             white_start_o,
+    output logic                             white_flush_o,
+    input  logic                             white_busy_i,
+    input  logic                             white_done_i,
+    input  logic                             white_factor_ready_i,
+    input  wexp_t                            white_exp_max_i,
+    input  logic                             white_sat_i,
     // correlator
-    output logic                            corr_start_o,
-    output logic                            corr_flush_o,
-    output occ_ctx_t                        corr_ctx_o,
-    input  logic                            corr_busy_i,
-    input  logic                            corr_done_i,
-    input  logic                            corr_read_done_i,
-    output logic                            corr_sel_o,
+    output logic                             corr_start_o,
+    output logic                             corr_flush_o,
+    output occ_ctx_t                         corr_ctx_o,
+    input  logic                             corr_busy_i,
+    input  logic                             corr_done_i,
+    input  logic                             corr_read_done_i,
+    output logic                             corr_sel_o,
     // transform path
-    input  logic                            xf_valid_i,
-    output logic                            xf_ready_o,
-    input  cplx18_t                         xf_data_i           [     Lanes][SamplesPerBeat],
-    input  xf_meta_t                        xf_meta_i,
-    input  logic                            xf_long_i,
-    input  logic                            xf_first_i,
-    input  logic                            xf_last_i,
-    output logic                            ifft_valid_o,
-    input  logic                            ifft_ready_i,
-    output cplx18_t                         ifft_data_o         [     Lanes][SamplesPerBeat],
-    output xf_meta_t                        ifft_meta_o,
-    output logic                            ifft_long_o,
-    output logic                            ifft_first_o,
-    output logic                            ifft_last_o,
-    input  logic                            pdp_fire_i,
-    input  logic                            pdp_last_i,
-    output logic                            pdp_long_o,
+    input  logic                             xf_valid_i,
+    output logic                             xf_ready_o,
+    input  cplx18_t                          xf_data_i           [      Lanes][SamplesPerBeat],
+    input  xf_meta_t                         xf_meta_i,
+    input  logic                             xf_long_i,
+    input  logic                             xf_first_i,
+    input  logic                             xf_last_i,
+    output logic                             ifft_valid_o,
+    input  logic                             ifft_ready_i,
+    output cplx18_t                          ifft_data_o         [      Lanes][SamplesPerBeat],
+    output xf_meta_t                         ifft_meta_o,
+    output logic                             ifft_long_o,
+    output logic                             ifft_first_o,
+    output logic                             ifft_last_o,
+    input  logic                             pdp_fire_i,
+    input  logic                             pdp_last_i,
+    output logic                             pdp_long_o,
     // detector jobs
-    output logic                            job_valid_o,
-    input  logic                            job_ready_i,
-    output det_job_t                        job_o,
-    output logic                            det_flush_o,
-    output logic           [      TagW-1:0] det_flush_tag_o
+    output logic                             job_valid_o,
+    input  logic                             job_ready_i,
+    output det_job_t                         job_o,
+    output logic                             det_flush_o,
+    output entry_t                           det_flush_entry_o
 );
 
   localparam int unsigned NumHalves = 2;
   localparam int unsigned ResultDepth = 4;
   localparam int unsigned ResultW = $bits(ingress_done_t);
-  localparam int unsigned PtrW = QueueIdxW + 1;
   localparam int unsigned LongDepth = 8;
+  localparam int unsigned CtxSelW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
 
   // Result FIFO
   logic                                       fifo_valid;
@@ -121,30 +126,44 @@ module lnt_seq
   ingress_done_t                              result;
   logic                                       fifo_in_ready;
   logic                                       res_good;
+  logic                                       res_doomed;
+  logic                                       res_drop;
   // Occupancy is not needed, the ready output covers it
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [$clog2(ResultDepth+1)-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Queue pointers owned here
-  logic           [                 PtrW-1:0] res_ptr_q;
-  logic           [                 PtrW-1:0] start_ptr_q;
-  logic           [                 PtrW-1:0] abort_ptr;
-  logic           [            QueueIdxW-1:0] res_idx;
+  // Entries, processing order and abort
+  entry_t                                     res_idx;
   occ_cfg_t                                   res_cfg;
+  logic           [                 SeqW-1:0] order_q;
+  logic           [           QueueDepth-1:0] doomed;
   logic           [           QueueDepth-1:0] aborted_q;
   logic           [           QueueDepth-1:0] aborted_d;
+  logic           [           QueueDepth-1:0] aborted;
+  logic           [           QueueDepth-1:0] jobbed_q;
+  logic           [           QueueDepth-1:0] jobbed_now;
+  logic           [           QueueDepth-1:0] start_bit;
+  logic           [           QueueDepth-1:0] abort_cand;
+  logic           [           QueueDepth-1:0] abort_oldest;
+  logic           [          NumContexts-1:0] abort_cmd;
+  logic                                       abort_any;
+  context_t                                   abort_ctx;
+  logic           [                 TagW-1:0] abort_tag;
+  entry_t                                     abort_entry;
   logic                                       abort_hit;
-  logic                                       abort_miss_q;
+  logic           [          NumContexts-1:0] abort_miss_q;
+  logic           [           QueueDepth-1:0] dropped;
 
   // Occasion slots, one per half
   logic           [            NumHalves-1:0] slot_valid_q;
-  logic           [            QueueIdxW-1:0] slot_idx_q      [NumHalves];
+  entry_t                                     slot_idx_q      [NumHalves];
   occ_cfg_t                                   slot_cfg_q      [NumHalves];
   stream_exp_t                                slot_exp_q      [NumHalves];
   logic           [                     15:0] slot_sat_q      [NumHalves];
   logic           [            NumHalves-1:0] slot_killed_q;
   logic           [            NumHalves-1:0] slot_aborted;
+  logic           [            NumHalves-1:0] slot_doomed;
   logic           [            NumHalves-1:0] cov_started_q;
   logic           [            NumHalves-1:0] cov_done_q;
   logic           [            NumHalves-1:0] white_started_q;
@@ -156,8 +175,7 @@ module lnt_seq
   logic           [            NumHalves-1:0] abort_release;
   logic           [            NumHalves-1:0] half_aborted;
   logic           [            NumHalves-1:0] release_q;
-  logic           [                 TagW-1:0] release_tag_q   [NumHalves];
-  logic           [            QueueIdxW-1:0] release_index_q [NumHalves];
+  entry_t                                     release_index_q [NumHalves];
   logic           [            NumHalves-1:0] job_pushed_q;
   factor_status_t                             slot_factor_q   [NumHalves];
   wexp_t                                      slot_wexp_q     [NumHalves];
@@ -166,6 +184,7 @@ module lnt_seq
   logic           [            NumHalves-1:0] install;
   logic           [            NumHalves-1:0] kill;
   logic           [            NumHalves-1:0] slot_free;
+  logic           [            NumHalves-1:0] slot_owes_job;
   logic           [            NumHalves-1:0] job_ready;
   logic           [            NumHalves-1:0] job_take;
 
@@ -198,8 +217,23 @@ module lnt_seq
 
   // Detector jobs
   logic                                       job_from_result;
-  logic           [                 PtrW-1:0] job_ptr;
+  logic           [           QueueDepth-1:0] flush_pending;
   logic                                       det_wake;
+
+  // --------------------------------------------------------------------------
+  // Entry views
+  // --------------------------------------------------------------------------
+
+  // Every entry of a resetting context is treated as aborted, so the abort
+  // machinery ends its occasions wherever they are
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      doomed[e] = entry_live_i[e] && ctx_resetting_i[CtxSelW'(entry_cfg_i[e].ctx)];
+    end
+  end
+
+  assign aborted   = aborted_q | doomed;
+  assign start_bit = report_start_i ? (QueueDepth'(1) << report_start_entry_i) : '0;
 
   // --------------------------------------------------------------------------
   // Ingress results
@@ -223,13 +257,22 @@ module lnt_seq
 
   assign result_ready_o = fifo_in_ready;
   assign result = ingress_done_t'(fifo_data);
-  assign res_idx = res_ptr_q[QueueIdxW-1:0];
-  assign res_cfg = entry_cfg_i[res_idx];
+  assign res_idx = result.entry;
+
+  // The occasion takes its place in the processing order as it leaves the
+  // result FIFO, and every unit and the detector see that number
+  always_comb begin
+    res_cfg       = entry_cfg_i[res_idx];
+    res_cfg.order = order_q;
+  end
 
   // A good occasion moves into the slot of its half. An aborted good occasion
   // has already given its half back, so it is reported like an error result
-  // and never installed.
-  assign res_good = (result.status == ST_OK) && !aborted_q[res_idx];
+  // and never installed. A result of a resetting context leaves without a
+  // job and without a place in the order.
+  assign res_doomed = doomed[res_idx];
+  assign res_good   = (result.status == ST_OK) && !aborted[res_idx];
+  assign res_drop   = fifo_valid && res_doomed;
 
   always_comb begin
     install = '0;
@@ -238,43 +281,79 @@ module lnt_seq
     end
   end
 
-  assign fifo_pop = (|install) || job_from_result;
+  assign fifo_pop = (|install) || job_from_result || res_drop;
 
   // --------------------------------------------------------------------------
   // Abort
   // --------------------------------------------------------------------------
 
-  // The target is the oldest entry whose report has not started. A report
-  // start in the same cycle is counted first.
-  assign abort_ptr = start_ptr_q + PtrW'(report_start_i);
-  assign abort_hit = abort_i && (abort_ptr != wr_ptr_i)
-                     && (entry_cfg_i[abort_ptr[QueueIdxW-1:0]].tag == abort_tag_i);
+  // The target is the oldest entry of the context whose report has not
+  // started. A report start in the same cycle is counted first. Commands of
+  // a resetting context are ignored.
+  always_comb begin
+    abort_cmd = '0;
+    abort_ctx = '0;
+    abort_tag = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      abort_cmd[c] = ctx_cmd_i[c].abort_req && !ctx_cmd_i[c].reset && !ctx_resetting_i[c];
+      if (abort_cmd[c]) begin
+        abort_ctx = context_t'(c);
+        abort_tag = ctx_cmd_i[c].abort_tag;
+      end
+    end
+  end
+
+  assign abort_any = |abort_cmd;
 
   always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      abort_cand[e] = entry_live_i[e] && (entry_cfg_i[e].ctx == abort_ctx) && !entry_started_i[e]
+          && !start_bit[e];
+    end
+    abort_entry = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      logic [QueueDepth-1:0] older;
+      for (int i = 0; i < QueueDepth; i++) begin
+        older[i] = entry_older_i[i][e];
+      end
+      abort_oldest[e] = abort_cand[e] && ((abort_cand & older) == '0);
+      if (abort_oldest[e]) begin
+        abort_entry = entry_t'(e);
+      end
+    end
+  end
+
+  assign abort_hit = abort_any && (abort_oldest != '0) && (entry_cfg_i[abort_entry].tag == abort_tag);
+
+  // Flags of freed entries are dropped, so a reused entry starts clean
+  always_comb begin
     aborted_d = aborted_q;
-    if (report_done_i) begin
-      aborted_d[rd_index_i] = 1'b0;
+    if (commit_i) begin
+      aborted_d[commit_entry_i] = 1'b0;
     end
     if (abort_hit) begin
-      aborted_d[abort_ptr[QueueIdxW-1:0]] = 1'b1;
+      aborted_d[abort_entry] = 1'b1;
     end
+    aborted_d &= entry_live_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aborted_q    <= '0;
-      abort_miss_q <= 1'b0;
-      start_ptr_q  <= '0;
-      res_ptr_q    <= '0;
+      abort_miss_q <= '0;
+      order_q      <= '0;
+      jobbed_q     <= '0;
     end else begin
       aborted_q    <= aborted_d;
-      abort_miss_q <= abort_i && !abort_hit;
-      start_ptr_q  <= start_ptr_q + PtrW'(report_start_i);
-      res_ptr_q    <= res_ptr_q + PtrW'(fifo_pop);
+      abort_miss_q <= abort_hit ? '0 : abort_cmd;
+      jobbed_q     <= (jobbed_q | jobbed_now) & entry_live_i;
+      if ((|install) || job_from_result) begin
+        order_q <= order_q + SeqW'(1);
+      end
     end
   end
 
-  assign aborted_o = aborted_q;
+  assign aborted_o = aborted;
   assign abort_miss_o = abort_miss_q;
 
   // --------------------------------------------------------------------------
@@ -282,12 +361,14 @@ module lnt_seq
   // --------------------------------------------------------------------------
 
   for (genvar h = 0; h < NumHalves; h++) begin : gen_slot_view
-    assign slot_aborted[h] = slot_valid_q[h] && aborted_q[slot_idx_q[h]];
+    assign slot_aborted[h] = slot_valid_q[h] && aborted[slot_idx_q[h]];
+    assign slot_doomed[h] = slot_valid_q[h] && doomed[slot_idx_q[h]];
     assign kill[h] = slot_aborted[h] && !slot_killed_q[h];
-    assign job_ready[h] = slot_valid_q[h] && !job_pushed_q[h]
-                          && (slot_idx_q[h] == job_ptr[QueueIdxW-1:0])
+    assign slot_owes_job[h] = slot_valid_q[h] && !job_pushed_q[h] && !slot_doomed[h];
+    assign job_ready[h] = slot_owes_job[h]
                           && (slot_killed_q[h] || (white_done_q[h] && comb_done_q[h]));
-    assign slot_free[h] = slot_valid_q[h] && job_pushed_q[h]
+    // A slot of a resetting context is emptied without a job
+    assign slot_free[h] = slot_valid_q[h] && (job_pushed_q[h] || slot_doomed[h])
                           && (read_done_q[h] || slot_killed_q[h]) && !kill[h];
 
     // Units are assigned in occasion order
@@ -297,6 +378,22 @@ module lnt_seq
     assign need_corr[h] = slot_valid_q[h] && !slot_aborted[h] && white_done_q[h]
                           && comb_done_q[h] && !corr_started_q[h];
   end
+
+  // Entries that leave without a report: a result of a resetting context
+  // and a slot of one that never issued its job
+  always_comb begin
+    dropped = '0;
+    if (res_drop) begin
+      dropped[res_idx] = 1'b1;
+    end
+    for (int h = 0; h < NumHalves; h++) begin
+      if (slot_free[h] && !job_pushed_q[h]) begin
+        dropped[slot_idx_q[h]] = 1'b1;
+      end
+    end
+  end
+
+  assign settle_o = dropped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,28 +498,24 @@ module lnt_seq
   // held back then.
   for (genvar h = 0; h < NumHalves; h++) begin : gen_release
     assign read_release[h]  = corr_read_done_i && corr_reading && (corr_half == 1'(h));
-    assign half_aborted[h]  = aborted_q[half_index_i[h]];
+    assign half_aborted[h]  = aborted[half_index_i[h]];
     assign abort_release[h] = half_proc_i[h] && half_aborted[h] && !release_q[h];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         release_q[h]       <= 1'b0;
-        release_tag_q[h]   <= '0;
         release_index_q[h] <= '0;
       end else begin
         release_q[h] <= read_release[h] || abort_release[h];
         if (read_release[h]) begin
-          release_tag_q[h]   <= slot_cfg_q[h].tag;
           release_index_q[h] <= slot_idx_q[h];
         end else if (abort_release[h]) begin
-          release_tag_q[h]   <= entry_cfg_i[half_index_i[h]].tag;
           release_index_q[h] <= half_index_i[h];
         end
       end
     end
 
     assign release_o[h] = release_q[h];
-    assign release_tag_o[h] = release_tag_q[h];
     assign release_index_o[h] = release_index_q[h];
   end
 
@@ -438,7 +531,7 @@ module lnt_seq
       .need_white_i        (need_white),
       .need_corr_i         (need_corr),
       .older_i             (older_q),
-      .aborted_i           (aborted_q),
+      .aborted_i           (aborted),
       .kill_i              (kill),
       .slot_idx_i          (slot_idx_q),
       .slot_cfg_i          (slot_cfg_q),
@@ -555,40 +648,65 @@ module lnt_seq
   // --------------------------------------------------------------------------
 
   lnt_seq_job u_job (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .det_en_i        (domain_en_i[DOM_DET]),
-      .result_valid_i  (fifo_valid),
-      .result_good_i   (res_good),
-      .result_ptr_i    (res_ptr_q),
-      .result_cfg_i    (res_cfg),
-      .result_aborted_i(aborted_q[res_idx]),
-      .result_status_i (result.status),
-      .result_sat_i    (result.sat_count),
-      .result_job_o    (job_from_result),
-      .slot_ready_i    (job_ready),
-      .slot_killed_i   (slot_killed_q),
-      .slot_pushed_i   (job_pushed_q),
-      .slot_corr_i     (corr_started_q),
-      .kill_i          (kill),
-      .slot_cfg_i      (slot_cfg_q),
-      .slot_sat_i      (slot_sat_q),
-      .slot_factor_i   (slot_factor_q),
-      .slot_wexp_i     (slot_wexp_q),
-      .slot_wsat_i     (slot_wsat_q),
-      .slot_take_o     (job_take),
-      .job_ptr_o       (job_ptr),
-      .abort_hit_i     (abort_hit),
-      .abort_ptr_i     (abort_ptr),
-      .start_ptr_i     (start_ptr_q),
-      .abort_tag_i     (abort_tag_i),
-      .job_valid_o     (job_valid_o),
-      .job_ready_i     (job_ready_i),
-      .job_o           (job_o),
-      .det_flush_o     (det_flush_o),
-      .det_flush_tag_o (det_flush_tag_o),
-      .det_wake_o      (det_wake)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .det_en_i         (domain_en_i[DOM_DET]),
+      .result_valid_i   (fifo_valid),
+      .result_good_i    (res_good),
+      .result_drop_i    (res_doomed),
+      .result_cfg_i     (res_cfg),
+      .result_aborted_i (aborted[res_idx]),
+      .result_status_i  (result.status),
+      .result_sat_i     (result.sat_count),
+      .result_job_o     (job_from_result),
+      .slot_ready_i     (job_ready),
+      .slot_owes_i      (slot_owes_job),
+      .older_i          (older_q),
+      .slot_killed_i    (slot_killed_q),
+      .slot_pushed_i    (job_pushed_q),
+      .slot_doomed_i    (slot_doomed),
+      .slot_corr_i      (corr_started_q),
+      .kill_i           (kill),
+      .slot_cfg_i       (slot_cfg_q),
+      .slot_sat_i       (slot_sat_q),
+      .slot_factor_i    (slot_factor_q),
+      .slot_wexp_i      (slot_wexp_q),
+      .slot_wsat_i      (slot_wsat_q),
+      .slot_take_o      (job_take),
+      .jobbed_now_o     (jobbed_now),
+      .jobbed_i         (jobbed_q),
+      .doomed_i         (doomed),
+      .live_i           (entry_live_i),
+      .started_i        (entry_started_i | start_bit),
+      .abort_hit_i      (abort_hit),
+      .abort_entry_i    (abort_entry),
+      .job_valid_o      (job_valid_o),
+      .job_ready_i      (job_ready_i),
+      .job_o            (job_o),
+      .det_flush_o      (det_flush_o),
+      .det_flush_entry_o(det_flush_entry_o),
+      .flush_pending_o  (flush_pending),
+      .det_wake_o       (det_wake)
   );
+
+  // A context stays in reset while anything of it remains here
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      proc_busy_o[c] = job_valid_o && (job_o.cfg.ctx == context_t'(c));
+      for (int h = 0; h < NumHalves; h++) begin
+        if ((slot_valid_q[h] && slot_cfg_q[h].ctx == context_t'(c)) ||
+            (half_proc_i[h] && entry_cfg_i[half_index_i[h]].ctx == context_t'(c)) ||
+            (release_q[h] && entry_cfg_i[release_index_q[h]].ctx == context_t'(c))) begin
+          proc_busy_o[c] = 1'b1;
+        end
+      end
+      for (int e = 0; e < QueueDepth; e++) begin
+        if (flush_pending[e] && entry_cfg_i[e].ctx == context_t'(c)) begin
+          proc_busy_o[c] = 1'b1;
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Power requests and idle
@@ -622,17 +740,20 @@ module lnt_seq
   `LNT_ASSERT_INIT(LanesMatchBuild_A, Lanes == ((NumStreams == 16) ? 2 : 1))
   `LNT_ASSERT(ResultHeld_A, result_valid_i && !result_ready_o |=> result_valid_i)
   `LNT_ASSERT(GroupsInRange_A, |install |-> 32'(res_cfg.groups) <= MaxGroups)
-  `LNT_ASSERT(InstallInOrder_A, |install |-> res_ptr_q != wr_ptr_i)
-  `LNT_ASSERT(JobBeforeStart_A, report_start_i |-> start_ptr_q != job_ptr)
+  `LNT_ASSERT(InstallLive_A, |install |-> entry_live_i[res_idx])
+  `LNT_ASSERT(StartAfterJob_A, report_start_i |-> jobbed_q[report_start_entry_i])
+  `LNT_ASSERT(OneAbort_A, $onehot0(abort_cmd))
   `LNT_ASSERT(ReadReleaseOwned_A, |read_release |-> |(read_release & slot_valid_q))
   `LNT_ASSERT(ReadReleaseOwner_A, |read_release |-> |(read_release & half_proc_i))
-  `LNT_ASSERT(ResultInOrder_A, fifo_valid |-> result.tag == res_cfg.tag)
+  `LNT_ASSERT(ResultLive_A, fifo_valid |-> entry_live_i[res_idx])
   `LNT_ASSERT(LongNoOverflow_A, long_push |-> long_ready)
   `LNT_ASSERT(LongKnownAtOutput_A, pdp_fire_i |-> long_valid)
   `LNT_COVER(AbortInProcessing_C, |kill)
-  `LNT_COVER(AbortMiss_C, abort_miss_q)
+  `LNT_COVER(AbortMiss_C, |abort_miss_q)
   `LNT_COVER(TwoInProcessing_C, &slot_valid_q)
   `LNT_COVER(AbortBeforeInstall_C, fifo_valid && (result.status == ST_OK) && aborted_q[res_idx])
+  `LNT_COVER(ResultDropped_C, res_drop)
+  `LNT_COVER(SlotDropped_C, |(slot_free & ~job_pushed_q))
 
   // Abort in every phase of a slot
   for (genvar h = 0; h < NumHalves; h++) begin : gen_abort_cover
@@ -646,7 +767,7 @@ module lnt_seq
     `LNT_COVER(AbortOwnerRelease_C,
                abort_release[h] && !(slot_valid_q[h] && slot_idx_q[h] == half_index_i[h]))
     // A half is handed on while an earlier occasion is still being detected
-    `LNT_COVER(ReleaseDuringDetection_C, read_release[h] && (rd_index_i != slot_idx_q[h]))
+    `LNT_COVER(ReleaseDuringDetection_C, read_release[h] && !entry_started_i[slot_idx_q[h]])
   end
 
 endmodule

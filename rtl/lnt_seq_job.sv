@@ -7,80 +7,101 @@
 module lnt_seq_job
   import lnt_prach_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         det_en_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            det_en_i,
     // result at the head of the result FIFO
-    input  logic                         result_valid_i,
-    input  logic                         result_good_i,
-    input  logic           [QueueIdxW:0] result_ptr_i,
-    input  occ_cfg_t                     result_cfg_i,
-    input  logic                         result_aborted_i,
-    input  occ_status_e                  result_status_i,
-    input  logic           [       15:0] result_sat_i,
-    output logic                         result_job_o,
+    input  logic                            result_valid_i,
+    input  logic                            result_good_i,
+    input  logic                            result_drop_i,
+    input  occ_cfg_t                        result_cfg_i,
+    input  logic                            result_aborted_i,
+    input  occ_status_e                     result_status_i,
+    input  logic           [          15:0] result_sat_i,
+    output logic                            result_job_o,
     // slots
-    input  logic           [        1:0] slot_ready_i,
-    input  logic           [        1:0] slot_killed_i,
-    input  logic           [        1:0] slot_pushed_i,
-    input  logic           [        1:0] slot_corr_i,
-    input  logic           [        1:0] kill_i,
-    input  occ_cfg_t                     slot_cfg_i      [2],
-    input  logic           [       15:0] slot_sat_i      [2],
-    input  factor_status_t               slot_factor_i   [2],
-    input  wexp_t                        slot_wexp_i     [2],
-    input  logic           [        1:0] slot_wsat_i,
-    output logic           [        1:0] slot_take_o,
-    output logic           [QueueIdxW:0] job_ptr_o,
+    input  logic           [           1:0] slot_ready_i,
+    input  logic           [           1:0] slot_owes_i,
+    input  logic                            older_i,
+    input  logic           [           1:0] slot_killed_i,
+    input  logic           [           1:0] slot_pushed_i,
+    input  logic           [           1:0] slot_doomed_i,
+    input  logic           [           1:0] slot_corr_i,
+    input  logic           [           1:0] kill_i,
+    input  occ_cfg_t                        slot_cfg_i       [2],
+    input  logic           [          15:0] slot_sat_i       [2],
+    input  factor_status_t                  slot_factor_i    [2],
+    input  wexp_t                           slot_wexp_i      [2],
+    input  logic           [           1:0] slot_wsat_i,
+    output logic           [           1:0] slot_take_o,
+    // entries
+    output logic           [QueueDepth-1:0] jobbed_now_o,
+    input  logic           [QueueDepth-1:0] jobbed_i,
+    input  logic           [QueueDepth-1:0] doomed_i,
+    input  logic           [QueueDepth-1:0] live_i,
+    input  logic           [QueueDepth-1:0] started_i,
     // abort
-    input  logic                         abort_hit_i,
-    input  logic           [QueueIdxW:0] abort_ptr_i,
-    input  logic           [QueueIdxW:0] start_ptr_i,
-    input  logic           [   TagW-1:0] abort_tag_i,
+    input  logic                            abort_hit_i,
+    input  entry_t                          abort_entry_i,
     // detector
-    output logic                         job_valid_o,
-    input  logic                         job_ready_i,
-    output det_job_t                     job_o,
-    output logic                         det_flush_o,
-    output logic           [   TagW-1:0] det_flush_tag_o,
-    output logic                         det_wake_o
+    output logic                            job_valid_o,
+    input  logic                            job_ready_i,
+    output det_job_t                        job_o,
+    output logic                            det_flush_o,
+    output entry_t                          det_flush_entry_o,
+    output logic           [QueueDepth-1:0] flush_pending_o,
+    output logic                            det_wake_o
 );
 
   localparam int unsigned NumHalves = 2;
-  localparam int unsigned PtrW = QueueIdxW + 1;
 
-  logic                job_valid_q;
-  det_job_t            job_q;
-  logic     [PtrW-1:0] job_ptr_q;
-  logic                job_fire;
-  logic                job_free;
-  logic                job_from_result;
-  logic     [     1:0] job_take;
-  logic                job_issue;
-  logic     [PtrW-1:0] job_ptr_next;
-  logic                abort_jobbed;
-  logic                abort_flush;
-  logic                det_flush_set;
-  logic     [TagW-1:0] det_flush_set_tag;
-  logic                det_flush_pend_q;
-  logic     [TagW-1:0] det_flush_tag_q;
+  logic                      job_valid_q;
+  det_job_t                  job_q;
+  logic                      job_fire;
+  logic                      job_free;
+  logic                      job_from_result;
+  logic     [           1:0] job_take;
+  logic     [           1:0] older_owes;
+  logic     [QueueDepth-1:0] jobbed_now;
+  logic                      abort_flush;
+  logic     [QueueDepth-1:0] flush_set;
+  logic     [QueueDepth-1:0] flush_pend_q;
+  logic     [QueueDepth-1:0] flush_pend_d;
+  logic     [QueueDepth-1:0] flushed_q;
+  logic     [QueueDepth-1:0] flush_issue;
+  entry_t                    pend_entry;
 
   // --------------------------------------------------------------------------
   // Job sources
   // --------------------------------------------------------------------------
 
-  // An error result becomes a detector job once every earlier job has left
+  // Jobs leave in the processing order. An error result follows every slot
+  // that still owes its job, and a slot waits for the older slot.
   assign job_free = !job_valid_q || job_fire;
-  assign job_from_result = result_valid_i && !result_good_i && (job_ptr_q == result_ptr_i)
-                           && job_free;
+  assign job_from_result = result_valid_i && !result_good_i && !result_drop_i
+                           && (slot_owes_i == '0) && job_free;
 
-  // Only one slot can hold the job pointer, and a result job needs it too
-  assign job_take[0] = slot_ready_i[0] && job_free && !job_from_result;
-  assign job_take[1] = slot_ready_i[1] && job_free && !job_from_result && !slot_ready_i[0];
+  assign older_owes[0] = slot_owes_i[1] && older_i;
+  assign older_owes[1] = slot_owes_i[0] && !older_i;
+  assign job_take[0] = slot_ready_i[0] && job_free && !job_from_result && !older_owes[0];
+  assign job_take[1] = slot_ready_i[1] && job_free && !job_from_result && !older_owes[1];
 
   assign result_job_o = job_from_result;
   assign slot_take_o = job_take;
-  assign job_ptr_o = job_ptr_q;
+
+  always_comb begin
+    jobbed_now = '0;
+    if (job_from_result) begin
+      jobbed_now[result_cfg_i.entry] = 1'b1;
+    end
+    for (int h = 0; h < NumHalves; h++) begin
+      if (job_take[h]) begin
+        jobbed_now[slot_cfg_i[h].entry] = 1'b1;
+      end
+    end
+  end
+
+  assign jobbed_now_o = jobbed_now;
 
   // --------------------------------------------------------------------------
   // Job register
@@ -114,7 +135,6 @@ module lnt_seq_job
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
       job_q       <= '0;
-      job_ptr_q   <= '0;
     end else begin
       if (job_fire) begin
         job_valid_q <= 1'b0;
@@ -125,7 +145,6 @@ module lnt_seq_job
         job_q.cfg       <= result_cfg_i;
         job_q.status    <= result_aborted_i ? ST_ABORTED : result_status_i;
         job_q.sat_count <= result_sat_i;
-        job_ptr_q       <= job_ptr_q + PtrW'(1);
       end else begin
         for (int h = 0; h < NumHalves; h++) begin
           if (job_take[h]) begin
@@ -138,7 +157,6 @@ module lnt_seq_job
                 slot_wexp_i[h],
                 slot_wsat_i[h]
             );
-            job_ptr_q <= job_ptr_q + PtrW'(1);
           end
         end
       end
@@ -154,49 +172,58 @@ module lnt_seq_job
   // --------------------------------------------------------------------------
 
   // An aborted entry whose job has been issued, counting a job issued in the
-  // same cycle, is flushed in the detector by tag. So is a killed occasion
-  // whose job is still held back but whose transforms may be in flight.
-  assign job_issue = job_from_result || (|job_take);
-  assign job_ptr_next = job_ptr_q + PtrW'(job_issue);
-  assign abort_jobbed = (PtrW'(abort_ptr_i - start_ptr_i) < PtrW'(job_ptr_next - start_ptr_i));
-
-  // The flush of an abort leaves in the cycle of the decision, so that the
-  // detector resolves it against a report start in the same cycle. A flush
-  // that cannot leave at once waits in one register.
-  assign abort_flush = abort_hit_i && abort_jobbed;
+  // same cycle, is flushed in the detector. The flush of an abort leaves in
+  // the cycle of the decision, so that the detector resolves it against a
+  // report start in the same cycle. Other flushes wait in a mask and leave
+  // one per cycle: an abort seen while the detector is gated, a killed
+  // occasion whose job is held back but whose transforms may be in flight,
+  // and every issued job of a resetting context whose report has not started.
+  assign abort_flush = abort_hit_i && (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]);
 
   always_comb begin
-    det_flush_set = 1'b0;
-    det_flush_set_tag = '0;
+    flush_set = doomed_i & jobbed_i & ~started_i & ~flushed_q;
     if (abort_flush && !det_en_i) begin
-      det_flush_set = 1'b1;
-      det_flush_set_tag = abort_tag_i;
+      flush_set[abort_entry_i] = 1'b1;
     end
     for (int h = 0; h < NumHalves; h++) begin
-      if (kill_i[h] && !slot_pushed_i[h] && slot_corr_i[h]) begin
-        det_flush_set = 1'b1;
-        det_flush_set_tag = slot_cfg_i[h].tag;
+      if (kill_i[h] && !slot_pushed_i[h] && slot_corr_i[h] && !slot_doomed_i[h]) begin
+        flush_set[slot_cfg_i[h].entry] = 1'b1;
       end
     end
   end
+
+  always_comb begin
+    pend_entry = '0;
+    for (int e = QueueDepth - 1; e >= 0; e--) begin
+      if (flush_pend_q[e]) begin
+        pend_entry = entry_t'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    flush_issue = '0;
+    if (det_flush_o) begin
+      flush_issue[det_flush_entry_o] = 1'b1;
+    end
+  end
+
+  assign flush_pend_d = (flush_pend_q | flush_set) & ~flush_issue & live_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      det_flush_pend_q <= 1'b0;
-      det_flush_tag_q  <= '0;
+      flush_pend_q <= '0;
+      flushed_q    <= '0;
     end else begin
-      if (det_flush_set) begin
-        det_flush_pend_q <= 1'b1;
-        det_flush_tag_q  <= det_flush_set_tag;
-      end else if (det_flush_o && !abort_flush) begin
-        det_flush_pend_q <= 1'b0;
-      end
+      flush_pend_q <= flush_pend_d;
+      flushed_q    <= (flushed_q | flush_issue | flush_set) & live_i;
     end
   end
 
-  assign det_flush_o = det_en_i && (abort_flush || det_flush_pend_q);
-  assign det_flush_tag_o = abort_flush ? abort_tag_i : det_flush_tag_q;
-  assign det_wake_o = job_valid_q || det_flush_pend_q;
+  assign det_flush_o = det_en_i && (abort_flush || (flush_pend_q != '0));
+  assign det_flush_entry_o = abort_flush ? abort_entry_i : pend_entry;
+  assign flush_pending_o = flush_pend_q;
+  assign det_wake_o = job_valid_q || (flush_pend_q != '0);
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -205,7 +232,11 @@ module lnt_seq_job
   `LNT_ASSERT(JobStable_A, job_valid_o && !job_ready_i |=> job_valid_q && $stable(job_q))
   `LNT_ASSERT(JobInOrder_A, job_from_result |-> !(|slot_ready_i))
   `LNT_ASSERT(OneJobSource_A, $onehot0({job_from_result, job_take}))
-  `LNT_ASSERT(OneDetFlush_A, det_flush_set |-> !det_flush_pend_q || (det_flush_o && !abort_flush))
-  `LNT_COVER(AbortInDetection_C, abort_hit_i && abort_jobbed && !(|kill_i))
+  `LNT_ASSERT(JobEntryLive_A, (jobbed_now & ~live_i) == '0)
+  `LNT_ASSERT(NoDoomedJob_A, (jobbed_now & doomed_i) == '0)
+  `LNT_ASSERT(FlushLive_A, det_flush_o |-> live_i[det_flush_entry_o])
+  `LNT_COVER(AbortInDetection_C, abort_hit_i && abort_flush && !(|kill_i))
+  `LNT_COVER(ResetFlush_C, det_flush_o && !abort_flush && doomed_i[det_flush_entry_o])
+  `LNT_COVER(FlushesQueued_C, $countones(flush_pend_q) > 1)
 
 endmodule
