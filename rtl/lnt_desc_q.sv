@@ -723,7 +723,8 @@ module lnt_desc_q
       for (int c = 0; c < NumContexts; c++) begin
         if (ctx_cmd_i[c].reset) begin
           list_clear_q[c] <= 1'b1;
-        end else if ((root_wr_q || accept_q) && root_ctx_q == context_t'(c)) begin
+        end else if ((root_wr_q && root_ctx_q == context_t'(c)) ||
+                     (accept_q && push_ctx_q == context_t'(c))) begin
           list_clear_q[c] <= 1'b0;
         end
       end

@@ -1,0 +1,452 @@
+// ============================================================================
+// tb_lnt_desc_q.sv : descriptor pool testbench with directed context cases
+// ============================================================================
+
+module tb_lnt_desc_q
+  import lnt_prach_pkg::*;
+#(
+    parameter int unsigned NumStreams  = 4,
+    parameter int unsigned NumContexts = 4
+);
+
+  localparam time ClockPeriod = 10ns;
+  localparam int unsigned Depth = QueueDepth;
+
+  // Push reasons of the interface specification, section 3.2
+  localparam int unsigned Accepted = 0;
+  localparam int unsigned QueueFull = 1;
+  localparam int unsigned Disabled = 2;
+  localparam int unsigned Roots = 7;
+  localparam int unsigned TagTaken = 11;
+
+  // --------------------------------------------------------------------------
+  // Clock and ports
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  logic                         enable;
+  logic       [NumContexts-1:0] ctx_enable;
+  logic       [     QuotaW-1:0] quota              [NumContexts];
+  ctx_cmd_t                     ctx_cmd            [NumContexts];
+  occ_cfg_t                     stage_cfg;
+  logic                         root_we;
+  context_t                     root_ctx;
+  logic       [            5:0] root_index;
+  logic       [      RootW-1:0] root_value;
+  ctx_state_t                   ctx_state          [NumContexts];
+  logic       [NumContexts-1:0] ctx_resetting;
+  logic       [     QuotaW-1:0] count;
+  occ_cfg_t                     entry_cfg          [      Depth];
+  logic       [      Depth-1:0] entry_live;
+  logic       [      Depth-1:0] entry_waiting;
+  logic       [      Depth-1:0] entry_started;
+  logic       [      Depth-1:0] entry_older        [      Depth];
+  logic                         waiting_aborted;
+  logic                         data_adv;
+  entry_t                       data_adv_entry;
+  logic       [      Depth-1:0] aborted;
+  logic       [      Depth-1:0] settle;
+  logic       [NumContexts-1:0] ingress_open;
+  logic       [NumContexts-1:0] proc_busy;
+  logic                         report_start;
+  entry_t                       report_start_entry;
+  logic                         commit;
+  entry_t                       commit_entry;
+  logic       [NumContexts-1:0] ctx_quiet;
+  logic       [ WeightSets-1:0] weight_ready       [NumContexts];
+  logic       [      RootW-1:0] root;
+
+  lnt_desc_q #(
+      .NumStreams (NumStreams),
+      .NumContexts(NumContexts)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .clk_store_i         (clk),
+      .enable_i            (enable),
+      .ctx_enable_i        (ctx_enable),
+      .quota_i             (quota),
+      .ctx_cmd_i           (ctx_cmd),
+      .stage_cfg_i         (stage_cfg),
+      .root_we_i           (root_we),
+      .root_ctx_i          (root_ctx),
+      .root_index_i        (root_index),
+      .root_value_i        (root_value),
+      .ctx_state_o         (ctx_state),
+      .ctx_resetting_o     (ctx_resetting),
+      .count_o             (count),
+      .entry_cfg_o         (entry_cfg),
+      .entry_live_o        (entry_live),
+      .entry_waiting_o     (entry_waiting),
+      .entry_started_o     (entry_started),
+      .entry_older_o       (entry_older),
+      .waiting_aborted_o   (waiting_aborted),
+      .data_adv_i          (data_adv),
+      .data_adv_entry_i    (data_adv_entry),
+      .ingress_valid_i     (1'b0),
+      .ingress_ready_i     (1'b1),
+      .ingress_entry_i     ('0),
+      .ingress_status_i    (ST_OK),
+      .ingress_discard_i   ('0),
+      .ingress_open_i      (ingress_open),
+      .aborted_i           (aborted),
+      .settle_i            (settle),
+      .abort_miss_i        ('0),
+      .proc_busy_i         (proc_busy),
+      .report_start_i      (report_start),
+      .report_start_entry_i(report_start_entry),
+      .commit_i            (commit),
+      .commit_entry_i      (commit_entry),
+      .ctx_quiet_i         (ctx_quiet),
+      .weight_ready_i      (weight_ready),
+      .root_re_i           (1'b0),
+      .root_slot_i         ('0),
+      .root_rindex_i       ('0),
+      .root_o              (root)
+  );
+
+  // --------------------------------------------------------------------------
+  // Checks
+  // --------------------------------------------------------------------------
+
+  int errors = 0;
+  int checks = 0;
+  string test_name;
+
+  task automatic expect_eq(string what, int got, int want);
+    checks++;
+    if (got != want) begin
+      errors++;
+      $display("FAIL %s: got %0d, expected %0d", what, got, want);
+    end
+  endtask
+
+  // Live entry of a context with a tag, or -1
+  function automatic int find_entry(int ctx, int tag);
+    for (int e = 0; e < Depth; e++) begin
+      if (entry_live[e] && entry_cfg[e].ctx == context_t'(ctx) && entry_cfg[e].tag == TagW'(tag)) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int live_of(int ctx);
+    int n = 0;
+    for (int e = 0; e < Depth; e++) begin
+      if (entry_live[e] && entry_cfg[e].ctx == context_t'(ctx)) n++;
+    end
+    return n;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Host tasks, driven on the falling edge
+  // --------------------------------------------------------------------------
+
+  task automatic write_root(int ctx, int index, int value);
+    @(negedge clk);
+    root_we    = 1'b1;
+    root_ctx   = context_t'(ctx);
+    root_index = 6'(index);
+    root_value = RootW'(value);
+    @(negedge clk);
+    root_we = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  function automatic occ_cfg_t legal_cfg(int ctx, int tag);
+    occ_cfg_t cfg = '0;
+    cfg.ctx          = context_t'(ctx);
+    cfg.tag          = TagW'(tag);
+    cfg.lra          = LRA_139;
+    cfg.streams_log2 = 3'd0;
+    cfg.symbols      = 4'd1;
+    cfg.ncoh         = 4'd1;
+    cfg.groups       = 4'd1;
+    cfg.roots        = 7'd1;
+    cfg.shifts       = 7'd1;
+    cfg.preambles    = 7'd1;
+    return cfg;
+  endfunction
+
+  // Push with root 0 written first unless told not to, and return the reason
+  task automatic push(int ctx, int tag, output int reason, input bit roots = 1);
+    if (roots) write_root(ctx, 0, 1);
+    @(negedge clk);
+    stage_cfg = legal_cfg(ctx, tag);
+    ctx_cmd[ctx].push = 1'b1;
+    @(negedge clk);
+    ctx_cmd[ctx].push = 1'b0;
+    if (!ctx_state[ctx].push_done) begin
+      errors++;
+      $display("FAIL push of context %0d tag %0d gave no result", ctx, tag);
+    end
+    reason = int'(ctx_state[ctx].push_reason);
+    @(negedge clk);
+  endtask
+
+  task automatic push_expect(int ctx, int tag, int want, input bit roots = 1);
+    int reason;
+    push(ctx, tag, reason, roots);
+    expect_eq($sformatf("reason of context %0d tag %0d", ctx, tag), reason, want);
+  endtask
+
+  // The ingress decides an entry, and the detector starts its report
+  task automatic decide(int entry);
+    @(negedge clk);
+    data_adv = 1'b1;
+    data_adv_entry = entry_t'(entry);
+    @(negedge clk);
+    data_adv = 1'b0;
+  endtask
+
+  task automatic start_report(int entry);
+    @(negedge clk);
+    report_start = 1'b1;
+    report_start_entry = entry_t'(entry);
+    @(negedge clk);
+    report_start = 1'b0;
+  endtask
+
+  task automatic commit_entry_now(int entry);
+    @(negedge clk);
+    commit = 1'b1;
+    commit_entry = entry_t'(entry);
+    @(negedge clk);
+    commit = 1'b0;
+  endtask
+
+  task automatic finish_entry(int entry);
+    decide(entry);
+    start_report(entry);
+    commit_entry_now(entry);
+  endtask
+
+  task automatic reset_context(int ctx);
+    @(negedge clk);
+    ctx_cmd[ctx].reset = 1'b1;
+    @(negedge clk);
+    ctx_cmd[ctx].reset = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cases
+  // --------------------------------------------------------------------------
+
+  task automatic case_pool_reuse();
+    int e[3];
+    int reused;
+    push_expect(0, 10, Accepted);
+    push_expect(0, 11, Accepted);
+    push_expect(0, 12, Accepted);
+    for (int i = 0; i < 3; i++) e[i] = find_entry(0, 10 + i);
+    expect_eq("count after three pushes", int'(ctx_state[0].count), 3);
+    // Commit the middle entry first, then push again
+    decide(e[0]);
+    decide(e[1]);
+    start_report(e[1]);
+    commit_entry_now(e[1]);
+    expect_eq("count after an out-of-order commit", int'(ctx_state[0].count), 2);
+    expect_eq("committed entry freed", int'(entry_live[e[1]]), 0);
+    push_expect(0, 13, Accepted);
+    reused = find_entry(0, 13);
+    expect_eq("new entry is live", int'(reused >= 0), 1);
+    expect_eq("new entry is the youngest",
+              int'(entry_older[e[0]][reused] && entry_older[e[2]][reused]), 1);
+    expect_eq("older entries stay ordered", int'(entry_older[e[0]][e[2]]), 1);
+    expect_eq("new entry waits", int'(entry_waiting[reused]), 1);
+    // The sequence number counts accepted pushes of the context
+    expect_eq("sequence number of the fourth push", int'(entry_cfg[reused].seq), 3);
+    // Tag of a committed descriptor can be used again at once
+    start_report(e[0]);
+    commit_entry_now(e[0]);
+    push_expect(0, 10, Accepted);
+    finish_entry(find_entry(0, 12));
+    finish_entry(find_entry(0, 13));
+    finish_entry(find_entry(0, 10));
+    expect_eq("count after every commit", int'(ctx_state[0].count), 0);
+  endtask
+
+  task automatic case_tags();
+    // Equal tags in two contexts are accepted, a repeat within one is not
+    push_expect(0, 5, Accepted);
+    push_expect(1, 5, Accepted);
+    push_expect(0, 5, TagTaken);
+    push_expect(1, 5, TagTaken);
+    expect_eq("context 0 sequence restarts per context", int'(entry_cfg[find_entry(1, 5)].seq), 0);
+    finish_entry(find_entry(0, 5));
+    finish_entry(find_entry(1, 5));
+  endtask
+
+  task automatic case_roots();
+    // Roots written for one context do not satisfy a push of another
+    write_root(2, 0, 1);
+    push_expect(3, 40, Roots, 0);
+    push_expect(2, 40, Accepted, 0);
+    // The accepted push clears the written marks of its own context only
+    write_root(3, 0, 1);
+    push_expect(2, 41, Roots, 0);
+    push_expect(3, 41, Accepted, 0);
+    finish_entry(find_entry(2, 40));
+    finish_entry(find_entry(3, 41));
+  endtask
+
+  task automatic case_quota_full();
+    int reason;
+    int first;
+    // Quota of one context
+    quota[1] = 2;
+    push_expect(1, 20, Accepted);
+    push_expect(1, 21, Accepted);
+    push_expect(1, 22, QueueFull);
+    expect_eq("queue full flag at quota", int'(ctx_state[1].queue_full), 1);
+    // The rest of the pool goes to context 0
+    quota[0] = 14;
+    for (int t = 0; t < 14; t++) push_expect(0, 100 + t, Accepted);
+    expect_eq("pool count", int'(count), 16);
+    quota[2] = 4;
+    push_expect(2, 30, QueueFull);
+    // A push in the cycle of a commit of another context is accepted
+    first = find_entry(1, 20);
+    decide(first);
+    start_report(first);
+    write_root(2, 0, 1);
+    @(negedge clk);
+    stage_cfg = legal_cfg(2, 30);
+    ctx_cmd[2].push = 1'b1;
+    commit = 1'b1;
+    commit_entry = entry_t'(first);
+    @(negedge clk);
+    ctx_cmd[2].push = 1'b0;
+    commit = 1'b0;
+    reason = int'(ctx_state[2].push_reason);
+    expect_eq("push in the commit cycle", reason, Accepted);
+    @(negedge clk);
+    expect_eq("pool count after the swap", int'(count), 16);
+    // Quota written below the count refuses pushes until it falls below
+    quota[0] = 3;
+    finish_entry(find_entry(0, 100));
+    push_expect(0, 200, QueueFull);
+    for (int t = 1; t < 14; t++) finish_entry(find_entry(0, 100 + t));
+    push_expect(0, 200, Accepted);
+    finish_entry(find_entry(0, 200));
+    finish_entry(find_entry(1, 21));
+    finish_entry(find_entry(2, 30));
+    for (int c = 0; c < NumContexts; c++) quota[c] = QuotaW'(Depth / NumContexts);
+    expect_eq("pool empty", int'(count), 0);
+  endtask
+
+  task automatic case_disabled();
+    ctx_enable[3] = 1'b0;
+    push_expect(3, 1, Disabled);
+    ctx_enable[3] = 1'b1;
+    enable = 1'b0;
+    push_expect(3, 1, Disabled);
+    enable = 1'b1;
+    push_expect(3, 1, Accepted);
+    finish_entry(find_entry(3, 1));
+  endtask
+
+  task automatic case_reset();
+    int waiting_entry;
+    int busy_entry;
+    int other;
+    int cycles;
+    // Context 1 holds a waiting descriptor and one in processing, context 0
+    // one with an equal tag
+    push_expect(1, 7, Accepted);
+    push_expect(1, 8, Accepted);
+    push_expect(0, 7, Accepted);
+    busy_entry = find_entry(1, 7);
+    waiting_entry = find_entry(1, 8);
+    other = find_entry(0, 7);
+    decide(busy_entry);
+    ctx_quiet[1] = 1'b0;
+    proc_busy[1] = 1'b1;
+    reset_context(1);
+    expect_eq("resetting after the command", int'(ctx_resetting[1]), 1);
+    expect_eq("status shows resetting", int'(ctx_state[1].resetting), 1);
+    expect_eq("waiting descriptor removed", int'(entry_waiting[waiting_entry]), 0);
+    expect_eq("other context untouched", int'(entry_waiting[other]), 1);
+    // A push is refused while resetting
+    push_expect(1, 9, Disabled, 0);
+    repeat (10) @(negedge clk);
+    expect_eq("reset waits for processing", int'(ctx_resetting[1]), 1);
+    proc_busy[1] = 1'b0;
+    repeat (10) @(negedge clk);
+    expect_eq("reset waits for the started report", int'(ctx_resetting[1]), 1);
+    start_report(busy_entry);
+    repeat (10) @(negedge clk);
+    expect_eq("reset waits for the writer", int'(ctx_resetting[1]), 1);
+    ctx_quiet[1] = 1'b1;
+    cycles = 0;
+    while (ctx_resetting[1] && cycles < 128) begin
+      @(negedge clk);
+      cycles++;
+    end
+    expect_eq("reset ended", int'(ctx_resetting[1]), 0);
+    expect_eq("count of the reset context", int'(ctx_state[1].count), 0);
+    expect_eq("entries of the reset context freed", live_of(1), 0);
+    expect_eq("other context keeps its entry", int'(entry_live[other]), 1);
+    expect_eq("other context count", int'(ctx_state[0].count), 1);
+    // Root marks of the context were cleared, and its sequence restarts
+    push_expect(1, 8, Roots, 0);
+    push_expect(1, 8, Accepted);
+    expect_eq("sequence number after the reset", int'(entry_cfg[find_entry(1, 8)].seq), 0);
+    finish_entry(find_entry(1, 8));
+    finish_entry(other);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_desc_q";
+    enable = 1'b1;
+    ctx_enable = '1;
+    for (int c = 0; c < NumContexts; c++) begin
+      quota[c] = QuotaW'(Depth / NumContexts);
+      ctx_cmd[c] = '0;
+      weight_ready[c] = '1;
+    end
+    stage_cfg = '0;
+    root_we = 1'b0;
+    root_ctx = '0;
+    root_index = '0;
+    root_value = '0;
+    data_adv = 1'b0;
+    data_adv_entry = '0;
+    aborted = '0;
+    settle = '0;
+    ingress_open = '0;
+    proc_busy = '0;
+    report_start = 1'b0;
+    report_start_entry = '0;
+    commit = 1'b0;
+    commit_entry = '0;
+    ctx_quiet = '1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    case_pool_reuse();
+    case_tags();
+    case_roots();
+    case_disabled();
+    case_quota_full();
+    case_reset();
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "FAIL %s", test_name);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+  initial begin
+    #(ClockPeriod * 200_000);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
