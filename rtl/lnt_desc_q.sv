@@ -26,6 +26,7 @@ module lnt_desc_q
     input  logic        [      RootW-1:0] root_value_i,
     output ctx_state_t                    ctx_state_o         [NumContexts],
     output logic        [NumContexts-1:0] ctx_resetting_o,
+    output logic        [NumContexts-1:0] ctx_drop_o,
     output logic        [     QuotaW-1:0] count_o,
     // entry state for the ingress and the sequencer
     output occ_cfg_t                      entry_cfg_o         [      Depth],
@@ -175,6 +176,10 @@ module lnt_desc_q
   logic         [      Depth-1:0] waiting_d;
   logic         [      Depth-1:0] started_q;
   logic         [      Depth-1:0] started_d;
+  logic         [      Depth-1:0] retired_q;
+  logic         [      Depth-1:0] retired_d;
+  logic         [      Depth-1:0] retire;
+  logic                           no_free;
   logic         [      Depth-1:0] older_q         [      Depth];
   logic         [      Depth-1:0] older_than      [      Depth];
   logic         [      Depth-1:0] in_ctx          [NumContexts];
@@ -375,7 +380,8 @@ module lnt_desc_q
   end
 
   assign tag_taken = (tag_match & in_ctx[CtxSelW'(push_ctx)] & ~freeing) != '0;
-  assign pool_full = (total == FullCount) && !commit_i;
+  assign no_free = (live_q | retired_q) == '1;
+  assign pool_full = no_free && !commit_i;
   assign ctx_full = (count_q[CtxSelW'(push_ctx)] - QuotaW'(commit_ctx[CtxSelW'(push_ctx)])) >=
       quota_i[CtxSelW'(push_ctx)];
   assign ctx_off = !enable_i || !ctx_enable_i[CtxSelW'(push_ctx)];
@@ -441,12 +447,18 @@ module lnt_desc_q
   always_comb begin
     alloc = '0;
     for (int e = Depth - 1; e >= 0; e--) begin
-      if (!live_q[e]) begin
+      if (!live_q[e] && !retired_q[e]) begin
         alloc = IdxW'(e);
       end
     end
   end
 
+  // At the end of a reset, an entry whose result or job is still queued
+  // behind other contexts (in the result FIFO of the sequencer, its job
+  // register or the detector) is retired rather than freed. It leaves its
+  // context at once and returns to the pool when its header leaves the
+  // detector or the sequencer drops it, and the writer keeps dropping the
+  // records of its context until then.
   always_comb begin
     reset_free = '0;
     for (int c = 0; c < NumContexts; c++) begin
@@ -454,6 +466,8 @@ module lnt_desc_q
         reset_free |= in_ctx[c];
       end
     end
+    retire = reset_free & ~waiting_q & ~started_q & ~start_bit & ~settle_i;
+    retired_d = (retired_q | retire) & ~start_bit & ~settle_i;
   end
 
   // A waiting entry removed by a context reset counts as started, because
@@ -481,7 +495,9 @@ module lnt_desc_q
       live_q    <= '0;
       waiting_q <= '0;
       started_q <= '0;
+      retired_q <= '0;
     end else begin
+      retired_q <= retired_d;
       live_q    <= live_d;
       waiting_q <= waiting_d;
       started_q <= started_d;
@@ -498,13 +514,14 @@ module lnt_desc_q
     end
   end
 
-  // The reset ends once nothing of the context is left in the ingress, the
-  // sequencer, the detector or the writer. The settle cycle lets the strobes
-  // that the ingress decided before the reset arrive.
+  // The reset ends once the context has no open occasion at the ingress,
+  // no slot, half or pending flush in the sequencer, and nothing in the
+  // writer. The settle cycle lets the strobes that the ingress decided
+  // before the reset arrive.
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       reset_done[c] = resetting_q[c] && reset_settled_q[c] &&
-          ((in_ctx[c] & ~waiting_q & ~started_q) == '0) && !adv_ctx[c] &&
+          !adv_ctx[c] &&
           !ingress_open_i[c] && !proc_busy_i[c] && ctx_quiet_i[c];
     end
   end
@@ -545,7 +562,18 @@ module lnt_desc_q
   end
 
   assign ctx_resetting_o = resetting_q;
-  assign count_o         = total;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_drop_o[c] = resetting_q[c];
+      for (int e = 0; e < Depth; e++) begin
+        if (retired_q[e] && entry_q[e].ctx == context_t'(c)) begin
+          ctx_drop_o[c] = 1'b1;
+        end
+      end
+    end
+  end
+  assign count_o = total;
 
   // --------------------------------------------------------------------------
   // Root slot ownership
@@ -645,7 +673,7 @@ module lnt_desc_q
       ctx_state_o[c].push_done   = done_q && push_ctx_q == context_t'(c);
       ctx_state_o[c].push_reason = reason_q;
       ctx_state_o[c].count       = count_q[c];
-      ctx_state_o[c].queue_full  = (total == FullCount) || (count_q[c] >= quota_i[c]);
+      ctx_state_o[c].queue_full  = no_free || (count_q[c] >= quota_i[c]);
       ctx_state_o[c].abort_miss  = abort_miss_i[c];
       ctx_state_o[c].discard     = ingress_discard_i[c];
       ctx_state_o[c].open        = ingress_open_i[c];
@@ -837,7 +865,8 @@ module lnt_desc_q
       data_adv_i |-> live_q[IdxW'(data_adv_entry_i)] && (waiting_q[IdxW'(data_adv_entry_i)] || resetting_q[CtxSelW'(entry_q[IdxW'(data_adv_entry_i)].ctx)]))
   `LNT_ASSERT(
       StartDecided_A,
-      report_start_i |-> live_q[IdxW'(report_start_entry_i)] && !waiting_q[IdxW'(report_start_entry_i)])
+      report_start_i |-> (live_q[IdxW'(report_start_entry_i)] && !waiting_q[IdxW'(report_start_entry_i)]) || retired_q[IdxW'(report_start_entry_i)])
+  `LNT_ASSERT(RetiredApart_A, (retired_q & live_q) == '0)
   `LNT_ASSERT(WaitingLive_A, (waiting_q & ~live_q) == '0)
   `LNT_ASSERT(HeldOnlyLive_A, (held_q & ~live_q) == '0)
   `LNT_ASSERT(CountsWithinPool_A, total <= FullCount)
@@ -854,6 +883,7 @@ module lnt_desc_q
   `LNT_COVER(CommitOutOfOrder_C, commit_i && (live_q & older_than[IdxW'(commit_entry_i)]) != '0)
   `LNT_COVER(ResetWithWaiting_C, |reset_cmd && (waiting_q != '0))
   `LNT_COVER(ResetDone_C, |reset_done)
+  `LNT_COVER(ResetRetires_C, retire != '0)
 
 `ifndef SYNTHESIS
   // Every slot is free, a staging slot or owned by one live entry, and the

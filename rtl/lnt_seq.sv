@@ -270,8 +270,9 @@ module lnt_seq
   // has already given its half back, so it is reported like an error result
   // and never installed. A result of a resetting context leaves without a
   // job and without a place in the order.
-  assign res_doomed = doomed[res_idx];
-  assign res_good   = (result.status == ST_OK) && !aborted[res_idx];
+  // A result whose entry was retired by a finished reset is dropped too
+  assign res_doomed = doomed[res_idx] || !entry_live_i[res_idx];
+  assign res_good   = (result.status == ST_OK) && !aborted[res_idx] && !res_doomed;
   assign res_drop   = fifo_valid && res_doomed;
 
   always_comb begin
@@ -689,10 +690,12 @@ module lnt_seq
       .det_wake_o       (det_wake)
   );
 
-  // A context stays in reset while anything of it remains here
+  // A context stays in reset while it holds a slot, a half or a pending
+  // flush. A result or job of it queued behind other contexts does not hold
+  // it, because the pool retires that entry.
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      proc_busy_o[c] = job_valid_o && (job_o.cfg.ctx == context_t'(c));
+      proc_busy_o[c] = 1'b0;
       for (int h = 0; h < NumHalves; h++) begin
         if ((slot_valid_q[h] && slot_cfg_q[h].ctx == context_t'(c)) ||
             (half_proc_i[h] && entry_cfg_i[half_index_i[h]].ctx == context_t'(c)) ||
@@ -741,11 +744,13 @@ module lnt_seq
   `LNT_ASSERT(ResultHeld_A, result_valid_i && !result_ready_o |=> result_valid_i)
   `LNT_ASSERT(GroupsInRange_A, |install |-> 32'(res_cfg.groups) <= MaxGroups)
   `LNT_ASSERT(InstallLive_A, |install |-> entry_live_i[res_idx])
-  `LNT_ASSERT(StartAfterJob_A, report_start_i |-> jobbed_q[report_start_entry_i])
+  `LNT_ASSERT(
+      StartAfterJob_A,
+      report_start_i && entry_live_i[report_start_entry_i] |-> jobbed_q[report_start_entry_i])
   `LNT_ASSERT(OneAbort_A, $onehot0(abort_cmd))
   `LNT_ASSERT(ReadReleaseOwned_A, |read_release |-> |(read_release & slot_valid_q))
   `LNT_ASSERT(ReadReleaseOwner_A, |read_release |-> |(read_release & half_proc_i))
-  `LNT_ASSERT(ResultLive_A, fifo_valid |-> entry_live_i[res_idx])
+
   `LNT_ASSERT(LongNoOverflow_A, long_push |-> long_ready)
   `LNT_ASSERT(LongKnownAtOutput_A, pdp_fire_i |-> long_valid)
   `LNT_COVER(AbortInProcessing_C, |kill)

@@ -222,7 +222,9 @@ module lnt_seq_job
 
   assign det_flush_o = det_en_i && (abort_flush || (flush_pend_q != '0));
   assign det_flush_entry_o = abort_flush ? abort_entry_i : pend_entry;
-  assign flush_pending_o = flush_pend_q;
+  // Flushes decided this cycle count as pending, so a reset never ends
+  // between the decision and the mask
+  assign flush_pending_o = flush_pend_q | flush_set;
   assign det_wake_o = job_valid_q || (flush_pend_q != '0);
 
   // --------------------------------------------------------------------------

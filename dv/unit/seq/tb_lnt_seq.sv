@@ -5,10 +5,11 @@
 module tb_lnt_seq
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 4,
-    parameter int unsigned Lanes      = 1,
-    parameter int unsigned Occasions  = 150,
-    parameter int unsigned Cycles     = 600_000
+    parameter int unsigned NumStreams  = 4,
+    parameter int unsigned Lanes       = 1,
+    parameter int unsigned NumContexts = 4,
+    parameter int unsigned Occasions   = 150,
+    parameter int unsigned Cycles      = 600_000
 );
 
   localparam time ClockPeriod = 10ns;
@@ -25,110 +26,115 @@ module tb_lnt_seq
   int unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  domain_mask_t                    wake;
-  domain_mask_t                    req;
-  domain_mask_t                    en;
+  domain_mask_t                     wake;
+  domain_mask_t                     req;
+  domain_mask_t                     en;
 
   // --------------------------------------------------------------------------
   // Sequencer ports
   // --------------------------------------------------------------------------
 
-  logic                            idle;
-  logic                            result_valid;
-  logic                            result_ready;
-  ingress_done_t                   result;
-  occ_cfg_t                        entry_cfg          [QueueDepth];
-  logic           [   QueueIdxW:0] wr_ptr;
-  logic           [   QueueIdxW:0] rd_ptr;
-  logic           [           4:0] queue_count;
-  logic           [QueueDepth-1:0] aborted;
-  logic                            abort;
-  logic           [      TagW-1:0] abort_tag;
-  logic                            abort_miss;
-  logic                            report_start;
-  logic                            report_done;
-  logic           [           1:0] release_half;
-  logic           [      TagW-1:0] release_tag        [         2];
-  logic           [ QueueIdxW-1:0] release_index      [         2];
-  logic           [           1:0] half_proc;
-  logic           [ QueueIdxW-1:0] half_index         [         2];
-  buf_req_t                        buf_req            [         2] [NumStreams];
-  buf_word_t                       buf_rdata          [         2] [NumStreams];
-  logic                            white_half;
-  logic                            corr_half;
-  logic                            cov_sel;
-  logic                            cov_half;
-  logic                            comb_sel;
-  logic                            corr_sel;
-  logic                            cov_start;
-  logic                            cov_flush;
-  occ_ctx_t                        cov_ctx;
-  logic                            cov_busy;
-  logic                            cov_done;
-  buf_req_t                        cov_req            [NumStreams];
-  buf_word_t                       cov_rdata          [NumStreams];
-  logic                            chol_start;
-  logic                            chol_flush;
-  logic                            chol_busy;
-  logic                            chol_done;
-  logic                            chol_factor_valid;
-  logic                            chol_factor_ready;
-  logic                            chol_factor_last;
-  factor_status_t                  chol_status;
-  logic                            comb_start;
-  logic                            comb_flush;
-  occ_ctx_t                        white_ctx;
-  logic                            comb_busy;
-  logic                            comb_done;
-  buf_req_t                        comb_req           [NumStreams];
-  buf_word_t                       comb_rdata         [NumStreams];
-  logic                            white_start;
-  logic                            white_flush;
-  logic                            white_busy;
-  logic                            white_done;
-  logic                            white_factor_valid;
-  logic                            white_factor_ready;
-  logic                            factor_pair;
+  logic                             idle;
+  logic                             result_valid;
+  logic                             result_ready;
+  ingress_done_t                    result;
+  occ_cfg_t                         entry_cfg          [ QueueDepth];
+  logic           [ QueueDepth-1:0] entry_live;
+  logic           [ QueueDepth-1:0] entry_started;
+  logic           [ QueueDepth-1:0] entry_older        [ QueueDepth];
+  logic           [     QuotaW-1:0] queue_count;
+  logic           [ QueueDepth-1:0] aborted;
+  logic           [ QueueDepth-1:0] settle;
+  ctx_cmd_t                         ctx_cmd            [NumContexts];
+  logic           [NumContexts-1:0] ctx_resetting;
+  logic           [NumContexts-1:0] abort_miss;
+  logic           [NumContexts-1:0] proc_busy;
+  logic                             report_start;
+  entry_t                           report_start_entry;
+  logic                             commit;
+  entry_t                           commit_entry;
+  logic           [            1:0] release_half;
+  entry_t                           release_index      [          2];
+  logic           [            1:0] half_proc;
+  entry_t                           half_index         [          2];
+  buf_req_t                         buf_req            [          2] [NumStreams];
+  buf_word_t                        buf_rdata          [          2] [NumStreams];
+  logic                             white_half;
+  logic                             corr_half;
+  logic                             cov_sel;
+  logic                             cov_half;
+  logic                             comb_sel;
+  logic                             corr_sel;
+  logic                             cov_start;
+  logic                             cov_flush;
+  occ_ctx_t                         cov_ctx;
+  logic                             cov_busy;
+  logic                             cov_done;
+  buf_req_t                         cov_req            [ NumStreams];
+  buf_word_t                        cov_rdata          [ NumStreams];
+  logic                             chol_start;
+  logic                             chol_flush;
+  logic                             chol_busy;
+  logic                             chol_done;
+  logic                             chol_factor_valid;
+  logic                             chol_factor_ready;
+  logic                             chol_factor_last;
+  factor_status_t                   chol_status;
+  logic                             comb_start;
+  logic                             comb_flush;
+  occ_ctx_t                         white_ctx;
+  logic                             comb_busy;
+  logic                             comb_done;
+  buf_req_t                         comb_req           [ NumStreams];
+  buf_word_t                        comb_rdata         [ NumStreams];
+  logic                             white_start;
+  logic                             white_flush;
+  logic                             white_busy;
+  logic                             white_done;
+  logic                             white_factor_valid;
+  logic                             white_factor_ready;
+  logic                             factor_pair;
 
   // Factor link as at the top level
   assign white_factor_valid = chol_factor_valid && factor_pair && en[DOM_CHOL] && en[DOM_WHITE];
   assign chol_factor_ready  = white_factor_ready && factor_pair && en[DOM_CHOL] && en[DOM_WHITE];
-  wexp_t                white_exp_max;
-  logic                 white_sat;
-  logic                 corr_start;
-  logic                 corr_flush;
-  occ_ctx_t             corr_ctx;
-  logic                 corr_busy;
-  logic                 corr_done;
-  logic                 corr_read_done;
-  buf_req_t             corr_req       [NumStreams];
-  buf_word_t            corr_rdata     [NumStreams];
-  logic                 xf_valid;
-  logic                 xf_ready;
-  cplx18_t              xf_data        [     Lanes] [SamplesPerBeat];
-  xf_meta_t             xf_meta;
-  logic                 xf_long;
-  logic                 xf_first;
-  logic                 xf_last;
-  logic                 ifft_valid;
-  logic                 ifft_ready;
-  cplx18_t              ifft_data      [     Lanes] [SamplesPerBeat];
-  xf_meta_t             ifft_meta;
-  logic                 ifft_long;
-  logic                 ifft_first;
-  logic                 ifft_last;
-  logic                 pdp_fire;
-  logic                 pdp_last;
-  logic                 pdp_long;
-  logic                 job_valid;
-  logic                 job_ready;
-  det_job_t             job;
-  logic                 det_flush;
-  logic      [TagW-1:0] det_flush_tag;
+  wexp_t     white_exp_max;
+  logic      white_sat;
+  logic      corr_start;
+  logic      corr_flush;
+  occ_ctx_t  corr_ctx;
+  logic      corr_busy;
+  logic      corr_done;
+  logic      corr_read_done;
+  buf_req_t  corr_req        [NumStreams];
+  buf_word_t corr_rdata      [NumStreams];
+  logic      xf_valid;
+  logic      xf_ready;
+  cplx18_t   xf_data         [     Lanes] [SamplesPerBeat];
+  xf_meta_t  xf_meta;
+  logic      xf_long;
+  logic      xf_first;
+  logic      xf_last;
+  logic      ifft_valid;
+  logic      ifft_ready;
+  cplx18_t   ifft_data       [     Lanes] [SamplesPerBeat];
+  xf_meta_t  ifft_meta;
+  logic      ifft_long;
+  logic      ifft_first;
+  logic      ifft_last;
+  logic      pdp_fire;
+  logic      pdp_last;
+  logic      pdp_long;
+  logic      job_valid;
+  logic      job_ready;
+  det_job_t  job;
+  logic      det_flush;
+  entry_t    det_flush_entry;
 
   lnt_seq #(
-      .NumStreams(NumStreams),
-      .Lanes     (Lanes)
+      .NumStreams (NumStreams),
+      .Lanes      (Lanes),
+      .NumContexts(NumContexts)
   ) u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
@@ -140,18 +146,22 @@ module tb_lnt_seq
       .result_i            (result),
       .ingress_active_i    (result_valid),
       .entry_cfg_i         (entry_cfg),
-      .wr_ptr_i            (wr_ptr),
-      .rd_index_i          (rd_ptr[QueueIdxW-1:0]),
+      .entry_live_i        (entry_live),
+      .entry_started_i     (entry_started),
+      .entry_older_i       (entry_older),
       .queue_count_i       (queue_count),
       .aborted_o           (aborted),
-      .abort_i             (abort),
-      .abort_tag_i         (abort_tag),
+      .settle_o            (settle),
+      .ctx_cmd_i           (ctx_cmd),
+      .ctx_resetting_i     (ctx_resetting),
       .abort_miss_o        (abort_miss),
+      .proc_busy_o         (proc_busy),
       .report_start_i      (report_start),
-      .report_done_i       (report_done),
+      .report_start_entry_i(report_start_entry),
+      .commit_i            (commit),
+      .commit_entry_i      (commit_entry),
       .writer_busy_i       (1'b0),
       .release_o           (release_half),
-      .release_tag_o       (release_tag),
       .release_index_o     (release_index),
       .half_proc_i         (half_proc),
       .half_index_i        (half_index),
@@ -213,41 +223,53 @@ module tb_lnt_seq
       .job_ready_i         (job_ready),
       .job_o               (job),
       .det_flush_o         (det_flush),
-      .det_flush_tag_o     (det_flush_tag)
+      .det_flush_entry_o   (det_flush_entry)
   );
 
   // --------------------------------------------------------------------------
   // Occasion records
   // --------------------------------------------------------------------------
 
-  logic           [TagW-1:0] occ_tag                [MaxOcc];
-  lra_e                      occ_lra                [MaxOcc];
-  occ_status_e               occ_ingress            [MaxOcc];
-  bit                        occ_aborted            [MaxOcc];
-  int                        occ_half               [MaxOcc];
-  stream_exp_t               occ_exp                [MaxOcc];
-  logic           [    15:0] occ_sat                [MaxOcc];
-  factor_status_t            occ_factor             [MaxOcc];
-  wexp_t                     occ_wexp               [MaxOcc];
-  bit                        occ_wsat               [MaxOcc];
-  int                        occ_xf                 [MaxOcc];
-  bit                        occ_restricted         [MaxOcc];
-  int                        occ_walk               [MaxOcc];
-  bit                        occ_want_ok            [MaxOcc];
-  bit                        occ_cov_done           [MaxOcc];
-  bit                        occ_white_done         [MaxOcc];
-  bit                        occ_comb_done          [MaxOcc];
-  bit                        occ_corr_done          [MaxOcc];
-  bit                        occ_read_done          [MaxOcc];
-  bit                        occ_popped             [MaxOcc];
-  int                        occ_xf_seen            [MaxOcc];
-  int                        release_deadline       [MaxOcc];
+  logic           [TagW-1:0] occ_tag                 [     MaxOcc];
+  lra_e                      occ_lra                 [     MaxOcc];
+  occ_status_e               occ_ingress             [     MaxOcc];
+  bit                        occ_aborted             [     MaxOcc];
+  int                        occ_half                [     MaxOcc];
+  stream_exp_t               occ_exp                 [     MaxOcc];
+  logic           [    15:0] occ_sat                 [     MaxOcc];
+  factor_status_t            occ_factor              [     MaxOcc];
+  wexp_t                     occ_wexp                [     MaxOcc];
+  bit                        occ_wsat                [     MaxOcc];
+  int                        occ_xf                  [     MaxOcc];
+  bit                        occ_restricted          [     MaxOcc];
+  int                        occ_walk                [     MaxOcc];
+  bit                        occ_want_ok             [     MaxOcc];
+  bit                        occ_cov_done            [     MaxOcc];
+  bit                        occ_white_done          [     MaxOcc];
+  bit                        occ_comb_done           [     MaxOcc];
+  bit                        occ_corr_done           [     MaxOcc];
+  bit                        occ_read_done           [     MaxOcc];
+  bit                        occ_popped              [     MaxOcc];
+  int                        occ_xf_seen             [     MaxOcc];
+  int                        release_deadline        [     MaxOcc];
+  int                        occ_ctx                 [     MaxOcc];
+  int                        occ_entry               [     MaxOcc];
+  int                        occ_pos                 [     MaxOcc];
+  bit                        occ_removed             [     MaxOcc];
+  bit                        occ_started             [     MaxOcc];
+  bit                        occ_dropped             [     MaxOcc];
+  int                        pos_occ                 [     MaxOcc];
+  int                        entry_occ               [ QueueDepth];
+  bit                        retired                 [ QueueDepth];
+  int                        ctx_pushed              [NumContexts];
 
   int                        n_pushed = 0;
   int                        n_results = 0;
+  int                        n_dropped = 0;
+  int                        cross_context_order = 0;
   int                        n_starts = 0;
   int                        n_reported = 0;
-  int                        half_owner             [     2] = '{-1, -1};
+  int                        half_owner              [          2] = '{-1, -1};
   int                        last_cov = -1;
   int                        last_white = -1;
   int                        last_corr = -1;
@@ -258,7 +280,7 @@ module tb_lnt_seq
   int                        walk_only_reports = 0;
   int                        restricted_reports = 0;
   int                        ok_reports = 0;
-  int                        status_count           [    16];
+  int                        status_count            [         16];
   string                     test_name;
 
   function automatic int occ_of_seq(logic [SeqW-1:0] seq);
@@ -302,24 +324,46 @@ module tb_lnt_seq
   // Host and descriptor queue model
   // --------------------------------------------------------------------------
 
-  assign queue_count = 5'(wr_ptr - rd_ptr);
+  assign queue_count = QuotaW'($countones(entry_live));
 
-  // Called at a rising edge with room in the queue. A restricted-set
-  // occasion walks its roots before its first read, and one without a
-  // correlated root has no read and no transform at all.
+  // Called at a rising edge with a free entry. Entries come from a pool in
+  // random order, contexts are drawn at random, and tags repeat across
+  // contexts. A restricted-set occasion walks its roots before its first
+  // read, and one without a correlated root has no read and no transform.
   typedef enum int {
     ShapeRandom,
     ShapeWalk,
     ShapeWalkOnly
   } shape_e;
 
-  task automatic push_occasion(bit want_ok, shape_e shape = ShapeRandom);
+  function automatic int free_entry();
+    int pick;
+    int seen;
+    pick = -1;
+    seen = 0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (!entry_live[e] && !retired[e]) begin
+        seen++;
+        if ($urandom_range(seen - 1) == 0) pick = e;
+      end
+    end
+    return pick;
+  endfunction
+
+  task automatic push_occasion(bit want_ok, shape_e shape = ShapeRandom, int ctx = -1);
     occ_cfg_t cfg;
     int n;
+    int e;
     cfg = '0;
-    n = n_pushed;
-    cfg.seq = SeqW'(n);
-    cfg.tag = TagW'(n * 37 + 5);
+    n   = n_pushed;
+    e   = free_entry();
+    if (e < 0) $fatal(1, "push without a free entry");
+    if (ctx < 0) ctx = $urandom_range(NumContexts - 1);
+    cfg.seq   = SeqW'(n);
+    cfg.entry = entry_t'(e);
+    cfg.ctx   = context_t'(ctx);
+    cfg.tag   = TagW'(ctx_pushed[ctx] * 37 + 5);
+    ctx_pushed[ctx]++;
     cfg.lra = ($urandom_range(3) == 0) ? LRA_839 : LRA_139;
     occ_restricted[n] = (shape != ShapeRandom) || ($urandom_range(2) == 0);
     if (occ_restricted[n]) begin
@@ -332,6 +376,12 @@ module tb_lnt_seq
     cfg.symbols = 2;
     occ_tag[n] = cfg.tag;
     occ_lra[n] = cfg.lra;
+    occ_ctx[n] = ctx;
+    occ_entry[n] = e;
+    occ_pos[n] = -1;
+    occ_removed[n] = 0;
+    occ_started[n] = 0;
+    occ_dropped[n] = 0;
     occ_aborted[n] = 0;
     occ_half[n] = -1;
     occ_xf[n] = $urandom_range(1, 3);
@@ -350,14 +400,23 @@ module tb_lnt_seq
     occ_corr_done[n] = 0;
     occ_read_done[n] = 0;
     release_deadline[n] = 0;
-    entry_cfg[wr_ptr[QueueIdxW-1:0]] <= cfg;
-    wr_ptr <= wr_ptr + 1'b1;
+    entry_occ[e] = n;
+    entry_cfg[e] = cfg;
+    entry_started[e] = 1'b0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      entry_older[i][e] = entry_live[i];
+      entry_older[e][i] = 1'b0;
+    end
+    entry_live[e] = 1'b1;
     n_pushed++;
   endtask
 
   initial begin
-    wr_ptr = '0;
+    entry_live = '0;
+    entry_started = '0;
     foreach (entry_cfg[i]) entry_cfg[i] = '0;
+    foreach (entry_older[i]) entry_older[i] = '0;
+    foreach (ctx_pushed[i]) ctx_pushed[i] = 0;
     wait (rst_n);
     while (n_pushed < Occasions) begin
       @(posedge clk);
@@ -368,8 +427,19 @@ module tb_lnt_seq
   end
 
   // --------------------------------------------------------------------------
-  // Ingress model: one result per entry in queue order
+  // Ingress model: outcomes in push order within a context, in any order
+  // across contexts
   // --------------------------------------------------------------------------
+
+  // Oldest undecided occasion of a context, or -1
+  function automatic int oldest_undecided(int ctx);
+    for (int n = 0; n < n_pushed; n++) begin
+      if (occ_ctx[n] == ctx && occ_pos[n] < 0 && !occ_removed[n]) return n;
+    end
+    return -1;
+  endfunction
+
+  int presented = -1;
 
   initial begin
     result_valid = 1'b0;
@@ -377,17 +447,28 @@ module tb_lnt_seq
     wait (rst_n);
     forever begin
       int n;
+      int ctx;
       @(posedge clk);
       if (result_valid) begin
         if (!result_ready) continue;
-        occ_popped[n_results] = 1;
+        occ_popped[presented] = 1;
+        occ_pos[presented] = n_results;
+        pos_occ[n_results] = presented;
+        if (n_results > 0 && occ_ctx[pos_occ[n_results-1]] != occ_ctx[presented]
+            && presented < pos_occ[n_results-1]) begin
+          cross_context_order++;
+        end
         n_results++;
         result_valid <= 1'b0;
+        presented = -1;
         continue;
       end
-      n = n_results;
-      if (n >= n_pushed || $urandom_range(3) != 0) continue;
-      if (aborted[n%QueueDepth]) begin
+      if ($urandom_range(3) != 0) continue;
+      ctx = $urandom_range(NumContexts - 1);
+      if (ctx_resetting[ctx]) continue;
+      n = oldest_undecided(ctx);
+      if (n < 0) continue;
+      if (aborted[occ_entry[n]]) begin
         occ_ingress[n] = ST_ABORTED;
       end else if (occ_want_ok[n]) begin
         int h;
@@ -400,10 +481,11 @@ module tb_lnt_seq
         occ_ingress[n] = occ_status_e'($urandom_range(1, 8));
       end
       occ_exp[n] = '0;
-      for (int s = 0; s < NumStreams; s++) occ_exp[n][s] = WordExpW'($urandom_range(16));
+      for (int st = 0; st < NumStreams; st++) occ_exp[n][st] = WordExpW'($urandom_range(16));
       occ_sat[n] = ($urandom_range(3) == 0) ? 16'($urandom_range(1, 500)) : 16'd0;
+      presented  = n;
       result_valid <= 1'b1;
-      result.tag <= occ_tag[n];
+      result.entry <= entry_t'(occ_entry[n]);
       result.half <= (occ_half[n] == 1);
       result.status <= occ_ingress[n];
       result.sat_count <= occ_sat[n];
@@ -416,7 +498,7 @@ module tb_lnt_seq
   always @(negedge clk) begin
     for (int h = 0; h < 2; h++) begin
       half_proc[h]  <= (half_owner[h] >= 0);
-      half_index[h] <= (half_owner[h] >= 0) ? QueueIdxW'(half_owner[h] % QueueDepth) : '0;
+      half_index[h] <= (half_owner[h] >= 0) ? entry_t'(occ_entry[half_owner[h]]) : '0;
     end
   end
 
@@ -427,11 +509,11 @@ module tb_lnt_seq
         if (release_half[h]) begin
           int n;
           n = half_owner[h];
-          if (n < 0 || release_tag[h] != occ_tag[n] || release_index[h] != 4'(n % QueueDepth)) begin
-            $fatal(1, "cycle %0d: release of half %0d by tag %0d, owner %0d", cycle, h,
-                   release_tag[h], n);
+          if (n < 0 || release_index[h] != entry_t'(occ_entry[n])) begin
+            $fatal(1, "cycle %0d: release of half %0d by entry %0d, owner %0d", cycle, h,
+                   release_index[h], n);
           end
-          if (!occ_aborted[n] && !occ_read_done[n]) begin
+          if (!occ_aborted[n] && !occ_read_done[n] && !ctx_resetting[occ_ctx[n]]) begin
             $fatal(1, "cycle %0d: half %0d released before the last correlator read", cycle, h);
           end
           half_owner[h] = -1;
@@ -535,14 +617,15 @@ module tb_lnt_seq
         if (!en[DOM_COV] || !en[DOM_CHOL] || cov_busy || chol_busy) begin
           $fatal(1, "cycle %0d: cov start while gated or busy", cycle);
         end
-        if (n <= last_cov || occ_ingress[n] != ST_OK || !occ_popped[n]) begin
+        if (occ_pos[n] <= last_cov || occ_ingress[n] != ST_OK || !occ_popped[n]) begin
           $fatal(1, "cycle %0d: cov started occasion %0d out of order", cycle, n);
         end
         if (cov_ctx.half != (occ_half[n] == 1) || cov_ctx.stream_exp != occ_exp[n]
-            || cov_ctx.cfg.tag != occ_tag[n]) begin
+            || cov_ctx.cfg.tag != occ_tag[n] || cov_ctx.cfg.entry != entry_t'(occ_entry[n])) begin
           $fatal(1, "cycle %0d: cov context of occasion %0d wrong", cycle, n);
         end
-        last_cov = n;
+        check_order(n, cov_ctx.cfg.order, "covariance start");
+        last_cov = occ_pos[n];
         cov_occ  = n;
         cov_left = $urandom_range(10, 60);
         cov_busy <= 1'b1;
@@ -639,13 +722,14 @@ module tb_lnt_seq
         if (!en[DOM_WHITE] || white_busy || comb_busy) begin
           $fatal(1, "cycle %0d: white start while gated or busy", cycle);
         end
-        if (n <= last_white || !occ_cov_done[n] || occ_aborted[n]) begin
+        if (occ_pos[n] <= last_white || !occ_cov_done[n] || occ_aborted[n]) begin
           $fatal(1, "cycle %0d: white started occasion %0d early or out of order", cycle, n);
         end
         if (white_ctx.half != (occ_half[n] == 1) || white_ctx.cfg.tag != occ_tag[n]) begin
           $fatal(1, "cycle %0d: white context of occasion %0d wrong", cycle, n);
         end
-        last_white = n;
+        check_order(n, white_ctx.cfg.order, "whitener start");
+        last_white = occ_pos[n];
         white_occ = n;
         white_factors = 0;
         white_left = $urandom_range(10, 80);
@@ -719,7 +803,7 @@ module tb_lnt_seq
       for (int h = 0; h < 2; h++) begin
         if (u_dut.install[h]) begin
           if (last_install[h] >= n_reported) reuse_in_detection++;
-          last_install[h] = occ_of_seq(u_dut.res_cfg.seq);
+          last_install[h] = n_results;
         end
       end
     end
@@ -751,18 +835,19 @@ module tb_lnt_seq
       if (!en[DOM_CORR] || !en[DOM_DESC] || corr_busy) begin
         $fatal(1, "cycle %0d: corr start while gated or busy", cycle);
       end
-      if (n <= last_corr || !occ_white_done[n] || !occ_comb_done[n] || occ_aborted[n]) begin
+      if (occ_pos[n] <= last_corr || !occ_white_done[n] || !occ_comb_done[n] || occ_aborted[n]) begin
         $fatal(1, "cycle %0d: corr started occasion %0d early or out of order", cycle, n);
       end
       if (corr_ctx.white_exp_max != occ_wexp[n] || corr_ctx.fallback != occ_factor[n].fallback
           || corr_ctx.half != (occ_half[n] == 1)) begin
         $fatal(1, "cycle %0d: corr context of occasion %0d wrong", cycle, n);
       end
-      last_corr = n;
+      check_order(n, corr_ctx.cfg.order, "correlator start");
+      last_corr = occ_pos[n];
       corr_occ = n;
       corr_reads_over = 0;
       corr_walk = occ_walk[n];
-      if (corr_ctx.cfg.cs_set != entry_cfg[n%QueueDepth].cs_set) begin
+      if (corr_ctx.cfg.cs_set != entry_cfg[occ_entry[n]].cs_set) begin
         $fatal(1, "cycle %0d: corr context of occasion %0d lost its cyclic-shift set", cycle, n);
       end
       corr_xf   = 0;
@@ -817,7 +902,8 @@ module tb_lnt_seq
         end else if (!(xf_valid && !xf_ready)) begin
           xf_valid <= ($urandom_range(4) != 0);
           xf_meta <= '0;
-          xf_meta.tag <= occ_tag[corr_occ];
+          xf_meta.entry <= entry_t'(occ_entry[corr_occ]);
+          xf_meta.order <= SeqW'(occ_pos[corr_occ]);
           xf_meta.root <= RootCountW'(corr_xf);
           xf_long <= (occ_lra[corr_occ] == LRA_839);
           xf_first <= (corr_beat == 0);
@@ -834,9 +920,9 @@ module tb_lnt_seq
   // --------------------------------------------------------------------------
 
   typedef struct {
-    logic [TagW-1:0] tag;
-    bit              long_xf;
-    int              due;
+    int occ;
+    bit long_xf;
+    int due;
   } xf_t;
 
   xf_t xf_q[$];
@@ -862,8 +948,8 @@ module tb_lnt_seq
         if (pdp_long !== xf_q[0].long_xf) begin
           $fatal(1, "cycle %0d: transform size lost on the way to the detector", cycle);
         end
-        for (int k = 0; k < n_pushed; k++) if (occ_tag[k] == xf_q[0].tag) n = k;
-        occ_xf_seen[n]++;
+        n = xf_q[0].occ;
+        if (n >= 0) occ_xf_seen[n]++;
         void'(xf_q.pop_front());
       end
       if (ifft_valid && ifft_ready) begin
@@ -885,7 +971,18 @@ module tb_lnt_seq
           if (ifft_beats != xf_beats(ifft_long)) begin
             $fatal(1, "cycle %0d: transform of %0d beats", cycle, ifft_beats);
           end
-          t.tag = ifft_meta.tag;
+          // A transform cut short by a flush can still be in flight when its
+          // entry is reused, so it is named by its order number
+          if (exact_order) begin
+            t.occ = pos_occ[int'(ifft_meta.order)];
+            if (occ_entry[t.occ] != int'(ifft_meta.entry)) begin
+              $fatal(1, "cycle %0d: transform of order %0d carries entry %0d", cycle,
+                     ifft_meta.order, ifft_meta.entry);
+            end
+          end else begin
+            t.occ = entry_occ[ifft_meta.entry];
+            if (occ_pos[t.occ] < 0 || occ_finished[t.occ]) t.occ = -1;
+          end
           t.long_xf = ifft_long;
           t.due = cycle + $urandom_range(5, 200);
           xf_q.push_back(t);
@@ -906,10 +1003,14 @@ module tb_lnt_seq
 
   det_entry_t det_q[$];
   bit flush_pending = 0;
-  logic [TagW-1:0] flush_pending_tag;
+  entry_t flush_pending_entry;
   int report_timer = 0;
   bit report_open = 0;
   logic job_draw;
+  int last_job_pos = -1;
+  bit exact_order = 1;
+  bit occ_reset[MaxOcc];
+  bit occ_finished[MaxOcc];
 
   always @(posedge clk) job_draw <= ($urandom_range(2) != 0);
   // The top level gates the job handshake with the detector enable
@@ -920,48 +1021,78 @@ module tb_lnt_seq
     return occ_aborted[n] ? ST_ABORTED : occ_ingress[n];
   endfunction
 
+  // Until the first context reset every result takes the next order number
+  function automatic void check_order(int n, logic [SeqW-1:0] order, string where);
+    if (exact_order && order != SeqW'(occ_pos[n])) begin
+      $fatal(1, "cycle %0d: %s of occasion %0d carries order %0d, expected %0d", cycle, where, n,
+             order, occ_pos[n]);
+    end
+  endfunction
+
+  function automatic void finish(int n);
+    if (!occ_finished[n]) begin
+      occ_finished[n] = 1;
+      n_reported++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     report_start <= 1'b0;
-    report_done  <= 1'b0;
+    commit       <= 1'b0;
     if (!rst_n) begin
       det_q.delete();
-      rd_ptr <= '0;
     end else begin
-      // The queue entry is freed when the sequencer sees the commit
-      if (report_done) rd_ptr <= rd_ptr + 1'b1;
+      // The pool frees the entry in the cycle after the commit
+      if (commit) entry_live[commit_entry] = 1'b0;
+      if (report_start) begin
+        entry_started[report_start_entry] = 1'b1;
+        retired[report_start_entry] = 0;
+      end
+      for (int e = 0; e < QueueDepth; e++) begin
+        if (settle[e]) begin
+          retired[e] = 0;
+          entry_started[e] = 1'b1;
+          occ_dropped[entry_occ[e]] = 1;
+          n_dropped++;
+        end
+      end
       if (det_flush) begin
         bit applied;
         applied = 0;
         flushes_seen++;
         if (!en[DOM_DET]) $fatal(1, "cycle %0d: detector flush while gated", cycle);
         foreach (det_q[i]) begin
-          if (!applied && det_q[i].job.cfg.tag == det_flush_tag && !(i == 0 && report_open)) begin
+          if (!applied && det_q[i].job.cfg.entry == det_flush_entry && !(i == 0 && report_open))
+          begin
             det_q[i].flushed = 1;
             applied = 1;
           end
         end
         if ($test$plusargs("trace")) begin
-          $display("%0d: det flush tag %0d applied %b queue %0d front %0d open %b", cycle,
-                   det_flush_tag, applied, det_q.size(), det_q.size() ? det_q[0].occ : -1,
+          $display("%0d: det flush entry %0d applied %b queue %0d front %0d open %b", cycle,
+                   det_flush_entry, applied, det_q.size(), det_q.size() ? det_q[0].occ : -1,
                    report_open);
         end
         if (!applied) begin
           flush_pending = 1;
-          flush_pending_tag = det_flush_tag;
+          flush_pending_entry = det_flush_entry;
         end
       end
       if (job_valid && job_ready) begin
         det_entry_t e;
         int n;
-        n = occ_of_seq(job.cfg.seq);
+        n = entry_occ[job.cfg.entry];
         e.job = job;
         e.occ = n;
-        e.flushed = flush_pending && (flush_pending_tag == job.cfg.tag);
+        e.flushed = flush_pending && (flush_pending_entry == job.cfg.entry);
         if (e.flushed) flush_pending = 0;
-        if (n != n_reported + det_q.size() + (report_open ? 0 : 0)) begin
+        if (occ_pos[n] <= last_job_pos || job.cfg.seq != SeqW'(n)) begin
           $fatal(1, "cycle %0d: job of occasion %0d out of order", cycle, n);
         end
-        if (job.cfg.tag != occ_tag[n] || job.cfg.lra != occ_lra[n]) begin
+        last_job_pos = occ_pos[n];
+        check_order(n, job.cfg.order, "job");
+        if (job.cfg.tag != occ_tag[n] || job.cfg.lra != occ_lra[n]
+            || job.cfg.ctx != context_t'(occ_ctx[n])) begin
           $fatal(1, "cycle %0d: job configuration of occasion %0d wrong", cycle, n);
         end
         if (job.status == ST_OK) begin
@@ -969,14 +1100,15 @@ module tb_lnt_seq
               || job.rdd_exp != occ_factor[n].rdd_exp || job.white_exp_max != occ_wexp[n]
               || job.flags.white_sat != occ_wsat[n] || job.sat_count != occ_sat[n]
               || job.flags.input_sat != (occ_sat[n] != 0)
-              || job.flags.irc_bypass != entry_cfg[n % QueueDepth].irc_bypass) begin
+              || job.flags.irc_bypass != entry_cfg[occ_entry[n]].irc_bypass) begin
             $fatal(1, "cycle %0d: job flags of occasion %0d wrong", cycle, n);
           end
         end
         det_q.push_back(e);
       end
 
-      // One report at a time, in job order
+      // One report at a time, in job order. A report of a reset context is
+      // dropped by the writer and never committed.
       if (!report_open && det_q.size() != 0) begin
         det_entry_t e;
         bit ready;
@@ -985,6 +1117,8 @@ module tb_lnt_seq
             && (!occ_restricted[e.occ] || occ_corr_done[e.occ]));
         if (ready && $urandom_range(3) == 0) begin
           report_start <= 1'b1;
+          report_start_entry <= e.job.cfg.entry;
+          occ_started[e.occ] = 1;
           report_open = 1;
           // Now and then the ring holds a report for a long time
           report_timer = ($urandom_range(7) == 0) ? $urandom_range(2000, 5000) :
@@ -997,19 +1131,24 @@ module tb_lnt_seq
           occ_status_e final_status;
           e = det_q.pop_front();
           final_status = e.flushed ? ST_ABORTED : e.job.status;
-          if (final_status != expected_status(e.occ)) begin
-            $fatal(1, "cycle %0d: occasion %0d reported %s, expected %s", cycle, e.occ,
-                   final_status.name(), expected_status(e.occ).name());
-          end
-          if (final_status == ST_OK) ok_reports++;
-          if (final_status == ST_OK && occ_restricted[e.occ]) begin
-            restricted_reports++;
-            if (occ_xf[e.occ] == 0) walk_only_reports++;
-          end
-          status_count[final_status]++;
-          report_done <= 1'b1;
           report_open = 0;
-          n_reported++;
+          if (occ_reset[e.occ]) begin
+            finish(e.occ);
+          end else begin
+            if (final_status != expected_status(e.occ)) begin
+              $fatal(1, "cycle %0d: occasion %0d reported %s, expected %s", cycle, e.occ,
+                     final_status.name(), expected_status(e.occ).name());
+            end
+            if (final_status == ST_OK) ok_reports++;
+            if (final_status == ST_OK && occ_restricted[e.occ]) begin
+              restricted_reports++;
+              if (occ_xf[e.occ] == 0) walk_only_reports++;
+            end
+            status_count[final_status]++;
+            commit <= 1'b1;
+            commit_entry <= e.job.cfg.entry;
+            finish(e.occ);
+          end
         end
       end
     end
@@ -1020,21 +1159,40 @@ module tb_lnt_seq
   // --------------------------------------------------------------------------
 
   bit random_aborts = 1;
+  int equal_tag_aborts = 0;
+
+  // Oldest occasion of a context whose report has not started, counting a
+  // report start in the coming edge, or -1
+  function automatic int abort_target(int ctx);
+    for (int n = 0; n < n_pushed; n++) begin
+      if (occ_ctx[n] == ctx && !occ_removed[n] && !occ_started[n] && !occ_finished[n]
+          && !(report_start && report_start_entry == entry_t'(occ_entry[n]))) begin
+        return n;
+      end
+    end
+    return -1;
+  endfunction
 
   // Called at a falling edge, drives the abort for one cycle and checks it
-  task automatic abort_once(int target, logic [TagW-1:0] tag);
+  task automatic abort_once(int ctx, logic [TagW-1:0] tag);
     bit hit;
-    abort = 1'b1;
-    abort_tag = tag;
-    hit = (target < n_pushed) && (abort_tag == occ_tag[target]);
+    int target;
+    target = abort_target(ctx);
+    hit = (target >= 0) && (tag == occ_tag[target]);
+    for (int n = 0; n < n_pushed; n++) begin
+      if (occ_ctx[n] != ctx && occ_tag[n] == tag && !occ_started[n] && !occ_finished[n]
+          && !occ_removed[n]) begin
+        equal_tag_aborts++;
+        break;
+      end
+    end
+    ctx_cmd[ctx].abort_req = 1'b1;
+    ctx_cmd[ctx].abort_tag = tag;
     @(posedge clk);
     #1ns;
-    abort = 1'b0;
+    ctx_cmd[ctx].abort_req = 1'b0;
     if ($test$plusargs("trace")) begin
-      $display(
-          "%0d: abort tag %0d target %0d hit %b popped %b results %0d jobptr %0d startptr %0d flushset %b jobbed %b",
-          cycle, abort_tag, target, hit, occ_popped[target], n_results, u_dut.u_job.job_ptr_q,
-          u_dut.start_ptr_q, u_dut.u_job.det_flush_set, u_dut.u_job.abort_jobbed);
+      $display("%0d: abort context %0d tag %0d target %0d hit %b", cycle, ctx, tag, target, hit);
     end
     if (hit) begin
       occ_aborted[target] = 1;
@@ -1047,23 +1205,26 @@ module tb_lnt_seq
       aborts_missed++;
     end
     @(posedge clk);
-    if (abort_miss != !hit) begin
-      $fatal(1, "cycle %0d: abort_miss %b, expected %b", cycle, abort_miss, !hit);
+    if (abort_miss[ctx] != !hit || (abort_miss & ~(NumContexts'(1) << ctx)) != '0) begin
+      $fatal(1, "cycle %0d: abort_miss %b, expected %b in context %0d", cycle, abort_miss, !hit,
+             ctx);
     end
   endtask
 
   initial begin
-    abort = 1'b0;
-    abort_tag = '0;
+    foreach (ctx_cmd[c]) ctx_cmd[c] = '0;
+    ctx_resetting = '0;
     wait (rst_n);
     while (random_aborts) begin
+      int ctx;
       int target;
       repeat ($urandom_range(300, 1500)) @(posedge clk);
       if (!random_aborts) break;
       @(negedge clk);
-      target = n_starts;
-      if ($urandom_range(9) < 6 && target < n_pushed) abort_once(target, occ_tag[target]);
-      else abort_once(target, TagW'($urandom));
+      ctx = $urandom_range(NumContexts - 1);
+      target = abort_target(ctx);
+      if ($urandom_range(9) < 6 && target >= 0) abort_once(ctx, occ_tag[target]);
+      else abort_once(ctx, TagW'($urandom));
     end
   end
 
@@ -1087,7 +1248,7 @@ module tb_lnt_seq
 
   function automatic bit in_phase(int n, phase_e phase);
     for (int h = 0; h < 2; h++) begin
-      if (u_dut.slot_valid_q[h] && u_dut.slot_idx_q[h] == QueueIdxW'(n % QueueDepth)) begin
+      if (u_dut.slot_valid_q[h] && u_dut.slot_idx_q[h] == entry_t'(occ_entry[n])) begin
         unique case (phase)
           PhaseWaitCov: return !u_dut.cov_started_q[h];
           PhaseInCov: return u_dut.cov_started_q[h] && !u_dut.cov_done_q[h];
@@ -1106,9 +1267,9 @@ module tb_lnt_seq
     // The result is on its way into the sequencer and not yet in a slot, or
     // the slot has been left for detection
     if (phase == PhaseResult) begin
-      return result_valid && (result.tag == occ_tag[n]) && (result.status == ST_OK);
+      return result_valid && (presented == n) && (result.status == ST_OK);
     end
-    return (phase == PhaseInDetection) && occ_read_done[n] && (n_starts == n);
+    return (phase == PhaseInDetection) && occ_read_done[n] && !occ_started[n];
   endfunction
 
   task automatic directed_aborts();
@@ -1132,10 +1293,117 @@ module tb_lnt_seq
       end while (!in_phase(
           n, phase
       ));
-      abort_once(n, occ_tag[n]);
+      abort_once(occ_ctx[n], occ_tag[n]);
       wait (n_reported == n_pushed);
       $display("aborted occasion %0d in phase %s", n, phase.name());
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Context resets, with another context's occasion beside them
+  // --------------------------------------------------------------------------
+
+  int resets_done = 0;
+  int retired_seen = 0;
+  int reset_cycles_worst = 0;
+
+  // The ingress side ends when no result of the context is presented
+  function automatic bit reset_may_end(int ctx);
+    if (proc_busy[ctx]) return 0;
+    if (result_valid && presented >= 0 && occ_ctx[presented] == ctx) return 0;
+    return 1;
+  endfunction
+
+  // Plays the pool side of a context reset for the sequencer: the waiting
+  // descriptors are removed at once, and the entries are freed when nothing
+  // of the context is left in processing
+  task automatic reset_context(int ctx);
+    int waited;
+    @(negedge clk);
+    ctx_cmd[ctx].reset = 1'b1;
+    @(posedge clk);
+    #1ns;
+    ctx_cmd[ctx].reset = 1'b0;
+    ctx_resetting[ctx] = 1'b1;
+    exact_order = 0;
+    for (int n = 0; n < n_pushed; n++) begin
+      if (occ_ctx[n] == ctx && !occ_finished[n] && entry_live[occ_entry[n]]
+          && entry_occ[occ_entry[n]] == n) begin
+        occ_reset[n] = 1;
+        if (occ_pos[n] < 0 && presented != n) begin
+          occ_removed[n] = 1;
+          entry_started[occ_entry[n]] = 1'b1;
+        end
+        if (occ_half[n] >= 0 && half_owner[occ_half[n]] == n) begin
+          release_deadline[n] = cycle + 64;
+        end
+      end
+    end
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 20_000) $fatal(1, "reset of context %0d never ended", ctx);
+    end while (waited < 2 || !reset_may_end(
+        ctx
+    ));
+    @(posedge clk);
+    #1ns;
+    // An entry still queued for the detector is retired until its header
+    // leaves or the sequencer drops it
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (entry_live[e] && occ_ctx[entry_occ[e]] == ctx) begin
+        entry_live[e] = 1'b0;
+        retired[e] = !entry_started[e];
+        if (retired[e]) retired_seen++;
+        finish(entry_occ[e]);
+      end
+    end
+    ctx_resetting[ctx] = 1'b0;
+    resets_done++;
+    if (waited > reset_cycles_worst) reset_cycles_worst = waited;
+  endtask
+
+  // The reset context holds the later occasion, so the other context's
+  // occasion is ahead of it in whichever half it took
+  task automatic directed_resets();
+    for (int index = 0; index < NumPhases; index++) begin
+      int a;
+      int b;
+      int waited;
+      phase_e phase;
+      phase = phase_e'(index);
+      @(posedge clk);
+      a = n_pushed;
+      push_occasion(1, ShapeRandom, 0);
+      b = n_pushed;
+      push_occasion(1,
+                    (phase == PhaseInWalk) ? ShapeWalk : (phase == PhaseWalkOnly) ?
+                    ShapeWalkOnly : ShapeRandom,
+                    1);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+        if (waited > 20_000) begin
+          $fatal(1, "occasion %0d never reached phase %s", b, phase.name());
+        end
+      end while (!in_phase(
+          b, phase
+      ));
+      reset_context(1);
+      wait (n_reported == n_pushed);
+      if (!occ_finished[a] || occ_reset[a]) $fatal(1, "occasion %0d of context 0 was lost", a);
+      $display("reset context 1 with occasion %0d in phase %s, context 0 occasion %0d in half %0d",
+               b, phase.name(), a, occ_half[a]);
+    end
+    // A reset with only waiting descriptors and one with nothing at all
+    @(posedge clk);
+    push_occasion(1, ShapeRandom, 2);
+    push_occasion(1, ShapeRandom, 2);
+    reset_context(2);
+    reset_context(3);
+    wait (n_reported == n_pushed);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1152,6 +1420,7 @@ module tb_lnt_seq
     random_aborts = 0;
     repeat (2000) @(posedge clk);
     directed_aborts();
+    directed_resets();
     repeat (20) @(posedge clk);
     if (!idle) $fatal(1, "idle low after every report");
     if (half_owner[0] >= 0 || half_owner[1] >= 0) $fatal(1, "a half is still owned at the end");
@@ -1162,10 +1431,18 @@ module tb_lnt_seq
              restricted_reports, walk_only_reports);
     end
     if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3
-        || reuse_in_detection == 0) begin
-      $fatal(1, "weak coverage: %0d aborts hit, %0d missed, %0d good reports, %0d reuses",
-             aborts_hit, aborts_missed, ok_reports, reuse_in_detection);
+        || reuse_in_detection == 0 || cross_context_order == 0 || equal_tag_aborts == 0) begin
+      $fatal(1, {"weak coverage: %0d aborts hit, %0d missed, %0d good reports, %0d reuses, ",
+                 "%0d results ahead of an older push, %0d aborts with the tag in another context"},
+             aborts_hit, aborts_missed, ok_reports, reuse_in_detection, cross_context_order,
+             equal_tag_aborts);
     end
+    $display("results ahead of an older push of another context: %0d", cross_context_order);
+    $display("aborts whose tag was queued in another context: %0d", equal_tag_aborts);
+    $display({"context resets %0d, entries dropped without a job %0d, retired %0d, ",
+              "longest reset %0d cycles"}, resets_done, n_dropped, retired_seen,
+               reset_cycles_worst);
+    if (retired_seen == 0) $fatal(1, "weak coverage: no entry retired by a reset");
     $display("halves taken again while the previous occasion was unreported: %0d",
              reuse_in_detection);
     $display("occasions %0d good %0d aborts hit %0d missed %0d flushes %0d padded beats %0d",
