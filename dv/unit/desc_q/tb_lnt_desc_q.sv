@@ -377,9 +377,6 @@ module tb_lnt_desc_q
     expect_eq("reset waits for processing", int'(ctx_resetting[1]), 1);
     proc_busy[1] = 1'b0;
     repeat (10) @(negedge clk);
-    expect_eq("reset waits for the started report", int'(ctx_resetting[1]), 1);
-    start_report(busy_entry);
-    repeat (10) @(negedge clk);
     expect_eq("reset waits for the writer", int'(ctx_resetting[1]), 1);
     ctx_quiet[1] = 1'b1;
     cycles = 0;
@@ -391,6 +388,13 @@ module tb_lnt_desc_q
     expect_eq("count of the reset context", int'(ctx_state[1].count), 0);
     expect_eq("entries of the reset context freed", live_of(1), 0);
     expect_eq("other context keeps its entry", int'(entry_live[other]), 1);
+    // The entry in processing had no report start, so it is retired: the
+    // writer keeps dropping its context until the header leaves
+    expect_eq("writer drops while an entry is retired", int'(u_dut.ctx_drop_o[1]), 1);
+    expect_eq("retired entry held out of the pool", int'(u_dut.retired_q[busy_entry]), 1);
+    start_report(busy_entry);
+    expect_eq("writer drop ends with the header", int'(u_dut.ctx_drop_o[1]), 0);
+    expect_eq("retired entry back in the pool", int'(u_dut.retired_q[busy_entry]), 0);
     expect_eq("other context count", int'(ctx_state[0].count), 1);
     // Root marks of the context were cleared, and its sequence restarts
     push_expect(1, 8, Roots, 0);

@@ -1432,16 +1432,16 @@ module tb_lnt_seq
     end
     if (aborts_hit < 5 || aborts_missed < 5 || ok_reports < Occasions / 3
         || reuse_in_detection == 0 || cross_context_order == 0 || equal_tag_aborts == 0) begin
-      $fatal(1, {"weak coverage: %0d aborts hit, %0d missed, %0d good reports, %0d reuses, ",
-                 "%0d results ahead of an older push, %0d aborts with the tag in another context"},
-             aborts_hit, aborts_missed, ok_reports, reuse_in_detection, cross_context_order,
-             equal_tag_aborts);
+      $fatal(
+          1,
+          "weak coverage: %0d %0d %0d %0d %0d %0d (aborts hit and missed, good reports, reuses, results ahead of an older push, aborts with the tag elsewhere)",
+          aborts_hit, aborts_missed, ok_reports, reuse_in_detection, cross_context_order,
+          equal_tag_aborts);
     end
     $display("results ahead of an older push of another context: %0d", cross_context_order);
     $display("aborts whose tag was queued in another context: %0d", equal_tag_aborts);
-    $display({"context resets %0d, entries dropped without a job %0d, retired %0d, ",
-              "longest reset %0d cycles"}, resets_done, n_dropped, retired_seen,
-               reset_cycles_worst);
+    $display("context resets %0d, dropped without a job %0d, retired %0d, longest %0d cycles",
+             resets_done, n_dropped, retired_seen, reset_cycles_worst);
     if (retired_seen == 0) $fatal(1, "weak coverage: no entry retired by a reset");
     $display("halves taken again while the previous occasion was unreported: %0d",
              reuse_in_detection);
