@@ -5,8 +5,9 @@
 module tb_lnt_ingress
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 16,
-    parameter int unsigned Cycles     = 400_000
+    parameter int unsigned NumStreams  = 16,
+    parameter int unsigned NumContexts = 4,
+    parameter int unsigned Cycles      = 400_000
 );
 
   localparam time ClockPeriod = 10ns;
@@ -23,12 +24,14 @@ module tb_lnt_ingress
     logic [SymbolW-1:0]   symbol;
     logic [InExpW-1:0]    exponent;
     logic [TagW-1:0]      tag;
+    context_t             ctx;
     bit                   last;
     int unsigned          gap;
   } beat_t;
 
   typedef struct {
     logic [TagW-1:0] tag;
+    int              entry;
     occ_status_e     status;
     bit              detail;
     stream_exp_t     stream_exp;
@@ -61,7 +64,7 @@ module tb_lnt_ingress
     if (!rst_n) begin
       domain_en_q <= 1'b0;
     end else begin
-      domain_en_q <= wake || tvalid || (|aborted);
+      domain_en_q <= wake || tvalid || (|(aborted & waiting));
     end
   end
 
@@ -76,88 +79,95 @@ module tb_lnt_ingress
   // Design under test
   // --------------------------------------------------------------------------
 
-  logic                           tvalid;
-  logic                           tready;
-  logic          [ AxisDataW-1:0] tdata;
-  axis_user_t                     tuser;
-  logic                           tlast;
-  occ_cfg_t                       entry_cfg         [QueueDepth];
-  logic          [   QueueIdxW:0] wr_ptr;
-  logic          [   QueueIdxW:0] data_ptr;
-  logic          [   QueueIdxW:0] rd_ptr;
-  logic                           data_adv;
-  logic          [QueueDepth-1:0] aborted;
-  logic                           discard;
-  logic          [           1:0] half_free;
-  logic                           claim;
-  logic                           claim_half;
-  logic          [      TagW-1:0] claim_tag;
-  logic          [ QueueIdxW-1:0] claim_index;
-  logic                           handover;
-  logic                           in_release;
-  logic                           own_half;
-  logic          [      TagW-1:0] own_tag;
-  logic          [ QueueIdxW-1:0] own_index;
-  buf_req_t                       buf_req;
-  logic                           buf_half;
-  logic          [  BankSelW-1:0] buf_bank;
-  buf_req_t                       bank_req          [NumStreams];
-  buf_req_t                       beam_req          [NumStreams];
-  logic                           done_valid;
-  logic                           done_ready;
-  ingress_done_t                  done;
-  logic          [           1:0] proc_release;
-  logic          [      TagW-1:0] proc_release_tag  [         2];
-  logic          [ QueueIdxW-1:0] proc_release_index[         2];
-  buf_req_t                       proc_req          [         2] [NumStreams];
-  buf_word_t                      proc_rdata        [         2] [NumStreams];
-  rexp_wr_t                       rexp_wr;
-  logic          [      RowW-1:0] rexp_row          [         1];
-  wexp_t                          rexp              [         1];
+  logic                            tvalid;
+  logic                            tready;
+  logic          [  AxisDataW-1:0] tdata;
+  axis_user_t                      tuser;
+  logic                            tlast;
+  occ_cfg_t                        entry_cfg         [QueueDepth];
+  logic          [ QueueDepth-1:0] live;
+  logic          [ QueueDepth-1:0] waiting;
+  logic          [ QueueDepth-1:0] older             [QueueDepth];
+  bit                              expected          [QueueDepth];
+  logic          [NumContexts-1:0] ctx_enable;
+  logic          [NumContexts-1:0] ctx_resetting;
+  logic                            data_adv;
+  entry_t                          data_adv_entry;
+  logic          [ QueueDepth-1:0] aborted;
+  logic          [NumContexts-1:0] discard;
+  logic                            discard_unknown;
+  logic          [NumContexts-1:0] ctx_open;
+  logic          [            1:0] half_free;
+  logic                            claim;
+  logic                            claim_half;
+  entry_t                          claim_index;
+  logic                            handover;
+  logic                            in_release;
+  logic                            own_half;
+  entry_t                          own_index;
+  buf_req_t                        buf_req;
+  logic                            buf_half;
+  logic          [   BankSelW-1:0] buf_bank;
+  buf_req_t                        bank_req          [NumStreams];
+  buf_req_t                        beam_req          [NumStreams];
+  logic                            done_valid;
+  logic                            done_ready;
+  ingress_done_t                   done;
+  logic          [            1:0] proc_release;
+  entry_t                          proc_release_index[         2];
+  buf_req_t                        proc_req          [         2] [NumStreams];
+  buf_word_t                       proc_rdata        [         2] [NumStreams];
+  rexp_wr_t                        rexp_wr;
+  logic          [       RowW-1:0] rexp_row          [         1];
+  wexp_t                           rexp              [         1];
 
   lnt_ingress #(
-      .NumStreams(NumStreams)
+      .NumStreams (NumStreams),
+      .NumContexts(NumContexts)
   ) u_dut (
-      .clk_i          (gated_clk),
-      .rst_ni         (rst_n),
-      .domain_en_i    (domain_en_q),
-      .wake_o         (wake),
-      .active_o       (active),
-      .s_axis_tvalid_i(tvalid),
-      .s_axis_tready_o(tready),
-      .s_axis_tdata_i (tdata),
-      .s_axis_tuser_i (tuser),
-      .s_axis_tlast_i (tlast),
-      .entry_cfg_i    (entry_cfg),
-      .wr_ptr_i       (wr_ptr),
-      .data_ptr_i     (data_ptr),
-      .data_adv_o     (data_adv),
-      .aborted_i      (aborted),
-      .discard_o      (discard),
-      .half_free_i    (half_free),
-      .claim_o        (claim),
-      .claim_half_o   (claim_half),
-      .claim_tag_o    (claim_tag),
-      .claim_index_o  (claim_index),
-      .handover_o     (handover),
-      .release_o      (in_release),
-      .own_half_o     (own_half),
-      .own_tag_o      (own_tag),
-      .own_index_o    (own_index),
-      .buf_req_o      (bank_req),
-      .buf_half_o     (buf_half),
-      .beam_wake_o    (),
-      .beam_start_o   (),
-      .beam_occ_o     (),
-      .beam_valid_o   (),
-      .beam_ready_i   (1'b0),
-      .beam_beat_o    (),
-      .beam_busy_i    (1'b0),
-      .beam_exp_i     ('0),
-      .beam_req_i     (beam_req),
-      .done_valid_o   (done_valid),
-      .done_ready_i   (done_ready),
-      .done_o         (done)
+      .clk_i            (gated_clk),
+      .rst_ni           (rst_n),
+      .domain_en_i      (domain_en_q),
+      .wake_o           (wake),
+      .active_o         (active),
+      .s_axis_tvalid_i  (tvalid),
+      .s_axis_tready_o  (tready),
+      .s_axis_tdata_i   (tdata),
+      .s_axis_tuser_i   (tuser),
+      .s_axis_tlast_i   (tlast),
+      .entry_cfg_i      (entry_cfg),
+      .entry_waiting_i  (waiting),
+      .entry_older_i    (older),
+      .aborted_i        (aborted),
+      .ctx_enable_i     (ctx_enable),
+      .ctx_resetting_i  (ctx_resetting),
+      .data_adv_o       (data_adv),
+      .data_adv_entry_o (data_adv_entry),
+      .discard_o        (discard),
+      .discard_unknown_o(discard_unknown),
+      .ctx_open_o       (ctx_open),
+      .half_free_i      (half_free),
+      .claim_o          (claim),
+      .claim_half_o     (claim_half),
+      .claim_index_o    (claim_index),
+      .handover_o       (handover),
+      .release_o        (in_release),
+      .own_half_o       (own_half),
+      .own_index_o      (own_index),
+      .buf_req_o        (bank_req),
+      .buf_half_o       (buf_half),
+      .beam_wake_o      (),
+      .beam_start_o     (),
+      .beam_occ_o       (),
+      .beam_valid_o     (),
+      .beam_ready_i     (1'b0),
+      .beam_beat_o      (),
+      .beam_busy_i      (1'b0),
+      .beam_exp_i       ('0),
+      .beam_req_i       (beam_req),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_o           (done)
   );
 
   always_comb begin
@@ -204,50 +214,50 @@ module tb_lnt_ingress
       .rexp_rd_o           (rexp),
       .claim_i             (claim),
       .claim_half_i        (claim_half),
-      .claim_tag_i         (claim_tag),
       .claim_index_i       (claim_index),
       .in_handover_i       (handover),
       .in_release_i        (in_release),
       .in_half_sel_i       (own_half),
-      .in_tag_i            (own_tag),
       .in_index_i          (own_index),
       .proc_release_i      (proc_release),
-      .proc_release_tag_i  (proc_release_tag),
       .proc_release_index_i(proc_release_index),
-      .half_free_o         (half_free)
+      .half_free_o         (half_free),
+      .half_proc_o         (),
+      .half_index_o        ()
   );
 
   // --------------------------------------------------------------------------
   // Testbench state
   // --------------------------------------------------------------------------
 
-  string                       test_name;
-  int unsigned                 cycle;
-  beat_t                       stream_q          [$];
-  result_t                     expect_q          [$];
-  write_t                      write_q           [$];
-  int unsigned                 discards;
-  int unsigned                 expect_discards;
-  int unsigned                 results_seen;
-  int unsigned                 writes_seen;
-  int unsigned                 ignore_writes;
-  bit                          hold_halves;
-  bit                          random_ready;
-  int unsigned                 gap_percent;
-  int unsigned                 first_beat_stalls;
-  int unsigned                 packet_stalls;
-  bit                          stale_release;
-  int unsigned                 stale_half;
-  int unsigned                 beats_sent;
-  logic        [  QueueIdxW:0] res_ptr;
-  int unsigned                 release_timer     [2];
-  logic        [     TagW-1:0] release_tag_q     [2];
-  logic        [QueueIdxW-1:0] release_idx_q     [2];
-  bit                          release_pending   [2];
-  int unsigned                 saturated_seen;
-  int unsigned                 renorm_seen;
-  int unsigned                 guard_shift_seen;
-  int unsigned                 guard_exp_seen;
+  string       test_name;
+  int unsigned cycle;
+  beat_t       stream_q          [          $];
+  result_t     expect_q          [          $];
+  write_t      write_q           [          $];
+  int unsigned discards;
+  int unsigned expect_discards;
+  int unsigned results_seen;
+  int unsigned writes_seen;
+  int unsigned ignore_writes;
+  bit          hold_halves;
+  bit          random_ready;
+  int unsigned gap_percent;
+  int unsigned first_beat_stalls;
+  int unsigned packet_stalls;
+  bit          stale_release;
+  int unsigned stale_half;
+  int unsigned beats_sent;
+  int unsigned release_timer     [          2];
+  entry_t      release_idx_q     [          2];
+  int unsigned discards_ctx      [NumContexts];
+  int unsigned discards_unknown;
+  context_t    row_ctx;
+  bit          release_pending   [          2];
+  int unsigned saturated_seen;
+  int unsigned renorm_seen;
+  int unsigned guard_shift_seen;
+  int unsigned guard_exp_seen;
 
   // --------------------------------------------------------------------------
   // Watchdog
@@ -302,6 +312,7 @@ module tb_lnt_ingress
       tuser.symbol   <= stream_q[0].symbol;
       tuser.exponent <= stream_q[0].exponent;
       tuser.tag      <= stream_q[0].tag;
+      tuser.ctx      <= stream_q[0].ctx;
       tlast          <= stream_q[0].last;
     end
   end
@@ -327,31 +338,65 @@ module tb_lnt_ingress
   // Descriptor queue model
   // --------------------------------------------------------------------------
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_ptr <= '0;
-    end else if (data_adv) begin
-      if (data_ptr == wr_ptr) begin
-        $fatal(1, "cycle %0d: data_adv with no waiting descriptor", cycle);
+  // The pool clears the waiting mark in the cycle after the advance
+  always @(posedge clk) begin
+    if (rst_n && data_adv) begin
+      if (!waiting[data_adv_entry]) begin
+        $fatal(1, "cycle %0d: data_adv of entry %0d, which is not waiting", cycle, data_adv_entry);
       end
-      data_ptr <= data_ptr + 1'b1;
+      waiting[data_adv_entry] = 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && discard) begin
-      discards++;
+    if (rst_n) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (discard[c]) begin
+          discards++;
+          discards_ctx[c]++;
+        end
+      end
+      if (discard_unknown) begin
+        discards++;
+        discards_unknown++;
+      end
     end
   end
 
+  // Oldest live entry of a context with a tag whose result is not yet
+  // expected, or -1
+  function automatic int entry_of(int ctx, logic [TagW-1:0] tag);
+    int pick = -1;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (live[e] && !expected[e] && entry_cfg[e].ctx == context_t'(ctx) && entry_cfg[e].tag == tag
+          && (pick < 0 || older[e][pick])) begin
+        pick = e;
+      end
+    end
+    return pick;
+  endfunction
+
+  // Entries come from the pool in random order
   task automatic push_desc(input logic [TagW-1:0] tag, input lra_e lra, input int kbar,
                            input int streams_log2, input int symbols, input int timeout,
-                           input cov_src_e cov_src = COV_SEQUENCE);
+                           input cov_src_e cov_src = COV_SEQUENCE, input int ctx = 0);
     occ_cfg_t cfg;
-    if ((QueueIdxW + 1)'(wr_ptr - rd_ptr) >= QueueDepth) begin
+    int e;
+    int seen;
+    e = -1;
+    seen = 0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (!live[i]) begin
+        seen++;
+        if ($urandom_range(seen - 1) == 0) e = i;
+      end
+    end
+    if (e < 0) begin
       $fatal(1, "testbench pushed into a full queue");
     end
     cfg = '0;
+    cfg.entry = entry_t'(e);
+    cfg.ctx = context_t'(ctx);
     cfg.tag = tag;
     cfg.lra = lra;
     cfg.kbar = KbarW'(kbar);
@@ -361,9 +406,15 @@ module tb_lnt_ingress
     cfg.groups = SymbolW'(symbols);
     cfg.timeout = TimeoutW'(timeout);
     cfg.cov_src = cov_src;
-    entry_cfg[wr_ptr[QueueIdxW-1:0]] = cfg;
-    aborted[wr_ptr[QueueIdxW-1:0]] = 1'b0;
-    wr_ptr = wr_ptr + 1'b1;
+    entry_cfg[e] = cfg;
+    aborted[e] = 1'b0;
+    expected[e] = 0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      older[i][e] = live[i];
+      older[e][i] = 1'b0;
+    end
+    live[e] = 1'b1;
+    waiting[e] = 1'b1;
   endtask
 
   // --------------------------------------------------------------------------
@@ -381,12 +432,13 @@ module tb_lnt_ingress
       result_t exp;
       results_seen++;
       if (expect_q.size() == 0) begin
-        $fatal(1, "cycle %0d: unexpected result tag %0d status %0d", cycle, done.tag, done.status);
+        $fatal(1, "cycle %0d: unexpected result entry %0d status %0d", cycle, done.entry,
+               done.status);
       end
       exp = expect_q.pop_front();
-      if (done.tag !== exp.tag || done.status !== exp.status) begin
-        $fatal(1, "cycle %0d: result tag %0d status %s, expected tag %0d status %s", cycle,
-               done.tag, done.status.name(), exp.tag, exp.status.name());
+      if (int'(done.entry) !== exp.entry || done.status !== exp.status) begin
+        $fatal(1, "cycle %0d: result entry %0d status %s, expected entry %0d (tag %0h) status %s",
+               cycle, done.entry, done.status.name(), exp.entry, exp.tag, exp.status.name());
       end
       if (exp.detail && (done.stream_exp !== exp.stream_exp)) begin
         $fatal(1, "cycle %0d: stream exponents %h, expected %h", cycle, done.stream_exp,
@@ -399,20 +451,19 @@ module tb_lnt_ingress
       if (done.status == ST_OK) begin
         release_pending[done.half] <= 1'b1;
         release_timer[done.half]   <= $urandom_range(40);
-        release_tag_q[done.half]   <= done.tag;
-        release_idx_q[done.half]   <= res_ptr[QueueIdxW-1:0];
+        release_idx_q[done.half]   <= done.entry;
       end
-      res_ptr <= res_ptr + 1'b1;
-      rd_ptr <= rd_ptr + 1'b1;
-      aborted[res_ptr[QueueIdxW-1:0]] <= 1'b0;
+      // The entry is committed at once
+      live[done.entry] = 1'b0;
+      expected[done.entry] = 0;
+      aborted[done.entry] <= 1'b0;
     end
   end
 
   for (genvar h = 0; h < 2; h++) begin : gen_release
     assign proc_release[h] = rst_n && ((release_pending[h] && (release_timer[h] == 0)
                                         && !hold_halves) || (stale_release && stale_half == h));
-    assign proc_release_tag[h] = stale_release ? ~release_tag_q[h] : release_tag_q[h];
-    assign proc_release_index[h] = release_idx_q[h];
+    assign proc_release_index[h] = stale_release ? ~release_idx_q[h] : release_idx_q[h];
 
     always @(posedge clk) begin
       if (proc_release[h]) begin
@@ -613,6 +664,7 @@ module tb_lnt_ingress
       b.symbol = SymbolW'(symbol);
       b.exponent = InExpW'(block_exp[t/3]);
       b.tag = tag;
+      b.ctx = row_ctx;
       b.last = 0;
       b.gap = 0;
       beats.push_back(b);
@@ -624,6 +676,7 @@ module tb_lnt_ingress
   task automatic make_packet(ref beat_t beats[$], input occ_cfg_t cfg);
     int streams = 1 << cfg.streams_log2;
     int order[$];
+    row_ctx = cfg.ctx;
     for (int r = 0; r < streams * cfg.symbols; r++) order.push_back(r);
     order.shuffle();
     foreach (order[i]) begin
@@ -631,6 +684,7 @@ module tb_lnt_ingress
                ));
     end
     beats[beats.size()-1].last = 1;
+    row_ctx = '0;
   endtask
 
   // Rows for the two covariance sources. Per stream, resource blocks that
@@ -674,6 +728,7 @@ module tb_lnt_ingress
         b.symbol = SymbolW'(symbol);
         b.exponent = InExpW'(block_exp);
         b.tag = cfg.tag;
+        b.ctx = cfg.ctx;
         b.last = 0;
         b.gap = 0;
         beats.push_back(b);
@@ -683,9 +738,11 @@ module tb_lnt_ingress
   endtask
 
   function automatic occ_cfg_t cfg_of(logic [TagW-1:0] tag, lra_e lra, int kbar, int streams_log2,
-                                      int symbols, int timeout, cov_src_e cov_src = COV_SEQUENCE);
+                                      int symbols, int timeout, cov_src_e cov_src = COV_SEQUENCE,
+                                      int ctx = 0);
     occ_cfg_t cfg = '0;
     cfg.tag = tag;
+    cfg.ctx = context_t'(ctx);
     cfg.lra = lra;
     cfg.kbar = KbarW'(kbar);
     cfg.streams_log2 = 3'(streams_log2);
@@ -705,7 +762,10 @@ module tb_lnt_ingress
     status = model_checks(cfg, beats, fail_at);
     if (status == ST_OK) status = end_status;
     model_writes(cfg, beats, fail_at, stream_exp, sat_count);
-    r.tag = cfg.tag;
+    r.tag   = cfg.tag;
+    r.entry = entry_of(cfg.ctx, cfg.tag);
+    if (r.entry < 0) $fatal(1, "no entry of context %0d tag %0h to expect", cfg.ctx, cfg.tag);
+    expected[r.entry] = 1;
     r.status = status;
     r.detail = (status == ST_OK);
     r.stream_exp = stream_exp;
@@ -714,9 +774,12 @@ module tb_lnt_ingress
     foreach (beats[i]) stream_q.push_back(beats[i]);
   endtask
 
-  task automatic expect_only(logic [TagW-1:0] tag, occ_status_e status);
+  task automatic expect_only(logic [TagW-1:0] tag, occ_status_e status, int ctx = 0);
     result_t r;
-    r.tag = tag;
+    r.tag   = tag;
+    r.entry = entry_of(ctx, tag);
+    if (r.entry < 0) $fatal(1, "no entry of context %0d tag %0h to expect", ctx, tag);
+    expected[r.entry] = 1;
     r.status = status;
     r.detail = 0;
     r.stream_exp = '0;
@@ -780,12 +843,18 @@ module tb_lnt_ingress
     stream_q.delete();
     expect_q.delete();
     write_q.delete();
-    wr_ptr = '0;
-    rd_ptr = '0;
-    res_ptr = '0;
+    live = '0;
+    waiting = '0;
+    foreach (older[i]) older[i] = '0;
+    foreach (expected[i]) expected[i] = 0;
     aborted = '0;
     discards = 0;
     expect_discards = 0;
+    discards_unknown = 0;
+    foreach (discards_ctx[i]) discards_ctx[i] = 0;
+    ctx_enable = '1;
+    ctx_resetting = '0;
+    row_ctx = '0;
     release_pending[0] = 0;
     release_pending[1] = 0;
     release_timer[0] = 0;
@@ -1031,12 +1100,13 @@ module tb_lnt_ingress
   task automatic scenario_abort();
     occ_cfg_t cfg;
     beat_t beats[$];
+    int open_entry;
 
     // Abort of a waiting descriptor before any beat
     push_desc(8'h80, LRA_139, 2, 0, 1, 400);
     push_desc(8'h81, LRA_139, 2, 0, 1, 400);
     repeat (5) @(posedge clk);
-    aborted[data_ptr[QueueIdxW-1:0]] = 1'b1;
+    aborted[entry_of(0, 8'h80)] = 1'b1;
     expect_only(8'h80, ST_ABORTED);
     repeat (10) @(posedge clk);
     cfg = cfg_of(8'h80, LRA_139, 2, 0, 1, 400);
@@ -1056,17 +1126,172 @@ module tb_lnt_ingress
     beats.delete();
     make_packet(beats, cfg);
     beats[60].gap = 30;
+    open_entry = entry_of(0, 8'h82);
     expect_only(8'h82, ST_ABORTED);
     ignore_writes = 1;
     send_raw(beats);
     wait (stream_q.size() < beats.size() - 55);
-    aborted[(wr_ptr-1'b1)&4'hf] = 1'b1;
+    aborted[open_entry] = 1'b1;
     wait (stream_q.size() == 0);
     repeat (10) @(posedge clk);
     ignore_writes = 0;
     write_q.delete();
     good_occasion(8'h83, LRA_139, 2, 1, 2);
     drain("abort open");
+  endtask
+
+  // Expected discard counts per context, checked after a drain
+  task automatic check_discards(string label, int ctx0, int ctx1, int unknown);
+    if (discards_ctx[0] != ctx0 || discards_ctx[1] != ctx1 || discards_unknown != unknown) begin
+      $fatal(1, "%s: discards %0d and %0d, unknown %0d, expected %0d and %0d, unknown %0d", label,
+             discards_ctx[0], discards_ctx[1], discards_unknown, ctx0, ctx1, unknown);
+    end
+  endtask
+
+  task automatic scenario_contexts();
+    occ_cfg_t cfg;
+    occ_cfg_t other;
+    beat_t beats[$];
+    int base0;
+    int base1;
+    int open_entry;
+
+    base0 = discards_ctx[0];
+    base1 = discards_ctx[1];
+
+    // Equal tags in two contexts: each packet takes the descriptor of its
+    // own context, in the order the packets arrive
+    push_desc(8'hc0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+    push_desc(8'hc0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    cfg = cfg_of(8'hc0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    cfg = cfg_of(8'hc0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    drain("equal tags in two contexts");
+
+    // MISSING_DATA within the context of the packet only
+    push_desc(8'hc1, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+    push_desc(8'hc1, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    push_desc(8'hc2, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+    expect_only(8'hc1, ST_MISSING_DATA, 0);
+    cfg = cfg_of(8'hc2, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    drain("missing data in one context");
+    if (!waiting[entry_of(1, 8'hc1)]) $fatal(1, "descriptor of the other context left waiting");
+    cfg = cfg_of(8'hc1, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    drain("other context after missing data");
+
+    // A packet with a tag that only another context has is discarded and
+    // counted in its own context, and the descriptor keeps waiting
+    push_desc(8'hc3, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    cfg = cfg_of(8'hc3, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_raw(beats);
+    expect_discards++;
+    drain("tag of another context");
+    check_discards("tag of another context", base0 + 1, base1, 0);
+
+    // Disabled context: discarded and counted whatever its tag
+    ctx_enable[1] = 1'b0;
+    cfg = cfg_of(8'hc3, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_raw(beats);
+    expect_discards++;
+    drain("disabled context");
+    check_discards("disabled context", base0 + 1, base1 + 1, 0);
+    ctx_enable[1] = 1'b1;
+
+    // Resetting context: the same
+    ctx_resetting[1] = 1'b1;
+    beats.delete();
+    make_packet(beats, cfg);
+    send_raw(beats);
+    expect_discards++;
+    drain("resetting context");
+    check_discards("resetting context", base0 + 1, base1 + 2, 0);
+    ctx_resetting[1] = 1'b0;
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    drain("context enabled again");
+
+    // A discard ends at a beat of another context, which is matched
+    push_desc(8'hc4, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    cfg = cfg_of(8'hc4, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+    beats.delete();
+    make_packet(beats, cfg);
+    beats[beats.size()-1].last = 0;
+    send_raw(beats[0:9]);
+    expect_discards++;
+    cfg = cfg_of(8'hc4, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    drain("discard ended by a context change");
+    check_discards("discard ended by a context change", base0 + 2, base1 + 2, 0);
+
+    // TRUNCATED on a change of context with the same tag: the beat of the
+    // other context starts its own packet
+    push_desc(8'hc5, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 0);
+    push_desc(8'hc5, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    cfg = cfg_of(8'hc5, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 0);
+    beats.delete();
+    make_packet(beats, cfg);
+    beats = beats[0:35];
+    send_matched(cfg, beats, ST_TRUNCATED);
+    other = cfg_of(8'hc5, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    beats.delete();
+    make_packet(beats, other);
+    send_matched(other, beats, ST_OK);
+    drain("truncated by a context change");
+
+    // Context number at or above NumContexts
+    if (NumContexts < 4) begin
+      cfg = cfg_of(8'hc6, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 3);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_raw(beats);
+      expect_discards++;
+      drain("unknown context");
+      check_discards("unknown context", base0 + 2, base1 + 2, 1);
+    end
+
+    // Reset of a context with an open packet: the sequencer marks the entry
+    // aborted, the occasion ends and the rest is dropped without a count
+    push_desc(8'hc7, LRA_139, 2, 1, 2, 400, COV_SEQUENCE, 1);
+    cfg = cfg_of(8'hc7, LRA_139, 2, 1, 2, 400, COV_SEQUENCE, 1);
+    beats.delete();
+    make_packet(beats, cfg);
+    beats[60].gap = 30;
+    open_entry = entry_of(1, 8'hc7);
+    expect_only(8'hc7, ST_ABORTED, 1);
+    ignore_writes = 1;
+    send_raw(beats);
+    wait (stream_q.size() < beats.size() - 55);
+    if (!ctx_open[1] || ctx_open[0]) $fatal(1, "open packet not shown for its context");
+    ctx_resetting[1] = 1'b1;
+    aborted[open_entry] = 1'b1;
+    wait (expect_q.size() == 0);
+    repeat (4) @(posedge clk);
+    if (ctx_open[1]) $fatal(1, "open packet of the reset context not ended");
+    wait (stream_q.size() == 0);
+    repeat (10) @(posedge clk);
+    ctx_resetting[1] = 1'b0;
+    ignore_writes = 0;
+    write_q.delete();
+    drain("reset with an open packet");
+    check_discards("reset with an open packet", base0 + 2, base1 + 2, (NumContexts < 4) ? 1 : 0);
   endtask
 
   task automatic scenario_halves();
@@ -1138,6 +1363,7 @@ module tb_lnt_ingress
     tuser.symbol = beats[0].symbol;
     tuser.exponent = beats[0].exponent;
     tuser.tag = beats[0].tag;
+    tuser.ctx = beats[0].ctx;
     tlast = beats[0].last;
     drain("reset");
   endtask
@@ -1184,6 +1410,7 @@ module tb_lnt_ingress
     scenario_timeout();
     scenario_tags();
     scenario_abort();
+    scenario_contexts();
     scenario_halves();
     scenario_stale();
     scenario_reset();
