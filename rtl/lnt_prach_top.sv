@@ -53,6 +53,10 @@ module lnt_prach_top
 );
 
   localparam int unsigned Lanes = (NUM_STREAMS == 16) ? 2 : 1;
+  localparam int unsigned Contexts = NUM_CONTEXTS;
+
+  // One bit per context
+  typedef logic [Contexts-1:0] ctx_mask_t;
 
   // Written flags of the weight sets, one per set and port
   typedef logic [WeightSets-1:0][MaxPorts-1:0] weight_flags_t;
@@ -108,13 +112,38 @@ module lnt_prach_top
   logic                             report_done;
   occ_status_e                      report_status;
   occ_cfg_t                         entry_cfg          [ QueueDepth];
-  logic           [    QueueIdxW:0] wr_ptr;
-  logic           [    QueueIdxW:0] data_ptr;
   logic                             data_adv;
   logic                             root_re;
   logic           [  RootSlotW-1:0] root_slot;
   logic           [            5:0] root_rindex;
   logic           [      RootW-1:0] root_value;
+
+  // Contexts, descriptor pool and report order on the queue side
+  ctx_cmd_t                         ctx_cmd            [   Contexts];
+  ctx_mask_t                        ctx_enable;
+  logic           [     QuotaW-1:0] quota              [   Contexts];
+  context_t                         root_ctx;
+  ctx_state_t                       ctx_state          [   Contexts];
+  ctx_mask_t                        ctx_resetting;
+  ctx_mask_t                        ctx_drop;
+  ctx_mask_t                        ctx_quiet;
+  ctx_mask_t                        ctx_open;
+  ctx_mask_t                        ctx_discard;
+  logic                             discard_unknown;
+  ctx_mask_t                        ctx_abort_miss;
+  ctx_mask_t                        proc_busy;
+  logic           [ WeightSets-1:0] ctx_weight_ready   [   Contexts];
+  logic           [ QueueDepth-1:0] entry_live;
+  logic           [ QueueDepth-1:0] entry_waiting;
+  logic           [ QueueDepth-1:0] entry_started;
+  logic           [ QueueDepth-1:0] entry_older        [ QueueDepth];
+  logic           [ QueueDepth-1:0] settle;
+  logic                             waiting_aborted;
+  entry_t                           data_adv_entry;
+  entry_t                           report_start_entry;
+  logic                             commit;
+  entry_t                           commit_entry;
+  entry_t                           det_flush_entry;
 
   // Ingress and buffer
   logic                             ingress_wake;
@@ -124,16 +153,14 @@ module lnt_prach_top
   logic           [ QueueDepth-1:0] aborted;
   logic           [            1:0] half_free;
   logic           [            1:0] half_proc;
-  logic           [  QueueIdxW-1:0] half_index         [          2];
+  entry_t                           half_index         [          2];
   logic                             claim;
   logic                             claim_half;
-  logic           [       TagW-1:0] claim_tag;
-  logic           [  QueueIdxW-1:0] claim_index;
+  entry_t                           claim_index;
   logic                             handover;
   logic                             in_release;
   logic                             own_half;
-  logic           [       TagW-1:0] own_tag;
-  logic           [  QueueIdxW-1:0] own_index;
+  entry_t                           own_index;
   buf_req_t                         in_req             [NUM_STREAMS];
   buf_word_t                        in_rdata           [NUM_STREAMS];
   logic                             in_half;
@@ -141,8 +168,7 @@ module lnt_prach_top
   logic                             result_ready;
   ingress_done_t                    result;
   logic           [            1:0] proc_release;
-  logic           [       TagW-1:0] proc_release_tag   [          2];
-  logic           [  QueueIdxW-1:0] proc_release_index [          2];
+  entry_t                           proc_release_index [          2];
   buf_req_t                         proc_req           [          2] [   NUM_STREAMS];
   buf_word_t                        proc_rdata         [          2] [   NUM_STREAMS];
   logic                             white_half;
@@ -202,7 +228,6 @@ module lnt_prach_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             pivot_fail;
   logic           [       TagW-1:0] report_tag;
-  logic           [    QueueIdxW:0] rd_ptr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Combiner and whitener
@@ -314,7 +339,7 @@ module lnt_prach_top
   // raises its requests one cycle ahead of a start. TVALID and an abort of
   // the oldest waiting descriptor wake the ingress here rather than through
   // the unit, which keeps the unit ports registered.
-  assign head_aborted = (data_ptr != wr_ptr) && aborted[data_ptr[QueueIdxW-1:0]];
+  assign head_aborted = waiting_aborted;
   assign ingress_req = ingress_wake || s_axis_tvalid_i || head_aborted;
 
   always_comb begin
@@ -433,36 +458,53 @@ module lnt_prach_top
   );
 
   lnt_desc_q #(
-      .NumStreams(NUM_STREAMS)
+      .NumStreams (NUM_STREAMS),
+      .NumContexts(NUM_CONTEXTS)
   ) u_desc_q (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .clk_store_i     (dom_clk[DOM_DESC]),
-      .enable_i        (enable),
-      .push_i          (push),
-      .push_cfg_i      (stage_cfg),
-      .root_we_i       (root_we),
-      .root_windex_i   (root_windex),
-      .root_wvalue_i   (root_wvalue),
-      .push_done_o     (push_done),
-      .push_reason_o   (push_reason),
-      .count_o         (queue_count),
-      .entry_cfg_o     (entry_cfg),
-      .wr_ptr_o        (wr_ptr),
-      .data_ptr_o      (data_ptr),
-      .rd_ptr_o        (rd_ptr),
-      .data_adv_i      (data_adv),
-      .free_i          (report_done),
-      .weight_ready_i  (weight_ready),
-      .weight_lock_o   (weight_lock),
-      .ingress_valid_i (result_valid),
-      .ingress_ready_i (result_ready),
-      .ingress_status_i(result.status),
-      .aborted_i       (aborted),
-      .root_re_i       (root_re),
-      .root_slot_i     (root_slot),
-      .root_rindex_i   (root_rindex),
-      .root_o          (root_value)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .clk_store_i         (dom_clk[DOM_DESC]),
+      .enable_i            (enable),
+      .ctx_enable_i        (ctx_enable),
+      .quota_i             (quota),
+      .ctx_cmd_i           (ctx_cmd),
+      .stage_cfg_i         (stage_cfg),
+      .root_we_i           (root_we),
+      .root_ctx_i          (root_ctx),
+      .root_index_i        (root_windex),
+      .root_value_i        (root_wvalue),
+      .ctx_state_o         (ctx_state),
+      .ctx_resetting_o     (ctx_resetting),
+      .ctx_drop_o          (ctx_drop),
+      .count_o             (queue_count),
+      .entry_cfg_o         (entry_cfg),
+      .entry_live_o        (entry_live),
+      .entry_waiting_o     (entry_waiting),
+      .entry_started_o     (entry_started),
+      .entry_older_o       (entry_older),
+      .waiting_aborted_o   (waiting_aborted),
+      .data_adv_i          (data_adv),
+      .data_adv_entry_i    (data_adv_entry),
+      .ingress_valid_i     (result_valid),
+      .ingress_ready_i     (result_ready),
+      .ingress_entry_i     (result.entry),
+      .ingress_status_i    (result.status),
+      .ingress_discard_i   (ctx_discard),
+      .ingress_open_i      (ctx_open),
+      .aborted_i           (aborted),
+      .settle_i            (settle),
+      .abort_miss_i        (ctx_abort_miss),
+      .proc_busy_i         (proc_busy),
+      .report_start_i      (report_start),
+      .report_start_entry_i(report_start_entry),
+      .commit_i            (commit),
+      .commit_entry_i      (commit_entry),
+      .ctx_quiet_i         (ctx_quiet),
+      .weight_ready_i      (ctx_weight_ready),
+      .root_re_i           (root_re),
+      .root_slot_i         (root_slot),
+      .root_rindex_i       (root_rindex),
+      .root_o              (root_value)
   );
 
   // --------------------------------------------------------------------------
@@ -470,48 +512,52 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   lnt_ingress #(
-      .NumStreams(NUM_STREAMS)
+      .NumStreams (NUM_STREAMS),
+      .NumContexts(NUM_CONTEXTS)
   ) u_ingress (
-      .clk_i          (dom_clk[DOM_INGRESS]),
-      .rst_ni         (rst_n),
-      .domain_en_i    (dom_en[DOM_INGRESS]),
-      .wake_o         (ingress_wake),
-      .active_o       (ingress_active),
-      .s_axis_tvalid_i(s_axis_tvalid_i),
-      .s_axis_tready_o(s_axis_tready_unit),
-      .s_axis_tdata_i (s_axis_tdata_i),
-      .s_axis_tuser_i (s_axis_tuser_i),
-      .s_axis_tlast_i (s_axis_tlast_i),
-      .entry_cfg_i    (entry_cfg),
-      .wr_ptr_i       (wr_ptr),
-      .data_ptr_i     (data_ptr),
-      .data_adv_o     (data_adv),
-      .aborted_i      (aborted),
-      .discard_o      (discard),
-      .half_free_i    (half_free),
-      .claim_o        (claim),
-      .claim_half_o   (claim_half),
-      .claim_tag_o    (claim_tag),
-      .claim_index_o  (claim_index),
-      .handover_o     (handover),
-      .release_o      (in_release),
-      .own_half_o     (own_half),
-      .own_tag_o      (own_tag),
-      .own_index_o    (own_index),
-      .buf_req_o      (in_req),
-      .buf_half_o     (in_half),
-      .beam_wake_o    (beam_wake),
-      .beam_start_o   (beam_start),
-      .beam_occ_o     (beam_occ),
-      .beam_valid_o   (beam_valid),
-      .beam_ready_i   (beam_ready),
-      .beam_beat_o    (beam_beat),
-      .beam_busy_i    (beam_busy),
-      .beam_exp_i     (beam_exp),
-      .beam_req_i     (beam_req),
-      .done_valid_o   (result_valid),
-      .done_ready_i   (result_ready),
-      .done_o         (result)
+      .clk_i            (dom_clk[DOM_INGRESS]),
+      .rst_ni           (rst_n),
+      .domain_en_i      (dom_en[DOM_INGRESS]),
+      .wake_o           (ingress_wake),
+      .active_o         (ingress_active),
+      .s_axis_tvalid_i  (s_axis_tvalid_i),
+      .s_axis_tready_o  (s_axis_tready_unit),
+      .s_axis_tdata_i   (s_axis_tdata_i),
+      .s_axis_tuser_i   (s_axis_tuser_i),
+      .s_axis_tlast_i   (s_axis_tlast_i),
+      .entry_cfg_i      (entry_cfg),
+      .entry_waiting_i  (entry_waiting),
+      .entry_older_i    (entry_older),
+      .aborted_i        (aborted),
+      .ctx_enable_i     (ctx_enable),
+      .ctx_resetting_i  (ctx_resetting),
+      .data_adv_o       (data_adv),
+      .data_adv_entry_o (data_adv_entry),
+      .discard_o        (ctx_discard),
+      .discard_unknown_o(discard_unknown),
+      .ctx_open_o       (ctx_open),
+      .half_free_i      (half_free),
+      .claim_o          (claim),
+      .claim_half_o     (claim_half),
+      .claim_index_o    (claim_index),
+      .handover_o       (handover),
+      .release_o        (in_release),
+      .own_half_o       (own_half),
+      .own_index_o      (own_index),
+      .buf_req_o        (in_req),
+      .buf_half_o       (in_half),
+      .beam_wake_o      (beam_wake),
+      .beam_start_o     (beam_start),
+      .beam_occ_o       (beam_occ),
+      .beam_valid_o     (beam_valid),
+      .beam_ready_i     (beam_ready),
+      .beam_beat_o      (beam_beat),
+      .beam_busy_i      (beam_busy),
+      .beam_exp_i       (beam_exp),
+      .beam_req_i       (beam_req),
+      .done_valid_o     (result_valid),
+      .done_ready_i     (result_ready),
+      .done_o           (result)
   );
 
   lnt_occ_buf #(
@@ -533,15 +579,12 @@ module lnt_prach_top
       .rexp_rd_o           (rexp),
       .claim_i             (claim),
       .claim_half_i        (claim_half),
-      .claim_tag_i         (claim_tag),
       .claim_index_i       (claim_index),
       .in_handover_i       (handover),
       .in_release_i        (in_release),
       .in_half_sel_i       (own_half),
-      .in_tag_i            (own_tag),
       .in_index_i          (own_index),
       .proc_release_i      (proc_release),
-      .proc_release_tag_i  (proc_release_tag),
       .proc_release_index_i(proc_release_index),
       .half_free_o         (half_free),
       .half_proc_o         (half_proc),
@@ -601,8 +644,9 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   lnt_seq #(
-      .NumStreams(NUM_STREAMS),
-      .Lanes     (Lanes)
+      .NumStreams (NUM_STREAMS),
+      .Lanes      (Lanes),
+      .NumContexts(NUM_CONTEXTS)
   ) u_seq (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -614,18 +658,22 @@ module lnt_prach_top
       .result_i            (result),
       .ingress_active_i    (ingress_active),
       .entry_cfg_i         (entry_cfg),
-      .wr_ptr_i            (wr_ptr),
-      .rd_index_i          (rd_ptr[QueueIdxW-1:0]),
+      .entry_live_i        (entry_live),
+      .entry_started_i     (entry_started),
+      .entry_older_i       (entry_older),
       .queue_count_i       (queue_count),
       .aborted_o           (aborted),
-      .abort_i             (abort),
-      .abort_tag_i         (abort_tag),
-      .abort_miss_o        (abort_miss),
+      .settle_o            (settle),
+      .ctx_cmd_i           (ctx_cmd),
+      .ctx_resetting_i     (ctx_resetting),
+      .abort_miss_o        (ctx_abort_miss),
+      .proc_busy_o         (proc_busy),
       .report_start_i      (report_start),
-      .report_done_i       (report_done),
+      .report_start_entry_i(report_start_entry),
+      .commit_i            (commit),
+      .commit_entry_i      (commit_entry),
       .writer_busy_i       (rpt_busy),
       .release_o           (proc_release),
-      .release_tag_o       (proc_release_tag),
       .release_index_o     (proc_release_index),
       .half_proc_i         (half_proc),
       .half_index_i        (half_index),
@@ -687,7 +735,7 @@ module lnt_prach_top
       .job_ready_i         (job_ready),
       .job_o               (job),
       .det_flush_o         (det_flush),
-      .det_flush_tag_o     (det_flush_tag)
+      .det_flush_entry_o   (det_flush_entry)
   );
 
   // --------------------------------------------------------------------------
