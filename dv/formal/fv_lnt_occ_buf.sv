@@ -9,25 +9,22 @@ module fv_lnt_occ_buf
 #(
     parameter int unsigned NumStreams = 2
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input buf_req_t                 in_req_i            [NumStreams],
-    input logic                     in_half_i,
-    input buf_req_t                 proc_req_i          [         2][NumStreams],
-    input rexp_wr_t                 rexp_wr_i,
-    input logic                     rexp_wr_half_i,
-    input logic                     claim_i,
-    input logic                     claim_half_i,
-    input logic     [     TagW-1:0] claim_tag_i,
-    input logic     [QueueIdxW-1:0] claim_index_i,
-    input logic                     in_handover_i,
-    input logic                     in_release_i,
-    input logic                     in_half_sel_i,
-    input logic     [     TagW-1:0] in_tag_i,
-    input logic     [QueueIdxW-1:0] in_index_i,
-    input logic     [          1:0] proc_release_i,
-    input logic     [     TagW-1:0] proc_release_tag_i  [         2],
-    input logic     [QueueIdxW-1:0] proc_release_index_i[         2]
+    input logic           clk_i,
+    input logic           rst_ni,
+    input buf_req_t       in_req_i            [NumStreams],
+    input logic           in_half_i,
+    input buf_req_t       proc_req_i          [         2][NumStreams],
+    input rexp_wr_t       rexp_wr_i,
+    input logic           rexp_wr_half_i,
+    input logic           claim_i,
+    input logic           claim_half_i,
+    input entry_t         claim_index_i,
+    input logic           in_handover_i,
+    input logic           in_release_i,
+    input logic           in_half_sel_i,
+    input entry_t         in_index_i,
+    input logic     [1:0] proc_release_i,
+    input entry_t         proc_release_index_i[         2]
 );
 
   localparam int unsigned NumHalves = 2;
@@ -48,32 +45,34 @@ module fv_lnt_occ_buf
       .NumStreams(NumStreams),
       .Lanes     (2)
   ) u_buf (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .clk_mem_i           (clk_i),
-      .in_req_i            (in_req_i),
-      .in_half_i           (in_half_i),
-      .in_rdata_o          (in_rdata),
-      .proc_req_i          (proc_req_i),
-      .proc_rdata_o        (proc_rdata),
-      .rexp_wr_i           (rexp_wr_i),
-      .rexp_wr_half_i      (rexp_wr_half_i),
-      .rexp_rd_half_i      (1'b0),
-      .rexp_rd_row_i       (rexp_rd_row),
-      .rexp_rd_o           (rexp_rd),
-      .claim_i             (claim_i),
-      .claim_half_i        (claim_half_i),
-      .claim_tag_i         (claim_tag_i),
-      .claim_index_i       (claim_index_i),
-      .in_handover_i       (in_handover_i),
-      .in_release_i        (in_release_i),
-      .in_half_sel_i       (in_half_sel_i),
-      .in_tag_i            (in_tag_i),
-      .in_index_i          (in_index_i),
-      .proc_release_i      (proc_release_i),
-      .proc_release_tag_i  (proc_release_tag_i),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clk_mem_i     (clk_i),
+      .in_req_i      (in_req_i),
+      .in_half_i     (in_half_i),
+      .in_rdata_o    (in_rdata),
+      .proc_req_i    (proc_req_i),
+      .proc_rdata_o  (proc_rdata),
+      .rexp_wr_i     (rexp_wr_i),
+      .rexp_wr_half_i(rexp_wr_half_i),
+      .rexp_rd_half_i(1'b0),
+      .rexp_rd_row_i (rexp_rd_row),
+      .rexp_rd_o     (rexp_rd),
+      .claim_i       (claim_i),
+      .claim_half_i  (claim_half_i),
+
+      .claim_index_i(claim_index_i),
+      .in_handover_i(in_handover_i),
+      .in_release_i (in_release_i),
+      .in_half_sel_i(in_half_sel_i),
+
+      .in_index_i    (in_index_i),
+      .proc_release_i(proc_release_i),
+
       .proc_release_index_i(proc_release_index_i),
-      .half_free_o         (half_free)
+      .half_free_o         (half_free),
+      .half_proc_o         (),
+      .half_index_o        ()
   );
 
   // --------------------------------------------------------------------------
@@ -98,15 +97,14 @@ module fv_lnt_occ_buf
   // Owner records and bank requests
   // --------------------------------------------------------------------------
 
-  logic     [          1:0] owner      [NumHalves];
-  logic     [     TagW-1:0] owner_tag  [NumHalves];
-  logic     [QueueIdxW-1:0] owner_index[NumHalves];
-  buf_req_t                 bank_req   [NumHalves] [NumStreams];
-  logic                     bank_in_sel[NumHalves] [NumStreams];
+  logic     [1:0] owner      [NumHalves];
+  entry_t         owner_index[NumHalves];
+  buf_req_t       bank_req   [NumHalves] [NumStreams];
+  logic           bank_in_sel[NumHalves] [NumStreams];
 
   for (genvar h = 0; h < NumHalves; h++) begin : gen_probe
     assign owner[h]       = u_buf.owner_q[h];
-    assign owner_tag[h]   = u_buf.owner_tag_q[h];
+
     assign owner_index[h] = u_buf.owner_idx_q[h];
     for (genvar b = 0; b < NumStreams; b++) begin : gen_bank
       assign bank_req[h][b]    = u_buf.gen_half[h].gen_bank[b].req;
@@ -118,25 +116,21 @@ module fv_lnt_occ_buf
   // Previous cycle
   // --------------------------------------------------------------------------
 
-  logic                 past_valid_q;
-  logic [          1:0] owner_q        [NumHalves];
-  logic [     TagW-1:0] owner_tag_q    [NumHalves];
-  logic [QueueIdxW-1:0] owner_index_q  [NumHalves];
-  logic [NumHalves-1:0] claim_q;
-  logic [NumHalves-1:0] handover_q;
-  logic [NumHalves-1:0] in_release_q;
-  logic [NumHalves-1:0] proc_release_q;
-  logic [     TagW-1:0] claim_tag_q;
-  logic [QueueIdxW-1:0] claim_index_q;
-  logic [NumHalves-1:0] in_named;
-  logic [NumHalves-1:0] proc_named;
+  logic                   past_valid_q;
+  logic   [          1:0] owner_q        [NumHalves];
+  entry_t                 owner_index_q  [NumHalves];
+  logic   [NumHalves-1:0] claim_q;
+  logic   [NumHalves-1:0] handover_q;
+  logic   [NumHalves-1:0] in_release_q;
+  logic   [NumHalves-1:0] proc_release_q;
+  entry_t                 claim_index_q;
+  logic   [NumHalves-1:0] in_named;
+  logic   [NumHalves-1:0] proc_named;
 
-  // A request counts only if it names the owner's tag and queue index
+  // A request counts only if it names the owner's queue entry
   for (genvar h = 0; h < NumHalves; h++) begin : gen_named
-    assign in_named[h] = (in_half_sel_i == 1'(h)) && (in_tag_i == owner_tag[h])
-        && (in_index_i == owner_index[h]);
-    assign proc_named[h] = (proc_release_tag_i[h] == owner_tag[h])
-        && (proc_release_index_i[h] == owner_index[h]);
+    assign in_named[h]   = (in_half_sel_i == 1'(h)) && (in_index_i == owner_index[h]);
+    assign proc_named[h] = proc_release_index_i[h] == owner_index[h];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,20 +140,20 @@ module fv_lnt_occ_buf
       handover_q     <= '0;
       in_release_q   <= '0;
       proc_release_q <= '0;
-      claim_tag_q    <= '0;
+
       claim_index_q  <= '0;
       for (int h = 0; h < NumHalves; h++) begin
         owner_q[h]       <= OwnerFree;
-        owner_tag_q[h]   <= '0;
+
         owner_index_q[h] <= '0;
       end
     end else begin
       past_valid_q  <= 1'b1;
-      claim_tag_q   <= claim_tag_i;
+
       claim_index_q <= claim_index_i;
       for (int h = 0; h < NumHalves; h++) begin
         owner_q[h]        <= owner[h];
-        owner_tag_q[h]    <= owner_tag[h];
+
         owner_index_q[h]  <= owner_index[h];
         claim_q[h]        <= claim_i && (claim_half_i == 1'(h));
         handover_q[h]     <= in_handover_i && in_named[h];
@@ -205,15 +199,14 @@ module fv_lnt_occ_buf
     for (int h = 0; h < NumHalves; h++) begin
       owner_legal[h] = owner[h] != 2'd3;
       claim_legal[h] = !past_valid_q || owner[h] != OwnerIngress || owner_q[h] == OwnerIngress
-          || (owner_q[h] == OwnerFree && claim_q[h] && owner_tag[h] == claim_tag_q
-              && owner_index[h] == claim_index_q);
+          || (owner_q[h] == OwnerFree && claim_q[h] && owner_index[h] == claim_index_q);
       handover_legal[h] = !past_valid_q || owner[h] != OwnerProc || owner_q[h] == OwnerProc
           || (owner_q[h] == OwnerIngress && handover_q[h]);
       release_legal[h] = !past_valid_q || owner[h] != OwnerFree || owner_q[h] == OwnerFree
           || (owner_q[h] == OwnerIngress && in_release_q[h])
           || (owner_q[h] == OwnerProc && proc_release_q[h]);
       record_stable[h] = !past_valid_q || owner_q[h] == OwnerFree
-          || (owner_tag[h] == owner_tag_q[h] && owner_index[h] == owner_index_q[h]);
+          || owner_index[h] == owner_index_q[h];
       free_flag_legal[h] = half_free[h] == (owner[h] == OwnerFree);
       write_owned[h] = 1'b1;
       for (int b = 0; b < NumStreams; b++) begin

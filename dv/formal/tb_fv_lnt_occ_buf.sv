@@ -11,48 +11,45 @@ module tb_fv_lnt_occ_buf
 
   localparam time ClockPeriod = 10ns;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
-  buf_req_t                 in_req            [NumStreams];
-  logic                     in_half;
-  buf_req_t                 proc_req          [         2] [NumStreams];
-  rexp_wr_t                 rexp_wr;
-  logic                     claim;
-  logic                     claim_half;
-  logic     [     TagW-1:0] claim_tag;
-  logic     [QueueIdxW-1:0] claim_index;
-  logic                     in_handover;
-  logic                     in_release;
-  logic                     in_half_sel;
-  logic     [     TagW-1:0] in_tag;
-  logic     [QueueIdxW-1:0] in_index;
-  logic     [          1:0] proc_release;
-  logic     [     TagW-1:0] proc_release_tag  [         2];
-  logic     [QueueIdxW-1:0] proc_release_index[         2];
+  logic           clk = 1'b0;
+  logic           rst_n = 1'b0;
+  buf_req_t       in_req            [NumStreams];
+  logic           in_half;
+  buf_req_t       proc_req          [         2] [NumStreams];
+  rexp_wr_t       rexp_wr;
+  logic           claim;
+  logic           claim_half;
+  entry_t         claim_index;
+  logic           in_handover;
+  logic           in_release;
+  logic           in_half_sel;
+  entry_t         in_index;
+  logic     [1:0] proc_release;
+  entry_t         proc_release_index[         2];
 
   always #(ClockPeriod / 2) clk = ~clk;
 
   fv_lnt_occ_buf #(
       .NumStreams(NumStreams)
   ) u_harness (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .in_req_i            (in_req),
-      .in_half_i           (in_half),
-      .proc_req_i          (proc_req),
-      .rexp_wr_i           (rexp_wr),
-      .rexp_wr_half_i      (1'b0),
-      .claim_i             (claim),
-      .claim_half_i        (claim_half),
-      .claim_tag_i         (claim_tag),
-      .claim_index_i       (claim_index),
-      .in_handover_i       (in_handover),
-      .in_release_i        (in_release),
-      .in_half_sel_i       (in_half_sel),
-      .in_tag_i            (in_tag),
-      .in_index_i          (in_index),
-      .proc_release_i      (proc_release),
-      .proc_release_tag_i  (proc_release_tag),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .in_req_i      (in_req),
+      .in_half_i     (in_half),
+      .proc_req_i    (proc_req),
+      .rexp_wr_i     (rexp_wr),
+      .rexp_wr_half_i(1'b0),
+      .claim_i       (claim),
+      .claim_half_i  (claim_half),
+
+      .claim_index_i(claim_index),
+      .in_handover_i(in_handover),
+      .in_release_i (in_release),
+      .in_half_sel_i(in_half_sel),
+
+      .in_index_i    (in_index),
+      .proc_release_i(proc_release),
+
       .proc_release_index_i(proc_release_index)
   );
 
@@ -62,7 +59,7 @@ module tb_fv_lnt_occ_buf
 
   // Inputs change just after the clock edge, from the owner records of that
   // cycle, so that the port contracts hold. Processing releases sometimes
-  // name a stale tag or index, which the buffer must ignore.
+  // name a stale entry, which the buffer must ignore.
   task automatic drive();
     logic [1:0] owner        [2];
     logic       ingress_half;
@@ -94,20 +91,17 @@ module tb_fv_lnt_occ_buf
     half        = 1'($urandom);
     claim       = (owner[half] == 2'd0) && ($urandom_range(3) == 0);
     claim_half  = half;
-    claim_tag   = TagW'($urandom_range(3));
-    claim_index = QueueIdxW'($urandom_range(3));
+    claim_index = entry_t'($urandom_range(3));
 
     in_half_sel = 1'($urandom);
-    in_tag      = u_harness.owner_tag[in_half_sel];
+
     in_index    = u_harness.owner_index[in_half_sel];
     in_handover = (owner[in_half_sel] == 2'd1) && ($urandom_range(3) == 0);
     in_release  = (owner[in_half_sel] == 2'd1) && !in_handover && ($urandom_range(7) == 0);
 
     for (int h = 0; h < 2; h++) begin
       proc_release[h] = ($urandom_range(3) == 0);
-      proc_release_tag[h] = ($urandom_range(3) == 0) ? TagW'($urandom_range(3)) :
-          u_harness.owner_tag[h];
-      proc_release_index[h] = ($urandom_range(3) == 0) ? QueueIdxW'($urandom_range(3)) :
+      proc_release_index[h] = ($urandom_range(3) == 0) ? entry_t'($urandom_range(3)) :
           u_harness.owner_index[h];
     end
   endtask
@@ -118,17 +112,17 @@ module tb_fv_lnt_occ_buf
     rexp_wr      = '0;
     claim        = 1'b0;
     claim_half   = 1'b0;
-    claim_tag    = '0;
+
     claim_index  = '0;
     in_handover  = 1'b0;
     in_release   = 1'b0;
     in_half_sel  = 1'b0;
-    in_tag       = '0;
+
     in_index     = '0;
     proc_release = '0;
     releases     = 0;
     for (int h = 0; h < 2; h++) begin
-      proc_release_tag[h]   = '0;
+
       proc_release_index[h] = '0;
       for (int b = 0; b < NumStreams; b++) begin
         in_req[b]      = '0;
