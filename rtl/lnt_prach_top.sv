@@ -54,6 +54,10 @@ module lnt_prach_top
 );
 
   localparam int unsigned Lanes = (NUM_STREAMS == 16) ? 2 : 1;
+  localparam int unsigned Contexts = NUM_CONTEXTS;
+
+  // One bit per context
+  typedef logic [Contexts-1:0] ctx_mask_t;
 
   // Written flags of the weight sets, one per set and port
   typedef logic [WeightSets-1:0][MaxPorts-1:0] weight_flags_t;
@@ -74,10 +78,10 @@ module lnt_prach_top
   logic                             rst_n;
   logic                             gate_open;
   logic                             rst_sync_n;
-  logic                             dom_clk            [ NumDomains];
+  logic                             dom_clk            [  NumDomains];
   domain_mask_t                     dom_req;
   domain_mask_t                     dom_en;
-  logic           [           31:0] gated_count        [ NumDomains];
+  logic           [           31:0] gated_count        [  NumDomains];
 
   // Register file and descriptor queue
   logic                             push;
@@ -85,47 +89,45 @@ module lnt_prach_top
   logic                             root_we;
   logic           [            5:0] root_windex;
   logic           [      RootW-1:0] root_wvalue;
-  logic                             push_done;
-  logic           [            3:0] push_reason;
   logic           [            4:0] queue_count;
   logic                             enable;
-  logic                             abort;
-  logic           [       TagW-1:0] abort_tag;
-  logic                             abort_miss;
-  logic                             discard;
   logic                             idle;
-  logic                             ring_enable;
   logic           [ AXI_ADDR_W-1:0] ring_base          [NUM_CONTEXTS];
-  logic           [   RingIdxW-1:0] ring_size;
-  logic           [   RingIdxW-1:0] ring_cons;
-  logic                             ring_reload;
-  logic                             resume;
-  logic           [   RingIdxW-1:0] ring_prod;
-  logic                             reload_clears;
-  logic                             resume_clears;
-  logic                             ring_full;
-  logic                             halted;
-  logic                             bus_error;
-  logic                             report_done;
-  occ_status_e                      report_status;
-  occ_cfg_t                         entry_cfg          [ QueueDepth];
-  logic           [    QueueIdxW:0] wr_ptr;
-  logic           [    QueueIdxW:0] data_ptr;
+  occ_cfg_t                         entry_cfg          [  QueueDepth];
   logic                             data_adv;
   logic                             root_re;
   logic           [  RootSlotW-1:0] root_slot;
   logic           [            5:0] root_rindex;
   logic           [      RootW-1:0] root_value;
 
-  // Contexts
-  ctx_cmd_t                         ctx_cmd            [NUM_CONTEXTS];
+  // Contexts, descriptor pool and report order on the queue side
+  ctx_cmd_t                         ctx_cmd            [    Contexts];
+  ctx_mask_t                        ctx_enable;
+  logic                             ctx_enable_page    [    Contexts];
+  logic           [     QuotaW-1:0] quota              [    Contexts];
   context_t                         root_ctx;
-  logic                             ctx_enable         [NUM_CONTEXTS];
-  logic           [     QuotaW-1:0] quota              [NUM_CONTEXTS];
-  ring_cfg_t                        ring_cfg           [NUM_CONTEXTS];
-  ctx_state_t                       ctx_state          [NUM_CONTEXTS];
-  ring_state_t                      ring_state         [NUM_CONTEXTS];
+  ctx_state_t                       ctx_state          [    Contexts];
+  ctx_mask_t                        ctx_resetting;
+  ctx_mask_t                        ctx_drop;
+  ctx_mask_t                        ctx_quiet;
+  ctx_mask_t                        ctx_open;
+  ctx_mask_t                        ctx_discard;
   logic                             discard_unknown;
+  ring_cfg_t                        ring_cfg           [    Contexts];
+  ring_state_t                      ring_state         [    Contexts];
+  ctx_mask_t                        ctx_abort_miss;
+  ctx_mask_t                        proc_busy;
+  logic           [ QueueDepth-1:0] entry_live;
+  logic           [ QueueDepth-1:0] entry_waiting;
+  logic           [ QueueDepth-1:0] entry_started;
+  logic           [ QueueDepth-1:0] entry_older        [  QueueDepth];
+  logic           [ QueueDepth-1:0] settle;
+  logic                             waiting_aborted;
+  entry_t                           data_adv_entry;
+  entry_t                           report_start_entry;
+  logic                             commit;
+  entry_t                           commit_entry;
+  entry_t                           det_flush_entry;
 
   // Ingress and buffer
   logic                             ingress_wake;
@@ -135,27 +137,24 @@ module lnt_prach_top
   logic           [ QueueDepth-1:0] aborted;
   logic           [            1:0] half_free;
   logic           [            1:0] half_proc;
-  logic           [  QueueIdxW-1:0] half_index         [          2];
+  entry_t                           half_index         [           2];
   logic                             claim;
   logic                             claim_half;
-  logic           [       TagW-1:0] claim_tag;
-  logic           [  QueueIdxW-1:0] claim_index;
+  entry_t                           claim_index;
   logic                             handover;
   logic                             in_release;
   logic                             own_half;
-  logic           [       TagW-1:0] own_tag;
-  logic           [  QueueIdxW-1:0] own_index;
-  buf_req_t                         in_req             [NUM_STREAMS];
-  buf_word_t                        in_rdata           [NUM_STREAMS];
+  entry_t                           own_index;
+  buf_req_t                         in_req             [ NUM_STREAMS];
+  buf_word_t                        in_rdata           [ NUM_STREAMS];
   logic                             in_half;
   logic                             result_valid;
   logic                             result_ready;
   ingress_done_t                    result;
   logic           [            1:0] proc_release;
-  logic           [       TagW-1:0] proc_release_tag   [          2];
-  logic           [  QueueIdxW-1:0] proc_release_index [          2];
-  buf_req_t                         proc_req           [          2] [   NUM_STREAMS];
-  buf_word_t                        proc_rdata         [          2] [   NUM_STREAMS];
+  entry_t                           proc_release_index [           2];
+  buf_req_t                         proc_req           [           2] [   NUM_STREAMS];
+  buf_word_t                        proc_rdata         [           2] [   NUM_STREAMS];
   logic                             white_half;
   logic                             corr_half;
   logic                             cov_sel;
@@ -173,7 +172,7 @@ module lnt_prach_top
   logic                             beam_busy;
   logic                             beam_clk_req;
   stream_exp_t                      beam_exp;
-  buf_req_t                         beam_req           [NUM_STREAMS];
+  buf_req_t                         beam_req           [ NUM_STREAMS];
   weight_req_t                      weight_req;
   logic                             weight_access;
   logic           [WeightAddrW-1:0] waddr              [NUM_CONTEXTS];
@@ -182,7 +181,6 @@ module lnt_prach_top
   logic           [ WeightSets-1:0] weight_ready       [NUM_CONTEXTS];
   weight_flags_t                    weight_written     [NUM_CONTEXTS];
   logic                             weight_clk_req;
-  logic           [ WeightSets-1:0] weight_lock;
 
   // Sequencer
   domain_mask_t                     seq_wake;
@@ -195,8 +193,8 @@ module lnt_prach_top
   occ_ctx_t                         cov_ctx;
   logic                             cov_busy;
   logic                             cov_done;
-  buf_req_t                         cov_req            [NUM_STREAMS];
-  buf_word_t                        cov_rdata          [NUM_STREAMS];
+  buf_req_t                         cov_req            [ NUM_STREAMS];
+  buf_word_t                        cov_rdata          [ NUM_STREAMS];
   logic                             rdd_valid;
   logic                             rdd_ready;
   rdd_entry_t                       rdd;
@@ -213,7 +211,6 @@ module lnt_prach_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             pivot_fail;
   logic           [       TagW-1:0] report_tag;
-  logic           [    QueueIdxW:0] rd_ptr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Combiner and whitener
@@ -222,15 +219,15 @@ module lnt_prach_top
   occ_ctx_t                         white_ctx;
   logic                             comb_busy;
   logic                             comb_done;
-  buf_req_t                         comb_req           [NUM_STREAMS];
-  buf_word_t                        comb_rdata         [NUM_STREAMS];
+  buf_req_t                         comb_req           [ NUM_STREAMS];
+  buf_word_t                        comb_rdata         [ NUM_STREAMS];
   logic                             beat_valid;
   logic                             beat_ready;
   comb_meta_t                       beat_meta;
-  iq15_t                            beat_data          [NUM_STREAMS] [SamplesPerBeat];
+  iq15_t                            beat_data          [ NUM_STREAMS] [SamplesPerBeat];
   logic                             wb_valid;
   logic                             wb_ready;
-  buf_req_t                         wb_req             [NUM_STREAMS];
+  buf_req_t                         wb_req             [ NUM_STREAMS];
   logic                             white_start;
   logic                             white_flush;
   logic                             white_busy;
@@ -250,20 +247,20 @@ module lnt_prach_top
   logic                             corr_busy;
   logic                             corr_done;
   logic                             corr_read_done;
-  buf_req_t                         corr_req           [NUM_STREAMS];
-  buf_word_t                        corr_rdata         [NUM_STREAMS];
-  logic           [       RowW-1:0] rexp_row           [      Lanes];
-  wexp_t                            rexp               [      Lanes];
+  buf_req_t                         corr_req           [ NUM_STREAMS];
+  buf_word_t                        corr_rdata         [ NUM_STREAMS];
+  logic           [       RowW-1:0] rexp_row           [       Lanes];
+  wexp_t                            rexp               [       Lanes];
   logic                             xf_valid;
   logic                             xf_ready;
-  cplx18_t                          xf_data            [      Lanes] [SamplesPerBeat];
+  cplx18_t                          xf_data            [       Lanes] [SamplesPerBeat];
   xf_meta_t                         xf_meta;
   logic                             xf_long;
   logic                             xf_first;
   logic                             xf_last;
   logic                             ifft_in_valid;
   logic                             ifft_in_ready;
-  cplx18_t                          ifft_in_data       [      Lanes] [SamplesPerBeat];
+  cplx18_t                          ifft_in_data       [       Lanes] [SamplesPerBeat];
   xf_meta_t                         ifft_in_meta;
   logic                             ifft_in_long;
   logic                             ifft_in_first;
@@ -271,7 +268,7 @@ module lnt_prach_top
   logic                             ifft_busy;
   logic                             ifft_out_valid;
   logic                             ifft_out_ready;
-  cplx18_t                          ifft_out_data      [      Lanes] [SamplesPerBeat];
+  cplx18_t                          ifft_out_data      [       Lanes] [SamplesPerBeat];
   logic           [   PdpWordW-1:0] ifft_out_word;
   xf_meta_t                         ifft_out_meta;
   logic                             ifft_out_first;
@@ -288,16 +285,6 @@ module lnt_prach_top
   logic                             job_link;
   det_job_t                         job;
   logic                             det_flush;
-  logic           [       TagW-1:0] det_flush_tag;
-  entry_t                           det_flush_entry;
-  logic           [NUM_CONTEXTS-1:0] ctx_resetting;
-  logic           [NUM_CONTEXTS-1:0] ctx_quiet;
-  entry_t                           report_start_entry;
-  ring_cfg_t                        ring_cfg           [NUM_CONTEXTS];
-  logic           [ AXI_ADDR_W-1:0] ring_base_ctx      [NUM_CONTEXTS];
-  ring_state_t                      ring_state         [NUM_CONTEXTS];
-  logic                             commit;
-  entry_t                           commit_entry;
   logic                             det_in_ready;
   logic                             det_plan_ready;
   logic                             rec_valid;
@@ -334,8 +321,15 @@ module lnt_prach_top
   // raises its requests one cycle ahead of a start. TVALID and an abort of
   // the oldest waiting descriptor wake the ingress here rather than through
   // the unit, which keeps the unit ports registered.
-  assign head_aborted = (data_ptr != wr_ptr) && aborted[data_ptr[QueueIdxW-1:0]];
+  assign head_aborted = waiting_aborted;
   assign ingress_req = ingress_wake || s_axis_tvalid_i || head_aborted;
+
+  always_comb begin
+    push = 1'b0;
+    for (int c = 0; c < Contexts; c++) begin
+      push |= ctx_cmd[c].push;
+    end
+  end
 
   always_comb begin
     dom_req              = seq_wake;
@@ -351,7 +345,7 @@ module lnt_prach_top
     dom_req[DOM_DET]     = seq_wake[DOM_DET] || det_busy || ifft_out_valid || plan_valid;
     // A register write may pulse the ring reload or resume, so the writer
     // clock runs in the cycle after every register bank write.
-    dom_req[DOM_RPT]     = rpt_busy || rec_valid || dom_en[DOM_REGS];
+    dom_req[DOM_RPT]     = rpt_busy || rec_valid || dom_en[DOM_REGS] || (ctx_drop != '0);
     dom_req[DOM_BEAM]    = beam_wake || beam_clk_req || beam_busy;
     // The setup-phase decode clocks the access phase, in which the register
     // file presents the request, and the request clocks the cycle after it
@@ -420,7 +414,7 @@ module lnt_prach_top
       .root_index_o     (root_windex),
       .root_value_o     (root_wvalue),
       .enable_o         (enable),
-      .ctx_enable_o     (ctx_enable),
+      .ctx_enable_o     (ctx_enable_page),
       .quota_o          (quota),
       .ring_cfg_o       (ring_cfg),
       .ring_base_o      (ring_base),
@@ -439,37 +433,58 @@ module lnt_prach_top
       .irq_o            (irq_unit)
   );
 
+  for (genvar c = 0; c < Contexts; c++) begin : gen_ctx_enable
+    assign ctx_enable[c] = ctx_enable_page[c];
+  end
+
   lnt_desc_q #(
-      .NumStreams(NUM_STREAMS)
+      .NumStreams (NUM_STREAMS),
+      .NumContexts(NUM_CONTEXTS)
   ) u_desc_q (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .clk_store_i     (dom_clk[DOM_DESC]),
-      .enable_i        (enable),
-      .push_i          (push),
-      .push_cfg_i      (stage_cfg),
-      .root_we_i       (root_we),
-      .root_windex_i   (root_windex),
-      .root_wvalue_i   (root_wvalue),
-      .push_done_o     (push_done),
-      .push_reason_o   (push_reason),
-      .count_o         (queue_count),
-      .entry_cfg_o     (entry_cfg),
-      .wr_ptr_o        (wr_ptr),
-      .data_ptr_o      (data_ptr),
-      .rd_ptr_o        (rd_ptr),
-      .data_adv_i      (data_adv),
-      .free_i          (report_done),
-      .weight_ready_i  (weight_ready),
-      .weight_lock_o   (weight_lock),
-      .ingress_valid_i (result_valid),
-      .ingress_ready_i (result_ready),
-      .ingress_status_i(result.status),
-      .aborted_i       (aborted),
-      .root_re_i       (root_re),
-      .root_slot_i     (root_slot),
-      .root_rindex_i   (root_rindex),
-      .root_o          (root_value)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .clk_store_i         (dom_clk[DOM_DESC]),
+      .enable_i            (enable),
+      .ctx_enable_i        (ctx_enable),
+      .quota_i             (quota),
+      .ctx_cmd_i           (ctx_cmd),
+      .stage_cfg_i         (stage_cfg),
+      .root_we_i           (root_we),
+      .root_ctx_i          (root_ctx),
+      .root_index_i        (root_windex),
+      .root_value_i        (root_wvalue),
+      .ctx_state_o         (ctx_state),
+      .ctx_resetting_o     (ctx_resetting),
+      .ctx_drop_o          (ctx_drop),
+      .count_o             (queue_count),
+      .entry_cfg_o         (entry_cfg),
+      .entry_live_o        (entry_live),
+      .entry_waiting_o     (entry_waiting),
+      .entry_started_o     (entry_started),
+      .entry_older_o       (entry_older),
+      .waiting_aborted_o   (waiting_aborted),
+      .data_adv_i          (data_adv),
+      .data_adv_entry_i    (data_adv_entry),
+      .ingress_valid_i     (result_valid),
+      .ingress_ready_i     (result_ready),
+      .ingress_entry_i     (result.entry),
+      .ingress_status_i    (result.status),
+      .ingress_discard_i   (ctx_discard),
+      .ingress_open_i      (ctx_open),
+      .aborted_i           (aborted),
+      .settle_i            (settle),
+      .abort_miss_i        (ctx_abort_miss),
+      .proc_busy_i         (proc_busy),
+      .report_start_i      (report_start),
+      .report_start_entry_i(report_start_entry),
+      .commit_i            (commit),
+      .commit_entry_i      (commit_entry),
+      .ctx_quiet_i         (ctx_quiet),
+      .weight_ready_i      (weight_ready),
+      .root_re_i           (root_re),
+      .root_slot_i         (root_slot),
+      .root_rindex_i       (root_rindex),
+      .root_o              (root_value)
   );
 
   // --------------------------------------------------------------------------
@@ -477,48 +492,52 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   lnt_ingress #(
-      .NumStreams(NUM_STREAMS)
+      .NumStreams (NUM_STREAMS),
+      .NumContexts(NUM_CONTEXTS)
   ) u_ingress (
-      .clk_i          (dom_clk[DOM_INGRESS]),
-      .rst_ni         (rst_n),
-      .domain_en_i    (dom_en[DOM_INGRESS]),
-      .wake_o         (ingress_wake),
-      .active_o       (ingress_active),
-      .s_axis_tvalid_i(s_axis_tvalid_i),
-      .s_axis_tready_o(s_axis_tready_unit),
-      .s_axis_tdata_i (s_axis_tdata_i),
-      .s_axis_tuser_i (s_axis_tuser_i),
-      .s_axis_tlast_i (s_axis_tlast_i),
-      .entry_cfg_i    (entry_cfg),
-      .wr_ptr_i       (wr_ptr),
-      .data_ptr_i     (data_ptr),
-      .data_adv_o     (data_adv),
-      .aborted_i      (aborted),
-      .discard_o      (discard),
-      .half_free_i    (half_free),
-      .claim_o        (claim),
-      .claim_half_o   (claim_half),
-      .claim_tag_o    (claim_tag),
-      .claim_index_o  (claim_index),
-      .handover_o     (handover),
-      .release_o      (in_release),
-      .own_half_o     (own_half),
-      .own_tag_o      (own_tag),
-      .own_index_o    (own_index),
-      .buf_req_o      (in_req),
-      .buf_half_o     (in_half),
-      .beam_wake_o    (beam_wake),
-      .beam_start_o   (beam_start),
-      .beam_occ_o     (beam_occ),
-      .beam_valid_o   (beam_valid),
-      .beam_ready_i   (beam_ready),
-      .beam_beat_o    (beam_beat),
-      .beam_busy_i    (beam_busy),
-      .beam_exp_i     (beam_exp),
-      .beam_req_i     (beam_req),
-      .done_valid_o   (result_valid),
-      .done_ready_i   (result_ready),
-      .done_o         (result)
+      .clk_i            (dom_clk[DOM_INGRESS]),
+      .rst_ni           (rst_n),
+      .domain_en_i      (dom_en[DOM_INGRESS]),
+      .wake_o           (ingress_wake),
+      .active_o         (ingress_active),
+      .s_axis_tvalid_i  (s_axis_tvalid_i),
+      .s_axis_tready_o  (s_axis_tready_unit),
+      .s_axis_tdata_i   (s_axis_tdata_i),
+      .s_axis_tuser_i   (s_axis_tuser_i),
+      .s_axis_tlast_i   (s_axis_tlast_i),
+      .entry_cfg_i      (entry_cfg),
+      .entry_waiting_i  (entry_waiting),
+      .entry_older_i    (entry_older),
+      .aborted_i        (aborted),
+      .ctx_enable_i     (ctx_enable),
+      .ctx_resetting_i  (ctx_resetting),
+      .data_adv_o       (data_adv),
+      .data_adv_entry_o (data_adv_entry),
+      .discard_o        (ctx_discard),
+      .discard_unknown_o(discard_unknown),
+      .ctx_open_o       (ctx_open),
+      .half_free_i      (half_free),
+      .claim_o          (claim),
+      .claim_half_o     (claim_half),
+      .claim_index_o    (claim_index),
+      .handover_o       (handover),
+      .release_o        (in_release),
+      .own_half_o       (own_half),
+      .own_index_o      (own_index),
+      .buf_req_o        (in_req),
+      .buf_half_o       (in_half),
+      .beam_wake_o      (beam_wake),
+      .beam_start_o     (beam_start),
+      .beam_occ_o       (beam_occ),
+      .beam_valid_o     (beam_valid),
+      .beam_ready_i     (beam_ready),
+      .beam_beat_o      (beam_beat),
+      .beam_busy_i      (beam_busy),
+      .beam_exp_i       (beam_exp),
+      .beam_req_i       (beam_req),
+      .done_valid_o     (result_valid),
+      .done_ready_i     (result_ready),
+      .done_o           (result)
   );
 
   lnt_occ_buf #(
@@ -540,15 +559,12 @@ module lnt_prach_top
       .rexp_rd_o           (rexp),
       .claim_i             (claim),
       .claim_half_i        (claim_half),
-      .claim_tag_i         (claim_tag),
       .claim_index_i       (claim_index),
       .in_handover_i       (handover),
       .in_release_i        (in_release),
       .in_half_sel_i       (own_half),
-      .in_tag_i            (own_tag),
       .in_index_i          (own_index),
       .proc_release_i      (proc_release),
-      .proc_release_tag_i  (proc_release_tag),
       .proc_release_index_i(proc_release_index),
       .half_free_o         (half_free),
       .half_proc_o         (half_proc),
@@ -609,8 +625,9 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
 
   lnt_seq #(
-      .NumStreams(NUM_STREAMS),
-      .Lanes     (Lanes)
+      .NumStreams (NUM_STREAMS),
+      .Lanes      (Lanes),
+      .NumContexts(NUM_CONTEXTS)
   ) u_seq (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -622,18 +639,22 @@ module lnt_prach_top
       .result_i            (result),
       .ingress_active_i    (ingress_active),
       .entry_cfg_i         (entry_cfg),
-      .wr_ptr_i            (wr_ptr),
-      .rd_index_i          (rd_ptr[QueueIdxW-1:0]),
+      .entry_live_i        (entry_live),
+      .entry_started_i     (entry_started),
+      .entry_older_i       (entry_older),
       .queue_count_i       (queue_count),
       .aborted_o           (aborted),
-      .abort_i             (abort),
-      .abort_tag_i         (abort_tag),
-      .abort_miss_o        (abort_miss),
+      .settle_o            (settle),
+      .ctx_cmd_i           (ctx_cmd),
+      .ctx_resetting_i     (ctx_resetting),
+      .abort_miss_o        (ctx_abort_miss),
+      .proc_busy_o         (proc_busy),
       .report_start_i      (report_start),
-      .report_done_i       (report_done),
+      .report_start_entry_i(report_start_entry),
+      .commit_i            (commit),
+      .commit_entry_i      (commit_entry),
       .writer_busy_i       (rpt_busy),
       .release_o           (proc_release),
-      .release_tag_o       (proc_release_tag),
       .release_index_o     (proc_release_index),
       .half_proc_i         (half_proc),
       .half_index_i        (half_index),
@@ -695,7 +716,7 @@ module lnt_prach_top
       .job_ready_i         (job_ready),
       .job_o               (job),
       .det_flush_o         (det_flush),
-      .det_flush_tag_o     (det_flush_tag)
+      .det_flush_entry_o   (det_flush_entry)
   );
 
   // --------------------------------------------------------------------------
@@ -875,30 +896,30 @@ module lnt_prach_top
       .Lanes      (Lanes),
       .NumContexts(NUM_CONTEXTS)
   ) u_det (
-      .clk_i         (dom_clk[DOM_DET]),
-      .rst_ni        (rst_n),
-      .busy_o        (det_busy),
-      .job_valid_i   (job_valid && job_link),
-      .job_ready_o   (det_job_ready),
-      .job_i         (job),
-      .flush_i       (det_flush),
-      .flush_entry_i (det_flush_entry),
-      .ctx_resetting_i(ctx_resetting),
-      .in_valid_i    (ifft_out_valid && pdp_link),
-      .in_ready_o    (det_in_ready),
-      .in_data_i     (ifft_out_data),
-      .in_word_i     (ifft_out_word),
-      .in_meta_i     (ifft_out_meta),
-      .in_long_i     (pdp_long),
-      .in_first_i    (ifft_out_first),
-      .in_last_i     (ifft_out_last),
-      .plan_valid_i  (plan_valid && plan_link),
-      .plan_ready_o  (det_plan_ready),
-      .plan_item_i   (plan_item),
-      .rec_valid_o   (rec_valid),
-      .rec_ready_i   (rec_ready),
-      .rec_o         (rec),
-      .report_start_o(report_start),
+      .clk_i               (dom_clk[DOM_DET]),
+      .rst_ni              (rst_n),
+      .busy_o              (det_busy),
+      .job_valid_i         (job_valid && job_link),
+      .job_ready_o         (det_job_ready),
+      .job_i               (job),
+      .flush_i             (det_flush),
+      .flush_entry_i       (det_flush_entry),
+      .ctx_resetting_i     (ctx_drop),
+      .in_valid_i          (ifft_out_valid && pdp_link),
+      .in_ready_o          (det_in_ready),
+      .in_data_i           (ifft_out_data),
+      .in_word_i           (ifft_out_word),
+      .in_meta_i           (ifft_out_meta),
+      .in_long_i           (pdp_long),
+      .in_first_i          (ifft_out_first),
+      .in_last_i           (ifft_out_last),
+      .plan_valid_i        (plan_valid && plan_link),
+      .plan_ready_o        (det_plan_ready),
+      .plan_item_i         (plan_item),
+      .rec_valid_o         (rec_valid),
+      .rec_ready_i         (rec_ready),
+      .rec_o               (rec),
+      .report_start_o      (report_start),
       .report_start_entry_o(report_start_entry)
   );
 
@@ -916,9 +937,9 @@ module lnt_prach_top
       .rec_ready_o    (rpt_rec_ready),
       .rec_i          (rec),
       .ring_cfg_i     (ring_cfg),
-      .ring_base_i    (ring_base_ctx),
+      .ring_base_i    (ring_base),
       .ring_state_o   (ring_state),
-      .ctx_resetting_i(ctx_resetting),
+      .ctx_resetting_i(ctx_drop),
       .ctx_quiet_o    (ctx_quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),
