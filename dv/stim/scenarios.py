@@ -3257,7 +3257,7 @@ def spread_exponents(sc, desc, rows, saturate_port=None):
 
 def beam_write_set(sc, wset, weights, ports):
     sc.write_weights(wset, weights, ports)
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
 
 
 def beam_setup(sc, case, first_tag):
@@ -3374,7 +3374,7 @@ def beam_errors(sc, case):
     assert set(statuses[1::2]) == {"OK"}, statuses
     sc.read(st.REG_IRQ_STATUS, st.IRQ_OCC_ERROR, st.IRQ_OCC_ERROR)
     sc.write(st.REG_IRQ_STATUS, 0xFF)
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
     return 0
 
 
@@ -3396,10 +3396,10 @@ def beam_abort(sc, case):
     # waiting, no beat yet
     target = beam_push(sc, "abort_waiting", bm.beam_desc(sc.num_streams, tags.next(), ports,
                                                           beams, 1, **BEAM_SPEC))
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
     nxt = beam_direct(sc, tags, "after_abort_waiting")
     sc.abort(target.desc.tag)
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
     sc.send(direct_beats(sc, nxt))
     sc.wait_reports(len(sc.block.entries))
 
@@ -3431,7 +3431,7 @@ def beam_abort(sc, case):
     sc.wait(case.get("processing_delay", 100))
     sc.abort(target.desc.tag)
     sc.wait_reports(len(sc.block.entries))
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
 
     # the aborted set forms the next occasion with its new weights
     desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 1, **BEAM_SPEC)
@@ -3483,7 +3483,7 @@ def beam_reset(sc, case):
                                                           beams, 0, **BEAM_SPEC))
     queued = beam_direct(sc, tags, "queued_behind_open")
     sc.read(st.REG_STATUS, sc.block.queued() << 4, STATUS_QUEUE_COUNT)
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
     beats = sc.beats_of(target, "random")
     cut = int(sc.rng.integers(len(beats) // 4, len(beats) // 2))
     sc.send(beats[:cut], gap_max=0)
@@ -3494,7 +3494,7 @@ def beam_reset(sc, case):
     sc.reset(keep=kept, mode=3, open_beats=cut)
 
     sc.setup(ring_size=128, ring_base=0x8000_8000)
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
     sc.read(st.REG_WADDR, sc.block.weight_read(st.REG_WADDR))
     beam_check_written(sc)
     sc.read(st.REG_DISCARDS, sc.block.discards)
@@ -3577,7 +3577,7 @@ def beam_rewrite(sc, case):
     occ = beam_push_then_write(sc, desc, 0)
     occ.rows = bm.make_port_rows(sc.rng, desc, beam_signal(sc, desc))
     sc.read(st.REG_WADDR, 0x013)
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
 
     # the other set is rewritten while the occasion waits and runs
     beam_write_set(sc, 1, beam_weights_for(sc, probe, 20.0, -5.0), ports)
@@ -3591,14 +3591,14 @@ def beam_rewrite(sc, case):
 
     # the first report commits while the second holds set 0, which stays locked
     sc.wait_reports(len(sc.block.entries) - 1)
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
     sc.weight_write(st.REG_WADDR, 0)
     assert sc.weight_write(st.REG_WDATA, 0x00010001)
     sc.read(st.REG_WADDR, 0)
     sc.host.append(f"SIGNAL {hold}")
     sc.send(beats[-held:])
     sc.wait_reports(len(sc.block.entries))
-    sc.read(st.REG_WSTATUS, sc.block.weight_read(st.REG_WSTATUS))
+    sc.weight_read(st.REG_WSTATUS)
 
     # refused beam push (ports below beams, or set 1 not ready), then a write with no idle cycle
     sc.weight_write(st.REG_WADDR, 0x400)
