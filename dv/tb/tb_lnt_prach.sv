@@ -668,6 +668,7 @@ module tb_lnt_prach #(
 
   // start of every report with a place in the processing order
   typedef struct {
+    int      section;
     int      ctx;
     int      ordinal;
     int      order;
@@ -772,6 +773,7 @@ module tb_lnt_prach #(
 
     // the report starts with the last address handshake at its header slot
     if (exp.order >= 0) begin
+      report_start.section = current_section;
       report_start.ctx = ctx;
       report_start.ordinal = exp.ordinal;
       report_start.order = exp.order;
@@ -1924,7 +1926,8 @@ module tb_lnt_prach #(
     foreach (sorted[i]) line = {line, $sformatf(" %0d:%0d", sorted[i].ctx, sorted[i].order)};
     if (sorted.size() != 0) $display("ORDER report starts (context:order)%s", line);
     for (int i = 1; i < sorted.size(); i++) begin
-      if (sorted[i].order <= sorted[i-1].order)
+      // order numbers restart in every global section
+      if (sorted[i].section == sorted[i-1].section && sorted[i].order <= sorted[i-1].order)
         $fatal(1, "report %0d of context %0d (order %0d) started before report %0d of context %0d (order %0d)",
                sorted[i-1].ordinal, sorted[i-1].ctx, sorted[i-1].order, sorted[i].ordinal,
                sorted[i].ctx, sorted[i].order);
