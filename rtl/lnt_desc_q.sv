@@ -199,6 +199,7 @@ module lnt_desc_q
   logic         [NumContexts-1:0] reset_cmd;
   logic         [NumContexts-1:0] reset_done;
   logic         [NumContexts-1:0] commit_ctx;
+  logic         [NumContexts-1:0] accept_ctx;
   logic         [NumContexts-1:0] adv_ctx;
 
   // Push decision
@@ -281,6 +282,7 @@ module lnt_desc_q
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       commit_ctx[c] = commit_i && (entry_q[IdxW'(commit_entry_i)].ctx == context_t'(c));
+      accept_ctx[c] = accept_q && (push_ctx_q == context_t'(c));
       adv_ctx[c]    = data_adv_i && (entry_q[IdxW'(data_adv_entry_i)].ctx == context_t'(c));
     end
   end
@@ -475,7 +477,7 @@ module lnt_desc_q
   // whose packet it opened in the reset's cycle.
   always_comb begin
     live_d    = live_q & ~freeing & ~reset_free;
-    waiting_d = waiting_q & ~adv_bit;
+    waiting_d = waiting_q & ~adv_bit & ~reset_free;
     started_d = (started_q | start_bit | settle_i) & ~adv_bit;
     for (int c = 0; c < NumContexts; c++) begin
       if (reset_cmd[c]) begin
@@ -543,10 +545,8 @@ module lnt_desc_q
       end
     end else begin
       for (int c = 0; c < NumContexts; c++) begin
-        logic accept_here;
-        accept_here = accept_q && (push_ctx_q == context_t'(c));
-        count_q[c] <= count_q[c] + QuotaW'(accept_here) - QuotaW'(commit_ctx[c]);
-        if (accept_here) begin
+        count_q[c] <= count_q[c] + QuotaW'(accept_ctx[c]) - QuotaW'(commit_ctx[c]);
+        if (accept_ctx[c]) begin
           seq_q[c] <= seq_q[c] + SeqW'(1);
         end
         reset_settled_q[c] <= resetting_q[c] && !reset_done[c];

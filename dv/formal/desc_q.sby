@@ -1,5 +1,5 @@
 # ============================================================================
-# desc_q.sby : lnt_desc_q pointer and root slot proof at depth 2
+# desc_q.sby : lnt_desc_q pool and root slot proof, two entries and contexts
 # ============================================================================
 
 [options]
@@ -10,7 +10,7 @@ timeout 300
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_ram_1r1w.sv lnt_desc_q.sv fv_lnt_desc_q.sv --top fv_lnt_desc_q -G NumStreams=4 -G Depth=2
+read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_ram_1r1w.sv lnt_desc_q.sv fv_lnt_desc_q.sv --top fv_lnt_desc_q -G NumStreams=4 -G NumContexts=2 -G Depth=2
 prep -top fv_lnt_desc_q
 
 [files]

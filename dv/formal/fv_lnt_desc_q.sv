@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_lnt_desc_q.sv : formal harness for lnt_desc_q pointers and root slots
+// fv_lnt_desc_q.sv : formal harness for lnt_desc_q pool and root slots
 // ============================================================================
 
 `include "lnt_assert.svh"
@@ -7,76 +7,106 @@
 module fv_lnt_desc_q
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 4,
-    parameter int unsigned Depth      = 2
+    parameter int unsigned NumStreams  = 4,
+    parameter int unsigned NumContexts = 2,
+    parameter int unsigned Depth       = 2
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         enable_i,
-    input logic                         push_i,
-    input occ_cfg_t                     push_cfg_i,
-    input logic                         root_we_i,
-    input logic        [           5:0] root_windex_i,
-    input logic        [     RootW-1:0] root_wvalue_i,
-    input logic                         data_adv_i,
-    input logic                         free_i,
-    input logic        [WeightSets-1:0] weight_ready_i,
-    input occ_status_e                  ingress_status_i,
-    input logic        [     Depth-1:0] aborted_i,
-    input logic                         root_re_i,
-    input logic        [ RootSlotW-1:0] root_slot_i,
-    input logic        [           5:0] root_rindex_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          enable_i,
+    input logic        [NumContexts-1:0] ctx_enable_i,
+    input logic        [     QuotaW-1:0] quota_i             [NumContexts],
+    input ctx_cmd_t                      ctx_cmd_i           [NumContexts],
+    input occ_cfg_t                      stage_cfg_i,
+    input logic                          root_we_i,
+    input context_t                      root_ctx_i,
+    input logic        [            5:0] root_index_i,
+    input logic        [      RootW-1:0] root_value_i,
+    input logic                          data_adv_i,
+    input entry_t                        data_adv_entry_i,
+    input logic                          ingress_valid_i,
+    input entry_t                        ingress_entry_i,
+    input occ_status_e                   ingress_status_i,
+    input logic        [      Depth-1:0] aborted_i,
+    input logic        [      Depth-1:0] settle_i,
+    input logic        [NumContexts-1:0] proc_busy_i,
+    input logic        [NumContexts-1:0] ingress_open_i,
+    input logic        [NumContexts-1:0] ctx_quiet_i,
+    input logic                          report_start_i,
+    input entry_t                        report_start_entry_i,
+    input logic                          commit_i,
+    input entry_t                        commit_entry_i,
+    input logic        [ WeightSets-1:0] weight_ready_i      [NumContexts],
+    input logic                          root_re_i,
+    input logic        [  RootSlotW-1:0] root_slot_i,
+    input logic        [            5:0] root_rindex_i
 );
 
-  localparam int unsigned IdxW = $clog2(Depth);
-  localparam int unsigned PtrW = IdxW + 1;
-  localparam int unsigned Slots = Depth + 1;
-  localparam logic [PtrW-1:0] FullCount = PtrW'(Depth);
+  localparam int unsigned Slots = Depth + NumContexts;
+  localparam int unsigned CtxSelW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
 
-  logic                      push_done;
-  logic     [           3:0] push_reason;
-  logic     [      PtrW-1:0] count;
-  occ_cfg_t                  entry_cfg   [Depth];
-  logic     [      PtrW-1:0] wr_ptr;
-  logic     [      PtrW-1:0] data_ptr;
-  logic     [      PtrW-1:0] rd_ptr;
-  logic     [     RootW-1:0] root;
-  logic     [WeightSets-1:0] weight_lock;
+  ctx_state_t                   ctx_state       [NumContexts];
+  logic       [NumContexts-1:0] ctx_resetting;
+  logic       [NumContexts-1:0] ctx_drop;
+  logic       [     QuotaW-1:0] count;
+  occ_cfg_t                     entry_cfg       [      Depth];
+  logic       [      Depth-1:0] live;
+  logic       [      Depth-1:0] waiting;
+  logic       [      Depth-1:0] started;
+  logic       [      Depth-1:0] older           [      Depth];
+  logic                         waiting_aborted;
+  logic       [      RootW-1:0] root;
 
-  // The store clock is modelled as always running. Every entry receives its
-  // ingress result as the ingress moves past it.
+  // The store clock is modelled as always running
   lnt_desc_q #(
-      .NumStreams(NumStreams),
-      .Depth     (Depth)
+      .NumStreams (NumStreams),
+      .NumContexts(NumContexts),
+      .Depth      (Depth)
   ) u_queue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clk_store_i     (clk_i),
-      .enable_i        (enable_i),
-      .push_i          (push_i),
-      .push_cfg_i      (push_cfg_i),
-      .root_we_i       (root_we_i),
-      .root_windex_i   (root_windex_i),
-      .root_wvalue_i   (root_wvalue_i),
-      .push_done_o     (push_done),
-      .push_reason_o   (push_reason),
-      .count_o         (count),
-      .entry_cfg_o     (entry_cfg),
-      .wr_ptr_o        (wr_ptr),
-      .data_ptr_o      (data_ptr),
-      .rd_ptr_o        (rd_ptr),
-      .data_adv_i      (data_adv_i),
-      .free_i          (free_i),
-      .weight_ready_i  (weight_ready_i),
-      .weight_lock_o   (weight_lock),
-      .ingress_valid_i (data_adv_i),
-      .ingress_ready_i (1'b1),
-      .ingress_status_i(ingress_status_i),
-      .aborted_i       (aborted_i),
-      .root_re_i       (root_re_i),
-      .root_slot_i     (root_slot_i),
-      .root_rindex_i   (root_rindex_i),
-      .root_o          (root)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clk_store_i         (clk_i),
+      .enable_i            (enable_i),
+      .ctx_enable_i        (ctx_enable_i),
+      .quota_i             (quota_i),
+      .ctx_cmd_i           (ctx_cmd_i),
+      .stage_cfg_i         (stage_cfg_i),
+      .root_we_i           (root_we_i),
+      .root_ctx_i          (root_ctx_i),
+      .root_index_i        (root_index_i),
+      .root_value_i        (root_value_i),
+      .ctx_state_o         (ctx_state),
+      .ctx_resetting_o     (ctx_resetting),
+      .ctx_drop_o          (ctx_drop),
+      .count_o             (count),
+      .entry_cfg_o         (entry_cfg),
+      .entry_live_o        (live),
+      .entry_waiting_o     (waiting),
+      .entry_started_o     (started),
+      .entry_older_o       (older),
+      .waiting_aborted_o   (waiting_aborted),
+      .data_adv_i          (data_adv_i),
+      .data_adv_entry_i    (data_adv_entry_i),
+      .ingress_valid_i     (ingress_valid_i),
+      .ingress_ready_i     (1'b1),
+      .ingress_entry_i     (ingress_entry_i),
+      .ingress_status_i    (ingress_status_i),
+      .ingress_discard_i   ('0),
+      .ingress_open_i      (ingress_open_i),
+      .aborted_i           (aborted_i),
+      .settle_i            (settle_i),
+      .abort_miss_i        ('0),
+      .proc_busy_i         (proc_busy_i),
+      .report_start_i      (report_start_i),
+      .report_start_entry_i(report_start_entry_i),
+      .commit_i            (commit_i),
+      .commit_entry_i      (commit_entry_i),
+      .ctx_quiet_i         (ctx_quiet_i),
+      .weight_ready_i      (weight_ready_i),
+      .root_re_i           (root_re_i),
+      .root_slot_i         (root_slot_i),
+      .root_rindex_i       (root_rindex_i),
+      .root_o              (root)
   );
 
   // --------------------------------------------------------------------------
@@ -101,47 +131,116 @@ module fv_lnt_desc_q
   // Port contracts
   // --------------------------------------------------------------------------
 
-  // Same rules as the FreeOnlyPastIngress_A, AdvanceOnlyWaiting_A,
-  // SinglePush_A, RootWriteApart_A and RootReadSlot_A assertions of the queue
+  logic     [NumContexts-1:0] push_bits;
+  logic                       push_q;
+  occ_cfg_t                   stage_q;
+  logic     [      Depth-1:0] retired;
+  logic     [      Depth-1:0] resetting_entry;
+
+  assign retired = u_queue.retired_q;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      push_bits[c] = ctx_cmd_i[c].push;
+    end
+    for (int e = 0; e < Depth; e++) begin
+      resetting_entry[e] = ctx_resetting[CtxSelW'(entry_cfg[e].ctx)];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q  <= 1'b0;
+      stage_q <= '0;
+    end else begin
+      push_q  <= |push_bits;
+      stage_q <= stage_cfg_i;
+    end
+  end
+
+  // Same rules as the OnePush_A, PushContext_A, SinglePush_A,
+  // StagingStable_A, RootWriteApart_A, RootContext_A, RootValueLegal_A,
+  // RootReadSlot_A, AdvanceWaiting_A, StartDecided_A and CommitStarted_A
+  // assertions of the pool
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      assume (!free_i || rd_ptr != data_ptr);
-      assume (!data_adv_i || data_ptr != wr_ptr);
-      assume (!push_i || !push_done);
-      assume (!(push_i && root_we_i));
+      assume ((push_bits & (push_bits - 1'b1)) == '0);
+      assume (!(|push_bits) || (32'(stage_cfg_i.ctx) < NumContexts &&
+                                push_bits[CtxSelW'(stage_cfg_i.ctx)] && !u_queue.done_q));
+      assume (!push_q || stage_cfg_i == stage_q);
+      assume (!((|push_bits) && root_we_i));
+      assume (!root_we_i || (32'(root_ctx_i) < NumContexts && root_value_i != '0 &&
+                             root_value_i < RootW'(LraLong)));
       assume (!root_re_i || 32'(root_slot_i) < Slots);
+      assume (!data_adv_i || (32'(data_adv_entry_i) < Depth && live[data_adv_entry_i] &&
+                              (waiting[data_adv_entry_i] || resetting_entry[data_adv_entry_i])));
+      assume (!ingress_valid_i || (32'(ingress_entry_i) < Depth && live[ingress_entry_i]));
+      assume (!report_start_i || (32'(report_start_entry_i) < Depth &&
+                                  ((live[report_start_entry_i] && !waiting[report_start_entry_i])
+                                   || retired[report_start_entry_i])));
+      assume (!commit_i || (32'(commit_entry_i) < Depth && live[commit_entry_i] &&
+                            started[commit_entry_i]));
+      assume ((settle_i & ~((live & ~waiting & ~started) | retired)) == '0);
     end
   end
 
   // --------------------------------------------------------------------------
-  // Owned slots
+  // Owned slots and pool view
   // --------------------------------------------------------------------------
 
-  // An entry is live from its push to its free, counted from the read pointer
-  logic [    Depth-1:0] live;
-  logic [    Slots-1:0] owned;
-  logic                 owned_twice;
-  logic                 slot_range;
-  logic [RootSlotW-1:0] staging;
-  logic [    Slots-1:0] free_mask;
+  logic [Slots-1:0] owned;
+  logic [Slots-1:0] staging_mask;
+  logic             owned_twice;
+  logic             slot_range;
+  logic             tags_twice;
+  logic             order_broken;
+  logic             counts_match;
+  logic [Slots-1:0] free_mask;
 
-  assign staging   = u_queue.staging_q;
   assign free_mask = u_queue.free_mask_q;
 
   always_comb begin
-    owned       = '0;
-    owned_twice = 1'b0;
-    slot_range  = 32'(staging) < Slots;
+    owned        = '0;
+    staging_mask = '0;
+    owned_twice  = 1'b0;
+    slot_range   = 1'b1;
+    tags_twice   = 1'b0;
+    order_broken = 1'b0;
+    counts_match = 1'b1;
+    for (int c = 0; c < NumContexts; c++) begin
+      int n;
+      slot_range &= 32'(u_queue.staging_q[c]) < Slots;
+      if (staging_mask[u_queue.staging_q[c]]) begin
+        owned_twice = 1'b1;
+      end
+      staging_mask[u_queue.staging_q[c]] = 1'b1;
+      n = 0;
+      for (int e = 0; e < Depth; e++) begin
+        if (live[e] && entry_cfg[e].ctx == context_t'(c)) begin
+          n++;
+        end
+      end
+      counts_match &= int'(ctx_state[c].count) == n;
+    end
     for (int e = 0; e < Depth; e++) begin
-      int offset;
-      offset  = (e + Depth - int'(rd_ptr[IdxW-1:0])) % Depth;
-      live[e] = offset < int'(count);
       if (live[e]) begin
         slot_range &= 32'(entry_cfg[e].root_slot) < Slots;
+        slot_range &= 32'(entry_cfg[e].ctx) < NumContexts;
         if (owned[entry_cfg[e].root_slot]) begin
           owned_twice = 1'b1;
         end
         owned[entry_cfg[e].root_slot] = 1'b1;
+        for (int other = 0; other < Depth; other++) begin
+          if (other != e && live[other]) begin
+            if (older[e][other] == older[other][e]) begin
+              order_broken = 1'b1;
+            end
+            if (entry_cfg[other].ctx == entry_cfg[e].ctx &&
+                entry_cfg[other].tag == entry_cfg[e].tag) begin
+              tags_twice = 1'b1;
+            end
+          end
+        end
       end
     end
   end
@@ -150,29 +249,35 @@ module fv_lnt_desc_q
   // Properties
   // --------------------------------------------------------------------------
 
-  logic pointer_order;
-  logic staging_unowned;
   logic slots_partition;
+  logic pool_apart;
+  logic count_bound;
 
-  assign pointer_order = (data_ptr - rd_ptr) <= count && count <= FullCount;
-  assign staging_unowned = !owned[staging];
-  assign slots_partition = (owned & free_mask) == '0 && !free_mask[staging]
-      && (owned | free_mask | (Slots'(1) << staging)) == '1;
+  assign slots_partition = (owned & free_mask) == '0 && (staging_mask & (owned | free_mask)) == '0
+      && (owned | free_mask | staging_mask) == '1;
+  assign pool_apart = (retired & live) == '0 && (waiting & ~live) == '0;
+  assign count_bound = count <= QuotaW'(Depth);
 
   always @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
-      assert (pointer_order);
       assert (slot_range);
       assert (!owned_twice);
-      assert (staging_unowned);
       assert (slots_partition);
+      assert (pool_apart);
+      assert (counts_match);
+      assert (count_bound);
+      assert (!tags_twice);
+      assert (!order_broken);
     end
   end
 
-  `LNT_ASSERT(PointerOrder_A, pointer_order)
   `LNT_ASSERT(SlotRange_A, slot_range)
   `LNT_ASSERT(SlotOwnedOnce_A, !owned_twice)
-  `LNT_ASSERT(StagingUnowned_A, staging_unowned)
   `LNT_ASSERT(SlotsPartition_A, slots_partition)
+  `LNT_ASSERT(PoolApart_A, pool_apart)
+  `LNT_ASSERT(CountsMatch_A, counts_match)
+  `LNT_ASSERT(CountBound_A, count_bound)
+  `LNT_ASSERT(TagsDistinct_A, !tags_twice)
+  `LNT_ASSERT(AgeOrder_A, !order_broken)
 
 endmodule
