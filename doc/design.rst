@@ -49,12 +49,12 @@ of its domain.
 ==================== ====================================================================
 Module               Function
 ==================== ====================================================================
-lnt_ingress          AXI4-Stream sink, storage format per source, row and packet checks, tag matching, beam-mode pacing and drain
+lnt_ingress          AXI4-Stream sink, storage format per source, row and packet checks, tag matching per context, discards, beam-mode pacing and drain
 lnt_beam             Weight sets, port staging and beam forming by read-modify-write of the ingress half
-lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner records, row exponents
+lnt_occ_buf          Two halves of ``NUM_STREAMS`` single-port banks, owner records by queue entry, row exponents
 lnt_regs             APB4 completer, register map, interrupt status
-lnt_desc_q           Descriptor queue of 16 entries, 17 root-list slots, push checks
-lnt_seq              Phase state per half, unit assignment, buffer half selects, report order, abort
+lnt_desc_q           Descriptor pool of 16 entries with age order, per-context counts, tags, locks and staging root slots, 16 + ``NUM_CONTEXTS`` root-list slots, push checks, context reset
+lnt_seq              Processing order, phase state per half, unit assignment, buffer half selects, abort per context, flushes by entry
 lnt_cov              Lower triangle of the covariance from either source, normalization and loading
 lnt_chol             Column Cholesky with one pipelined complex MAC, retry and fallback, column datapath in ``lnt_chol_column`` and factor stream in ``lnt_chol_stream``
 lnt_comb             Coherent combining of ``NCOH`` symbols per group
@@ -76,8 +76,8 @@ bank and the read multiplexer. Its block ``lnt_regs_cmd`` holds the command
 pulses, the root writes and the push result, ``lnt_regs_irq`` the interrupt
 status and line, and ``lnt_regs_weight`` the weight window requests, the
 WDATA read wait and the lock lookup of the addressed set. ``lnt_seq``
-contains the result FIFO, the abort flags, the slot state of each half and
-the half release. Its block ``lnt_seq_pair`` arms, starts and flushes the
+contains the result FIFO, the abort decision and flags, the slot state of
+each half and the half release. Its block ``lnt_seq_pair`` arms, starts and flushes the
 unit pairs and builds their start contexts, ``lnt_seq_job`` issues the
 detector jobs in occasion order together with the detector flush, and
 ``lnt_seq_xf_pad`` completes a transform that a correlator flush cut short.
@@ -115,7 +115,7 @@ and one read of every bank returns four subcarrier vectors. Each bank holds
 the full stream count.
 
 Each half has one owner record with the owner (free, ingress or processing)
-and the occasion. A half is released only by its current owner for that
+and the queue entry of the occasion. A half is released only by its current owner for that
 occasion. In processing, exactly one of the covariance reader, the combiner
 with the whitener's write-back, or the correlator drives the half's bank ports
 through ``lnt_buf_mux``. The processing owner gives the half back after the
@@ -136,7 +136,8 @@ and TREADY timing as they were.
 3.2 Two Occasions in Flight
 ---------------------------
 
-Every unit serves occasions in acceptance order. Two occasions can be in
+Every unit serves occasions in the processing order of section 3.7. Two
+occasions can be in
 processing at once, one per half, so the covariance and factorization of the
 second occasion run while the first is whitened or correlated. The ingress
 takes whichever half is free and holds TREADY low while neither is.
@@ -280,9 +281,100 @@ The ingress keeps one received flag per symbol and port (768 flags) for the
 ROW_DUP check, one first-row flag per symbol and a row count. On TLAST, a drop
 or an abort it stops sending beats and waits until ``lnt_beam`` reports no
 beat in flight before it hands the half over or releases it, and it keeps its
-own domain and the beam domain requested until then. The descriptor queue
+own domain and the beam domain requested until then. The descriptor pool
 holds one lock bit per entry for the weight set it names and releases it at
-the report commit, at the ingress error result or at an abort.
+the report commit, at the ingress error result, at an abort or at the end of
+a context reset. The lock of a set is the OR over the entries of its context.
+
+3.7 Contexts
+------------
+
+Inside the block an occasion is named by its queue entry. ``lnt_desc_q``
+holds the 16 entries as a pool and allocates the lowest free entry at an
+accepted push. Each entry carries its context, and a 16 x 16 age matrix,
+written at the push, orders the entries. The oldest entry of any subset
+(the oldest waiting entry of a context, or the oldest entry of a context
+whose report has not started) is therefore found by parallel compares over
+the 16 entries, without a search over a RAM. Each context has its own count
+against its quota, sequence number, staging root slot and copy of its
+staging list. The copy is needed because the RAM read port belongs to the
+correlator and the contexts stage their lists at the same time.
+
+An occasion enters the processing order when the ingress decides its
+outcome. The ingress results therefore leave in that order, and ``lnt_seq``
+writes ``cfg.order`` from a running 16-bit count as each result leaves its
+result FIFO, into the configuration that it hands to the units and the
+detector. The entry in ``lnt_desc_q`` holds no order. Jobs leave in the
+order of the slots and the FIFO, so no order counter is compared.
+
+The abort of a context takes the oldest entry of that context whose report
+has not started, with a report start in the same cycle counted first, and
+hits only if its tag is ``ABORT_TAG``. The flush of a hit whose job has been
+issued leaves in the same cycle. Every other detector flush waits in a mask
+of entries and leaves one per cycle.
+
+The ingress takes the context from TUSER[23:22] and looks only at the
+waiting entries of that context. The mode of the beat at the port is taken
+from the oldest waiting entry of the context that the beat names, so the
+beam-mode pacing of a first beat does not depend on other contexts.
+
+A context reset takes the following steps:
+
+* In the cycle after the command its waiting entries are removed and marked
+  as started, its root list reads as not written and its sequence number
+  restarts. From then on every entry of the context counts as aborted in
+  ``lnt_seq``, so the abort machinery kills its slots, releases its halves
+  and ends its open packet. Results of the context leave the result FIFO
+  without a job and without an order number, and a slot of the context is
+  emptied without a job. Each issued job of the context whose report has
+  not started gets a detector flush.
+* The reset ends, and RESETTING falls, once the context has no open occasion
+  at the ingress, no slot, owned half or pending flush in ``lnt_seq``, the
+  writer shows ``ctx_quiet``, and one settle cycle has passed. The entries
+  of the context are then freed, its count becomes zero and its locks are
+  released.
+* An entry whose result or job is still queued behind another context (in
+  the result FIFO, the job register or the detector) is retired at the end
+  instead of freed. It belongs to no context and returns to the pool when
+  its header leaves the detector or ``lnt_seq`` drops its result. While a
+  context has a retired entry, ``ctx_drop`` keeps the writer dropping the
+  records of that context.
+
+Retiring keeps the end of a reset within the bound of the interface
+specification when the detector is busy with another context. The bound
+holds if the writer's part ends within it, which is the writer's own rule.
+The rules that the interface specification leaves open and that the queue
+side decides are listed in the following table.
+
+=============================================== ====================================================
+Case                                            Rule
+=============================================== ====================================================
+Push of a resetting context, queue full         Refused with DISABLED, ahead of QUEUE_FULL
+Root write while the context is resetting       Counts for the next push
+Entry retired and the pool otherwise full       Push refused with QUEUE_FULL until the entry returns
+Two aborted waiting entries of two contexts     The lower entry enters the processing order first
+First beat of a context before a beam packet    Paced by the oldest waiting entry of its own context
+Weight lock in the push and entry-write cycles  Given by ``lnt_desc_q`` as before the contexts
+=============================================== ====================================================
+
+The signals between the queue side and its neighbours are given in the
+following table.
+
+====================== ======================== ===================================================
+Signal                 From, to                 Meaning
+====================== ======================== ===================================================
+entry_live             lnt_desc_q, seq          Entry owned by a context
+entry_waiting          lnt_desc_q, ingress      Entry waits for its packet
+entry_started          lnt_desc_q, seq          Report started, or removed by a reset
+entry_older            lnt_desc_q, seq, ingress Age matrix, [i][j] set when entry i is older
+data_adv, entry        ingress, lnt_desc_q      The outcome of the entry is decided
+settle                 lnt_seq, lnt_desc_q      Entries that leave without a report
+proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half or pending flush
+ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half
+ctx_resetting          lnt_desc_q, seq, ingress Context reset in progress (RESETTING)
+ctx_drop               lnt_desc_q, lnt_rpt      Drop records of the context
+waiting_aborted        lnt_desc_q, top          Wakes the ingress for an aborted waiting entry
+====================== ======================== ===================================================
 
 4 Processing Budget
 ===================

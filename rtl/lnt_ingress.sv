@@ -740,14 +740,15 @@ module lnt_ingress
   // Open occasion per context
   // --------------------------------------------------------------------------
 
-  // From the start of a matched packet until its result has left, which
-  // also holds a context reset until its open occasion has been ended
+  // From the start of a matched packet until its half is handed over or
+  // released. A context reset waits for this. The result that follows may
+  // wait behind other contexts at the sequencer, which the pool covers by
+  // retiring the entry.
   always_comb begin
     logic pkt_live;
-    pkt_live = (((state_q == StOpen) || (state_q == StClose)) && good_q) || pend_q || wait_q;
+    pkt_live = (((state_q == StOpen) || (state_q == StClose)) && good_q) || wait_q;
     for (int c = 0; c < NumContexts; c++) begin
-      ctx_open_o[c] = (pkt_live && ctx_q == context_t'(c)) ||
-          (done_valid_q && entry_cfg_i[done_q.entry].ctx == context_t'(c));
+      ctx_open_o[c] = pkt_live && ctx_q == context_t'(c);
     end
   end
 

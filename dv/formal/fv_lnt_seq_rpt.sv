@@ -101,10 +101,12 @@ module fv_lnt_seq_rpt
   logic                           idle;
   logic                           result_ready;
   logic          [QueueDepth-1:0] aborted;
-  logic                           abort_miss;
+  logic          [QueueDepth-1:0] settle;
+  logic          [           0:0] abort_miss;
+  logic          [           0:0] proc_busy;
+  ctx_cmd_t                       ctx_cmd         [         1];
   logic          [           1:0] release_half;
-  logic          [      TagW-1:0] release_tag    [         2];
-  logic          [ QueueIdxW-1:0] release_index  [         2];
+  entry_t                         release_index   [         2];
   logic                           white_half;
   logic                           corr_half;
   logic          [     Units-1:0] unit_start;
@@ -118,9 +120,9 @@ module fv_lnt_seq_rpt
   logic                           corr_sel;
   logic                           factor_pair;
   logic                           xf_ready;
-  cplx18_t                        xf_data        [     Lanes] [SamplesPerBeat];
+  cplx18_t                        xf_data         [     Lanes] [SamplesPerBeat];
   logic                           ifft_valid;
-  cplx18_t                        ifft_data      [     Lanes] [SamplesPerBeat];
+  cplx18_t                        ifft_data       [     Lanes] [SamplesPerBeat];
   xf_meta_t                       ifft_meta;
   logic                           ifft_long;
   logic                           ifft_first;
@@ -129,7 +131,7 @@ module fv_lnt_seq_rpt
   logic                           job_valid;
   det_job_t                       job;
   logic                           det_flush;
-  logic          [      TagW-1:0] det_flush_tag;
+  entry_t                         det_flush_entry;
 
   // Report writer
   logic                           busy;
@@ -158,14 +160,19 @@ module fv_lnt_seq_rpt
 
   // Environment
   logic                           abort;
-  occ_cfg_t                       entry_cfg      [QueueDepth];
+  occ_cfg_t                       entry_cfg       [QueueDepth];
   logic          [      PtrW-1:0] wr_ptr_q;
   logic          [      PtrW-1:0] rd_ptr_q;
   logic          [      PtrW-1:0] count;
   logic                           result_valid_q;
   ingress_done_t                  result_q;
   logic          [           1:0] half_proc;
-  logic          [ QueueIdxW-1:0] half_index     [         2];
+  entry_t                         half_index      [         2];
+  logic          [QueueDepth-1:0] entry_live;
+  logic          [QueueDepth-1:0] entry_started;
+  logic          [QueueDepth-1:0] entry_older     [QueueDepth];
+  entry_t                         start_entry;
+  entry_t                         commit_entry;
   logic          [     Units-1:0] unit_busy;
   logic          [     Units-1:0] unit_done;
   logic                           read_done;
@@ -185,8 +192,9 @@ module fv_lnt_seq_rpt
   // The transform path is tied off, since no beat of it reaches the report
   // order. The writer runs on the ungated clock.
   lnt_seq #(
-      .NumStreams(NumStreams),
-      .Lanes     (Lanes)
+      .NumStreams (NumStreams),
+      .Lanes      (Lanes),
+      .NumContexts(1)
   ) u_seq (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -198,18 +206,22 @@ module fv_lnt_seq_rpt
       .result_i            (result_q),
       .ingress_active_i    (ingress_active_i),
       .entry_cfg_i         (entry_cfg),
-      .wr_ptr_i            (wr_ptr_q),
-      .rd_index_i          (rd_ptr_q[QueueIdxW-1:0]),
-      .queue_count_i       (count),
+      .entry_live_i        (entry_live),
+      .entry_started_i     (entry_started),
+      .entry_older_i       (entry_older),
+      .queue_count_i       (QuotaW'(count)),
       .aborted_o           (aborted),
-      .abort_i             (abort),
-      .abort_tag_i         (abort_tag_i),
+      .settle_o            (settle),
+      .ctx_cmd_i           (ctx_cmd),
+      .ctx_resetting_i     (1'b0),
       .abort_miss_o        (abort_miss),
+      .proc_busy_o         (proc_busy),
       .report_start_i      (header_accept),
-      .report_done_i       (report_done),
+      .report_start_entry_i(start_entry),
+      .commit_i            (report_done),
+      .commit_entry_i      (commit_entry),
       .writer_busy_i       (busy),
       .release_o           (release_half),
-      .release_tag_o       (release_tag),
       .release_index_o     (release_index),
       .half_proc_i         (half_proc),
       .half_index_i        (half_index),
@@ -271,7 +283,7 @@ module fv_lnt_seq_rpt
       .job_ready_i         (job_ready),
       .job_o               (job),
       .det_flush_o         (det_flush),
-      .det_flush_tag_o     (det_flush_tag)
+      .det_flush_entry_o   (det_flush_entry)
   );
 
   // Ring registers are not rewritten, so the reload input stays low
@@ -395,14 +407,37 @@ module fv_lnt_seq_rpt
     end
   end
 
-  // Entries outside the queue show a free stale tag
+  // Entries are taken in pointer order here, so the entry of a descriptor is
+  // its write pointer and the age order follows the pointers. Entries
+  // outside the queue show a free stale tag.
+  assign ctx_cmd[0].push      = 1'b0;
+  assign ctx_cmd[0].abort_req = abort;
+  assign ctx_cmd[0].abort_tag = abort_tag_i;
+  assign ctx_cmd[0].reset     = 1'b0;
+  assign commit_entry         = entry_t'(rd_ptr_q[QueueIdxW-1:0]);
+
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
       logic [QueueIdxW-1:0] offset;
-      logic [     PtrW-1:0] ptr;
-      offset       = QueueIdxW'(e) - rd_ptr_q[QueueIdxW-1:0];
-      ptr          = rd_ptr_q + PtrW'(offset);
+      logic [QueueIdxW-1:0] other_offset;
+      offset           = QueueIdxW'(e) - rd_ptr_q[QueueIdxW-1:0];
+      entry_live[e]    = PtrW'(offset) < count;
+      entry_started[e] = PtrW'(offset) < PtrW'(started_q - rd_ptr_q);
+      for (int other = 0; other < QueueDepth; other++) begin
+        other_offset = QueueIdxW'(other) - rd_ptr_q[QueueIdxW-1:0];
+        entry_older[e][other] = offset < other_offset;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      logic [QueueIdxW-1:0] offset;
+      logic [PtrW-1:0] ptr;
+      offset = QueueIdxW'(e) - rd_ptr_q[QueueIdxW-1:0];
+      ptr = rd_ptr_q + PtrW'(offset);
       entry_cfg[e] = '0;
+      entry_cfg[e].entry = entry_t'(e);
       if (PtrW'(offset) < count) begin
         entry_cfg[e].tag = TagW'(tag_q[ptr[StoreW-1:0]]);
         entry_cfg[e].seq = SeqW'(ptr);
@@ -423,8 +458,7 @@ module fv_lnt_seq_rpt
   // or as a dropped one whose half is freed. One packet is open at a time,
   // and one result register holds a result until the sequencer takes it.
   owner_e                 owner_q      [2];
-  logic   [QueueIdxW-1:0] owner_index_q[2];
-  logic   [     TagW-1:0] owner_tag_q  [2];
+  entry_t                 owner_index_q[2];
   logic   [     PtrW-1:0] data_ptr_q;
   logic                   open_q;
   logic                   open_half_q;
@@ -434,15 +468,11 @@ module fv_lnt_seq_rpt
   logic                   do_resolve;
   logic                   do_claim;
   logic                   do_close;
-  logic   [     TagW-1:0] data_tag;
-  logic   [     TagW-1:0] open_tag;
   logic                   data_aborted;
   logic                   open_aborted;
 
   assign result_free = !result_valid_q || result_ready;
   assign waiting = data_ptr_q != wr_ptr_q;
-  assign data_tag = entry_cfg[data_ptr_q[QueueIdxW-1:0]].tag;
-  assign open_tag = entry_cfg[open_index_q].tag;
   assign data_aborted = ingress_aborted_i && aborted_q[data_ptr_q[StoreW-1:0]];
   assign open_aborted = ingress_aborted_i && aborted_q[open_index_q[StoreW-1:0]];
   assign do_resolve = ingress_op_i == OpResolve && !open_q && waiting && result_free;
@@ -466,7 +496,7 @@ module fv_lnt_seq_rpt
         data_ptr_q      <= data_ptr_q + PtrW'(1);
         result_valid_q  <= 1'b1;
         result_q        <= '0;
-        result_q.tag    <= data_tag;
+        result_q.entry  <= entry_t'(data_ptr_q[QueueIdxW-1:0]);
         result_q.status <= data_aborted ? ST_ABORTED : ST_MISSING_DATA;
       end
       if (do_claim) begin
@@ -479,7 +509,7 @@ module fv_lnt_seq_rpt
         open_q <= 1'b0;
         result_valid_q <= 1'b1;
         result_q <= '0;
-        result_q.tag <= open_tag;
+        result_q.entry <= open_index_q;
         result_q.half <= open_half_q;
         result_q.status <= ingress_good_i ? ST_OK : (open_aborted ? ST_ABORTED : ST_TRUNCATED);
       end
@@ -492,16 +522,13 @@ module fv_lnt_seq_rpt
       if (!rst_ni) begin
         owner_q[h]       <= OwnerFree;
         owner_index_q[h] <= '0;
-        owner_tag_q[h]   <= '0;
       end else begin
-        if (release_half[h] && owner_q[h] == OwnerProc && owner_index_q[h] == release_index[h]
-            && owner_tag_q[h] == release_tag[h]) begin
+        if (release_half[h] && owner_q[h] == OwnerProc && owner_index_q[h] == release_index[h]) begin
           owner_q[h] <= OwnerFree;
         end
         if (do_claim && ingress_half_i == 1'(h)) begin
           owner_q[h]       <= OwnerIngress;
           owner_index_q[h] <= data_ptr_q[QueueIdxW-1:0];
-          owner_tag_q[h]   <= data_tag;
         end
         if (do_close && open_half_q == 1'(h)) begin
           owner_q[h] <= ingress_good_i ? OwnerProc : OwnerFree;
@@ -578,11 +605,12 @@ module fv_lnt_seq_rpt
   // the tag, sequence number and status of the job, followed by any number
   // of detection records if the status is OK. A flush marks the oldest job
   // whose header has not been taken, counting a header taken in the same
-  // cycle, if its tag is the flush tag. With no such job the flush waits for
-  // the next job and marks it if the tags are equal. A marked job is
+  // cycle, if its entry is the flush entry. With no such job the flush waits for
+  // the next job and marks it if the entries are equal. A marked job is
   // reported as aborted, and its header may change while it waits. Jobs and
   // records move only while the detector clock runs.
   logic        [    TagW-1:0] det_tag_q     [DetSlots];
+  entry_t                     det_entry_q   [DetSlots];
   logic        [    SeqW-1:0] det_seq_q     [DetSlots];
   occ_status_e                det_status_q  [DetSlots];
   logic        [DetSlots-1:0] det_flushed_q;
@@ -592,7 +620,7 @@ module fv_lnt_seq_rpt
   logic                       det_body_q;
   logic        [         6:0] det_left_q;
   logic                       wait_flush_q;
-  logic        [    TagW-1:0] wait_tag_q;
+  entry_t                     wait_entry_q;
   occ_status_e                head_status;
   logic        [         6:0] det_count;
   logic                       job_accept;
@@ -614,10 +642,10 @@ module fv_lnt_seq_rpt
   assign started_now = det_body_q || header_accept;
   assign flush_target = det_jobs_q > (DetSlotW + 1)'(started_now);
   assign flush_slot = det_head_q + DetSlotW'(started_now);
-  assign flush_now = det_flush && flush_target && det_tag_q[flush_slot] == det_flush_tag;
+  assign flush_now = det_flush && flush_target && det_entry_q[flush_slot] == det_flush_entry;
   assign flush_waits = det_flush && !flush_target;
-  assign push_flushed = (wait_flush_q && job.cfg.tag == wait_tag_q)
-      || (flush_waits && job.cfg.tag == det_flush_tag);
+  assign push_flushed = (wait_flush_q && job.cfg.entry == wait_entry_q)
+      || (flush_waits && job.cfg.entry == det_flush_entry);
 
   always_comb begin
     header        = '0;
@@ -633,6 +661,7 @@ module fv_lnt_seq_rpt
   assign rec.last = det_body_q ? det_left_q == 7'd1 : det_count == '0;
   assign rec_accept = rec_valid && rec_ready;
   assign header_accept = rec_accept && !det_body_q;
+  assign start_entry = det_entry_q[det_head_q];
   assign det_pop = rec_accept && rec.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -644,7 +673,7 @@ module fv_lnt_seq_rpt
       det_left_q    <= '0;
       det_flushed_q <= '0;
       wait_flush_q  <= 1'b0;
-      wait_tag_q    <= '0;
+      wait_entry_q  <= '0;
     end else begin
       if (job_accept) begin
         det_tail_q <= det_tail_q + DetSlotW'(1);
@@ -668,7 +697,7 @@ module fv_lnt_seq_rpt
         wait_flush_q <= 1'b0;
       end else if (flush_waits) begin
         wait_flush_q <= 1'b1;
-        wait_tag_q   <= det_flush_tag;
+        wait_entry_q <= det_flush_entry;
       end
     end
   end
@@ -684,6 +713,7 @@ module fv_lnt_seq_rpt
   always_ff @(posedge clk_i) begin
     if (job_accept) begin
       det_tag_q[det_tail_q]    <= job.cfg.tag;
+      det_entry_q[det_tail_q]  <= job.cfg.entry;
       det_seq_q[det_tail_q]    <= job.cfg.seq;
       det_status_q[det_tail_q] <= job.status;
     end
@@ -767,7 +797,7 @@ module fv_lnt_seq_rpt
       && wdata[16+:PtrW] == head_seq);
   assign header_status = !(header_beat && header_checked)
       || (wdata[7:4] == ST_ABORTED) == aborted_q[rd_ptr_q[StoreW-1:0]];
-  assign abort_answered = abort_miss == miss_q;
+  assign abort_answered = abort_miss[0] == miss_q;
   assign commit_queued = !report_done || count != '0;
   assign commit_written = !report_done || !header_next_q;
 

@@ -200,9 +200,9 @@ module tb_fv_lnt_seq_rpt
       small_aborted = u_small.aborted_q;
       halts[0] += int'(u_full.bus_error);
       halts[1] += int'(u_small.bus_error);
-      drive(0, u_full.entry_cfg[QueueIdxW'(u_full.u_seq.start_ptr_q)+QueueIdxW'($urandom_range(1
+      drive(0, u_full.entry_cfg[QueueIdxW'(u_full.started_q)+QueueIdxW'($urandom_range(1
             ))].tag);
-      drive(1, u_small.entry_cfg[QueueIdxW'(u_small.u_seq.start_ptr_q)+QueueIdxW'($urandom_range(1
+      drive(1, u_small.entry_cfg[QueueIdxW'(u_small.started_q)+QueueIdxW'($urandom_range(1
             ))].tag);
     end
 
