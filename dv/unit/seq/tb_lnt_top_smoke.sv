@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_lnt_top_smoke.sv : one occasion through the top level to one report
+// tb_lnt_top_smoke.sv : occasions of two contexts through the top level
 // ============================================================================
 
 module tb_lnt_top_smoke #(
@@ -14,6 +14,12 @@ module tb_lnt_top_smoke #(
   localparam logic [7:0] Tag = 8'h5a;
   localparam int unsigned Occasions = 3;
   localparam logic [7:0] WalkTag = 8'h77;
+  // Context 0 is used throughout, and context 1 sends one occasion whose tag
+  // context 0 also has queued
+  localparam logic [14:0] Global = 15'h0000;
+  localparam logic [14:0] Page0 = 15'h1000;
+  localparam logic [14:0] Page1 = 15'h2000;
+  localparam logic [AddrW-1:0] RingBase1 = RingBase + 40'h1_0000;
 
   // Reset falls before the first clock edge, so every flop is cleared by it
   // and no assertion samples the state before reset
@@ -32,12 +38,12 @@ module tb_lnt_top_smoke #(
   logic             tvalid = 1'b0;
   logic             tready;
   logic [    127:0] tdata = '0;
-  logic [     19:0] tuser = '0;
+  logic [     23:0] tuser = '0;
   logic             tlast = 1'b0;
   logic             psel = 1'b0;
   logic             penable = 1'b0;
   logic             pwrite = 1'b0;
-  logic [     11:0] paddr = '0;
+  logic [     14:0] paddr = '0;
   logic [     31:0] pwdata = '0;
   logic [     31:0] prdata;
   logic             pready;
@@ -148,7 +154,7 @@ module tb_lnt_top_smoke #(
   // APB host, driven on the falling edge
   // --------------------------------------------------------------------------
 
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+  task automatic apb(input bit write, input logic [14:0] addr, input logic [31:0] data,
                      output logic [31:0] rdata);
     @(negedge clk);
     psel = 1'b1;
@@ -166,12 +172,12 @@ module tb_lnt_top_smoke #(
     penable = 1'b0;
   endtask
 
-  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
+  task automatic write_reg(logic [14:0] addr, logic [31:0] data);
     logic [31:0] unused;
     apb(1'b1, addr, data, unused);
   endtask
 
-  task automatic read_reg(logic [11:0] addr, output logic [31:0] data);
+  task automatic read_reg(logic [14:0] addr, output logic [31:0] data);
     apb(1'b0, addr, '0, data);
   endtask
 
@@ -179,13 +185,14 @@ module tb_lnt_top_smoke #(
   // Stream source
   // --------------------------------------------------------------------------
 
-  task automatic send_occasion(logic [7:0] tag, int streams, int symbols, int beats = 36);
+  task automatic send_occasion(logic [7:0] tag, int streams, int symbols, int beats = 36,
+                               int ctx = 0);
     for (int row = 0; row < streams * symbols; row++) begin
       for (int t = 0; t < beats; t++) begin
         @(negedge clk);
         tvalid = 1'b1;
         for (int k = 0; k < 8; k++) tdata[16*k+:16] = 16'($signed($urandom_range(4000)) - 2000);
-        tuser = {4'(t / 3 % 4), tag, 4'(row / streams), 4'(row % streams)};
+        tuser = {2'(ctx), 2'b00, 4'(t / 3 % 4), tag, 4'(row / streams), 4'(row % streams)};
         tlast = (row == streams * symbols - 1) && (t == beats - 1);
         do @(posedge clk); while (!tready);
       end
@@ -213,31 +220,45 @@ module tb_lnt_top_smoke #(
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
-    read_reg(12'h000, data);
+    read_reg(Global + 15'h000, data);
     if (data != 32'h4c4e5450) $fatal(1, "ID %h", data);
-    read_reg(12'h004, data);
+    read_reg(Global + 15'h004, data);
     if (data[12:8] != 5'(NUM_STREAMS)) $fatal(1, "CAPS %h", data);
 
-    // Ring and enable
-    write_reg(12'h040, RingBase[31:0]);
-    write_reg(12'h044, 32'(RingBase[AddrW-1:32]));
-    write_reg(12'h048, RingSize);
-    write_reg(12'h050, 0);
-    write_reg(12'h018, 32'hff);
-    write_reg(12'h008, 32'h3);
+    // Rings and enables of contexts 0 and 1
+    write_reg(Global + 15'h008, 32'h1);
+    write_reg(Page0 + 15'h040, RingBase[31:0]);
+    write_reg(Page0 + 15'h044, 32'(RingBase[AddrW-1:32]));
+    write_reg(Page0 + 15'h048, RingSize);
+    write_reg(Page0 + 15'h050, 0);
+    write_reg(Page0 + 15'h018, 32'hff);
+    write_reg(Page0 + 15'h008, 32'h3);
+    write_reg(Page1 + 15'h040, RingBase1[31:0]);
+    write_reg(Page1 + 15'h044, 32'(RingBase1[AddrW-1:32]));
+    write_reg(Page1 + 15'h048, RingSize);
+    write_reg(Page1 + 15'h050, 0);
+    write_reg(Page1 + 15'h008, 32'h3);
 
     // Four streams, two symbols, LRA 139, one root, pushed for every occasion
     // and for one more that is aborted while it waits for data
-    for (int n = 0; n <= Occasions; n++) begin
-      write_reg(12'h020, {3'd0, 4'd2, 4'd1, 4'd2, 3'd2, 5'd2, 1'b0, 8'(Tag + n)});
-      write_reg(12'h024, {1'b0, 7'd8, 7'd8, 10'd13, 7'd1});
-      write_reg(12'h028, {12'd0, 4'd2, 16'h0400});
-      write_reg(12'h02c, {1'b0, 15'd64, 1'b0, 15'd64});
-      write_reg(12'h100, 32'd25 + 32'(n));
-      write_reg(12'h00c, 32'h1);
-      read_reg(12'h01c, data);
+    for (int n = 0; n <= Occasions + 1; n++) begin
+      logic [14:0] page;
+      page = (n == Occasions + 1) ? Page1 : Page0;
+      write_reg(page + 15'h020, {
+                3'd0, 4'd2, 4'd1, 4'd2, 3'd2, 5'd2, 1'b0, 8'(Tag + ((n == Occasions + 1) ? 1 : n))
+                });
+      write_reg(page + 15'h024, {1'b0, 7'd8, 7'd8, 10'd13, 7'd1});
+      write_reg(page + 15'h028, {12'd0, 4'd2, 16'h0400});
+      write_reg(page + 15'h02c, {1'b0, 15'd64, 1'b0, 15'd64});
+      write_reg(page + 15'h100, 32'd25 + 32'(n));
+      write_reg(page + 15'h00c, 32'h1);
+      read_reg(page + 15'h01c, data);
       if (!data[0]) $fatal(1, "push rejected, PUSH_RESULT %h", data);
     end
+
+    // The occasion of context 1 arrives first and takes its own descriptor,
+    // although context 0 waits for the same tag
+    send_occasion(8'(Tag + 1), 4, 2, 36, 1);
 
     // Back to back, the third waits for a free half
     // The first is aborted while it is in processing
@@ -245,23 +266,23 @@ module tb_lnt_top_smoke #(
       send_occasion(8'(Tag + n), 4, 2);
       if (n == 0) begin
         repeat (100) @(posedge clk);
-        write_reg(12'h00c, {16'd0, Tag, 8'h02});
+        write_reg(Page0 + 15'h00c, {16'd0, Tag, 8'h02});
       end
     end
 
     // The last descriptor is the oldest unreported one once the others are done
     do begin
       repeat (50) @(posedge clk);
-      read_reg(12'h010, data);
+      read_reg(Page0 + 15'h010, data);
     end while (data[8:4] != 5'd1);
-    write_reg(12'h00c, {16'd0, 8'(Tag + Occasions), 8'h02});
+    write_reg(Page0 + 15'h00c, {16'd0, 8'(Tag + Occasions), 8'h02});
 
     // Reports committed in push order
     do begin
       repeat (50) @(posedge clk);
-      read_reg(12'h010, data);
+      read_reg(Global + 15'h010, data);
     end while (!data[0]);
-    read_reg(12'h04c, data);
+    read_reg(Page0 + 15'h04c, data);
     prod  = data;
     index = 0;
     for (int n = 0; n <= Occasions; n++) begin
@@ -277,27 +298,36 @@ module tb_lnt_top_smoke #(
       index += count + 1;
     end
     if (prod != index) $fatal(1, "producer %0d for %0d records", prod, index);
-    read_reg(12'h014, data);
+    read_reg(Page0 + 15'h014, data);
     if (!data[0] || !irq) $fatal(1, "report interrupt missing, IRQ_STATUS %h", data);
     if (data[4]) $fatal(1, "an abort missed, IRQ_STATUS %h", data);
+
+    // The report of context 1 is alone in its own ring, with sequence number 0
+    read_reg(Page1 + 15'h04c, data);
+    header = memory.exists(RingBase1) ? memory[RingBase1] : 'x;
+    if (header[3:0] != 4'd1 || header[7:4] != 4'd0 || header[15:8] != 8'(Tag + 1)
+        || header[31:16] != 16'd0 || data != 32'(header[38:32]) + 1) begin
+      $fatal(1, "context 1 report %h, producer %0d", header, data);
+    end
+    $display("context 1 report: header %h", header);
     $display("idle after cycle %0d, %0d bursts", cycle, bursts);
 
     // Restricted set of type A with NCS 839, where no root has a shift: the
     // walk correlates nothing and the report is a header alone
-    write_reg(12'h014, 32'hff);
-    write_reg(12'h020, {2'd1, 1'b0, 4'd1, 4'd1, 4'd1, 3'd2, 5'd2, 1'b1, WalkTag});
-    write_reg(12'h024, {1'b0, 7'd4, 7'd0, 10'd839, 7'd2});
-    write_reg(12'h100, 32'd25);
-    write_reg(12'h104, 32'd470);
-    write_reg(12'h00c, 32'h1);
-    read_reg(12'h01c, data);
+    write_reg(Page0 + 15'h014, 32'hff);
+    write_reg(Page0 + 15'h020, {2'd1, 1'b0, 4'd1, 4'd1, 4'd1, 3'd2, 5'd2, 1'b1, WalkTag});
+    write_reg(Page0 + 15'h024, {1'b0, 7'd4, 7'd0, 10'd839, 7'd2});
+    write_reg(Page0 + 15'h100, 32'd25);
+    write_reg(Page0 + 15'h104, 32'd470);
+    write_reg(Page0 + 15'h00c, 32'h1);
+    read_reg(Page0 + 15'h01c, data);
     if (!data[0]) $fatal(1, "restricted push rejected, PUSH_RESULT %h", data);
     send_occasion(WalkTag, 4, 1, 216);
     do begin
       repeat (50) @(posedge clk);
-      read_reg(12'h010, data);
+      read_reg(Global + 15'h010, data);
     end while (!data[0]);
-    read_reg(12'h04c, data);
+    read_reg(Page0 + 15'h04c, data);
     if (data != prod + 1) $fatal(1, "producer %0d after a header-only report at %0d", data, prod);
     header = memory.exists(RingBase + AddrW'(16 * prod)) ? memory[RingBase+AddrW'(16*prod)] : 'x;
     if (header[3:0] != 4'd1 || header[7:4] != 4'd0 || header[15:8] != WalkTag
