@@ -438,7 +438,9 @@ module lnt_seq
           slot_factor_q[h]   <= '0;
           slot_wexp_q[h]     <= '0;
           slot_wsat_q[h]     <= 1'b0;
-          if (!slot_valid_q[~h]) begin
+          // The other half is named by a one-bit index, because ~h of the
+          // integer loop index lies outside the vector
+          if (!slot_valid_q[1'(1-h)]) begin
             older_q <= 1'(h);
           end
         end
