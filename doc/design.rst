@@ -79,7 +79,8 @@ WDATA read wait and the lock lookup of the addressed set. ``lnt_seq``
 contains the result FIFO, the abort decision and flags, the slot state of
 each half and the half release. Its block ``lnt_seq_pair`` arms, starts and flushes the
 unit pairs and builds their start contexts, ``lnt_seq_job`` issues the
-detector jobs in occasion order together with the detector flush, and
+detector jobs in processing order together with the detector flushes by
+entry, and
 ``lnt_seq_xf_pad`` completes a transform that a correlator flush cut short.
 
 ``lnt_prach_top`` contains the unit instances, the port qualifiers, the domain
