@@ -51,7 +51,6 @@ module lnt_ingress_queue
     output entry_t                     own_index_o
 );
 
-  localparam int unsigned CtxSelW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
 
   logic   [QueueDepth-1:0] waiting;
   logic   [QueueDepth-1:0] in_ctx           [NumContexts];
