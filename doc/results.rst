@@ -934,13 +934,13 @@ alone and times it with its budget, without layout.
 
 Against the target of no violations at 425 MHz at WC and BC, 7 of the 10 units
 laid out whole pass (``lnt_pwr``, ``lnt_regs``, ``lnt_desc_q``,
-``lnt_ingress``, ``lnt_rpt``, ``lnt_cov``, and ``lnt_seq`` with its port
-budget). All 11 blocks laid out for larger units pass (``lnt_det_acc``,
+``lnt_ingress``, ``lnt_rpt``, ``lnt_cov``, ``lnt_chol``, and ``lnt_seq`` with
+its port budget). All 11 blocks laid out for larger units pass (``lnt_det_acc``,
 ``lnt_det_thresh``, ``lnt_zc``, ``lnt_beam_lane``, and with their port budgets
 ``lnt_white_lane``, ``lnt_white_out``, ``lnt_ifft_sdf``, ``lnt_ifft_sdf_even``,
-``lnt_det_scan``, ``lnt_det_rscan`` and ``lnt_beam_weights``). ``lnt_comb``,
-``lnt_chol`` and ``lnt_occ_buf`` are misses with their best figures after
-global routing, detailed in section 11.2.
+``lnt_det_scan``, ``lnt_det_rscan`` and ``lnt_beam_weights``). ``lnt_comb``
+and ``lnt_occ_buf`` are misses with their best figures after global routing,
+detailed in section 11.2.
 
 The runs that were made are given in the following table. Rows marked after
 synthesis come from ``make pnr-synth-<unit>`` and the others from
@@ -1048,16 +1048,15 @@ shared machine.
      - 0, 0
      - pass (RTL of commit 31d63ac, flat port budget; detailed routing resumed
        after a stop, 39 min for that part, 8.8 GB)
-   * - ``lnt_chol``
-     - 42,280 after global routing
-     - 5,312.5 after global routing
-     - +169.5 after global routing
-     - +15.2 after global routing
-     -
-     - miss after three attempts. The third detailed routing was stopped by the
-       kernel at 10.5 GB, at 80% of the first pass with 3,491 violations,
-       beside other layouts. The first two were stopped to keep the layouts
-       within 14 GB beside ``lnt_comb``
+   * - ``lnt_chol`` (RTL of commit ac3a6a1)
+     - 42,239
+     - 5,307.1
+     - +188.6 / +544.0
+     - +39.3 / +13.1
+     - 0, 0
+     - pass (37 min on 4 cores beside simulations, 11.9 GB in detailed
+       routing). Three earlier attempts were stopped before detailed routing
+       finished, the last by the kernel at 10.5 GB beside other layouts
    * - ``lnt_seq`` (port budget, RTL of commit fef560d)
      - 20,573
      - 2,037.5
@@ -1149,7 +1148,7 @@ shared machine.
        routing)
 
 ``lnt_pwr`` was laid out in an earlier run, and its RTL has not changed since.
-The rows of ``lnt_white_lane``, ``lnt_occ_buf`` and ``lnt_chol`` are runs on
+The rows of ``lnt_white_lane`` and ``lnt_occ_buf`` are runs on
 the RTL of commit 73296dc, and a row that names a commit is a run on the RTL of
 that commit. The other rows are runs on earlier RTL of the same units.
 
@@ -1383,15 +1382,14 @@ slack, and the paths between units with less are listed in ``doc/design.rst``.
 ``lnt_white_lane``, ``lnt_white_out``, ``lnt_ifft_sdf``, ``lnt_ifft_sdf_even``,
 ``lnt_det_scan``, ``lnt_det_rscan`` and ``lnt_beam_weights``).
 
-Three units are misses after two attempts or more, each with its best figure
+Two units are misses after two attempts or more, each with its best figure
 after global routing at WC: ``lnt_comb`` +14.8 ps of setup and +41.8 ps of hold
-(second detailed routing ended at 931 violations), ``lnt_chol`` +169.5 ps and
-+15.2 ps (third detailed routing stopped by the kernel at 10.5 GB, at 80% with
-3,491 violations), and ``lnt_occ_buf`` with its port budget +313.7 ps and +45.5
+(second detailed routing ended at 931 violations), and ``lnt_occ_buf`` with its port budget +313.7 ps and +45.5
 ps with 32 maximum-slew violations (RTL of commit 73296dc, its detailed routing
 stopped by the kernel twice, at 11.4 GB and 14.9 GB, beside other jobs).
-``lnt_comb`` and ``lnt_chol`` each need a layout slot of about 15 GB of their
-own.
+``lnt_comb`` needs a layout slot of about 15 GB of its own. ``lnt_chol``,
+whose three earlier attempts were stopped the same way, passed in a slot of its
+own on the RTL of commit ac3a6a1 (11.9 GB in detailed routing).
 
 On the final RTL and its budget ``lnt_occ_buf`` did not reach routing in two
 more attempts: at 40% utilization the detailed placement in clock tree
@@ -1744,7 +1742,7 @@ The following checks were not run on the final RTL, or not run at all.
   ``lnt_det_rscan`` and the unit ``lnt_seq`` were laid out, and ``lnt_occ_buf``
   was attempted twice without reaching routing. The other rows of the layout
   table are runs on earlier RTL, and of their units ``lnt_regs``,
-  ``lnt_desc_q``, ``lnt_ingress``, ``lnt_cov``, ``lnt_chol``,
+  ``lnt_desc_q``, ``lnt_ingress``, ``lnt_cov``,
   ``lnt_det_thresh``, ``lnt_zc`` and ``lnt_white_lane`` have changed since
   commit 73296dc and were not laid out again. No unit was laid out at the size
   of the large build.

@@ -122,7 +122,7 @@ and `doc/results.rst` gives every figure in full.
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +344.1 ps at WC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit fef560d (the final RTL) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +402.8 ps at WC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit fef560d | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlists of commit fef560d and four earlier commits | `make gls` |
-| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 7 of 10 whole units and all 11 blocks pass, `lnt_comb`, `lnt_chol` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, earlier RTL for the rest | `make pnr-<unit>` |
+| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, commit ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
 
@@ -134,7 +134,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_tag_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `lnt_comb`, `lnt_chol` and `lnt_occ_buf` miss layout, because their detailed routing was stopped before it finished, mostly by the kernel for memory beside other jobs, and the last `lnt_occ_buf` attempts could not place their buffers (11.2).
+- `lnt_comb` and `lnt_occ_buf` miss layout, because the detailed routing of `lnt_comb` was stopped before it finished, by the kernel for memory beside other jobs, and the last `lnt_occ_buf` attempts could not place their buffers (11.2).
 - `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
 - `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic around the blocks of `lnt_corr` and `lnt_beam` is only synthesized (8, 11.2).
