@@ -932,7 +932,7 @@ timing of ``make synth-small``, which ``make budget`` writes to ``syn/budget/``
 (``doc/design.rst`` section 7.1). ``make pnr-synth-<unit>`` synthesizes a unit
 alone and times it with its budget, without layout.
 
-Against the target of no violations at 425 MHz at WC and BC, 7 of the 10 units
+Against the target of no violations at 425 MHz at WC and BC, 8 of the 10 units
 laid out whole pass (``lnt_pwr``, ``lnt_regs``, ``lnt_desc_q``,
 ``lnt_ingress``, ``lnt_rpt``, ``lnt_cov``, ``lnt_chol``, and ``lnt_seq`` with
 its port budget). All 11 blocks laid out for larger units pass (``lnt_det_acc``,
@@ -1375,9 +1375,9 @@ slack, and the paths between units with less are listed in ``doc/design.rst``.
 11.2 Layout and Port Budgets
 ----------------------------
 
-``make pnr`` passes for 7 of the 10 units laid out whole (``lnt_pwr``,
-``lnt_regs``, ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt``, ``lnt_cov``, and
-``lnt_seq`` with its port budget) and for all 11 blocks (``lnt_det_acc``,
+``make pnr`` passes for 8 of the 10 units laid out whole (``lnt_pwr``,
+``lnt_regs``, ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt``, ``lnt_cov``,
+``lnt_chol``, and ``lnt_seq`` with its port budget) and for all 11 blocks (``lnt_det_acc``,
 ``lnt_det_thresh``, ``lnt_zc``, ``lnt_beam_lane``, and with port budgets
 ``lnt_white_lane``, ``lnt_white_out``, ``lnt_ifft_sdf``, ``lnt_ifft_sdf_even``,
 ``lnt_det_scan``, ``lnt_det_rscan`` and ``lnt_beam_weights``).
