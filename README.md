@@ -8,10 +8,10 @@ forward substitution. The result is correlated against host-programmed
 Zadoff-Chu roots through a 256- or 1024-point inverse FFT, preambles are
 detected per cyclic-shift zone, and one report per occasion is written into a
 ring in system memory over AXI4. The host queues descriptors and reads status
-over APB4. Each descriptor selects the covariance source, the cyclic-shift set
-and, in beam mode, the antenna ports and weight set from which up to
-`NUM_STREAMS` beams are formed. Between occasions the processing units have
-their clocks gated.
+over APB4, in up to four cell contexts that share the block in time. Each
+descriptor selects the covariance source, the cyclic-shift set and, in beam
+mode, the antenna ports and weight set from which up to `NUM_STREAMS` beams
+are formed. Between occasions the processing units have their clocks gated.
 
 ```
  AXI4-Stream ─► ingress ─► occasion buffer (2 halves) ◄─ sequencer ◄─ registers, descriptor queue ◄─ APB4
@@ -34,8 +34,9 @@ their clocks gated.
 - Beam mode (`DESC2.PORTS_LOG2`, `DESC2.WSET`): 2 to 64 antenna ports formed into `2^STREAMS_LOG2` beams by one of two host weight sets of Q1.15 complex weights, written through `WADDR` and `WDATA` with auto-increment, with a written flag per port and a ready bit per set. Port rows arrive in any order and are accumulated in place in the buffer half in block floating point, one beat per two cycles. A set is locked from the push that names it until its occasion is reported, dropped or aborted, and a weight write to a locked set gets PSLVERR. Push reason 14 (`BEAM`) refuses more than 64 ports, fewer ports than beams and a set that is not ready.
 - Radix-2^2 inverse FFT in block floating point, four samples per cycle per lane, with multipliers only in every other stage.
 - Up to 64 roots and 64 preambles per occasion, peak search per zone with a noise floor outside the peak windows.
-- Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor queue with 17 root-list slots, duplicate tags refused at push, abort by tag, and malformed-stream detection with error reports in order.
-- Report ring with producer and consumer indices, halt on bus error and resume, ring sizes below 66 records refused, and one level interrupt.
+- Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor pool with 16 + `NUM_CONTEXTS` root-list slots, duplicate tags refused at push, abort by tag, and malformed-stream detection with error reports in order.
+- Four cell contexts (`NUM_CONTEXTS`, 1, 2 or 4) sharing the datapath in time: a global register page and one 4 KB page per context with its own staging registers, push, abort, status, interrupts, ring, discard counter and two weight sets, a TUSER context field with matching per context, queue quotas in the global page, a report store of one report per queue entry so that a stuck ring holds back only its own context, and a context reset that ends one context's work without touching the others. Inside the block an occasion is named by its queue entry, so tags may repeat across contexts.
+- Report ring per context with producer and consumer indices, halt on bus error and resume, ring sizes below 66 records refused, and one level interrupt with a summary of the pages.
 - Every output of `lnt_prach_top` driven by a flop, and the handshake outputs and the interrupt ANDed only with `rst_ni`. TREADY comes from behind an input register, and APB4 responses are decoded in the setup phase.
 - One clock gate per unit through `lnt_clk_gate`, mapped to `ICGx1_ASAP7_75t_R` in synthesis, and operand isolation on every multiplier array.
 
