@@ -222,11 +222,13 @@ the same way.
 The detector names every job by its queue entry. A flush carries the entry,
 and at most one queued job holds it. The target must not have started its
 report, and a header accepted in the flush cycle wins, so the flush then
-misses. A flush whose entry no queued job holds is kept in one register and
-applied to the next job that enters, which the sequencer guarantees is the
-job it flushed. The sequencer must therefore flush only an entry whose job
-has been issued and whose report start it has not seen, apart from a start
-in the flush cycle.
+misses. A flush whose entry no queued job holds sets a pending bit of that
+entry, one bit per queue entry, and the bit aborts the job of the entry when
+it enters and is then cleared. A context reset can leave several pending
+flushes at once. A flush of an entry whose queued job is already silent sets
+no bit, because the entry may later carry a new occasion. The sequencer must
+therefore flush only an entry whose job has been issued and whose report
+start it has not seen, apart from a start in the flush cycle.
 
 A report leaves the detector as store records. The detection records go
 first, at record index 1 to D in increasing preamble order, and the header

@@ -76,10 +76,11 @@ module lnt_det #(
   logic [SlotW:0] acc_count_q;
   logic job_push;
   logic job_pop;
-  logic pending_flush_q;
-  entry_t pending_entry_q;
+  logic [QueueDepth-1:0] pending_q;
+  logic [QueueDepth-1:0] pending_d;
 
   // Abort and context reset
+  logic [JobSlots-1:0] entry_held;
   logic [JobSlots-1:0] entry_hit;
   logic [JobSlots-1:0] target_hit;
   logic [SlotW-1:0] target_slot;
@@ -258,11 +259,13 @@ module lnt_det #(
   // A flush names the queue entry of its occasion, which at most one queued
   // job holds. The target must not have started its report. A header
   // accepted in the flush cycle wins, so the flush then misses. A flush whose
-  // job has not yet entered waits in one register for the next push.
+  // job has not yet entered waits as a bit of its entry until that job
+  // enters. A context reset can leave several such flushes at once.
   always_comb begin
     target_slot = '0;
     for (int s = 0; s < JobSlots; s++) begin
-      entry_hit[s]  = slot_valid[s] && !silent_q[s] && (job_q[s].cfg.entry == flush_entry_i);
+      entry_held[s] = slot_valid[s] && (job_q[s].cfg.entry == flush_entry_i);
+      entry_hit[s]  = entry_held[s] && !silent_q[s];
       target_hit[s] = entry_hit[s] && !(SlotW'(s) == head_q && header_accept);
       if (target_hit[s]) begin
         target_slot = SlotW'(s);
@@ -271,23 +274,31 @@ module lnt_det #(
   end
 
   assign abort_now = flush_i && (target_hit != '0);
-  assign flush_waits = flush_i && (entry_hit == '0);
+  // A flush of a silent job finds it already killed, and must not wait for
+  // a later job that reuses the entry
+  assign flush_waits = flush_i && (entry_held == '0);
   // Contexts above the build count never reset
   assign resetting = MaxContexts'(ctx_resetting_i);
   assign push_silent = resetting[job_i.cfg.ctx];
-  assign push_aborted = push_silent ||
-      (pending_flush_q && (job_i.cfg.entry == pending_entry_q)) ||
+  assign push_aborted = push_silent || pending_q[job_i.cfg.entry] ||
       (flush_waits && (job_i.cfg.entry == flush_entry_i));
+
+  // Pending flushes
+  always_comb begin
+    pending_d = pending_q;
+    if (flush_waits) begin
+      pending_d[flush_entry_i] = 1'b1;
+    end
+    if (job_push) begin
+      pending_d[job_i.cfg.entry] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_flush_q <= 1'b0;
-      pending_entry_q <= '0;
-    end else if (job_push) begin
-      pending_flush_q <= 1'b0;
-    end else if (flush_waits) begin
-      pending_flush_q <= 1'b1;
-      pending_entry_q <= flush_entry_i;
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_d;
     end
   end
 
@@ -717,6 +728,19 @@ module lnt_det #(
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [QueueDepth-1:0] queued_entries;
+
+  always_comb begin
+    queued_entries = '0;
+    for (int s = 0; s < JobSlots; s++) begin
+      if (slot_valid[s]) begin
+        queued_entries[job_q[s].cfg.entry] = 1'b1;
+      end
+    end
+  end
+`endif
+
   `LNT_ASSERT_KNOWN(ControlKnown_A, {job_valid_i, in_valid_i, rec_ready_i, flush_i})
   `LNT_ASSERT(RecordStable_A,
               rec_valid_o && !rec_ready_i && !flush_i && kill == '0 |=> rec_valid_o && $stable
@@ -737,6 +761,7 @@ module lnt_det #(
   `LNT_ASSERT(JobsInOrder_A, job_push && entered_q |-> seq_after(job_i.cfg.order, entered_order_q))
   `LNT_ASSERT(OwnBeatTaken_A, take |-> own_beat && !aborted_q[acc_q])
   `LNT_ASSERT(OneEntryQueued_A, $onehot0(entry_hit))
+  `LNT_ASSERT(PendingNotQueued_A, (pending_q & queued_entries) == '0)
   `LNT_ASSERT(SilentAborted_A, (silent_q & slot_valid & ~aborted_q) == '0)
   `LNT_ASSERT(RecordOfHead_A, rec_valid_o |-> rec_o.entry == head_job.cfg.entry)
   `LNT_ASSERT(LeftoverNotHeld_A,
@@ -747,6 +772,7 @@ module lnt_det #(
       header_accept && (head_status == ST_OK) && head_restricted && (end_roots[head_q] == '0))
   `LNT_COVER(RestrictedFlush_C, scan_kill && scan_restricted_q)
   `LNT_COVER(FlushPending_C, job_push && push_aborted)
+  `LNT_COVER(TwoFlushesPending_C, $countones(pending_q) > 1)
   `LNT_COVER(LeftoverDropped_C, in_valid_i && drop_ready)
   `LNT_COVER(
       ReusedEntryDropped_C,

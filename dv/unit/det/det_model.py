@@ -189,6 +189,11 @@ class Builder:
             "plan_hold": None,
             "late": 0,
             "after_reports": 0,
+            "flush_wait": None,
+            "reset": None,
+            "reset_end": None,
+            "silent": False,
+            "reset_hold": 0,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -299,6 +304,8 @@ class Builder:
     def expected(self):
         records = []
         for job in self.jobs:
+            if job["silent"]:
+                continue
             if job["status"] != ST_OK or job["flush"] is not None:
                 hdr_job = dict(job)
                 if job["flush"] is not None:
@@ -383,11 +390,12 @@ class Builder:
         for job in self.jobs:
             if job["threshold"] is None:
                 job["threshold"] = 0
-            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
                 job["tag"], job["seq"], job["lra"], job["ncs"], job["shifts"],
                 job["preambles"], job["threshold"], job["window"], job["status"],
                 job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"],
-                job["cov_src"], job["cs_set"], job["late"], job["after_reports"]))
+                job["cov_src"], job["cs_set"], job["late"], job["after_reports"],
+                job["reset_hold"]))
             if job["cs_set"] and job["status"] == ST_OK:
                 lines += self.plan_lines(job)
         beats = []
@@ -422,10 +430,21 @@ class Builder:
                         job_beats.append("B " + " ".join(str(v) for v in fields + data))
             if job["flush"] is not None:
                 cut, leftover = job["flush"]
+                wait = job_index if job["flush_wait"] is None else job["flush_wait"]
                 delay = ["W %d %d" % (job["leftover_delay"], job_index)] \
                     if job["leftover_delay"] else []
-                job_beats = job_beats[:cut] + ["F %d %d" % (job["tag"], job_index)] + delay + \
+                job_beats = job_beats[:cut] + ["F %d %d %d" % (job["tag"], job_index, wait)] + \
+                    delay + job_beats[cut:cut + leftover]
+            ctx = (job["tag"] >> 4) % 4
+            if job["reset"] is not None:
+                # ctx_resetting rises here and the rest of the transforms are leftovers
+                cut, leftover = job["reset"]
+                job_beats = job_beats[:cut] + ["X %d 1 0 0 %d" % (ctx, job_index)] + \
                     job_beats[cut:cut + leftover]
+            if job["reset_end"] is not None:
+                # ctx_resetting falls once this job has entered and the delay passed
+                job_beats += ["W %d %d" % (job["reset_end"], job_index),
+                              "X %d 0 0 %d %d" % (ctx, job_index + 1, job_index)]
             beats += job_beats
         with open(stim_path, "w") as f:
             f.write("\n".join(lines + beats + ["E"]) + "\n")
@@ -889,6 +908,30 @@ def scenario(name, seed, lanes):
         peak_job(b, 0, after_reports=3)
         peak_job(b, 40, after_reports=3)
         peak_job(b, 77)
+    elif name == "flush_two_pending":
+        # Two flushes arrive before either job has entered, as a context reset
+        # can leave them. The first aborted job has no transforms, the second
+        # has leftovers that must be dropped.
+        peak_job(b, 3)
+        first = peak_job(b, 10, hold=2)
+        first.update(flush=(0, 0), flush_wait=1)
+        second = peak_job(b, 17, hold=2)
+        second.update(flush=(0, 20), flush_wait=1)
+        peak_job(b, 36)
+    elif name == "reset_silent":
+        # Context 1 resets while one of its jobs accumulates and another is
+        # queued, and a third enters during the reset. Those jobs leave
+        # without records or report start, while the jobs of context 0 are
+        # reported. After the reset the entry of the accumulating job is
+        # used again by a new job of context 1.
+        peak_job(b, 0x03)
+        killed = peak_job(b, 0x15, silent=True)
+        killed["reset"] = (64 * 2 + 17, 40)
+        b.job(tag=0x16, silent=True)
+        late = b.job(tag=0x18, silent=True, reset_hold=1)
+        late["reset_end"] = 50
+        peak_job(b, 0x07)
+        peak_job(b, 0x15, after_reports=2)
     elif name == "full_scale":
         # The largest legal profile: 192 transforms of -2^17 in both parts
         job = b.job(lra=0, ncs=13, shifts=8, preambles=64, window=2, threshold=255)

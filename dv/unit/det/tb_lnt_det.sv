@@ -19,6 +19,7 @@ module tb_lnt_det #(
     int       hold;
     bit       late;
     int       after_reports;
+    int       reset_hold;
   } job_item_t;
 
   typedef struct {
@@ -29,6 +30,10 @@ module tb_lnt_det #(
 
   typedef struct {
     bit                  flush;
+    bit                  reset;
+    bit                  level;
+    context_t            ctx;
+    int                  wait_jobs;
     int                  delay;
     int                  wait_reports;
     int                  job;
@@ -98,6 +103,8 @@ module tb_lnt_det #(
   longint unsigned cycle = 0;
   int unsigned reports_started = 0;
   int unsigned flushes_issued = 0;
+  int unsigned resets_issued = 0;
+  int unsigned jobs_pushed = 0;
   int unsigned records_seen = 0;
   int unsigned stalls = 0;
   bit stream_started = 1'b0;
@@ -158,7 +165,7 @@ module tb_lnt_det #(
   task automatic load_files();
     int fd;
     string kind;
-    int values[18];
+    int values[19];
     int code;
 
     fd = $fopen(stim_path, "r");
@@ -168,7 +175,7 @@ module tb_lnt_det #(
       if (code != 1 || kind == "E") break;
       if (kind == "J") begin
         job_item_t item;
-        for (int i = 0; i < 18; i++) code = $fscanf(fd, "%d", values[i]);
+        for (int i = 0; i < 19; i++) code = $fscanf(fd, "%d", values[i]);
         item.job = '0;
         item.job.cfg.tag = TagW'(values[0]);
         item.job.cfg.seq = SeqW'(values[1]);
@@ -192,6 +199,7 @@ module tb_lnt_det #(
         item.hold = values[13];
         item.late = values[16][0];
         item.after_reports = values[17];
+        item.reset_hold = values[18];
         jobs.push_back(item);
       end else if (kind == "P") begin
         plan_entry_t entry;
@@ -212,16 +220,29 @@ module tb_lnt_det #(
         plans.push_back(entry);
       end else if (kind == "F") begin
         beat_item_t item;
-        code = $fscanf(fd, "%d %d", values[0], values[1]);
+        code = $fscanf(fd, "%d %d %d", values[0], values[1], values[2]);
+        item = '{default: 0};
         item.flush = 1'b1;
-        item.delay = 0;
         item.tag = TagW'(values[0]);
-        item.wait_reports = values[1];
         item.job = values[1];
+        item.wait_reports = values[2];
+        beats.push_back(item);
+      end else if (kind == "X") begin
+        beat_item_t item;
+        code = $fscanf(fd, "%d %d %d %d %d", values[0], values[1], values[2], values[3],
+                       values[4]);
+        item = '{default: 0};
+        item.reset = 1'b1;
+        item.ctx = context_t'(values[0]);
+        item.level = values[1][0];
+        item.wait_reports = values[2];
+        item.wait_jobs = values[3];
+        item.job = values[4];
         beats.push_back(item);
       end else if (kind == "W") begin
         beat_item_t item;
         code = $fscanf(fd, "%d %d", values[0], values[1]);
+        item = '{default: 0};
         item.flush = 1'b0;
         item.delay = values[0];
         item.job = values[1];
@@ -232,6 +253,7 @@ module tb_lnt_det #(
         int im;
         for (int i = 0; i < 14; i++) code = $fscanf(fd, "%d", values[i]);
         item.flush = 1'b0;
+        item.reset = 1'b0;
         item.delay = 0;
         item.job = values[13];
         item.meta = '0;
@@ -293,6 +315,7 @@ module tb_lnt_det #(
         @(posedge clk);
       end
       while (flushes_issued < jobs[i].hold || reports_started < jobs[i].after_reports ||
+             resets_issued < jobs[i].reset_hold ||
              (jobs[i].late && beat_pending(
           i
       ))) begin
@@ -354,7 +377,7 @@ module tb_lnt_det #(
 
   task automatic drive_beats();
     foreach (beats[i]) begin
-      while (!beats[i].flush && (plan_pending(
+      while (!beats[i].flush && !beats[i].reset && (plan_pending(
           beats[i].job
       ) || not_offered(
           beats[i].job
@@ -368,9 +391,22 @@ module tb_lnt_det #(
         flush <= 1'b1;
         flush_entry <= entry_of(beats[i].tag);
         @(posedge clk);
-        flush <= 1'b0;
+        // Flushes leave the queue side one per cycle, so flush stays high
+        // between two of them
+        if (i + 1 >= beats.size() || !beats[i+1].flush) flush <= 1'b0;
         flushed[beats[i].job] = 1'b1;
         flushes_issued++;
+        beats_passed++;
+        continue;
+      end
+      // Context reset from the queue side, raised or lowered
+      if (beats[i].reset) begin
+        in_valid <= 1'b0;
+        while (reports_started < beats[i].wait_reports || jobs_pushed < beats[i].wait_jobs)
+          @(posedge clk);
+        ctx_resetting[beats[i].ctx] <= beats[i].level;
+        @(posedge clk);
+        if (beats[i].level) resets_issued++;
         beats_passed++;
         continue;
       end
@@ -411,6 +447,7 @@ module tb_lnt_det #(
     if (rst_n) begin
       rec_ready <= ($urandom_range(99) >= backpressure);
       if (in_valid && in_ready) stream_started = 1'b1;
+      if (job_valid && job_ready) jobs_pushed++;
       if (in_valid && !in_ready && stream_started && !flush) stalls++;
       // Longest wait of a leftover of an aborted occasion at the input
       if (in_valid && !in_ready && flushed.exists(beat_job)) begin
