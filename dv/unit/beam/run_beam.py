@@ -31,14 +31,21 @@ ACCEPT_SLACK = 50
 
 
 class Vectors:
-    def __init__(self, num_streams, seed):
+    def __init__(self, num_streams, num_contexts, seed):
         self.n = num_streams
+        self.contexts = num_contexts
         self.rng = np.random.default_rng(seed)
         self.lines = []
-        self.regs = lm.WeightRegisters(num_streams)
+        # one register model per context, every access goes to self.ctx
+        self.context_regs = [lm.WeightRegisters(num_streams) for _ in range(num_contexts)]
+        self.ctx = 0
         # expectations in output order: ("read", value), ("background", snapshot),
         # ("occasion", expected)
         self.expect = []
+
+    @property
+    def regs(self):
+        return self.context_regs[self.ctx]
 
     def weight(self, addr_we=0, data_we=0, data_re=0, ready_set=0, wdata=0, strb=0xF):
         regs = self.regs
@@ -50,7 +57,7 @@ class Vectors:
             self.expect.append(("read", regs.read_wdata()))
         if ready_set:
             regs.write_wcmd(ready_set)
-        self.lines.append(f"W {addr_we} {data_we} {data_re} {ready_set} {wdata & 0xFFFFFFFF:08x} "
+        self.lines.append(f"W {self.ctx} {addr_we} {data_we} {data_re} {ready_set} {wdata & 0xFFFFFFFF:08x} "
                           f"{strb:x}")
 
     def waddr(self, value, strb=0xF):
@@ -62,7 +69,14 @@ class Vectors:
     def read(self):
         self.weight(data_re=1)
 
-    def check(self):
+    def check(self, every=False):
+        if every:
+            current = self.ctx
+            for ctx in range(self.contexts):
+                self.ctx = ctx
+                self.check()
+            self.ctx = current
+            return
         regs = self.regs
         flags = 0
         for wset in range(lm.WEIGHT_SETS):
@@ -70,11 +84,12 @@ class Vectors:
                 if regs.written[wset][port]:
                     flags |= 1 << (64 * wset + port)
         ready = regs.ready[0] | (regs.ready[1] << 1)
-        self.lines.append(f"CHK {regs.waddr:03x} {ready:x} {flags:032x}")
+        self.lines.append(f"CHK {self.ctx} {regs.waddr:03x} {ready:x} {flags:032x}")
 
     def reset(self, cycles=5):
         self.lines.append(f"RST {cycles}")
-        self.regs.reset()
+        for regs in self.context_regs:
+            regs.reset()
 
     def write_set(self, wset, weights, ports=range(lm.MAX_PORTS), ready=True):
         for port in ports:
@@ -87,11 +102,11 @@ class Vectors:
     def background(self, on, gap=5):
         if on:
             self.expect.append(("background", copy.deepcopy(self.regs)))
-        self.lines.append(f"BG {int(on)} {gap}")
+        self.lines.append(f"BG {int(on)} {gap} {self.ctx}")
 
     def occasion(self, desc, port_rows, gaps=0, background=False):
         """One beam packet: port_rows [((port, symbol), [(data, exponent), ...]), ...]."""
-        self.lines.append(f"OCC 0 {desc.streams_log2} {desc.lra} {desc.wset}")
+        self.lines.append(f"OCC 0 {desc.streams_log2} {desc.lra} {self.ctx} {desc.wset}")
         started = set()
         for (port, symbol), beats in port_rows:
             first = symbol not in started
@@ -365,11 +380,26 @@ def case_order(v):
     v.write_set(1, weights, ports=[p for p in range(64) if not 40 <= p < 48])
     v.write_set(0, random_weights(rng, n, 0.25))
     v.check()
+
+    # the last context holds other weights under the same set numbers
+    last = v.contexts - 1
+    if last:
+        v.ctx = last
+        v.write_set(1, random_weights(rng, n, 0.5), ports=range(16))
+        v.write_set(0, random_weights(rng, n))
+        v.ctx = 0
+    v.check(every=True)
     shapes = [dict(lra=0, kbar=2, beams=n, symbols=4, ports=48, cov_src=0, wset=1, gaps=2),
               dict(lra=0, kbar=5, beams=max(1, n // 4), symbols=3, ports=16, cov_src=1, wset=0,
                    gaps=0),
               dict(lra=1, kbar=12, beams=n, symbols=2, ports=16, cov_src=0, wset=1, gaps=0)]
+    if last:
+        shapes += [dict(lra=0, kbar=4, beams=n, symbols=2, ports=16, cov_src=0, wset=1, gaps=1,
+                        ctx=last),
+                   dict(lra=0, kbar=1, beams=n, symbols=1, ports=32, cov_src=1, wset=0, gaps=0,
+                        ctx=last)]
     for shape in shapes:
+        v.ctx = shape.get("ctx", 0)
         desc = lm.Descriptor(lra=shape["lra"], kbar=shape["kbar"],
                              streams_log2=shape["beams"].bit_length() - 1,
                              symbols=shape["symbols"], ports_log2=6, wset=shape["wset"],
@@ -379,14 +409,15 @@ def case_order(v):
         v.background(True, gap=4)
         v.occasion(desc, port_rows, gaps=shape["gaps"], background=True)
         v.waddr(0)
-        v.check()
+        v.check(every=True)
+    v.ctx = 0
 
 
 def case_weights(v):
     """Weight window: address, staging, store, written flags, ready bits and reset."""
     n = v.n
     rng = v.rng
-    v.check()
+    v.check(every=True)
 
     # a read and a write in the first cycle after reset
     v.reset()
@@ -432,8 +463,11 @@ def case_weights(v):
     v.read()
     v.check()
 
-    # random accesses with strobes
+    # random accesses with strobes, spread over the contexts
+    v.check(every=True)
     for step in range(700):
+        if step % 5 == 0:
+            v.ctx = int(rng.integers(0, v.contexts))
         kind = rng.choice(["addr", "data", "read", "ready", "data"])
         strb = int(rng.integers(0, 16)) if rng.random() < 0.3 else 0xF
         if kind == "addr":
@@ -452,13 +486,17 @@ def case_weights(v):
             v.check()
         if step == 400:
             v.reset()
-            v.check()
+            v.check(every=True)
             for _ in range(3):
                 v.read()
-    v.waddr(0)
-    for _ in range(lm.WEIGHT_SETS * lm.MAX_PORTS * n):
-        v.read()
-    v.check()
+    v.check(every=True)
+    for ctx in range(v.contexts):
+        v.ctx = ctx
+        v.waddr(0)
+        for _ in range(lm.WEIGHT_SETS * lm.MAX_PORTS * n):
+            v.read()
+    v.check(every=True)
+    v.ctx = 0
 
 
 CASES = {"step": case_step, "order": case_order, "weights": case_weights}
@@ -473,6 +511,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--streams", type=int, default=16)
+    parser.add_argument("--contexts", type=int, default=4)
     parser.add_argument("--build", default=str(ROOT / "build" / "beam"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="")
@@ -480,12 +519,13 @@ def main():
     work = pathlib.Path(args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
-    vectors = Vectors(args.streams, args.seed * 1000 + args.streams)
+    vectors = Vectors(args.streams, args.contexts, args.seed * 1000 + args.streams)
     CASES[args.case](vectors)
     vectors.write(work / "vectors.txt")
 
     command = (["verilator"] + shared_build.verilator_flags()
                + ["-O2", "--timescale", "1ns/1ps", f"-GNumStreams={args.streams}",
+                  f"-GNumContexts={args.contexts}",
                   "-I" + str(RTL), "--top-module", "tb_lnt_beam", "-o", "sim"]
                + [str(RTL / s) for s in SOURCES] + [str(HERE / "tb_lnt_beam.sv")])
     with open(work / "build.log", "w") as log:

@@ -7,7 +7,8 @@
 module tb_lnt_beam
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned NumStreams = 16
+    parameter int unsigned NumStreams  = 16,
+    parameter int unsigned NumContexts = 4
 );
 
   localparam realtime ClockHalf = 1.176ns;
@@ -27,11 +28,11 @@ module tb_lnt_beam
   always @(posedge clk) cycle <= cycle + 1;
 
   weight_req_t                                 weight_req;
-  logic        [WeightAddrW-1:0]               waddr;
+  logic        [WeightAddrW-1:0]               waddr          [NumContexts];
   logic        [   ApbDataW-1:0]               weight_rdata;
   logic                                        weight_rvalid;
-  logic        [ WeightSets-1:0]               weight_ready;
-  logic        [ WeightSets-1:0][MaxPorts-1:0] weight_written;
+  logic        [ WeightSets-1:0]               weight_ready   [NumContexts];
+  logic        [ WeightSets-1:0][MaxPorts-1:0] weight_written [NumContexts];
   logic                                        weight_clk_req;
   logic                                        occ_start;
   beam_occ_t                                   occ;
@@ -41,11 +42,12 @@ module tb_lnt_beam
   logic                                        busy;
   logic                                        clk_req;
   stream_exp_t                                 beam_exp;
-  buf_req_t                                    buf_req        [NumStreams];
-  buf_word_t                                   buf_rdata      [NumStreams];
+  buf_req_t                                    buf_req        [ NumStreams];
+  buf_word_t                                   buf_rdata      [ NumStreams];
 
   lnt_beam #(
-      .NumStreams(NumStreams)
+      .NumStreams (NumStreams),
+      .NumContexts(NumContexts)
   ) dut (
       .rst_ni          (rst_n),
       .clk_beam_i      (clk),
@@ -129,6 +131,7 @@ module tb_lnt_beam
   int out_fd;
   bit background = 0;
   int background_gap = 5;
+  int background_ctx = 0;
   semaphore weight_lock = new(1);
 
   task automatic step();
@@ -161,6 +164,7 @@ module tb_lnt_beam
         repeat ($urandom_range(background_gap, 0)) step();
         if (background) begin
           req = '0;
+          req.ctx = context_t'(background_ctx);
           req.data_re = 1'b1;
           weight_access(req);
         end
@@ -297,9 +301,10 @@ module tb_lnt_beam
           repeat (count) step();
         end
         "W": begin
-          // addr_we data_we data_re ready_set wdata strb
-          void'($sscanf(line, "W %d %d %d %d %h %h", a, b, c, d, value, e));
+          // context addr_we data_we data_re ready_set wdata strb
+          void'($sscanf(line, "W %d %d %d %d %d %h %h", f, a, b, c, d, value, e));
           req = '0;
+          req.ctx = context_t'(f);
           req.addr_we = a[0];
           req.data_we = b[0];
           req.data_re = c[0];
@@ -309,17 +314,19 @@ module tb_lnt_beam
           weight_access(req);
         end
         "CHK": begin
-          // waddr ready written flags of set 1 and set 0
-          void'($sscanf(line, "CHK %h %h %h", value, a, written_hex));
+          // context, then waddr ready written flags of set 1 and set 0
+          void'($sscanf(line, "CHK %d %h %h %h", f, value, a, written_hex));
+          if (f >= NumContexts) $fatal(1, "context %0d beyond NumContexts", f);
           @(negedge clk);
-          if (waddr !== value[WeightAddrW-1:0] || weight_ready !== a[1:0] ||
-              weight_written !== written_hex)
+          if (waddr[f] !== value[WeightAddrW-1:0] || weight_ready[f] !== a[1:0] ||
+              weight_written[f] !== written_hex)
             $fatal(
                 1,
-                "weight state: WADDR %h ready %b written %h, expected %h %b %h",
-                waddr,
-                weight_ready,
-                weight_written,
+                "weight state of context %0d: WADDR %h ready %b written %h, expected %h %b %h",
+                f,
+                waddr[f],
+                weight_ready[f],
+                weight_written[f],
                 value[WeightAddrW-1:0],
                 a[1:0],
                 written_hex
@@ -327,8 +334,9 @@ module tb_lnt_beam
           step();
         end
         "BG": begin
-          void'($sscanf(line, "BG %d %d", a, b));
+          void'($sscanf(line, "BG %d %d %d", a, b, c));
           background_gap = b;
+          background_ctx = c;
           background = a[0];
           if (!background) begin
             weight_lock.get(1);
@@ -336,11 +344,12 @@ module tb_lnt_beam
           end
         end
         "OCC": begin
-          // half streams_log2 lra wset
-          void'($sscanf(line, "OCC %d %d %d %d", a, b, c, d));
+          // half streams_log2 lra context wset
+          void'($sscanf(line, "OCC %d %d %d %d %d", a, b, c, e, d));
           occ.half = a[0];
           occ.streams_log2 = b[2:0];
           occ.lra = lra_e'(c[0]);
+          occ.ctx = context_t'(e);
           occ.wset = d[0];
           occ_start = 1'b1;
           step();
