@@ -172,20 +172,26 @@ module tb_lnt_desc_q
     return cfg;
   endfunction
 
-  // Push with root 0 written first unless told not to, and return the reason
-  task automatic push(int ctx, int tag, output int reason, input bit roots = 1);
-    if (roots) write_root(ctx, 0, 1);
+  // Push of a staged configuration, and the reason it gets
+  task automatic push_cfg(occ_cfg_t cfg, output int reason);
+    int ctx = int'(cfg.ctx);
     @(negedge clk);
-    stage_cfg = legal_cfg(ctx, tag);
+    stage_cfg = cfg;
     ctx_cmd[ctx].push = 1'b1;
     @(negedge clk);
     ctx_cmd[ctx].push = 1'b0;
     if (!ctx_state[ctx].push_done) begin
       errors++;
-      $display("FAIL push of context %0d tag %0d gave no result", ctx, tag);
+      $display("FAIL push of context %0d tag %0d gave no result", ctx, cfg.tag);
     end
     reason = int'(ctx_state[ctx].push_reason);
     @(negedge clk);
+  endtask
+
+  // Push with root 0 written first unless told not to, and return the reason
+  task automatic push(int ctx, int tag, output int reason, input bit roots = 1);
+    if (roots) write_root(ctx, 0, 1);
+    push_cfg(legal_cfg(ctx, tag), reason);
   endtask
 
   task automatic push_expect(int ctx, int tag, int want, input bit roots = 1);
@@ -405,10 +411,111 @@ module tb_lnt_desc_q
   endtask
 
   // --------------------------------------------------------------------------
+  // Push check vectors
+  // --------------------------------------------------------------------------
+
+  // Root list of every vector, as written by cs_set_vectors.py
+  localparam int unsigned VectorRootBase = 1;
+  localparam int unsigned VectorFields = 16;
+
+  // Pushes every descriptor of the vector file, the contexts taken in turn,
+  // and checks the reason against the one that the model's push check gave
+  task automatic case_cs_set_vectors(string path);
+    int fd;
+    int line = 0;
+    int accepted = 0;
+    int count_by_reason[16];
+    int unsigned field[VectorFields];
+    occ_cfg_t cfg;
+    foreach (count_by_reason[r]) count_by_reason[r] = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    expect_eq("pool empty before the vectors", int'(count), 0);
+    while (!$feof(
+        fd
+    )) begin
+      int got;
+      int ctx;
+      int reason;
+      int entry;
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          field[0],
+          field[1],
+          field[2],
+          field[3],
+          field[4],
+          field[5],
+          field[6],
+          field[7],
+          field[8],
+          field[9],
+          field[10],
+          field[11],
+          field[12],
+          field[13],
+          field[14],
+          field[15]
+      );
+      if (got <= 0) break;
+      if (got != VectorFields) $fatal(1, "%s line %0d: %0d fields", path, line + 1, got);
+      ctx = line % NumContexts;
+      line++;
+      cfg = '0;
+      cfg.ctx = context_t'(ctx);
+      cfg.tag = TagW'(field[0]);
+      cfg.lra = lra_e'(field[1]);
+      cfg.kbar = 5'(field[2]);
+      cfg.streams_log2 = 3'(field[3]);
+      cfg.symbols = 4'(field[4]);
+      cfg.ncoh = 4'(field[5]);
+      cfg.groups = 4'(field[6]);
+      cfg.roots = 7'(field[7]);
+      cfg.ncs = 10'(field[8]);
+      cfg.shifts = 7'(field[9]);
+      cfg.preambles = 7'(field[10]);
+      cfg.load = 15'(field[11]);
+      cfg.retry_load = 15'(field[12]);
+      cfg.cov_src = cov_src_e'(field[13]);
+      cfg.cs_set = cs_set_e'(field[14]);
+      cfg.threshold = 16'h0A00;
+      cfg.window = 4'd3;
+      for (int i = 0; i < ((field[7] > MaxRoots) ? MaxRoots : field[7]); i++) begin
+        write_root(ctx, i, VectorRootBase + i);
+      end
+      push_cfg(cfg, reason);
+      expect_eq($sformatf("reason of vector %0d (context %0d)", line, ctx), reason, field[15]);
+      if ($test$plusargs("debug") || field[15] == 13) begin
+        $display("  cs_set %0d lra %0d ncs %4d ncoh %0d shifts %3d preambles %3d reason %0d",
+                 field[14], field[1] ? 839 : 139, field[8], field[5], field[9], field[10],
+                 field[15]);
+      end
+      count_by_reason[field[15]]++;
+      entry = find_entry(ctx, field[0]);
+      expect_eq($sformatf("entry of vector %0d queued", line), int'(entry >= 0),
+                int'(field[15] == 0));
+      if (entry >= 0) begin
+        accepted++;
+        expect_eq("CS_SET of the queued entry", int'(entry_cfg[entry].cs_set), field[14]);
+        finish_entry(entry);
+      end
+    end
+    $fclose(fd);
+    if (line == 0) $fatal(1, "no cyclic-shift set vectors in %s", path);
+    if (count_by_reason[13] == 0 || count_by_reason[8] == 0 || count_by_reason[9] == 0 ||
+        accepted == 0)
+      $fatal(1, "vectors miss a reason");
+    $display("cs_set_vectors: %0d pushes, %0d accepted, %0d refused with reason 13", line,
+             accepted, count_by_reason[13]);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
 
   initial begin
+    string vector_path;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_desc_q";
     enable = 1'b1;
     ctx_enable = '1;
@@ -442,6 +549,7 @@ module tb_lnt_desc_q
     case_disabled();
     case_quota_full();
     case_reset();
+    if ($value$plusargs("cs_vectors=%s", vector_path)) case_cs_set_vectors(vector_path);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "FAIL %s", test_name);
     $display("PASS %s", test_name);
@@ -449,7 +557,7 @@ module tb_lnt_desc_q
   end
 
   initial begin
-    #(ClockPeriod * 200_000);
+    #(ClockPeriod * 2_000_000);
     $fatal(1, "watchdog expired");
   end
 
