@@ -344,7 +344,7 @@ module tb_lnt_corr;
     foreach (walks[walk_index].items[i]) begin
       plan_item_t item;
       item = walks[walk_index].items[i];
-      item.tag = ctx.cfg.tag;
+      item.entry = ctx.cfg.entry;
       item_queue.push_back(item);
     end
   endtask
@@ -594,8 +594,8 @@ module tb_lnt_corr;
       beats = (lra == LraLong) ? NfftLong / Samples : NfftShort / Samples;
       last_pair = (mon_stream + Lanes >= streams);
       expected = '0;
-      expected.tag = ctx.cfg.tag;
-      expected.seq = ctx.cfg.seq;
+      expected.entry = ctx.cfg.entry;
+      expected.order = ctx.cfg.order;
       expected.root = RootCountW'(mon_root);
       expected.group = SymbolW'(mon_group);
       expected.stream = StreamW'(mon_stream);
@@ -733,7 +733,8 @@ module tb_lnt_corr;
     if (WithIfft && flush_after != 0) return;
     ctx = '0;
     ctx.cfg.tag = 8'($urandom);
-    ctx.cfg.seq = SeqW'(16'hFFFE + occasions);
+    ctx.cfg.entry = entry_t'($urandom);
+    ctx.cfg.order = SeqW'(16'hFFFE + occasions);
     occasions++;
     ctx.cfg.lra = lra_sel;
     ctx.cfg.kbar = KbarW'(kbar);

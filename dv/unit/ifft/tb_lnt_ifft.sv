@@ -137,7 +137,8 @@ module tb_lnt_ifft;
     in_first = (drv_beat == 0);
     in_last = (drv_beat == points(drv_transform) / Samples - 1);
     in_meta = '0;
-    in_meta.tag = drv_transform[7:0];
+    in_meta.entry = entry_t'(drv_transform);
+    in_meta.order = SeqW'(drv_transform);
     in_meta.root = RootCountW'(drv_transform >> 8);
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int pos = 0; pos < Samples; pos++) begin
@@ -254,7 +255,14 @@ module tb_lnt_ifft;
         t = mon_transform;
         beats = points(t) / Samples;
         if (t >= num_transforms) $fatal(1, "output beyond the last transform");
-        if (out_meta.tag != t[7:0]) $fatal(1, "meta tag %0d, expected %0d", out_meta.tag, t[7:0]);
+        if (out_meta.entry != entry_t'(t) || out_meta.order != SeqW'(t))
+          $fatal(
+              1,
+              "meta entry %0d order %0d, expected transform %0d",
+              out_meta.entry,
+              out_meta.order,
+              t
+          );
         if (out_first != (mon_beats == 0)) $fatal(1, "first flag wrong in transform %0d", t);
         if (out_last != (mon_beats + 1 == beats)) $fatal(1, "last flag wrong in transform %0d", t);
         if (32'(out_word) >= beats) $fatal(1, "word %0d out of range", out_word);

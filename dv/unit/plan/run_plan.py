@@ -74,10 +74,10 @@ def occasions(rng):
                 # Some walks are cut by a flush and done again
                 if rng.random() < 0.01:
                     flush = rng.randint(1, 400)
-                result.append((cs_set, ncs, preambles, roots, rng.randint(0, 255), flush,
+                result.append((cs_set, ncs, preambles, roots, rng.randint(0, 255) % 16, flush,
                                chunk[:walked], plans, items))
                 if flush:
-                    result.append((cs_set, ncs, preambles, roots, rng.randint(0, 255), 0,
+                    result.append((cs_set, ncs, preambles, roots, rng.randint(0, 255) % 16, 0,
                                    chunk[:walked], plans, items))
     return result
 
@@ -85,8 +85,8 @@ def occasions(rng):
 def write_vectors(path, walks):
     with open(path, "w") as out:
         out.write(f"{len(walks)}\n")
-        for cs_set, ncs, preambles, roots, tag, flush, dus, plans, items in walks:
-            out.write(f"{cs_set} {ncs} {preambles} {roots} {tag} {flush} {len(dus)} {len(items)}\n")
+        for cs_set, ncs, preambles, roots, entry, flush, dus, plans, items in walks:
+            out.write(f"{cs_set} {ncs} {preambles} {roots} {entry} {flush} {len(dus)} {len(items)}\n")
             for (du, negative), (zones, last) in zip(dus, plans):
                 out.write(f"{du} {negative} {zones} {last}\n")
             for item in items:

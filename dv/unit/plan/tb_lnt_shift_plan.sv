@@ -25,7 +25,7 @@ module tb_lnt_shift_plan;
   logic       [      LraW-1:0] ncs;
   logic       [ PreambleW-1:0] preambles;
   logic       [RootCountW-1:0] roots;
-  logic       [      TagW-1:0] tag;
+  entry_t                      entry;
   logic                        flush;
   logic                        du_valid;
   logic                        du_ready;
@@ -46,7 +46,7 @@ module tb_lnt_shift_plan;
       .ncs_i       (ncs),
       .preambles_i (preambles),
       .roots_i     (roots),
-      .tag_i       (tag),
+      .entry_i     (entry),
       .flush_i     (flush),
       .du_valid_i  (du_valid),
       .du_ready_o  (du_ready),
@@ -190,7 +190,7 @@ module tb_lnt_shift_plan;
     ncs = LraW'(value[1]);
     preambles = PreambleW'(value[2]);
     roots = RootCountW'(value[3]);
-    tag = TagW'(value[4]);
+    entry = entry_t'(value[4]);
     du_list.delete();
     neg_list.delete();
     plan_list.delete();
@@ -223,7 +223,7 @@ module tb_lnt_shift_plan;
       if (code != 9) $fatal(1, "bad item line");
       expected            = '0;
       expected.kind       = plan_kind_e'(value[0]);
-      expected.tag        = tag;
+      expected.entry      = entry;
       expected.root       = RootCountW'(value[1]);
       expected.roots      = RootCountW'(value[2]);
       expected.base       = PreambleW'(value[3]);
@@ -249,7 +249,7 @@ module tb_lnt_shift_plan;
     ncs = '0;
     preambles = '0;
     roots = '0;
-    tag = '0;
+    entry = '0;
     du_rate = 100;
     plan_rate = 100;
     item_rate = 100;
