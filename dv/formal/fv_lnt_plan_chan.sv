@@ -8,35 +8,35 @@ module fv_lnt_plan_chan
   import lnt_prach_pkg::*;
 #(
     parameter int unsigned JobSlots = 4,
-    parameter int unsigned TagBits  = 2,
+    parameter int unsigned EntryBits  = 2,
     parameter int unsigned Bound    = 20,
     parameter int unsigned Checks   = 7
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
+    input logic                       clk_i,
+    input logic                       rst_ni,
     // host
-    input logic                     new_i,
-    input logic       [TagBits-1:0] new_tag_i,
-    input logic                     new_restricted_i,
-    input logic                     new_good_i,
-    input logic                     abort_i,
-    input logic                     early_flush_i,
+    input logic                       new_i,
+    input logic       [EntryBits-1:0] new_entry_i,
+    input logic                       new_restricted_i,
+    input logic                       new_good_i,
+    input logic                       abort_i,
+    input logic                       early_flush_i,
     // correlator and planner
-    input logic                     corr_start_i,
-    input logic                     read_done_i,
-    input logic                     gap_i,
-    input logic                     head_i,
-    input logic                     tail_i,
-    input plan_item_t               item_i,
+    input logic                       corr_start_i,
+    input logic                       read_done_i,
+    input logic                       gap_i,
+    input logic                       head_i,
+    input logic                       tail_i,
+    input plan_item_t                 item_i,
     // detector
-    input logic                     job_push_i,
-    input logic                     header_i,
-    input logic                     pop_i,
-    input logic                     root_close_i,
-    input logic                     last_root_i,
-    input logic                     acc_open_i,
-    input logic                     release_i,
-    input logic                     release_bank_i
+    input logic                       job_push_i,
+    input logic                       header_i,
+    input logic                       pop_i,
+    input logic                       root_close_i,
+    input logic                       last_root_i,
+    input logic                       acc_open_i,
+    input logic                       release_i,
+    input logic                       release_bank_i
 );
 
   localparam int unsigned SlotW = $clog2(JobSlots);
@@ -79,14 +79,14 @@ module fv_lnt_plan_chan
   occ_t                        pushed_q;
   occ_t                        acc_q;
   occ_t                        corr_q;
-  logic       [   TagBits-1:0] tag_q          [     Ids];
+  logic       [ EntryBits-1:0] entry_q         [     Ids];
   logic       [       Ids-1:0] restricted_q;
   logic       [       Ids-1:0] good_q;
   logic       [       Ids-1:0] aborted_q;
   logic       [       Ids-1:0] started_q;
   occ_t                        live;
   occ_t                        count;
-  logic                        tag_taken;
+  logic                        entry_taken;
   logic                        create;
 
   // Abort
@@ -100,7 +100,7 @@ module fv_lnt_plan_chan
   logic                        target_pushing;
   logic                        target_reached;
   logic                        det_flush;
-  logic       [      TagW-1:0] det_flush_tag;
+  logic       [ QueueIdxW-1:0] det_flush_entry;
   logic                        kill_q;
   occ_t                        kill_occ_q;
   logic                        corr_flush;
@@ -139,13 +139,14 @@ module fv_lnt_plan_chan
   logic       [  JobSlots-1:0] job_ok_q;
   logic       [  JobSlots-1:0] job_aborted_q;
   logic                        pend_q;
-  logic       [      TagW-1:0] pend_tag_q;
+  logic       [ QueueIdxW-1:0] pend_entry_q;
   logic                        abort_now;
+  logic       [  JobSlots-1:0] kill_slots;
   logic                        flush_waits;
   logic                        acc_valid;
   logic                        acc_ok;
   logic                        acc_restricted;
-  logic       [      TagW-1:0] acc_tag;
+  logic       [ QueueIdxW-1:0] acc_entry;
   logic                        acc_end;
   logic                        acc_advance;
   logic                        root_close;
@@ -155,15 +156,15 @@ module fv_lnt_plan_chan
 
   // Plan store outputs
   logic       [     Banks-1:0] plan_complete;
-  logic       [RootCountW-1:0] plan_root      [   Banks];
-  logic       [ PreambleW-1:0] plan_base      [   Banks];
-  logic       [     ZoneW-1:0] plan_zones     [   Banks];
-  logic       [       DuW-1:0] plan_du        [   Banks];
+  logic       [RootCountW-1:0] plan_root       [   Banks];
+  logic       [ PreambleW-1:0] plan_base       [   Banks];
+  logic       [     ZoneW-1:0] plan_zones      [   Banks];
+  logic       [       DuW-1:0] plan_du         [   Banks];
   logic       [     Banks-1:0] plan_negative;
   logic       [      LraW-1:0] read_start;
   logic       [  JobSlots-1:0] end_seen;
-  logic       [ PreambleW-1:0] end_searched   [JobSlots];
-  logic       [RootCountW-1:0] end_roots      [JobSlots];
+  logic       [ PreambleW-1:0] end_searched    [JobSlots];
+  logic       [RootCountW-1:0] end_roots       [JobSlots];
   logic       [  JobSlots-1:0] end_short;
   logic                        store_busy;
 
@@ -175,36 +176,36 @@ module fv_lnt_plan_chan
   // Occasions
   // --------------------------------------------------------------------------
 
-  // The host queues occasions with a tag that no queued occasion has. An
+  // The host queues occasions in an entry that no queued occasion holds. An
   // occasion leaves the queue with its report. A good occasion has data and
   // is processed up to the detector unless it is aborted first.
   assign live  = created_q - reported_q;
   assign count = pushed_q - reported_q;
 
   always_comb begin
-    tag_taken = 1'b0;
+    entry_taken = 1'b0;
     for (int i = 0; i < Ids; i++) begin
       occ_t occ;
       occ = reported_q + occ_t'(i);
-      if (occ_t'(i) < live && tag_q[id(occ)] == new_tag_i) begin
-        tag_taken = 1'b1;
+      if (occ_t'(i) < live && entry_q[id(occ)] == new_entry_i) begin
+        entry_taken = 1'b1;
       end
     end
   end
 
-  // The record and tag of an occasion whose leftover items the planner still
-  // gives are kept until the planner leaves it. In the block a reused tag
+  // The record and entry of an occasion whose leftover items the planner still
+  // gives are kept until the planner leaves it. In the block a reused entry
   // reaches the detector only after the covariance, factor and whitening of
   // its own data, far longer than the drain bound of the leftovers.
-  assign create = new_i && live < occ_t'(LiveLimit) && !tag_taken &&
+  assign create = new_i && live < occ_t'(LiveLimit) && !entry_taken &&
       (!plan_busy || ((created_q - plan_occ_q) < occ_t'(Ids) &&
-      new_tag_i != tag_q[id(
+      new_entry_i != entry_q[id(
       plan_occ_q
   )]));
 
   always_ff @(posedge clk_i) begin
     if (create) begin
-      tag_q[id(created_q)] <= new_tag_i;
+      entry_q[id(created_q)] <= new_entry_i;
     end
   end
 
@@ -252,7 +253,7 @@ module fv_lnt_plan_chan
   assign target_reached = (target - reported_q) < (corr_q - reported_q);
   assign abort = abort_i && !abort_last_q && target_live;
   assign det_flush = abort && (target_pushed || target_pushing || target_reached || early_flush_i);
-  assign det_flush_tag = TagW'(tag_q[id(target)]);
+  assign det_flush_entry = entry_t'(entry_q[id(target)]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,10 +316,10 @@ module fv_lnt_plan_chan
 
   // The planner stands for lnt_shift_plan by the item protocol that
   // fv_lnt_shift_plan proves of it. From its start to its PLAN_END or a flush
-  // it serves one occasion and gives items of that occasion's tag: a
+  // it serves one occasion and gives items of that occasion's entry: a
   // PLAN_ROOT with 1 to MaxZones zones followed by that many PLAN_ZONE items,
   // any number of times, then one PLAN_END. A stalled item stays as it is.
-  // Only the kind, tag, zone count and root count steer the plan store, so
+  // Only the kind, entry, zone count and root count steer the plan store, so
   // the other fields are left at zero.
   // Items may leave gaps, except in the tail, which begins when the plan of
   // the last root is handed over and runs to the PLAN_END without a gap. The
@@ -328,7 +329,7 @@ module fv_lnt_plan_chan
 
   always_comb begin
     fresh       = '0;
-    fresh.tag   = TagW'(tag_q[id(plan_occ_q)]);
+    fresh.entry = entry_t'(entry_q[id(plan_occ_q)]);
     fresh.zones = item_i.zones;
     fresh.roots = item_i.roots;
     if (left_q != '0) begin
@@ -401,18 +402,20 @@ module fv_lnt_plan_chan
       .plan_ready_o    (item_ready),
       .plan_item_i     (item),
       .flush_i         (det_flush),
-      .abort_i         (abort_now),
-      .abort_slot_i    (target[SlotW-1:0]),
-      .abort_tag_i     (det_flush_tag),
+      .flush_entry_i   (det_flush_entry),
+      .kill_i          (kill_slots),
+      .drop_i          (abort_now),
+      .drop_slot_i     (target[SlotW-1:0]),
+      .drop_entry_i    (det_flush_entry),
       .push_i          (push),
       .push_slot_i     (pushed_q[SlotW-1:0]),
       .push_aborted_i  (push_aborted),
-      .push_tag_i      (TagW'(tag_q[id(pushed_q)])),
+      .push_entry_i    (entry_t'(entry_q[id(pushed_q)])),
       .acc_valid_i     (acc_valid),
       .acc_ok_i        (acc_ok),
       .acc_restricted_i(acc_restricted),
       .acc_slot_i      (acc_q[SlotW-1:0]),
-      .acc_tag_i       (acc_tag),
+      .acc_entry_i     (acc_entry),
       .acc_bank_i      (acc_bank_q),
       .acc_closed_odd_i(closed_q[0]),
       .acc_advance_i   (acc_advance),
@@ -453,17 +456,22 @@ module fv_lnt_plan_chan
   assign pop = pop_i && (hdr_q || header_fire);
 
   assign abort_now = det_flush && target_pushed;
+
+  always_comb begin
+    kill_slots = '0;
+    kill_slots[target[SlotW-1:0]] = abort_now;
+  end
   assign flush_waits = det_flush && !target_pushed;
-  assign push_aborted = (pend_q && TagW'(tag_q[id(
+  assign push_aborted = (pend_q && entry_t'(entry_q[id(
       pushed_q
-  )]) == pend_tag_q) || (flush_waits && TagW'(tag_q[id(
+  )]) == pend_entry_q) || (flush_waits && entry_t'(entry_q[id(
       pushed_q
-  )]) == det_flush_tag);
+  )]) == det_flush_entry);
 
   assign acc_valid = (acc_q != pushed_q);
   assign acc_ok = acc_valid && job_ok_q[acc_q[SlotW-1:0]] && !job_aborted_q[acc_q[SlotW-1:0]];
   assign acc_restricted = restricted_q[id(acc_q)];
-  assign acc_tag = TagW'(tag_q[id(acc_q)]);
+  assign acc_entry = entry_t'(entry_q[id(acc_q)]);
   assign acc_end = end_seen[acc_q[SlotW-1:0]] && (closed_q == end_roots[acc_q[SlotW-1:0]]) &&
       !acc_open_i;
   assign root_close = root_close_i && acc_ok && started_q[id(acc_q)];
@@ -480,7 +488,7 @@ module fv_lnt_plan_chan
       job_ok_q      <= '0;
       job_aborted_q <= '0;
       pend_q        <= 1'b0;
-      pend_tag_q    <= '0;
+      pend_entry_q  <= '0;
       closed_q      <= '0;
       acc_bank_q    <= 1'b0;
     end else begin
@@ -502,8 +510,8 @@ module fv_lnt_plan_chan
       if (push) begin
         pend_q <= 1'b0;
       end else if (flush_waits) begin
-        pend_q     <= 1'b1;
-        pend_tag_q <= det_flush_tag;
+        pend_q       <= 1'b1;
+        pend_entry_q <= det_flush_entry;
       end
       if (acc_advance) begin
         closed_q <= '0;

@@ -14,7 +14,7 @@ module fv_lnt_shift_plan
     input logic     [      LraW-1:0] ncs_i,
     input logic     [ PreambleW-1:0] preambles_i,
     input logic     [RootCountW-1:0] roots_i,
-    input logic     [      TagW-1:0] tag_i,
+    input entry_t                    entry_i,
     input logic                      flush_i,
     input logic                      du_valid_i,
     input root_du_t                  du_i,
@@ -75,7 +75,7 @@ module fv_lnt_shift_plan
       .ncs_i       (ncs_i),
       .preambles_i (preambles_i),
       .roots_i     (roots_i),
-      .tag_i       (tag_i),
+      .entry_i     (entry_i),
       .flush_i     (flush_i),
       .du_valid_i  (du_valid_i),
       .du_ready_o  (du_ready),
@@ -93,13 +93,13 @@ module fv_lnt_shift_plan
   // Protocol monitor
   // --------------------------------------------------------------------------
 
-  // The monitor follows one occasion from its start: its tag, the zones left
+  // The monitor follows one occasion from its start: its entry, the zones left
   // in the current root, whether the last root plan has been handed over
   // (tail) and whether its PLAN_END has left (ended). A stalled item is kept
   // to compare it with the next cycle.
   logic                    item_fire;
   logic                    plan_fire;
-  logic       [  TagW-1:0] tag_q;
+  entry_t                  entry_q;
   logic       [ ZoneW-1:0] left_q;
   logic                    tail_q;
   logic                    last_head_q;
@@ -114,7 +114,7 @@ module fv_lnt_shift_plan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q       <= '0;
+      entry_q     <= '0;
       left_q      <= '0;
       tail_q      <= 1'b0;
       last_head_q <= 1'b0;
@@ -133,7 +133,7 @@ module fv_lnt_shift_plan
         since_q <= since_q + SinceW'(1);
       end
       if (start) begin
-        tag_q       <= tag_i;
+        entry_q     <= entry_i;
         left_q      <= '0;
         tail_q      <= 1'b0;
         last_head_q <= 1'b0;
@@ -172,7 +172,7 @@ module fv_lnt_shift_plan
   logic ended_idle;
 
   // Items belong to the occasion started last and follow its walk
-  assign item_owned = !item_valid || (!ended_q && item.tag == tag_q);
+  assign item_owned = !item_valid || (!ended_q && item.entry == entry_q);
   assign item_order = !item_valid || ((left_q != '0) == (item.kind == PLAN_ZONE)) &&
       (item.kind != PLAN_ROOT || !last_head_q) && (item.kind != 2'd3);
   assign head_zones = !(item_valid && item.kind == PLAN_ROOT) ||

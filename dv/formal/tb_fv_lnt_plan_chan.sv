@@ -5,54 +5,54 @@
 module tb_fv_lnt_plan_chan
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned Cycles       = 200_000,
-    parameter int unsigned Checks       = 3,
-    parameter int unsigned SmallTagBits = TagW,
-    parameter string       Name         = "tb_fv_lnt_plan_chan"
+    parameter int unsigned Cycles         = 200_000,
+    parameter int unsigned Checks         = 3,
+    parameter int unsigned SmallEntryBits = QueueIdxW,
+    parameter string       Name           = "tb_fv_lnt_plan_chan"
 );
 
   localparam time ClockPeriod = 10ns;
   localparam int unsigned Harnesses = 2;
 
-  // Harness 0 has the job slots and tags of the detector, harness 1 the job
-  // slots of the proof. With two tag bits harness 1 reuses tags as often as
-  // the proof does.
-  localparam int unsigned TagBits[Harnesses] = '{TagW, SmallTagBits};
+  // Harness 0 has the job slots and queue entries of the detector, harness 1
+  // the job slots of the proof. With two entry bits harness 1 reuses entries
+  // as often as the proof does.
+  localparam int unsigned EntryBits[Harnesses] = '{QueueIdxW, SmallEntryBits};
 
-  logic                  clk = 1'b0;
-  logic                  rst_n = 1'b0;
-  logic                  new_occ       [Harnesses];
-  logic       [TagW-1:0] new_tag       [Harnesses];
-  logic                  new_restricted[Harnesses];
-  logic                  new_good      [Harnesses];
-  logic                  abort         [Harnesses];
-  logic                  early_flush   [Harnesses];
-  logic                  corr_start    [Harnesses];
-  logic                  read_done     [Harnesses];
-  logic                  gap           [Harnesses];
-  logic                  head          [Harnesses];
-  logic                  tail          [Harnesses];
-  plan_item_t            item          [Harnesses];
-  logic                  job_push      [Harnesses];
-  logic                  header        [Harnesses];
-  logic                  pop           [Harnesses];
-  logic                  root_close    [Harnesses];
-  logic                  last_root     [Harnesses];
-  logic                  acc_open      [Harnesses];
-  logic                  release_plan  [Harnesses];
-  logic                  release_bank  [Harnesses];
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  logic                       new_occ       [Harnesses];
+  logic       [QueueIdxW-1:0] new_entry     [Harnesses];
+  logic                       new_restricted[Harnesses];
+  logic                       new_good      [Harnesses];
+  logic                       abort         [Harnesses];
+  logic                       early_flush   [Harnesses];
+  logic                       corr_start    [Harnesses];
+  logic                       read_done     [Harnesses];
+  logic                       gap           [Harnesses];
+  logic                       head          [Harnesses];
+  logic                       tail          [Harnesses];
+  plan_item_t                 item          [Harnesses];
+  logic                       job_push      [Harnesses];
+  logic                       header        [Harnesses];
+  logic                       pop           [Harnesses];
+  logic                       root_close    [Harnesses];
+  logic                       last_root     [Harnesses];
+  logic                       acc_open      [Harnesses];
+  logic                       release_plan  [Harnesses];
+  logic                       release_bank  [Harnesses];
 
   always #(ClockPeriod / 2) clk = ~clk;
 
   fv_lnt_plan_chan #(
       .JobSlots(4),
-      .TagBits (TagW),
-      .Checks  (Checks)
+      .EntryBits(QueueIdxW),
+      .Checks(Checks)
   ) u_full (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .new_i           (new_occ[0]),
-      .new_tag_i       (new_tag[0]),
+      .new_entry_i     (new_entry[0]),
       .new_restricted_i(new_restricted[0]),
       .new_good_i      (new_good[0]),
       .abort_i         (abort[0]),
@@ -75,13 +75,13 @@ module tb_fv_lnt_plan_chan
 
   fv_lnt_plan_chan #(
       .JobSlots(2),
-      .TagBits (SmallTagBits),
-      .Checks  (Checks)
+      .EntryBits(SmallEntryBits),
+      .Checks(Checks)
   ) u_small (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .new_i           (new_occ[1]),
-      .new_tag_i       (new_tag[1][SmallTagBits-1:0]),
+      .new_entry_i     (new_entry[1][SmallEntryBits-1:0]),
       .new_restricted_i(new_restricted[1]),
       .new_good_i      (new_good[1]),
       .abort_i         (abort[1]),
@@ -113,7 +113,7 @@ module tb_fv_lnt_plan_chan
 
   task automatic drive(int h);
     new_occ[h]        = chance(20);
-    new_tag[h]        = TagW'($urandom_range((1 << TagBits[h]) - 1));
+    new_entry[h]      = QueueIdxW'($urandom_range((1 << EntryBits[h]) - 1));
     new_restricted[h] = chance(60);
     new_good[h]       = chance(80);
     abort[h]          = chance(3);

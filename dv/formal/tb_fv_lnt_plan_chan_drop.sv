@@ -5,9 +5,9 @@
 module tb_fv_lnt_plan_chan_drop;
 
   tb_fv_lnt_plan_chan #(
-      .Checks      (4),
-      .SmallTagBits(2),
-      .Name        ("tb_fv_lnt_plan_chan_drop")
+      .Checks        (4),
+      .SmallEntryBits(2),
+      .Name          ("tb_fv_lnt_plan_chan_drop")
   ) u_tb ();
 
 endmodule

@@ -17,7 +17,7 @@ module tb_fv_lnt_shift_plan
   logic     [      LraW-1:0] ncs;
   logic     [ PreambleW-1:0] preambles;
   logic     [RootCountW-1:0] roots;
-  logic     [      TagW-1:0] tag;
+  entry_t                    entry;
   logic                      flush;
   logic                      du_valid;
   root_du_t                  du;
@@ -34,7 +34,7 @@ module tb_fv_lnt_shift_plan
       .ncs_i       (ncs),
       .preambles_i (preambles),
       .roots_i     (roots),
-      .tag_i       (tag),
+      .entry_i     (entry),
       .flush_i     (flush),
       .du_valid_i  (du_valid),
       .du_i        (du),
@@ -58,7 +58,7 @@ module tb_fv_lnt_shift_plan
     preambles = PreambleW'($urandom_range(MaxPreambles, 1));
     roots = chance(50) ? RootCountW'($urandom_range(4, 1)) :
         RootCountW'($urandom_range(MaxRoots, 1));
-    tag = TagW'($urandom);
+    entry = entry_t'($urandom);
     flush = chance(1) && chance(30);
     du_valid = chance(40);
     du.du = DuW'($urandom_range(LraLong / 2, 1));
