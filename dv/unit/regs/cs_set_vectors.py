@@ -3,7 +3,7 @@
 # cs_set_vectors.py : push check vectors of the cyclic-shift sets
 # ============================================================================
 """Writes descriptors and their push results, taken from push_check of the
-bit-accurate model, for the register testbench to push one by one."""
+bit-accurate model, for the descriptor pool testbench to push one by one."""
 
 import argparse
 import os
