@@ -57,8 +57,8 @@ class Vectors:
             self.expect.append(("read", regs.read_wdata()))
         if ready_set:
             regs.write_wcmd(ready_set)
-        self.lines.append(f"W {self.ctx} {addr_we} {data_we} {data_re} {ready_set} {wdata & 0xFFFFFFFF:08x} "
-                          f"{strb:x}")
+        self.lines.append(f"W {self.ctx} {addr_we} {data_we} {data_re} {ready_set} "
+                          f"{wdata & 0xFFFFFFFF:08x} {strb:x}")
 
     def waddr(self, value, strb=0xF):
         self.weight(addr_we=1, wdata=value, strb=strb)
