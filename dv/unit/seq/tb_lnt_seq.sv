@@ -1011,6 +1011,7 @@ module tb_lnt_seq
   bit exact_order = 1;
   bit occ_reset[MaxOcc];
   bit occ_finished[MaxOcc];
+  bit hold_starts = 0;
 
   always @(posedge clk) job_draw <= ($urandom_range(2) != 0);
   // The top level gates the job handshake with the detector enable
@@ -1109,7 +1110,7 @@ module tb_lnt_seq
 
       // One report at a time, in job order. A report of a reset context is
       // dropped by the writer and never committed.
-      if (!report_open && det_q.size() != 0) begin
+      if (!report_open && det_q.size() != 0 && !hold_starts) begin
         det_entry_t e;
         bit ready;
         e = det_q[0];
@@ -1407,6 +1408,111 @@ module tb_lnt_seq
   endtask
 
   // --------------------------------------------------------------------------
+  // Context reset with several jobs issued to the detector
+  // --------------------------------------------------------------------------
+
+  int flush_count[QueueDepth];
+  int flushes_other_ctx = 0;
+  int queued_flush_cycles = 0;
+  int flush_watch_ctx = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (det_flush && flush_watch_ctx >= 0) begin
+        if (entry_cfg[det_flush_entry].ctx == context_t'(flush_watch_ctx)) begin
+          flush_count[det_flush_entry]++;
+        end else begin
+          flushes_other_ctx++;
+        end
+      end
+      if ($countones(u_dut.u_job.flush_pend_q) > 1) queued_flush_cycles++;
+    end
+  end
+
+  // Live jobs of the context waiting in the detector model or in the job
+  // register, none with a started report or a flush
+  function automatic bit queued_job(det_entry_t e, int ctx);
+    return occ_ctx[e.occ] == ctx && !occ_started[e.occ] && !occ_finished[e.occ] && !e.flushed;
+  endfunction
+
+  function automatic int issued_jobs(int ctx);
+    int count = 0;
+    foreach (det_q[i]) begin
+      if (queued_job(det_q[i], ctx)) count++;
+    end
+    if (job_valid && job.cfg.ctx == context_t'(ctx)) count++;
+    return count;
+  endfunction
+
+  // Report starts are held back so that the jobs of context 1 pile up in
+  // the detector. Every one of them that was issued and not started when
+  // the reset came must be flushed, and no flush may touch context 0.
+  task automatic reset_with_jobs(int variant);
+    int ctx0_occ;
+    int first;
+    int waited;
+    int issued;
+    int expect_flush[QueueDepth];
+    @(posedge clk);
+    hold_starts = 1;
+    first = n_pushed;
+    if (variant == 0) begin
+      push_occasion(0, ShapeRandom, 1);
+      push_occasion(0, ShapeRandom, 1);
+      push_occasion(0, ShapeRandom, 1);
+    end else begin
+      push_occasion(1, ShapeRandom, 1);
+      push_occasion(0, ShapeRandom, 1);
+      push_occasion(1, ShapeRandom, 1);
+    end
+    ctx0_occ = n_pushed;
+    push_occasion(1, ShapeRandom, 0);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 40_000) begin
+        $fatal(1, "variant %0d: jobs of context 1 never queued in the detector", variant);
+      end
+    end while (issued_jobs(
+        1
+    ) < 2);
+    foreach (expect_flush[e]) begin
+      expect_flush[e] = 0;
+      flush_count[e]  = 0;
+    end
+    foreach (det_q[i]) begin
+      if (queued_job(det_q[i], 1)) expect_flush[occ_entry[det_q[i].occ]] = 1;
+    end
+    if (job_valid && job.cfg.ctx == context_t'(1)) expect_flush[job.cfg.entry] = 1;
+    flushes_other_ctx = 0;
+    flush_watch_ctx   = 1;
+    reset_context(1);
+    flush_watch_ctx = -1;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (expect_flush[e] && flush_count[e] == 0) begin
+        $fatal(1, "variant %0d: issued job of entry %0d of the reset context not flushed", variant,
+               e);
+      end
+    end
+    if (flushes_other_ctx != 0) begin
+      $fatal(1, "variant %0d: %0d flushes of context 0 during the reset of context 1", variant,
+             flushes_other_ctx);
+    end
+    hold_starts = 0;
+    wait (n_reported == n_pushed && det_q.size() == 0 && !report_open);
+    for (int n = first; n < ctx0_occ; n++) begin
+      if (!occ_reset[n]) $fatal(1, "occasion %0d of context 1 survived its reset", n);
+    end
+    if (!occ_finished[ctx0_occ] || occ_reset[ctx0_occ]) begin
+      $fatal(1, "occasion %0d of context 0 was lost", ctx0_occ);
+    end
+    issued = 0;
+    foreach (expect_flush[e]) issued += expect_flush[e];
+    $display("reset of context 1 with %0d issued jobs, variant %0d", issued, variant);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
 
@@ -1421,6 +1527,9 @@ module tb_lnt_seq
     repeat (2000) @(posedge clk);
     directed_aborts();
     directed_resets();
+    reset_with_jobs(0);
+    reset_with_jobs(1);
+    if (queued_flush_cycles == 0) $fatal(1, "weak coverage: never two detector flushes queued");
     repeat (20) @(posedge clk);
     if (!idle) $fatal(1, "idle low after every report");
     if (half_owner[0] >= 0 || half_owner[1] >= 0) $fatal(1, "a half is still owned at the end");
@@ -1440,6 +1549,7 @@ module tb_lnt_seq
     end
     $display("results ahead of an older push of another context: %0d", cross_context_order);
     $display("aborts whose tag was queued in another context: %0d", equal_tag_aborts);
+    $display("cycles with two or more detector flushes queued: %0d", queued_flush_cycles);
     $display("context resets %0d, dropped without a job %0d, retired %0d, longest %0d cycles",
              resets_done, n_dropped, retired_seen, reset_cycles_worst);
     if (retired_seen == 0) $fatal(1, "weak coverage: no entry retired by a reset");
