@@ -36,6 +36,7 @@ module tb_lnt_ingress
     bit              detail;
     stream_exp_t     stream_exp;
     logic [15:0]     sat_count;
+    bit              any_order;
   } result_t;
 
   typedef struct {
@@ -258,6 +259,8 @@ module tb_lnt_ingress
   int unsigned renorm_seen;
   int unsigned guard_shift_seen;
   int unsigned guard_exp_seen;
+  bit          any_order;
+  int unsigned abort_pairs_seen;
 
   // --------------------------------------------------------------------------
   // Watchdog
@@ -430,12 +433,22 @@ module tb_lnt_ingress
   always @(posedge clk) begin
     if (rst_n && done_valid && done_ready) begin
       result_t exp;
+      int pick;
       results_seen++;
       if (expect_q.size() == 0) begin
         $fatal(1, "cycle %0d: unexpected result entry %0d status %0d", cycle, done.entry,
                done.status);
       end
-      exp = expect_q.pop_front();
+      // Outcomes of two contexts decided together may come in either order
+      pick = 0;
+      for (int i = 0; i < expect_q.size() && expect_q[i].any_order; i++) begin
+        if (expect_q[i].entry == int'(done.entry)) begin
+          pick = i;
+          break;
+        end
+      end
+      exp = expect_q[pick];
+      expect_q.delete(pick);
       if (int'(done.entry) !== exp.entry || done.status !== exp.status) begin
         $fatal(1, "cycle %0d: result entry %0d status %s, expected entry %0d (tag %0h) status %s",
                cycle, done.entry, done.status.name(), exp.entry, exp.tag, exp.status.name());
@@ -770,6 +783,7 @@ module tb_lnt_ingress
     r.detail = (status == ST_OK);
     r.stream_exp = stream_exp;
     r.sat_count = sat_count;
+    r.any_order = any_order;
     expect_q.push_back(r);
     foreach (beats[i]) stream_q.push_back(beats[i]);
   endtask
@@ -784,6 +798,7 @@ module tb_lnt_ingress
     r.detail = 0;
     r.stream_exp = '0;
     r.sat_count = '0;
+    r.any_order = any_order;
     expect_q.push_back(r);
   endtask
 
@@ -1294,6 +1309,70 @@ module tb_lnt_ingress
     check_discards("reset with an open packet", base0 + 2, base1 + 2, (NumContexts < 4) ? 1 : 0);
   endtask
 
+  // Aborted waiting descriptors in two contexts at once, the second abort
+  // swept over a few cycles after the first
+  always @(posedge clk) begin
+    if (rst_n && domain_en_q && $countones(u_dut.u_queue.abort_wait) > 1) abort_pairs_seen++;
+  end
+
+  task automatic scenario_abort_two();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int base0;
+    int base1;
+    int first;
+    int second;
+    for (int offset = 0; offset < 4; offset++) begin
+      base0 = discards_ctx[0];
+      base1 = discards_ctx[1];
+      push_desc(8'hd0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+      push_desc(8'hd1, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+      push_desc(8'hd0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+      repeat (5) @(posedge clk);
+      first = entry_of(0, 8'hd0);
+      second = entry_of(1, 8'hd0);
+      any_order = 1;
+      expect_only(8'hd0, ST_ABORTED, 0);
+      expect_only(8'hd0, ST_ABORTED, 1);
+      any_order = 0;
+      @(negedge clk);
+      aborted[first] = 1'b1;
+      repeat (offset) @(negedge clk);
+      aborted[second] = 1'b1;
+      wait (expect_q.size() == 0);
+      repeat (4) @(posedge clk);
+      if (waiting[first] || waiting[second]) begin
+        $fatal(1, "abort pair %0d: aborted descriptors still waiting", offset);
+      end
+      if (!waiting[entry_of(0, 8'hd1)]) begin
+        $fatal(1, "abort pair %0d: the next descriptor of context 0 left waiting", offset);
+      end
+
+      // The aborted tags no longer match in either context
+      cfg = cfg_of(8'hd0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_raw(beats);
+      expect_discards++;
+      cfg = cfg_of(8'hd0, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_raw(beats);
+      expect_discards++;
+      cfg = cfg_of(8'hd1, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 0);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain($sformatf("abort pair %0d cycles apart", offset));
+      check_discards($sformatf("abort pair %0d cycles apart", offset), base0 + 1, base1 + 1,
+                     discards_unknown);
+    end
+    if (abort_pairs_seen == 0) begin
+      $fatal(1, "weak coverage: never two aborted waiting descriptors at once");
+    end
+    $display("cycles with aborted waiting descriptors in two contexts: %0d", abort_pairs_seen);
+  endtask
+
   task automatic scenario_halves();
     // Both halves held: the third packet waits with TREADY low on its first beat
     int stalls_before = first_beat_stalls;
@@ -1392,6 +1471,8 @@ module tb_lnt_ingress
     renorm_seen = 0;
     guard_shift_seen = 0;
     guard_exp_seen = 0;
+    any_order = 0;
+    abort_pairs_seen = 0;
     reset_all();
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -1411,6 +1492,7 @@ module tb_lnt_ingress
     scenario_tags();
     scenario_abort();
     scenario_contexts();
+    scenario_abort_two();
     scenario_halves();
     scenario_stale();
     scenario_reset();
