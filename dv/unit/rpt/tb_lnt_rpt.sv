@@ -375,6 +375,28 @@ module tb_lnt_rpt;
     end
   end
 
+  // No burst of a context starts once the writer has seen its reset. An
+  // address already waiting for AWREADY is allowed to complete.
+  logic aw_wait_q;
+  logic [Contexts-1:0] resetting_q;
+  int unsigned drops_before_burst;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_wait_q   <= 1'b0;
+      resetting_q <= '0;
+    end else begin
+      if (awvalid && !aw_wait_q && ring_of(awaddr) < Contexts && resetting_q[ring_of(awaddr)]) begin
+        fail($sformatf("burst %h of resetting context %0d issued", awaddr, ring_of(awaddr)));
+      end
+      aw_wait_q   <= awvalid && !awready;
+      resetting_q <= resetting;
+      if (dut.drop_now && dut.state_q == dut.S_PLAN && dut.plan_index_q == '0) begin
+        drops_before_burst++;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Commit checks
   // --------------------------------------------------------------------------
@@ -772,6 +794,28 @@ module tb_lnt_rpt;
     set_stalls(30, 30, 30, 20);
     random_reports(20, 65, 2);
     wait_drained();
+
+    // Context reset in the cycles around the pick of a report of the
+    // context, before and after its first burst
+    set_stalls(0, 0, 0, 0);
+    drops_before_burst = 0;
+    for (int unsigned offset = 0; offset < 8; offset++) begin
+      configure(1, 40'h00_0010_0000, 66);
+      ring_cfg[1].enable <= 1'b0;
+      make_report(1, 40);
+      while (complete_of[1].size() == 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+      ring_cfg[1].enable <= 1'b1;
+      repeat (offset) @(posedge clk);
+      context_reset(1, 4);
+    end
+    if (drops_before_burst == 0) fail("no context reset between the pick and the first burst");
+    configure(1, 40'h00_0010_0000, 66);
+    set_stalls(30, 30, 30, 20);
+    random_reports(20, 65, 2);
+    wait_drained();
+    $display("reset at the pick: %0d resets met a picked report before its first burst",
+             drops_before_burst);
 
     $display("%0d reports, %0d error responses, %0d cycles", reports_done, errors_seen, cycle);
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_rpt";
