@@ -1444,6 +1444,13 @@ module tb_lnt_seq
     return count;
   endfunction
 
+  // A transform of an ended occasion still in flight would be counted for
+  // the next occasion in its entry, so every case starts on an empty pipeline
+  function automatic bit pipeline_empty();
+    return xf_q.size() == 0 && !ifft_open && !xf_valid && !ifft_valid && corr_occ < 0
+        && det_q.size() == 0 && !report_open;
+  endfunction
+
   // Report starts are held back so that the jobs of context 1 pile up in
   // the detector. Every one of them that was issued and not started when
   // the reset came must be flushed, and no flush may touch context 0.
@@ -1453,7 +1460,11 @@ module tb_lnt_seq
     int waited;
     int issued;
     int expect_flush[QueueDepth];
-    @(posedge clk);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (++waited > 20_000) $fatal(1, "variant %0d: pipeline never empty", variant);
+    end while (!pipeline_empty());
     hold_starts = 1;
     first = n_pushed;
     if (variant == 0) begin
