@@ -1459,7 +1459,7 @@ module tb_lnt_seq
     int first;
     int waited;
     int issued;
-    int expect_flush[QueueDepth];
+    bit expect_flush[QueueDepth];
     waited = 0;
     do begin
       @(posedge clk);
@@ -1489,7 +1489,7 @@ module tb_lnt_seq
         1
     ) < 2);
     foreach (expect_flush[e]) begin
-      expect_flush[e] = 0;
+      expect_flush[e] = 1'b0;
       flush_count[e]  = 0;
     end
     foreach (det_q[i]) begin
@@ -1519,7 +1519,7 @@ module tb_lnt_seq
       $fatal(1, "occasion %0d of context 0 was lost", ctx0_occ);
     end
     issued = 0;
-    foreach (expect_flush[e]) issued += expect_flush[e];
+    foreach (expect_flush[e]) issued += int'(expect_flush[e]);
     $display("reset of context 1 with %0d issued jobs, variant %0d", issued, variant);
   endtask
 
