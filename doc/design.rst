@@ -375,9 +375,18 @@ A context reset takes the following steps:
 * An entry whose result or job is still queued behind another context (in
   the result FIFO, the job register or the detector) is retired at the end
   instead of freed. It belongs to no context and returns to the pool when
-  its header leaves the detector or ``lnt_seq`` drops its result. While a
-  context has a retired entry, ``ctx_drop`` keeps the writer dropping the
-  records of that context.
+  ``lnt_seq`` settles it. A result is settled when it is dropped. A job is
+  settled when it is known to have left the detector, which drops it
+  without a report start. While a retired entry of a context has not
+  entered the detector, ``ctx_drop`` stays high for that context, so the
+  detector drops that job as well. The drop then falls, because a new
+  occasion of the context must not be dropped with it.
+
+``lnt_seq`` stamps every job that enters the detector with a 5-bit count of
+the jobs issued. The detector leaves jobs in issue order, so a report start
+shows that every job stamped earlier has left, and a detector that is not
+busy holds no job. The jobs held at once cover at most 16 consecutive
+stamps, which the fifth bit orders.
 
 Retiring keeps the end of a reset within the bound of the interface
 specification when the detector is busy with another context. The bound
@@ -391,6 +400,7 @@ Case                                            Rule
 Push of a resetting context, queue full         Refused with DISABLED, ahead of QUEUE_FULL
 Root write while the context is resetting       Counts for the next push
 Entry retired and the pool otherwise full       Push refused with QUEUE_FULL until the entry returns
+Retired entry whose job was dropped silently    Returns at a later report start or an idle detector
 Two aborted waiting entries of two contexts     The lower entry enters the processing order first
 First beat of a context before a beam packet    Paced by the oldest waiting entry of its own context
 Weight lock in the push and entry-write cycles  Given by ``lnt_desc_q`` as before the contexts
@@ -408,6 +418,8 @@ entry_started          lnt_desc_q, seq          Report started, or removed by a 
 entry_older            lnt_desc_q, seq, ingress Age matrix, [i][j] set when entry i is older
 data_adv, entry        ingress, lnt_desc_q      The outcome of the entry is decided
 settle                 lnt_seq, lnt_desc_q      Entries that leave without a report
+det_held               lnt_seq, lnt_desc_q      Entry whose job is in the detector
+det_busy               lnt_det, lnt_seq         The detector holds a job or data
 proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half or pending flush
 ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half
 ctx_resetting          lnt_desc_q, seq, ingress Context reset in progress (RESETTING)

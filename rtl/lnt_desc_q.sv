@@ -47,6 +47,7 @@ module lnt_desc_q
     // sequencer and report path
     input  logic        [      Depth-1:0] aborted_i,
     input  logic        [      Depth-1:0] settle_i,
+    input  logic        [      Depth-1:0] det_held_i,
     input  logic        [NumContexts-1:0] abort_miss_i,
     input  logic        [NumContexts-1:0] proc_busy_i,
     input  logic                          report_start_i,
@@ -458,9 +459,8 @@ module lnt_desc_q
   // At the end of a reset, an entry whose result or job is still queued
   // behind other contexts (in the result FIFO of the sequencer, its job
   // register or the detector) is retired rather than freed. It leaves its
-  // context at once and returns to the pool when its header leaves the
-  // detector or the sequencer drops it, and the writer keeps dropping the
-  // records of its context until then.
+  // context at once and returns to the pool when the sequencer settles it:
+  // a result dropped, or a job seen to have left the detector.
   always_comb begin
     reset_free = '0;
     for (int c = 0; c < NumContexts; c++) begin
@@ -563,11 +563,14 @@ module lnt_desc_q
 
   assign ctx_resetting_o = resetting_q;
 
+  // A retired entry keeps its context dropping only until its job has
+  // entered the detector, which drops that job silently. Holding the drop
+  // any longer would also silence the next occasions of the context.
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       ctx_drop_o[c] = resetting_q[c];
       for (int e = 0; e < Depth; e++) begin
-        if (retired_q[e] && entry_q[e].ctx == context_t'(c)) begin
+        if (retired_q[e] && !det_held_i[e] && entry_q[e].ctx == context_t'(c)) begin
           ctx_drop_o[c] = 1'b1;
         end
       end

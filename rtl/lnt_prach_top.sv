@@ -122,6 +122,7 @@ module lnt_prach_top
   logic           [ QueueDepth-1:0] entry_started;
   logic           [ QueueDepth-1:0] entry_older        [  QueueDepth];
   logic           [ QueueDepth-1:0] settle;
+  logic           [ QueueDepth-1:0] det_held;
   logic                             waiting_aborted;
   entry_t                           data_adv_entry;
   entry_t                           report_start_entry;
@@ -473,6 +474,7 @@ module lnt_prach_top
       .ingress_open_i      (ctx_open),
       .aborted_i           (aborted),
       .settle_i            (settle),
+      .det_held_i          (det_held),
       .abort_miss_i        (ctx_abort_miss),
       .proc_busy_i         (proc_busy),
       .report_start_i      (report_start),
@@ -716,7 +718,9 @@ module lnt_prach_top
       .job_ready_i         (job_ready),
       .job_o               (job),
       .det_flush_o         (det_flush),
-      .det_flush_entry_o   (det_flush_entry)
+      .det_flush_entry_o   (det_flush_entry),
+      .det_busy_i          (det_busy),
+      .det_held_o          (det_held)
   );
 
   // --------------------------------------------------------------------------

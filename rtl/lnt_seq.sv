@@ -110,7 +110,9 @@ module lnt_seq
     input  logic                             job_ready_i,
     output det_job_t                         job_o,
     output logic                             det_flush_o,
-    output entry_t                           det_flush_entry_o
+    output entry_t                           det_flush_entry_o,
+    input  logic                             det_busy_i,
+    output logic           [ QueueDepth-1:0] det_held_o
 );
 
   localparam int unsigned NumHalves = 2;
@@ -219,6 +221,7 @@ module lnt_seq
   logic                                       job_from_result;
   logic           [           QueueDepth-1:0] flush_pending;
   logic                                       det_wake;
+  logic           [           QueueDepth-1:0] det_left;
 
   // --------------------------------------------------------------------------
   // Entry views
@@ -380,8 +383,9 @@ module lnt_seq
                           && comb_done_q[h] && !corr_started_q[h];
   end
 
-  // Entries that leave without a report: a result of a resetting context
-  // and a slot of one that never issued its job
+  // Entries that leave without a report: a result of a resetting context,
+  // a slot of one that never issued its job, and a job that the detector
+  // dropped silently
   always_comb begin
     dropped = '0;
     if (res_drop) begin
@@ -394,7 +398,7 @@ module lnt_seq
     end
   end
 
-  assign settle_o = dropped;
+  assign settle_o = dropped | det_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -681,6 +685,7 @@ module lnt_seq
       .doomed_i         (doomed),
       .live_i           (entry_live_i),
       .started_i        (entry_started_i | start_bit),
+      .start_i          (start_bit),
       .abort_hit_i      (abort_hit),
       .abort_entry_i    (abort_entry),
       .job_valid_o      (job_valid_o),
@@ -689,7 +694,10 @@ module lnt_seq
       .det_flush_o      (det_flush_o),
       .det_flush_entry_o(det_flush_entry_o),
       .flush_pending_o  (flush_pending),
-      .det_wake_o       (det_wake)
+      .det_wake_o       (det_wake),
+      .det_busy_i       (det_busy_i),
+      .det_held_o       (det_held_o),
+      .det_left_o       (det_left)
   );
 
   // A context stays in reset while it holds a slot, a half or a pending

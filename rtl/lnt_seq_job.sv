@@ -40,6 +40,7 @@ module lnt_seq_job
     input  logic           [QueueDepth-1:0] doomed_i,
     input  logic           [QueueDepth-1:0] live_i,
     input  logic           [QueueDepth-1:0] started_i,
+    input  logic           [QueueDepth-1:0] start_i,
     // abort
     input  logic                            abort_hit_i,
     input  entry_t                          abort_entry_i,
@@ -50,10 +51,14 @@ module lnt_seq_job
     output logic                            det_flush_o,
     output entry_t                          det_flush_entry_o,
     output logic           [QueueDepth-1:0] flush_pending_o,
-    output logic                            det_wake_o
+    output logic                            det_wake_o,
+    input  logic                            det_busy_i,
+    output logic           [QueueDepth-1:0] det_held_o,
+    output logic           [QueueDepth-1:0] det_left_o
 );
 
   localparam int unsigned NumHalves = 2;
+  localparam int unsigned StampW = QueueIdxW + 1;
 
   logic                      job_valid_q;
   det_job_t                  job_q;
@@ -70,6 +75,13 @@ module lnt_seq_job
   logic     [QueueDepth-1:0] flushed_q;
   logic     [QueueDepth-1:0] flush_issue;
   entry_t                    pend_entry;
+  logic     [QueueDepth-1:0] held_q;
+  logic     [QueueDepth-1:0] held_set;
+  logic     [QueueDepth-1:0] held_ahead;
+  logic     [QueueDepth-1:0] held_left;
+  logic     [    StampW-1:0] fire_stamp_q;
+  logic     [    StampW-1:0] stamp_q         [QueueDepth];
+  entry_t                    start_entry;
 
   // --------------------------------------------------------------------------
   // Job sources
@@ -228,6 +240,62 @@ module lnt_seq_job
   assign det_wake_o = job_valid_q || (flush_pend_q != '0);
 
   // --------------------------------------------------------------------------
+  // Jobs held by the detector
+  // --------------------------------------------------------------------------
+
+  // The detector drops a job of a resetting context without a report start,
+  // so its entry would never be seen to leave. Every fired job is therefore
+  // stamped in firing order. A report start proves that every job fired
+  // before it has left, and an idle detector that all have left. Held
+  // entries span at most 16 consecutive stamps, so one extra stamp bit
+  // orders them modulo the counter.
+  always_comb begin
+    held_set = '0;
+    if (job_fire) begin
+      held_set[job_q.cfg.entry] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    start_entry = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (start_i[e]) begin
+        start_entry = entry_t'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      logic [StampW-1:0] distance;
+      distance = stamp_q[start_entry] - stamp_q[e];
+      held_ahead[e] = held_q[e] && (start_i != '0) && !start_i[e] && (distance != '0)
+                      && !distance[StampW-1];
+    end
+  end
+
+  assign held_left = held_ahead | (det_busy_i ? '0 : (held_q & ~start_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      fire_stamp_q <= '0;
+      for (int e = 0; e < QueueDepth; e++) begin
+        stamp_q[e] <= '0;
+      end
+    end else begin
+      held_q <= (held_q & ~start_i & ~held_left) | held_set;
+      if (job_fire) begin
+        fire_stamp_q             <= fire_stamp_q + StampW'(1);
+        stamp_q[job_q.cfg.entry] <= fire_stamp_q;
+      end
+    end
+  end
+
+  assign det_held_o = held_q;
+  assign det_left_o = held_left;
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
@@ -237,6 +305,10 @@ module lnt_seq_job
   `LNT_ASSERT(JobEntryLive_A, (jobbed_now & ~live_i) == '0)
   `LNT_ASSERT(NoDoomedJob_A, (jobbed_now & doomed_i) == '0)
   `LNT_ASSERT(FlushLive_A, det_flush_o |-> live_i[det_flush_entry_o])
+  `LNT_ASSERT(StartHeld_A, (start_i & live_i & ~held_q) == '0)
+  `LNT_ASSERT(FireNotHeld_A, (held_set & held_q) == '0)
+  `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)
+  `LNT_COVER(HeldLeftIdle_C, !det_busy_i && (held_q & ~start_i) != '0)
   `LNT_COVER(AbortInDetection_C, abort_hit_i && abort_flush && !(|kill_i))
   `LNT_COVER(ResetFlush_C, det_flush_o && !abort_flush && doomed_i[det_flush_entry_o])
   `LNT_COVER(FlushesQueued_C, $countones(flush_pend_q) > 1)

@@ -49,6 +49,7 @@ module tb_lnt_desc_q
   entry_t                       data_adv_entry;
   logic       [      Depth-1:0] aborted;
   logic       [      Depth-1:0] settle;
+  logic       [      Depth-1:0] det_held;
   logic       [NumContexts-1:0] ingress_open;
   logic       [NumContexts-1:0] proc_busy;
   logic                         report_start;
@@ -94,6 +95,7 @@ module tb_lnt_desc_q
       .ingress_open_i      (ingress_open),
       .aborted_i           (aborted),
       .settle_i            (settle),
+      .det_held_i          (det_held),
       .abort_miss_i        ('0),
       .proc_busy_i         (proc_busy),
       .report_start_i      (report_start),
@@ -209,6 +211,13 @@ module tb_lnt_desc_q
     report_start_entry = entry_t'(entry);
     @(negedge clk);
     report_start = 1'b0;
+  endtask
+
+  task automatic settle_entry(int entry);
+    @(negedge clk);
+    settle[entry] = 1'b1;
+    @(negedge clk);
+    settle[entry] = 1'b0;
   endtask
 
   task automatic commit_entry_now(int entry);
@@ -388,12 +397,19 @@ module tb_lnt_desc_q
     expect_eq("count of the reset context", int'(ctx_state[1].count), 0);
     expect_eq("entries of the reset context freed", live_of(1), 0);
     expect_eq("other context keeps its entry", int'(entry_live[other]), 1);
-    // The entry in processing had no report start, so it is retired: the
-    // writer keeps dropping its context until the header leaves
+    // The entry in processing had no report start, so it is retired. The
+    // context drops until the job is in the detector, which drops it without
+    // a report start, and the entry returns when the sequencer settles it.
     expect_eq("writer drops while an entry is retired", int'(u_dut.ctx_drop_o[1]), 1);
     expect_eq("retired entry held out of the pool", int'(u_dut.retired_q[busy_entry]), 1);
-    start_report(busy_entry);
-    expect_eq("writer drop ends with the header", int'(u_dut.ctx_drop_o[1]), 0);
+    @(negedge clk);
+    det_held[busy_entry] = 1'b1;
+    #1ns;
+    expect_eq("drop ends when the job is in the detector", int'(u_dut.ctx_drop_o[1]), 0);
+    expect_eq("entry stays retired in the detector", int'(u_dut.retired_q[busy_entry]), 1);
+    settle_entry(busy_entry);
+    det_held[busy_entry] = 1'b0;
+    expect_eq("drop stays low", int'(u_dut.ctx_drop_o[1]), 0);
     expect_eq("retired entry back in the pool", int'(u_dut.retired_q[busy_entry]), 0);
     expect_eq("other context count", int'(ctx_state[0].count), 1);
     // Root marks of the context were cleared, and its sequence restarts
@@ -426,6 +442,7 @@ module tb_lnt_desc_q
     data_adv_entry = '0;
     aborted = '0;
     settle = '0;
+    det_held = '0;
     ingress_open = '0;
     proc_busy = '0;
     report_start = 1'b0;

@@ -45,6 +45,8 @@ module tb_lnt_seq
   logic           [     QuotaW-1:0] queue_count;
   logic           [ QueueDepth-1:0] aborted;
   logic           [ QueueDepth-1:0] settle;
+  logic                             det_busy;
+  logic           [ QueueDepth-1:0] det_held;
   ctx_cmd_t                         ctx_cmd            [NumContexts];
   logic           [NumContexts-1:0] ctx_resetting;
   logic           [NumContexts-1:0] abort_miss;
@@ -223,7 +225,9 @@ module tb_lnt_seq
       .job_ready_i         (job_ready),
       .job_o               (job),
       .det_flush_o         (det_flush),
-      .det_flush_entry_o   (det_flush_entry)
+      .det_flush_entry_o   (det_flush_entry),
+      .det_busy_i          (det_busy),
+      .det_held_o          (det_held)
   );
 
   // --------------------------------------------------------------------------
@@ -999,11 +1003,12 @@ module tb_lnt_seq
     det_job_t job;
     int       occ;
     bit       flushed;
+    bit       silent;
   } det_entry_t;
 
   det_entry_t det_q[$];
-  bit flush_pending = 0;
-  entry_t flush_pending_entry;
+  // A flush whose job has not entered waits as a bit of its entry
+  logic [QueueDepth-1:0] flush_pending = '0;
   int report_timer = 0;
   bit report_open = 0;
   logic job_draw;
@@ -1011,11 +1016,23 @@ module tb_lnt_seq
   bit exact_order = 1;
   bit occ_reset[MaxOcc];
   bit occ_finished[MaxOcc];
+  int n_silent = 0;
+  int n_left_silent = 0;
+
+  // The pool drops the records of a context while it resets, and of a
+  // retired entry until its job has entered the detector
+  function automatic bit ctx_drop(int ctx);
+    if (ctx_resetting[ctx]) return 1;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (retired[e] && !det_held[e] && occ_ctx[entry_occ[e]] == ctx) return 1;
+    end
+    return 0;
+  endfunction
 
   always @(posedge clk) job_draw <= ($urandom_range(2) != 0);
   // The top level gates the job handshake with the detector enable
   assign job_ready = job_draw && (det_q.size() < 2) && en[DOM_DET];
-  assign det_model_busy = (det_q.size() != 0) || report_open || flush_pending;
+  assign det_model_busy = (det_q.size() != 0) || report_open || (flush_pending != '0);
 
   function automatic occ_status_e expected_status(int n);
     return occ_aborted[n] ? ST_ABORTED : occ_ingress[n];
@@ -1039,8 +1056,10 @@ module tb_lnt_seq
   always @(posedge clk) begin
     report_start <= 1'b0;
     commit       <= 1'b0;
+    det_busy     <= (det_q.size() != 0) || report_open || job_valid;
     if (!rst_n) begin
       det_q.delete();
+      det_busy <= 1'b0;
     end else begin
       // The pool frees the entry in the cycle after the commit
       if (commit) entry_live[commit_entry] = 1'b0;
@@ -1052,8 +1071,28 @@ module tb_lnt_seq
         if (settle[e]) begin
           retired[e] = 0;
           entry_started[e] = 1'b1;
-          occ_dropped[entry_occ[e]] = 1;
-          n_dropped++;
+          if (det_held[e]) begin
+            // A job that the detector dropped silently
+            foreach (det_q[i]) begin
+              if (det_q[i].job.cfg.entry == entry_t'(e)) begin
+                $fatal(1, "cycle %0d: entry %0d settled with its job in the detector", cycle, e);
+              end
+            end
+            n_left_silent++;
+          end else begin
+            occ_dropped[entry_occ[e]] = 1;
+            n_dropped++;
+          end
+        end
+      end
+
+      // Jobs of a dropping context are killed silently, except a head whose
+      // report has started
+      foreach (det_q[i]) begin
+        if (!det_q[i].silent && ctx_drop(
+                int'(det_q[i].job.cfg.ctx)
+            ) && !(i == 0 && report_open)) begin
+          det_q[i].silent = 1;
         end
       end
       if (det_flush) begin
@@ -1074,8 +1113,7 @@ module tb_lnt_seq
                    report_open);
         end
         if (!applied) begin
-          flush_pending = 1;
-          flush_pending_entry = det_flush_entry;
+          flush_pending[det_flush_entry] = 1'b1;
         end
       end
       if (job_valid && job_ready) begin
@@ -1084,8 +1122,9 @@ module tb_lnt_seq
         n = entry_occ[job.cfg.entry];
         e.job = job;
         e.occ = n;
-        e.flushed = flush_pending && (flush_pending_entry == job.cfg.entry);
-        if (e.flushed) flush_pending = 0;
+        e.flushed = flush_pending[job.cfg.entry];
+        e.silent = ctx_drop(int'(job.cfg.ctx));
+        flush_pending[job.cfg.entry] = 1'b0;
         if (occ_pos[n] <= last_job_pos || job.cfg.seq != SeqW'(n)) begin
           $fatal(1, "cycle %0d: job of occasion %0d out of order", cycle, n);
         end
@@ -1107,9 +1146,20 @@ module tb_lnt_seq
         det_q.push_back(e);
       end
 
-      // One report at a time, in job order. A report of a reset context is
-      // dropped by the writer and never committed.
-      if (!report_open && det_q.size() != 0) begin
+      // One report at a time, in job order. A silent job leaves without a
+      // report start. A report of a reset context is dropped by the writer
+      // and never committed.
+      if (!report_open && det_q.size() != 0 && det_q[0].silent) begin
+        if ($urandom_range(3) == 0) begin
+          det_entry_t e;
+          e = det_q.pop_front();
+          if (!occ_reset[e.occ]) begin
+            $fatal(1, "cycle %0d: job of occasion %0d dropped silently", cycle, e.occ);
+          end
+          n_silent++;
+          finish(e.occ);
+        end
+      end else if (!report_open && det_q.size() != 0) begin
         det_entry_t e;
         bit ready;
         e = det_q[0];
@@ -1442,7 +1492,12 @@ module tb_lnt_seq
     $display("aborts whose tag was queued in another context: %0d", equal_tag_aborts);
     $display("context resets %0d, dropped without a job %0d, retired %0d, longest %0d cycles",
              resets_done, n_dropped, retired_seen, reset_cycles_worst);
+    $display("silent detector jobs %0d, seen to leave %0d", n_silent, n_left_silent);
     if (retired_seen == 0) $fatal(1, "weak coverage: no entry retired by a reset");
+    if (n_silent == 0 || n_left_silent == 0) $fatal(1, "weak coverage: no silent detector job");
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (retired[e]) $fatal(1, "entry %0d is still retired at the end", e);
+    end
     $display("halves taken again while the previous occasion was unreported: %0d",
              reuse_in_detection);
     $display("occasions %0d good %0d aborts hit %0d missed %0d flushes %0d padded beats %0d",
