@@ -420,9 +420,12 @@ def scenario_ctx_reset(sc, case):
         sc.read(st.REG_STATUS, 0, st.STATUS_HALTED | st.STATUS_RESETTING | 0x1F0)
         ring_again(sc, 1)
         if phase == "waiting":
-            # the packet of the removed descriptor finds no descriptor
-            send(sc, target)
+            # The removed descriptor's packet is held until the reset has
+            # ended and sent whole before the tag is pushed again, because a
+            # packet that starts after the new push belongs to it.
             sc.sync()
+            send(sc, target)
+            source_reached(sc)
         send(sc, others[1])
         # a push right after the reset reuses the tag of the ended occasion
         send(sc, push_config(sc, 1, "direct", target.desc.tag, name="reuse"))
