@@ -222,7 +222,7 @@ def scenario_ctx_equal_tags(sc, case):
             if phase == "processing":
                 sc.abort_either(occs[1][0], tag)
                 sc.host.append("WHOLD 1")
-                sc.context_reset(2)
+                sc.context_reset(2, deferred=True)
                 sc.host.append("WHOLD 0")
             else:
                 wait_all(sc, 0)
@@ -400,14 +400,14 @@ def scenario_ctx_reset(sc, case):
                 wait_all(sc, 0)
                 sc.host.append("WHOLD 1")
                 sc.host.append("WAITAW 1")
-                sc.context_reset(1)
+                sc.context_reset(1, deferred=True)
                 sc.read(st.REG_STATUS, st.STATUS_RESETTING, st.STATUS_RESETTING, ctx=1)
                 sc.host.append("WHOLD 0")
             else:
                 fraction = {"covariance": 0.05, "whitening": 0.45, "correlation": 0.75}[phase]
                 sc.host.append("WHOLD 1")
                 sc.wait(int(fraction * sn.phase_cycles(sc, target.desc)))
-                sc.context_reset(1)
+                sc.context_reset(1, deferred=True)
                 sc.host.append("WHOLD 0")
             sc.context_reset_done(1)
             if phase == "write_slverr":
@@ -491,7 +491,7 @@ def scenario_ctx_discard(sc, case):
     sc.host.append("WHOLD 1")
     send(sc, before)
     sc.host.append("WAITAW 2")
-    sc.context_reset(2)
+    sc.context_reset(2, deferred=True)
     sc.sync()
     send(sc, late)
     source_reached(sc)

@@ -463,6 +463,7 @@ class Scenario:
         self.ctx = 0
         self.multi = False
         self.unordered = set()
+        self.deferred_resets = set()
         self.new_block()
 
     def new_block(self):
@@ -761,11 +762,19 @@ class Scenario:
         self.sync()
         return target
 
-    def context_reset(self, ctx=None, may_commit=0, command=CMD_RESET):
-        """CMD.RESET of a context; the testbench closes the context's section first."""
+    def context_reset(self, ctx=None, may_commit=0, command=CMD_RESET, deferred=False):
+        """CMD.RESET of a context; the testbench closes the context's section first.
+
+        With deferred set the testbench waits for RESETTING to fall only at
+        context_reset_done, so a hold on the bus can be released in between.
+        """
         ctx = self.ctx if ctx is None else ctx
         self.multi = True
-        self.host.append(f"CTXRESET {ctx}")
+        if deferred:
+            self.deferred_resets.add(ctx)
+            self.host.append(f"CTXRESET {ctx} DEFER")
+        else:
+            self.host.append(f"CTXRESET {ctx}")
         self.write(REG_CMD, command, ctx=ctx)
         self.block.context_reset(ctx, may_commit)
         self.roots_written[ctx] = [False] * 64
@@ -775,7 +784,11 @@ class Scenario:
     def context_reset_done(self, ctx=None):
         """Poll RESETTING low; the access after it sees the reset state."""
         ctx = self.ctx if ctx is None else ctx
-        self.poll(REG_STATUS, 0, STATUS_RESETTING, ctx=ctx)
+        if ctx in self.deferred_resets:
+            self.deferred_resets.discard(ctx)
+            self.host.append(f"CTXWAIT {ctx}")
+        else:
+            self.poll(REG_STATUS, 0, STATUS_RESETTING, ctx=ctx)
         self.block.context_reset_done(ctx)
 
     # expected reports
@@ -852,10 +865,12 @@ class Scenario:
         self.source.append("S")
         self.new_block()
         self.alternatives = {}
+        self.deferred_resets = set()
 
     # output
 
     def finish(self, outdir, latency_limit=0):
+        assert not self.deferred_resets, f"deferred resets never waited for: {self.deferred_resets}"
         lines, count = self.expected_lines()
         if self.multi:
             for ctx in range(lm.NUM_CONTEXTS):

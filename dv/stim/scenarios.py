@@ -34,12 +34,23 @@ WAITREP n [c]
     Without c, wait until n reports of the current global section are seen
     over all rings. With c, wait until n reports of context c are seen in
     its current context section.
-CTXRESET c
+CTXRESET c [DEFER]
     Placed directly before the CMD write that resets context c. The poller
     of ring c stops and the context section of c is closed. The reports of
     c seen in it must be a prefix of its expected list, and the rest are
     counted as cut off, as for RESET. Ring c then has no geometry until the
-    next RING with c, which opens the next context section of c.
+    next RING with c, which opens the next context section of c. The CMD
+    write is followed back to back by a STATUS read that must show
+    RESETTING. Without DEFER, STATUS is then polled back to back until
+    RESETTING falls, and the reset state is read. With DEFER the testbench
+    goes on with the script, so a WHOLD 0 can release a burst that keeps the
+    context resetting, and the poll waits for CTXWAIT c.
+CTXWAIT c
+    Ends a CTXRESET c DEFER. STATUS is polled back to back until RESETTING
+    falls and the reset state is read. Every read that shows RESETTING must
+    have its setup phase within 128 cycles of the later of the access phase
+    and the last write response of ring c. It should directly follow the
+    release of the hold, because the bound is checked only at those reads.
 WHOLD v
     With v = 1 the memory model holds WREADY low from the next cycle, for
     every burst, until a WHOLD 0. AWREADY and BVALID keep their own timing.

@@ -1486,37 +1486,76 @@ module tb_lnt_prach #(
       ring_setup(c, 0, 0);
       ring_paused[c] = 0;
       reset_armed[c] = 0;
+      reset_pending[c] = 0;
     end
     line_rate_after.delete();
     poll_pause = 0;
   endtask
 
   // Context reset: CTXRESET closes the context's section, and the CMD write
-  // that follows is made here. STATUS is then polled back to back until
-  // RESETTING falls, and the reset state is read without an idle cycle. The
-  // read that first shows RESETTING low has its setup phase in the first or
-  // the second cycle after the fall.
+  // that follows is made here. The first STATUS read follows the access phase
+  // back to back and must show RESETTING. STATUS is then polled back to back
+  // until RESETTING falls, and the reset state is read without an idle cycle.
+  // The read that first shows RESETTING low has its setup phase in the first
+  // or the second cycle after the fall. With CTXRESET c DEFER the poll waits
+  // for CTXWAIT c, so the script can release a hold on the bus in between.
   bit reset_armed[NUM_CONTEXTS];
+  bit reset_deferred[NUM_CONTEXTS];
+  bit reset_pending[NUM_CONTEXTS];
+  realtime reset_command_time[NUM_CONTEXTS];
+  longint unsigned reset_high_cycle[NUM_CONTEXTS];
 
-  initial foreach (reset_armed[c]) reset_armed[c] = 0;
+  initial begin
+    foreach (reset_armed[c]) begin
+      reset_armed[c] = 0;
+      reset_deferred[c] = 0;
+      reset_pending[c] = 0;
+    end
+  end
 
-  task automatic ctx_reset_close(input int ctx);
+  task automatic ctx_reset_close(input int ctx, input bit deferred);
+    if (reset_pending[ctx]) $fatal(1, "CTXRESET %0d while its previous reset awaits CTXWAIT", ctx);
     pause_ring(ctx);
     ring_forget(ctx);
     skip_epoch(ctx);
     ctx_section_seen[ctx] = 0;
     ring_paused[ctx] = 0;
     reset_armed[ctx] = 1;
+    reset_deferred[ctx] = deferred;
+  endtask
+
+  // burst of the ring whose response has not returned
+  function automatic bit ring_outstanding(input int ctx);
+    foreach (memory.aw_queue[i]) if (memory.aw_queue[i].ring == ctx) return 1;
+    foreach (memory.b_queue[i]) if (memory.b_queue[i].ring == ctx) return 1;
+    return 0;
+  endfunction
+
+  // One STATUS read of a resetting context, with the bound of RESETTING
+  // counted from the later of the access phase and the last write response
+  // of the context's ring. The bound does not run while a burst of the ring
+  // still waits for its data or response. Call with the lock held.
+  task automatic ctx_reset_status(input int ctx, output logic [31:0] data,
+                                  output longint unsigned setup_cycle);
+    bit error;
+    realtime since;
+    setup_cycle = cycle;
+    if (ring_outstanding(ctx)) since = 0;
+    else
+      since = $realtime - (memory.last_resp_time[ctx] > reset_command_time[ctx] ?
+                           memory.last_resp_time[ctx] : reset_command_time[ctx]);
+    apb_transfer(1'b0, ctx_addr(ctx, RegStatus), 32'h0, data, error);
+    if (error) $fatal(1, "STATUS read of context %0d: PSLVERR", ctx);
+    if (data[StatusResetting]) reset_high_cycle[ctx] = setup_cycle;
+    if (data[StatusResetting] && since > 128 * 2 * ClockHalf)
+      $fatal(1, "context %0d: RESETTING high in cycle %0d, beyond 128 cycles", ctx, setup_cycle);
   endtask
 
   task automatic ctx_reset_command(input int ctx, input logic [31:0] command,
                                    input bit expect_error);
     logic [31:0] data;
     bit error;
-    realtime command_time;
-    realtime since;
     longint unsigned setup_cycle;
-    longint unsigned high_cycle;
     int unsigned apb_back_to_back_saved;
 
     if (!reset_armed[ctx]) $fatal(1, "CMD.RESET of context %0d without CTXRESET", ctx);
@@ -1526,27 +1565,30 @@ module tb_lnt_prach #(
     if (error != expect_error)
       $fatal(1, "CMD write %h of context %0d: PSLVERR %0d", command, ctx, error);
     memory.close_ring(ctx, m_axi_awvalid);
-    command_time = $realtime - 2 * ClockHalf;
+    reset_command_time[ctx] = $realtime - 2 * ClockHalf;
     $display("context %0d reset: access phase in cycle %0d", ctx, cycle - 1);
 
     apb_back_to_back_saved = apb_back_to_back;
     apb_back_to_back = 100;
     apb_free_at = $realtime;
-    high_cycle = 0;
-    do begin
-      setup_cycle = cycle;
-      since = $realtime - (memory.last_resp_time[ctx] > command_time ?
-                           memory.last_resp_time[ctx] : command_time);
-      apb_transfer(1'b0, ctx_addr(ctx, RegStatus), 32'h0, data, error);
-      if (error) $fatal(1, "STATUS read of context %0d: PSLVERR", ctx);
-      if (data[StatusResetting]) high_cycle = setup_cycle;
-      else if (high_cycle == 0)
-        $fatal(1, "context %0d: STATUS.RESETTING low in the first read after CMD.RESET", ctx);
-      if (data[StatusResetting] && since > 128 * 2 * ClockHalf)
-        $fatal(1, "context %0d: RESETTING high in cycle %0d, beyond 128 cycles", ctx, setup_cycle);
-    end while (data[StatusResetting]);
+    ctx_reset_status(ctx, data, setup_cycle);
+    if (!data[StatusResetting])
+      $fatal(1, "context %0d: STATUS.RESETTING low in the first read after CMD.RESET", ctx);
+    if (reset_deferred[ctx]) reset_pending[ctx] = 1;
+    else ctx_reset_finish(ctx);
+    apb_back_to_back = apb_back_to_back_saved;
+    apb_lock.put(1);
+  endtask
+
+  // Poll until RESETTING falls, then read the reset state. Call with the
+  // lock held and back-to-back transfers on.
+  task automatic ctx_reset_finish(input int ctx);
+    logic [31:0] data;
+    bit error;
+    longint unsigned setup_cycle;
+    do ctx_reset_status(ctx, data, setup_cycle); while (data[StatusResetting]);
     $display("context %0d reset: RESETTING read high in cycle %0d and low in cycle %0d", ctx,
-             high_cycle, setup_cycle);
+             reset_high_cycle[ctx], setup_cycle);
 
     // reset state
     if ((data & 32'h0000_07F6) != 32'h0)
@@ -1559,6 +1601,16 @@ module tb_lnt_prach #(
     if (error || data[1]) $fatal(1, "context %0d: CTRL %h after its reset", ctx, data);
     apb_transfer(1'b0, ctx_addr(ctx, RegWstatus), 32'h0, data, error);
     if (error || data[3:2] != 2'b00) $fatal(1, "context %0d: WSTATUS %h after its reset", ctx, data);
+  endtask
+
+  task automatic ctx_reset_wait(input int ctx);
+    int unsigned apb_back_to_back_saved;
+    if (!reset_pending[ctx]) $fatal(1, "CTXWAIT %0d without a deferred reset of the context", ctx);
+    reset_pending[ctx] = 0;
+    apb_lock.get(1);
+    apb_back_to_back_saved = apb_back_to_back;
+    apb_back_to_back = 100;
+    ctx_reset_finish(ctx);
     apb_back_to_back = apb_back_to_back_saved;
     apb_lock.put(1);
   endtask
@@ -1773,8 +1825,14 @@ module tb_lnt_prach #(
           for (int k = key + 1; k <= count; k++) line_rate_after[k] = key;
         end
         "CTXRESET": begin
-          void'($sscanf(line, "CTXRESET %d", ctx));
-          ctx_reset_close(ctx);
+          text = "";
+          void'($sscanf(line, "CTXRESET %d %s", ctx, text));
+          if (text != "" && text != "DEFER") $fatal(1, "bad host line: %s", line);
+          ctx_reset_close(ctx, text == "DEFER");
+        end
+        "CTXWAIT": begin
+          void'($sscanf(line, "CTXWAIT %d", ctx));
+          ctx_reset_wait(ctx);
         end
         "B2B": begin
           // share of transfers started right after the previous one, in percent
@@ -1835,6 +1893,8 @@ module tb_lnt_prach #(
         end
         "END": begin
           void'($sscanf(line, "END %d %d", count, limit));
+          foreach (reset_pending[c])
+          if (reset_pending[c]) $fatal(1, "deferred reset of context %0d never waited for", c);
           while (total_seen + total_skipped < count) @(posedge clk);
           repeat (200) @(posedge clk);
           pause_poller();
