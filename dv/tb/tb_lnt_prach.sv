@@ -1589,6 +1589,12 @@ module tb_lnt_prach #(
     do ctx_reset_status(ctx, data, setup_cycle); while (data[StatusResetting]);
     $display("context %0d reset: RESETTING read high in cycle %0d and low in cycle %0d", ctx,
              reset_high_cycle[ctx], setup_cycle);
+    if (ring_outstanding(ctx))
+      $fatal(1, "context %0d: RESETTING low with a burst of its ring outstanding", ctx);
+
+    // An error response to a burst issued before the reset halts the ring in
+    // the memory model. Clear it here, because the reset leaves HALTED at 0.
+    memory.halted[ctx] = 0;
 
     // reset state
     if ((data & 32'h0000_07F6) != 32'h0)
