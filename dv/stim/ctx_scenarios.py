@@ -222,7 +222,7 @@ def scenario_ctx_equal_tags(sc, case):
             if phase == "processing":
                 sc.abort_either(occs[1][0], tag)
                 sc.host.append("WHOLD 1")
-                sc.context_reset(2)
+                sc.context_reset(2, deferred=True)
                 sc.host.append("WHOLD 0")
             else:
                 wait_all(sc, 0)
@@ -400,14 +400,14 @@ def scenario_ctx_reset(sc, case):
                 wait_all(sc, 0)
                 sc.host.append("WHOLD 1")
                 sc.host.append("WAITAW 1")
-                sc.context_reset(1)
+                sc.context_reset(1, deferred=True)
                 sc.read(st.REG_STATUS, st.STATUS_RESETTING, st.STATUS_RESETTING, ctx=1)
                 sc.host.append("WHOLD 0")
             else:
                 fraction = {"covariance": 0.05, "whitening": 0.45, "correlation": 0.75}[phase]
                 sc.host.append("WHOLD 1")
                 sc.wait(int(fraction * sn.phase_cycles(sc, target.desc)))
-                sc.context_reset(1)
+                sc.context_reset(1, deferred=True)
                 sc.host.append("WHOLD 0")
             sc.context_reset_done(1)
             if phase == "write_slverr":
@@ -420,9 +420,12 @@ def scenario_ctx_reset(sc, case):
         sc.read(st.REG_STATUS, 0, st.STATUS_HALTED | st.STATUS_RESETTING | 0x1F0)
         ring_again(sc, 1)
         if phase == "waiting":
-            # the packet of the removed descriptor finds no descriptor
-            send(sc, target)
+            # The removed descriptor's packet is held until the reset has
+            # ended and sent whole before the tag is pushed again, because a
+            # packet that starts after the new push belongs to it.
             sc.sync()
+            send(sc, target)
+            source_reached(sc)
         send(sc, others[1])
         # a push right after the reset reuses the tag of the ended occasion
         send(sc, push_config(sc, 1, "direct", target.desc.tag, name="reuse"))
@@ -488,7 +491,7 @@ def scenario_ctx_discard(sc, case):
     sc.host.append("WHOLD 1")
     send(sc, before)
     sc.host.append("WAITAW 2")
-    sc.context_reset(2)
+    sc.context_reset(2, deferred=True)
     sc.sync()
     send(sc, late)
     source_reached(sc)
