@@ -17,7 +17,10 @@ module tb_lnt_desc_q
   localparam int unsigned QueueFull = 1;
   localparam int unsigned Disabled = 2;
   localparam int unsigned Roots = 7;
+  localparam int unsigned Preambles = 9;
+  localparam int unsigned Load = 10;
   localparam int unsigned TagTaken = 11;
+  localparam int unsigned Beam = 14;
 
   // --------------------------------------------------------------------------
   // Clock and ports
@@ -426,6 +429,90 @@ module tb_lnt_desc_q
     finish_entry(other);
   endtask
 
+  // Push of one configuration with its roots written, and the reason checked
+  task automatic push_cfg_expect(string what, occ_cfg_t cfg, int want);
+    int reason;
+    for (int i = 0; i < int'(cfg.roots); i++) write_root(int'(cfg.ctx), i, 1 + i);
+    push_cfg(cfg, reason);
+    expect_eq(what, reason, want);
+    if (reason == Accepted) finish_entry(find_entry(int'(cfg.ctx), int'(cfg.tag)));
+  endtask
+
+  function automatic occ_cfg_t limit_cfg(int tag, int preambles, int shifts, int load,
+                                         int retry_load);
+    occ_cfg_t cfg = legal_cfg(2, tag);
+    cfg.ncs        = 10'd2;
+    cfg.shifts     = 7'(shifts);
+    cfg.preambles  = 7'(preambles);
+    cfg.load       = 15'(load);
+    cfg.retry_load = 15'(retry_load);
+    return cfg;
+  endfunction
+
+  task automatic case_limits();
+    // PREAMBLES at and above 64, with ROOTS x SHIFTS of 64 (64 x NCS 2 fits LRA 139)
+    push_cfg_expect("64 preambles of 64 shifts", limit_cfg(50, 64, 64, 0, 0), Accepted);
+    push_cfg_expect("65 preambles", limit_cfg(51, 65, 64, 0, 0), Preambles);
+    push_cfg_expect("64 preambles of 63 shifts", limit_cfg(52, 64, 63, 0, 0), Preambles);
+
+    // LOAD and LOAD + RETRY_LOAD against 16384
+    push_cfg_expect("LOAD 16384", limit_cfg(53, 1, 1, 16384, 0), Accepted);
+    push_cfg_expect("LOAD 16385", limit_cfg(54, 1, 1, 16385, 0), Load);
+    push_cfg_expect("sum 16384", limit_cfg(55, 1, 1, 10000, 6384), Accepted);
+    push_cfg_expect("sum 16385", limit_cfg(56, 1, 1, 10000, 6385), Load);
+    push_cfg_expect("RETRY_LOAD above LOAD", limit_cfg(57, 1, 1, 100, 2000), Accepted);
+    push_cfg_expect("equal halves above the limit", limit_cfg(58, 1, 1, 12000, 12000), Load);
+    push_cfg_expect("RETRY_LOAD 16385 alone", limit_cfg(59, 1, 1, 0, 16385), Load);
+    expect_eq("pool empty after the limits", int'(count), 0);
+  endtask
+
+  function automatic occ_cfg_t beam_cfg(int ctx, int tag, int wset);
+    occ_cfg_t cfg = legal_cfg(ctx, tag);
+    cfg.ports_log2 = 3'd1;
+    cfg.wset       = 1'(wset);
+    return cfg;
+  endfunction
+
+  task automatic case_weight_lock();
+    int reason;
+    int first;
+    int second;
+    // An accepted beam push locks its set of its own context until commit
+    write_root(1, 0, 1);
+    push_cfg(beam_cfg(1, 60, 1), reason);
+    expect_eq("beam push accepted", reason, Accepted);
+    repeat (8) @(negedge clk);
+    expect_eq("set 1 of context 1 locked while queued", int'(ctx_state[1].weight_lock), 2);
+    expect_eq("context 0 keeps its sets free", int'(ctx_state[0].weight_lock), 0);
+
+    // A second occasion on the set keeps it locked past the first commit
+    write_root(1, 0, 1);
+    push_cfg(beam_cfg(1, 61, 1), reason);
+    expect_eq("second beam push accepted", reason, Accepted);
+    first  = find_entry(1, 60);
+    second = find_entry(1, 61);
+    finish_entry(first);
+    repeat (4) @(negedge clk);
+    expect_eq("set stays locked by the second occasion", int'(ctx_state[1].weight_lock), 2);
+    decide(second);
+    repeat (20) @(negedge clk);
+    expect_eq("set locked while the report is pending", int'(ctx_state[1].weight_lock), 2);
+    start_report(second);
+    commit_entry_now(second);
+    @(negedge clk);
+    expect_eq("set free after the last commit", int'(ctx_state[1].weight_lock), 0);
+
+    // A refused push holds its lock only until its result
+    weight_ready[3][0] = 1'b0;
+    write_root(3, 0, 1);
+    push_cfg(beam_cfg(3, 62, 0), reason);
+    expect_eq("push with a set not ready", reason, Beam);
+    repeat (2) @(negedge clk);
+    expect_eq("refused push leaves no lock", int'(ctx_state[3].weight_lock), 0);
+    weight_ready[3][0] = 1'b1;
+    expect_eq("pool empty after the locks", int'(count), 0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Push check vectors
   // --------------------------------------------------------------------------
@@ -564,6 +651,8 @@ module tb_lnt_desc_q
     case_tags();
     case_roots();
     case_disabled();
+    case_limits();
+    case_weight_lock();
     case_quota_full();
     case_reset();
     if ($value$plusargs("cs_vectors=%s", vector_path)) case_cs_set_vectors(vector_path);
