@@ -20,6 +20,7 @@ module tb_lnt_desc_q
   localparam int unsigned Preambles = 9;
   localparam int unsigned Load = 10;
   localparam int unsigned TagTaken = 11;
+  localparam int unsigned Beam = 14;
 
   // --------------------------------------------------------------------------
   // Clock and ports
@@ -465,6 +466,53 @@ module tb_lnt_desc_q
     expect_eq("pool empty after the limits", int'(count), 0);
   endtask
 
+  function automatic occ_cfg_t beam_cfg(int ctx, int tag, int wset);
+    occ_cfg_t cfg = legal_cfg(ctx, tag);
+    cfg.ports_log2 = 3'd1;
+    cfg.wset       = 1'(wset);
+    return cfg;
+  endfunction
+
+  task automatic case_weight_lock();
+    int reason;
+    int first;
+    int second;
+    // An accepted beam push locks its set of its own context until commit
+    write_root(1, 0, 1);
+    push_cfg(beam_cfg(1, 60, 1), reason);
+    expect_eq("beam push accepted", reason, Accepted);
+    repeat (8) @(negedge clk);
+    expect_eq("set 1 of context 1 locked while queued", int'(ctx_state[1].weight_lock), 2);
+    expect_eq("context 0 keeps its sets free", int'(ctx_state[0].weight_lock), 0);
+
+    // A second occasion on the set keeps it locked past the first commit
+    write_root(1, 0, 1);
+    push_cfg(beam_cfg(1, 61, 1), reason);
+    expect_eq("second beam push accepted", reason, Accepted);
+    first  = find_entry(1, 60);
+    second = find_entry(1, 61);
+    finish_entry(first);
+    repeat (4) @(negedge clk);
+    expect_eq("set stays locked by the second occasion", int'(ctx_state[1].weight_lock), 2);
+    decide(second);
+    repeat (20) @(negedge clk);
+    expect_eq("set locked while the report is pending", int'(ctx_state[1].weight_lock), 2);
+    start_report(second);
+    commit_entry_now(second);
+    @(negedge clk);
+    expect_eq("set free after the last commit", int'(ctx_state[1].weight_lock), 0);
+
+    // A refused push holds its lock only until its result
+    weight_ready[3][0] = 1'b0;
+    write_root(3, 0, 1);
+    push_cfg(beam_cfg(3, 62, 0), reason);
+    expect_eq("push with a set not ready", reason, Beam);
+    repeat (2) @(negedge clk);
+    expect_eq("refused push leaves no lock", int'(ctx_state[3].weight_lock), 0);
+    weight_ready[3][0] = 1'b1;
+    expect_eq("pool empty after the locks", int'(count), 0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Push check vectors
   // --------------------------------------------------------------------------
@@ -604,6 +652,7 @@ module tb_lnt_desc_q
     case_roots();
     case_disabled();
     case_limits();
+    case_weight_lock();
     case_quota_full();
     case_reset();
     if ($value$plusargs("cs_vectors=%s", vector_path)) case_cs_set_vectors(vector_path);
