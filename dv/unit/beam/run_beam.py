@@ -104,9 +104,23 @@ class Vectors:
             self.expect.append(("background", copy.deepcopy(self.regs)))
         self.lines.append(f"BG {int(on)} {gap} {self.ctx}")
 
-    def occasion(self, desc, port_rows, gaps=0, background=False):
+    def side_writes(self, ctx, accesses):
+        """Queue WADDR and WDATA writes of context ctx that run beside the next beats."""
+        regs = self.context_regs[ctx]
+        for addr_we, value, gap in accesses:
+            if addr_we:
+                regs.write_waddr(value)
+            else:
+                regs.write_wdata(value)
+            self.lines.append(f"SQ {ctx} {int(addr_we)} {int(not addr_we)} "
+                              f"{value & 0xFFFFFFFF:08x} {gap}")
+
+    def occasion(self, desc, port_rows, gaps=0, background=False, side=None):
         """One beam packet: port_rows [((port, symbol), [(data, exponent), ...]), ...]."""
         self.lines.append(f"OCC 0 {desc.streams_log2} {desc.lra} {self.ctx} {desc.wset}")
+        if side:
+            self.side_writes(*side)
+            self.lines.append("BGS")
         started = set()
         for (port, symbol), beats in port_rows:
             first = symbol not in started
@@ -123,6 +137,8 @@ class Vectors:
         count = desc.symbols * desc.streams
         if background:
             self.background(False)
+        if side:
+            self.lines.append("BGSWAIT")
         self.lines.append(f"DUMP {count} {desc.row_beats} {desc.streams}")
         beats = sum(len(b) for _, b in port_rows)
         self.expect.append(("occasion", dict(desc=desc, rows=rows, exp=stream_exp, beats=beats,
@@ -411,6 +427,29 @@ def case_order(v):
         v.waddr(0)
         v.check(every=True)
     v.ctx = 0
+
+    # Another context stores ports while every row of this occasion loads its
+    # own weights. A lone write of the last beam stores the port, so each
+    # WADDR and WDATA pair is one store, and the stores then read back. The
+    # random idle cycles keep the stores from running in step with the rows.
+    if last:
+        desc = lm.Descriptor(lra=0, kbar=3, streams_log2=n.bit_length() - 1, symbols=2,
+                             ports_log2=6, wset=1)
+        port_rows = spread_rows(rng, 16, desc.symbols, desc.row_beats)
+        beats = sum(len(b) for _, b in port_rows)
+        stores = []
+        for index in range(beats // 3):
+            wset, port = (index // 64) % 2, index % 64
+            stores.append((True, (wset << 10) | (port << 4) | (n - 1), int(rng.integers(0, 4))))
+            stores.append((False, int(rng.integers(0, 1 << 32)), 0))
+        v.occasion(desc, port_rows, side=(last, stores))
+        v.check(every=True)
+        v.ctx = last
+        v.waddr(0)
+        for _ in range(lm.WEIGHT_SETS * lm.MAX_PORTS * n):
+            v.read()
+        v.check()
+        v.ctx = 0
 
 
 def case_weights(v):

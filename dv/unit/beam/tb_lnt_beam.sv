@@ -172,6 +172,20 @@ module tb_lnt_beam
     end
   end
 
+  // Weight accesses of another context that run beside the beats of an
+  // occasion, queued by SQ and started by BGS
+  weight_req_t side_queue[$];
+  int side_gaps[$];
+  int side_pending = 0;
+
+  task automatic run_side_queue();
+    while (side_queue.size() != 0) begin
+      repeat (side_gaps.pop_front()) step();
+      weight_access(side_queue.pop_front());
+      side_pending--;
+    end
+  endtask
+
   // ==========================================================================
   // Beats
   // ==========================================================================
@@ -342,6 +356,27 @@ module tb_lnt_beam
             weight_lock.get(1);
             weight_lock.put(1);
           end
+        end
+        "SQ": begin
+          // context addr_we data_we wdata, idle cycles ahead of it
+          void'($sscanf(line, "SQ %d %d %d %h %d", f, a, b, value, c));
+          req = '0;
+          req.ctx = context_t'(f);
+          req.addr_we = a[0];
+          req.data_we = b[0];
+          req.wdata = value;
+          req.strb = 4'hF;
+          side_queue.push_back(req);
+          side_gaps.push_back(c);
+          side_pending++;
+        end
+        "BGS": begin
+          fork
+            run_side_queue();
+          join_none
+        end
+        "BGSWAIT": begin
+          wait (side_pending == 0);
         end
         "OCC": begin
           // half streams_log2 lra context wset
