@@ -546,6 +546,18 @@ def scenario_ctx_rst(sc, case):
 ROTATION = ("direct", "beam", "free", "reduced")
 
 
+def power_window(sc, name):
+    """Domain enables of an idle block with every context and ring enabled."""
+    for ctx in range(lm.NUM_CONTEXTS):
+        sc.host.append(f"PAUSE {ctx}")
+    sc.host.append("WAITIDLE")
+    sc.host.append(f"POWER 1 0 {name}")
+    sc.wait(500)
+    sc.host.append(f"POWER 0 0 {name}")
+    for ctx in range(lm.NUM_CONTEXTS):
+        sc.host.append(f"RINGGO {ctx}")
+
+
 def scenario_ctx_rotation(sc, case):
     """Four contexts send their B4 pair in turn, one pair per slot."""
     ctx_setup(sc)
@@ -560,6 +572,8 @@ def scenario_ctx_rotation(sc, case):
         for occ in pair:
             send(sc, occ)
         wait_all(sc, ctx)
+        if case.get("power"):
+            power_window(sc, f"idle_{slot}")
     sc.host.append(f"AT {slots * SLOT + 10000}")
     sc.use(0)
     return LATENCY_LIMIT
