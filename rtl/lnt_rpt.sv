@@ -50,7 +50,6 @@ module lnt_rpt #(
   localparam int unsigned StoreDepth = QueueDepth * MaxReportRecords;
   localparam int unsigned StoreAddrW = $clog2(StoreDepth);
   localparam int unsigned LenW = $clog2(MaxReportRecords + 1);
-  localparam int unsigned StampW = QueueIdxW + 1;
   localparam int unsigned CtxIdxW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
   localparam int unsigned BeatsW = 5;
   localparam int unsigned MaxBeats = 16;
@@ -85,7 +84,7 @@ module lnt_rpt #(
   logic        [ NumContexts-1:0] head_valid;
   entry_t                         head_entry       [NumContexts];
   logic        [        LenW-1:0] head_len         [NumContexts];
-  logic        [      StampW-1:0] head_stamp       [NumContexts];
+  logic        [ NumContexts-1:0] head_before      [NumContexts];
   occ_status_e                    head_status      [NumContexts];
   logic                           store_release;
   logic                           store_discard;
@@ -156,13 +155,6 @@ module lnt_rpt #(
     return (value >= RingIdxW'(MaxBeats)) ? BeatsW'(MaxBeats) : BeatsW'(value);
   endfunction
 
-  // Serial order of completion stamps, modulo 2^StampW
-  function automatic logic stamp_before(logic [StampW-1:0] earlier, logic [StampW-1:0] later);
-    logic [StampW-1:0] ahead;
-    ahead = later - earlier;
-    return (ahead != '0) && !ahead[StampW-1];
-  endfunction
-
   // --------------------------------------------------------------------------
   // Report store
   // --------------------------------------------------------------------------
@@ -179,7 +171,7 @@ module lnt_rpt #(
       .head_valid_o   (head_valid),
       .head_entry_o   (head_entry),
       .head_len_o     (head_len),
-      .head_stamp_o   (head_stamp),
+      .head_before_o  (head_before),
       .head_status_o  (head_status),
       .take_i         (start),
       .take_entry_i   (head_entry[pick_ctx]),
@@ -250,7 +242,7 @@ module lnt_rpt #(
     always_comb begin
       pick[c] = eligible[c];
       for (int other = 0; other < NumContexts; other++) begin
-        if (other != c && eligible[other] && !stamp_before(head_stamp[c], head_stamp[other])) begin
+        if (other != c && eligible[other] && !head_before[c][other]) begin
           pick[c] = 1'b0;
         end
       end

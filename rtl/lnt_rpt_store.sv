@@ -11,8 +11,7 @@ module lnt_rpt_store
     localparam int unsigned Slots       = QueueDepth,
     localparam int unsigned StoreDepth  = Slots * MaxReportRecords,
     localparam int unsigned StoreAddrW  = $clog2(StoreDepth),
-    localparam int unsigned LenW        = $clog2(MaxReportRecords + 1),
-    localparam int unsigned StampW      = QueueIdxW + 1
+    localparam int unsigned LenW        = $clog2(MaxReportRecords + 1)
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -23,7 +22,7 @@ module lnt_rpt_store
     output logic        [NumContexts-1:0] head_valid_o,
     output entry_t                        head_entry_o   [NumContexts],
     output logic        [       LenW-1:0] head_len_o     [NumContexts],
-    output logic        [     StampW-1:0] head_stamp_o   [NumContexts],
+    output logic        [NumContexts-1:0] head_before_o  [NumContexts],
     output occ_status_e                   head_status_o  [NumContexts],
     input  logic                          take_i,
     input  entry_t                        take_entry_i,
@@ -49,10 +48,9 @@ module lnt_rpt_store
   } slot_state_e;
 
   typedef struct packed {
-    context_t          ctx;
-    logic [LenW-1:0]   len;
-    logic [StampW-1:0] stamp;
-    occ_status_e       status;
+    context_t        ctx;
+    logic [LenW-1:0] len;
+    occ_status_e     status;
   } slot_info_t;
 
   // --------------------------------------------------------------------------
@@ -74,7 +72,8 @@ module lnt_rpt_store
   // Slot table
   slot_state_e                   state_q       [      Slots];
   slot_info_t                    info_q        [      Slots];
-  logic        [     StampW-1:0] stamp_q;
+  logic        [      Slots-1:0] before_q      [      Slots];
+  logic        [      Slots-1:0] done_slot;
   entry_t                        held_entry_q;
 
   // Order of complete reports per context
@@ -144,14 +143,24 @@ module lnt_rpt_store
   // Slot table
   // --------------------------------------------------------------------------
 
-  // Stamps number the reports in the order they complete, which is the
-  // processing order. At most 16 reports are held, so a 5-bit stamp compared
-  // modulo 32 orders any two of them.
+  // Completion order, which is the processing order, as an age matrix:
+  // before_q[s][t] is set when the report in slot s completed before the one
+  // in slot t. A counter compared modulo its range would wrap while one ring
+  // stays full and other contexts keep completing reports.
+  for (genvar s = 0; s < Slots; s++) begin : gen_done
+    assign done_slot[s] = (state_q[s] == SlotComplete) || (state_q[s] == SlotWriting);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stamp_q <= '0;
+      for (int s = 0; s < Slots; s++) begin
+        before_q[s] <= '0;
+      end
     end else if (write_header) begin
-      stamp_q <= stamp_q + StampW'(1);
+      for (int s = 0; s < Slots; s++) begin
+        before_q[s][write_rec_q.entry] <= done_slot[s];
+      end
+      before_q[write_rec_q.entry] <= '0;
     end
   end
 
@@ -180,7 +189,6 @@ module lnt_rpt_store
           info_q[s] <= '{
               ctx: write_rec_q.ctx,
               len: LenW'(write_rec_q.data[38:32]) + LenW'(1),
-              stamp: stamp_q,
               status: occ_status_e'(write_rec_q.data[7:4])
           };
         end else if (record_here && state_q[s] == SlotEmpty) begin
@@ -243,14 +251,16 @@ module lnt_rpt_store
         head_valid_o[c]  <= 1'b0;
         head_entry_o[c]  <= '0;
         head_len_o[c]    <= '0;
-        head_stamp_o[c]  <= '0;
+        head_before_o[c] <= '0;
         head_status_o[c] <= ST_OK;
       end else begin
         head_valid_o[c] <= order_valid[c] && !ctx_resetting_i[c] &&
             (state_q[order_head[c]] == SlotComplete);
         head_entry_o[c] <= order_head[c];
         head_len_o[c] <= info_q[order_head[c]].len;
-        head_stamp_o[c] <= info_q[order_head[c]].stamp;
+        for (int d = 0; d < NumContexts; d++) begin
+          head_before_o[c][d] <= before_q[order_head[c]][order_head[d]];
+        end
         head_status_o[c] <= info_q[order_head[c]].status;
       end
     end
