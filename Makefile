@@ -705,7 +705,7 @@ FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
 FORMAL_SRC_lnt_occ_buf := rtl/lnt_prach_pkg.sv rtl/lnt_ram_sp.sv rtl/lnt_occ_buf.sv
 FORMAL_SRC_lnt_rpt     := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
-                          rtl/lnt_rpt_wdata.sv rtl/lnt_rpt.sv
+                          rtl/lnt_rpt_wdata.sv rtl/lnt_rpt_store.sv rtl/lnt_rpt.sv
 FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_q.sv
 FORMAL_SRC_lnt_seq_rpt := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_seq_xf_pad.sv rtl/lnt_seq_pair.sv rtl/lnt_seq_job.sv rtl/lnt_seq.sv \

@@ -19,6 +19,7 @@ module fv_lnt_rpt
     input logic                clk_i,
     input logic                rst_ni,
     input logic                rec_valid_i,
+    input entry_t              rec_entry_i,
     input logic [ RecordW-1:0] rec_data_i,
     input logic                rec_last_i,
     input logic                ring_enable_i,
@@ -36,6 +37,8 @@ module fv_lnt_rpt
   localparam int unsigned LenW = $clog2(MaxReportRecords + 1);
   localparam int unsigned OpenW = 4;
   localparam int unsigned BeatCountW = 8;
+  localparam int unsigned Entries = QueueDepth;
+  localparam int unsigned CountW = QueueIdxW + 1;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExOkay = 2'b01;
 
@@ -52,36 +55,56 @@ module fv_lnt_rpt
     $error("fixed ring breaks the port contracts");
   end
 
-  logic                       busy;
-  logic                       rec_ready;
-  record_t                    rec;
-  logic        [RingIdxW-1:0] prod;
-  logic                       ring_full;
-  logic                       halted;
-  logic                       bus_error;
-  logic                       report_done;
-  occ_status_e                report_status;
-  logic        [  AxiIdW-1:0] awid;
-  logic        [AxiAddrW-1:0] awaddr;
-  logic        [         7:0] awlen;
-  logic        [         2:0] awsize;
-  logic        [         1:0] awburst;
-  logic        [         3:0] awcache;
-  logic        [         2:0] awprot;
-  logic                       awvalid;
-  logic        [AxiDataW-1:0] wdata;
-  logic        [AxiStrbW-1:0] wstrb;
-  logic                       wlast;
-  logic                       wvalid;
-  logic                       bready;
-  logic        [RingIdxW-1:0] cons_q;
+  logic                      busy;
+  logic                      rec_ready;
+  store_rec_t                rec;
+  ring_cfg_t                 ring_cfg       [1];
+  logic       [AxiAddrW-1:0] ring_base_port [1];
+  ring_state_t               ring_state     [1];
+  logic                      quiet;
+  logic                      commit;
+  entry_t                    commit_entry;
+  logic       [  AxiIdW-1:0] awid;
+  logic       [AxiAddrW-1:0] awaddr;
+  logic       [         7:0] awlen;
+  logic       [         2:0] awsize;
+  logic       [         1:0] awburst;
+  logic       [         3:0] awcache;
+  logic       [         2:0] awprot;
+  logic                      awvalid;
+  logic       [AxiDataW-1:0] wdata;
+  logic       [AxiStrbW-1:0] wstrb;
+  logic                      wlast;
+  logic                      wvalid;
+  logic                      bready;
+  logic       [RingIdxW-1:0] cons_q;
+  logic       [RingIdxW-1:0] prod;
+  logic                      halted;
+  logic                      report_done;
+  occ_status_e               report_status;
 
-  assign rec.data = rec_data_i;
-  assign rec.last = rec_last_i;
+  // Detection records take the next index and the header index 0
+  logic       [    LenW-1:0] rec_index_q;
+
+  assign rec.entry = rec_entry_i;
+  assign rec.ctx   = '0;
+  assign rec.index = rec_last_i ? '0 : PreambleW'(rec_index_q + LenW'(1));
+  assign rec.data  = rec_data_i;
+  assign rec.last  = rec_last_i;
 
   // Ring registers are not rewritten, so the reload input stays low
+  assign ring_cfg[0] = '{
+          enable: ring_enable_i,
+          size: ring_size,
+          cons: cons_q,
+          reload: 1'b0,
+          resume: resume_i
+      };
+  assign ring_base_port[0] = ring_base;
+
   lnt_rpt #(
-      .AxiAddrW(AxiAddrW)
+      .AxiAddrW   (AxiAddrW),
+      .NumContexts(1)
   ) u_rpt (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -89,18 +112,13 @@ module fv_lnt_rpt
       .rec_valid_i    (rec_valid_i),
       .rec_ready_o    (rec_ready),
       .rec_i          (rec),
-      .ring_enable_i  (ring_enable_i),
-      .ring_base_i    (ring_base),
-      .ring_size_i    (ring_size),
-      .ring_cons_i    (cons_q),
-      .ring_reload_i  (1'b0),
-      .resume_i       (resume_i),
-      .ring_prod_o    (prod),
-      .ring_full_o    (ring_full),
-      .halted_o       (halted),
-      .bus_error_o    (bus_error),
-      .report_done_o  (report_done),
-      .report_status_o(report_status),
+      .ring_cfg_i     (ring_cfg),
+      .ring_base_i    (ring_base_port),
+      .ring_state_o   (ring_state),
+      .ctx_resetting_i(1'b0),
+      .ctx_quiet_o    (quiet),
+      .commit_o       (commit),
+      .commit_entry_o (commit_entry),
       .m_axi_awid_o   (awid),
       .m_axi_awaddr_o (awaddr),
       .m_axi_awlen_o  (awlen),
@@ -120,6 +138,11 @@ module fv_lnt_rpt
       .m_axi_bvalid_i (bvalid_i),
       .m_axi_bready_o (bready)
   );
+
+  assign prod          = ring_state[0].prod;
+  assign halted        = ring_state[0].halted;
+  assign report_done   = ring_state[0].report_done;
+  assign report_status = ring_state[0].report_status;
 
   // --------------------------------------------------------------------------
   // Reset
@@ -144,6 +167,7 @@ module fv_lnt_rpt
   // --------------------------------------------------------------------------
 
   logic rec_accept;
+  logic rec_header;
   logic aw_accept;
   logic w_accept;
   logic wlast_accept;
@@ -151,6 +175,7 @@ module fv_lnt_rpt
   logic b_error;
 
   assign rec_accept   = rec_valid_i && rec_ready;
+  assign rec_header   = rec_accept && rec_last_i;
   assign aw_accept    = awvalid && awready_i;
   assign w_accept     = wvalid && wready_i;
   assign wlast_accept = w_accept && wlast;
@@ -161,24 +186,51 @@ module fv_lnt_rpt
   // Record source
   // --------------------------------------------------------------------------
 
-  // A report is a header whose count field gives the records that follow
-  logic [LenW-1:0] rec_index_q;
-  logic [LenW-1:0] rec_len_q;
-  logic            rec_legal;
+  // The detector writes one report at a time into a free entry: detection
+  // records at index 1 upwards, then the header, whose count field gives the
+  // number of detection records. An entry is free again after its commit.
+  logic   [ Entries-1:0] entry_busy_q;
+  logic   [ Entries-1:0] entry_complete_q;
+  logic   [         3:0] entry_status_q   [Entries];
+  entry_t                fill_entry_q;
+  logic                  rec_legal;
 
-  assign rec_legal = (rec_index_q == '0) ?
-      (rec_data_i[3:0] == REC_HEADER && 32'(rec_data_i[38:32]) < MaxReportRecords
-       && rec_last_i == (rec_data_i[38:32] == '0)) :
-      (rec_last_i == (rec_index_q + LenW'(1) == rec_len_q));
+  assign rec_legal = (rec_index_q == '0 ? !entry_busy_q[rec_entry_i] : rec_entry_i == fill_entry_q)
+      && (rec_last_i ? (rec_data_i[3:0] == REC_HEADER && rec_data_i[38:32] == 7'(rec_index_q)
+                        && rec_data_i[7:4] <= 4'(ST_ABORTED)) :
+                       32'(rec_index_q) + 2 <= ReportLimit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_index_q <= '0;
-      rec_len_q   <= '0;
+      rec_index_q  <= '0;
+      fill_entry_q <= '0;
     end else if (rec_accept) begin
-      rec_index_q <= rec_last_i ? '0 : rec_index_q + LenW'(1);
-      if (rec_index_q == '0) begin
-        rec_len_q <= LenW'(rec_data_i[38:32]) + LenW'(1);
+      rec_index_q  <= rec_last_i ? '0 : rec_index_q + LenW'(1);
+      fill_entry_q <= rec_entry_i;
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_entry
+    logic record_here;
+    logic commit_here;
+
+    assign record_here = rec_accept && rec_entry_i == entry_t'(e);
+    assign commit_here = commit && commit_entry == entry_t'(e);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_busy_q[e]     <= 1'b0;
+        entry_complete_q[e] <= 1'b0;
+        entry_status_q[e]   <= '0;
+      end else if (commit_here) begin
+        entry_busy_q[e]     <= 1'b0;
+        entry_complete_q[e] <= 1'b0;
+      end else if (record_here) begin
+        entry_busy_q[e] <= 1'b1;
+        if (rec_last_i) begin
+          entry_complete_q[e] <= 1'b1;
+          entry_status_q[e]   <= rec_data_i[7:4];
+        end
       end
     end
   end
@@ -193,11 +245,11 @@ module fv_lnt_rpt
   logic                settled_q;
   logic [AxiAddrW-1:0] base_q;
   logic [RingIdxW-1:0] size_q;
-  logic [  AxiAddrW:0] ring_end;
+  logic [        63:0] ring_end;
   logic [RingIdxW-1:0] unread;
   logic [  RingIdxW:0] cons_sum;
 
-  assign ring_end = {1'b0, ring_base} + ((AxiAddrW + 1)'(ring_size) << 4);
+  assign ring_end = 64'(ring_base) + (64'(ring_size) << 4);
   assign unread   = (prod >= cons_q) ? prod - cons_q : prod + ring_size - cons_q;
   assign cons_sum = {1'b0, cons_q} + {1'b0, consume_i};
 
@@ -210,9 +262,9 @@ module fv_lnt_rpt
       cons_q       <= '0;
     end else begin
       past_valid_q <= 1'b1;
-      settled_q <= past_valid_q;
-      base_q <= ring_base;
-      size_q <= ring_size;
+      settled_q    <= past_valid_q;
+      base_q       <= ring_base;
+      size_q       <= ring_size;
       cons_q       <= (cons_sum >= {1'b0, ring_size}) ?
           RingIdxW'(cons_sum - {1'b0, ring_size}) : RingIdxW'(cons_sum);
     end
@@ -245,12 +297,11 @@ module fv_lnt_rpt
       assume (!rec_accept || rec_legal);
       assume (ring_size >= RingIdxW'(MinRingRecords));
       assume (ring_base[3:0] == '0);
-      assume (ring_end <= (AxiAddrW + 1)'(1) << AxiAddrW);
+      assume (ring_end <= 64'(1) << AxiAddrW);
       assume (!past_valid_q || (ring_base == base_q && ring_size == size_q));
       assume (consume_i <= unread);
       assume (!bvalid_i || (aw_open_q != '0 && w_open_q != '0));
       assume (bresp_i != RespExOkay);
-      assume (!rec_accept || rec_index_q != '0 || 32'(rec_data_i[38:32]) < ReportLimit);
     end
   end
 
@@ -278,6 +329,7 @@ module fv_lnt_rpt
   logic [BeatCountW-1:0] aw_beats_q;
   logic                  error_q;
   logic                  moved;
+  logic                  commit_q;
   logic [  RingIdxW-1:0] advance;
 
   assign moved   = past_valid_q && prod != prod_q;
@@ -286,11 +338,13 @@ module fv_lnt_rpt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prod_q     <= '0;
+      commit_q   <= 1'b0;
       beats_q    <= '0;
       aw_beats_q <= '0;
       error_q    <= 1'b0;
     end else begin
-      prod_q <= prod;
+      prod_q   <= prod;
+      commit_q <= commit;
       if (halted) begin
         beats_q    <= '0;
         aw_beats_q <= '0;
@@ -312,37 +366,37 @@ module fv_lnt_rpt
   // --------------------------------------------------------------------------
 
   // One report, picked by the solver at its header, is followed to its
-  // commit. Ahead counts the reports pushed before it and not yet committed.
-  localparam int unsigned PendingW = 4;
-
-  logic [PendingW-1:0] pending_q;
+  // commit. Ahead counts the reports completed before it and not yet
+  // committed.
+  logic   [CountW-1:0] complete_q;
   logic                tracked_q;
-  logic [         3:0] tracked_status_q;
-  logic [PendingW-1:0] ahead_q;
-  logic                rec_header;
+  entry_t              tracked_entry_q;
+  logic   [       3:0] tracked_status_q;
+  logic   [CountW-1:0] ahead_q;
   logic                tracked_done;
 
-  assign rec_header   = rec_accept && rec_index_q == '0;
-  assign tracked_done = tracked_q && report_done && ahead_q == '0;
+  assign tracked_done = tracked_q && commit && ahead_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q        <= '0;
+      complete_q       <= '0;
       tracked_q        <= 1'b0;
+      tracked_entry_q  <= '0;
       tracked_status_q <= '0;
       ahead_q          <= '0;
     end else begin
-      pending_q <= pending_q + PendingW'(rec_header) - PendingW'(report_done);
+      complete_q <= complete_q + CountW'(rec_header) - CountW'(commit);
       if (tracked_q) begin
         if (tracked_done) begin
           tracked_q <= 1'b0;
-        end else if (report_done) begin
-          ahead_q <= ahead_q - PendingW'(1);
+        end else if (commit) begin
+          ahead_q <= ahead_q - CountW'(1);
         end
       end else if (rec_header && pick_i) begin
         tracked_q        <= 1'b1;
+        tracked_entry_q  <= rec_entry_i;
         tracked_status_q <= rec_data_i[7:4];
-        ahead_q          <= pending_q - PendingW'(report_done);
+        ahead_q          <= complete_q - CountW'(commit);
       end
     end
   end
@@ -351,22 +405,13 @@ module fv_lnt_rpt
   // Progress
   // --------------------------------------------------------------------------
 
-  // Cycles since the last commit while a whole report is waiting
-  logic [PendingW-1:0] queued_q;
-  logic [         7:0] wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      queued_q <= queued_q + PendingW'(rec_accept && rec_last_i) - PendingW'(report_done);
-    end
-  end
+  // Cycles since the last commit while a complete report is waiting
+  logic [7:0] wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (report_done || queued_q == '0) begin
+    end else if (commit || complete_q == '0) begin
       wait_q <= '0;
     end else if (wait_q != '1) begin
       wait_q <= wait_q + 8'd1;
@@ -403,13 +448,17 @@ module fv_lnt_rpt
   assign commit_length = !moved || RingIdxW'(aw_beats_q) == advance;
   assign commit_data = !moved || RingIdxW'(beats_q) == advance;
 
+  // A commit names a complete report, the tracked one once every report
+  // completed before it has committed, and moves the producer index with it
   logic commit_pending;
   logic commit_in_order;
   logic commit_in_time;
 
-  assign commit_pending  = !report_done || pending_q != '0;
-  assign commit_in_order = !tracked_done || report_status == occ_status_e'(tracked_status_q);
-  assign commit_in_time  = 32'(wait_q) < Bound;
+  assign commit_pending = (!commit || (entry_complete_q[commit_entry] && complete_q != '0
+      && report_done)) && moved == commit_q;
+  assign commit_in_order = !(tracked_q && commit) || ((ahead_q == '0) == (commit_entry ==
+      tracked_entry_q) && (!tracked_done || report_status == occ_status_e'(tracked_status_q)));
+  assign commit_in_time = 32'(wait_q) < Bound;
 
   // --------------------------------------------------------------------------
   // Invariants
@@ -420,12 +469,14 @@ module fv_lnt_rpt
   // for an induction proof, which does not yet finish at the 20-bit ring
   // index width. State codes follow the order of state_e.
   localparam logic [2:0] StateIdle = 3'd0;
-  localparam logic [2:0] StateWait = 3'd1;
-  localparam logic [2:0] StatePlan = 3'd2;
-  localparam logic [2:0] StateIssue = 3'd3;
-  localparam logic [2:0] StateDrain = 3'd4;
-  localparam logic [2:0] StateCommit = 3'd5;
-  localparam logic [2:0] StateHalt = 3'd6;
+  localparam logic [2:0] StatePlan = 3'd1;
+  localparam logic [2:0] StateIssue = 3'd2;
+  localparam logic [2:0] StateDrain = 3'd3;
+  localparam logic [2:0] StateCommit = 3'd4;
+  localparam logic [1:0] SlotEmpty = 2'd0;
+  localparam logic [1:0] SlotFilling = 2'd1;
+  localparam logic [1:0] SlotComplete = 2'd2;
+  localparam logic [1:0] SlotWriting = 2'd3;
 
   function automatic logic [RingIdxW-1:0] ring_distance(
       logic [RingIdxW-1:0] from, logic [RingIdxW-1:0] to, logic [RingIdxW-1:0] size);
@@ -441,7 +492,8 @@ module fv_lnt_rpt
 
   logic [         2:0] state;
   logic                active;
-  logic [    LenW-1:0] drain_len;
+  logic                first_plan;
+  logic [    LenW-1:0] sel_len;
   logic [    LenW-1:0] plan_left;
   logic [    LenW-1:0] plan_index;
   logic [         4:0] plan_beats;
@@ -450,39 +502,52 @@ module fv_lnt_rpt
   logic [         4:0] aw_count;
   logic [RingIdxW-1:0] room_now;
   logic [RingIdxW-1:0] room_copy;
-  logic [         1:0] fifo_read;
-  logic [         2:0] fifo_count;
-  logic [         1:0] fifo_write;
-  logic [         1:0] fifo_ahead;
-  logic [    LenW-1:0] fifo_len      [4];
-  logic [         3:0] fifo_status   [4];
-  logic                lengths_legal;
+  logic                store_write;
+  entry_t              store_write_entry;
+  logic                store_write_last;
+  logic [         1:0] slot_state           [Entries];
+  logic                slots_match;
+  logic [  CountW-1:0] slots_listed;
   logic [        17:0] invariant;
 
-  assign state       = 3'(u_rpt.state_q);
-  assign active      = state inside {StatePlan, StateIssue, StateDrain, StateCommit};
-  assign drain_len   = u_rpt.drain_len;
-  assign plan_left   = u_rpt.plan_left_q;
-  assign plan_index  = u_rpt.plan_index_q;
-  assign plan_beats  = u_rpt.plan_beats_q;
+  assign state = 3'(u_rpt.state_q);
+  assign active = state inside {StatePlan, StateIssue, StateDrain, StateCommit};
+  assign first_plan = state == StatePlan && plan_index == '0;
+  assign sel_len = u_rpt.sel_len_q;
+  assign plan_left = u_rpt.plan_left_q;
+  assign plan_index = u_rpt.plan_index_q;
+  assign plan_beats = u_rpt.plan_beats_q;
   assign plan_offset = RingIdxW'((u_rpt.plan_addr_q - ring_base) >> 4);
-  assign aw_offset   = RingIdxW'(offset);
-  assign aw_count    = u_rpt.aw_beats_q;
-  assign room_now    = ring_size - RingIdxW'(1) - unread;
-  assign room_copy   = ring_size - RingIdxW'(1) - ring_distance(u_rpt.cons_q, prod, ring_size);
-  assign fifo_read   = u_rpt.u_reports.read_ptr_q;
-  assign fifo_write  = u_rpt.u_reports.write_ptr_q;
-  assign fifo_count  = u_rpt.u_reports.count_q;
-  assign fifo_ahead  = fifo_read + 2'(ahead_q);
+  assign aw_offset = RingIdxW'(offset);
+  assign aw_count = u_rpt.aw_beats_q;
+  assign room_now = ring_size - RingIdxW'(1) - unread;
+  assign room_copy = ring_size - RingIdxW'(1) - ring_distance(u_rpt.cons_q[0], prod, ring_size);
+  assign store_write = u_rpt.u_store.write_valid_q;
+  assign store_write_entry = u_rpt.u_store.write_rec_q.entry;
+  assign store_write_last = u_rpt.u_store.write_rec_q.last;
 
+  // Every slot agrees with the record source, allowing for the record in the
+  // write stage, and the order list holds every complete slot
   always_comb begin
-    lengths_legal = 1'b1;
-    for (int e = 0; e < 4; e++) begin
-      {fifo_len[e], fifo_status[e]} = {
-        u_rpt.u_reports.storage_q[e][LenW+3:4], u_rpt.u_reports.storage_q[e][3:0]
-      };
-      if (2'(e) - fifo_read < 2'(fifo_count) || fifo_count == 3'd4) begin
-        lengths_legal &= fifo_len[e] != '0 && 32'(fifo_len[e]) <= MaxReportRecords;
+    slots_match  = 1'b1;
+    slots_listed = '0;
+    for (int e = 0; e < Entries; e++) begin
+      logic staged;
+      slot_state[e] = 2'(u_rpt.u_store.state_q[e]);
+      staged = store_write && store_write_entry == entry_t'(e);
+      if (!entry_busy_q[e]) begin
+        slots_match &= slot_state[e] == SlotEmpty && !staged;
+      end else if (!entry_complete_q[e]) begin
+        slots_match &= slot_state[e] inside {SlotEmpty, SlotFilling} && !(staged && store_write_last);
+      end else if (staged && store_write_last) begin
+        slots_match &= slot_state[e] inside {SlotEmpty, SlotFilling};
+      end else begin
+        slots_match &= slot_state[e] inside {SlotComplete, SlotWriting}
+            && u_rpt.u_store.info_q[e].ctx == '0
+            && 4'(u_rpt.u_store.info_q[e].status) == entry_status_q[e];
+      end
+      if (slot_state[e] inside {SlotComplete, SlotWriting}) begin
+        slots_listed += CountW'(1);
       end
     end
   end
@@ -491,25 +556,27 @@ module fv_lnt_rpt
     invariant = '1;
 
     // Ring copies, indices and the consumer behind its copy
-    invariant[0] = !past_valid_q || (u_rpt.size_q == ring_size && u_rpt.base_q == ring_base);
-    invariant[1] = prod < ring_size && cons_q < ring_size && u_rpt.cons_q < ring_size
-        && ring_distance(u_rpt.cons_q, prod, ring_size) >= unread;
-    invariant[2] = !u_rpt.fresh_q || !settled_q || u_rpt.room_q <= room_copy;
+    invariant[0] = !past_valid_q || (u_rpt.size_q[0] == ring_size && u_rpt.base_q[0] == ring_base);
+    invariant[1] = prod < ring_size && cons_q < ring_size && u_rpt.cons_q[0] < ring_size
+        && ring_distance(u_rpt.cons_q[0], prod, ring_size) >= unread;
+    invariant[2] = !u_rpt.fresh_q[0] || !settled_q || u_rpt.room_q[0] <= room_copy;
 
-    // Report intake and the report queue
-    invariant[3] = fifo_count <= 3'd4 && fifo_write == fifo_read + 2'(fifo_count)
-        && (!u_rpt.u_reports.ready_q || fifo_count != 3'd4) && lengths_legal;
-    invariant[4] = u_rpt.fill_index_q == rec_index_q && (rec_index_q == '0
-        || (u_rpt.fill_report_q.len == rec_len_q && rec_index_q < rec_len_q
-            && 32'(rec_len_q) <= MaxReportRecords));
-    invariant[5] = pending_q == PendingW'(fifo_count) + PendingW'(rec_index_q != '0)
-        && queued_q == PendingW'(fifo_count)
-        && (state == StateIdle || fifo_count != '0) && state <= StateHalt;
+    // Report store
+    invariant[3] = slots_match && u_rpt.u_store.live_q == past_valid_q
+        && u_rpt.u_store.gen_order[0].u_order.count_q == slots_listed
+        && 32'(slots_listed) <= 32'(complete_q) && 32'(complete_q) <= 32'(slots_listed) + 1
+        && (!store_write || entry_busy_q[store_write_entry]);
+    invariant[4] = rec_index_q == '0 || (entry_busy_q[fill_entry_q] && !entry_complete_q[fill_entry_q]
+        && 32'(rec_index_q) < MaxReportRecords);
+    invariant[5] = state <= StateCommit && (state == StateIdle
+        || (slot_state[u_rpt.sel_entry_q] == SlotWriting && u_rpt.sel_entry_q == u_rpt.u_store.held_entry_q
+            && entry_complete_q[u_rpt.sel_entry_q] && u_rpt.sel_ctx_q == '0 && !u_rpt.dropping_q));
 
     // Report in progress
-    invariant[6] = !active || (RingIdxW'(drain_len) <= room_now && 32'(room_now) < 32'(ring_size)
-        && 32'(plan_left) + 32'(plan_index) == 32'(drain_len)
-        && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size) &&
+    invariant[6] = !active || (RingIdxW'(sel_len) <= room_now && sel_len != '0
+        && 32'(room_now) < 32'(ring_size)
+        && 32'(plan_left) + 32'(plan_index) == 32'(sel_len)
+        && (first_plan || u_rpt.prod_next_q == ring_add(prod, RingIdxW'(sel_len), ring_size)) &&
         u_rpt.plan_addr_q[3:0] == '0 && u_rpt.plan_addr_q - ring_base < AxiAddrW'(ring_size) << 4 &&
         plan_offset == ring_add(prod, RingIdxW'(plan_index), ring_size) &&
         u_rpt.plan_to_end_q == ring_size - plan_offset);
@@ -521,8 +588,8 @@ module fv_lnt_rpt
         || plan_left == '0;
 
     // Address channel and responses
-    invariant[10] = !awvalid || (active && state != StateCommit && aw_count != '0 && aw_count <= 5'd16
-        && awlen == 8'(aw_count - 5'd1) && LenW'(aw_count) <= plan_index
+    invariant[10] = !awvalid || (active && state != StateCommit && aw_count != '0
+        && aw_count <= 5'd16 && awlen == 8'(aw_count - 5'd1) && LenW'(aw_count) <= plan_index
         && burst_in_ring
         && aw_offset == ring_add(prod, RingIdxW'(plan_index - LenW'(aw_count)), ring_size));
     invariant[11] = 32'(u_rpt.outstanding_q) == 32'(aw_open_q) + 32'(awvalid)
@@ -530,29 +597,27 @@ module fv_lnt_rpt
         && (active && state != StateCommit || u_rpt.outstanding_q == '0);
     invariant[12] = (!error_q || u_rpt.error_q || halted) && (state != StateCommit || !u_rpt.error_q);
     invariant[13] = active ? 32'(aw_beats_q) + (awvalid ? 32'(aw_count) : 0) == 32'(plan_index) :
-        (aw_beats_q == '0 || moved || state == StateHalt);
+        (aw_beats_q == '0 || moved || halted);
 
     // Tracked report
-    invariant[14] = !tracked_q || (ahead_q < pending_q && (32'(ahead_q) < 32'(fifo_count) ?
-        fifo_status[fifo_ahead] == tracked_status_q :
-        u_rpt.fill_report_q.status == occ_status_e'(tracked_status_q)));
+    invariant[14] = !tracked_q || (ahead_q < complete_q && entry_complete_q[tracked_entry_q]
+        && entry_status_q[tracked_entry_q] == tracked_status_q);
 
     // Between reports and while halted
-    invariant[15] = !u_rpt.reload_pending_q && (!moved || state == StateIdle)
-        && (!(state inside {StateIdle, StateWait}) || !error_q)
-        && (!(state inside {StateIdle, StateWait, StateHalt}) || (aw_open_q == '0 && !awvalid));
+    invariant[15] = !u_rpt.reload_pending_q[0] && (!moved || state == StateIdle)
+        && (state != StateIdle || ((!error_q || halted) && aw_open_q == '0 && !awvalid))
+        && (!halted || (state == StateIdle && !u_rpt.ring_full_q[0]));
 
     // Start values, registered every cycle from an unchanged producer index
-    invariant[16] = state != StateWait || !u_rpt.fresh_q || !settled_q
-        || (u_rpt.start_addr_q == ring_base + (AxiAddrW'(prod) << 4)
-            && u_rpt.start_to_end_q == ring_size - prod
-            && u_rpt.prod_next_q == ring_add(prod, RingIdxW'(drain_len), ring_size));
+    invariant[16] = state != StateIdle || !u_rpt.fresh_q[0] || !settled_q
+        || (u_rpt.start_addr_q[0] == ring_base + (AxiAddrW'(prod) << 4)
+            && u_rpt.to_end_q[0] == ring_size - prod);
 
     // First two cycles after reset
-    invariant[17] = (!settled_q || past_valid_q) && (settled_q || (state == StateIdle && fifo_count == '0 && prod == '0
-        && aw_open_q == '0 && !awvalid && u_rpt.outstanding_q == '0 && !error_q
-        && (past_valid_q || (rec_index_q == '0 && pending_q == '0 && !tracked_q
-            && !u_rpt.live_q))));
+    invariant[17] = (!settled_q || past_valid_q) && (settled_q || (state == StateIdle
+        && prod == '0 && aw_open_q == '0 && !awvalid && u_rpt.outstanding_q == '0 && !error_q
+        && (past_valid_q || (rec_index_q == '0 && complete_q == '0 && !tracked_q
+            && entry_busy_q == '0))));
   end
 
   // --------------------------------------------------------------------------
@@ -564,37 +629,44 @@ module fv_lnt_rpt
   // consumer index anywhere behind it, so that a short run reaches the wrap.
   // Every such state is reachable: commits of one-record reports move the
   // producer index to any value, the host reads up to any consumer index,
-  // and the writer then waits with its queues empty. The room and start
+  // and the writer then waits with its store empty. The room and start
   // values are those registered from the current indices, as invariant 16
-  // states for a waiting writer. Queue pointers, the buffer write pointer and
-  // the next producer index are left free, because the stand-in RAM returns
-  // free data, only pointer differences matter and the next producer index
-  // is registered again before any commit.
+  // states for a waiting writer. FIFO pointers, the completion stamp and the
+  // registered head fields are left free, because only pointer differences
+  // and stamp differences matter, the stand-in RAM returns free data and a
+  // head is used only once it is valid.
   logic start_quiet;
   logic start_ring;
   logic start_harness;
 
   always_comb begin
-    start_quiet = state == StateIdle && u_rpt.live_q && u_rpt.used_q == '0
-        && u_rpt.fill_index_q == '0 && !u_rpt.reload_pending_q && !u_rpt.ring_full_q
-        && !u_rpt.awvalid_q && u_rpt.outstanding_q == '0 && !u_rpt.error_q
-        && !u_rpt.bus_error_q && u_rpt.u_reports.count_q == '0
-        && fifo_read == fifo_write && u_rpt.u_reports.ready_q
+    start_quiet = state == StateIdle && u_rpt.u_store.live_q && !u_rpt.u_store.write_valid_q
+        && u_rpt.sel_ctx_q == '0 && !u_rpt.dropping_q && !u_rpt.error_q
+        && !u_rpt.reload_pending_q[0] && !u_rpt.halted_q[0] && !u_rpt.ring_full_q[0]
+        && !u_rpt.bus_error_q[0] && !u_rpt.awvalid_q && u_rpt.outstanding_q == '0
+        && u_rpt.u_store.head_valid_o == '0
+        && u_rpt.u_store.gen_order[0].u_order.count_q == '0
+        && u_rpt.u_store.gen_order[0].u_order.read_ptr_q
+            == u_rpt.u_store.gen_order[0].u_order.write_ptr_q
+        && u_rpt.u_store.gen_order[0].u_order.ready_q
         && u_rpt.u_wdata.u_cmd_fifo.count_q == '0
         && u_rpt.u_wdata.u_cmd_fifo.read_ptr_q == u_rpt.u_wdata.u_cmd_fifo.write_ptr_q
         && u_rpt.u_wdata.u_cmd_fifo.ready_q && u_rpt.u_wdata.u_beat_fifo.count_q == '0
         && u_rpt.u_wdata.u_beat_fifo.read_ptr_q == u_rpt.u_wdata.u_beat_fifo.write_ptr_q
         && u_rpt.u_wdata.u_beat_fifo.ready_q && u_rpt.u_wdata.beat_q == '0
         && !u_rpt.u_wdata.read_valid_q && !u_rpt.u_wdata.wvalid_q;
-    start_ring = u_rpt.base_q == ring_base && u_rpt.size_q == ring_size
-        && prod < ring_size && cons_q < ring_size && u_rpt.cons_q == cons_q
-        && u_rpt.fresh_q && u_rpt.room_q == room_now
-        && u_rpt.start_to_end_q == ring_size - prod
-        && u_rpt.start_addr_q == ring_base + (AxiAddrW'(prod) << 4);
+    for (int e = 0; e < Entries; e++) begin
+      start_quiet &= slot_state[e] == SlotEmpty;
+    end
+    start_ring = u_rpt.base_q[0] == ring_base && u_rpt.size_q[0] == ring_size
+        && prod < ring_size && cons_q < ring_size && u_rpt.cons_q[0] == cons_q
+        && u_rpt.fresh_q[0] && u_rpt.room_q[0] == room_now
+        && u_rpt.to_end_q[0] == ring_size - prod
+        && u_rpt.start_addr_q[0] == ring_base + (AxiAddrW'(prod) << 4);
     start_harness = rec_index_q == '0 && past_valid_q && settled_q && base_q == ring_base
-        && size_q == ring_size && aw_open_q == '0 && w_open_q == '0 && prod_q == prod
-        && beats_q == '0 && aw_beats_q == '0 && !error_q && pending_q == '0 && !tracked_q
-        && ahead_q == '0 && queued_q == '0 && wait_q == '0;
+        && size_q == ring_size && aw_open_q == '0 && w_open_q == '0 && prod_q == prod && !commit_q
+        && beats_q == '0 && aw_beats_q == '0 && !error_q && complete_q == '0 && !tracked_q
+        && ahead_q == '0 && wait_q == '0 && entry_busy_q == '0 && entry_complete_q == '0;
   end
 
   if (IdleStart) begin : gen_idle_start

@@ -16,6 +16,7 @@ module tb_fv_lnt_rpt
   logic                clk = 1'b0;
   logic                rst_n = 1'b0;
   logic                rec_valid  [Harnesses];
+  entry_t              rec_entry  [Harnesses];
   logic [ RecordW-1:0] rec_data   [Harnesses];
   logic                rec_last   [Harnesses];
   logic                ring_enable[Harnesses];
@@ -29,6 +30,8 @@ module tb_fv_lnt_rpt
   logic [         1:0] bresp      [Harnesses];
   logic                pick       [Harnesses];
 
+  logic [         6:0] target     [Harnesses];
+
   always #(ClockPeriod / 2) clk = ~clk;
 
   // Harness 0 sees a random memory with errors and a slow host, harness 1
@@ -39,6 +42,7 @@ module tb_fv_lnt_rpt
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .rec_valid_i  (rec_valid[0]),
+      .rec_entry_i  (rec_entry[0]),
       .rec_data_i   (rec_data[0]),
       .rec_last_i   (rec_last[0]),
       .ring_enable_i(ring_enable[0]),
@@ -61,6 +65,7 @@ module tb_fv_lnt_rpt
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .rec_valid_i  (rec_valid[1]),
+      .rec_entry_i  (rec_entry[1]),
       .rec_data_i   (rec_data[1]),
       .rec_last_i   (rec_last[1]),
       .ring_enable_i(ring_enable[1]),
@@ -81,24 +86,49 @@ module tb_fv_lnt_rpt
 
   // Inputs change just after the clock edge, from the harness state of that
   // cycle, so that the port contracts hold
-  task automatic drive_record(int h, logic [6:0] index, logic [6:0] length);
-    logic [6:0] count;
-    rec_valid[h] = ($urandom_range(3) != 0);
+  // A report goes into a free entry, detection records first and the header
+  // last with their count
+  task automatic drive_record(int h, logic [6:0] index, entry_t fill_entry,
+                              logic [QueueDepth-1:0] busy);
+    int unsigned free_count;
+    int unsigned choice;
     rec_data[h]  = {$urandom, $urandom, $urandom, $urandom};
+    rec_entry[h] = fill_entry;
+    rec_last[h]  = 1'b0;
     if (index == '0) begin
-      count = ($urandom_range(3) == 0) ? 7'($urandom_range(MaxReportRecords - 1)) :
+      free_count = 0;
+      for (int e = 0; e < QueueDepth; e++) begin
+        free_count += int'(!busy[e]);
+      end
+      rec_valid[h] = free_count != 0 && ($urandom_range(3) != 0);
+      if (free_count != 0) begin
+        choice = $urandom_range(free_count - 1);
+        for (int e = 0; e < QueueDepth; e++) begin
+          if (!busy[e]) begin
+            if (choice == 0) begin
+              rec_entry[h] = entry_t'(e);
+            end
+            choice--;
+          end
+        end
+      end
+    end else begin
+      rec_valid[h] = ($urandom_range(3) != 0);
+    end
+    if (index == '0) begin
+      target[h] = ($urandom_range(3) == 0) ? 7'($urandom_range(MaxReportRecords - 1)) :
           7'($urandom_range(3));
+    end
+    if (index == target[h]) begin
+      rec_last[h]        = 1'b1;
       rec_data[h][3:0]   = REC_HEADER;
       rec_data[h][7:4]   = 4'($urandom_range(9));
-      rec_data[h][38:32] = count;
-      rec_last[h]        = (count == '0);
-    end else begin
-      rec_last[h] = (index + 7'd1 == length);
+      rec_data[h][38:32] = index;
     end
   endtask
 
   task automatic drive();
-    drive_record(0, u_random.rec_index_q, u_random.rec_len_q);
+    drive_record(0, u_random.rec_index_q, u_random.fill_entry_q, u_random.entry_busy_q);
     ring_enable[0] = ($urandom_range(19) != 0);
     consume[0]     = ($urandom_range(3) == 0) ? RingIdxW'($urandom_range(u_random.unread)) : '0;
     resume[0]      = u_random.halted && ($urandom_range(15) == 0);
@@ -109,7 +139,8 @@ module tb_fv_lnt_rpt
     bresp[0]       = ($urandom_range(99) == 0) ? 2'($urandom_range(3, 2)) : 2'b00;
     pick[0]        = ($urandom_range(3) == 0);
 
-    drive_record(1, u_responsive.rec_index_q, u_responsive.rec_len_q);
+    drive_record(1, u_responsive.rec_index_q, u_responsive.fill_entry_q,
+                 u_responsive.entry_busy_q);
     ring_enable[1] = 1'b1;
     consume[1]     = u_responsive.unread;
     resume[1]      = 1'b0;
@@ -127,6 +158,7 @@ module tb_fv_lnt_rpt
       ring_size[h]   = RingIdxW'($urandom_range(MinRingRecords + 200, MinRingRecords));
       ring_base[h]   = AxiAddrW'($urandom_range(4095)) << 4;
       rec_valid[h]   = 1'b0;
+      rec_entry[h]   = '0;
       rec_data[h]    = '0;
       rec_last[h]    = 1'b0;
       ring_enable[h] = 1'b0;
@@ -151,8 +183,8 @@ module tb_fv_lnt_rpt
         $display("invariant bits %b %b at cycle %0d", u_random.invariant,
                  u_responsive.invariant, cycle);
       end
-      commits[0] += int'(u_random.moved);
-      commits[1] += int'(u_responsive.moved);
+      commits[0] += int'(u_random.commit);
+      commits[1] += int'(u_responsive.commit);
       tracked += int'(u_random.tracked_done) + int'(u_responsive.tracked_done);
       drive();
     end
