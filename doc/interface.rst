@@ -548,10 +548,11 @@ no packet is open, no occasion is in processing and the report writer holds
 no report. ``STATUS.IDLE`` of a context page is 1 when the context has no
 descriptor that is accepted and not yet reported, no open packet, and is not
 resetting. ``STATUS.QUEUE_FULL`` of a context is 1 while a push of the
-context would be refused with QUEUE_FULL. ``STATUS.WRITER_BUSY`` of the
-global page is 1 while the report writer has a write of any report
-outstanding or holds a halted report, and that of a context page while it
-does so for a report of that context. ``STATUS.RING_FULL`` of a context is 1
+context would be refused with QUEUE_FULL. ``STATUS.WRITER_BUSY`` of a
+context page is 1 while a report of that context is being written, is held
+halted, or is complete and waits for room in the context's enabled ring. The
+global ``STATUS.WRITER_BUSY`` is 1 while the report writer has a write of any
+report outstanding or holds a halted report. ``STATUS.RING_FULL`` of a context is 1
 while the oldest uncommitted report of the context is complete and waits for
 room in its ring.
 

@@ -310,7 +310,7 @@ module lnt_rpt #(
     assign ring_state_o[c].resume_clears = halted_q[c] && reload_pending_q[c];
     assign ring_state_o[c].ring_full     = ring_full_q[c];
     assign ring_state_o[c].halted        = halted_q[c];
-    assign ring_state_o[c].busy          = held || halted_q[c];
+    assign ring_state_o[c].busy          = held || halted_q[c] || waiting[c];
     assign ring_state_o[c].bus_error     = bus_error_q[c];
     assign ring_state_o[c].report_done   = commit_ring[c];
     assign ring_state_o[c].report_status = sel_status_q;
