@@ -16,22 +16,22 @@ module fv_lnt_rpt
     parameter int unsigned FixedSize   = 0,
     parameter int unsigned FixedBase   = 0
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                rec_valid_i,
-    input entry_t              rec_entry_i,
-    input logic [ RecordW-1:0] rec_data_i,
-    input logic                rec_last_i,
-    input logic                ring_enable_i,
-    input logic [AxiAddrW-1:0] ring_base_i,
-    input logic [RingIdxW-1:0] ring_size_i,
-    input logic [RingIdxW-1:0] consume_i,
-    input logic                resume_i,
-    input logic                awready_i,
-    input logic                wready_i,
-    input logic                bvalid_i,
-    input logic [         1:0] bresp_i,
-    input logic                pick_i
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  rec_valid_i,
+    input entry_t                rec_entry_i,
+    input logic   [ RecordW-1:0] rec_data_i,
+    input logic                  rec_last_i,
+    input logic                  ring_enable_i,
+    input logic   [AxiAddrW-1:0] ring_base_i,
+    input logic   [RingIdxW-1:0] ring_size_i,
+    input logic   [RingIdxW-1:0] consume_i,
+    input logic                  resume_i,
+    input logic                  awready_i,
+    input logic                  wready_i,
+    input logic                  bvalid_i,
+    input logic   [         1:0] bresp_i,
+    input logic                  pick_i
 );
 
   localparam int unsigned LenW = $clog2(MaxReportRecords + 1);
@@ -55,42 +55,42 @@ module fv_lnt_rpt
     $error("fixed ring breaks the port contracts");
   end
 
-  logic                      busy;
-  logic                      rec_ready;
-  store_rec_t                rec;
-  ring_cfg_t                 ring_cfg       [1];
-  logic       [AxiAddrW-1:0] ring_base_port [1];
-  ring_state_t               ring_state     [1];
-  logic                      quiet;
-  logic                      commit;
-  entry_t                    commit_entry;
-  logic       [  AxiIdW-1:0] awid;
-  logic       [AxiAddrW-1:0] awaddr;
-  logic       [         7:0] awlen;
-  logic       [         2:0] awsize;
-  logic       [         1:0] awburst;
-  logic       [         3:0] awcache;
-  logic       [         2:0] awprot;
-  logic                      awvalid;
-  logic       [AxiDataW-1:0] wdata;
-  logic       [AxiStrbW-1:0] wstrb;
-  logic                      wlast;
-  logic                      wvalid;
-  logic                      bready;
-  logic       [RingIdxW-1:0] cons_q;
-  logic       [RingIdxW-1:0] prod;
-  logic                      halted;
-  logic                      report_done;
-  occ_status_e               report_status;
+  logic                       busy;
+  logic                       rec_ready;
+  store_rec_t                 rec;
+  ring_cfg_t                  ring_cfg      [1];
+  logic        [AxiAddrW-1:0] ring_base_port[1];
+  ring_state_t                ring_state    [1];
+  logic                       quiet;
+  logic                       commit;
+  entry_t                     commit_entry;
+  logic        [  AxiIdW-1:0] awid;
+  logic        [AxiAddrW-1:0] awaddr;
+  logic        [         7:0] awlen;
+  logic        [         2:0] awsize;
+  logic        [         1:0] awburst;
+  logic        [         3:0] awcache;
+  logic        [         2:0] awprot;
+  logic                       awvalid;
+  logic        [AxiDataW-1:0] wdata;
+  logic        [AxiStrbW-1:0] wstrb;
+  logic                       wlast;
+  logic                       wvalid;
+  logic                       bready;
+  logic        [RingIdxW-1:0] cons_q;
+  logic        [RingIdxW-1:0] prod;
+  logic                       halted;
+  logic                       report_done;
+  occ_status_e                report_status;
 
   // Detection records take the next index and the header index 0
-  logic       [    LenW-1:0] rec_index_q;
+  logic        [    LenW-1:0] rec_index_q;
 
   assign rec.entry = rec_entry_i;
-  assign rec.ctx   = '0;
+  assign rec.ctx = '0;
   assign rec.index = rec_last_i ? '0 : PreambleW'(rec_index_q + LenW'(1));
-  assign rec.data  = rec_data_i;
-  assign rec.last  = rec_last_i;
+  assign rec.data = rec_data_i;
+  assign rec.last = rec_last_i;
 
   // Ring registers are not rewritten, so the reload input stays low
   assign ring_cfg[0] = '{
@@ -189,11 +189,11 @@ module fv_lnt_rpt
   // The detector writes one report at a time into a free entry: detection
   // records at index 1 upwards, then the header, whose count field gives the
   // number of detection records. An entry is free again after its commit.
-  logic   [ Entries-1:0] entry_busy_q;
-  logic   [ Entries-1:0] entry_complete_q;
-  logic   [         3:0] entry_status_q   [Entries];
-  entry_t                fill_entry_q;
-  logic                  rec_legal;
+  logic   [Entries-1:0] entry_busy_q;
+  logic   [Entries-1:0] entry_complete_q;
+  logic   [        3:0] entry_status_q   [Entries];
+  entry_t               fill_entry_q;
+  logic                 rec_legal;
 
   assign rec_legal = (rec_index_q == '0 ? !entry_busy_q[rec_entry_i] : rec_entry_i == fill_entry_q)
       && (rec_last_i ? (rec_data_i[3:0] == REC_HEADER && rec_data_i[38:32] == 7'(rec_index_q)
@@ -262,9 +262,9 @@ module fv_lnt_rpt
       cons_q       <= '0;
     end else begin
       past_valid_q <= 1'b1;
-      settled_q    <= past_valid_q;
-      base_q       <= ring_base;
-      size_q       <= ring_size;
+      settled_q <= past_valid_q;
+      base_q <= ring_base;
+      size_q <= ring_size;
       cons_q       <= (cons_sum >= {1'b0, ring_size}) ?
           RingIdxW'(cons_sum - {1'b0, ring_size}) : RingIdxW'(cons_sum);
     end
@@ -490,25 +490,25 @@ module fv_lnt_rpt
     return (sum >= {1'b0, size}) ? RingIdxW'(sum - {1'b0, size}) : RingIdxW'(sum);
   endfunction
 
-  logic [         2:0] state;
-  logic                active;
-  logic                first_plan;
-  logic [    LenW-1:0] sel_len;
-  logic [    LenW-1:0] plan_left;
-  logic [    LenW-1:0] plan_index;
-  logic [         4:0] plan_beats;
-  logic [RingIdxW-1:0] plan_offset;
-  logic [RingIdxW-1:0] aw_offset;
-  logic [         4:0] aw_count;
-  logic [RingIdxW-1:0] room_now;
-  logic [RingIdxW-1:0] room_copy;
-  logic                store_write;
-  entry_t              store_write_entry;
-  logic                store_write_last;
-  logic [         1:0] slot_state           [Entries];
-  logic                slots_match;
-  logic [  CountW-1:0] slots_listed;
-  logic [        17:0] invariant;
+  logic   [         2:0] state;
+  logic                  active;
+  logic                  first_plan;
+  logic   [    LenW-1:0] sel_len;
+  logic   [    LenW-1:0] plan_left;
+  logic   [    LenW-1:0] plan_index;
+  logic   [         4:0] plan_beats;
+  logic   [RingIdxW-1:0] plan_offset;
+  logic   [RingIdxW-1:0] aw_offset;
+  logic   [         4:0] aw_count;
+  logic   [RingIdxW-1:0] room_now;
+  logic   [RingIdxW-1:0] room_copy;
+  logic                  store_write;
+  entry_t                store_write_entry;
+  logic                  store_write_last;
+  logic   [         1:0] slot_state        [Entries];
+  logic                  slots_match;
+  logic   [  CountW-1:0] slots_listed;
+  logic   [        17:0] invariant;
 
   assign state = 3'(u_rpt.state_q);
   assign active = state inside {StatePlan, StateIssue, StateDrain, StateCommit};
@@ -538,7 +538,8 @@ module fv_lnt_rpt
       if (!entry_busy_q[e]) begin
         slots_match &= slot_state[e] == SlotEmpty && !staged;
       end else if (!entry_complete_q[e]) begin
-        slots_match &= slot_state[e] inside {SlotEmpty, SlotFilling} && !(staged && store_write_last);
+        slots_match &= slot_state[e] inside {SlotEmpty, SlotFilling}
+            && !(staged && store_write_last);
       end else if (staged && store_write_last) begin
         slots_match &= slot_state[e] inside {SlotEmpty, SlotFilling};
       end else begin
@@ -566,10 +567,12 @@ module fv_lnt_rpt
         && u_rpt.u_store.gen_order[0].u_order.count_q == slots_listed
         && 32'(slots_listed) <= 32'(complete_q) && 32'(complete_q) <= 32'(slots_listed) + 1
         && (!store_write || entry_busy_q[store_write_entry]);
-    invariant[4] = rec_index_q == '0 || (entry_busy_q[fill_entry_q] && !entry_complete_q[fill_entry_q]
+    invariant[4] = rec_index_q == '0 || (entry_busy_q[fill_entry_q]
+        && !entry_complete_q[fill_entry_q]
         && 32'(rec_index_q) < MaxReportRecords);
     invariant[5] = state <= StateCommit && (state == StateIdle
-        || (slot_state[u_rpt.sel_entry_q] == SlotWriting && u_rpt.sel_entry_q == u_rpt.u_store.held_entry_q
+        || (slot_state[u_rpt.sel_entry_q] == SlotWriting
+            && u_rpt.sel_entry_q == u_rpt.u_store.held_entry_q
             && entry_complete_q[u_rpt.sel_entry_q] && u_rpt.sel_ctx_q == '0 && !u_rpt.dropping_q));
 
     // Report in progress
@@ -595,7 +598,8 @@ module fv_lnt_rpt
     invariant[11] = 32'(u_rpt.outstanding_q) == 32'(aw_open_q) + 32'(awvalid)
         && u_rpt.outstanding_q <= 3'd4
         && (active && state != StateCommit || u_rpt.outstanding_q == '0);
-    invariant[12] = (!error_q || u_rpt.error_q || halted) && (state != StateCommit || !u_rpt.error_q);
+    invariant[12] = (!error_q || u_rpt.error_q || halted)
+        && (state != StateCommit || !u_rpt.error_q);
     invariant[13] = active ? 32'(aw_beats_q) + (awvalid ? 32'(aw_count) : 0) == 32'(plan_index) :
         (aw_beats_q == '0 || moved || halted);
 
@@ -631,10 +635,10 @@ module fv_lnt_rpt
   // producer index to any value, the host reads up to any consumer index,
   // and the writer then waits with its store empty. The room and start
   // values are those registered from the current indices, as invariant 16
-  // states for a waiting writer. FIFO pointers, the completion stamp and the
+  // states for a waiting writer. FIFO pointers, the age matrix and the
   // registered head fields are left free, because only pointer differences
-  // and stamp differences matter, the stand-in RAM returns free data and a
-  // head is used only once it is valid.
+  // matter, a row of the age matrix is cleared when its report completes, the
+  // stand-in RAM returns free data and a head is used only once it is valid.
   logic start_quiet;
   logic start_ring;
   logic start_harness;

@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_commit.sby : lnt_rpt producer index after OKAY responses proof
+# rpt_commit.sby : producer index after OKAY responses, bounded at depth 16
 # ============================================================================
 
 [options]

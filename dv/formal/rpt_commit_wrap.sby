@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_commit_wrap.sby : lnt_rpt producer index proof across the ring end
+# rpt_commit_wrap.sby : bounded producer index across the ring end, depth 20
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_order.sby : lnt_rpt report order proof
+# rpt_order.sby : report order, bounded at depth 16
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_order_wrap.sby : lnt_rpt report order proof across the ring end
+# rpt_order_wrap.sby : bounded report order across the ring end, depth 20
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_progress.sby : lnt_rpt commit bound for reports of up to four records
+# rpt_progress.sby : commit bound for short reports, bounded at depth 48
 # ============================================================================
 
 [options]

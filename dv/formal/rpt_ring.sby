@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_ring.sby : lnt_rpt ring room proof
+# rpt_ring.sby : ring room, bounded at depth 16
 # ============================================================================
 
 [options]

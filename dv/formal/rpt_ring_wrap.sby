@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_ring_wrap.sby : lnt_rpt ring room proof across the ring end
+# rpt_ring_wrap.sby : bounded ring room across the ring end, depth 20
 # ============================================================================
 
 [options]

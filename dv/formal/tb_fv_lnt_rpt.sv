@@ -13,24 +13,24 @@ module tb_fv_lnt_rpt
   localparam int unsigned Harnesses = 2;
   localparam int unsigned Bound = 2 * MaxReportRecords + 32;
 
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
-  logic                rec_valid  [Harnesses];
-  entry_t              rec_entry  [Harnesses];
-  logic [ RecordW-1:0] rec_data   [Harnesses];
-  logic                rec_last   [Harnesses];
-  logic                ring_enable[Harnesses];
-  logic [AxiAddrW-1:0] ring_base  [Harnesses];
-  logic [RingIdxW-1:0] ring_size  [Harnesses];
-  logic [RingIdxW-1:0] consume    [Harnesses];
-  logic                resume     [Harnesses];
-  logic                awready    [Harnesses];
-  logic                wready     [Harnesses];
-  logic                bvalid     [Harnesses];
-  logic [         1:0] bresp      [Harnesses];
-  logic                pick       [Harnesses];
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  rec_valid    [Harnesses];
+  entry_t                rec_entry    [Harnesses];
+  logic   [ RecordW-1:0] rec_data     [Harnesses];
+  logic                  rec_last     [Harnesses];
+  logic                  ring_enable  [Harnesses];
+  logic   [AxiAddrW-1:0] ring_base    [Harnesses];
+  logic   [RingIdxW-1:0] ring_size    [Harnesses];
+  logic   [RingIdxW-1:0] consume      [Harnesses];
+  logic                  resume       [Harnesses];
+  logic                  awready      [Harnesses];
+  logic                  wready       [Harnesses];
+  logic                  bvalid       [Harnesses];
+  logic   [         1:0] bresp        [Harnesses];
+  logic                  pick         [Harnesses];
 
-  logic [         6:0] target     [Harnesses];
+  logic   [         6:0] target       [Harnesses];
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -130,17 +130,15 @@ module tb_fv_lnt_rpt
   task automatic drive();
     drive_record(0, u_random.rec_index_q, u_random.fill_entry_q, u_random.entry_busy_q);
     ring_enable[0] = ($urandom_range(19) != 0);
-    consume[0]     = ($urandom_range(3) == 0) ? RingIdxW'($urandom_range(u_random.unread)) : '0;
-    resume[0]      = u_random.halted && ($urandom_range(15) == 0);
-    awready[0]     = ($urandom_range(2) != 0);
-    wready[0]      = ($urandom_range(3) != 0);
-    bvalid[0]      = u_random.aw_open_q != '0 && u_random.w_open_q != '0
-        && ($urandom_range(2) != 0);
-    bresp[0]       = ($urandom_range(99) == 0) ? 2'($urandom_range(3, 2)) : 2'b00;
-    pick[0]        = ($urandom_range(3) == 0);
+    consume[0] = ($urandom_range(3) == 0) ? RingIdxW'($urandom_range(u_random.unread)) : '0;
+    resume[0] = u_random.halted && ($urandom_range(15) == 0);
+    awready[0] = ($urandom_range(2) != 0);
+    wready[0] = ($urandom_range(3) != 0);
+    bvalid[0] = u_random.aw_open_q != '0 && u_random.w_open_q != '0 && ($urandom_range(2) != 0);
+    bresp[0] = ($urandom_range(99) == 0) ? 2'($urandom_range(3, 2)) : 2'b00;
+    pick[0] = ($urandom_range(3) == 0);
 
-    drive_record(1, u_responsive.rec_index_q, u_responsive.fill_entry_q,
-                 u_responsive.entry_busy_q);
+    drive_record(1, u_responsive.rec_index_q, u_responsive.fill_entry_q, u_responsive.entry_busy_q);
     ring_enable[1] = 1'b1;
     consume[1]     = u_responsive.unread;
     resume[1]      = 1'b0;
@@ -152,7 +150,7 @@ module tb_fv_lnt_rpt
   endtask
 
   initial begin
-    int unsigned commits  [Harnesses];
+    int unsigned commits [Harnesses];
     int unsigned tracked;
     for (int h = 0; h < Harnesses; h++) begin
       ring_size[h]   = RingIdxW'($urandom_range(MinRingRecords + 200, MinRingRecords));
@@ -180,8 +178,8 @@ module tb_fv_lnt_rpt
       @(posedge clk);
       #1;
       if (u_random.invariant != '1 || u_responsive.invariant != '1) begin
-        $display("invariant bits %b %b at cycle %0d", u_random.invariant,
-                 u_responsive.invariant, cycle);
+        $display("invariant bits %b %b at cycle %0d", u_random.invariant, u_responsive.invariant,
+                 cycle);
       end
       commits[0] += int'(u_random.commit);
       commits[1] += int'(u_responsive.commit);
