@@ -691,12 +691,13 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 # The longest proofs start first so that no job slot is left with one of them
 # at the end. Proofs not named here follow in name order.
-FORMAL_LONG   := rpt_commit_wrap rpt_order_wrap rpt_order rpt_ring_wrap rpt_progress \
-                 plan_chan_drain plan_chan_drop shift_plan_items seq_rpt_order_d3 rpt_ring \
-                 seq_rpt_abort_d3 seq_rpt_order_d2 rpt_commit seq_rpt_abort_d2 plan_chan_owner
+FORMAL_LONG   := rpt_ctx_progress rpt_commit_wrap rpt_order_wrap rpt_ring_wrap rpt_order \
+                 rpt_ring rpt_commit rpt_ctx_order rpt_progress rpt_ctx_reset plan_chan_drain \
+                 plan_chan_drop shift_plan_items seq_rpt_order_d3 seq_rpt_abort_d3 \
+                 seq_rpt_order_d2 seq_rpt_abort_d2 plan_chan_owner
 FORMAL_ORDER  := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
-FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_desc_q lnt_seq_rpt lnt_shift_plan lnt_plan_chan \
-                 lnt_plan_chan_drop
+FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_rpt_ctx lnt_desc_q lnt_seq_rpt lnt_shift_plan \
+                 lnt_plan_chan lnt_plan_chan_drop
 # Runs that fail on a known defect of the design. They run and print their
 # result as KNOWN_FAIL, and formal fails if one of them passes or errs.
 FORMAL_KNOWN_FAIL :=
@@ -706,6 +707,7 @@ FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
 FORMAL_SRC_lnt_occ_buf := rtl/lnt_prach_pkg.sv rtl/lnt_ram_sp.sv rtl/lnt_occ_buf.sv
 FORMAL_SRC_lnt_rpt     := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_rpt_wdata.sv rtl/lnt_rpt_store.sv rtl/lnt_rpt.sv
+FORMAL_SRC_lnt_rpt_ctx := $(FORMAL_SRC_lnt_rpt)
 FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_q.sv
 FORMAL_SRC_lnt_seq_rpt := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_seq_xf_pad.sv rtl/lnt_seq_pair.sv rtl/lnt_seq_job.sv rtl/lnt_seq.sv \

@@ -1193,12 +1193,13 @@ section 11.3.
      - smtbmc (Yices)
      - bounded, depth 16
    * - ``rpt_order``
-     - Reports commit in push order, none lost or duplicated, in the report
-       writer
+     - Reports commit in the order they complete, which is push order with one
+       context, each from a complete report of a queue entry and none
+       twice, in the report writer
      - smtbmc (Yices)
      - bounded, depth 16
    * - ``rpt_progress``
-     - A queued report of up to 4 records commits within 40 cycles when the
+     - A complete report of up to 4 records commits within 40 cycles when the
        ring has room and memory answers at once
      - smtbmc (Yices)
      - bounded, depth 48
@@ -1208,6 +1209,27 @@ section 11.3.
        end of a 66-record ring
      - smtbmc (Bitwuzla)
      - bounded, depth 20
+   * - ``rpt_ctx_order``
+     - With 2 contexts and 3 queue entries, every commit is of a complete
+       report that is the oldest of its context, on the ring of that context
+       with its status, a complete report stays in the store until its
+       commit, and bursts of two contexts are never open together, with
+       context resets, bus errors and resumes
+     - abc bmc3
+     - bounded, depth 20
+   * - ``rpt_ctx_progress``
+     - With 2 contexts, a complete report of context 0 whose ring is enabled,
+       not halted and has room commits within 40 cycles while context 1 has
+       no report that it can write, with reports of up to 2 records and a
+       memory that waits at most 1 cycle on each channel
+     - abc bmc3
+     - bounded, depth 44
+   * - ``rpt_ctx_reset``
+     - From the second cycle of a context reset the context commits nothing
+       and shows no report, bus error, halt, ring-full or producer index, and
+       it is quiet within 8 cycles of the response of its last open burst
+     - abc bmc3
+     - bounded, depth 24
    * - ``seq_rpt_order_d2``, ``seq_rpt_order_d3``
      - Through ``lnt_seq`` and ``lnt_rpt`` at queue depth 2 and 3, every write
        attempt starts with the header of the oldest queued descriptor, and
@@ -1457,6 +1479,54 @@ The report writer proofs from reset (``rpt_ring``, ``rpt_commit``,
 within 20 cycles, at that ring size and base and with reports of up to 4
 records. Unbounded runs (abc pdr, k-induction over the harness invariants) did
 not finish in five minutes.
+
+The two-context proofs (``rpt_ctx_order``, ``rpt_ctx_progress``,
+``rpt_ctx_reset``) use the harness ``dv/formal/fv_lnt_rpt_ctx.sv`` with
+``NumContexts`` = 2. The queue depth and the store are fixed at 16 entries in
+the package, so the harness restricts the detector to entries 0 to 2 and to
+reports of up to 2 records. Both rings are fixed at 66 records in a 13-bit
+address space, with ring 1 at byte 3584 so that its bursts cross a 4 KB
+boundary. The order and reset proofs start from reset.
+
+The progress proof starts from an idle writer with an empty store and both
+rings at any producer and consumer index, so ring 1 can be full from the
+first cycle. Its memory keeps an address, a data beat or a due response
+waiting for at most one cycle, and only bursts of context 1 meet errors,
+because an error on a report of context 0 halts its own ring by design.
+Context 1 counts as blocked while it has no complete report or its ring is
+disabled, halted, resetting or without room for its oldest report. The
+40-cycle bound covers one report of context 1 already in hand and the report
+of context 0, each split at the ring end. The counter can start in the fourth
+cycle, so depth 44 reaches the earliest violation of the bound and no later
+one. A run with the bound at 20 and reports of 1 record fails at step 24,
+which shows that the counter is reached.
+
+A cover run of the same harness at depth 28 (smtbmc with Yices, run by hand
+and not part of ``make formal``) reaches a commit of context 0 that waited
+behind a complete report of context 1 at step 15, a reset of context 1 with
+one of its bursts on the bus that ends quiet at step 16, and a commit of
+context 0 after one of context 1 at step 26. The reset proof therefore covers
+the burst case. The order proof covers one commit, which must be the oldest
+of up to 3 complete reports, but not a second one. Runs of the order and reset
+proofs at depth 28 and of the progress proof at depth 52 had not finished
+after 17 to 20 minutes on the shared machine (at steps 22, 24 and 43) and
+were stopped, so the depths were cut to those in the table.
+
+The harness attributes a burst to the context of the ring that holds its
+address, so the rings must not overlap. It ends a context reset only once the
+writer shows the context quiet and the detector has left the report of that
+context, as the queue side does. The producer index of a resetting context is
+not checked in the cycle after a commit in the first cycle of the reset,
+which section 5.6 of the specification allows. ``ctx_quiet_o`` can read 1 in
+the first cycle of a reset while a record of the context, accepted in the
+cycle before, sits in the write stage of the store, and it then falls for
+one cycle. The record is dropped and no report is lost, so the proof requires
+the quiet level to hold only from the second cycle of the reset.
+
+At full size the simulation of the harness (16 entries, reports of up to 65
+records, a memory that waits up to 3 cycles, random context resets and bus
+errors on context 1) checks the same properties with a 600-cycle bound and
+drains every report at the end.
 
 Report order and the abort outcome through ``lnt_seq`` and ``lnt_rpt`` are
 bounded at depth 29 and 24, with the other units as free environments. The
