@@ -1194,8 +1194,8 @@ section 11.3.
      - bounded, depth 16
    * - ``rpt_order``
      - Reports commit in the order they complete, which is push order with one
-       context, each from a complete report of a queue entry and none
-       twice, in the report writer
+       context, and every commit names a complete report of a queue entry, so
+       none commits twice, in the report writer
      - smtbmc (Yices)
      - bounded, depth 16
    * - ``rpt_progress``
@@ -1214,7 +1214,7 @@ section 11.3.
        report that is the oldest of its context, on the ring of that context
        with its status, a complete report stays in the store until its
        commit, and bursts of two contexts are never open together, with
-       context resets, bus errors and resumes
+       context resets, bus errors and resumes allowed
      - abc bmc3
      - bounded, depth 20
    * - ``rpt_ctx_progress``
