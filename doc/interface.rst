@@ -1529,7 +1529,7 @@ by the test named.
   about 150,500 cycles into the slot, about 123,000 cycles after its
   line-rate last beat, so the 106,000-cycle figure does not hold for the
   second pair. The source must absorb TREADY holds of about 48,700 and 17,900
-  cycles. The test prints every latency and hold.
+  cycles. The test prints every latency.
 
 9 Limits of the Preamble-Free Source
 ====================================
