@@ -230,6 +230,11 @@ no bit, because the entry may later carry a new occasion. The sequencer must
 therefore flush only an entry whose job has been issued and whose report
 start it has not seen, apart from a start in the flush cycle.
 
+Each of the two profile banks compares the flush entry with the entry of
+the job slot that it holds, rather than selecting from the kill of every
+slot. The flush entry then passes one 4-bit compare before the kill of the
+scan engines, the bank state and the accumulator.
+
 A report leaves the detector as store records. The detection records go
 first, at record index 1 to D in increasing preamble order, and the header
 goes last, at index 0 with ``last`` set. The report has started when the
@@ -351,6 +356,17 @@ has not started, with a report start in the same cycle counted first, and
 hits only if its tag is ``ABORT_TAG``. The flush of a hit whose job has been
 issued leaves in the same cycle. Every other detector flush waits in a mask
 of entries and leaves one per cycle.
+
+The report start comes late in the cycle from the detector, so ``lnt_seq``
+finds the oldest and the second oldest candidate of the commanded context
+from the age matrix and the registered entry state alone, together with
+their tag compares and whether their jobs have been issued. The report
+start then only chooses between the two. A start of the oldest candidate
+moves the target to the second, and any other start leaves it unchanged.
+A flush that an abort queues while the detector is gated is not counted
+in ``proc_busy`` in the cycle of the decision. Its context is not
+resetting, and its bit is in the flush mask before a reset of that context
+can end, so the end of a reset is not moved.
 
 The ingress takes the context from TUSER[23:22] and looks only at the
 waiting entries of that context. The mode of the beat at the port is taken
