@@ -1230,16 +1230,16 @@ section 11.3.
      - abc bmc3
      - bounded, depth 24
    * - ``seq_rpt_order_d2``, ``seq_rpt_order_d3``
-     - Through ``lnt_seq`` and ``lnt_rpt`` at queue depth 2 and 3, every write
-       attempt starts with the header of the oldest queued descriptor, and
-       every commit has a queued descriptor, with aborts, dropped occasions,
-       bus errors and resumes
+     - Through ``lnt_seq`` and ``lnt_rpt`` with one context at queue depth 2
+       and 3, every write attempt starts with the header of the oldest queued
+       descriptor, and every commit names the entry of that descriptor, with
+       aborts, dropped occasions, bus errors and resumes
      - smtbmc (Bitwuzla)
      - bounded, depth 29
    * - ``seq_rpt_abort_d2``, ``seq_rpt_abort_d3``
-     - Through ``lnt_seq`` and ``lnt_rpt``, a report says ABORTED exactly when
-       an abort hit its descriptor, and ABORT_MISS is raised exactly for the
-       aborts that miss
+     - Through ``lnt_seq`` and ``lnt_rpt`` with one context, a report says
+       ABORTED exactly when an abort hit its descriptor, and ABORT_MISS is
+       raised exactly for the aborts that miss
      - smtbmc (Bitwuzla)
      - bounded, depth 24
    * - ``shift_plan_items``

@@ -132,18 +132,24 @@ module fv_lnt_seq_rpt
   det_job_t                       job;
   logic                           det_flush;
   entry_t                         det_flush_entry;
+  logic                           det_busy;
+  logic          [QueueDepth-1:0] det_held;
 
   // Report writer
   logic                           busy;
   logic                           rec_valid;
   logic                           rec_ready;
-  record_t                        rec;
+  store_rec_t                     rec;
+  ring_cfg_t                      ring_cfg        [         1];
+  logic          [  AxiAddrW-1:0] ring_base       [         1];
+  ring_state_t                    ring_state      [         1];
+  logic          [           0:0] quiet;
+  logic                           commit;
+  entry_t                         commit_entry;
   logic          [  RingIdxW-1:0] prod;
-  logic                           ring_full;
   logic                           halted;
   logic                           bus_error;
   logic                           report_done;
-  occ_status_e                    report_status;
   logic          [    AxiIdW-1:0] awid;
   logic          [  AxiAddrW-1:0] awaddr;
   logic          [           7:0] awlen;
@@ -172,7 +178,6 @@ module fv_lnt_seq_rpt
   logic          [QueueDepth-1:0] entry_started;
   logic          [QueueDepth-1:0] entry_older     [QueueDepth];
   entry_t                         start_entry;
-  entry_t                         commit_entry;
   logic          [     Units-1:0] unit_busy;
   logic          [     Units-1:0] unit_done;
   logic                           read_done;
@@ -218,7 +223,7 @@ module fv_lnt_seq_rpt
       .proc_busy_o         (proc_busy),
       .report_start_i      (header_accept),
       .report_start_entry_i(start_entry),
-      .commit_i            (report_done),
+      .commit_i            (commit),
       .commit_entry_i      (commit_entry),
       .writer_busy_i       (busy),
       .release_o           (release_half),
@@ -283,12 +288,24 @@ module fv_lnt_seq_rpt
       .job_ready_i         (job_ready),
       .job_o               (job),
       .det_flush_o         (det_flush),
-      .det_flush_entry_o   (det_flush_entry)
+      .det_flush_entry_o   (det_flush_entry),
+      .det_busy_i          (det_busy),
+      .det_held_o          (det_held)
   );
 
-  // Ring registers are not rewritten, so the reload input stays low
+  // The ring is fixed by the parameters, so the reload input stays low
+  assign ring_cfg[0] = '{
+          enable: ring_enable_i,
+          size: RingIdxW'(RingSize),
+          cons: cons_q,
+          reload: 1'b0,
+          resume: resume_i
+      };
+  assign ring_base[0] = AxiAddrW'(RingBase);
+
   lnt_rpt #(
-      .AxiAddrW(AxiAddrW)
+      .AxiAddrW   (AxiAddrW),
+      .NumContexts(1)
   ) u_rpt (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -296,18 +313,13 @@ module fv_lnt_seq_rpt
       .rec_valid_i    (rec_valid),
       .rec_ready_o    (rec_ready),
       .rec_i          (rec),
-      .ring_enable_i  (ring_enable_i),
-      .ring_base_i    (AxiAddrW'(RingBase)),
-      .ring_size_i    (RingIdxW'(RingSize)),
-      .ring_cons_i    (cons_q),
-      .ring_reload_i  (1'b0),
-      .resume_i       (resume_i),
-      .ring_prod_o    (prod),
-      .ring_full_o    (ring_full),
-      .halted_o       (halted),
-      .bus_error_o    (bus_error),
-      .report_done_o  (report_done),
-      .report_status_o(report_status),
+      .ring_cfg_i     (ring_cfg),
+      .ring_base_i    (ring_base),
+      .ring_state_o   (ring_state),
+      .ctx_resetting_i(1'b0),
+      .ctx_quiet_o    (quiet),
+      .commit_o       (commit),
+      .commit_entry_o (commit_entry),
       .m_axi_awid_o   (awid),
       .m_axi_awaddr_o (awaddr),
       .m_axi_awlen_o  (awlen),
@@ -328,6 +340,11 @@ module fv_lnt_seq_rpt
       .m_axi_bready_o (bready)
   );
 
+  assign prod        = ring_state[0].prod;
+  assign halted      = ring_state[0].halted;
+  assign bus_error   = ring_state[0].bus_error;
+  assign report_done = ring_state[0].report_done;
+
   // --------------------------------------------------------------------------
   // Descriptor queue
   // --------------------------------------------------------------------------
@@ -342,13 +359,13 @@ module fv_lnt_seq_rpt
   logic               push_accept;
 
   assign count = wr_ptr_q - rd_ptr_q;
-  assign count_after_free = count - PtrW'(report_done && count != '0);
+  assign count_after_free = count - PtrW'(commit && count != '0);
 
   always_comb begin
     tag_taken = 1'b0;
     for (int e = 0; e < QueueLimit; e++) begin
       logic [PtrW-1:0] ptr;
-      ptr = rd_ptr_q + PtrW'(e) + PtrW'(report_done);
+      ptr = rd_ptr_q + PtrW'(e) + PtrW'(commit);
       if (PtrW'(e) < count_after_free && tag_q[ptr[StoreW-1:0]] == push_tag_i) begin
         tag_taken = 1'b1;
       end
@@ -397,7 +414,7 @@ module fv_lnt_seq_rpt
       rd_ptr_q <= '0;
     end else begin
       wr_ptr_q <= wr_ptr_q + PtrW'(push_accept);
-      rd_ptr_q <= rd_ptr_q + PtrW'(report_done && count != '0);
+      rd_ptr_q <= rd_ptr_q + PtrW'(commit && count != '0);
     end
   end
 
@@ -414,7 +431,6 @@ module fv_lnt_seq_rpt
   assign ctx_cmd[0].abort_req = abort;
   assign ctx_cmd[0].abort_tag = abort_tag_i;
   assign ctx_cmd[0].reset     = 1'b0;
-  assign commit_entry         = entry_t'(rd_ptr_q[QueueIdxW-1:0]);
 
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
@@ -601,14 +617,16 @@ module fv_lnt_seq_rpt
   // Detector
   // --------------------------------------------------------------------------
 
-  // Jobs are kept in arrival order. The head job is reported as a header with
-  // the tag, sequence number and status of the job, followed by any number
-  // of detection records if the status is OK. A flush marks the oldest job
-  // whose header has not been taken, counting a header taken in the same
-  // cycle, if its entry is the flush entry. With no such job the flush waits for
-  // the next job and marks it if the entries are equal. A marked job is
-  // reported as aborted, and its header may change while it waits. Jobs and
-  // records move only while the detector clock runs.
+  // Jobs are kept in arrival order. The head job writes any number of
+  // detection records into its slot of the report store if its status is
+  // OK, and then its header with the tag, sequence number, status and record
+  // count, which starts and completes the report. A flush marks the oldest
+  // job whose header has not been taken, counting a header taken in the same
+  // cycle, if its entry is the flush entry. With no such job the flush waits
+  // for the next job and marks it if the entries are equal. A marked job
+  // writes no more detection records and reports as aborted with a count of
+  // zero, and its header may change while it waits. Jobs and records move
+  // only while the detector clock runs.
   logic        [    TagW-1:0] det_tag_q     [DetSlots];
   entry_t                     det_entry_q   [DetSlots];
   logic        [    SeqW-1:0] det_seq_q     [DetSlots];
@@ -617,16 +635,17 @@ module fv_lnt_seq_rpt
   logic        [DetSlotW-1:0] det_head_q;
   logic        [DetSlotW-1:0] det_tail_q;
   logic        [  DetSlotW:0] det_jobs_q;
-  logic                       det_body_q;
-  logic        [         6:0] det_left_q;
+  logic        [         6:0] det_index_q;
+  logic        [         6:0] det_total_q;
   logic                       wait_flush_q;
   entry_t                     wait_entry_q;
   occ_status_e                head_status;
-  logic        [         6:0] det_count;
+  logic        [         6:0] body_count;
+  logic        [         6:0] head_total;
+  logic                       body_next;
   logic                       job_accept;
   logic                       rec_accept;
-  logic                       det_pop;
-  logic                       started_now;
+  logic                       body_accept;
   logic                       flush_target;
   logic        [DetSlotW-1:0] flush_slot;
   logic                       flush_now;
@@ -637,11 +656,14 @@ module fv_lnt_seq_rpt
   assign job_ready = det_take_i && domain_en_q[DOM_DET] && det_jobs_q != (DetSlotW + 1)'(DetSlots);
   assign job_accept = job_valid && job_ready;
   assign head_status = det_flushed_q[det_head_q] ? ST_ABORTED : det_status_q[det_head_q];
-  assign det_count = (head_status == ST_OK && 32'(det_count_i) < ReportLimit) ? det_count_i : '0;
 
-  assign started_now = det_body_q || header_accept;
-  assign flush_target = det_jobs_q > (DetSlotW + 1)'(started_now);
-  assign flush_slot = det_head_q + DetSlotW'(started_now);
+  // The record count is chosen with the first detection record
+  assign body_count = (head_status == ST_OK && 32'(det_count_i) < ReportLimit) ? det_count_i : '0;
+  assign head_total = (det_index_q == '0) ? body_count : det_total_q;
+  assign body_next = head_status == ST_OK && det_index_q < head_total;
+
+  assign flush_target = det_jobs_q > (DetSlotW + 1)'(header_accept);
+  assign flush_slot = det_head_q + DetSlotW'(header_accept);
   assign flush_now = det_flush && flush_target && det_entry_q[flush_slot] == det_flush_entry;
   assign flush_waits = det_flush && !flush_target;
   assign push_flushed = (wait_flush_q && job.cfg.entry == wait_entry_q)
@@ -653,24 +675,28 @@ module fv_lnt_seq_rpt
     header[7:4]   = head_status;
     header[15:8]  = det_tag_q[det_head_q];
     header[31:16] = det_seq_q[det_head_q];
-    header[38:32] = det_count;
+    header[38:32] = (head_status == ST_OK) ? head_total : '0;
   end
 
   assign rec_valid = det_offer_i && det_jobs_q != '0 && domain_en_q[DOM_DET];
-  assign rec.data = det_body_q ? RecordW'(REC_DETECTION) : header;
-  assign rec.last = det_body_q ? det_left_q == 7'd1 : det_count == '0;
+  assign rec.entry = det_entry_q[det_head_q];
+  assign rec.ctx = '0;
+  assign rec.index = body_next ? PreambleW'(det_index_q + 7'd1) : '0;
+  assign rec.data = body_next ? RecordW'(REC_DETECTION) : header;
+  assign rec.last = !body_next;
   assign rec_accept = rec_valid && rec_ready;
-  assign header_accept = rec_accept && !det_body_q;
+  assign body_accept = rec_accept && body_next;
+  assign header_accept = rec_accept && !body_next;
   assign start_entry = det_entry_q[det_head_q];
-  assign det_pop = rec_accept && rec.last;
+  assign det_busy = det_jobs_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       det_head_q    <= '0;
       det_tail_q    <= '0;
       det_jobs_q    <= '0;
-      det_body_q    <= 1'b0;
-      det_left_q    <= '0;
+      det_index_q   <= '0;
+      det_total_q   <= '0;
       det_flushed_q <= '0;
       wait_flush_q  <= 1'b0;
       wait_entry_q  <= '0;
@@ -682,16 +708,15 @@ module fv_lnt_seq_rpt
       if (flush_now) begin
         det_flushed_q[flush_slot] <= 1'b1;
       end
-      if (det_pop) begin
+      if (header_accept) begin
         det_head_q <= det_head_q + DetSlotW'(1);
       end
-      det_jobs_q <= det_jobs_q + (DetSlotW + 1)'(job_accept) - (DetSlotW + 1)'(det_pop);
-      if (header_accept && !rec.last) begin
-        det_body_q <= 1'b1;
-        det_left_q <= det_count;
-      end else if (rec_accept && det_body_q) begin
-        det_body_q <= !rec.last;
-        det_left_q <= det_left_q - 7'd1;
+      det_jobs_q <= det_jobs_q + (DetSlotW + 1)'(job_accept) - (DetSlotW + 1)'(header_accept);
+      if (header_accept) begin
+        det_index_q <= '0;
+      end else if (body_accept) begin
+        det_index_q <= det_index_q + 7'd1;
+        det_total_q <= head_total;
       end
       if (job_accept) begin
         wait_flush_q <= 1'b0;
@@ -757,7 +782,8 @@ module fv_lnt_seq_rpt
 
   // The first data beat of every write attempt is the header of the oldest
   // queued descriptor. An attempt ends with the commit of its report, or with
-  // a halt after which the resume writes the report again.
+  // a halt after which the resume writes the report again. A commit names
+  // the entry of the oldest queued descriptor.
   logic            header_next_q;
   logic            header_beat;
   logic            header_checked;
@@ -771,7 +797,7 @@ module fv_lnt_seq_rpt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_next_q <= 1'b1;
-    end else if (report_done || halted) begin
+    end else if (commit || halted) begin
       header_next_q <= 1'b1;
     end else if (w_accept) begin
       header_next_q <= 1'b0;
@@ -781,7 +807,7 @@ module fv_lnt_seq_rpt
   // With the tracked RAM stand-in only the header stored at the tracked
   // address has known data, and in simulation every header is checked
 `ifdef FV_RAM_TRACKED
-  assign header_checked = u_rpt.drain_base == u_rpt.u_buffer.tracked;
+  assign header_checked = u_rpt.sel_base_q == u_rpt.u_store.u_ram.tracked;
 `else
   assign header_checked = 1'b1;
 `endif
@@ -798,8 +824,9 @@ module fv_lnt_seq_rpt
   assign header_status = !(header_beat && header_checked)
       || (wdata[7:4] == ST_ABORTED) == aborted_q[rd_ptr_q[StoreW-1:0]];
   assign abort_answered = abort_miss[0] == miss_q;
-  assign commit_queued = !report_done || count != '0;
-  assign commit_written = !report_done || !header_next_q;
+  assign commit_queued = !commit || (count != '0 && report_done
+      && commit_entry == entry_t'(rd_ptr_q[QueueIdxW-1:0]));
+  assign commit_written = !commit || !header_next_q;
 
   // Checks selects the proof: 1 report order, 2 abort outcome
   always @(posedge clk_i) begin

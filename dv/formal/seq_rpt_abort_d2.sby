@@ -1,5 +1,5 @@
 # ============================================================================
-# seq_rpt_abort_d2.sby : lnt_seq to lnt_rpt abort outcome, queue depth 2
+# seq_rpt_abort_d2.sby : abort outcome, lnt_seq to lnt_rpt, queue 2, depth 24
 # ============================================================================
 
 [options]
@@ -11,7 +11,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFV_RAM_TRACKED lnt_prach_pkg.sv lnt_fifo.sv lnt_seq_xf_pad.sv lnt_seq_pair.sv lnt_seq_job.sv lnt_seq.sv fv_ram_tracked.sv lnt_rpt_wdata.sv lnt_rpt.sv fv_lnt_seq_rpt.sv --top fv_lnt_seq_rpt -G Checks=2
+read_slang -DSYNTHESIS -DFV_RAM_TRACKED lnt_prach_pkg.sv lnt_fifo.sv lnt_seq_xf_pad.sv lnt_seq_pair.sv lnt_seq_job.sv lnt_seq.sv fv_ram_tracked.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_seq_rpt.sv --top fv_lnt_seq_rpt -G Checks=2
 prep -top fv_lnt_seq_rpt
 setundef -undriven -anyseq
 
@@ -24,6 +24,7 @@ rtl/lnt_seq_pair.sv
 rtl/lnt_seq_job.sv
 rtl/lnt_seq.sv
 rtl/lnt_rpt_wdata.sv
+rtl/lnt_rpt_store.sv
 rtl/lnt_rpt.sv
 dv/formal/fv_ram_tracked.sv
 dv/formal/fv_lnt_seq_rpt.sv
