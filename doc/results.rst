@@ -1527,9 +1527,28 @@ errors on context 1) checks the same properties with a 600-cycle bound and
 drains every report at the end.
 
 Report order and the abort outcome through ``lnt_seq`` and ``lnt_rpt`` are
-bounded at depth 29 and 24, with the other units as free environments. The
-order proof reaches the header of the second report but not its commit,
-ring-full stalls are not in it, and abc pdr did not finish in five minutes.
+bounded at depth 29 and 24, with ``NumContexts`` = 1 and the other units as
+free environments. The detector stand-in writes the detection records of a
+report into the report store before its header. A flush that arrives before
+the header has left stops the records, and the header then says ABORTED with
+a count of zero. The proofs track the header at one free store address
+(``dv/formal/fv_ram_tracked.sv``), so the header check holds for every slot.
+The ring is fixed at 66 records and the host reads every committed record at
+once, so ring-full stalls are not in the proofs, nor are context resets or a
+second context. A cover run of the order harness at queue depth 2 and depth
+29 (smtbmc with Bitwuzla, run by hand and not part of ``make formal``)
+reached an ABORTED header on the bus at step 17 and the first commit at step
+20. It was stopped after about 5 minutes, before it reported its other two
+targets (the header of a second report on the bus and the commit of that
+report). The proofs are therefore known to reach one commit, and whether they
+reach a second one was not established.
+No unbounded engine was tried on the ported harness.
+
+The simulation of the same harness runs 200,000 cycles with two instances,
+one at full size (16 entries, 8-bit tags, reports of up to 65 records) and
+one at the size of the proofs. The run of the ported harness made 11,459 and
+8,271 commits, 1,164 and 886 aborts that hit, 822 aborts of occasions in
+processing and 146 bus errors, with every assertion passing.
 
 The plan items from the correlator to the detector are proved in two parts.
 ``shift_plan_items`` proves the item protocol of ``lnt_shift_plan`` to depth 27
