@@ -703,8 +703,30 @@ of whole builds and of single units are given in the following table.
      - Target
      - Measured
      - Make target
+   * - Synthesis of the small build, ASAP7, before placement, RTL with the
+       cell contexts (the RTL of commit 4075dad, synthesized on the same RTL in
+       its own branch)
+     - no negative setup slack
+     - Miss. 896,439 cells, 152,324.7 um2, 80 macros, 78,886 flip-flops.
+       Worst setup -90.7 ps at WC on 99 endpoints (``paddr_i`` to the read
+       data register of ``lnt_regs``, whose read multiplexer now spans the
+       global page and four context pages) and +448.8 ps at BC, hold +47.7 ps
+       at WC and -2.0 ps at BC on 72 macro data pins (left to the layout
+       repair). The next worst paths, -77.8 ps, run from the queue entries
+       through the sequencer's abort target to the detector's scan engines
+     - ``make synth-small`` (1,640 s of synthesis beside other jobs, 2.4 GB)
+   * - Synthesis of the small build, ASAP7, before placement, first RTL with
+       the cell contexts (commit b6895c1)
+     - no negative setup slack
+     - Miss. 893,547 cells, 152,033.4 um2, 80 macros, 78,774 flip-flops.
+       Worst setup -455.8 ps at WC on 648 endpoints, from the detector's
+       report start through the sequencer's abort decision and the detector
+       flush to the restricted-set scan and to the free list of the
+       descriptor pool. The abort target is now found from registered state
+       and each profile bank compares the flush entry with its own slot
+     - ``make synth-small`` (1,846 s of synthesis beside other jobs, 2.4 GB)
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
-       fef560d (the final RTL)
+       fef560d (the last RTL before the contexts)
      - no negative setup slack
      - 846,160 cells, 139,462.3 um2, 58 macros, 72,264 flip-flops. Worst setup
        +344.1 ps at WC (``s_axis_tvalid_i`` to the owner registers of the
