@@ -1544,6 +1544,20 @@ report). The proofs are therefore known to reach one commit, and whether they
 reach a second one was not established.
 No unbounded engine was tried on the ported harness.
 
+The run times of the four proofs are given in the following table, alone
+with three jobs and then within a whole ``make formal`` with ``JOBS=3``, both
+on the shared machine. Each proof has a timeout of 900 s, which
+``seq_rpt_order_d3`` came within 74 s of in the second run.
+
+====================  =====  ==============
+Proof                 Alone  ``make formal``
+====================  =====  ==============
+``seq_rpt_order_d2``  157 s  416 s
+``seq_rpt_order_d3``  551 s  826 s
+``seq_rpt_abort_d2``  57 s   186 s
+``seq_rpt_abort_d3``  234 s  368 s
+====================  =====  ==============
+
 The simulation of the same harness runs 200,000 cycles with two instances,
 one at full size (16 entries, 8-bit tags, reports of up to 65 records) and
 one at the size of the proofs. The run of the ported harness made 11,459 and
