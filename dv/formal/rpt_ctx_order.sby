@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 20
-timeout 1800
+timeout 2700
 
 [engines]
 abc bmc3

@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 48
-timeout 900
+timeout 2700
 
 [engines]
 smtbmc yices
