@@ -44,7 +44,6 @@ module lnt_seq_job
     // abort
     input  logic                            abort_hit_i,
     input  entry_t                          abort_entry_i,
-    input  logic                            abort_jobbed_i,
     // detector
     output logic                            job_valid_o,
     input  logic                            job_ready_i,
@@ -70,7 +69,6 @@ module lnt_seq_job
   logic     [           1:0] older_owes;
   logic     [QueueDepth-1:0] jobbed_now;
   logic                      abort_flush;
-  logic     [QueueDepth-1:0] flush_late;
   logic     [QueueDepth-1:0] flush_set;
   logic     [QueueDepth-1:0] flush_pend_q;
   logic     [QueueDepth-1:0] flush_pend_d;
@@ -192,14 +190,13 @@ module lnt_seq_job
   // one per cycle: an abort seen while the detector is gated, a killed
   // occasion whose job is held back but whose transforms may be in flight,
   // and every issued job of a resetting context whose report has not started.
-  assign abort_flush = abort_hit_i && abort_jobbed_i;
+  assign abort_flush = abort_hit_i && (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]);
 
   always_comb begin
-    flush_late = '0;
-    if (abort_flush && !det_en_i) begin
-      flush_late[abort_entry_i] = 1'b1;
-    end
     flush_set = doomed_i & jobbed_i & ~started_i & ~flushed_q;
+    if (abort_flush && !det_en_i) begin
+      flush_set[abort_entry_i] = 1'b1;
+    end
     for (int h = 0; h < NumHalves; h++) begin
       if (kill_i[h] && !slot_pushed_i[h] && slot_corr_i[h] && !slot_doomed_i[h]) begin
         flush_set[slot_cfg_i[h].entry] = 1'b1;
@@ -223,7 +220,7 @@ module lnt_seq_job
     end
   end
 
-  assign flush_pend_d = (flush_pend_q | flush_set | flush_late) & ~flush_issue & live_i;
+  assign flush_pend_d = (flush_pend_q | flush_set) & ~flush_issue & live_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,16 +228,14 @@ module lnt_seq_job
       flushed_q    <= '0;
     end else begin
       flush_pend_q <= flush_pend_d;
-      flushed_q    <= (flushed_q | flush_issue | flush_set | flush_late) & live_i;
+      flushed_q    <= (flushed_q | flush_issue | flush_set) & live_i;
     end
   end
 
   assign det_flush_o = det_en_i && (abort_flush || (flush_pend_q != '0));
   assign det_flush_entry_o = abort_flush ? abort_entry_i : pend_entry;
   // Flushes decided this cycle count as pending, so a reset never ends
-  // between the decision and the mask. A gated abort flush is left out,
-  // because it decides late in the cycle and its context is not resetting.
-  // Its bit is in the mask before a reset of that context can end.
+  // between the decision and the mask
   assign flush_pending_o = flush_pend_q | flush_set;
   assign det_wake_o = job_valid_q || (flush_pend_q != '0);
 
@@ -310,9 +305,6 @@ module lnt_seq_job
   `LNT_ASSERT(JobEntryLive_A, (jobbed_now & ~live_i) == '0)
   `LNT_ASSERT(NoDoomedJob_A, (jobbed_now & doomed_i) == '0)
   `LNT_ASSERT(FlushLive_A, det_flush_o |-> live_i[det_flush_entry_o])
-  `LNT_ASSERT(
-      AbortJobbed_A,
-      abort_hit_i |-> abort_jobbed_i == (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]))
   `LNT_ASSERT(StartHeld_A, (start_i & live_i & ~held_q) == '0)
   `LNT_ASSERT(FireNotHeld_A, (held_set & held_q) == '0)
   `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)

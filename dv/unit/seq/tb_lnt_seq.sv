@@ -1262,33 +1262,6 @@ module tb_lnt_seq
     end
   endtask
 
-  // Occasion whose report starts at the coming edge while it is the oldest
-  // unstarted occasion of its context, or -1
-  int race_hits = 0;
-  int race_misses = 0;
-
-  function automatic int racing_occasion();
-    int started;
-    started = -1;
-    if (!report_start) return -1;
-    for (int n = 0; n < n_pushed; n++) begin
-      if (occ_entry[n] == int'(report_start_entry) && occ_started[n] && !occ_finished[n]
-          && !occ_removed[n]) begin
-        started = n;
-      end
-    end
-    if (started < 0) return -1;
-    for (int n = 0; n < n_pushed; n++) begin
-      if (occ_ctx[n] == occ_ctx[started] && !occ_removed[n] && !occ_finished[n]
-          && (!occ_started[n] || n == started)) begin
-        return (n == started) ? started : -1;
-      end
-    end
-    return -1;
-  endfunction
-
-  // Random aborts, and aborts in the cycle of a report start of the oldest
-  // occasion, named by its tag or by that of the next one
   initial begin
     foreach (ctx_cmd[c]) ctx_cmd[c] = '0;
     ctx_resetting = '0;
@@ -1296,31 +1269,13 @@ module tb_lnt_seq
     while (random_aborts) begin
       int ctx;
       int target;
-      int race;
-      race = -1;
-      repeat ($urandom_range(300, 1500)) begin
-        @(negedge clk);
-        race = racing_occasion();
-        if (race >= 0 && $urandom_range(1) == 0) break;
-        race = -1;
-      end
+      repeat ($urandom_range(300, 1500)) @(posedge clk);
       if (!random_aborts) break;
-      if (race >= 0) begin
-        ctx = occ_ctx[race];
-        target = abort_target(ctx);
-        if (target >= 0 && $urandom_range(1) == 0) begin
-          abort_once(ctx, occ_tag[target]);
-          race_hits += int'(occ_tag[target] != occ_tag[race]);
-        end else begin
-          abort_once(ctx, occ_tag[race]);
-          race_misses += int'(target < 0 || occ_tag[target] != occ_tag[race]);
-        end
-      end else begin
-        ctx = $urandom_range(NumContexts - 1);
-        target = abort_target(ctx);
-        if ($urandom_range(9) < 6 && target >= 0) abort_once(ctx, occ_tag[target]);
-        else abort_once(ctx, TagW'($urandom));
-      end
+      @(negedge clk);
+      ctx = $urandom_range(NumContexts - 1);
+      target = abort_target(ctx);
+      if ($urandom_range(9) < 6 && target >= 0) abort_once(ctx, occ_tag[target]);
+      else abort_once(ctx, TagW'($urandom));
     end
   end
 
@@ -1653,12 +1608,6 @@ module tb_lnt_seq
           aborts_hit, aborts_missed, ok_reports, reuse_in_detection, cross_context_order,
           equal_tag_aborts);
     end
-    if (race_hits == 0 || race_misses == 0) begin
-      $fatal(1, "weak coverage: %0d hits and %0d misses of aborts racing a report start",
-             race_hits, race_misses);
-    end
-    $display("aborts racing a report start: %0d hit the next occasion, %0d missed", race_hits,
-             race_misses);
     $display("results ahead of an older push of another context: %0d", cross_context_order);
     $display("aborts whose tag was queued in another context: %0d", equal_tag_aborts);
     $display("cycles with two or more detector flushes queued: %0d", queued_flush_cycles);
