@@ -357,17 +357,6 @@ hits only if its tag is ``ABORT_TAG``. The flush of a hit whose job has been
 issued leaves in the same cycle. Every other detector flush waits in a mask
 of entries and leaves one per cycle.
 
-The report start comes late in the cycle from the detector, so ``lnt_seq``
-finds the oldest and the second oldest candidate of the commanded context
-from the age matrix and the registered entry state alone, together with
-their tag compares and whether their jobs have been issued. The report
-start then only chooses between the two. A start of the oldest candidate
-moves the target to the second, and any other start leaves it unchanged.
-A flush that an abort queues while the detector is gated is not counted
-in ``proc_busy`` in the cycle of the decision. Its context is not
-resetting, and its bit is in the flush mask before a reset of that context
-can end, so the end of a reset is not moved.
-
 The ingress takes the context from TUSER[23:22] and looks only at the
 waiting entries of that context. The mode of the beat at the port is taken
 from the oldest waiting entry of the context that the beat names, so the
