@@ -730,7 +730,7 @@ the path that failed first under the flat budget.
 Unit or block     Instance in ``lnt_prach_top``  Port paths past 40% of the period
 ================= ============================== =================================================
 lnt_occ_buf       ``u_occ_buf``                  ``in_bank_i`` through the bank decode to the macro write data
-lnt_seq           ``u_seq``                      inputs to outputs (``report_start_i`` to ``det_flush_tag_o``)
+lnt_seq           ``u_seq``                      inputs to outputs (``report_start_i`` to ``det_flush_entry_o``)
 lnt_white_out     ``u_white/u_out``              ``streams_log2_i`` to ``rexp_wr_o``
 lnt_ifft_sdf      ``u_ifft/gen_sdf[7]``          after ``in_data_i``, stage with twiddle multiplier
 lnt_ifft_sdf_even ``u_ifft/gen_sdf[6]``          not tried with the flat budget, stage without multiplier
