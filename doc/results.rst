@@ -224,7 +224,8 @@ flip-flops, among them the registered weight request of the register file and
 the lock bits of the queue, and the sequence number of the transform metadata
 adds 16. With the cell contexts, 2,610 of 80,125 flip-flops are always on in
 the small build and 2,610 of 241,767 in the large build (``make power-ffs`` on
-the RTL of commit 4075dad). The additions are the per-context command, status,
+the RTL of commit fa8e668, which differs from the RTL of this release only in
+the flush compare of the detector banks). The additions are the per-context command, status,
 push result and discard counter logic of the register pages and the per-context
 queue counts and reset state.
 
@@ -232,7 +233,8 @@ queue counts and reset state.
 -----------------
 
 The figures of the cell contexts are given in the following table. Each was
-measured in both builds by the test named, on the RTL of commit 4075dad.
+measured in both builds by the test named, in the ``.ci/run`` of commit
+2774627.
 
 .. list-table::
    :header-rows: 1
@@ -768,8 +770,8 @@ of whole builds and of single units are given in the following table.
      - Measured
      - Make target
    * - Synthesis of the small build, ASAP7, before placement, RTL with the
-       cell contexts (the RTL of commit 4075dad, synthesized on the same RTL in
-       its own branch)
+       cell contexts, the per-bank kill of the detector and an abort target
+       of the sequencer found from registered state (commit 4075dad)
      - no negative setup slack
      - Miss. 896,439 cells, 152,324.7 um2, 80 macros, 78,886 flip-flops.
        Worst setup -90.7 ps at WC on 99 endpoints (``paddr_i`` to the read
@@ -777,7 +779,11 @@ of whole builds and of single units are given in the following table.
        global page and four context pages) and +448.8 ps at BC, hold +47.7 ps
        at WC and -2.0 ps at BC on 72 macro data pins (left to the layout
        repair). The next worst paths, -77.8 ps, run from the queue entries
-       through the sequencer's abort target to the detector's scan engines
+       through the sequencer's abort target to the detector's scan engines.
+       The registered abort target failed the coverage build of ``seq_small``
+       (an occasion of context 0 aborted after a reset of context 1) and was
+       taken out again, so the RTL of this release has the per-bank kill
+       alone and was not synthesized
      - ``make synth-small`` (1,640 s of synthesis beside other jobs, 2.4 GB)
    * - Synthesis of the small build, ASAP7, before placement, first RTL with
        the cell contexts (commit b6895c1)
