@@ -160,6 +160,17 @@ export CORE_ASPECT_RATIO    ?= 1
 export CORE_MARGIN          ?= 2
 export MACRO_PLACE_HALO     = 2 2
 
+# lnt_occ_buf places its 16 macros by script, in two rows whose clock pins
+# meet in the gap between them, with its clock pin on the die edge in line
+# with that gap. The automatic placement spread the macro clock pins over the
+# die, the macro clock arrived up to 500 ps late at BC, and the write pins,
+# whose inputs change 471 ps after the ideal edge, needed 1,663 hold buffers
+# that did not fit beside the macros.
+ifeq ($(LNT_TOP),lnt_occ_buf)
+  export MACRO_PLACEMENT_TCL = $(LNT_ROOT)/syn/lnt_occ_buf_macros.tcl
+  export IO_CONSTRAINTS      = $(LNT_ROOT)/syn/lnt_occ_buf_pins.tcl
+endif
+
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
