@@ -1515,6 +1515,25 @@ buffer limit with -350 ps of hold at the macro pins, because the budget's
 minimum delays leave out the clock tree of the launching flop, so the minimum
 delays of every budget now keep the flat 20% (``doc/design.rst`` section 7.1).
 
+The cause of the hold buffers was the macro placement. The write pins of the
+macros are driven from the unit's input ports through a multiplexer, with the
+flat minimum input delay, and the automatic macro placer left 4 um between
+facing pin edges, so the macro clock arrived 492 ps late at BC with a 388 ps
+slew at the clock pins and 1,191 write pins missed hold. ``lnt_occ_buf`` now
+places its macros by script (``syn/lnt_occ_buf_macros.tcl``) in two rows of
+four columns, the two macros of a bank facing each other across a 20 um
+channel and every clock pin at the gap between the rows, with the clock input
+on the die edge in line with that gap (``syn/lnt_occ_buf_pins.tcl``). The
+clock period, the 20 ps hold margin and the 40% utilization are unchanged. On
+this floorplan clock tree synthesis inserted 1 hold buffer, the macro clock
+latency is 268 ps at BC, and after global routing (0 overflow) a query of the
+saved database gives +631.5 / +921.1 ps of setup and +104.4 / +49.3 ps of hold
+at WC / BC. Both layouts on it were stopped by the kernel in the first
+iteration of detailed routing, at 17.3 GB (4 router threads, 51 min) and
+17.0 GB (2 threads, resumed from global routing, 46 min), beside a synthesis
+and simulations, so ``make pnr-lnt_occ_buf`` printed no figures. The router's
+memory did not follow its thread count.
+
 Under the flat budget of 40% of the period, ``lnt_seq``, the output block of
 ``lnt_white``, the stages of ``lnt_ifft``, the scan of ``lnt_det`` and the
 weight memory block of ``lnt_beam`` cannot meet timing alone, because paths run
@@ -1902,6 +1921,25 @@ outside the table each of ``det_rs_tie``, ``det_small_rs_tie`` and
 
 11.10 Test Independence
 -----------------------
+
+The tests of the cell contexts have the following limits. With
+``NUM_CONTEXTS`` = 4 every value of the two-bit context field of TUSER names a
+context, so the discard of a packet of an unknown context and the global
+``DISCARDS`` count are reached only by ``ingress_small``, whose unit build has
+2 contexts, and the top-level tests read the global counter as zero. The
+access to a context in the first cycle after its reset ends is made by the
+testbench as soon as its STATUS poll sees ``RESETTING`` low, which is the first
+or the second cycle after the fall. The order of reports across contexts is
+judged only for contexts whose ring never waits, halts or is disabled in a
+test, from the address handshakes of the report headers. The resets of
+``top_ctx_reset_*`` and ``top_ctx_equal_tags_*`` that aim at a processing phase
+land at times estimated from the phase times of section 8 of the interface
+specification. The expected values of the unit tests of the register pages,
+the descriptor pool and the report writer are coded from the specification by
+the designers of those units, and the same rules are checked at the top level
+against the bit-accurate model, which was written from the specification
+alone.
+
 
 Item 15 of ``doc/design_review.rst`` (a second occasion's start overwriting the
 retry loading that the first still needs) is exercised by

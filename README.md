@@ -134,8 +134,10 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The timing run of the linked large build needs 10.1 GB and its link 5.6 GB, so it is run where 11 GB are free (11.1).
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
-- `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_tag_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `lnt_comb` and `lnt_occ_buf` miss layout, because the detailed routing of `lnt_comb` was stopped before it finished, by the kernel for memory beside other jobs, and the last `lnt_occ_buf` attempts could not place their buffers (11.2).
+- `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
+- `make synth-small` misses setup with the cell contexts: -455.8 ps at WC on the first RTL (report start through the abort decision to the detector flush) and -90.7 ps on an RTL with a registered abort target and a per-bank detector kill (APB address to the read data of the register pages). The registered abort target failed a unit test and was taken out, so the RTL of this release, with the per-bank kill alone, was not synthesized (6, 11.1).
+- `make gls` and the large-build unit synthesis were not run on the RTL with the cell contexts (6, 7).
+- `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
 - `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic around the blocks of `lnt_corr` and `lnt_beam` is only synthesized (8, 11.2).
@@ -149,6 +151,11 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - A dropped beam-mode packet is discarded at one beat per two cycles, because the rest of the packet runs at the beam-mode rate (11.5).
 - The lock release cycles after a commit, an abort or a drop are measured at the ports and judged for consistency only, because the specification does not fix them (11.6).
 - The register-file unit test checks the lock release at the queue inputs only, because it drives commit, drop and abort directly (11.6).
+- With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is reached only by the ingress unit test, built with 2 contexts (11.10).
+- The access to a context in the first cycle after its reset ends lands in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
+- The order of reports across contexts is judged only for contexts whose ring never waits, halts or is disabled in a test, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
+- An entry whose detector job was dropped by a context reset returns to the pool only when the detector has passed it, so a push can meet QUEUE_FULL for a few hundred cycles after a reset with a full pool (3.7 of `doc/design.rst`).
+- The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44, and the order proof reaches only the first commit. The sequencer and writer proofs run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
 - `make gls-reset` needs about 8.7 GB in the Icarus elaboration, so it is run alone or where 9 GB are free (11.7).
 - The `lnt_ifft` delay lines hold 1,788 words per lane instead of 1,024, because each output beat carries four adjacent bins (11.8).
