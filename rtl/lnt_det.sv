@@ -91,7 +91,6 @@ module lnt_det #(
   logic [JobSlots-1:0] reset_kill;
   logic [MaxContexts-1:0] resetting;
   logic [JobSlots-1:0] kill;
-  logic [Banks-1:0] bank_kill;
   logic acc_killed;
   logic plan_drop;
   entry_t plan_drop_entry;
@@ -312,20 +311,7 @@ module lnt_det #(
     for (int s = 0; s < JobSlots; s++) begin
       reset_kill[s] = slot_valid[s] && !silent_q[s] && resetting[job_q[s].cfg.ctx] &&
           !(SlotW'(s) == head_q && header_accept);
-      kill[s] = reset_kill[s] || (flush_i && target_hit[s]);
-    end
-  end
-
-  // Kill per profile bank
-  // The flush entry arrives late from the sequencer, so each bank compares
-  // it with the entry of its own slot instead of selecting from kill.
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      logic [SlotW-1:0] slot;
-      slot = bank_info_q[b].slot;
-      bank_kill[b] = reset_kill[slot] ||
-          (flush_i && slot_valid[slot] && !silent_q[slot] &&
-           (job_q[slot].cfg.entry == flush_entry_i) && !(slot == head_q && header_accept));
+      kill[s] = reset_kill[s] || (abort_now && target_slot == SlotW'(s));
     end
   end
 
@@ -415,7 +401,7 @@ module lnt_det #(
         acc_open_q <= 1'b0;
         acc_bank_q <= !acc_bank_q;
       end
-      if (acc_open_q && bank_kill[acc_bank_q]) begin
+      if (acc_open_q && kill[bank_info_q[acc_bank_q].slot]) begin
         acc_open_q <= 1'b0;
       end
     end
@@ -488,7 +474,7 @@ module lnt_det #(
       if (!rst_ni) begin
         bank_state_q[b] <= BankFree;
         bank_info_q[b]  <= '0;
-      end else if (bank_state_q[b] != BankFree && bank_kill[b]) begin
+      end else if (bank_state_q[b] != BankFree && kill[bank_info_q[b].slot]) begin
         bank_state_q[b] <= BankFree;
       end else if (take && !acc_open_q && acc_bank_q == 1'(b)) begin
         bank_state_q[b] <= BankAcc;
@@ -574,7 +560,7 @@ module lnt_det #(
       (count_q != '0) && (bank_info_q[scan_sel].slot == head_q) && !inflight[scan_sel] &&
       report_idle && !head_complete_q && !flush_i &&
       (!head_restricted || plan_complete[scan_sel]);
-  assign scan_kill = (bank_state_q[scan_bank_q] == BankScan) && bank_kill[scan_bank_q];
+  assign scan_kill = (bank_state_q[scan_bank_q] == BankScan) && kill[bank_info_q[scan_bank_q].slot];
   assign plain_start = scan_start && !head_restricted;
   assign rs_start = scan_start && head_restricted;
 
@@ -760,9 +746,6 @@ module lnt_det #(
               rec_valid_o && !rec_ready_i && !flush_i && kill == '0 |=> rec_valid_o && $stable
               (rec_o))
   `LNT_ASSERT(JobStable_A, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
-  `LNT_ASSERT(OneFlushTarget_A, $onehot0(entry_hit))
-  `LNT_ASSERT(BankKillFirst_A, bank_kill[0] == kill[bank_info_q[0].slot])
-  `LNT_ASSERT(BankKillSecond_A, bank_kill[1] == kill[bank_info_q[1].slot])
   `LNT_ASSERT(BeatStable_A, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_word_i)
                             && $stable(in_meta_i) && $stable(in_last_i))
   `LNT_ASSERT(ReportRoom_A, scan_rec_valid |-> det_count_q < ReportCountW'(ReportDepth))
