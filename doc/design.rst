@@ -230,11 +230,6 @@ no bit, because the entry may later carry a new occasion. The sequencer must
 therefore flush only an entry whose job has been issued and whose report
 start it has not seen, apart from a start in the flush cycle.
 
-Each of the two profile banks compares the flush entry with the entry of
-the job slot that it holds, rather than selecting from the kill of every
-slot. The flush entry then passes one 4-bit compare before the kill of the
-scan engines, the bank state and the accumulator.
-
 A report leaves the detector as store records. The detection records go
 first, at record index 1 to D in increasing preamble order, and the header
 goes last, at index 0 with ``last`` set. The report has started when the

@@ -80,21 +80,24 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Latency of a back-to-back B4 pair every 212,500 cycles, large build
        (first / second)
      - 106,000 cycles
-     - 56,146 / 73,833 worst over three pairs
+     - 56,146 / 73,833 worst over three pairs (the same with the cell contexts)
      - ``make test`` (``top_pair_latency_large``)
    * - Latency of the same pair, small build (first / second)
      - 106,000 cycles
-     - 22,856 / 33,432 worst over three pairs
+     - 22,856 / 33,432 worst over three pairs, 22,854 / 33,430 with the cell
+       contexts
      - ``make test`` (``top_pair_latency_small``)
    * - Latency of the same pair with the preamble-free source, large build
        (first / second)
      - 106,000 cycles
-     - 42,498 / 60,168 worst over three pairs
+     - 42,498 / 60,168 worst over three pairs, 42,498 / 60,173 with the cell
+       contexts
      - ``make test`` (``top_pair_latency_free_large``)
    * - Latency of the same pair with the preamble-free source, small build
        (first / second)
      - 106,000 cycles
-     - 18,831 / 29,413 worst over three pairs
+     - 18,831 / 29,413 worst over three pairs, 18,837 / 29,410 with the cell
+       contexts
      - ``make test`` (``top_pair_latency_free_small``)
    * - Whitened output EVM against SciPy float64, loaded condition number up to
        10^4, RTL
@@ -249,30 +252,30 @@ measured in both builds by the test named, in the ``.ci/run`` of commit
        pair per slot of 212,500 cycles, eight slots, worst latency from the
        last beat
      - 106,000 cycles
-     - @ROT@
+     - 73,826 / 33,440 cycles over 16 reports
      - ``make test`` (``top_ctx_rotation_*``)
    * - Shared slot: two contexts send direct-mode B4 pairs at the full stream
        count in one slot, four slots. First pair of the slot, worst latency
        from the last beat (first / second occasion)
      - 106,000 cycles
-     - @SH1@
+     - 56,150 / 73,835 and 22,854 / 33,436 cycles
      - ``make test`` (``top_ctx_shared_*``)
    * - Shared slot, second pair of the slot, worst latency from its line-rate
        last beat (first / second occasion), and every report of a slot
        committed before the next slot begins
      - stated, about 123,000 cycles for the fourth occasion in the large build
-     - @SH2@
+     - 104,835 / 122,521 and 44,023 / 54,600 cycles, every slot committed before the next
      - ``make test`` (``top_ctx_shared_*``)
    * - Context 0 with every other context idle, B4 pair every 212,500 cycles
        (first / second)
      - 106,000 cycles, figures of the block without contexts
-     - @PAIR@
+     - 56,146 / 73,833 and 22,854 / 33,430 cycles (preamble-free source 42,498 / 60,173 and 18,837 / 29,410)
      - ``make test`` (``top_pair_latency_*``)
    * - Context 1's ring full, halted by DECERR and disabled after a reset,
        with long reports, while context 0 sends B4 pairs, worst latency of
        context 0
      - 106,000 cycles
-     - @STUCK@
+     - 73,833 / 33,439 cycles
      - ``make test`` (``top_ctx_ring_stuck_*``)
    * - Flip-flops behind a disabled clock enable while idle with every
        context and ring enabled, worst cycle

@@ -107,15 +107,18 @@ and `doc/results.rst` gives every figure in full.
 
 | Figure | Target | Measured | Measured on | Make target |
 |---|---|---|---|---|
-| Latency of a back-to-back B4 pair every 212,500 cycles, sequence source, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | not recorded | `make test` (`top_pair_latency_large`) |
-| Same, small build | 106,000 cycles | 22,856 / 33,432 worst over three pairs | not recorded | `make test` (`top_pair_latency_small`) |
-| Same, preamble-free source, large build | 106,000 cycles | 42,498 / 60,168 worst over three pairs | not recorded | `make test` (`top_pair_latency_free_large`) |
-| Same, preamble-free source, small build | 106,000 cycles | 18,831 / 29,413 worst over three pairs | not recorded | `make test` (`top_pair_latency_free_small`) |
+| Latency of a back-to-back B4 pair every 212,500 cycles, sequence source, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_large`) |
+| Same, small build | 106,000 cycles | 22,854 / 33,430 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_small`) |
+| Same, preamble-free source, large build | 106,000 cycles | 42,498 / 60,173 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_free_large`) |
+| Same, preamble-free source, small build | 106,000 cycles | 18,837 / 29,410 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_free_small`) |
+| Four contexts in rotation with different configurations, one B4 pair per slot over eight slots, large / small build | 106,000 cycles | 73,826 / 33,440 worst | commit 2774627 | `make test` (`top_ctx_rotation_*`) |
+| Two direct-mode contexts sharing a slot over four slots, first pair from its last beat, large / small build (first / second) | 106,000 cycles | 56,150 / 73,835 and 22,854 / 33,436 | commit 2774627 | `make test` (`top_ctx_shared_*`) |
+| Same, second pair from its line-rate last beat, every report committed within its slot | stated, about 123,000 for the fourth occasion (large) | 104,835 / 122,521 and 44,023 / 54,600, every slot met | commit 2774627 | `make test` (`top_ctx_shared_*`) |
 | EVM of the factor L handed to the whitener | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue) | RTL of commit fef560d, same figures on commit f92df7c | `make detection` |
-| Flip-flops behind a disabled clock enable while idle, small / large build | 95% | 97.1% / 99.1% (96.57% / 98.59% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit f92df7c | `make test` (`top_power_*`) with `make power-ffs` |
+| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 4075dad (330 s on 3 jobs), the same figures as on commit fef560d before the contexts | `make detection` |
+| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.74% / 98.92% (95.24% / 97.62% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit fa8e668 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% / 92.3%, 131 of 131 cover points | commit 0f99ac3 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 77 rows: 74 killed, 1 proved equivalent by eqy, 2 waived. The table has 76 rows since commit f08e590 removed m089 | commit 0f99ac3 | `make mutants` |
 | Formal proofs | | 19 proofs, 4 unbounded and 15 bounded at depths 16 to 48 | commit 0f99ac3 | `make formal` |
