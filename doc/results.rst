@@ -784,9 +784,13 @@ of whole builds and of single units are given in the following table.
        repair). The next worst paths, -77.8 ps, run from the queue entries
        through the sequencer's abort target to the detector's scan engines.
        The registered abort target failed the coverage build of ``seq_small``
-       (an occasion of context 0 aborted after a reset of context 1) and was
-       taken out again, so the RTL of this release has the per-bank kill
-       alone and was not synthesized
+       (an occasion of context 0 aborted after a reset of context 1), and mutant
+       row m100, drawn on the abort line of the detector, survived every test
+       tried with the per-bank kill (``det_flush``, ``det_rs_flush``,
+       ``det_rs_flush_late``, ``det_small_rs_flush``, ``top_rs_abort_small``,
+       ``top_rs_abort_sweep_small``). Both changes were taken out again, so
+       the RTL of this release has the sequencer and detector of commit
+       b6895c1 with its functional fixes and was not synthesized
      - ``make synth-small`` (1,640 s of synthesis beside other jobs, 2.4 GB)
    * - Synthesis of the small build, ASAP7, before placement, first RTL with
        the cell contexts (commit b6895c1)

@@ -138,7 +138,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `make synth-small` misses setup with the cell contexts: -455.8 ps at WC on the first RTL (report start through the abort decision to the detector flush) and -90.7 ps on an RTL with a registered abort target and a per-bank detector kill (APB address to the read data of the register pages). The registered abort target failed a unit test and was taken out, so the RTL of this release, with the per-bank kill alone, was not synthesized (6, 11.1).
+- `make synth-small` misses setup with the cell contexts: -455.8 ps at WC on the first RTL (report start through the abort decision to the detector flush) and -90.7 ps on an RTL with a registered abort target and a per-bank detector kill (APB address to the read data of the register pages). The registered abort target failed a unit test and the per-bank kill left a mutant row uncaught, so both were taken out and the RTL of this release was not synthesized (6, 11.1).
 - `make gls` and the large-build unit synthesis were not run on the RTL with the cell contexts (6, 7).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
