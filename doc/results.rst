@@ -21,13 +21,15 @@ line is gone. No figure in this document was measured on commit f08e590.
 =========
 
 Release 1.0 has every feature of ``README.md`` except the preamble-free
-covariance source, the restricted cyclic-shift sets and the beam-domain front
-end, which were added after it. Its known issues hold no missing feature, no
-known data corruption and no hang. Release 1.0 was checked with the CI targets,
-with ``make synth-small`` and ``make gls`` on the netlist of the small build,
-and with ``make pnr`` unit by unit. The preamble-free source, the restricted
-sets and the beam front end are built through the whole block, each with its
-specification, models, RTL and tests in CI.
+covariance source, the restricted cyclic-shift sets, the beam-domain front end
+and the cell contexts, which were added after it. Its known issues hold no
+missing feature, no known data corruption and no hang. Release 1.0 was checked
+with the CI targets, with ``make synth-small`` and ``make gls`` on the netlist
+of the small build, and with ``make pnr`` unit by unit. The preamble-free
+source, the restricted sets, the beam front end and the cell contexts are built
+through the whole block, each with its specification, models, RTL and tests in
+CI. The cell contexts miss ``make synth-small`` and were not taken through
+``make gls`` or the large-build unit synthesis (section 11.1).
 
 2 Continuous Integration
 ========================
@@ -1385,9 +1387,23 @@ Proved equivalent by eqy  1 (m082)
 Waived as equivalent      2 (m017 and m046)
 ========================  =================
 
-Commit f08e590 removed row m089, whose line of ``rtl/lnt_det.sv`` is gone, so
-the table now has 76 rows (73 marked killed, m082 proved, m017 and m046
-waived). No run of the 76-row table is recorded.
+Commit f08e590 removed row m089, whose line of ``rtl/lnt_det.sv`` is gone.
+
+With the cell contexts the table has 79 rows. Their interfaces removed or
+rewrote the lines of 16 rows, which left the table by the rule of its header
+(m001, m008, m011, m024, m031, m038 to m041, m062, m063, m067, m077, m079, m083
+and m086). Twenty rows, m092 to m111, were then drawn by ``shuf`` over the RTL
+lines changed since commit f08e590 (``dv/mutants/draw.py --seed 2912 --count
+20 --changed f08e590``), 10 in control and 10 in the datapath. Row m107 does
+not build and left the table. Five rows survived the test recorded by the
+draw and are caught by the test that the table now names: m100 by
+``det_flush``, m101 by ``regs_large``, and m099, m104 and m110 by new cases of
+``desc_q_large`` (the weight lock of a queued beam occasion and the limits of
+PREAMBLES, LOAD and RETRY_LOAD). In ``.ci/run`` at commit 113e062 ``make
+mutants`` ran 78 rows: 75 killed, m082 proved equivalent by eqy, m017 and m046
+waived. Row m098 was out of the table in that run, because a later change had
+removed its line; that change was reverted, the row went back with its line,
+and a run of it alone killed it with ``seq_large``.
 
 The 14 rows of the beam front end (m072 to m085) were drawn by ``shuf`` over
 the lines changed since commit 80c52e6, 7 of them in control. Rows m086 to
@@ -1412,10 +1428,13 @@ were removed or rewritten.
 
 ``make coverage`` reports every RTL file and judges each against the goal of
 90% of lines and of branches and every cover point hit. In ``.ci/run`` at
-commit 0f99ac3 it ran 227 tests in 491 s on 8 jobs and measured 99.3% of lines
-and 98.6% of branches overall. The lowest file had 93.9% of lines
-(``lnt_ingress_store``) and the lowest 92.3% of branches (``lnt_white_lane``),
-131 of 131 cover points were hit, and 6 exclusions are kept with their reasons.
+commit 113e062, with the cell contexts, it ran 254 tests in 453 s on 8 jobs and
+measured 99.2% of lines and 98.9% of branches overall. The lowest file had
+93.2% of lines (``lnt_det_plan``) and the lowest 92.3% of branches
+(``lnt_white_lane``), 154 of 154 cover points were hit, and 6 exclusions are
+kept with their reasons. In ``.ci/run`` at commit 0f99ac3, before the
+contexts, it ran 227 tests in 491 s and measured 99.3% and 98.6%, with 131 of
+131 cover points. The table below is that of commit 0f99ac3.
 
 The files are grouped by unit in the following table (common holds the FIFO,
 RAM, clock gate and reset wrappers). The lowest files are ``lnt_ingress_store``

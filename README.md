@@ -119,11 +119,11 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 4075dad (330 s on 3 jobs), the same figures as on commit fef560d before the contexts | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.74% / 98.92% (95.24% / 97.62% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit fa8e668 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.6% overall, lowest file 93.9% / 92.3%, 131 of 131 cover points | commit 0f99ac3 | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 77 rows: 74 killed, 1 proved equivalent by eqy, 2 waived. The table has 76 rows since commit f08e590 removed m089 | commit 0f99ac3 | `make mutants` |
+| Line / branch coverage of every RTL file | 90% | 99.2% / 98.9% overall over 254 tests, lowest file 93.2% / 92.3%, 154 of 154 cover points | commit 113e062 | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 78 rows run: 75 killed, 1 proved equivalent by eqy, 2 waived. Row m098 went back into the table afterwards and was killed in a run of its own | commit 113e062 | `make mutants` |
 | Formal proofs | | 19 proofs, 4 unbounded and 15 bounded at depths 16 to 48 | commit 0f99ac3 | `make formal` |
 | CI time | | 19 min 13 s on eight cores, 66 min 13 s on two cores | commits 0f99ac3 and 257ee04 | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +344.1 ps at WC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit fef560d (the final RTL) | `make synth-small` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | Miss with the cell contexts: -455.8 ps at WC (commit b6895c1), -90.7 ps with two timing changes that were then taken out; +344.1 ps before the contexts | RTL of commits b6895c1 and 4075dad, fef560d before the contexts | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +402.8 ps at WC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit fef560d | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlists of commit fef560d and four earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, commit ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
