@@ -1477,6 +1477,21 @@ Each known issue of ``README.md`` is given here with its figures and reasons.
 11.1 Synthesis and Timing
 -------------------------
 
+The cell contexts miss setup in ``make synth-small`` after two attempts. The
+first RTL gave -455.8 ps at WC on a loop that starts at the detector's report
+start, runs through the sequencer's abort decision against the oldest
+descriptor of the context and the detector flush, and ends in the
+restricted-set scan and the free list of the descriptor pool. Finding the abort
+target from registered state and comparing the flush entry per profile bank
+brought it to -90.7 ps, where the worst path runs from ``paddr_i`` to the read
+data register of the register pages, whose multiplexer now spans five pages.
+The registered abort target failed the coverage build of ``seq_small`` (an
+occasion of context 0 aborted after a reset of context 1), and with the
+per-bank kill mutant row m100 survived every test tried, so both changes were
+taken out of this RTL, which was therefore not synthesized. ``make gls``,
+``make synth-large`` and the large-build unit synthesis were not run with the
+cell contexts.
+
 The linked large build is timed before placement only. Its hold at BC is -2.0
 ps on 288 macro data pins, left to the hold repair of the layout, and no
 netlist of the large build was simulated.
