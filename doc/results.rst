@@ -34,10 +34,17 @@ CI. The cell contexts miss ``make synth-small`` and were not taken through
 2 Continuous Integration
 ========================
 
-``.ci/run`` ends with a table of the seconds of each target. At commit 0f99ac3,
-``.ci/run`` on a clean clone with an empty HOME passed in 19 min 13 s on eight
-cores (JOBS unset) on an otherwise idle machine. The time of each target is
-given in the following table.
+``.ci/run`` ends with a table of the seconds of each target. With the cell
+contexts, ``.ci/run`` on a clean clone of commit 113e062 with an empty HOME
+passed in 33 min 9 s on eight cores (JOBS unset), beside the last minutes of a
+detection run: lint 13 s, elab 31 s, coverage 460 s, mutants 474 s and formal
+1,011 s. The proofs of the report writer and of the sequencer with the writer
+grew several times slower with the report store, so formal is now the longest
+target, and no two-core run was made. The later commits of this release change
+documents, restore mutant row m098 (killed in a run of its own) and give no
+other file a change. At commit 0f99ac3, before the contexts, ``.ci/run``
+passed in 19 min 13 s on eight cores on an otherwise idle machine. The time of
+each target of that run is given in the following table.
 
 =================  ===========================  =========================
 Target             Eight cores, commit 0f99ac3  Two cores, commit 257ee04

@@ -121,8 +121,8 @@ and `doc/results.rst` gives every figure in full.
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.74% / 98.92% (95.24% / 97.62% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit fa8e668 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.2% / 98.9% overall over 254 tests, lowest file 93.2% / 92.3%, 154 of 154 cover points | commit 113e062 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 78 rows run: 75 killed, 1 proved equivalent by eqy, 2 waived. Row m098 went back into the table afterwards and was killed in a run of its own | commit 113e062 | `make mutants` |
-| Formal proofs | | 19 proofs, 4 unbounded and 15 bounded at depths 16 to 48 | commit 0f99ac3 | `make formal` |
-| CI time | | 19 min 13 s on eight cores, 66 min 13 s on two cores | commits 0f99ac3 and 257ee04 | `.ci/run` |
+| Formal proofs | | 22 proofs, 4 unbounded and 18 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit 113e062 | `make formal` |
+| CI time | | 33 min 9 s on eight cores (formal 1,011 s); 19 min 13 s and 66 min 13 s on two cores before the contexts | commit 113e062, commits 0f99ac3 and 257ee04 before | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | Miss with the cell contexts: -455.8 ps at WC (commit b6895c1), -90.7 ps with two timing changes that were then taken out; +344.1 ps before the contexts | RTL of commits b6895c1 and 4075dad, fef560d before the contexts | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +402.8 ps at WC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit fef560d | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlists of commit fef560d and four earlier commits | `make gls` |
@@ -140,6 +140,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
 - `make synth-small` misses setup with the cell contexts: -455.8 ps at WC on the first RTL (report start through the abort decision to the detector flush) and -90.7 ps on an RTL with a registered abort target and a per-bank detector kill (APB address to the read data of the register pages). The registered abort target failed a unit test and the per-bank kill left a mutant row uncaught, so both were taken out and the RTL of this release was not synthesized (6, 11.1).
 - `make gls` and the large-build unit synthesis were not run on the RTL with the cell contexts (6, 7).
+- `.ci/run` takes 33 min on eight cores with the cell contexts, formal 1,011 s of it, because the report store made the writer proofs several times slower, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
