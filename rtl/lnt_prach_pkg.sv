@@ -555,6 +555,14 @@ package lnt_prach_pkg;
     return (lra == LRA_839) ? LraW'(LraLong) : LraW'(LraShort);
   endfunction
 
+  // First record of the report store slot of an entry, entry x 65 as entry x 64
+  // plus entry
+  localparam int unsigned ReportStoreAddrW = $clog2(QueueDepth * MaxReportRecords);
+
+  function automatic logic [ReportStoreAddrW-1:0] report_slot_base(entry_t entry);
+    return ReportStoreAddrW'({entry, 6'b0}) + ReportStoreAddrW'(entry);
+  endfunction
+
   // Serial order of occasion sequence numbers, modulo 2^SeqW
   function automatic logic seq_after(logic [SeqW-1:0] later, logic [SeqW-1:0] earlier);
     logic [SeqW-1:0] ahead;

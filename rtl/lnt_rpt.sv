@@ -361,7 +361,7 @@ module lnt_rpt #(
         sel_ctx_q <= pick_ctx;
         sel_entry_q <= head_entry[pick_ctx];
         sel_len_q <= head_len[pick_ctx];
-        sel_base_q <= StoreAddrW'({head_entry[pick_ctx], 6'b0}) + StoreAddrW'(head_entry[pick_ctx]);
+        sel_base_q <= StoreAddrW'(report_slot_base(head_entry[pick_ctx]));
         sel_status_q <= head_status[pick_ctx];
       end
       if (start) begin

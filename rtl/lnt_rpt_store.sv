@@ -117,9 +117,9 @@ module lnt_rpt_store
     end
   end
 
-  // Slot base entry x 65, as entry x 64 plus entry
-  assign write_addr = StoreAddrW'({write_rec_q.entry, 6'b0}) + StoreAddrW'(write_rec_q.entry) +
-      StoreAddrW'(write_rec_q.index);
+  assign write_addr = StoreAddrW'(report_slot_base(
+      write_rec_q.entry
+  )) + StoreAddrW'(write_rec_q.index);
 
   // A record of a context that started its reset while the record sat in the
   // write stage is still written to the RAM but never counted
