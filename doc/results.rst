@@ -41,8 +41,12 @@ detection run: lint 13 s, elab 31 s, coverage 460 s, mutants 474 s and formal
 1,011 s. The proofs of the report writer and of the sequencer with the writer
 grew several times slower with the report store, so formal is now the longest
 target, and no two-core run was made. The later commits of this release change
-documents, restore mutant row m098 (killed in a run of its own) and give no
-other file a change. At commit 0f99ac3, before the contexts, ``.ci/run``
+documents, restore mutant row m098 (killed in a run of its own), and compute
+the slot base of the report store in one package function for the writer and
+the store (commit 777bcdc, checked with make lint, make elab, the ``rpt*``
+tests, ``top_smoke_small``, ``top_ctx_mixed_small``,
+``top_ctx_ring_stuck_small``, ``top_ctx_reset_small`` and the simulations of
+the two writer harnesses, not with a whole ``.ci/run``). At commit 0f99ac3, before the contexts, ``.ci/run``
 passed in 19 min 13 s on eight cores on an otherwise idle machine. The time of
 each target of that run is given in the following table.
 
