@@ -103,6 +103,7 @@ module lnt_regs #(
   localparam int unsigned IrqDiscardBit = 3;
   localparam int unsigned SummaryGlobalBit = 8;
   localparam int unsigned QuotaSumW = QuotaW + 2;
+  localparam int unsigned NumPages = NumContexts + 1;
   localparam logic [QuotaW-1:0] QuotaReset = QuotaW'(QueueDepth / NumContexts);
   localparam logic [RootW-1:0] RootMax = RootW'(LraLong - 1);
 
@@ -131,15 +132,17 @@ module lnt_regs #(
   reg_sel_e                   global_sel;
   reg_sel_e                   context_sel;
   reg_sel_e                   setup_sel;
+  logic                       setup_common;
   logic                       setup_err;
   logic                       setup_size_low;
-  logic                       setup_refused;
-  logic     [           31:0] setup_page_rdata;
-  logic     [           31:0] setup_rdata;
+  logic                       setup_ring_locked;
   logic     [           31:0] global_rdata;
   logic     [      RootW-1:0] setup_root;
+  logic                       root_bad;
   logic     [     QuotaW-1:0] setup_quota;
-  logic     [  QuotaSumW-1:0] quota_sum;
+  logic     [  QuotaSumW-1:0] quota_others      [NumContexts];
+  logic     [  QuotaSumW-1:0] quota_room        [NumContexts];
+  logic                       quota_over;
   logic                       setup_set_locked;
   logic                       weight_read_start;
   logic                       weight_read_wait;
@@ -152,7 +155,10 @@ module lnt_regs #(
   context_t                   access_ctx_q;
   logic                       access_write_q;
   logic                       pslverr_q;
-  logic     [           31:0] prdata_q;
+  logic     [   NumPages-1:0] read_page_d;
+  logic     [   NumPages-1:0] read_page_q;
+  logic     [           31:0] global_data_q;
+  logic     [           31:0] prdata;
   logic     [            5:0] access_index_q;
   logic                       size_refused_q;
   logic                       bank_write;
@@ -173,7 +179,7 @@ module lnt_regs #(
 
   // Context pages
   logic     [           31:0] page_rdata        [NumContexts];
-  logic     [NumContexts-1:0] page_refused;
+  logic     [NumContexts-1:0] page_ring_locked;
   logic     [NumContexts-1:0] page_size_low;
   logic     [NumContexts-1:0] page_write;
   logic     [NumContexts-1:0] page_pending;
@@ -274,67 +280,87 @@ module lnt_regs #(
     endcase
   end
 
-  assign setup_sel  = setup_global ? global_sel : (setup_context ? context_sel : REG_NONE);
+  assign setup_sel = setup_global ? global_sel : (setup_context ? context_sel : REG_NONE);
+
+  // ID and CAPS of a context page are read from the global word
+  assign setup_common = setup_offset == AddrId || setup_offset == AddrCaps;
 
   // Root value as it will be written, missing bytes taken as zero
   assign setup_root = RootW'(apply_strobe('0, pwdata_i, pstrb_i));
+  assign root_bad = setup_root == '0 || setup_root > RootMax;
+
+  // Room that the other quotas leave to each quota, from the bank alone, so
+  // that a QUOTA write compares its new value and adds nothing
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      quota_others[c] = '0;
+      for (int o = 0; o < NumContexts; o++) begin
+        if (o != c) begin
+          quota_others[c] = quota_others[c] + QuotaSumW'(quota_q[o]);
+        end
+      end
+      quota_room[c] = QuotaSumW'(QueueDepth) - quota_others[c];
+    end
+  end
 
   // Quotas as they would be after the write, refused above the queue depth
   always_comb begin
     setup_quota = '0;
+    quota_over  = 1'b0;
     for (int c = 0; c < NumContexts; c++) begin
       if (setup_offset[3:2] == 2'(c)) begin
         setup_quota = QuotaW'(apply_strobe(32'(quota_q[c]), pwdata_i, pstrb_i));
+        quota_over  = quota_others[c] > QuotaSumW'(QueueDepth) ||
+                      QuotaSumW'(setup_quota) > quota_room[c];
       end
     end
   end
 
   always_comb begin
-    quota_sum = '0;
-    for (int c = 0; c < NumContexts; c++) begin
-      if (setup_offset[3:2] == 2'(c)) begin
-        quota_sum = quota_sum + QuotaSumW'(setup_quota);
-      end else begin
-        quota_sum = quota_sum + QuotaSumW'(quota_q[c]);
-      end
-    end
-  end
-
-  always_comb begin
-    setup_size_low = 1'b0;
-    setup_refused = 1'b0;
-    setup_page_rdata = '0;
+    setup_ring_locked = 1'b0;
+    setup_size_low    = 1'b0;
     for (int c = 0; c < NumContexts; c++) begin
       if (setup_context && setup_ctx == ContextW'(c)) begin
-        setup_size_low   = page_size_low[c];
-        setup_refused    = page_refused[c];
-        setup_page_rdata = page_rdata[c];
+        setup_ring_locked = page_ring_locked[c];
+        setup_size_low    = pwrite_i && context_sel == REG_RING_SIZE && page_size_low[c];
       end
     end
   end
 
+  // The global page and the context pages are checked side by side, and the
+  // page picks the result
   always_comb begin
-    setup_err = 1'b0;
-    unique case (setup_sel)
-      REG_NONE: setup_err = 1'b1;
-      REG_ID, REG_CAPS, REG_STATUS, REG_IRQ_SUMMARY, REG_PUSH_RESULT, REG_RING_PROD, REG_DISCARDS,
-      REG_GATED, REG_WSTATUS, REG_WWRITTEN: begin
-        setup_err = pwrite_i;
-      end
-      REG_WDATA: begin
-        setup_err = pwrite_i && setup_set_locked;
-      end
-      REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE: begin
-        setup_err = setup_refused;
-      end
-      REG_ROOT: begin
-        setup_err = pwrite_i && (setup_root == '0 || setup_root > RootMax);
-      end
-      REG_QUOTA: begin
-        setup_err = pwrite_i && quota_sum > QuotaSumW'(QueueDepth);
-      end
-      default:  setup_err = 1'b0;
-    endcase
+    setup_err = 1'b1;
+    if (setup_global) begin
+      unique case (global_sel)
+        REG_NONE: setup_err = 1'b1;
+        REG_ID, REG_CAPS, REG_STATUS, REG_IRQ_SUMMARY, REG_DISCARDS, REG_GATED: begin
+          setup_err = pwrite_i;
+        end
+        REG_QUOTA: begin
+          setup_err = pwrite_i && quota_over;
+        end
+        default:  setup_err = 1'b0;
+      endcase
+    end else if (setup_context) begin
+      unique case (context_sel)
+        REG_NONE: setup_err = 1'b1;
+        REG_ID, REG_CAPS, REG_STATUS, REG_PUSH_RESULT, REG_RING_PROD, REG_DISCARDS, REG_WSTATUS,
+        REG_WWRITTEN: begin
+          setup_err = pwrite_i;
+        end
+        REG_WDATA: begin
+          setup_err = pwrite_i && setup_set_locked;
+        end
+        REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE: begin
+          setup_err = pwrite_i && setup_ring_locked;
+        end
+        REG_ROOT: begin
+          setup_err = pwrite_i && root_bad;
+        end
+        default:  setup_err = 1'b0;
+      endcase
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -350,7 +376,9 @@ module lnt_regs #(
 
   always_comb begin
     global_rdata = '0;
-    unique case (setup_sel)
+    unique case (global_sel)
+      REG_ID:         global_rdata = IdValue;
+      REG_CAPS:       global_rdata = CapsValue;
       REG_CTRL:       global_rdata = {31'd0, enable_q};
       REG_STATUS:     global_rdata = {22'd0, writer_busy_i, queue_total, 3'd0, idle_i};
       REG_IRQ_STATUS: global_rdata = 32'(irq_status_d) << IrqDiscardBit;
@@ -380,12 +408,34 @@ module lnt_regs #(
     endcase
   end
 
+  // Every page registers its word of the offset, and the access phase only
+  // picks the word of the registered page. The weight data of a WDATA read
+  // returns through the global word.
   always_comb begin
-    unique case (setup_sel)
-      REG_ID:   setup_rdata = IdValue;
-      REG_CAPS: setup_rdata = CapsValue;
-      default:  setup_rdata = setup_global ? global_rdata : setup_page_rdata;
-    endcase
+    read_page_d = '0;
+    if (weight_read_done) begin
+      read_page_d[0] = 1'b1;
+    end else if (decode && !pwrite_i) begin
+      read_page_d[0] = setup_global || (setup_context && setup_common);
+      for (int c = 0; c < NumContexts; c++) begin
+        read_page_d[c+1] = setup_context && !setup_common && setup_ctx == ContextW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_data_q <= '0;
+    end else if (read_page_d[0]) begin
+      global_data_q <= weight_read_done ? weight_rdata_i : global_rdata;
+    end
+  end
+
+  always_comb begin
+    prdata = {32{read_page_q[0]}} & global_data_q;
+    for (int c = 0; c < NumContexts; c++) begin
+      prdata = prdata | ({32{read_page_q[c+1]}} & page_rdata[c]);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -403,7 +453,7 @@ module lnt_regs #(
       access_write_q  <= 1'b0;
       size_refused_q  <= 1'b0;
       pslverr_q       <= 1'b0;
-      prdata_q        <= '0;
+      read_page_q     <= '0;
       access_index_q  <= '0;
     end else begin
       pready_q       <= (decode && !weight_read_start) || weight_read_done;
@@ -411,11 +461,7 @@ module lnt_regs #(
       access_write_q <= decode && pwrite_i && !setup_err && !setup_size_low;
       size_refused_q <= decode && !setup_err && setup_size_low;
       pslverr_q      <= decode && setup_err;
-      if (weight_read_done) begin
-        prdata_q <= weight_rdata_i;
-      end else begin
-        prdata_q <= (decode && !pwrite_i && !setup_err) ? setup_rdata : '0;
-      end
+      read_page_q    <= read_page_d;
       if (decode) begin
         access_global_q <= setup_global;
         access_ctx_q    <= setup_ctx;
@@ -426,7 +472,7 @@ module lnt_regs #(
 
   assign pready_o     = pready_q;
   assign pslverr_o    = pslverr_q;
-  assign prdata_o     = prdata_q;
+  assign prdata_o     = prdata;
 
   assign bank_write   = access && access_write_q;
   assign global_write = bank_write && access_global_q;
@@ -501,12 +547,12 @@ module lnt_regs #(
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .clk_bank_i      (clk_bank_i),
-        .setup_sel_i     (setup_context && setup_ctx == ContextW'(c) ? setup_sel : REG_NONE),
-        .setup_write_i   (pwrite_i),
-        .setup_word_i    (setup_offset[3:2]),
-        .setup_rdata_o   (page_rdata[c]),
-        .setup_refused_o (page_refused[c]),
-        .setup_size_low_o(page_size_low[c]),
+        .read_sel_i      (context_sel),
+        .read_word_i     (setup_offset[3:2]),
+        .read_capture_i  (read_page_d[c+1]),
+        .read_data_o     (page_rdata[c]),
+        .ring_locked_o   (page_ring_locked[c]),
+        .size_low_o      (page_size_low[c]),
         .write_i         (page_write[c]),
         .access_sel_i    (access_sel_q),
         .size_refused_i  (access && size_refused_q && access_ctx_q == ContextW'(c)),
@@ -596,9 +642,9 @@ module lnt_regs #(
       .pwrite_i       (pwrite_i),
       .pwdata_i       (pwdata_i),
       .pstrb_i        (pstrb_i),
-      .waddr_sel_i    (setup_sel == REG_WADDR),
-      .wdata_sel_i    (setup_sel == REG_WDATA),
-      .wcmd_sel_i     (setup_sel == REG_WCMD),
+      .waddr_sel_i    (setup_context && context_sel == REG_WADDR),
+      .wdata_sel_i    (setup_context && context_sel == REG_WDATA),
+      .wcmd_sel_i     (setup_context && context_sel == REG_WCMD),
       .refused_i      (setup_err),
       .ctx_i          (setup_ctx),
       .set_locked_o   (setup_set_locked),
@@ -652,6 +698,8 @@ module lnt_regs #(
   `LNT_ASSERT(WriteDataStable_A, access && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
   `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(decode || weight_read_done))
   `LNT_ASSERT(ReadyOnePulse_A, pready_o |=> !pready_o)
+  `LNT_ASSERT(ReadPageOneHot_A, $onehot0(read_page_q))
+  `LNT_ASSERT(ReadDataQuiet_A, !pready_o |-> prdata_o == '0)
   `LNT_ASSERT(OneContextCommands_A, $onehot0(ctx_any_cmd))
   `LNT_ASSERT(StageWithPush_A, |ctx_push |-> ctx_push == (NumContexts'(1) << stage_cfg_o.ctx))
   `LNT_ASSERT(QuotaSumLegal_A, quota_sum_total() <= QuotaSumW'(QueueDepth))

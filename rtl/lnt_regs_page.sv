@@ -13,12 +13,12 @@ module lnt_regs_page
     input  logic                                        rst_ni,
     input  logic                                        clk_bank_i,
     // setup phase
-    input  reg_sel_e                                    setup_sel_i,
-    input  logic                                        setup_write_i,
-    input  logic        [            1:0]               setup_word_i,
-    output logic        [           31:0]               setup_rdata_o,
-    output logic                                        setup_refused_o,
-    output logic                                        setup_size_low_o,
+    input  reg_sel_e                                    read_sel_i,
+    input  logic        [            1:0]               read_word_i,
+    input  logic                                        read_capture_i,
+    output logic        [           31:0]               read_data_o,
+    output logic                                        ring_locked_o,
+    output logic                                        size_low_o,
     // access phase
     input  logic                                        write_i,
     input  reg_sel_e                                    access_sel_i,
@@ -103,23 +103,23 @@ module lnt_regs_page
   logic                ring_cfg_bad_q;
   logic [  AxiAddrW:0] ring_end;
   logic [        15:0] discards_q;
-  logic                ring_locked;
   logic [RingIdxW-1:0] setup_size;
   logic                idle;
+
+  // Read word
+  logic [        31:0] read_word;
+  logic [        31:0] read_data_q;
 
   // --------------------------------------------------------------------------
   // Setup phase
   // --------------------------------------------------------------------------
 
-  assign ring_locked = ring_enable_q && !ring_state_i.halted;
-  assign setup_refused_o = setup_write_i && ring_locked &&
-                           (setup_sel_i == REG_RING_BASE_LO ||
-                            setup_sel_i == REG_RING_BASE_HI ||
-                            setup_sel_i == REG_RING_SIZE);
+  // Ring registers are locked while the writer may use them
+  assign ring_locked_o = ring_enable_q && !ring_state_i.halted;
 
   // Ring size as it would be written, refused below the minimum
   assign setup_size = RingIdxW'(apply_strobe(32'(ring_size_q), wdata_i, strb_i));
-  assign setup_size_low_o = setup_sel_i == REG_RING_SIZE && setup_write_i && setup_size < RingMin;
+  assign size_low_o = setup_size < RingMin;
 
   // The producer index clears at the end of the cycle of a reload or resume
   assign prod_clearing = (reload_pulse && ring_state_i.reload_clears) ||
@@ -127,13 +127,15 @@ module lnt_regs_page
 
   assign idle = ctx_state_i.count == '0 && !ctx_state_i.open && !resetting;
 
-  // Status words are read with the events of the setup cycle already applied
+  // Status words are read with the events of the setup cycle already applied.
+  // The word is chosen from the offset alone, so every page has its word
+  // ready when the page select arrives.
   always_comb begin
-    setup_rdata_o = '0;
-    unique case (setup_sel_i)
-      REG_CTRL:         setup_rdata_o = {30'd0, ring_enable_q, enable_q};
+    read_word = '0;
+    unique case (read_sel_i)
+      REG_CTRL:         read_word = {30'd0, ring_enable_q, enable_q};
       REG_STATUS: begin
-        setup_rdata_o = {
+        read_word = {
           21'd0,
           resetting,
           ring_state_i.busy,
@@ -144,29 +146,39 @@ module lnt_regs_page
           idle
         };
       end
-      REG_IRQ_STATUS:   setup_rdata_o = 32'(irq_status);
-      REG_IRQ_ENABLE:   setup_rdata_o = 32'(irq_enable_q);
-      REG_PUSH_RESULT:  setup_rdata_o = 32'(push_result);
-      REG_DESC0:        setup_rdata_o = desc_q[0];
-      REG_DESC1:        setup_rdata_o = desc_q[1];
-      REG_DESC2:        setup_rdata_o = desc_q[2];
-      REG_DESC3:        setup_rdata_o = desc_q[3];
-      REG_CFG:          setup_rdata_o = {31'd0, irc_bypass_q};
-      REG_TIMEOUT:      setup_rdata_o = 32'(timeout_q);
-      REG_RING_BASE_LO: setup_rdata_o = {ring_base_lo_q, 4'd0};
-      REG_RING_BASE_HI: setup_rdata_o = 32'(ring_base_hi_q);
-      REG_RING_SIZE:    setup_rdata_o = 32'(ring_size_q);
-      REG_RING_PROD:    setup_rdata_o = prod_clearing ? '0 : 32'(ring_state_i.prod);
-      REG_RING_CONS:    setup_rdata_o = 32'(ring_cons_q);
-      REG_DISCARDS:     setup_rdata_o = 32'(discards_q);
-      REG_WADDR:        setup_rdata_o = 32'(waddr_i);
-      REG_WSTATUS:      setup_rdata_o = {28'd0, weight_lock_o, weight_ready_i};
+      REG_IRQ_STATUS:   read_word = 32'(irq_status);
+      REG_IRQ_ENABLE:   read_word = 32'(irq_enable_q);
+      REG_PUSH_RESULT:  read_word = 32'(push_result);
+      REG_DESC0:        read_word = desc_q[0];
+      REG_DESC1:        read_word = desc_q[1];
+      REG_DESC2:        read_word = desc_q[2];
+      REG_DESC3:        read_word = desc_q[3];
+      REG_CFG:          read_word = {31'd0, irc_bypass_q};
+      REG_TIMEOUT:      read_word = 32'(timeout_q);
+      REG_RING_BASE_LO: read_word = {ring_base_lo_q, 4'd0};
+      REG_RING_BASE_HI: read_word = 32'(ring_base_hi_q);
+      REG_RING_SIZE:    read_word = 32'(ring_size_q);
+      REG_RING_PROD:    read_word = prod_clearing ? '0 : 32'(ring_state_i.prod);
+      REG_RING_CONS:    read_word = 32'(ring_cons_q);
+      REG_DISCARDS:     read_word = 32'(discards_q);
+      REG_WADDR:        read_word = 32'(waddr_i);
+      REG_WSTATUS:      read_word = {28'd0, weight_lock_o, weight_ready_i};
       REG_WWRITTEN: begin
-        setup_rdata_o = weight_written_i[setup_word_i[1]][32*setup_word_i[0]+:32];
+        read_word = weight_written_i[read_word_i[1]][32*read_word_i[0]+:32];
       end
-      default:          setup_rdata_o = '0;
+      default:          read_word = '0;
     endcase
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+    end else if (read_capture_i) begin
+      read_data_q <= read_word;
+    end
+  end
+
+  assign read_data_o = read_data_q;
 
   // --------------------------------------------------------------------------
   // Access phase
