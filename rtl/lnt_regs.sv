@@ -103,7 +103,9 @@ module lnt_regs #(
   localparam int unsigned IrqDiscardBit = 3;
   localparam int unsigned SummaryGlobalBit = 8;
   localparam int unsigned QuotaSumW = QuotaW + 2;
-  localparam int unsigned NumPages = NumContexts + 1;
+  localparam int unsigned SelW = $bits(reg_sel_e);
+  localparam int unsigned NumSel = 2 ** SelW;
+  localparam int unsigned WrittenWords = 4;
   localparam logic [QuotaW-1:0] QuotaReset = QuotaW'(QueueDepth / NumContexts);
   localparam logic [RootW-1:0] RootMax = RootW'(LraLong - 1);
 
@@ -121,79 +123,89 @@ module lnt_regs #(
   // --------------------------------------------------------------------------
 
   // Setup phase
-  logic                       setup;
-  logic                       decode;
-  logic                       access;
-  logic     [      PageW-1:0] setup_page;
-  logic     [PageOffsetW-1:0] setup_offset;
-  logic                       setup_global;
-  logic                       setup_context;
-  context_t                   setup_ctx;
-  reg_sel_e                   global_sel;
-  reg_sel_e                   context_sel;
-  reg_sel_e                   setup_sel;
-  logic                       setup_common;
-  logic                       setup_err;
-  logic                       setup_size_low;
-  logic                       setup_ring_locked;
-  logic     [           31:0] global_rdata;
-  logic     [      RootW-1:0] setup_root;
-  logic                       root_bad;
-  logic     [     QuotaW-1:0] setup_quota;
-  logic     [  QuotaSumW-1:0] quota_others      [NumContexts];
-  logic     [  QuotaSumW-1:0] quota_room        [NumContexts];
-  logic                       quota_over;
-  logic                       setup_set_locked;
-  logic                       weight_read_start;
-  logic                       weight_read_wait;
-  logic                       weight_read_done;
+  logic                        setup;
+  logic                        decode;
+  logic                        access;
+  logic     [       PageW-1:0] setup_page;
+  logic     [ PageOffsetW-1:0] setup_offset;
+  logic                        setup_global;
+  logic                        setup_context;
+  context_t                    setup_ctx;
+  logic     [      NumSel-1:0] global_hot;
+  reg_sel_e                    global_sel;
+  logic     [      NumSel-1:0] context_hot;
+  reg_sel_e                    context_sel;
+  reg_sel_e                    setup_sel;
+  logic                        global_err;
+  logic                        context_err;
+  logic                        setup_err;
+  logic                        setup_size_low;
+  logic                        setup_ring_locked;
+  logic                        global_read;
+  logic                        common_read;
+  logic     [      NumSel-1:0] global_read_hot;
+  logic     [  NumDomains-1:0] gated_read_hot;
+  logic     [ NumContexts-1:0] quota_read_hot;
+  logic     [            31:0] global_words      [     NumSel];
+  logic     [            31:0] global_rdata;
+  logic     [       RootW-1:0] setup_root;
+  logic                        root_bad;
+  logic     [      QuotaW-1:0] setup_quota;
+  logic     [   QuotaSumW-1:0] quota_others      [NumContexts];
+  logic     [   QuotaSumW-1:0] quota_room        [NumContexts];
+  logic                        quota_over;
+  logic                        setup_set_locked;
+  logic                        weight_read_start;
+  logic                        weight_read_wait;
+  logic                        weight_read_done;
 
   // Access phase
-  logic                       pready_q;
-  reg_sel_e                   access_sel_q;
-  logic                       access_global_q;
-  context_t                   access_ctx_q;
-  logic                       access_write_q;
-  logic                       pslverr_q;
-  logic     [   NumPages-1:0] read_page_d;
-  logic     [   NumPages-1:0] read_page_q;
-  logic     [           31:0] global_data_q;
-  logic     [           31:0] prdata;
-  logic     [            5:0] access_index_q;
-  logic                       size_refused_q;
-  logic                       bank_write;
-  logic                       global_write;
-  logic     [           31:0] strobed;
+  logic                        pready_q;
+  reg_sel_e                    access_sel_q;
+  logic                        access_global_q;
+  context_t                    access_ctx_q;
+  logic                        access_write_q;
+  logic                        pslverr_q;
+  logic     [            31:0] global_data_q;
+  logic     [            31:0] prdata;
+  logic     [             5:0] access_index_q;
+  logic                        size_refused_q;
+  logic                        bank_write;
+  logic                        global_write;
+  logic     [            31:0] strobed;
 
   // Global page
-  logic                       enable_q;
-  logic                       irq_enable_q;
-  logic                       irq_enable_d;
-  logic                       irq_status_q;
-  logic                       irq_status_d;
-  logic                       global_pending;
-  logic     [     QuotaW-1:0] quota_q           [NumContexts];
-  logic     [           15:0] discards_q;
-  logic     [            4:0] queue_total;
-  logic                       irq_q;
+  logic                        enable_q;
+  logic                        irq_enable_q;
+  logic                        irq_enable_d;
+  logic                        irq_status_q;
+  logic                        irq_status_d;
+  logic                        global_pending;
+  logic     [      QuotaW-1:0] quota_q           [NumContexts];
+  logic     [            15:0] discards_q;
+  logic     [             4:0] queue_total;
+  logic                        irq_q;
 
   // Context pages
-  logic     [           31:0] page_rdata        [NumContexts];
-  logic     [NumContexts-1:0] page_ring_locked;
-  logic     [NumContexts-1:0] page_size_low;
-  logic     [NumContexts-1:0] page_write;
-  logic     [NumContexts-1:0] page_pending;
-  occ_cfg_t                   page_stage_cfg    [NumContexts];
-  logic     [ WeightSets-1:0] push_lock         [NumContexts];
-  logic     [ WeightSets-1:0] weight_lock       [NumContexts];
-  occ_cfg_t                   stage_cfg_q;
-  logic                       push_write;
+  logic     [ NumContexts-1:0] page_read;
+  logic     [      NumSel-1:0] page_read_hot     [NumContexts];
+  logic     [WrittenWords-1:0] written_read_hot  [NumContexts];
+  logic     [            31:0] page_rdata        [NumContexts];
+  logic     [ NumContexts-1:0] page_ring_locked;
+  logic     [ NumContexts-1:0] page_size_low;
+  logic     [ NumContexts-1:0] page_write;
+  logic     [ NumContexts-1:0] page_pending;
+  occ_cfg_t                    page_stage_cfg    [NumContexts];
+  logic     [  WeightSets-1:0] push_lock         [NumContexts];
+  logic     [  WeightSets-1:0] weight_lock       [NumContexts];
+  occ_cfg_t                    stage_cfg_q;
+  logic                        push_write;
 
   // Root writes
-  logic                       root_we_q;
-  context_t                   root_ctx_q;
-  logic     [            5:0] root_index_q;
-  logic     [      RootW-1:0] root_value_q;
+  logic                        root_we_q;
+  context_t                    root_ctx_q;
+  logic     [             5:0] root_index_q;
+  logic     [       RootW-1:0] root_value_q;
 
   // --------------------------------------------------------------------------
   // Setup phase decode
@@ -216,78 +228,83 @@ module lnt_regs #(
 
   // Global page
   always_comb begin
-    global_sel = REG_NONE;
+    global_hot = '0;
     unique case (setup_offset)
-      AddrId:         global_sel = REG_ID;
-      AddrCaps:       global_sel = REG_CAPS;
-      AddrCtrl:       global_sel = REG_CTRL;
-      AddrStatus:     global_sel = REG_STATUS;
-      AddrIrqStatus:  global_sel = REG_IRQ_STATUS;
-      AddrIrqEnable:  global_sel = REG_IRQ_ENABLE;
-      AddrIrqSummary: global_sel = REG_IRQ_SUMMARY;
-      AddrDiscards:   global_sel = REG_DISCARDS;
+      AddrId:         global_hot[REG_ID] = 1'b1;
+      AddrCaps:       global_hot[REG_CAPS] = 1'b1;
+      AddrCtrl:       global_hot[REG_CTRL] = 1'b1;
+      AddrStatus:     global_hot[REG_STATUS] = 1'b1;
+      AddrIrqStatus:  global_hot[REG_IRQ_STATUS] = 1'b1;
+      AddrIrqEnable:  global_hot[REG_IRQ_ENABLE] = 1'b1;
+      AddrIrqSummary: global_hot[REG_IRQ_SUMMARY] = 1'b1;
+      AddrDiscards:   global_hot[REG_DISCARDS] = 1'b1;
       default: begin
         if (setup_offset[1:0] == 2'b00) begin
-          if (setup_offset[PageOffsetW-1:4] == AddrQuota[PageOffsetW-1:4] &&
-              32'(setup_offset[3:2]) < NumContexts) begin
-            global_sel = REG_QUOTA;
-          end else if (setup_offset[PageOffsetW-1:6] == AddrGated[PageOffsetW-1:6] &&
-                       setup_offset[5:2] < 4'(NumDomains)) begin
-            global_sel = REG_GATED;
-          end
+          global_hot[REG_QUOTA] = setup_offset[PageOffsetW-1:4] == AddrQuota[PageOffsetW-1:4] &&
+                                  32'(setup_offset[3:2]) < NumContexts;
+          global_hot[REG_GATED] = setup_offset[PageOffsetW-1:6] == AddrGated[PageOffsetW-1:6] &&
+                                  setup_offset[5:2] < 4'(NumDomains);
         end
       end
     endcase
   end
 
-  // Context pages
+  // Context pages, one-hot so that every page picks its read word without
+  // decoding the select again
   always_comb begin
-    context_sel = REG_NONE;
+    context_hot = '0;
     unique case (setup_offset)
-      AddrId:         context_sel = REG_ID;
-      AddrCaps:       context_sel = REG_CAPS;
-      AddrCtrl:       context_sel = REG_CTRL;
-      AddrCmd:        context_sel = REG_CMD;
-      AddrStatus:     context_sel = REG_STATUS;
-      AddrIrqStatus:  context_sel = REG_IRQ_STATUS;
-      AddrIrqEnable:  context_sel = REG_IRQ_ENABLE;
-      AddrPushResult: context_sel = REG_PUSH_RESULT;
-      AddrDesc0:      context_sel = REG_DESC0;
-      AddrDesc1:      context_sel = REG_DESC1;
-      AddrDesc2:      context_sel = REG_DESC2;
-      AddrDesc3:      context_sel = REG_DESC3;
-      AddrCfg:        context_sel = REG_CFG;
-      AddrTimeout:    context_sel = REG_TIMEOUT;
-      AddrRingBaseLo: context_sel = REG_RING_BASE_LO;
-      AddrRingBaseHi: context_sel = REG_RING_BASE_HI;
-      AddrRingSize:   context_sel = REG_RING_SIZE;
-      AddrRingProd:   context_sel = REG_RING_PROD;
-      AddrRingCons:   context_sel = REG_RING_CONS;
-      AddrDiscards:   context_sel = REG_DISCARDS;
-      AddrWaddr:      context_sel = REG_WADDR;
-      AddrWdata:      context_sel = REG_WDATA;
-      AddrWcmd:       context_sel = REG_WCMD;
-      AddrWstatus:    context_sel = REG_WSTATUS;
+      AddrId:         context_hot[REG_ID] = 1'b1;
+      AddrCaps:       context_hot[REG_CAPS] = 1'b1;
+      AddrCtrl:       context_hot[REG_CTRL] = 1'b1;
+      AddrCmd:        context_hot[REG_CMD] = 1'b1;
+      AddrStatus:     context_hot[REG_STATUS] = 1'b1;
+      AddrIrqStatus:  context_hot[REG_IRQ_STATUS] = 1'b1;
+      AddrIrqEnable:  context_hot[REG_IRQ_ENABLE] = 1'b1;
+      AddrPushResult: context_hot[REG_PUSH_RESULT] = 1'b1;
+      AddrDesc0:      context_hot[REG_DESC0] = 1'b1;
+      AddrDesc1:      context_hot[REG_DESC1] = 1'b1;
+      AddrDesc2:      context_hot[REG_DESC2] = 1'b1;
+      AddrDesc3:      context_hot[REG_DESC3] = 1'b1;
+      AddrCfg:        context_hot[REG_CFG] = 1'b1;
+      AddrTimeout:    context_hot[REG_TIMEOUT] = 1'b1;
+      AddrRingBaseLo: context_hot[REG_RING_BASE_LO] = 1'b1;
+      AddrRingBaseHi: context_hot[REG_RING_BASE_HI] = 1'b1;
+      AddrRingSize:   context_hot[REG_RING_SIZE] = 1'b1;
+      AddrRingProd:   context_hot[REG_RING_PROD] = 1'b1;
+      AddrRingCons:   context_hot[REG_RING_CONS] = 1'b1;
+      AddrDiscards:   context_hot[REG_DISCARDS] = 1'b1;
+      AddrWaddr:      context_hot[REG_WADDR] = 1'b1;
+      AddrWdata:      context_hot[REG_WDATA] = 1'b1;
+      AddrWcmd:       context_hot[REG_WCMD] = 1'b1;
+      AddrWstatus:    context_hot[REG_WSTATUS] = 1'b1;
       default: begin
         if (setup_offset[1:0] == 2'b00) begin
-          if (setup_offset[PageOffsetW-1:8] == AddrRoot[PageOffsetW-1:8]) begin
-            context_sel = REG_ROOT;
-          end else if (setup_offset[PageOffsetW-1:4] == AddrWritten[PageOffsetW-1:4]) begin
-            context_sel = REG_WWRITTEN;
-          end
+          context_hot[REG_ROOT] = setup_offset[PageOffsetW-1:8] == AddrRoot[PageOffsetW-1:8];
+          context_hot[REG_WWRITTEN] = setup_offset[PageOffsetW-1:4] == AddrWritten[PageOffsetW-1:4];
         end
       end
     endcase
   end
 
-  assign setup_sel = setup_global ? global_sel : (setup_context ? context_sel : REG_NONE);
+  always_comb begin
+    logic [SelW-1:0] global_value;
+    logic [SelW-1:0] context_value;
+    global_value  = '0;
+    context_value = '0;
+    for (int r = 0; r < NumSel; r++) begin
+      global_value  = global_value | (global_hot[r] ? SelW'(r) : '0);
+      context_value = context_value | (context_hot[r] ? SelW'(r) : '0);
+    end
+    global_sel  = reg_sel_e'(global_value);
+    context_sel = reg_sel_e'(context_value);
+  end
 
-  // ID and CAPS of a context page are read from the global word
-  assign setup_common = setup_offset == AddrId || setup_offset == AddrCaps;
+  assign setup_sel  = setup_global ? global_sel : (setup_context ? context_sel : REG_NONE);
 
   // Root value as it will be written, missing bytes taken as zero
   assign setup_root = RootW'(apply_strobe('0, pwdata_i, pstrb_i));
-  assign root_bad = setup_root == '0 || setup_root > RootMax;
+  assign root_bad   = setup_root == '0 || setup_root > RootMax;
 
   // Room that the other quotas leave to each quota, from the bank alone, so
   // that a QUOTA write compares its new value and adds nothing
@@ -322,46 +339,38 @@ module lnt_regs #(
     for (int c = 0; c < NumContexts; c++) begin
       if (setup_context && setup_ctx == ContextW'(c)) begin
         setup_ring_locked = page_ring_locked[c];
-        setup_size_low    = pwrite_i && context_sel == REG_RING_SIZE && page_size_low[c];
+        setup_size_low    = pwrite_i && context_hot[REG_RING_SIZE] && page_size_low[c];
       end
     end
   end
 
-  // The global page and the context pages are checked side by side, and the
-  // page picks the result
+  // The global page and the context pages are checked side by side on the
+  // one-hot selects, and the page picks the result
   always_comb begin
-    setup_err = 1'b1;
-    if (setup_global) begin
-      unique case (global_sel)
-        REG_NONE: setup_err = 1'b1;
-        REG_ID, REG_CAPS, REG_STATUS, REG_IRQ_SUMMARY, REG_DISCARDS, REG_GATED: begin
-          setup_err = pwrite_i;
-        end
-        REG_QUOTA: begin
-          setup_err = pwrite_i && quota_over;
-        end
-        default:  setup_err = 1'b0;
-      endcase
-    end else if (setup_context) begin
-      unique case (context_sel)
-        REG_NONE: setup_err = 1'b1;
-        REG_ID, REG_CAPS, REG_STATUS, REG_PUSH_RESULT, REG_RING_PROD, REG_DISCARDS, REG_WSTATUS,
-        REG_WWRITTEN: begin
-          setup_err = pwrite_i;
-        end
-        REG_WDATA: begin
-          setup_err = pwrite_i && setup_set_locked;
-        end
-        REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE: begin
-          setup_err = pwrite_i && setup_ring_locked;
-        end
-        REG_ROOT: begin
-          setup_err = pwrite_i && root_bad;
-        end
-        default:  setup_err = 1'b0;
-      endcase
+    global_err = global_hot == '0;
+    if (pwrite_i) begin
+      global_err = global_err || global_hot[REG_ID] || global_hot[REG_CAPS] ||
+                   global_hot[REG_STATUS] || global_hot[REG_IRQ_SUMMARY] ||
+                   global_hot[REG_DISCARDS] || global_hot[REG_GATED] ||
+                   (global_hot[REG_QUOTA] && quota_over);
     end
   end
+
+  always_comb begin
+    context_err = context_hot == '0;
+    if (pwrite_i) begin
+      context_err = context_err || context_hot[REG_ID] || context_hot[REG_CAPS] ||
+                    context_hot[REG_STATUS] || context_hot[REG_PUSH_RESULT] ||
+                    context_hot[REG_RING_PROD] || context_hot[REG_DISCARDS] ||
+                    context_hot[REG_WSTATUS] || context_hot[REG_WWRITTEN] ||
+                    (context_hot[REG_WDATA] && setup_set_locked) ||
+                    (context_hot[REG_ROOT] && root_bad) ||
+                    ((context_hot[REG_RING_BASE_LO] || context_hot[REG_RING_BASE_HI] ||
+                      context_hot[REG_RING_SIZE]) && setup_ring_locked);
+    end
+  end
+
+  assign setup_err = setup_global ? global_err : (!setup_context || context_err);
 
   // --------------------------------------------------------------------------
   // Read data
@@ -374,67 +383,75 @@ module lnt_regs #(
     end
   end
 
+  // Every page registers its word of a read in the setup phase and holds
+  // zero otherwise, so PRDATA is the OR of the page words. The selects are
+  // one-hot per page to keep the load on each select line low. ID and CAPS
+  // of every page and the weight data of a WDATA read are returned through
+  // the global word.
+  assign global_read = decode && !pwrite_i && setup_global;
+  assign common_read = decode && !pwrite_i && (setup_global || setup_context);
+
   always_comb begin
-    global_rdata = '0;
-    unique case (global_sel)
-      REG_ID:         global_rdata = IdValue;
-      REG_CAPS:       global_rdata = CapsValue;
-      REG_CTRL:       global_rdata = {31'd0, enable_q};
-      REG_STATUS:     global_rdata = {22'd0, writer_busy_i, queue_total, 3'd0, idle_i};
-      REG_IRQ_STATUS: global_rdata = 32'(irq_status_d) << IrqDiscardBit;
-      REG_IRQ_ENABLE: global_rdata = 32'(irq_enable_q) << IrqDiscardBit;
-      REG_IRQ_SUMMARY: begin
-        global_rdata[SummaryGlobalBit] = global_pending;
-        for (int c = 0; c < NumContexts; c++) begin
-          global_rdata[c] = page_pending[c];
-        end
+    for (int c = 0; c < NumContexts; c++) begin
+      page_read[c] = decode && !pwrite_i && setup_page == PageW'(c + 1);
+      page_read_hot[c] = page_read[c] ? context_hot : '0;
+      for (int w = 0; w < WrittenWords; w++) begin
+        written_read_hot[c][w] = page_read[c] && context_hot[REG_WWRITTEN] &&
+                                 setup_offset[3:2] == 2'(w);
       end
-      REG_QUOTA: begin
-        for (int c = 0; c < NumContexts; c++) begin
-          if (setup_offset[3:2] == 2'(c)) begin
-            global_rdata = 32'(quota_q[c]);
-          end
-        end
-      end
-      REG_DISCARDS:   global_rdata = 32'(discards_q);
-      REG_GATED: begin
-        for (int d = 0; d < NumDomains; d++) begin
-          if (setup_offset[5:2] == 4'(d)) begin
-            global_rdata = gated_count_i[d];
-          end
-        end
-      end
-      default:        global_rdata = '0;
-    endcase
+    end
   end
 
-  // Every page registers its word of the offset, and the access phase only
-  // picks the word of the registered page. The weight data of a WDATA read
-  // returns through the global word.
   always_comb begin
-    read_page_d = '0;
-    if (weight_read_done) begin
-      read_page_d[0] = 1'b1;
-    end else if (decode && !pwrite_i) begin
-      read_page_d[0] = setup_global || (setup_context && setup_common);
-      for (int c = 0; c < NumContexts; c++) begin
-        read_page_d[c+1] = setup_context && !setup_common && setup_ctx == ContextW'(c);
-      end
+    global_read_hot = global_read ? global_hot : '0;
+    global_read_hot[REG_ID] = common_read && global_hot[REG_ID];
+    global_read_hot[REG_CAPS] = common_read && global_hot[REG_CAPS];
+    for (int d = 0; d < NumDomains; d++) begin
+      gated_read_hot[d] = global_read && global_hot[REG_GATED] && setup_offset[5:2] == 4'(d);
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      quota_read_hot[c] = global_read && global_hot[REG_QUOTA] && setup_offset[3:2] == 2'(c);
+    end
+  end
+
+  always_comb begin
+    global_words = '{default: '0};
+    global_words[REG_ID] = IdValue;
+    global_words[REG_CAPS] = CapsValue;
+    global_words[REG_CTRL] = {31'd0, enable_q};
+    global_words[REG_STATUS] = {22'd0, writer_busy_i, queue_total, 3'd0, idle_i};
+    global_words[REG_IRQ_STATUS] = 32'(irq_status_d) << IrqDiscardBit;
+    global_words[REG_IRQ_ENABLE] = 32'(irq_enable_q) << IrqDiscardBit;
+    global_words[REG_IRQ_SUMMARY] = 32'(page_pending);
+    global_words[REG_IRQ_SUMMARY][SummaryGlobalBit] = global_pending;
+    global_words[REG_DISCARDS] = 32'(discards_q);
+  end
+
+  always_comb begin
+    global_rdata = '0;
+    for (int r = 0; r < NumSel; r++) begin
+      global_rdata = global_rdata | ({32{global_read_hot[r]}} & global_words[r]);
+    end
+    for (int d = 0; d < NumDomains; d++) begin
+      global_rdata = global_rdata | ({32{gated_read_hot[d]}} & gated_count_i[d]);
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      global_rdata = global_rdata | ({32{quota_read_hot[c]}} & 32'(quota_q[c]));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       global_data_q <= '0;
-    end else if (read_page_d[0]) begin
+    end else begin
       global_data_q <= weight_read_done ? weight_rdata_i : global_rdata;
     end
   end
 
   always_comb begin
-    prdata = {32{read_page_q[0]}} & global_data_q;
+    prdata = global_data_q;
     for (int c = 0; c < NumContexts; c++) begin
-      prdata = prdata | ({32{read_page_q[c+1]}} & page_rdata[c]);
+      prdata = prdata | page_rdata[c];
     end
   end
 
@@ -443,7 +460,7 @@ module lnt_regs #(
   // --------------------------------------------------------------------------
 
   // A WDATA read waits in its access phase for the weight memory. PREADY
-  // rises in the cycle after the read data returns, with PRDATA from a flop.
+  // rises in the cycle after the read data returns, with PRDATA from the global word.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q        <= 1'b0;
@@ -453,7 +470,6 @@ module lnt_regs #(
       access_write_q  <= 1'b0;
       size_refused_q  <= 1'b0;
       pslverr_q       <= 1'b0;
-      read_page_q     <= '0;
       access_index_q  <= '0;
     end else begin
       pready_q       <= (decode && !weight_read_start) || weight_read_done;
@@ -461,7 +477,6 @@ module lnt_regs #(
       access_write_q <= decode && pwrite_i && !setup_err && !setup_size_low;
       size_refused_q <= decode && !setup_err && setup_size_low;
       pslverr_q      <= decode && setup_err;
-      read_page_q    <= read_page_d;
       if (decode) begin
         access_global_q <= setup_global;
         access_ctx_q    <= setup_ctx;
@@ -547,9 +562,8 @@ module lnt_regs #(
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .clk_bank_i      (clk_bank_i),
-        .read_sel_i      (context_sel),
-        .read_word_i     (setup_offset[3:2]),
-        .read_capture_i  (read_page_d[c+1]),
+        .read_hot_i      (page_read_hot[c]),
+        .read_written_i  (written_read_hot[c]),
         .read_data_o     (page_rdata[c]),
         .ring_locked_o   (page_ring_locked[c]),
         .size_low_o      (page_size_low[c]),
@@ -698,7 +712,7 @@ module lnt_regs #(
   `LNT_ASSERT(WriteDataStable_A, access && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
   `LNT_ASSERT(ReadyOnlyInAccess_A, pready_o |-> $past(decode || weight_read_done))
   `LNT_ASSERT(ReadyOnePulse_A, pready_o |=> !pready_o)
-  `LNT_ASSERT(ReadPageOneHot_A, $onehot0(read_page_q))
+  `LNT_ASSERT(OnePageRead_A, $onehot0({global_read, page_read}))
   `LNT_ASSERT(ReadDataQuiet_A, !pready_o |-> prdata_o == '0)
   `LNT_ASSERT(OneContextCommands_A, $onehot0(ctx_any_cmd))
   `LNT_ASSERT(StageWithPush_A, |ctx_push |-> ctx_push == (NumContexts'(1) << stage_cfg_o.ctx))

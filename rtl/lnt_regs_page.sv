@@ -7,40 +7,41 @@
 module lnt_regs_page
   import lnt_prach_pkg::*;
 #(
-    parameter int unsigned AxiAddrW = 40
+    parameter int unsigned AxiAddrW = 40,
+    localparam int unsigned NumSel = 2 ** $bits(reg_sel_e),
+    localparam int unsigned WrittenWords = 4
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        clk_bank_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         clk_bank_i,
     // setup phase
-    input  reg_sel_e                                    read_sel_i,
-    input  logic        [            1:0]               read_word_i,
-    input  logic                                        read_capture_i,
-    output logic        [           31:0]               read_data_o,
-    output logic                                        ring_locked_o,
-    output logic                                        size_low_o,
+    input  logic        [      NumSel-1:0]               read_hot_i,
+    input  logic        [WrittenWords-1:0]               read_written_i,
+    output logic        [            31:0]               read_data_o,
+    output logic                                         ring_locked_o,
+    output logic                                         size_low_o,
     // access phase
-    input  logic                                        write_i,
-    input  reg_sel_e                                    access_sel_i,
-    input  logic                                        size_refused_i,
-    input  logic        [           31:0]               wdata_i,
-    input  logic        [            3:0]               strb_i,
+    input  logic                                         write_i,
+    input  reg_sel_e                                     access_sel_i,
+    input  logic                                         size_refused_i,
+    input  logic        [            31:0]               wdata_i,
+    input  logic        [             3:0]               strb_i,
     // queue side and report writer
-    input  ctx_state_t                                  ctx_state_i,
-    input  ring_state_t                                 ring_state_i,
-    output ctx_cmd_t                                    ctx_cmd_o,
-    output logic                                        enable_o,
-    output ring_cfg_t                                   ring_cfg_o,
-    output logic        [   AxiAddrW-1:0]               ring_base_o,
-    output occ_cfg_t                                    stage_cfg_o,
+    input  ctx_state_t                                   ctx_state_i,
+    input  ring_state_t                                  ring_state_i,
+    output ctx_cmd_t                                     ctx_cmd_o,
+    output logic                                         enable_o,
+    output ring_cfg_t                                    ring_cfg_o,
+    output logic        [    AxiAddrW-1:0]               ring_base_o,
+    output occ_cfg_t                                     stage_cfg_o,
     // weight window
-    input  logic        [WeightAddrW-1:0]               waddr_i,
-    input  logic        [ WeightSets-1:0]               weight_ready_i,
-    input  logic        [ WeightSets-1:0][MaxPorts-1:0] weight_written_i,
-    input  logic        [ WeightSets-1:0]               push_lock_i,
-    output logic        [ WeightSets-1:0]               weight_lock_o,
+    input  logic        [ WeightAddrW-1:0]               waddr_i,
+    input  logic        [  WeightSets-1:0]               weight_ready_i,
+    input  logic        [  WeightSets-1:0][MaxPorts-1:0] weight_written_i,
+    input  logic        [  WeightSets-1:0]               push_lock_i,
+    output logic        [  WeightSets-1:0]               weight_lock_o,
     // interrupt
-    output logic                                        pending_o
+    output logic                                         pending_o
 );
 
   localparam int unsigned BaseHiW = AxiAddrW - 32;
@@ -70,7 +71,7 @@ module lnt_regs_page
   logic                enable_q;
   logic                ring_enable_q;
   logic [    IrqW-1:0] irq_enable_q;
-  logic [        31:0] desc_q           [4];
+  logic [        31:0] desc_q           [     4];
   logic                irc_bypass_q;
   logic [TimeoutW-1:0] timeout_q;
   logic [        31:4] ring_base_lo_q;
@@ -107,6 +108,7 @@ module lnt_regs_page
   logic                idle;
 
   // Read word
+  logic [        31:0] read_words       [NumSel];
   logic [        31:0] read_word;
   logic [        31:0] read_data_q;
 
@@ -128,52 +130,53 @@ module lnt_regs_page
   assign idle = ctx_state_i.count == '0 && !ctx_state_i.open && !resetting;
 
   // Status words are read with the events of the setup cycle already applied.
-  // The word is chosen from the offset alone, so every page has its word
-  // ready when the page select arrives.
+  // The selects are zero unless this page is read, so the word is zero then.
+  always_comb begin
+    read_words = '{default: '0};
+    read_words[REG_CTRL] = {30'd0, ring_enable_q, enable_q};
+    read_words[REG_STATUS] = {
+      21'd0,
+      resetting,
+      ring_state_i.busy,
+      5'(ctx_state_i.count),
+      ctx_state_i.queue_full,
+      ring_state_i.halted,
+      ring_state_i.ring_full,
+      idle
+    };
+    read_words[REG_IRQ_STATUS] = 32'(irq_status);
+    read_words[REG_IRQ_ENABLE] = 32'(irq_enable_q);
+    read_words[REG_PUSH_RESULT] = 32'(push_result);
+    read_words[REG_DESC0] = desc_q[0];
+    read_words[REG_DESC1] = desc_q[1];
+    read_words[REG_DESC2] = desc_q[2];
+    read_words[REG_DESC3] = desc_q[3];
+    read_words[REG_CFG] = {31'd0, irc_bypass_q};
+    read_words[REG_TIMEOUT] = 32'(timeout_q);
+    read_words[REG_RING_BASE_LO] = {ring_base_lo_q, 4'd0};
+    read_words[REG_RING_BASE_HI] = 32'(ring_base_hi_q);
+    read_words[REG_RING_SIZE] = 32'(ring_size_q);
+    read_words[REG_RING_PROD] = prod_clearing ? '0 : 32'(ring_state_i.prod);
+    read_words[REG_RING_CONS] = 32'(ring_cons_q);
+    read_words[REG_DISCARDS] = 32'(discards_q);
+    read_words[REG_WADDR] = 32'(waddr_i);
+    read_words[REG_WSTATUS] = {28'd0, weight_lock_o, weight_ready_i};
+  end
+
   always_comb begin
     read_word = '0;
-    unique case (read_sel_i)
-      REG_CTRL:         read_word = {30'd0, ring_enable_q, enable_q};
-      REG_STATUS: begin
-        read_word = {
-          21'd0,
-          resetting,
-          ring_state_i.busy,
-          5'(ctx_state_i.count),
-          ctx_state_i.queue_full,
-          ring_state_i.halted,
-          ring_state_i.ring_full,
-          idle
-        };
-      end
-      REG_IRQ_STATUS:   read_word = 32'(irq_status);
-      REG_IRQ_ENABLE:   read_word = 32'(irq_enable_q);
-      REG_PUSH_RESULT:  read_word = 32'(push_result);
-      REG_DESC0:        read_word = desc_q[0];
-      REG_DESC1:        read_word = desc_q[1];
-      REG_DESC2:        read_word = desc_q[2];
-      REG_DESC3:        read_word = desc_q[3];
-      REG_CFG:          read_word = {31'd0, irc_bypass_q};
-      REG_TIMEOUT:      read_word = 32'(timeout_q);
-      REG_RING_BASE_LO: read_word = {ring_base_lo_q, 4'd0};
-      REG_RING_BASE_HI: read_word = 32'(ring_base_hi_q);
-      REG_RING_SIZE:    read_word = 32'(ring_size_q);
-      REG_RING_PROD:    read_word = prod_clearing ? '0 : 32'(ring_state_i.prod);
-      REG_RING_CONS:    read_word = 32'(ring_cons_q);
-      REG_DISCARDS:     read_word = 32'(discards_q);
-      REG_WADDR:        read_word = 32'(waddr_i);
-      REG_WSTATUS:      read_word = {28'd0, weight_lock_o, weight_ready_i};
-      REG_WWRITTEN: begin
-        read_word = weight_written_i[read_word_i[1]][32*read_word_i[0]+:32];
-      end
-      default:          read_word = '0;
-    endcase
+    for (int r = 0; r < NumSel; r++) begin
+      read_word = read_word | ({32{read_hot_i[r]}} & read_words[r]);
+    end
+    for (int w = 0; w < WrittenWords; w++) begin
+      read_word = read_word | ({32{read_written_i[w]}} & weight_written_i[w/2][32*(w%2)+:32]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_data_q <= '0;
-    end else if (read_capture_i) begin
+    end else begin
       read_data_q <= read_word;
     end
   end
