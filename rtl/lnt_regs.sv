@@ -148,6 +148,9 @@ module lnt_regs #(
   logic     [ NumContexts-1:0] quota_read_hot;
   logic     [            31:0] global_words      [     NumSel];
   logic     [            31:0] global_rdata;
+  logic     [            31:0] summary_rdata;
+  logic     [            31:0] pages_rdata;
+  logic     [            31:0] global_data_q;
   logic     [       RootW-1:0] setup_root;
   logic                        root_bad;
   logic     [      QuotaW-1:0] setup_quota;
@@ -166,8 +169,7 @@ module lnt_regs #(
   context_t                    access_ctx_q;
   logic                        access_write_q;
   logic                        pslverr_q;
-  logic     [            31:0] global_data_q;
-  logic     [            31:0] prdata;
+  logic     [            31:0] prdata_q;
   logic     [             5:0] access_index_q;
   logic                        size_refused_q;
   logic                        bank_write;
@@ -383,11 +385,9 @@ module lnt_regs #(
     end
   end
 
-  // Every page registers its word of a read in the setup phase and holds
-  // zero otherwise, so PRDATA is the OR of the page words. The selects are
-  // one-hot per page to keep the load on each select line low. ID and CAPS
-  // of every page and the weight data of a WDATA read are returned through
-  // the global word.
+  // The offset selects are one-hot and gated per page, so every page word
+  // is zero unless the page is read, and the read data is the OR of the
+  // words. ID and CAPS of every page are read from the global word.
   assign global_read = decode && !pwrite_i && setup_global;
   assign common_read = decode && !pwrite_i && (setup_global || setup_context);
 
@@ -422,8 +422,6 @@ module lnt_regs #(
     global_words[REG_STATUS] = {22'd0, writer_busy_i, queue_total, 3'd0, idle_i};
     global_words[REG_IRQ_STATUS] = 32'(irq_status_d) << IrqDiscardBit;
     global_words[REG_IRQ_ENABLE] = 32'(irq_enable_q) << IrqDiscardBit;
-    global_words[REG_IRQ_SUMMARY] = 32'(page_pending);
-    global_words[REG_IRQ_SUMMARY][SummaryGlobalBit] = global_pending;
     global_words[REG_DISCARDS] = 32'(discards_q);
   end
 
@@ -440,18 +438,29 @@ module lnt_regs #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      global_data_q <= '0;
-    end else begin
-      global_data_q <= weight_read_done ? weight_rdata_i : global_rdata;
+  // The global word is registered apart from the page words, so the words
+  // from the pages reach prdata_q through a short OR. IRQ_SUMMARY goes with
+  // the page words, as its pending terms come late from the pages as well.
+  always_comb begin
+    summary_rdata = '0;
+    if (global_read_hot[REG_IRQ_SUMMARY]) begin
+      summary_rdata = 32'(page_pending);
+      summary_rdata[SummaryGlobalBit] = global_pending;
     end
   end
 
   always_comb begin
-    prdata = global_data_q;
+    pages_rdata = summary_rdata;
     for (int c = 0; c < NumContexts; c++) begin
-      prdata = prdata | page_rdata[c];
+      pages_rdata = pages_rdata | page_rdata[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_data_q <= '0;
+    end else begin
+      global_data_q <= global_rdata;
     end
   end
 
@@ -460,7 +469,7 @@ module lnt_regs #(
   // --------------------------------------------------------------------------
 
   // A WDATA read waits in its access phase for the weight memory. PREADY
-  // rises in the cycle after the read data returns, with PRDATA from the global word.
+  // rises in the cycle after the read data returns, with PRDATA from flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q        <= 1'b0;
@@ -470,6 +479,7 @@ module lnt_regs #(
       access_write_q  <= 1'b0;
       size_refused_q  <= 1'b0;
       pslverr_q       <= 1'b0;
+      prdata_q        <= '0;
       access_index_q  <= '0;
     end else begin
       pready_q       <= (decode && !weight_read_start) || weight_read_done;
@@ -477,6 +487,7 @@ module lnt_regs #(
       access_write_q <= decode && pwrite_i && !setup_err && !setup_size_low;
       size_refused_q <= decode && !setup_err && setup_size_low;
       pslverr_q      <= decode && setup_err;
+      prdata_q       <= weight_read_done ? weight_rdata_i : pages_rdata;
       if (decode) begin
         access_global_q <= setup_global;
         access_ctx_q    <= setup_ctx;
@@ -487,7 +498,7 @@ module lnt_regs #(
 
   assign pready_o     = pready_q;
   assign pslverr_o    = pslverr_q;
-  assign prdata_o     = prdata;
+  assign prdata_o     = prdata_q | global_data_q;
 
   assign bank_write   = access && access_write_q;
   assign global_write = bank_write && access_global_q;
@@ -656,9 +667,9 @@ module lnt_regs #(
       .pwrite_i       (pwrite_i),
       .pwdata_i       (pwdata_i),
       .pstrb_i        (pstrb_i),
-      .waddr_sel_i    (setup_context && context_sel == REG_WADDR),
-      .wdata_sel_i    (setup_context && context_sel == REG_WDATA),
-      .wcmd_sel_i     (setup_context && context_sel == REG_WCMD),
+      .waddr_sel_i    (setup_context && context_hot[REG_WADDR]),
+      .wdata_sel_i    (setup_context && context_hot[REG_WDATA]),
+      .wcmd_sel_i     (setup_context && context_hot[REG_WCMD]),
       .refused_i      (setup_err),
       .ctx_i          (setup_ctx),
       .set_locked_o   (setup_set_locked),

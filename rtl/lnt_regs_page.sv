@@ -110,7 +110,6 @@ module lnt_regs_page
   // Read word
   logic [        31:0] read_words       [NumSel];
   logic [        31:0] read_word;
-  logic [        31:0] read_data_q;
 
   // --------------------------------------------------------------------------
   // Setup phase
@@ -173,15 +172,7 @@ module lnt_regs_page
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_data_q <= '0;
-    end else begin
-      read_data_q <= read_word;
-    end
-  end
-
-  assign read_data_o = read_data_q;
+  assign read_data_o = read_word;
 
   // --------------------------------------------------------------------------
   // Access phase
