@@ -653,6 +653,52 @@ module tb_lnt_regs #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Page words
+  // --------------------------------------------------------------------------
+
+  // Every page holds its own values, read back to back in random page order
+  // with ID and CAPS of any page in between, so a word that leaks from a page
+  // that is not read corrupts the read data
+  localparam int unsigned PageWords = 5;
+  localparam logic [11:0] PageWordOffset[PageWords] = '{
+      A_DESC0,
+      A_DESC1,
+      A_DESC2,
+      A_DESC3,
+      A_TIMEOUT
+  };
+  localparam logic [31:0] PageWordMask[PageWords] = '{
+      32'hFFFF_FFFF,
+      32'h7FFF_FFFF,
+      32'h00FF_FFFF,
+      32'h7FFF_7FFF,
+      32'((1 << TimeoutW) - 1)
+  };
+
+  task automatic test_page_words();
+    logic [31:0] model[NumContexts][PageWords];
+    $display("case page_words");
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int w = 0; w < PageWords; w++) begin
+        logic [31:0] value = $urandom;
+        wr(ctx_addr(c, PageWordOffset[w]), value);
+        model[c][w] = value & PageWordMask[w];
+      end
+    end
+    for (int n = 0; n < 400; n++) begin
+      int unsigned c = $urandom_range(NumContexts - 1);
+      int unsigned w = $urandom_range(PageWords - 1);
+      int unsigned page = $urandom_range(NumContexts);
+      check(ctx_addr(c, PageWordOffset[w]), model[c][w]);
+      unique case ($urandom_range(3))
+        0: check({3'(page), A_ID}, ExpectedId);
+        1: check({3'(page), A_CAPS}, ExpectedCaps);
+        default: ;
+      endcase
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Quotas
   // --------------------------------------------------------------------------
 
@@ -1552,6 +1598,7 @@ module tb_lnt_regs #(
       test_power();
     end else if (case_name == "") begin
       test_reset_values();
+      test_page_words();
       test_unmapped();
       test_quota();
       test_status();
