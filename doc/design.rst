@@ -510,14 +510,37 @@ report_status  Status of the committed report, valid with report_done
 ------------------
 
 The APB address is split into a page (``paddr_i[14:12]``) and an offset. The
-offset is decoded once in the setup phase into a register select, and the
-page chooses between the global page, one of the ``lnt_regs_page`` instances
-and PSLVERR. Every response still comes from flops, with no wait state except
-for a WDATA read and a setup phase in reset. The bank registers of all pages,
-the quotas and the staging sample run on the register bank clock, which is
-enabled only for APB writes outside the weight registers. The interrupt
-status, push result, command pulses, discard counter and ring check of every
-page run on the ungated clock, about 60 flops per context.
+offset is decoded once in the setup phase into a one-hot select for the
+global map and one for the context map, and the page chooses between the
+global page, one of the ``lnt_regs_page`` instances and PSLVERR. Every
+response still comes from flops, with no wait state except for a WDATA read
+and a setup phase in reset. The bank registers of all pages, the quotas and
+the staging sample run on the register bank clock, which is enabled only for
+APB writes outside the weight registers. The interrupt status, push result,
+command pulses, discard counter and ring check of every page run on the
+ungated clock, about 60 flops per context.
+
+The ``paddr_i`` input leaves 40% of the period to the read data flops, so the
+read path has no encoded select and no multiplexer across the pages. Each
+page receives the context select ANDed with its own page match, so a page
+that is not read returns a zero word and the page words are simply ORed. The
+read data is held in two registers on the ungated clock, and PRDATA is their
+OR. At most one of them is non-zero in an access phase, and both are zero
+outside it. Their contents are given in the following table.
+
+================= ====================================================================
+Register          Contents
+================= ====================================================================
+``prdata_q``      Words of the context pages, IRQ_SUMMARY and the data of a WDATA read
+``global_data_q`` Other words of the global page, and ID and CAPS of every page
+================= ====================================================================
+
+IRQ_SUMMARY is kept with the page words because its pending terms include
+the write of the same cycle and arrive late through the pages.
+``global_data_q`` adds 32 flops on the ungated clock. PSLVERR is decided on
+the one-hot selects of both maps side by side. A QUOTA write compares its new
+value with the room that the other quotas leave, which is computed from the
+bank alone, so no adder follows ``pwdata_i``.
 
 The staging registers of the pushing page are sampled into ``stage_cfg_o`` in
 the access phase of the push write, with ``ctx`` set and ``entry``, ``order``
