@@ -523,7 +523,7 @@ ungated clock, about 60 flops per context.
 The ``paddr_i`` input leaves 40% of the period to the read data flops, so the
 read path has no encoded select and no multiplexer across the pages. Each
 page receives the context select ANDed with its own page match, so a page
-that is not read returns a zero word and the page words are simply ORed. The
+that is not read returns a zero word and the page words are ORed. The
 read data is held in two registers on the ungated clock, and PRDATA is their
 OR. At most one of them is non-zero in an access phase, and both are zero
 outside it. Their contents are given in the following table.
