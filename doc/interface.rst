@@ -466,8 +466,9 @@ a context whose ring is stuck holds at most QUOTA entries.
 ----------
 
 Registers are 32 bits wide at word-aligned byte addresses. The completer
-decodes a transfer in its setup phase and drives PREADY, PRDATA and PSLVERR
-from flops in the access phase, so it inserts no wait state. The one exception
+decodes a transfer in its setup phase and drives PREADY and PSLVERR from
+flops in the access phase, and PRDATA from the OR of two flops, so it inserts
+no wait state. The one exception
 is a transfer whose setup phase falls into reset, described in section 5.7. A
 transfer to an unmapped or unaligned address, or a write to a read-only
 register, completes with PSLVERR and has no effect. Writes honor PSTRB byte by

@@ -37,7 +37,7 @@ are formed. Between occasions the processing units have their clocks gated.
 - Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor pool with 16 + `NUM_CONTEXTS` root-list slots, duplicate tags refused at push, abort by tag, and malformed-stream detection with error reports in order.
 - Four cell contexts (`NUM_CONTEXTS`, 1, 2 or 4) sharing the datapath in time: a global register page and one 4 KB page per context with its own staging registers, push, abort, status, interrupts, ring, discard counter and two weight sets, a TUSER context field with matching per context, queue quotas in the global page, a report store of one report per queue entry so that a stuck ring holds back only its own context, and a context reset that ends one context's work without touching the others. Inside the block an occasion is named by its queue entry, so tags may repeat across contexts.
 - Report ring per context with producer and consumer indices, halt on bus error and resume, ring sizes below 66 records refused, and one level interrupt with a summary of the pages.
-- Every output of `lnt_prach_top` driven by a flop, and the handshake outputs and the interrupt ANDed only with `rst_ni`. TREADY comes from behind an input register, and APB4 responses are decoded in the setup phase.
+- Every output of `lnt_prach_top` driven by a flop, except `prdata_o`, the OR of two read data flops, and the handshake outputs and the interrupt ANDed only with `rst_ni`. TREADY comes from behind an input register, and APB4 responses are decoded in the setup phase.
 - One clock gate per unit through `lnt_clk_gate`, mapped to `ICGx1_ASAP7_75t_R` in synthesis, and operand isolation on every multiplier array.
 
 The ports, registers, report format and exact arithmetic are specified in
