@@ -248,7 +248,7 @@ module lnt_regs_page
         REG_DESC1: desc_q[1] <= apply_strobe(desc_q[1], wdata_i, strb_i) & Desc1Mask;
         REG_DESC2: desc_q[2] <= apply_strobe(desc_q[2], wdata_i, strb_i) & Desc2Mask;
         REG_DESC3: desc_q[3] <= apply_strobe(desc_q[3], wdata_i, strb_i) & Desc3Mask;
-        REG_CFG:   irc_bypass_q <= apply_strobe({31'd0, irc_bypass_q}, wdata_i, strb_i) != 0;
+        REG_CFG:   irc_bypass_q <= strb_i[0] ? wdata_i[0] : irc_bypass_q;
         REG_TIMEOUT: begin
           timeout_q <= TimeoutW'(apply_strobe(32'(timeout_q), wdata_i, strb_i));
         end

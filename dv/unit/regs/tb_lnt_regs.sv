@@ -816,7 +816,8 @@ module tb_lnt_regs #(
     for (int w = 0; w < 4; w++) wr(ctx_addr(c, A_DESC0 + 12'(4 * w)), desc_model[c][w] | ~32'(
                                    w == 0 ? 32'hFFFF_FFFF : w == 1 ? 32'h7FFF_FFFF :
                                    w == 2 ? 32'h00FF_FFFF : 32'h7FFF_7FFF));
-    wr(ctx_addr(c, A_CFG), 32'(c[0]));
+    // Reserved CFG bits are written as ones and read back as zero
+    wr(ctx_addr(c, A_CFG), 32'hFFFF_FFFE | 32'(c[0]));
     wr(ctx_addr(c, A_TIMEOUT), 32'h000F_0000 | 32'(c * 77 + 5));
   endtask
 
