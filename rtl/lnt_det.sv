@@ -80,6 +80,13 @@ module lnt_det #(
   logic [QueueDepth-1:0] pending_d;
 
   // Abort and context reset
+  logic flush_q;
+  entry_t flush_entry_q;
+  logic accept_q;
+  entry_t accept_entry_q;
+  logic flush_raced;
+  logic flush_now;
+  logic head_flushed;
   logic [JobSlots-1:0] entry_held;
   logic [JobSlots-1:0] entry_hit;
   logic [JobSlots-1:0] target_hit;
@@ -256,15 +263,42 @@ module lnt_det #(
   // Abort
   // --------------------------------------------------------------------------
 
+  // Flush register
+  // The sequencer decides an abort late in the cycle, against the report
+  // start of the same cycle, so the flush is registered and acted on one
+  // cycle later. A flush whose target accepted its header in the flush cycle
+  // misses, as the report start was decided first. A head hit by the
+  // registered flush already shows the aborted status, so its header reads
+  // exactly as if the flush had acted at once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q        <= 1'b0;
+      flush_entry_q  <= '0;
+      accept_q       <= 1'b0;
+      accept_entry_q <= '0;
+    end else begin
+      flush_q        <= flush_i;
+      flush_entry_q  <= flush_entry_i;
+      accept_q       <= header_accept;
+      accept_entry_q <= head_job.cfg.entry;
+    end
+  end
+
+  assign flush_raced = accept_q && (accept_entry_q == flush_entry_q);
+  assign flush_now = flush_q && !flush_raced;
+  assign head_flushed = flush_now && (count_q != '0) && !silent_q[head_q] &&
+      (head_job.cfg.entry == flush_entry_q);
+
   // A flush names the queue entry of its occasion, which at most one queued
   // job holds. The target must not have started its report. A header
-  // accepted in the flush cycle wins, so the flush then misses. A flush whose
-  // job has not yet entered waits as a bit of its entry until that job
-  // enters. A context reset can leave several such flushes at once.
+  // accepted in the cycle of the registered flush wins too, so the flush
+  // then misses. A flush whose job has not yet entered waits as a bit of its
+  // entry until that job enters. A context reset can leave several such
+  // flushes at once.
   always_comb begin
     target_slot = '0;
     for (int s = 0; s < JobSlots; s++) begin
-      entry_held[s] = slot_valid[s] && (job_q[s].cfg.entry == flush_entry_i);
+      entry_held[s] = slot_valid[s] && (job_q[s].cfg.entry == flush_entry_q);
       entry_hit[s]  = entry_held[s] && !silent_q[s];
       target_hit[s] = entry_hit[s] && !(SlotW'(s) == head_q && header_accept);
       if (target_hit[s]) begin
@@ -273,21 +307,21 @@ module lnt_det #(
     end
   end
 
-  assign abort_now = flush_i && (target_hit != '0);
+  assign abort_now = flush_now && (target_hit != '0);
   // A flush of a silent job finds it already killed, and must not wait for
   // a later job that reuses the entry
-  assign flush_waits = flush_i && (entry_held == '0);
+  assign flush_waits = flush_now && (entry_held == '0);
   // Contexts above the build count never reset
   assign resetting = MaxContexts'(ctx_resetting_i);
   assign push_silent = resetting[job_i.cfg.ctx];
   assign push_aborted = push_silent || pending_q[job_i.cfg.entry] ||
-      (flush_waits && (job_i.cfg.entry == flush_entry_i));
+      (flush_waits && (job_i.cfg.entry == flush_entry_q));
 
   // Pending flushes
   always_comb begin
     pending_d = pending_q;
     if (flush_waits) begin
-      pending_d[flush_entry_i] = 1'b1;
+      pending_d[flush_entry_q] = 1'b1;
     end
     if (job_push) begin
       pending_d[job_i.cfg.entry] = 1'b0;
@@ -352,8 +386,8 @@ module lnt_det #(
   assign acc_ok = acc_valid && (job_q[acc_q].status == ST_OK) && !aborted_q[acc_q];
   assign own_beat = (in_meta_i.entry == acc_entry) && (in_meta_i.order == acc_order);
   assign bank_ok = acc_open_q || (bank_state_q[acc_bank_q] == BankFree);
-  assign take_ready = acc_ok && own_beat && bank_ok && !flush_i;
-  assign drop_ready = !flush_i && ((acc_ok && !own_beat && (!acc_restricted || acc_leftover)) ||
+  assign take_ready = acc_ok && own_beat && bank_ok && !flush_now;
+  assign drop_ready = !flush_now && ((acc_ok && !own_beat && (!acc_restricted || acc_leftover)) ||
       (!acc_valid && entered_beat));
   assign in_ready_o = take_ready || drop_ready;
   assign take = in_valid_i && take_ready;
@@ -514,8 +548,8 @@ module lnt_det #(
       .plan_valid_i    (plan_valid_i),
       .plan_ready_o    (plan_ready_o),
       .plan_item_i     (plan_item_i),
-      .flush_i         (flush_i),
-      .flush_entry_i   (flush_entry_i),
+      .flush_i         (flush_now),
+      .flush_entry_i   (flush_entry_q),
       .kill_i          (kill),
       .drop_i          (plan_drop),
       .drop_slot_i     (plan_drop_slot),
@@ -558,7 +592,7 @@ module lnt_det #(
   assign scan_sel = (bank_state_q[older_q] == BankFull) ? older_q : !older_q;
   assign scan_start = !scan_busy && (bank_state_q[scan_sel] == BankFull) &&
       (count_q != '0) && (bank_info_q[scan_sel].slot == head_q) && !inflight[scan_sel] &&
-      report_idle && !head_complete_q && !flush_i &&
+      report_idle && !head_complete_q && !flush_now &&
       (!head_restricted || plan_complete[scan_sel]);
   assign scan_kill = (bank_state_q[scan_bank_q] == BankScan) && kill[bank_info_q[scan_bank_q].slot];
   assign plain_start = scan_start && !head_restricted;
@@ -675,7 +709,7 @@ module lnt_det #(
   // --------------------------------------------------------------------------
   // Report
   // --------------------------------------------------------------------------
-  assign head_status = aborted_q[head_q] ? ST_ABORTED : head_job.status;
+  assign head_status = (aborted_q[head_q] || head_flushed) ? ST_ABORTED : head_job.status;
   assign head_passed = !(acc_valid && (acc_q == head_q));
   assign report_ready = (count_q != '0) && head_passed &&
       ((head_status != ST_OK) || head_complete_q);
@@ -765,7 +799,7 @@ module lnt_det #(
   `LNT_ASSERT(SilentAborted_A, (silent_q & slot_valid & ~aborted_q) == '0)
   `LNT_ASSERT(RecordOfHead_A, rec_valid_o |-> rec_o.entry == head_job.cfg.entry)
   `LNT_ASSERT(LeftoverNotHeld_A,
-              in_valid_i && !acc_valid && entered_beat && !flush_i |-> in_ready_o)
+              in_valid_i && !acc_valid && entered_beat && !flush_now |-> in_ready_o)
   `LNT_COVER(FlushWhileScanning_C, scan_kill)
   `LNT_COVER(
       NoRootHeader_C,

@@ -147,7 +147,17 @@ module lnt_seq
   logic           [           QueueDepth-1:0] jobbed_now;
   logic           [           QueueDepth-1:0] start_bit;
   logic           [           QueueDepth-1:0] abort_cand;
-  logic           [           QueueDepth-1:0] abort_oldest;
+  logic           [           QueueDepth-1:0] abort_first;
+  logic           [           QueueDepth-1:0] abort_second;
+  logic           [           QueueDepth-1:0] tag_equal;
+  entry_t                                     first_entry;
+  entry_t                                     second_entry;
+  logic                                       first_tag_hit;
+  logic                                       second_tag_hit;
+  logic                                       first_jobbed;
+  logic                                       second_jobbed;
+  logic                                       start_takes_first;
+  logic                                       abort_jobbed;
   logic           [          NumContexts-1:0] abort_cmd;
   logic                                       abort_any;
   context_t                                   abort_ctx;
@@ -159,10 +169,10 @@ module lnt_seq
 
   // Occasion slots, one per half
   logic           [            NumHalves-1:0] slot_valid_q;
-  entry_t                                     slot_idx_q      [NumHalves];
-  occ_cfg_t                                   slot_cfg_q      [NumHalves];
-  stream_exp_t                                slot_exp_q      [NumHalves];
-  logic           [                     15:0] slot_sat_q      [NumHalves];
+  entry_t                                     slot_idx_q        [NumHalves];
+  occ_cfg_t                                   slot_cfg_q        [NumHalves];
+  stream_exp_t                                slot_exp_q        [NumHalves];
+  logic           [                     15:0] slot_sat_q        [NumHalves];
   logic           [            NumHalves-1:0] slot_killed_q;
   logic           [            NumHalves-1:0] slot_aborted;
   logic           [            NumHalves-1:0] slot_doomed;
@@ -177,10 +187,10 @@ module lnt_seq
   logic           [            NumHalves-1:0] abort_release;
   logic           [            NumHalves-1:0] half_aborted;
   logic           [            NumHalves-1:0] release_q;
-  entry_t                                     release_index_q [NumHalves];
+  entry_t                                     release_index_q   [NumHalves];
   logic           [            NumHalves-1:0] job_pushed_q;
-  factor_status_t                             slot_factor_q   [NumHalves];
-  wexp_t                                      slot_wexp_q     [NumHalves];
+  factor_status_t                             slot_factor_q     [NumHalves];
+  wexp_t                                      slot_wexp_q       [NumHalves];
   logic           [            NumHalves-1:0] slot_wsat_q;
   logic                                       older_q;
   logic           [            NumHalves-1:0] install;
@@ -309,25 +319,58 @@ module lnt_seq
 
   assign abort_any = |abort_cmd;
 
+  // Oldest and second oldest candidates
+  // Both are found from registered state alone. The report start of the
+  // cycle arrives late, so it only chooses between them: a start of the
+  // oldest candidate moves the target to the second.
+  function automatic logic [1:0] count_two(logic [QueueDepth-1:0] bits);
+    logic [1:0] level[2*QueueDepth];
+    for (int i = 0; i < QueueDepth; i++) begin
+      level[QueueDepth+i] = {1'b0, bits[i]};
+    end
+    // Balanced tree of {two or more, one or more}
+    for (int i = QueueDepth - 1; i >= 1; i--) begin
+      level[i][0] = level[2*i][0] || level[2*i+1][0];
+      level[i][1] = level[2*i][1] || level[2*i+1][1] || (level[2*i][0] && level[2*i+1][0]);
+    end
+    return level[1];
+  endfunction
+
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
-      abort_cand[e] = entry_live_i[e] && (entry_cfg_i[e].ctx == abort_ctx) && !entry_started_i[e]
-          && !start_bit[e];
-    end
-    abort_entry = '0;
-    for (int e = 0; e < QueueDepth; e++) begin
-      logic [QueueDepth-1:0] older;
+      logic [QueueDepth-1:0] ahead;
+      logic [           1:0] ahead_count;
+      abort_cand[e] = entry_live_i[e] && (entry_cfg_i[e].ctx == abort_ctx) && !entry_started_i[e];
+      tag_equal[e]  = entry_cfg_i[e].tag == abort_tag;
       for (int i = 0; i < QueueDepth; i++) begin
-        older[i] = entry_older_i[i][e];
+        ahead[i] = entry_live_i[i] && (entry_cfg_i[i].ctx == abort_ctx) && !entry_started_i[i]
+            && entry_older_i[i][e];
       end
-      abort_oldest[e] = abort_cand[e] && ((abort_cand & older) == '0);
-      if (abort_oldest[e]) begin
-        abort_entry = entry_t'(e);
-      end
+      ahead_count = count_two(ahead);
+      abort_first[e] = abort_cand[e] && !ahead_count[0];
+      abort_second[e] = abort_cand[e] && ahead_count[0] && !ahead_count[1];
     end
   end
 
-  assign abort_hit = abort_any && (abort_oldest != '0) && (entry_cfg_i[abort_entry].tag == abort_tag);
+  always_comb begin
+    first_entry  = '0;
+    second_entry = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      first_entry |= abort_first[e] ? entry_t'(e) : '0;
+      second_entry |= abort_second[e] ? entry_t'(e) : '0;
+    end
+  end
+
+  assign first_tag_hit = (abort_first & tag_equal) != '0;
+  assign second_tag_hit = (abort_second & tag_equal) != '0;
+  assign first_jobbed = (abort_first & (jobbed_q | jobbed_now)) != '0;
+  assign second_jobbed = (abort_second & (jobbed_q | jobbed_now)) != '0;
+
+  // Race with the report start
+  assign start_takes_first = (start_bit & abort_first) != '0;
+  assign abort_hit = abort_any && (start_takes_first ? second_tag_hit : first_tag_hit);
+  assign abort_entry = start_takes_first ? second_entry : first_entry;
+  assign abort_jobbed = start_takes_first ? second_jobbed : first_jobbed;
 
   // Flags of freed entries are dropped, so a reused entry starts clean
   always_comb begin
@@ -688,6 +731,7 @@ module lnt_seq
       .start_i          (start_bit),
       .abort_hit_i      (abort_hit),
       .abort_entry_i    (abort_entry),
+      .abort_jobbed_i   (abort_jobbed),
       .job_valid_o      (job_valid_o),
       .job_ready_i      (job_ready_i),
       .job_o            (job_o),
@@ -758,6 +802,11 @@ module lnt_seq
       StartAfterJob_A,
       report_start_i && entry_live_i[report_start_entry_i] |-> jobbed_q[report_start_entry_i])
   `LNT_ASSERT(OneAbort_A, $onehot0(abort_cmd))
+  `LNT_ASSERT(OneFirst_A, $onehot0(abort_first))
+  `LNT_ASSERT(OneSecond_A, $onehot0(abort_second))
+  `LNT_ASSERT(SecondAfterFirst_A, (abort_second != '0) |-> (abort_first != '0))
+  `LNT_ASSERT(AbortNotStarting_A,
+              abort_hit && report_start_i |-> abort_entry != report_start_entry_i)
   `LNT_ASSERT(ReadReleaseOwned_A, |read_release |-> |(read_release & slot_valid_q))
   `LNT_ASSERT(ReadReleaseOwner_A, |read_release |-> |(read_release & half_proc_i))
 

@@ -44,6 +44,7 @@ module lnt_seq_job
     // abort
     input  logic                            abort_hit_i,
     input  entry_t                          abort_entry_i,
+    input  logic                            abort_jobbed_i,
     // detector
     output logic                            job_valid_o,
     input  logic                            job_ready_i,
@@ -69,6 +70,9 @@ module lnt_seq_job
   logic     [           1:0] older_owes;
   logic     [QueueDepth-1:0] jobbed_now;
   logic                      abort_flush;
+  logic     [QueueDepth-1:0] flush_late;
+  logic     [QueueDepth-1:0] job_waiting;
+  logic     [QueueDepth-1:0] reset_entered;
   logic     [QueueDepth-1:0] flush_set;
   logic     [QueueDepth-1:0] flush_pend_q;
   logic     [QueueDepth-1:0] flush_pend_d;
@@ -185,18 +189,34 @@ module lnt_seq_job
 
   // An aborted entry whose job has been issued, counting a job issued in the
   // same cycle, is flushed in the detector. The flush of an abort leaves in
-  // the cycle of the decision, so that the detector resolves it against a
-  // report start in the same cycle. Other flushes wait in a mask and leave
-  // one per cycle: an abort seen while the detector is gated, a killed
-  // occasion whose job is held back but whose transforms may be in flight,
-  // and every issued job of a resetting context whose report has not started.
-  assign abort_flush = abort_hit_i && (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]);
+  // the cycle of the decision, and the detector resolves it against the
+  // report start of that cycle. Other flushes wait in a mask and leave one
+  // per cycle: an abort seen while the detector is gated, a killed occasion
+  // whose job is held back but whose transforms may be in flight, and a job
+  // of a resetting context still in the job register.
+  assign abort_flush = abort_hit_i && abort_jobbed_i;
 
   always_comb begin
-    flush_set = doomed_i & jobbed_i & ~started_i & ~flushed_q;
-    if (abort_flush && !det_en_i) begin
-      flush_set[abort_entry_i] = 1'b1;
+    job_waiting = '0;
+    if (job_valid_q && !job_fire) begin
+      job_waiting[job_q.cfg.entry] = 1'b1;
     end
+  end
+
+  // Reset flushes
+  // A job of a resetting context that has entered the detector is killed
+  // there and leaves silently, without a report start, so it gets no flush
+  // and its pending flush is dropped. Such a flush could reach the detector
+  // after the job has left, and its pending bit would then abort the next
+  // occasion of the entry.
+  assign reset_entered = doomed_i & jobbed_i & ~job_waiting;
+
+  always_comb begin
+    flush_late = '0;
+    if (abort_flush && !det_en_i) begin
+      flush_late[abort_entry_i] = 1'b1;
+    end
+    flush_set = doomed_i & jobbed_i & job_waiting & ~started_i & ~flushed_q;
     for (int h = 0; h < NumHalves; h++) begin
       if (kill_i[h] && !slot_pushed_i[h] && slot_corr_i[h] && !slot_doomed_i[h]) begin
         flush_set[slot_cfg_i[h].entry] = 1'b1;
@@ -220,7 +240,8 @@ module lnt_seq_job
     end
   end
 
-  assign flush_pend_d = (flush_pend_q | flush_set) & ~flush_issue & live_i;
+  assign flush_pend_d = (flush_pend_q | flush_set | flush_late) & ~flush_issue & ~reset_entered &
+      live_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,14 +249,16 @@ module lnt_seq_job
       flushed_q    <= '0;
     end else begin
       flush_pend_q <= flush_pend_d;
-      flushed_q    <= (flushed_q | flush_issue | flush_set) & live_i;
+      flushed_q    <= (flushed_q | flush_issue | flush_set | flush_late) & live_i;
     end
   end
 
   assign det_flush_o = det_en_i && (abort_flush || (flush_pend_q != '0));
   assign det_flush_entry_o = abort_flush ? abort_entry_i : pend_entry;
   // Flushes decided this cycle count as pending, so a reset never ends
-  // between the decision and the mask
+  // between the decision and the mask. A gated abort flush is left out,
+  // because it decides late in the cycle and its context is not resetting.
+  // Its bit is in the mask before a reset of that context can end.
   assign flush_pending_o = flush_pend_q | flush_set;
   assign det_wake_o = job_valid_q || (flush_pend_q != '0);
 
@@ -305,6 +328,9 @@ module lnt_seq_job
   `LNT_ASSERT(JobEntryLive_A, (jobbed_now & ~live_i) == '0)
   `LNT_ASSERT(NoDoomedJob_A, (jobbed_now & doomed_i) == '0)
   `LNT_ASSERT(FlushLive_A, det_flush_o |-> live_i[det_flush_entry_o])
+  `LNT_ASSERT(
+      AbortJobbed_A,
+      abort_hit_i |-> abort_jobbed_i == (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]))
   `LNT_ASSERT(StartHeld_A, (start_i & live_i & ~held_q) == '0)
   `LNT_ASSERT(FireNotHeld_A, (held_set & held_q) == '0)
   `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)

@@ -1262,6 +1262,33 @@ module tb_lnt_seq
     end
   endtask
 
+  // Occasion whose report starts at the coming edge while it is the oldest
+  // unstarted occasion of its context, or -1
+  int race_hits = 0;
+  int race_misses = 0;
+
+  function automatic int racing_occasion();
+    int started;
+    started = -1;
+    if (!report_start) return -1;
+    for (int n = 0; n < n_pushed; n++) begin
+      if (occ_entry[n] == int'(report_start_entry) && occ_started[n] && !occ_finished[n]
+          && !occ_removed[n]) begin
+        started = n;
+      end
+    end
+    if (started < 0) return -1;
+    for (int n = 0; n < n_pushed; n++) begin
+      if (occ_ctx[n] == occ_ctx[started] && !occ_removed[n] && !occ_finished[n]
+          && (!occ_started[n] || n == started)) begin
+        return (n == started) ? started : -1;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Random aborts, and aborts in the cycle of a report start of the oldest
+  // occasion, named by its tag or by that of the next one
   initial begin
     foreach (ctx_cmd[c]) ctx_cmd[c] = '0;
     ctx_resetting = '0;
@@ -1269,13 +1296,31 @@ module tb_lnt_seq
     while (random_aborts) begin
       int ctx;
       int target;
-      repeat ($urandom_range(300, 1500)) @(posedge clk);
+      int race;
+      race = -1;
+      repeat ($urandom_range(300, 1500)) begin
+        @(negedge clk);
+        race = racing_occasion();
+        if (race >= 0 && $urandom_range(1) == 0) break;
+        race = -1;
+      end
       if (!random_aborts) break;
-      @(negedge clk);
-      ctx = $urandom_range(NumContexts - 1);
-      target = abort_target(ctx);
-      if ($urandom_range(9) < 6 && target >= 0) abort_once(ctx, occ_tag[target]);
-      else abort_once(ctx, TagW'($urandom));
+      if (race >= 0) begin
+        ctx = occ_ctx[race];
+        target = abort_target(ctx);
+        if (target >= 0 && $urandom_range(1) == 0) begin
+          abort_once(ctx, occ_tag[target]);
+          race_hits += int'(occ_tag[target] != occ_tag[race]);
+        end else begin
+          abort_once(ctx, occ_tag[race]);
+          race_misses += int'(target < 0 || occ_tag[target] != occ_tag[race]);
+        end
+      end else begin
+        ctx = $urandom_range(NumContexts - 1);
+        target = abort_target(ctx);
+        if ($urandom_range(9) < 6 && target >= 0) abort_once(ctx, occ_tag[target]);
+        else abort_once(ctx, TagW'($urandom));
+      end
     end
   end
 
@@ -1465,9 +1510,15 @@ module tb_lnt_seq
   int flushes_other_ctx = 0;
   int queued_flush_cycles = 0;
   int flush_watch_ctx = -1;
+  bit fired_watch[QueueDepth];
+  bit fired_early[QueueDepth];
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (job_valid && job_ready && flush_watch_ctx >= 0) begin
+        fired_watch[job.cfg.entry] = 1'b1;
+        if (!ctx_resetting[flush_watch_ctx]) fired_early[job.cfg.entry] = 1'b1;
+      end
       if (det_flush && flush_watch_ctx >= 0) begin
         if (entry_cfg[det_flush_entry].ctx == context_t'(flush_watch_ctx)) begin
           flush_count[det_flush_entry]++;
@@ -1502,14 +1553,18 @@ module tb_lnt_seq
   endfunction
 
   // Report starts are held back so that the jobs of context 1 pile up in
-  // the detector. Every one of them that was issued and not started when
-  // the reset came must be flushed, and no flush may touch context 0.
+  // the detector and the job register. The detector drops its own jobs of
+  // the context silently, so none of them may be flushed, as a flush that
+  // arrives after such a job has left would abort the next occasion of its
+  // entry. A job still in the job register when the reset comes must be
+  // flushed, and no flush may touch context 0.
   task automatic reset_with_jobs(int variant);
     int ctx0_occ;
     int first;
     int waited;
     int issued;
     bit expect_flush[QueueDepth];
+    bit expect_none[QueueDepth];
     waited = 0;
     do begin
       @(posedge clk);
@@ -1521,6 +1576,16 @@ module tb_lnt_seq
       push_occasion(0, ShapeRandom, 1);
       push_occasion(0, ShapeRandom, 1);
       push_occasion(0, ShapeRandom, 1);
+    end else if (variant == 2) begin
+      // Two jobs fill the detector and the third waits in the job register,
+      // so the occasion of context 0 pushed next keeps its job in its slot
+      push_occasion(1, ShapeRandom, 1);
+      push_occasion(1, ShapeRandom, 1);
+      push_occasion(1, ShapeRandom, 1);
+      while (issued_jobs(1) < 3) begin
+        @(negedge clk);
+        if (++waited > 40_000) $fatal(1, "variant %0d: job register never filled", variant);
+      end
     end else begin
       push_occasion(1, ShapeRandom, 1);
       push_occasion(0, ShapeRandom, 1);
@@ -1540,23 +1605,55 @@ module tb_lnt_seq
     ) < 2);
     foreach (expect_flush[e]) begin
       expect_flush[e] = 1'b0;
+      expect_none[e]  = 1'b0;
+      fired_watch[e]  = 1'b0;
+      fired_early[e]  = 1'b0;
       flush_count[e]  = 0;
     end
     foreach (det_q[i]) begin
-      if (queued_job(det_q[i], 1)) expect_flush[occ_entry[det_q[i].occ]] = 1;
+      if (queued_job(det_q[i], 1)) expect_none[occ_entry[det_q[i].occ]] = 1;
     end
     if (job_valid && job.cfg.ctx == context_t'(1)) expect_flush[job.cfg.entry] = 1;
     flushes_other_ctx = 0;
     flush_watch_ctx   = 1;
-    reset_context(1);
+    if (variant == 2) begin
+      // The occasion of context 0 is aborted in correlation, before its job
+      // leaves its slot, in the cycle of the reset command, so that its
+      // flush and the reset flush are queued together
+      waited = 0;
+      while (!(occ_half[ctx0_occ] >= 0 && u_dut.slot_valid_q[occ_half[ctx0_occ]]
+          && u_dut.slot_idx_q[occ_half[ctx0_occ]] == entry_t'(occ_entry[ctx0_occ])
+          && u_dut.corr_started_q[occ_half[ctx0_occ]]
+          && u_dut.slot_owes_job[occ_half[ctx0_occ]])) begin
+        @(negedge clk);
+        if (++waited > 40_000) begin
+          $fatal(1, "variant %0d: occasion %0d never correlated without its job", variant,
+                 ctx0_occ);
+        end
+      end
+      @(posedge clk);
+      fork
+        reset_context(1);
+        begin
+          @(negedge clk);
+          abort_once(0, occ_tag[ctx0_occ]);
+        end
+      join
+    end else begin
+      reset_context(1);
+    end
     flush_watch_ctx = -1;
     for (int e = 0; e < QueueDepth; e++) begin
-      if (expect_flush[e] && flush_count[e] == 0) begin
-        $fatal(1, "variant %0d: issued job of entry %0d of the reset context not flushed", variant,
+      if (expect_flush[e] && !fired_watch[e] && flush_count[e] == 0) begin
+        $fatal(1, "variant %0d: waiting job of entry %0d of the reset context not flushed",
+               variant, e);
+      end
+      if ((expect_none[e] || fired_early[e]) && flush_count[e] != 0) begin
+        $fatal(1, "variant %0d: job of entry %0d flushed after it entered the detector", variant,
                e);
       end
     end
-    if (flushes_other_ctx != 0) begin
+    if (flushes_other_ctx != int'(variant == 2)) begin
       $fatal(1, "variant %0d: %0d flushes of context 0 during the reset of context 1", variant,
              flushes_other_ctx);
     end
@@ -1569,7 +1666,7 @@ module tb_lnt_seq
       $fatal(1, "occasion %0d of context 0 was lost", ctx0_occ);
     end
     issued = 0;
-    foreach (expect_flush[e]) issued += int'(expect_flush[e]);
+    foreach (expect_flush[e]) issued += int'(expect_flush[e]) + int'(expect_none[e]);
     $display("reset of context 1 with %0d issued jobs, variant %0d", issued, variant);
   endtask
 
@@ -1590,6 +1687,7 @@ module tb_lnt_seq
     directed_resets();
     reset_with_jobs(0);
     reset_with_jobs(1);
+    reset_with_jobs(2);
     if (queued_flush_cycles == 0) $fatal(1, "weak coverage: never two detector flushes queued");
     repeat (20) @(posedge clk);
     if (!idle) $fatal(1, "idle low after every report");
@@ -1608,6 +1706,12 @@ module tb_lnt_seq
           aborts_hit, aborts_missed, ok_reports, reuse_in_detection, cross_context_order,
           equal_tag_aborts);
     end
+    if (race_hits == 0 || race_misses == 0) begin
+      $fatal(1, "weak coverage: %0d hits and %0d misses of aborts racing a report start",
+             race_hits, race_misses);
+    end
+    $display("aborts racing a report start: %0d hit the next occasion, %0d missed", race_hits,
+             race_misses);
     $display("results ahead of an older push of another context: %0d", cross_context_order);
     $display("aborts whose tag was queued in another context: %0d", equal_tag_aborts);
     $display("cycles with two or more detector flushes queued: %0d", queued_flush_cycles);
