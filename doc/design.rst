@@ -220,15 +220,22 @@ of the order numbers have been used. Plan items are matched on the entry in
 the same way.
 
 The detector names every job by its queue entry. A flush carries the entry,
-and at most one queued job holds it. The target must not have started its
-report, and a header accepted in the flush cycle wins, so the flush then
-misses. A flush whose entry no queued job holds sets a pending bit of that
-entry, one bit per queue entry, and the bit aborts the job of the entry when
-it enters and is then cleared. A context reset can leave several pending
-flushes at once. A flush of an entry whose queued job is already silent sets
-no bit, because the entry may later carry a new occasion. The sequencer must
-therefore flush only an entry whose job has been issued and whose report
-start it has not seen, apart from a start in the flush cycle.
+and at most one queued job holds it. The flush and its entry are registered
+at the detector input and act in the following cycle, because the sequencer
+decides an abort late in the cycle. The detector also registers whether a
+header was accepted and for which entry. A flush whose target accepted its
+header in the flush cycle misses, and so does one whose target accepts its
+header in the cycle in which the flush acts. In that cycle a head that the
+flush hits already shows status ABORTED, so its header is the same as if the
+flush had acted at once. Beats, plan items and scan starts stall in the
+cycle in which the flush acts. A flush whose entry no queued job holds sets
+a pending bit of that entry, one bit per queue entry, and the bit aborts the
+job of the entry when it enters and is then cleared. A context reset can
+leave several pending flushes at once. A flush of an entry whose queued job
+is already silent sets no bit, because the entry may later carry a new
+occasion. The sequencer must therefore flush only an entry whose job has
+been issued and has not left the detector, apart from a report start in the
+flush cycle.
 
 A report leaves the detector as store records. The detection records go
 first, at record index 1 to D in increasing preamble order, and the header
@@ -348,9 +355,17 @@ order of the slots and the FIFO, so no order counter is compared.
 
 The abort of a context takes the oldest entry of that context whose report
 has not started, with a report start in the same cycle counted first, and
-hits only if its tag is ``ABORT_TAG``. The flush of a hit whose job has been
-issued leaves in the same cycle. Every other detector flush waits in a mask
-of entries and leaves one per cycle.
+hits only if its tag is ``ABORT_TAG``. The report start comes late in the
+cycle from the detector, so ``lnt_seq`` finds the oldest and the second
+oldest candidates of the context from registered state alone, with their tag
+compares and issued flags. The report start then only chooses between them,
+and a start of the oldest candidate moves the target to the second. The
+flush of a hit whose job has been issued leaves in the same cycle. Every
+other detector flush waits in a mask of entries and leaves one per cycle. A
+flush of an abort seen while the detector is gated enters the mask in the
+next cycle and does not count as pending for the reset of its context in the
+cycle of the decision, which is safe because a resetting context takes no
+abort.
 
 The ingress takes the context from TUSER[23:22] and looks only at the
 waiting entries of that context. The mode of the beat at the port is taken
@@ -365,8 +380,12 @@ A context reset takes the following steps:
   ``lnt_seq``, so the abort machinery kills its slots, releases its halves
   and ends its open packet. Results of the context leave the result FIFO
   without a job and without an order number, and a slot of the context is
-  emptied without a job. Each issued job of the context whose report has
-  not started gets a detector flush.
+  emptied without a job. A job of the context still in the job register of
+  ``lnt_seq_job`` gets a detector flush. A job that has entered the detector
+  is killed there and leaves silently, so it gets no flush, and a flush of
+  it still waiting in the mask is dropped. Such a flush could reach the
+  detector after the job has left, and its pending bit would then abort the
+  next occasion of the entry.
 * The reset ends, and RESETTING falls, once the context has no open occasion
   at the ingress, no slot, owned half or pending flush in ``lnt_seq``, the
   writer shows ``ctx_quiet``, and one settle cycle has passed. The entries

@@ -377,7 +377,7 @@ module lnt_det #(
   // accumulates are leftovers and are dropped. While no job accumulates,
   // every job in the queue has passed accumulation, so a beat of a job that
   // has entered is a leftover and is dropped, and a beat of a later job waits
-  // for it. Every beat stalls in a flush cycle.
+  // for it. Every beat stalls in the cycle in which a flush acts.
   assign acc_valid = (acc_count_q != '0);
   assign acc_entry = job_q[acc_q].cfg.entry;
   assign acc_order = job_q[acc_q].cfg.order;
@@ -801,6 +801,8 @@ module lnt_det #(
   `LNT_ASSERT(LeftoverNotHeld_A,
               in_valid_i && !acc_valid && entered_beat && !flush_now |-> in_ready_o)
   `LNT_COVER(FlushWhileScanning_C, scan_kill)
+  `LNT_COVER(FlushRaced_C, flush_q && flush_raced)
+  `LNT_COVER(FlushMeetsHeader_C, head_flushed && header_accept)
   `LNT_COVER(
       NoRootHeader_C,
       header_accept && (head_status == ST_OK) && head_restricted && (end_roots[head_q] == '0))

@@ -205,10 +205,10 @@ module lnt_seq_job
 
   // Reset flushes
   // A job of a resetting context that has entered the detector is killed
-  // there and leaves silently, without a report start, so it gets no flush
-  // and its pending flush is dropped. Such a flush could reach the detector
-  // after the job has left, and its pending bit would then abort the next
-  // occasion of the entry.
+  // there and leaves silently, without a report start, so its flush is
+  // dropped from the mask. Such a flush could reach the detector after the
+  // job has left, and its pending bit would then abort the next occasion of
+  // the entry.
   assign reset_entered = doomed_i & jobbed_i & ~job_waiting;
 
   always_comb begin
@@ -216,7 +216,7 @@ module lnt_seq_job
     if (abort_flush && !det_en_i) begin
       flush_late[abort_entry_i] = 1'b1;
     end
-    flush_set = doomed_i & jobbed_i & job_waiting & ~started_i & ~flushed_q;
+    flush_set = doomed_i & jobbed_i & ~started_i & ~flushed_q;
     for (int h = 0; h < NumHalves; h++) begin
       if (kill_i[h] && !slot_pushed_i[h] && slot_corr_i[h] && !slot_doomed_i[h]) begin
         flush_set[slot_cfg_i[h].entry] = 1'b1;

@@ -190,6 +190,7 @@ class Builder:
             "late": 0,
             "after_reports": 0,
             "flush_wait": None,
+            "flush_at_header": 0,
             "reset": None,
             "reset_end": None,
             "silent": False,
@@ -433,7 +434,9 @@ class Builder:
                 wait = job_index if job["flush_wait"] is None else job["flush_wait"]
                 delay = ["W %d %d" % (job["leftover_delay"], job_index)] \
                     if job["leftover_delay"] else []
-                job_beats = job_beats[:cut] + ["F %d %d %d" % (job["tag"], job_index, wait)] + \
+                flush_line = "F %d %d %d %d" % (job["tag"], job_index, wait,
+                                                job["flush_at_header"])
+                job_beats = job_beats[:cut] + [flush_line] + \
                     delay + job_beats[cut:cut + leftover]
             ctx = (job["tag"] >> 4) % 4
             if job["reset"] is not None:
@@ -849,6 +852,11 @@ def scenario(name, seed, lanes):
         random_jobs(b, 1, 0, 2, 2)
         random_jobs(b, 1, 1, 2, 1)
         b.jobs[-1]["flush"] = (100, 0)
+        random_jobs(b, 1, 0, 1, 1)
+        # The header of a complete occasion is held back and the flush meets
+        # it, so the header accepted in the next cycle must read ABORTED
+        random_jobs(b, 1, 0, 2, 2)
+        b.jobs[-1].update(flush=(1 << 20, 0), flush_at_header=1)
         random_jobs(b, 1, 0, 1, 1)
     elif name == "flush_reuse":
         # The tag of an aborted occasion comes back on an occasion whose job is

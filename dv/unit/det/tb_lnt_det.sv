@@ -30,6 +30,7 @@ module tb_lnt_det #(
 
   typedef struct {
     bit                  flush;
+    bit                  at_header;
     bit                  reset;
     bit                  level;
     context_t            ctx;
@@ -54,6 +55,11 @@ module tb_lnt_det #(
   det_job_t job;
   logic flush = 1'b0;
   entry_t flush_entry = '0;
+  logic race_flush = 1'b0;
+  entry_t race_entry = '0;
+  logic det_flush;
+  entry_t det_flush_entry;
+  int unsigned race_flushes = 0;
   logic [NumContexts-1:0] ctx_resetting = '0;
   logic in_valid = 1'b0;
   logic in_ready;
@@ -67,7 +73,12 @@ module tb_lnt_det #(
   logic plan_ready;
   plan_item_t plan_item = '0;
   logic rec_valid;
-  logic rec_ready = 1'b0;
+  logic rec_draw = 1'b0;
+  logic rec_ready;
+  logic hold_header = 1'b0;
+  entry_t hold_entry = '0;
+  logic force_ready = 1'b0;
+  int unsigned header_flushes = 0;
   store_rec_t rec;
   logic report_start;
   entry_t report_start_entry;
@@ -127,8 +138,8 @@ module tb_lnt_det #(
       .job_valid_i         (job_valid),
       .job_ready_o         (job_ready),
       .job_i               (job),
-      .flush_i             (flush),
-      .flush_entry_i       (flush_entry),
+      .flush_i             (det_flush),
+      .flush_entry_i       (det_flush_entry),
       .ctx_resetting_i     (ctx_resetting),
       .in_valid_i          (in_valid),
       .in_ready_o          (in_ready),
@@ -220,12 +231,13 @@ module tb_lnt_det #(
         plans.push_back(entry);
       end else if (kind == "F") begin
         beat_item_t item;
-        code = $fscanf(fd, "%d %d %d", values[0], values[1], values[2]);
+        code = $fscanf(fd, "%d %d %d %d", values[0], values[1], values[2], values[3]);
         item = '{default: 0};
         item.flush = 1'b1;
         item.tag = TagW'(values[0]);
         item.job = values[1];
         item.wait_reports = values[2];
+        item.at_header = values[3][0];
         beats.push_back(item);
       end else if (kind == "X") begin
         beat_item_t item;
@@ -385,6 +397,27 @@ module tb_lnt_det #(
         in_valid <= 1'b0;
         @(posedge clk);
       end
+      // The header of the target is held until the flush meets it, and it
+      // is taken in the cycle after the flush
+      if (beats[i].flush && beats[i].at_header) begin
+        in_valid <= 1'b0;
+        hold_entry  = entry_of(beats[i].tag);
+        hold_header = 1'b1;
+        do @(negedge clk); while (!(rec_valid && rec.last && rec.entry == hold_entry));
+        flush = 1'b1;
+        flush_entry = hold_entry;
+        @(negedge clk);
+        flush = 1'b0;
+        hold_header = 1'b0;
+        force_ready = 1'b1;
+        @(negedge clk);
+        force_ready = 1'b0;
+        flushed[beats[i].job] = 1'b1;
+        flushes_issued++;
+        header_flushes++;
+        beats_passed++;
+        continue;
+      end
       if (beats[i].flush) begin
         in_valid <= 1'b0;
         while (reports_started < beats[i].wait_reports) @(posedge clk);
@@ -445,10 +478,10 @@ module tb_lnt_det #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
-      rec_ready <= ($urandom_range(99) >= backpressure);
+      rec_draw <= ($urandom_range(99) >= backpressure);
       if (in_valid && in_ready) stream_started = 1'b1;
       if (job_valid && job_ready) jobs_pushed++;
-      if (in_valid && !in_ready && stream_started && !flush) stalls++;
+      if (in_valid && !in_ready && stream_started && !det_flush) stalls++;
       // Longest wait of a leftover of an aborted occasion at the input
       if (in_valid && !in_ready && flushed.exists(beat_job)) begin
         leftover_wait++;
@@ -514,12 +547,37 @@ module tb_lnt_det #(
       end
       // Records held back for a while, as by a full report ring
       if (hold_records != 0 && records_seen >= hold_records && hold_left != 0) begin
-        rec_ready <= 1'b0;
+        rec_draw <= 1'b0;
         hold_left--;
       end
     end
   end
 
+
+  // --------------------------------------------------------------------------
+  // Flushes racing a header
+  // --------------------------------------------------------------------------
+
+  // Held header of an at-header flush
+  assign rec_ready = force_ready ||
+      (rec_draw && !(hold_header && rec_valid && rec.last && rec.entry == hold_entry));
+
+  // Every header accepted outside a flush of the stimulus meets a flush of
+  // its own entry in the same cycle. The report start is decided first, so
+  // such a flush must change nothing, and the expected reports stand.
+  assign det_flush = flush || race_flush;
+  assign det_flush_entry = flush ? flush_entry : race_entry;
+
+  always @(negedge clk) begin
+    race_flush = 1'b0;
+    if (rst_n && !flush && !hold_header && !force_ready) begin
+      if (rec_valid && rec_ready && rec.last) begin
+        race_flush = 1'b1;
+        race_entry = rec.entry;
+        race_flushes++;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Sequence
@@ -567,6 +625,9 @@ module tb_lnt_det #(
       $fatal(1, "report latency %0d above %0d", latency_max, max_latency);
     end
     if (stalls > max_stalls) $fatal(1, "input stalled %0d cycles", stalls);
+    if (records_seen != 0 && race_flushes == 0) $fatal(1, "no flush raced a header");
+    $display("%s: %0d flushes raced a header, %0d met a held header", test_name, race_flushes,
+             header_flushes);
     if (max_scan != 0 && scan_max > max_scan) begin
       $fatal(1, "scan of %0d cycles above %0d", scan_max, max_scan);
     end

@@ -1298,7 +1298,9 @@ module tb_lnt_seq
       int target;
       int race;
       race = -1;
-      repeat ($urandom_range(300, 1500)) begin
+      repeat ($urandom_range(
+          300, 1500
+      )) begin
         @(negedge clk);
         race = racing_occasion();
         if (race >= 0 && $urandom_range(1) == 0) break;
@@ -1564,7 +1566,7 @@ module tb_lnt_seq
     int waited;
     int issued;
     bit expect_flush[QueueDepth];
-    bit expect_none[QueueDepth];
+    bit expect_none [QueueDepth];
     waited = 0;
     do begin
       @(posedge clk);
@@ -1582,7 +1584,9 @@ module tb_lnt_seq
       push_occasion(1, ShapeRandom, 1);
       push_occasion(1, ShapeRandom, 1);
       push_occasion(1, ShapeRandom, 1);
-      while (issued_jobs(1) < 3) begin
+      while (issued_jobs(
+          1
+      ) < 3) begin
         @(negedge clk);
         if (++waited > 40_000) $fatal(1, "variant %0d: job register never filled", variant);
       end
