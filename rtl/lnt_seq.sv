@@ -321,7 +321,7 @@ module lnt_seq
 
   // Oldest and second oldest candidates
   // Both are found from registered state alone. The report start of the
-  // cycle arrives late, so it only chooses between them: a start of the
+  // cycle arrives late, so it only chooses between them, and a start of the
   // oldest candidate moves the target to the second.
   function automatic logic [1:0] count_two(logic [QueueDepth-1:0] bits);
     logic [1:0] level[2*QueueDepth];
