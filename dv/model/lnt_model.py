@@ -1423,8 +1423,16 @@ def quota_address(ctx):
     return page_address(None, GLOBAL_QUOTA + 4 * ctx)
 
 
-def default_quota(num_contexts=NUM_CONTEXTS):
-    return QUEUE_DEPTH // num_contexts
+def set_num_contexts(count):
+    """Context count of the build under test, 4 unless a case names another."""
+    global NUM_CONTEXTS
+    if count not in (1, 2, 4):
+        raise ValueError(f"NUM_CONTEXTS {count} is not 1, 2 or 4")
+    NUM_CONTEXTS = count
+
+
+def default_quota(num_contexts=None):
+    return QUEUE_DEPTH // (num_contexts or NUM_CONTEXTS)
 
 
 # ----------------------------------------------------------------------------
@@ -1588,7 +1596,8 @@ class Block:
     caller gives it, which for the stream is the order of the beats.
     """
 
-    def __init__(self, num_streams, num_contexts=NUM_CONTEXTS):
+    def __init__(self, num_streams, num_contexts=None):
+        num_contexts = num_contexts or NUM_CONTEXTS
         self.num_streams = num_streams
         self.num_contexts = num_contexts
         self.global_enable = 1
@@ -1989,7 +1998,8 @@ class ReportWriter:
     first. Room follows the producer and consumer indices of each ring.
     """
 
-    def __init__(self, num_contexts=NUM_CONTEXTS):
+    def __init__(self, num_contexts=None):
+        num_contexts = num_contexts or NUM_CONTEXTS
         self.pending = [[] for _ in range(num_contexts)]
         self.size = [0] * num_contexts
         self.prod = [0] * num_contexts

@@ -27,10 +27,13 @@ def ring_region(ctx, size):
 # ----------------------------------------------------------------------------
 
 
-def ctx_setup(sc, contexts=range(lm.NUM_CONTEXTS), ring_size=1024, quotas=None):
-    """Quotas, global enable and the ring of every named context."""
+def ctx_setup(sc, contexts=None, ring_size=1024, quotas=None):
+    """Quotas, global enable and the ring of every named context, all by default."""
     sc.multi = True
-    sc.identify()
+    if contexts is None:
+        contexts = range(lm.NUM_CONTEXTS)
+    sc.read_global(st.GLOBAL_ID, st.ID_VALUE)
+    sc.read_global(st.GLOBAL_CAPS, st.caps_value(sc.num_streams, lm.NUM_CONTEXTS))
     if quotas is not None:
         # lower quotas first, so the sum never passes 16
         for ctx in sorted(range(lm.NUM_CONTEXTS), key=lambda c: quotas[c] - sc.block.quotas[c]):
@@ -43,6 +46,21 @@ def ctx_setup(sc, contexts=range(lm.NUM_CONTEXTS), ring_size=1024, quotas=None):
         sc.setup_ring(ring_base(ctx), size)
     sc.use(0)
     sc.enable = 1
+
+
+def service_orders(sc):
+    """Model order of every expected report for the service check of the testbench.
+
+    Contexts in sc.unordered are left out of the start-order check, because
+    their rings wait, but their order is still known unless it floats.
+    """
+    orders = []
+    for block, _ in sc.sections_done():
+        for kind, entry in block.timeline():
+            if kind == "reset" or entry.ended:
+                continue
+            orders.append(-1 if entry.order is None or entry.floating else entry.order)
+    sc.outputs["orders.json"] = orders
 
 
 def ring_again(sc, ctx, size=1024):
@@ -292,7 +310,49 @@ def scenario_ctx_ring_stuck(sc, case):
     sc.context_reset(1)
     sc.context_reset_done(1)
     sc.use(0)
+    service_orders(sc)
     return LATENCY_LIMIT
+
+
+# ----------------------------------------------------------------------------
+# A ring that waits for room while the others are served
+# ----------------------------------------------------------------------------
+
+
+def scenario_ctx_wait(sc, case):
+    """Reports of context 1 wait for a slow consumer while contexts 0 and 2 stream.
+
+    Context 1 sends two reports of 65 records per round into a ring of 66, so
+    the second waits until the consumer frees the first, a set delay after
+    reading it. The occasions of contexts 0 and 2 behind them are reported
+    during the wait and after it.
+    """
+    ctx_setup(sc, contexts=(0, 1, 2), ring_size={0: 1024, 1: 66, 2: 1024})
+    sc.unordered = {1}
+    tags = sn.Tags(0x30)
+    long_spec = dict(streams=2, symbols=2, roots=[1, 2, 3, 4], ncs=8, shifts=16,
+                     preambles=64, threshold=0)
+    delays = case.get("delays", [1000, 1700, 2400, 3100, 3800, 4500])
+    for round_index, delay in enumerate(delays):
+        sc.comment(f"round {round_index}, context 1 frees its ring {delay} cycles after reading")
+        sc.host.append(f"CONSDELAY {delay} 1")
+        sc.use(1)
+        occs = []
+        for _ in range(2):
+            desc = sn.build_desc(sc, long_spec, tags.next())
+            occs.append(sc.push("long", desc, sn.random_signal(sc.rng, desc, 10.0, ues=2),
+                                expect_reason=0))
+        for ctx, kind in ((0, "direct"), (2, "reduced"), (0, "direct"), (2, "direct"),
+                          (0, "reduced"), (2, "direct")):
+            occs.append(push_config(sc, ctx, kind, tags.next()))
+        for occ in occs:
+            send(sc, occ, gap_max=2)
+        for occ in occs[:2]:
+            assert len(lm.report_records(occ.entry.result, occ.desc.tag, 0)) == 65
+        wait_all(sc, 0, 1, 2)
+    sc.use(0)
+    service_orders(sc)
+    return 0
 
 
 # ----------------------------------------------------------------------------
@@ -603,6 +663,225 @@ def scenario_ctx_shared(sc, case):
     return 0
 
 
+# ----------------------------------------------------------------------------
+# Builds with fewer contexts
+# ----------------------------------------------------------------------------
+
+
+def use_contexts(sc, case):
+    """Model the context count of the case, which must match -GNUM_CONTEXTS of the build.
+
+    A mismatch fails at the CAPS read of ctx_setup.
+    """
+    lm.set_num_contexts(case.get("contexts", 4))
+    sc.new_block()
+
+
+def relabel(beats, ctx):
+    """Beats with their TUSER context field set to ctx."""
+    return [[data, (tuser & ~(3 << 22)) | (ctx << 22), last] for data, tuser, last in beats]
+
+
+def unmapped_pages(sc):
+    """The first page and quota above the context count complete with PSLVERR."""
+    sc.read_error_raw(lm.page_address(lm.NUM_CONTEXTS, st.REG_STATUS))
+    sc.read_error_raw(lm.page_address(lm.NUM_CONTEXTS, st.REG_CTRL))
+    sc.read_error_raw(lm.quota_address(lm.NUM_CONTEXTS))
+    for ctx in range(lm.NUM_CONTEXTS):
+        sc.read_raw(lm.quota_address(ctx), lm.default_quota())
+
+
+def unknown_counters(sc):
+    """Discard counters of every page and the global DISCARD bit, then clear it."""
+    source_reached(sc)
+    sc.wait(8)
+    for ctx in range(lm.NUM_CONTEXTS):
+        sc.read(st.REG_DISCARDS, sc.block.contexts[ctx].discards, ctx=ctx)
+    sc.read_global(st.GLOBAL_DISCARDS, sc.block.discards_unknown)
+    # the bit is set by the discards since the last clear
+    flag = st.IRQ_DISCARD if sc.block.discards_unknown != getattr(sc, "unknown_cleared", 0) else 0
+    sc.unknown_cleared = sc.block.discards_unknown
+    sc.read_global(st.GLOBAL_IRQ_STATUS, flag)
+    sc.read_global(st.GLOBAL_IRQ_SUMMARY, flag and 0x100, 0x100)
+    if flag:
+        sc.write_global(st.GLOBAL_IRQ_STATUS, flag)
+        sc.read_global(st.GLOBAL_IRQ_STATUS, 0)
+
+
+def scenario_ctx_unknown(sc, case):
+    """Two-context build: packets of contexts 2 and 3 between and inside known packets."""
+    use_contexts(sc, case)
+    assert lm.NUM_CONTEXTS == 2, "the case needs a build with NUM_CONTEXTS=2"
+    ctx_setup(sc)
+    sc.write_global(st.GLOBAL_IRQ_ENABLE, st.IRQ_DISCARD)
+    unmapped_pages(sc)
+    tags = sn.Tags(0x90)
+
+    sc.comment("unknown contexts between packets, with the tags of waiting descriptors")
+    first = push_config(sc, 0, "direct", tags.next())
+    second = push_config(sc, 1, "reduced", tags.next())
+    sc.send(relabel(sc.beats_of(first), 2), gap_max=0)
+    send(sc, first, gap_max=2)
+    sc.send(relabel(sc.beats_of(second), 3), gap_max=0)
+    send(sc, second)
+    unknown_counters(sc)
+
+    sc.comment("context change to 2 inside a packet of context 0")
+    cut = push_config(sc, 0, "direct", tags.next())
+    later = push_config(sc, 1, "direct", tags.next())
+    sc.send(sc.beats_of(cut)[:25], gap_max=0)
+    sc.send(relabel(sc.beats_of(later), 2), gap_max=0)
+    assert cut.entry.result.status == lm.STATUS_TRUNCATED
+    send(sc, later)
+
+    sc.comment("context 2 cut by context 3, then a packet of context 1")
+    own = push_config(sc, 1, "direct", tags.next())
+    beats = sc.beats_of(own)
+    sc.send(relabel(beats[:12], 2), gap_max=0)
+    sc.send(relabel(beats[12:30], 3), gap_max=0)
+    send(sc, own)
+    assert own.entry.result.status == lm.STATUS_OK
+
+    sc.comment("context 3 inside a packet of context 1, the rest of it discarded")
+    cut = push_config(sc, 1, "direct", tags.next())
+    beats = sc.beats_of(cut)
+    sc.send(beats[:8], gap_max=0)
+    sc.send(relabel(beats[8:20], 3), gap_max=0)
+    sc.send(beats[20:], gap_max=0)
+    assert cut.entry.result.status == lm.STATUS_TRUNCATED
+    unknown_counters(sc)
+
+    sc.comment("both contexts again")
+    for ctx, kind in ((0, "direct"), (1, "reduced")):
+        send(sc, push_config(sc, ctx, kind, tags.next()), "random", gap_max=2)
+    wait_all(sc, 0, 1)
+    unknown_counters(sc)
+    sc.use(0)
+    return 0
+
+
+def scenario_ctx_single(sc, case):
+    """One-context build: traffic, a context reset in processing, traffic again."""
+    use_contexts(sc, case)
+    assert lm.NUM_CONTEXTS == 1, "the case needs a build with NUM_CONTEXTS=1"
+    ctx_setup(sc)
+    sc.write_global(st.GLOBAL_IRQ_ENABLE, st.IRQ_DISCARD)
+    unmapped_pages(sc)
+    tags = sn.Tags(0xB0)
+    occs = [push_config(sc, 0, kind, tags.next()) for kind in ("direct", "reduced", "free")]
+    send(sc, occs[0], "random", gap_max=2)
+    sc.wait_reports(1, 0)
+
+    sc.comment("context reset with two occasions in processing")
+    # no report may be committed before the reset
+    sc.host.append("WHOLD 1")
+    for occ in occs[1:]:
+        send(sc, occ, "random", gap_max=2)
+    source_reached(sc)
+    sc.wait(int(0.5 * sn.phase_cycles(sc, occs[2].desc)))
+    sc.context_reset(0, deferred=True)
+    sc.host.append("WHOLD 0")
+    sc.context_reset_done(0)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.read(st.REG_RING_PROD, 0)
+    sc.read(st.REG_CTRL, 1)
+    sc.read(st.REG_STATUS, 0, st.STATUS_HALTED | st.STATUS_RESETTING | 0x1F0)
+    ring_again(sc, 0)
+
+    sc.comment("tags reused, and a packet of context 1")
+    stray = push_config(sc, 0, "direct", occs[2].desc.tag, name="reuse")
+    sc.send(relabel(sc.beats_of(stray), 1), gap_max=0)
+    send(sc, stray)
+    send(sc, push_config(sc, 0, "free", occs[1].desc.tag, name="reuse"))
+    wait_all(sc, 0)
+    unknown_counters(sc)
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Transfer at the end of a context reset
+# ----------------------------------------------------------------------------
+
+EDGE_TRANSFERS = {"push": (st.REG_CMD, st.CMD_PUSH), "early": (st.REG_CMD, st.CMD_PUSH),
+                  "write": (st.REG_CTRL, 3)}
+
+
+def scenario_ctx_edge(sc, case):
+    """Context 1 reset in mid-traffic, then one transfer placed at the end of RESETTING.
+
+    The testbench places the transfer of CTXEDGE with its access phase in the
+    cycle given by +ctx_edge_cycle, found by dv/tb/run_ctx_edge.py. Variant
+    push and write place it in the first cycle in which RESETTING reads low,
+    that is the setup cycle of the first STATUS read that shows it low, and
+    variant early one cycle before. The staging of the push is written before the reset, which
+    keeps it, but the reset marks the root slot as not written, so a push
+    decided normally is refused with ROOTS and one decided while resetting
+    with DISABLED.
+    """
+    variant = case["edge"]
+    ctx_setup(sc, contexts=(0, 1, 2))
+    tags = sn.Tags(0xA0)
+    target = push_config(sc, 1, "direct", tags.next())
+    others = [push_config(sc, 0, "direct", tags.next()),
+              push_config(sc, 2, "reduced", tags.next()),
+              push_config(sc, 0, "direct", tags.next())]
+    sc.use(1)
+    edge_desc = config_desc(sc, "direct", tags.next())
+    sc.write_descriptor(edge_desc, write_roots=False)
+
+    # the reset falls after the packet of context 1, with the others streaming
+    send(sc, target)
+    mark = sc.keys
+    sc.keys += 1
+    sc.source_mark(mark)
+    for occ in others:
+        send(sc, occ, gap_max=2)
+    sc.wait_source(mark)
+    sc.wait(200)
+
+    offset, data = EDGE_TRANSFERS[variant]
+    sc.host.append(f"CTXEDGE 1 {sc.address(offset, 1):04x} {data:08x}")
+    sc.context_reset(1)
+    if variant == "early":
+        reason, _ = sc.block.push(edge_desc, sc.roots_written[1], None, 1)
+        sc.block.context_reset_done(1)
+        assert reason == 2
+    else:
+        sc.block.context_reset_done(1)
+        if variant == "push":
+            reason, _ = sc.block.push(edge_desc, sc.roots_written[1], None, 1)
+            assert reason == 7
+        else:
+            sc.block.contexts[1].ring.set_enable(1)
+            assert sc.block.contexts[1].ring.enable
+
+    sc.read(st.REG_STATUS, 0, st.STATUS_RESETTING | st.STATUS_HALTED)
+    if variant == "write":
+        sc.read(st.REG_IRQ_STATUS, 0)
+        sc.host.append(f"RING {ring_base(1):010x} 1024{sc.ring_arg(1)}")
+        sc.read(st.REG_CTRL, 3)
+        sc.read(st.REG_RING_PROD, 0)
+        sc.read(st.REG_RING_CONS, 0)
+        sc.host.append(f"RINGGO{sc.ring_arg(1)}")
+    else:
+        sc.wait(2)
+        sc.read(st.REG_PUSH_RESULT, (reason << 4) | ((edge_desc.tag & 0xFF) << 8), 0xFFFF)
+        sc.block.push_result_seen(1)
+        sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+        sc.write(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+        sc.read(st.REG_CTRL, 1)
+        sc.read(st.REG_RING_PROD, 0)
+        ring_again(sc, 1)
+
+    # the edge push is decided again with its roots written
+    sc.use(1)
+    occ = sc.push("again", edge_desc, config_signal(sc, "direct", edge_desc), expect_reason=0)
+    send(sc, occ)
+    wait_all(sc, 0, 1, 2)
+    sc.use(0)
+    return 0
+
+
 SCENARIOS = {
     "ctx_mixed": scenario_ctx_mixed,
     "ctx_equal_tags": scenario_ctx_equal_tags,
@@ -613,4 +892,8 @@ SCENARIOS = {
     "ctx_rst": scenario_ctx_rst,
     "ctx_rotation": scenario_ctx_rotation,
     "ctx_shared": scenario_ctx_shared,
+    "ctx_unknown": scenario_ctx_unknown,
+    "ctx_single": scenario_ctx_single,
+    "ctx_edge": scenario_ctx_edge,
+    "ctx_wait": scenario_ctx_wait,
 }

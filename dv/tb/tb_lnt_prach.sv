@@ -782,6 +782,7 @@ module tb_lnt_prach #(
         $fatal(1, "report %0d of context %0d has no burst at its header slot", exp.ordinal, ctx);
       report_starts.push_back(report_start);
     end
+    service_seen(ctx, index, start, length);
     ctx_used[ctx] = 1;
     section_seen++;
     ctx_section_seen[ctx]++;
@@ -1574,7 +1575,8 @@ module tb_lnt_prach #(
     ctx_reset_status(ctx, data, setup_cycle);
     if (!data[StatusResetting])
       $fatal(1, "context %0d: STATUS.RESETTING low in the first read after CMD.RESET", ctx);
-    if (reset_deferred[ctx]) reset_pending[ctx] = 1;
+    if (edge_armed[ctx]) ctx_edge_run(ctx);
+    else if (reset_deferred[ctx]) reset_pending[ctx] = 1;
     else ctx_reset_finish(ctx);
     apb_back_to_back = apb_back_to_back_saved;
     apb_lock.put(1);
@@ -1619,6 +1621,99 @@ module tb_lnt_prach #(
     ctx_reset_finish(ctx);
     apb_back_to_back = apb_back_to_back_saved;
     apb_lock.put(1);
+  endtask
+
+  // ==========================================================================
+  // Transfer at the end of a context reset
+  // ==========================================================================
+
+  // CTXEDGE c addr data arms the next CMD.RESET of context c. After the first
+  // STATUS read, the host either polls STATUS back to back from an offset of
+  // +ctx_edge_offset cycles and places the transfer right after the first
+  // read that shows RESETTING low (mode probe, the default), or places the
+  // transfer with its access phase in cycle +ctx_edge_cycle (mode at). Every
+  // transfer here has fixed PPROT and no wait-state draw, because a draw from
+  // the shared generator would change the later stimulus of a replay.
+  bit edge_armed[NUM_CONTEXTS];
+  apb_addr_t edge_addr[NUM_CONTEXTS];
+  logic [31:0] edge_data[NUM_CONTEXTS];
+
+  initial foreach (edge_armed[c]) edge_armed[c] = 0;
+
+  // One transfer with its setup phase in cycle setup_cycle. Call with the
+  // lock held, 100 ps after a clock edge.
+  task automatic edge_transfer(input longint unsigned setup_cycle, input bit write,
+                               input apb_addr_t addr, input logic [31:0] wdata,
+                               output logic [31:0] rdata, output bit error,
+                               output longint unsigned access_cycle);
+    if (cycle > setup_cycle)
+      $fatal(
+          1, "CTXEDGE: setup phase wanted in cycle %0d, already in cycle %0d", setup_cycle, cycle
+      );
+    while (cycle < setup_cycle) begin
+      @(apb_cb);
+      #(DriveSkew);
+    end
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? 4'hF : 4'h0;
+    pprot   = 3'b000;
+    @(apb_cb);
+    #(DriveSkew);
+    penable = 1'b1;
+    access_cycle = cycle;
+    @(apb_cb);
+    if (!apb_cb.pready) $fatal(1, "CTXEDGE: wait state on the transfer to %h", addr);
+    rdata = apb_cb.prdata;
+    error = apb_cb.pslverr;
+    #(DriveSkew);
+    psel    = 1'b0;
+    penable = 1'b0;
+    apb_free_at = $realtime;
+  endtask
+
+  task automatic ctx_edge_run(input int ctx);
+    string mode;
+    int offset;
+    longint unsigned wanted;
+    longint unsigned access_cycle;
+    logic [31:0] data;
+    bit error;
+    edge_armed[ctx] = 0;
+    if (!$value$plusargs("ctx_edge_mode=%s", mode)) mode = "probe";
+    if (mode == "probe") begin
+      if (!$value$plusargs("ctx_edge_offset=%d", offset)) offset = 0;
+      wanted = cycle + longint'(offset);
+      do begin
+        edge_transfer(wanted, 1'b0, ctx_addr(ctx, RegStatus), 32'h0, data, error, access_cycle);
+        if (error) $fatal(1, "CTXEDGE: STATUS read of context %0d: PSLVERR", ctx);
+        wanted = cycle;
+      end while (data[StatusResetting]);
+      $display(
+          "CTXEDGE context %0d offset %0d: RESETTING first read low with access phase in cycle %0d",
+          ctx, offset, access_cycle);
+    end else if (mode == "at") begin
+      if (!$value$plusargs("ctx_edge_cycle=%d", wanted))
+        $fatal(1, "CTXEDGE: mode at without +ctx_edge_cycle");
+      wanted = wanted - 1;
+    end else $fatal(1, "CTXEDGE: unknown mode %s", mode);
+
+    edge_transfer(wanted, 1'b1, edge_addr[ctx], edge_data[ctx], data, error, access_cycle);
+    if (error) $fatal(1, "CTXEDGE: write %h of %h: PSLVERR", edge_addr[ctx], edge_data[ctx]);
+    if (is_ctx_reg(edge_addr[ctx], RegCmd) && edge_data[ctx][CmdPush]) push_pending[ctx] = 1;
+    if (is_ctx_reg(edge_addr[ctx], RegIrqEnable)) irq_enable_shadow[ctx+1] = edge_data[ctx][7:0];
+    $display("CTXEDGE context %0d: write %h of %h with access phase in cycle %0d", ctx,
+             edge_addr[ctx], edge_data[ctx], access_cycle);
+
+    // the reset has ended by the cycle after the transfer
+    @(apb_cb);
+    #(DriveSkew);
+    if (ring_outstanding(ctx))
+      $fatal(1, "context %0d: a burst of its ring outstanding after its reset", ctx);
+    memory.halted[ctx] = 0;
   endtask
 
   task automatic run_host(input string path);
@@ -1836,6 +1931,12 @@ module tb_lnt_prach #(
           if (text != "" && text != "DEFER") $fatal(1, "bad host line: %s", line);
           ctx_reset_close(ctx, text == "DEFER");
         end
+        "CTXEDGE": begin
+          void'($sscanf(line, "CTXEDGE %d %s %h", ctx, token, data));
+          edge_addr[ctx]  = host_addr(token);
+          edge_data[ctx]  = data;
+          edge_armed[ctx] = 1;
+        end
         "CTXWAIT": begin
           void'($sscanf(line, "CTXWAIT %d", ctx));
           ctx_reset_wait(ctx);
@@ -1913,6 +2014,7 @@ module tb_lnt_prach #(
           end
           check_latency(limit, worst);
           check_order();
+          check_service();
           $display("reports %0d, records checked, worst latency %0d cycles, %0d cycles",
                    total_seen, worst, cycle);
           if (total_skipped != 0) $display("reports cut off by reset %0d", total_skipped);
@@ -1998,6 +2100,208 @@ module tb_lnt_prach #(
                sorted[i-1].ordinal, sorted[i-1].ctx, sorted[i-1].order, sorted[i].ordinal,
                sorted[i].ctx, sorted[i].order);
     end
+  endtask
+
+  // ==========================================================================
+  // Writer service rule where rings wait
+  // ==========================================================================
+
+  // A report R taken by the writer must not pass a report H of another
+  // context that is earlier in the processing order while the ring of H is
+  // enabled, not halted and has room for H. The writer holds a report until
+  // its last write response, so R was taken between the last response of
+  // the report that started before it and the first address of R. H is
+  // complete whenever R is, because the detector finishes occasions in the
+  // processing order. The ring of H counts as servable only if it was
+  // enabled and had room for H with the last consumer index written two
+  // cycles before that window, with no disable, context reset or error
+  // response until H starts. The model order of every report comes from
+  // orders.json when the case writes it, so contexts left out of
+  // check_order are judged here as well.
+  localparam int RingEventCons = 0;
+  localparam int RingEventCtrl = 1;
+  localparam int RingEventReset = 2;
+  localparam realtime ServiceMargin = 4 * ClockHalf;
+
+  typedef struct {
+    int          section;
+    int          ctx;
+    int          kind;
+    logic [31:0] data;
+    realtime     at;
+  } ring_event_t;
+
+  typedef struct {
+    int          section;
+    int          ctx;
+    int          index;
+    int unsigned slot;
+    int unsigned length;
+    int unsigned size;
+    realtime     start;
+  } served_t;
+
+  typedef struct {
+    int      section;
+    int      ring;
+    bit      error;
+    realtime at;
+  } write_resp_t;
+
+  ring_event_t ring_events[$];
+  served_t served[$];
+  write_resp_t write_resps[$];
+  string service_dir;
+
+  initial begin
+    if (!$value$plusargs("test_dir=%s", service_dir)) service_dir = "build/verif/top";
+    void'($value$plusargs("dir=%s", service_dir));
+  end
+
+  always @(posedge clk) begin
+    ring_event_t event_entry;
+    write_resp_t resp_entry;
+    if (rst_n && $sampled(
+            psel && penable && pready && pwrite && !pslverr && pstrb[0]
+        ) && is_ctx_reg(
+            $sampled(paddr), $sampled(paddr[11:0])
+        )) begin
+      event_entry.section = current_section;
+      event_entry.ctx = page_of($sampled(paddr)) - 1;
+      event_entry.data = $sampled(pwdata);
+      event_entry.at = $realtime;
+      event_entry.kind = -1;
+      case ($sampled(
+          paddr[11:0]
+      ))
+        RegRingCons: event_entry.kind = RingEventCons;
+        RegCtrl: event_entry.kind = RingEventCtrl;
+        RegCmd:
+        if (event_entry.data[CmdReset] || event_entry.data[CmdResume])
+          event_entry.kind = RingEventReset;
+        default: ;
+      endcase
+      if (event_entry.kind >= 0) ring_events.push_back(event_entry);
+    end
+    // the memory model pops the response after this edge
+    if (rst_n && $sampled(m_axi_bvalid && m_axi_bready) && memory.b_queue.size() != 0) begin
+      resp_entry.section = current_section;
+      resp_entry.ring = memory.b_queue[0].ring;
+      resp_entry.error = $sampled(m_axi_bresp != 2'b00);
+      resp_entry.at = $realtime;
+      write_resps.push_back(resp_entry);
+    end
+  end
+
+  function automatic void service_seen(input int ctx, input int index, input int unsigned slot,
+                                       input int unsigned length);
+    served_t entry;
+    entry.section = current_section;
+    entry.ctx = ctx;
+    entry.index = index;
+    entry.slot = slot;
+    entry.length = length;
+    entry.size = ring_size[ctx];
+    entry.start = memory.start_time(record_addr(ctx, slot));
+    served.push_back(entry);
+  endfunction
+
+  // Ring of context ctx able to take report h throughout [from, upto]
+  function automatic bit ring_servable(input int section, input int ctx, input realtime from,
+                                       input realtime upto, input served_t h);
+    bit enabled = 0;
+    realtime enabled_at = 0;
+    int unsigned cons = 0;
+    foreach (ring_events[i]) begin
+      if (ring_events[i].section != section || ring_events[i].ctx != ctx) continue;
+      if (ring_events[i].at < from - ServiceMargin) begin
+        case (ring_events[i].kind)
+          RingEventCons: cons = ring_events[i].data[19:0];
+          RingEventCtrl: begin
+            if (ring_events[i].data[1] && !enabled) enabled_at = ring_events[i].at;
+            enabled = ring_events[i].data[1];
+          end
+          default: enabled = 0;
+        endcase
+      end else if (ring_events[i].at <= upto) begin
+        if (ring_events[i].kind == RingEventReset) return 0;
+        if (ring_events[i].kind == RingEventCtrl && !ring_events[i].data[1]) return 0;
+      end
+    end
+    if (!enabled || h.size == 0) return 0;
+    foreach (write_resps[i])
+    if (write_resps[i].section == section && write_resps[i].ring == ctx && write_resps[i].error &&
+        write_resps[i].at >= enabled_at && write_resps[i].at <= upto)
+      return 0;
+    return (cons + 2 * h.size - h.slot - 1) % h.size >= h.length;
+  endfunction
+
+  task automatic check_service();
+    int orders[$];
+    int fd;
+    int value;
+    string line;
+    string path;
+    int judged;
+    int servable;
+    realtime window;
+    int h;
+    int previous;
+    served_t r;
+
+    // model order of every expected report
+    path = {service_dir, "/orders.json"};
+    fd   = $fopen(path, "r");
+    if (fd != 0) begin
+      while ($fgets(line, fd) != 0) if ($sscanf(line, "%d", value) == 1) orders.push_back(value);
+      $fclose(fd);
+      if (orders.size() != expected.size())
+        $fatal(
+            1, "%s holds %0d orders for %0d expected reports", path, orders.size(), expected.size()
+        );
+    end else foreach (expected[i]) orders.push_back(expected[i].order);
+
+    judged   = 0;
+    servable = 0;
+    foreach (served[k]) begin
+      r = served[k];
+      if (orders[r.index] < 0 || r.start < 0.0) continue;
+      // last response of the report that started before R
+      previous = -1;
+      foreach (served[p])
+      if (p != k && served[p].section == r.section && served[p].start < r.start &&
+          (previous < 0 || served[p].start > served[previous].start))
+        previous = p;
+      window = 0;
+      if (previous >= 0) begin
+        window = served[previous].start;
+        foreach (write_resps[i])
+        if (write_resps[i].section == r.section && write_resps[i].ring == served[previous].ctx &&
+            write_resps[i].at > window && write_resps[i].at < r.start)
+          window = write_resps[i].at;
+      end
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (c == r.ctx) continue;
+        // oldest report of context c not yet started at R
+        h = -1;
+        foreach (served[q])
+        if (served[q].section == r.section && served[q].ctx == c && served[q].start > r.start &&
+            (h < 0 || served[q].start < served[h].start))
+          h = q;
+        if (h < 0 || orders[served[h].index] < 0 || orders[served[h].index] > orders[r.index])
+          continue;
+        judged++;
+        if (!ring_servable(r.section, c, window, served[h].start, served[h])) continue;
+        servable++;
+        $fatal(
+            1,
+            "report %0d of context %0d (order %0d) taken while report %0d of context %0d (order %0d) could be served",
+            expected[r.index].ordinal, r.ctx, orders[r.index], expected[served[h].index].ordinal,
+            c, orders[served[h].index]);
+      end
+    end
+    $display("SERVICE %0d reports, %0d passed an earlier report of another context, none servable",
+             served.size(), judged);
   endtask
 
   initial begin
