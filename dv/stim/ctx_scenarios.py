@@ -332,7 +332,9 @@ def scenario_ctx_wait(sc, case):
     tags = sn.Tags(0x30)
     long_spec = dict(streams=2, symbols=2, roots=[1, 2, 3, 4], ncs=8, shifts=16,
                      preambles=64, threshold=0)
-    delays = case.get("delays", [1000, 1700, 2400, 3100, 3800, 4500])
+    # the occasions of the large build take about six times as long
+    scale = 1 if sc.num_streams <= 4 else 6
+    delays = [scale * delay for delay in case.get("delays", [1000, 1700, 2400, 3100, 3800, 4500])]
     for round_index, delay in enumerate(delays):
         sc.comment(f"round {round_index}, context 1 frees its ring {delay} cycles after reading")
         sc.host.append(f"CONSDELAY {delay} 1")

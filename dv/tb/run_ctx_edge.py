@@ -48,8 +48,8 @@ def build(name, build_name, folder):
     return Path(obj) / "sim"
 
 
-def simulate(name, sim, folder, run, case, plusargs):
-    """One run of the case in its own folder; return its output."""
+def simulate(name, sim, folder, run, case, plusargs, must_pass=True):
+    """One run of the case in its own folder; return its output and verdict."""
     directory = folder / run
     directory.mkdir(parents=True, exist_ok=True)
     flags = shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", ""))
@@ -77,10 +77,13 @@ def simulate(name, sim, folder, run, case, plusargs):
     for line in output.splitlines():
         if line.startswith("CTXEDGE") or RESET_LINE.match(line):
             print(f"  {line}")
-    if status != 0 or not passed or error:
+    ok = status == 0 and passed and not error
+    if not ok:
         print("\n".join(output.splitlines()[-15:]))
-        fail(name, f"run {run} failed, see {os.path.relpath(log, ROOT)}")
-    return output
+        print(f"run_ctx_edge: run {run} failed, see {os.path.relpath(log, ROOT)}")
+        if must_pass:
+            fail(name, f"run {run} failed")
+    return output, ok
 
 
 def reset_cycle(name, output, run, ctx):
@@ -122,8 +125,8 @@ def main():
     commands = []
     for offset in (0, 1):
         run = f"probe{offset}"
-        output = simulate(name, sim, folder, run, push,
-                          ["+ctx_edge_mode=probe", f"+ctx_edge_offset={offset}"])
+        output, _ = simulate(name, sim, folder, run, push,
+                             ["+ctx_edge_mode=probe", f"+ctx_edge_offset={offset}"])
         commands.append(reset_cycle(name, output, run, ctx))
         found = [int(c) for k, o, c in PROBE_LINE.findall(output) if int(k) == ctx]
         if len(found) != 1:
@@ -139,14 +142,19 @@ def main():
 
     # replays with the transfer in the end cycle and one cycle before
     replays = (("push", push, end), ("write", write, end), ("early", early, end - 1))
+    failed = []
     for run, case, wanted in replays:
-        output = simulate(name, sim, folder, run, case,
-                          ["+ctx_edge_mode=at", f"+ctx_edge_cycle={wanted}"])
+        output, ok = simulate(name, sim, folder, run, case,
+                              ["+ctx_edge_mode=at", f"+ctx_edge_cycle={wanted}"], must_pass=False)
         if reset_cycle(name, output, run, ctx) != commands[0]:
             fail(name, f"run {run}: CMD.RESET not in cycle {commands[0]}, not repeatable")
         placed = edge_cycle(name, output, run, ctx)
         if placed != wanted:
             fail(name, f"run {run}: transfer in cycle {placed}, wanted {wanted}")
+        if not ok:
+            failed.append(run)
+    if failed:
+        fail(name, f"replays {', '.join(failed)} failed")
     print(f"PASS {name}")
     return 0
 
