@@ -818,7 +818,8 @@ def scenario_ctx_edge(sc, case):
     variant early one cycle before. The staging of the push is written before the reset, which
     keeps it, but the reset marks the root slot as not written, so a push
     decided normally is refused with ROOTS and one decided while resetting
-    with DISABLED.
+    with DISABLED. With burst set, the reset falls while a slow burst of the
+    report of context 1 is on the bus, so it ends after the last response.
     """
     variant = case["edge"]
     ctx_setup(sc, contexts=(0, 1, 2))
@@ -839,7 +840,11 @@ def scenario_ctx_edge(sc, case):
     for occ in others:
         send(sc, occ, gap_max=2)
     sc.wait_source(mark)
-    sc.wait(200)
+    if case.get("burst"):
+        sc.host.append("MEMSTALL 1 0 90 100")
+        sc.host.append("WAITAW 1")
+    else:
+        sc.wait(200)
 
     offset, data = EDGE_TRANSFERS[variant]
     sc.host.append(f"CTXEDGE 1 {sc.address(offset, 1):04x} {data:08x}")
@@ -858,6 +863,8 @@ def scenario_ctx_edge(sc, case):
             assert sc.block.contexts[1].ring.enable
 
     sc.read(st.REG_STATUS, 0, st.STATUS_RESETTING | st.STATUS_HALTED)
+    if case.get("burst"):
+        sc.host.append("MEMSTALL 1 30 30 12")
     if variant == "write":
         sc.read(st.REG_IRQ_STATUS, 0)
         sc.host.append(f"RING {ring_base(1):010x} 1024{sc.ring_arg(1)}")
