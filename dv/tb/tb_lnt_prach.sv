@@ -1682,14 +1682,27 @@ module tb_lnt_prach #(
     longint unsigned access_cycle;
     logic [31:0] data;
     bit error;
+    realtime since;
     edge_armed[ctx] = 0;
     if (!$value$plusargs("ctx_edge_mode=%s", mode)) mode = "probe";
     if (mode == "probe") begin
       if (!$value$plusargs("ctx_edge_offset=%d", offset)) offset = 0;
       wanted = cycle + longint'(offset);
       do begin
+        // bound of RESETTING as in ctx_reset_status
+        if (ring_outstanding(ctx)) since = 0;
+        else
+          since = $realtime - (memory.last_resp_time[ctx] > reset_command_time[ctx] ?
+                               memory.last_resp_time[ctx] : reset_command_time[ctx]);
         edge_transfer(wanted, 1'b0, ctx_addr(ctx, RegStatus), 32'h0, data, error, access_cycle);
         if (error) $fatal(1, "CTXEDGE: STATUS read of context %0d: PSLVERR", ctx);
+        if (data[StatusResetting] && since > 128 * 2 * ClockHalf)
+          $fatal(
+              1,
+              "context %0d: RESETTING high in cycle %0d, beyond 128 cycles",
+              ctx,
+              access_cycle - 1
+          );
         wanted = cycle;
       end while (data[StatusResetting]);
       $display(
