@@ -1390,6 +1390,95 @@ module tb_lnt_prach #(
   endtask
 
   // ==========================================================================
+  // Transfers at fixed cycles
+  // ==========================================================================
+
+  // TLOCK stops the poller and holds the bus until TFREE, so that TW, TR and
+  // TSIG happen exactly in the cycles they name. A CMD write with RESET needs
+  // CTXRESET c DEFER before TLOCK and CTXWAIT c after TFREE. A cycle written
+  // +n counts from the fourth cycle after TLOCK holds the bus.
+  bit timed_held = 0;
+  longint unsigned timed_base = 0;
+
+  task automatic timed_hold();
+    if (timed_held) $fatal(1, "TLOCK while the bus is already held");
+    pause_poller();
+    apb_lock.get(1);
+    timed_held = 1;
+    timed_base = cycle + 4;
+    $display("TIMED LOCK %0d", timed_base);
+  endtask
+
+  function automatic longint unsigned timed_cycle(input string token);
+    if (token.len() > 1 && token[0] == "+")
+      return timed_base + token.substr(1, token.len() - 1).atoi();
+    return token.atoi();
+  endfunction
+
+  task automatic timed_free();
+    if (!timed_held) $fatal(1, "TFREE without TLOCK");
+    apb_free_at = $realtime;
+    timed_held  = 0;
+    apb_lock.put(1);
+    poll_pause = 0;
+  endtask
+
+  // expect_error 2 leaves PSLVERR unchecked
+  task automatic timed_write(input longint unsigned setup, input apb_addr_t addr,
+                             input logic [31:0] data, input int expect_error);
+    logic [31:0] unused;
+    bit error;
+    int ctx;
+    if (!timed_held) $fatal(1, "TW outside TLOCK");
+    ctx = page_of(addr) - 1;
+    if (is_ctx_reg(addr, RegCmd) && data[CmdReset]) begin
+      if (!reset_armed[ctx] || !reset_deferred[ctx])
+        $fatal(1, "timed CMD.RESET of context %0d without CTXRESET %0d DEFER", ctx, ctx);
+    end
+    timed_transfer(setup, 1'b1, addr, data, unused, error);
+    $display("TIMED W %0d %h %h %0d", setup, addr, data, error);
+    if (expect_error != 2 && error != expect_error[0])
+      $fatal(
+          1,
+          "timed write %h of %h in cycle %0d: PSLVERR %0d, expected %0d",
+          addr,
+          data,
+          setup,
+          error,
+          expect_error
+      );
+    if (!is_ctx_reg(addr, RegCmd) || error) return;
+    if (data[CmdPush]) push_pending[ctx] = 1;
+    if (data[CmdReset]) begin
+      memory.close_ring(ctx, m_axi_awvalid);
+      reset_command_time[ctx] = $realtime - 2 * ClockHalf;
+      reset_armed[ctx] = 0;
+      reset_pending[ctx] = 1;
+      $display("context %0d reset: access phase in cycle %0d", ctx, setup + 1);
+    end else if (data[CmdResume]) memory.resume(ctx);
+  endtask
+
+  task automatic timed_read(input longint unsigned setup, input apb_addr_t addr,
+                            input logic [31:0] expected, input logic [31:0] mask);
+    logic [31:0] value;
+    bit error;
+    if (!timed_held) $fatal(1, "TR outside TLOCK");
+    timed_transfer(setup, 1'b0, addr, 32'h0, value, error);
+    $display("TIMED R %0d %h %h %0d", setup, addr, value, error);
+    if (error) $fatal(1, "timed read %h in cycle %0d: PSLVERR", addr, setup);
+    if ((value & mask) != expected)
+      $fatal(
+          1,
+          "timed read %h in cycle %0d: %h, expected %h under mask %h",
+          addr,
+          setup,
+          value,
+          expected,
+          mask
+      );
+  endtask
+
+  // ==========================================================================
   // Host script
   // ==========================================================================
 
@@ -1924,6 +2013,24 @@ module tb_lnt_prach #(
           if (mismatches != 0) $fatal(1, "%0d reports differ from the model", mismatches);
           $fclose(fd);
           return;
+        end
+        // transfers at fixed cycles
+        "TLOCK": timed_hold();
+        "TFREE": timed_free();
+        "TW": begin
+          void'($sscanf(line, "TW %s %s %h %d", text, token, data, count));
+          timed_write(timed_cycle(text), host_addr(token), data, count);
+        end
+        "TR": begin
+          void'($sscanf(line, "TR %s %s %h %h", text, token, data, mask));
+          timed_read(timed_cycle(text), host_addr(token), data, mask);
+        end
+        "TSIG": begin
+          void'($sscanf(line, "TSIG %s %d", text, key));
+          start = timed_cycle(text);
+          at_cycle(start);
+          source.release_key[key] = 1;
+          $display("TIMED SIG %0d %0d", start, key);
         end
         default: $fatal(1, "bad host line: %s", line);
       endcase

@@ -1,0 +1,762 @@
+# ============================================================================
+# ctx_collisions.py : cell context collisions placed on exact cycles
+# ============================================================================
+"""Runs the top-level testbench several times for one collision of section
+5.6. A first run finds the cycle of an event at the ports, and the runs that
+follow place the other request on that cycle and around it. The vectors of
+every run come from the bit-accurate model, and the outcome of every offset
+is judged here against the row of the specification."""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "unit"))
+
+from shared_build import verilate, verilator_flags  # noqa: E402
+
+from dv.model import lnt_model as lm  # noqa: E402
+from dv.stim import ctx_scenarios as cs  # noqa: E402
+from dv.stim import lnt_stim as st  # noqa: E402
+from dv.stim import scenarios as sn  # noqa: E402
+from dv.stim.lnt_stim import Scenario  # noqa: E402
+
+COVERAGE_FLAG = "+verilator+coverage+file+"
+TESTBENCH = ["dv/tb/tb_lnt_prach.sv", "dv/tb/tb_ru_source.sv", "dv/tb/tb_axi_mem.sv"]
+
+STATUS_QUEUE_COUNT = 0x1F0
+REASON_QUEUE_FULL = 1
+REASON_DISABLED = 2
+
+# bound on the cycles from the write of a packet's last beat to its report
+FAR = 60_000
+
+
+class Failure(Exception):
+    pass
+
+
+# ----------------------------------------------------------------------------
+# Build and runs
+# ----------------------------------------------------------------------------
+
+
+class Runner:
+    def __init__(self, name, streams, directory, seed):
+        self.name = name
+        self.streams = streams
+        self.directory = Path(directory)
+        self.seed = seed
+        self.runs = 0
+        flags = shlex.split(os.environ.get("VERILATOR_RUN_FLAGS", "")) or [
+            f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        self.coverage = None
+        self.flags = []
+        for flag in flags:
+            if flag.startswith(COVERAGE_FLAG):
+                self.coverage = flag[len(COVERAGE_FLAG):]
+            elif not flag.startswith(("+test_name=", "+test_dir=")):
+                self.flags.append(flag)
+        self.sim = None
+
+    def build(self):
+        size = "large" if self.streams == 16 else "small"
+        command = (["verilator"] + verilator_flags()
+                   + ["--top-module", "tb_lnt_prach", "-Irtl", "-o", "sim"] + TESTBENCH
+                   + ["-f", f"rtl/lnt_prach_{size}.f", f"-GNUM_STREAMS={self.streams}"])
+        obj, built = verilate(command, str(self.directory / "obj"), cwd=ROOT,
+                              capture_output=True, text=True)
+        if built.returncode != 0:
+            print(built.stdout[-4000:])
+            print(built.stderr[-4000:])
+            raise Failure("testbench build failed")
+        self.sim = Path(obj) / "sim"
+
+    def run(self, label, scenario, *args):
+        """Vectors of scenario(sc, *args) into a folder of their own, then one simulation."""
+        run_name = f"{self.name}.{label}"
+        folder = self.directory / label
+        sc = Scenario(self.name, self.streams, self.seed * 100 + self.streams)
+        limit = scenario(sc, *args)
+        sc.finish(str(folder), limit or 0)
+        flags = list(self.flags) + [f"+test_name={run_name}", f"+dir={folder}", "+trace_axi"]
+        if self.coverage:
+            flags.append(f"{COVERAGE_FLAG}{Path(self.coverage).parent / f'coverage_{label}.dat'}")
+        self.runs += 1
+        with open(folder / "sim.log", "w") as log:
+            run = subprocess.run([str(self.sim)] + flags, cwd=ROOT, stdout=subprocess.PIPE,
+                                 stderr=subprocess.STDOUT, text=True, timeout=1200)
+            log.write(run.stdout)
+        passed = re.search(rf"^PASS {re.escape(run_name)}\s*$", run.stdout, re.MULTILINE)
+        errors = re.findall(r"^.*%(?:Error|Fatal).*$", run.stdout, re.MULTILINE)
+        if run.returncode != 0 or not passed or errors:
+            tail = "\n".join(run.stdout.splitlines()[-25:])
+            print(tail)
+            raise Failure(f"run {label} failed, see {folder / 'sim.log'}")
+        print(f"run {label} passed")
+        return run.stdout
+
+
+def b_handshakes(output):
+    """Cycles of the write responses taken at the ports."""
+    return [int(m[1]) for m in re.finditer(r"^port (\d+) aw \d\d w \d\d\d b 11$", output,
+                                           re.MULTILINE)]
+
+
+def w_handshakes(output):
+    return [int(m[1]) for m in re.finditer(r"^port (\d+) aw \d\d w 11\d b \d\d$", output,
+                                           re.MULTILINE)]
+
+
+def timed(output, kind):
+    """TIMED lines of one kind as (cycle, address, value, pslverr)."""
+    out = []
+    for m in re.finditer(rf"^TIMED {kind} (\d+) ([0-9a-f]+) ([0-9a-f]+) (\d)$", output,
+                         re.MULTILINE):
+        out.append((int(m[1]), int(m[2], 16), int(m[3], 16), int(m[4])))
+    return out
+
+
+def push_result(value):
+    return dict(accepted=value & 1, reason=(value >> 4) & 0xF, tag=(value >> 8) & 0xFF)
+
+
+# ----------------------------------------------------------------------------
+# Host helpers
+# ----------------------------------------------------------------------------
+
+
+def lock(sc):
+    sc.host.append("TLOCK")
+
+
+def free(sc):
+    sc.host.append("TFREE")
+
+
+def timed_write(sc, cycle, addr, data, error=0):
+    sc.host.append(f"TW {cycle} {addr:04x} {data & 0xFFFFFFFF:08x} {error}")
+
+
+def timed_read(sc, cycle, addr, data=0, mask=0):
+    sc.host.append(f"TR {cycle} {addr:04x} {data & mask:08x} {mask:08x}")
+
+
+def stage(sc, desc):
+    """Staging registers and roots of a push, without the command."""
+    sc.write_descriptor(desc)
+
+
+def settle(sc, cycles=8):
+    sc.wait(cycles)
+
+
+def cmd_address(ctx):
+    return lm.page_address(ctx, st.REG_CMD)
+
+
+def result_word(reason, tag):
+    return (1 if reason == 0 else 0) | (reason << 4) | ((tag & 0xFF) << 8)
+
+
+def small(sc, tag):
+    return sn.small_desc(sc, tag, streams=min(2, sc.num_streams), symbols=2)
+
+
+def pushed(sc, name, desc, reason, entry, signal=None):
+    """Model side of a push made by a timed write, as Scenario.push does it."""
+    sc.block.push_result_seen(sc.ctx)
+    if reason:
+        return None
+    sc.root_written = [False] * 64
+    rows = st.make_rows(sc.rng, desc, signal or sn.random_signal(sc.rng, desc, 10.0, ues=1))
+    sc.sync()
+    return st.Occasion(name, desc, rows, entry, signal)
+
+
+def timed_reset(sc, ctx, cycle, command=st.CMD_RESET, may_commit=0):
+    """CMD.RESET as a timed write; CTXRESET must precede the TLOCK of the write."""
+    timed_write(sc, cycle, cmd_address(ctx), command)
+    sc.block.context_reset(ctx, may_commit)
+    sc.roots_written[ctx] = [False] * 64
+    sc.deferred_resets.add(ctx)
+
+
+def arm_reset(sc, ctx):
+    sc.multi = True
+    sc.host.append(f"CTXRESET {ctx} DEFER")
+
+
+# ----------------------------------------------------------------------------
+# QUOTA write right after a push of its context
+# ----------------------------------------------------------------------------
+
+
+def scenario_quota_push(sc):
+    """Quota lowered and raised in the transfer that follows a push."""
+    cs.ctx_setup(sc, contexts=(0,))
+    tags = sn.Tags(0x30)
+    sc.use(0)
+    occs = []
+    assert not sc.write_quota(0, 2)
+    occs.append(sc.push("first", small(sc, tags.next()), expect_reason=0))
+
+    # count 1 of quota 2, the quota lowered to 1 right after the push
+    sc.comment("push, then QUOTA 1 with no idle cycle")
+    desc = small(sc, tags.next())
+    stage(sc, desc)
+    lock(sc)
+    timed_write(sc, "+0", cmd_address(0), st.CMD_PUSH)
+    reason, entry = sc.block.push(desc, sc.root_written, None, 0)
+    assert reason == 0
+    error = sc.block.write_quota(0, 1)
+    assert not error
+    timed_write(sc, "+2", lm.quota_address(0), 1, 0)
+    timed_read(sc, "+4", lm.page_address(0, st.REG_PUSH_RESULT), result_word(reason, desc.tag),
+               0xFFFF)
+    free(sc)
+    occs.append(pushed(sc, "lowered", desc, reason, entry))
+    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL | (2 << 4), st.STATUS_QUEUE_FULL | 0x1F0)
+
+    # count 2 of quota 2, the quota raised to 3 right after the push
+    sc.comment("push, then QUOTA 3 with no idle cycle")
+    assert not sc.write_quota(0, 2)
+    desc = small(sc, tags.next())
+    stage(sc, desc)
+    lock(sc)
+    timed_write(sc, "+0", cmd_address(0), st.CMD_PUSH)
+    reason, entry = sc.block.push(desc, sc.root_written, None, 0)
+    assert reason == REASON_QUEUE_FULL
+    error = sc.block.write_quota(0, 3)
+    assert not error
+    timed_write(sc, "+2", lm.quota_address(0), 3, 0)
+    timed_read(sc, "+4", lm.page_address(0, st.REG_PUSH_RESULT), result_word(reason, desc.tag),
+               0xFFFF)
+    free(sc)
+    pushed(sc, "raised", desc, reason, entry)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT, st.IRQ_PUSH_REJECT)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+
+    # the staging slot is unchanged, so the same push goes through now
+    sc.comment("the refused push again under quota 3")
+    sc.write(st.REG_CMD, st.CMD_PUSH)
+    reason, entry = sc.block.push(desc, sc.root_written, None, 0)
+    assert reason == 0
+    sc.wait(1)
+    sc.read(st.REG_PUSH_RESULT, result_word(reason, desc.tag), 0xFFFF)
+    occs.append(pushed(sc, "again", desc, reason, entry))
+    for occ in occs:
+        cs.send(sc, occ)
+    cs.wait_all(sc, 0)
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Push of one context in the cycle in which another context's report commits
+# ----------------------------------------------------------------------------
+
+
+def commit_push_setup(sc):
+    """Context 0 holds all 16 entries above its quota, context 1 none."""
+    cs.ctx_setup(sc, contexts=(0, 1), quotas=[16, 0, 0, 0])
+    tags = sn.Tags(0x50)
+    sc.use(0)
+    occ = sc.push("commits", small(sc, tags.next()), expect_reason=0)
+    for _ in range(15):
+        sc.push("unmatched", small(sc, tags.next()), expect_reason=0)
+    assert not sc.write_quota(0, 8)
+    assert not sc.write_quota(1, 8)
+    sc.read_global(st.GLOBAL_STATUS, 16 << 4, STATUS_QUEUE_COUNT)
+
+    # refused only for the full queue, and left staged
+    sc.use(1)
+    desc = small(sc, 0x50)
+    sc.push("full", desc, expect_reason=REASON_QUEUE_FULL)
+    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL, st.STATUS_QUEUE_FULL | STATUS_QUEUE_COUNT)
+    sc.write(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+    cs.send(sc, occ)
+    return desc
+
+
+def commit_push_finish(sc, desc):
+    """Context 1 is reset whatever its push did, context 0 is reported and reset."""
+    sc.use(0)
+    sc.wait_reports(1, 0)
+    sc.use(1)
+    arm_reset(sc, 1)
+    sc.write(st.REG_CMD, st.CMD_RESET)
+    sc.block.context_reset(1)
+    sc.roots_written[1] = [False] * 64
+    sc.deferred_resets.add(1)
+    sc.context_reset_done(1)
+    sc.context_reset(0)
+    sc.context_reset_done(0)
+    sc.read_global(st.GLOBAL_STATUS, 0, STATUS_QUEUE_COUNT)
+
+    # both contexts work again from their reset state
+    tags = sn.Tags(0x70)
+    for ctx in (0, 1):
+        cs.ring_again(sc, ctx)
+        occ = sc.push("after", small(sc, tags.next()), expect_reason=0)
+        cs.send(sc, occ)
+    cs.wait_all(sc, 0, 1)
+
+
+def timed_chain(sc, transfers):
+    """Timed transfers (cycle, kind, arguments) in cycle order, two cycles apart at least."""
+    transfers = sorted(transfers, key=lambda t: t[0])
+    for first, second in zip(transfers, transfers[1:]):
+        assert second[0] - first[0] >= 2, (first, second)
+    for cycle, kind, args in transfers:
+        if kind == "W":
+            timed_write(sc, cycle, *args)
+        else:
+            timed_read(sc, cycle, *args)
+
+
+def scenario_commit_push(sc, push_at=None, probes=()):
+    """Timed push of context 1 set up in cycle push_at, RING_PROD of context 0 read at probes.
+
+    Without push_at the push is made long after the commit, and the run
+    gives the cycles of the write responses of the report.
+    """
+    desc = commit_push_setup(sc)
+    lock(sc)
+    if push_at is None:
+        timed_write(sc, f"+{FAR}", cmd_address(1), st.CMD_PUSH)
+        timed_read(sc, f"+{FAR + 4}", lm.page_address(1, st.REG_PUSH_RESULT))
+    else:
+        transfers = [(push_at, "W", (cmd_address(1), st.CMD_PUSH)),
+                     (push_at + 4, "R", (lm.page_address(1, st.REG_PUSH_RESULT),))]
+        transfers += [(cycle, "R", (lm.page_address(0, st.REG_RING_PROD),)) for cycle in probes]
+        timed_chain(sc, transfers)
+    free(sc)
+    # The model takes the commit first. The push outcome is judged from the
+    # PUSH_RESULT read above, and the reset of context 1 ends it either way.
+    sc.block.mark_reported(1, 0)
+    sc.use(1)
+    reason, entry = sc.block.push(desc, sc.root_written, None, 1)
+    assert reason == 0
+    sc.block.push_result_seen(1)
+    commit_push_finish(sc, desc)
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Report of a context committed in the cycle of its context reset
+# ----------------------------------------------------------------------------
+
+
+def scenario_commit_reset(sc, reset_at=None, probes=()):
+    """Context 0 reset by a CMD write set up in cycle reset_at, around its report's commit.
+
+    Without reset_at the run reads RING_PROD of context 0 at probes, or
+    gives the cycles of the report's write responses when probes is empty.
+    """
+    cs.ctx_setup(sc, contexts=(0, 1))
+    tags = sn.Tags(0x90)
+    sc.use(0)
+    occ = sc.push("commits", small(sc, tags.next()), expect_reason=0)
+    if reset_at is not None:
+        arm_reset(sc, 0)
+    cs.send(sc, occ)
+    lock(sc)
+    if reset_at is None:
+        for cycle in probes:
+            timed_read(sc, cycle, lm.page_address(0, st.REG_RING_PROD))
+        if not probes:
+            timed_read(sc, f"+{FAR}", lm.page_address(0, st.REG_RING_PROD))
+        free(sc)
+        sc.wait_reports(1, 0)
+        arm_reset(sc, 0)
+        sc.write(st.REG_CMD, st.CMD_RESET)
+        sc.block.context_reset(0)
+        sc.roots_written[0] = [False] * 64
+        sc.deferred_resets.add(0)
+    else:
+        # the report may commit before the reset takes it or not
+        timed_reset(sc, 0, reset_at, may_commit=1)
+        free(sc)
+    sc.context_reset_done(0)
+
+    # reset state, and no late effect of the commit
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.read(st.REG_RING_PROD, 0)
+    sc.read(st.REG_STATUS, 0, st.STATUS_RESETTING | STATUS_QUEUE_COUNT | st.STATUS_HALTED)
+    sc.wait(300)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.read(st.REG_RING_PROD, 0)
+    sc.read_global(st.GLOBAL_STATUS, 0, STATUS_QUEUE_COUNT)
+
+    # the next report of the context has sequence number 0 at slot 0
+    cs.ring_again(sc, 0)
+    occ = sc.push("after", small(sc, tags.next()), expect_reason=0)
+    cs.send(sc, occ)
+    cs.wait_all(sc, 0)
+    sc.use(1)
+    occ = sc.push("other", small(sc, tags.next()), expect_reason=0)
+    cs.send(sc, occ)
+    cs.wait_all(sc, 1)
+    return 0
+
+
+def test_commit_reset(runner):
+    out = runner.run("find", scenario_commit_reset)
+    far = timed(out, "R")[0][0]
+    reference = responses_before(out, far)
+    if not reference:
+        raise Failure("no write response of the report of context 0")
+    last_b = reference[-1]
+    print(f"last write response of the report in cycle {last_b}")
+
+    prod = {}
+    for shift in (0, 1):
+        probes = [last_b - 4 + shift + 2 * k for k in range(7)]
+        out = runner.run(f"probe{shift}", scenario_commit_reset, None, probes)
+        if responses_before(out, last_b + 1) != reference:
+            raise Failure(f"run probe{shift}: the report's write responses moved")
+        for cycle, _, value, _ in timed(out, "R"):
+            prod[cycle] = value
+    edge = commit_edge(prod, "commit of context 0")
+    commit = edge - 1
+    print(f"commit cycle {commit} (RING_PROD shows it to a read set up in cycle {edge}), "
+          f"{commit - last_b} cycles after the last write response")
+
+    # access phase of the reset from three cycles before the commit to two after
+    bad = []
+    for offset in range(-3, 3):
+        access = commit + offset
+        label = f"reset{offset:+d}"
+        try:
+            out = runner.run(label, scenario_commit_reset, access - 1)
+        except Failure as failure:
+            bad.append(f"reset with its access phase {offset:+d} from the commit cycle: {failure}")
+            continue
+        bound = min(access, last_b + 1)
+        if responses_before(out, bound) != [c for c in reference if c < bound]:
+            raise Failure(f"run {label}: the report's write responses moved")
+        print(f"reset with its access phase {offset:+d} from the commit cycle: reset state "
+              "and the next report checked")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+# ----------------------------------------------------------------------------
+# Commands in the write of CMD.RESET and while the context is resetting
+# ----------------------------------------------------------------------------
+
+
+def scenario_reset_cmd(sc):
+    """RESET with PUSH, ABORT or RESUME in one write, then the three while RESETTING is held."""
+    cs.ctx_setup(sc, contexts=(0, 1))
+    tags = sn.Tags(0xA0)
+    sc.use(1)
+    base, size = cs.ring_region(1, 1024)
+
+    sc.comment("RESET and PUSH in one write")
+    sc.push("removed", small(sc, tags.next()), expect_reason=0)
+    desc = small(sc, tags.next())
+    stage(sc, desc)
+    sc.context_reset(1, command=st.CMD_RESET | st.CMD_PUSH)
+    sc.context_reset_done(1)
+    sc.read(st.REG_PUSH_RESULT, result_word(REASON_DISABLED, desc.tag), 0xFFFF)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+    cs.ring_again(sc, 1)
+
+    sc.comment("RESET and ABORT of the oldest tag in one write")
+    target = sc.push("aborted", small(sc, tags.next()), expect_reason=0)
+    sc.context_reset(1, command=st.CMD_RESET | st.CMD_ABORT | (target.desc.tag << 8))
+    sc.context_reset_done(1)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    cs.ring_again(sc, 1)
+
+    sc.comment("RESET and ABORT of another tag in one write")
+    other = sc.push("missed", small(sc, tags.next()), expect_reason=0)
+    sc.context_reset(1, command=st.CMD_RESET | st.CMD_ABORT | ((other.desc.tag ^ 0x55) << 8))
+    sc.context_reset_done(1)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    cs.ring_again(sc, 1)
+
+    sc.comment("RESET and RESUME in one write with the ring halted")
+    halted = sc.push("halted", small(sc, tags.next()), expect_reason=0)
+    sc.host.append(f"MEMERR 1 {base:x} {size * 16:x} 3")
+    cs.send(sc, halted)
+    sc.poll(st.REG_STATUS, st.STATUS_HALTED, st.STATUS_HALTED)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_BUS_ERROR, st.IRQ_BUS_ERROR)
+    sc.context_reset(1, command=st.CMD_RESET | st.CMD_RESUME)
+    sc.host.append("MEMERR 1 0 0 0")
+    sc.context_reset_done(1)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.wait(2000)
+    sc.read(st.REG_RING_PROD, 0)
+    sc.read(st.REG_STATUS, 0, st.STATUS_HALTED | st.STATUS_WRITER_BUSY | STATUS_QUEUE_COUNT)
+    cs.ring_again(sc, 1)
+
+    sc.comment("PUSH, ABORT and RESUME while RESETTING is held by an issued burst")
+    cs.wait_all(sc, 0, 1)
+    held = sc.push("held", small(sc, tags.next()), expect_reason=0)
+    waiting = sc.push("waiting", small(sc, tags.next()), expect_reason=0)
+    sc.host.append("WHOLD 1")
+    cs.send(sc, held)
+    sc.host.append("WAITAW 1")
+    sc.context_reset(1, deferred=True)
+    refused = small(sc, tags.next())
+    sc.push("refused", refused, expect_reason=REASON_DISABLED)
+    sc.abort(waiting.desc.tag, expect_hit=False)
+    sc.abort(waiting.desc.tag ^ 0x55, expect_hit=False)
+    sc.write(st.REG_CMD, st.CMD_RESUME)
+    sc.read(st.REG_STATUS, st.STATUS_RESETTING, st.STATUS_RESETTING)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+    sc.host.append("WHOLD 0")
+    sc.context_reset_done(1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_PUSH_REJECT)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # a push after the reset is decided normally and reuses the tags
+    cs.ring_again(sc, 1)
+    for tag in (held.desc.tag, waiting.desc.tag):
+        cs.send(sc, sc.push("after", small(sc, tag), expect_reason=0))
+    cs.wait_all(sc, 0, 1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_REPORT, 0xFF)
+    return 0
+
+
+def test_reset_cmd(runner):
+    runner.run("main", scenario_reset_cmd)
+
+
+# ----------------------------------------------------------------------------
+# Weight writes to a set locked by a context that is resetting
+# ----------------------------------------------------------------------------
+
+WLOCK_SET = 1
+WLOCK_KINDS = ("write", "lock", "status")
+WLOCK_END = 320
+
+
+def wlock_target(sc):
+    return WLOCK_SET << 10
+
+
+def scenario_wlock_reset(sc, shift):
+    """Context 1 holds set 1 by a waiting beam push and is reset; one access every two cycles.
+
+    The kinds of WLOCK_KINDS take turns from the cycle after the reset's
+    access phase, starting shift cycles later, so six runs place each kind
+    on every cycle.
+    """
+    cs.ctx_setup(sc, contexts=(0, 1))
+    tags = sn.Tags(0xC0)
+    cs.beam_weights(sc, 1, 20.0)
+    sc.weight_write(st.REG_WADDR, wlock_target(sc))
+    desc = cs.config_desc(sc, "beam", tags.next())
+    assert desc.wset == WLOCK_SET
+    sc.push("locking", desc, rows={}, expect_reason=0)
+    sc.read(st.REG_WSTATUS, (1 << WLOCK_SET) | (4 << WLOCK_SET), 0xF)
+    arm_reset(sc, 1)
+    lock(sc)
+    wdata = lm.page_address(1, st.REG_WDATA)
+    # locked by the accepted push before the reset
+    timed_write(sc, "+0", wdata, 0x1111_2222, 1)
+    timed_reset(sc, 1, "+2")
+    kinds = WLOCK_KINDS[shift % 3:] + WLOCK_KINDS[:shift % 3]
+    for step, cycle in enumerate(range(4 + shift, WLOCK_END, 2)):
+        kind = kinds[step % 3]
+        at = f"+{cycle}"
+        if kind == "write":
+            timed_write(sc, at, wdata, 0x4000_0000 | cycle, 2)
+        elif kind == "lock":
+            timed_read(sc, at, lm.page_address(1, st.REG_WSTATUS))
+        else:
+            timed_read(sc, at, lm.page_address(1, st.REG_STATUS))
+    timed_read(sc, f"+{WLOCK_END + 2}", lm.page_address(1, st.REG_WADDR))
+    free(sc)
+    sc.context_reset_done(1)
+
+    # direct mode goes on normally after the reset
+    cs.ring_again(sc, 1)
+    occ = sc.push("after", small(sc, tags.next()), expect_reason=0)
+    cs.send(sc, occ)
+    cs.wait_all(sc, 1)
+    return 0
+
+
+def test_wlock_reset(runner):
+    writes = {}
+    locked = {}
+    resetting = {}
+    access = None
+    for shift in range(6):
+        out = runner.run(f"shift{shift}", scenario_wlock_reset, shift)
+        base = lock_cycle(out)
+        if access is None:
+            access = base + 3
+        elif base + 3 != access:
+            raise Failure("the reset moved between runs, so the alignment is lost")
+        accepted = 0
+        for cycle, addr, value, error in timed(out, "W"):
+            if addr == lm.page_address(1, st.REG_WDATA) and cycle > access:
+                writes[cycle - access] = error
+                accepted += 1 - error
+        for cycle, addr, value, _ in timed(out, "R"):
+            if addr == lm.page_address(1, st.REG_WSTATUS):
+                locked[cycle - access] = (value >> (2 + WLOCK_SET)) & 1
+            elif addr == lm.page_address(1, st.REG_STATUS):
+                resetting[cycle - access] = (value >> 10) & 1
+            elif addr == lm.page_address(1, st.REG_WADDR):
+                expected = WLOCK_SET << 10 | accepted
+                if value != expected:
+                    raise Failure(f"run shift{shift}: WADDR {value:x} after {accepted} accepted "
+                                  f"writes, expected {expected:x}")
+
+    def edge(samples, name):
+        cycles = sorted(samples)
+        values = [samples[c] for c in cycles]
+        if values != sorted(values, reverse=True):
+            raise Failure(f"{name} is set again after it cleared: "
+                          f"{[(c, samples[c]) for c in cycles]}")
+        high = [c for c in cycles if samples[c]]
+        return high[-1] if high else None
+
+    last_error = edge(writes, "PSLVERR of the weight writes")
+    last_lock = edge(locked, "WSTATUS.LOCK1")
+    last_resetting = edge(resetting, "STATUS.RESETTING")
+    print(f"cycles after the reset's access phase: last refused write {last_error}, last "
+          f"LOCK1 read high {last_lock}, last RESETTING read high {last_resetting}")
+    if last_resetting is None or last_resetting + 1 not in resetting:
+        raise Failure("RESETTING is not seen high and then low inside the window")
+    if last_error != last_lock:
+        raise Failure(f"writes refused up to cycle {last_error} but LOCK1 last read high in "
+                      f"cycle {last_lock}")
+    if last_error is not None and last_error > last_resetting:
+        raise Failure(f"a write set up in cycle {last_error} is refused after RESETTING fell "
+                      f"(last read high in cycle {last_resetting})")
+
+
+# ----------------------------------------------------------------------------
+# Judgement
+# ----------------------------------------------------------------------------
+
+
+def lock_cycle(output):
+    m = re.search(r"^TIMED LOCK (\d+)$", output, re.MULTILINE)
+    if not m:
+        raise Failure("no TIMED LOCK line")
+    return int(m[1])
+
+
+def responses_before(output, cycle):
+    return [c for c in b_handshakes(output) if c < cycle]
+
+
+def commit_edge(prod, what):
+    """First setup cycle whose RING_PROD read shows the commit, from reads of every run."""
+    if not prod:
+        raise Failure(f"{what}: no RING_PROD read")
+    shown = sorted(c for c, v in prod.items() if v != 0)
+    old = sorted(c for c, v in prod.items() if v == 0)
+    if not shown or not old:
+        raise Failure(f"{what}: the RING_PROD reads at {sorted(prod)} do not bracket the commit")
+    if old[-1] > shown[0]:
+        raise Failure(f"{what}: RING_PROD reads are not monotonic: {sorted(prod.items())}")
+    if shown[0] - old[-1] != 1:
+        raise Failure(f"{what}: commit between setup cycles {old[-1]} and {shown[0]}, "
+                      "not resolved to one cycle")
+    return shown[0]
+
+
+def test_quota_push(runner):
+    runner.run("main", scenario_quota_push)
+
+
+def test_commit_push(runner):
+    out = runner.run("find", scenario_commit_push)
+    far = timed(out, "W")[0][0]
+    reference = responses_before(out, far)
+    if not reference:
+        raise Failure("no write response of the report of context 0")
+    last_b = reference[-1]
+    first = timed(out, "R")[-1]
+    if not push_result(first[2])["accepted"]:
+        raise Failure(f"push long after the commit refused: PUSH_RESULT {first[2]:08x}")
+    print(f"last write response of the report in cycle {last_b}, bus held from "
+          f"{lock_cycle(out)}")
+
+    results = {}
+    prod = {}
+    for delta in range(-3, 6):
+        push_at = last_b + delta
+        out = runner.run(f"push{delta:+d}", scenario_commit_push, push_at,
+                         (push_at - 2, push_at + 2))
+        if responses_before(out, last_b + 1) != reference:
+            raise Failure(f"run push{delta:+d}: the report's write responses moved, "
+                          "so the alignment is lost")
+        for cycle, addr, value, _ in timed(out, "R"):
+            if addr == lm.page_address(0, st.REG_RING_PROD):
+                if cycle in prod and prod[cycle] != value:
+                    raise Failure(f"RING_PROD read in cycle {cycle} differs between runs")
+                prod[cycle] = value
+            elif addr == lm.page_address(1, st.REG_PUSH_RESULT):
+                results[push_at] = push_result(value)
+    edge = commit_edge(prod, "commit of context 0")
+    commit = edge - 1
+    print(f"commit cycle {commit} (RING_PROD shows it to a read set up in cycle {edge}), "
+          f"{commit - last_b} cycles after the last write response")
+    bad = []
+    for push_at in sorted(results):
+        r = results[push_at]
+        state = "accepted" if r["accepted"] else f"refused, reason {r['reason']}"
+        print(f"push set up in commit cycle {push_at - commit:+d}: {state}")
+        if push_at >= commit and not r["accepted"]:
+            bad.append(f"push set up {push_at - commit:+d} from the commit cycle refused "
+                       f"with reason {r['reason']}, expected accepted")
+        if push_at <= commit - 2 and (r["accepted"] or r["reason"] != REASON_QUEUE_FULL):
+            bad.append(f"push set up {push_at - commit:+d} from the commit cycle {state}, "
+                       "expected QUEUE_FULL")
+    accepted = [results[p]["accepted"] for p in sorted(results)]
+    if accepted != sorted(accepted):
+        bad.append(f"outcome is not monotonic in the push cycle: {accepted}")
+    if not any(p <= commit - 2 for p in results) or not any(p >= commit for p in results):
+        bad.append("the offsets do not reach both sides of the commit")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+TESTS = {
+    "quota_push": test_quota_push,
+    "commit_push": test_commit_push,
+    "commit_reset": test_commit_reset,
+    "reset_cmd": test_reset_cmd,
+    "wlock_reset": test_wlock_reset,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("--streams", type=int, required=True)
+    parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
+    parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
+    args = parser.parse_args()
+    name = args.name or f"top_ctx_coll_{args.test}"
+    runner = Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed)
+    try:
+        runner.build()
+        TESTS[args.test](runner)
+    except Failure as failure:
+        print(f"FAIL {name}: {failure}")
+        return 1
+    print(f"{runner.runs} runs")
+    print(f"PASS {name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
