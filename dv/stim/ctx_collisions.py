@@ -77,14 +77,15 @@ class Runner:
             raise Failure("testbench build failed")
         self.sim = Path(obj) / "sim"
 
-    def run(self, label, scenario, *args):
+    def run(self, label, scenario, *args, plusargs=()):
         """Vectors of scenario(sc, *args) into a folder of their own, then one simulation."""
         run_name = f"{self.name}.{label}"
         folder = self.directory / label
         sc = Scenario(self.name, self.streams, self.seed * 100 + self.streams)
         limit = scenario(sc, *args)
         sc.finish(str(folder), limit or 0)
-        flags = list(self.flags) + [f"+test_name={run_name}", f"+dir={folder}", "+trace_axi"]
+        flags = (list(self.flags) + [f"+test_name={run_name}", f"+dir={folder}", "+trace_axi"]
+                 + list(plusargs))
         if self.coverage:
             flags.append(f"{COVERAGE_FLAG}{Path(self.coverage).parent / f'coverage_{label}.dat'}")
         self.runs += 1
@@ -548,8 +549,8 @@ def scenario_wlock_reset(sc, shift):
     """Context 1 holds set 1 by a waiting beam push and is reset; one access every two cycles.
 
     The kinds of WLOCK_KINDS take turns from the cycle after the reset's
-    access phase, starting shift cycles later, so six runs place each kind
-    on every cycle.
+    access phase or the one after it, so six runs place each kind on every
+    cycle.
     """
     cs.ctx_setup(sc, contexts=(0, 1))
     tags = sn.Tags(0xC0)
@@ -565,8 +566,9 @@ def scenario_wlock_reset(sc, shift):
     # locked by the accepted push before the reset
     timed_write(sc, "+0", wdata, 0x1111_2222, 1)
     timed_reset(sc, 1, "+2")
-    kinds = WLOCK_KINDS[shift % 3:] + WLOCK_KINDS[:shift % 3]
-    for step, cycle in enumerate(range(4 + shift, WLOCK_END, 2)):
+    turn = shift // 2
+    kinds = WLOCK_KINDS[turn:] + WLOCK_KINDS[:turn]
+    for step, cycle in enumerate(range(4 + shift % 2, WLOCK_END, 2)):
         kind = kinds[step % 3]
         at = f"+{cycle}"
         if kind == "write":
@@ -610,7 +612,8 @@ def test_wlock_reset(runner):
             elif addr == lm.page_address(1, st.REG_STATUS):
                 resetting[cycle - access] = (value >> 10) & 1
             elif addr == lm.page_address(1, st.REG_WADDR):
-                expected = WLOCK_SET << 10 | accepted
+                beams = runner.streams
+                expected = WLOCK_SET << 10 | (accepted // beams) << 4 | accepted % beams
                 if value != expected:
                     raise Failure(f"run shift{shift}: WADDR {value:x} after {accepted} accepted "
                                   f"writes, expected {expected:x}")
@@ -637,6 +640,164 @@ def test_wlock_reset(runner):
     if last_error is not None and last_error > last_resetting:
         raise Failure(f"a write set up in cycle {last_error} is refused after RESETTING fell "
                       f"(last read high in cycle {last_resetting})")
+
+
+# ----------------------------------------------------------------------------
+# First beat of a context's packet near the context's reset
+# ----------------------------------------------------------------------------
+
+FIRST_RESET = 20
+
+
+def scenario_first_beat(sc, release_at, model_beats_first):
+    """Context 1 reset in cycle +FIRST_RESET, its packet released by the host at release_at."""
+    cs.ctx_setup(sc, contexts=(0, 1))
+    tags = sn.Tags(0xD0)
+    sc.use(1)
+    occ = sc.push("ended", small(sc, tags.next()), expect_reason=0)
+    key = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {key}")
+    arm_reset(sc, 1)
+    if model_beats_first:
+        cs.send(sc, occ)
+    lock(sc)
+    # the release waits for its cycle beside the reset write
+    sc.host.append(f"TSIG +{release_at} {key}")
+    timed_write(sc, f"+{FIRST_RESET}", cmd_address(1), st.CMD_RESET)
+    sc.block.context_reset(1)
+    sc.roots_written[1] = [False] * 64
+    sc.deferred_resets.add(1)
+    if not model_beats_first:
+        cs.send(sc, occ)
+    free(sc)
+    sc.context_reset_done(1)
+    cs.source_reached(sc)
+
+    # the discard count and its interrupt bit, judged by the caller
+    lock(sc)
+    timed_read(sc, "+0", lm.page_address(1, st.REG_DISCARDS))
+    timed_read(sc, "+2", lm.page_address(1, st.REG_IRQ_STATUS))
+    free(sc)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # the tag is taken again by a new occasion
+    cs.ring_again(sc, 1)
+    again = sc.push("again", small(sc, occ.desc.tag), expect_reason=0)
+    cs.send(sc, again)
+    cs.wait_all(sc, 1)
+    return 0
+
+
+def first_beat(output, after):
+    for m in re.finditer(r"^beat (\d+) context 1 ", output, re.MULTILINE):
+        if int(m[1]) >= after:
+            return int(m[1])
+    return None
+
+
+def test_first_beat(runner):
+    out = runner.run("find", scenario_first_beat, FIRST_RESET + 200, False,
+                     plusargs=["+trace_beats"])
+    base = lock_cycle(out)
+    access = base + FIRST_RESET + 1
+    beat = first_beat(out, base)
+    if beat is None:
+        raise Failure("no beat of context 1 after the release")
+    delay = beat - (base + FIRST_RESET + 200)
+    print(f"reset access phase in cycle {access}, first beat {delay} cycles after the release")
+
+    bad = []
+    for offset in range(-4, 5):
+        label = f"beat{offset:+d}"
+        release = FIRST_RESET + 1 + offset - delay
+        out = runner.run(label, scenario_first_beat, release, offset < 0,
+                         plusargs=["+trace_beats"])
+        if lock_cycle(out) != base:
+            raise Failure(f"run {label}: the bus was held in another cycle")
+        seen = first_beat(out, base)
+        if seen != access + offset:
+            raise Failure(f"run {label}: first beat in cycle {seen}, wanted {access + offset}")
+        reads = {addr: value for _, addr, value, _ in timed(out, "R")}
+        discards = reads[lm.page_address(1, st.REG_DISCARDS)]
+        irq = reads[lm.page_address(1, st.REG_IRQ_STATUS)]
+        print(f"first beat {offset:+d} from the reset's access phase: DISCARDS {discards}, "
+              f"IRQ_STATUS {irq:02x}, no report")
+        allowed = {0} if offset < -2 else {1} if offset > 2 else {0, 1}
+        if discards not in allowed:
+            bad.append(f"first beat {offset:+d} from the access phase: DISCARDS {discards}, "
+                       f"expected {sorted(allowed)}")
+        if bool(irq & st.IRQ_DISCARD) != (discards != 0) or irq & ~st.IRQ_DISCARD:
+            bad.append(f"first beat {offset:+d}: IRQ_STATUS {irq:02x} with DISCARDS {discards}")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+# ----------------------------------------------------------------------------
+# Packet of an ended occasion arriving after a new push with its tag
+# ----------------------------------------------------------------------------
+
+
+def scenario_reuse_tag(sc):
+    """The rest of a packet cut by a context reset arrives after its tag was pushed again."""
+    cs.ctx_setup(sc, contexts=(0, 1))
+    tags = sn.Tags(0xE0)
+    sc.use(1)
+    for cut in (1, 20):
+        sc.comment(f"packet cut after {cut} beats")
+        occ = sc.push("ended", small(sc, tags.next()), expect_reason=0)
+        rest = cs.hold_at(sc, sc.beats_of(occ), cut)
+        sc.context_reset(1)
+        sc.context_reset_done(1)
+        cs.ring_again(sc, 1)
+        # the new push is accepted before the rest of the old packet is sent
+        new = sc.push("reused", small(sc, occ.desc.tag), expect_reason=0)
+        sc.send(rest, gap_max=0)
+        cs.source_reached(sc)
+        sc.read(st.REG_STATUS, 1 << 4, STATUS_QUEUE_COUNT)
+        sc.read(st.REG_DISCARDS, sc.block.contexts[1].discards)
+        cs.send(sc, new)
+        cs.wait_all(sc, 1)
+        sc.write(st.REG_IRQ_STATUS, 0xFF)
+    return 0
+
+
+def test_reuse_tag(runner):
+    runner.run("main", scenario_reuse_tag)
+
+
+# ----------------------------------------------------------------------------
+# Reports of two contexts complete while the writer is held
+# ----------------------------------------------------------------------------
+
+
+def scenario_order(sc):
+    """Reports of contexts 1 and 0 wait complete behind a held burst of context 2."""
+    cs.ctx_setup(sc, contexts=(0, 1, 2))
+    tags = sn.Tags(0xF0)
+    for first, second in ((1, 0), (0, 1)):
+        sc.comment(f"context {first} enters the processing order before context {second}")
+        occs = {}
+        for ctx in (2, first, second):
+            sc.use(ctx)
+            occs[ctx] = sc.push(f"c{ctx}", small(sc, tags.next()), expect_reason=0)
+        sc.host.append("WHOLD 1")
+        cs.send(sc, occs[2])
+        sc.host.append("WAITAW 2")
+        cs.send(sc, occs[first])
+        cs.send(sc, occs[second])
+        cs.source_reached(sc)
+        sc.wait(20_000)
+        sc.host.append("WHOLD 0")
+        cs.wait_all(sc, 0, 1, 2)
+    sc.use(0)
+    return 0
+
+
+def test_order(runner):
+    out = runner.run("main", scenario_order)
+    line = re.search(r"^ORDER report starts .*$", out, re.MULTILINE)
+    print(line[0] if line else "no ORDER line")
 
 
 # ----------------------------------------------------------------------------
@@ -734,6 +895,9 @@ TESTS = {
     "commit_reset": test_commit_reset,
     "reset_cmd": test_reset_cmd,
     "wlock_reset": test_wlock_reset,
+    "first_beat": test_first_beat,
+    "reuse_tag": test_reuse_tag,
+    "order": test_order,
 }
 
 

@@ -1458,6 +1458,23 @@ module tb_lnt_prach #(
     end else if (data[CmdResume]) memory.resume(ctx);
   endtask
 
+  // The source key is released in its cycle beside the transfers that follow.
+  task automatic timed_release(input longint unsigned at, input int key);
+    if (cycle > at) $fatal(1, "timed release of key %0d for cycle %0d is late", key, at);
+    fork
+      begin
+        automatic longint unsigned when = at;
+        automatic int released = key;
+        while (cycle < when) begin
+          @(posedge clk);
+          #(DriveSkew);
+        end
+        source.release_key[released] = 1;
+        $display("TIMED SIG %0d %0d", when, released);
+      end
+    join_none
+  endtask
+
   task automatic timed_read(input longint unsigned setup, input apb_addr_t addr,
                             input logic [31:0] expected, input logic [31:0] mask);
     logic [31:0] value;
@@ -2027,10 +2044,7 @@ module tb_lnt_prach #(
         end
         "TSIG": begin
           void'($sscanf(line, "TSIG %s %d", text, key));
-          start = timed_cycle(text);
-          at_cycle(start);
-          source.release_key[key] = 1;
-          $display("TIMED SIG %0d %0d", start, key);
+          timed_release(timed_cycle(text), key);
         end
         default: $fatal(1, "bad host line: %s", line);
       endcase
