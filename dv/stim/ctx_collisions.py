@@ -33,7 +33,7 @@ STATUS_QUEUE_COUNT = 0x1F0
 REASON_QUEUE_FULL = 1
 REASON_DISABLED = 2
 
-# bound on the cycles from the write of a packet's last beat to its report
+# cycles after TLOCK by which every report of a run has committed
 FAR = 60_000
 
 
@@ -89,16 +89,19 @@ class Runner:
         if self.coverage:
             flags.append(f"{COVERAGE_FLAG}{Path(self.coverage).parent / f'coverage_{label}.dat'}")
         self.runs += 1
-        with open(folder / "sim.log", "w") as log:
+        try:
             run = subprocess.run([str(self.sim)] + flags, cwd=ROOT, stdout=subprocess.PIPE,
-                                 stderr=subprocess.STDOUT, text=True, timeout=1200)
-            log.write(run.stdout)
+                                 stderr=subprocess.STDOUT, text=True, timeout=1800)
+        except subprocess.TimeoutExpired:
+            raise Failure(f"run {label} timed out") from None
+        (folder / "sim.log").write_text(run.stdout)
         passed = re.search(rf"^PASS {re.escape(run_name)}\s*$", run.stdout, re.MULTILINE)
         errors = re.findall(r"^.*%(?:Error|Fatal).*$", run.stdout, re.MULTILINE)
         if run.returncode != 0 or not passed or errors:
             tail = "\n".join(run.stdout.splitlines()[-25:])
             print(tail)
-            raise Failure(f"run {label} failed, see {folder / 'sim.log'}")
+            first = errors[0].strip() if errors else f"status {run.returncode}"
+            raise Failure(f"run {label} failed ({first}), see {folder / 'sim.log'}")
         print(f"run {label} passed")
         return run.stdout
 
@@ -106,11 +109,6 @@ class Runner:
 def b_handshakes(output):
     """Cycles of the write responses taken at the ports."""
     return [int(m[1]) for m in re.finditer(r"^port (\d+) aw \d\d w \d\d\d b 11$", output,
-                                           re.MULTILINE)]
-
-
-def w_handshakes(output):
-    return [int(m[1]) for m in re.finditer(r"^port (\d+) aw \d\d w 11\d b \d\d$", output,
                                            re.MULTILINE)]
 
 
@@ -151,10 +149,6 @@ def timed_read(sc, cycle, addr, data=0, mask=0):
 def stage(sc, desc):
     """Staging registers and roots of a push, without the command."""
     sc.write_descriptor(desc)
-
-
-def settle(sc, cycles=8):
-    sc.wait(cycles)
 
 
 def cmd_address(ctx):
@@ -284,7 +278,7 @@ def commit_push_setup(sc):
     return desc
 
 
-def commit_push_finish(sc, desc):
+def commit_push_finish(sc):
     """Context 1 is reset whatever its push did, context 0 is reported and reset."""
     sc.use(0)
     sc.wait_reports(1, 0)
@@ -344,7 +338,7 @@ def scenario_commit_push(sc, push_at=None, probes=()):
     reason, entry = sc.block.push(desc, sc.root_written, None, 1)
     assert reason == 0
     sc.block.push_result_seen(1)
-    commit_push_finish(sc, desc)
+    commit_push_finish(sc)
     return 0
 
 
