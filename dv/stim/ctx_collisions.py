@@ -32,6 +32,7 @@ TESTBENCH = ["dv/tb/tb_lnt_prach.sv", "dv/tb/tb_ru_source.sv", "dv/tb/tb_axi_mem
 STATUS_QUEUE_COUNT = 0x1F0
 REASON_QUEUE_FULL = 1
 REASON_DISABLED = 2
+REASON_TAG = 11
 
 # cycles after TLOCK by which every report of a run has committed
 FAR = 60_000
@@ -339,6 +340,40 @@ def scenario_commit_push(sc, push_at=None, probes=()):
     assert reason == 0
     sc.block.push_result_seen(1)
     commit_push_finish(sc)
+    return 0
+
+
+def scenario_commit_tag(sc, push_at=None, probes=()):
+    """Push of context 0 with the TAG of its report that commits, set up in cycle push_at."""
+    cs.ctx_setup(sc, contexts=(0,))
+    tags = sn.Tags(0x58)
+    sc.use(0)
+    occ = sc.push("commits", small(sc, tags.next()), expect_reason=0)
+    desc = small(sc, occ.desc.tag)
+    stage(sc, desc)
+    cs.send(sc, occ)
+    lock(sc)
+    if push_at is None:
+        timed_write(sc, f"+{FAR}", cmd_address(0), st.CMD_PUSH)
+        timed_read(sc, f"+{FAR + 4}", lm.page_address(0, st.REG_PUSH_RESULT))
+    else:
+        transfers = [(push_at, "W", (cmd_address(0), st.CMD_PUSH)),
+                     (push_at + 4, "R", (lm.page_address(0, st.REG_PUSH_RESULT),))]
+        transfers += [(cycle, "R", (lm.page_address(0, st.REG_RING_PROD),)) for cycle in probes]
+        timed_chain(sc, transfers)
+    free(sc)
+    # as in scenario_commit_push, the reset ends the push whatever its outcome
+    sc.block.mark_reported(1, 0)
+    reason, entry = sc.block.push(desc, sc.root_written, None, 0)
+    assert reason == 0
+    sc.block.push_result_seen(0)
+    sc.wait_reports(1, 0)
+    sc.context_reset(0)
+    sc.context_reset_done(0)
+    cs.ring_again(sc, 0)
+    occ = sc.push("after", small(sc, occ.desc.tag), expect_reason=0)
+    cs.send(sc, occ)
+    cs.wait_all(sc, 0)
     return 0
 
 
@@ -830,8 +865,10 @@ def test_quota_push(runner):
     runner.run("main", scenario_quota_push)
 
 
-def test_commit_push(runner):
-    out = runner.run("find", scenario_commit_push)
+def sweep_commit(runner, scenario, ctx, early_reason, early_name):
+    """Push of context ctx swept around the commit of the report of context 0."""
+    result_addr = lm.page_address(ctx, st.REG_PUSH_RESULT)
+    out = runner.run("find", scenario)
     far = timed(out, "W")[0][0]
     reference = responses_before(out, far)
     if not reference:
@@ -847,8 +884,7 @@ def test_commit_push(runner):
     prod = {}
     for delta in range(-3, 6):
         push_at = last_b + delta
-        out = runner.run(f"push{delta:+d}", scenario_commit_push, push_at,
-                         (push_at - 2, push_at + 2))
+        out = runner.run(f"push{delta:+d}", scenario, push_at, (push_at - 2, push_at + 2))
         if responses_before(out, last_b + 1) != reference:
             raise Failure(f"run push{delta:+d}: the report's write responses moved, "
                           "so the alignment is lost")
@@ -857,7 +893,7 @@ def test_commit_push(runner):
                 if cycle in prod and prod[cycle] != value:
                     raise Failure(f"RING_PROD read in cycle {cycle} differs between runs")
                 prod[cycle] = value
-            elif addr == lm.page_address(1, st.REG_PUSH_RESULT):
+            elif addr == result_addr:
                 results[push_at] = push_result(value)
     edge = commit_edge(prod, "commit of context 0")
     commit = edge - 1
@@ -867,13 +903,12 @@ def test_commit_push(runner):
     for push_at in sorted(results):
         r = results[push_at]
         state = "accepted" if r["accepted"] else f"refused, reason {r['reason']}"
-        print(f"push set up in commit cycle {push_at - commit:+d}: {state}")
+        where = f"push set up {push_at - commit:+d} from the commit cycle"
+        print(f"{where}: {state}")
         if push_at >= commit and not r["accepted"]:
-            bad.append(f"push set up {push_at - commit:+d} from the commit cycle refused "
-                       f"with reason {r['reason']}, expected accepted")
-        if push_at <= commit - 2 and (r["accepted"] or r["reason"] != REASON_QUEUE_FULL):
-            bad.append(f"push set up {push_at - commit:+d} from the commit cycle {state}, "
-                       "expected QUEUE_FULL")
+            bad.append(f"{where} refused with reason {r['reason']}, expected accepted")
+        if push_at <= commit - 2 and (r["accepted"] or r["reason"] != early_reason):
+            bad.append(f"{where} {state}, expected {early_name}")
     accepted = [results[p]["accepted"] for p in sorted(results)]
     if accepted != sorted(accepted):
         bad.append(f"outcome is not monotonic in the push cycle: {accepted}")
@@ -883,9 +918,18 @@ def test_commit_push(runner):
         raise Failure("; ".join(bad))
 
 
+def test_commit_push(runner):
+    sweep_commit(runner, scenario_commit_push, 1, REASON_QUEUE_FULL, "QUEUE_FULL")
+
+
+def test_commit_tag(runner):
+    sweep_commit(runner, scenario_commit_tag, 0, REASON_TAG, "TAG")
+
+
 TESTS = {
     "quota_push": test_quota_push,
     "commit_push": test_commit_push,
+    "commit_tag": test_commit_tag,
     "commit_reset": test_commit_reset,
     "reset_cmd": test_reset_cmd,
     "wlock_reset": test_wlock_reset,
