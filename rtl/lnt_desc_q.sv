@@ -196,6 +196,7 @@ module lnt_desc_q
   logic         [     QuotaW-1:0] total;
   logic         [       SeqW-1:0] seq_q           [NumContexts];
   logic         [NumContexts-1:0] resetting_q;
+  logic         [NumContexts-1:0] reset_ended_q;
   logic         [NumContexts-1:0] reset_settled_q;
   logic         [NumContexts-1:0] reset_cmd;
   logic         [NumContexts-1:0] reset_done;
@@ -390,10 +391,13 @@ module lnt_desc_q
   assign ctx_off = !enable_i || !ctx_enable_i[CtxSelW'(push_ctx)];
 
   // A resetting context refuses with DISABLED ahead of QUEUE_FULL, since its
-  // count still holds the entries that the reset is about to free
+  // count still holds the entries that the reset is about to free. A push is
+  // decided in the cycle after its access phase, so the cycle in which the
+  // reset ended still counts as resetting for it.
   always_comb begin
     reason = PUSH_ACCEPTED;
-    if (resetting_q[CtxSelW'(push_ctx)] || reset_cmd[CtxSelW'(push_ctx)]) begin
+    if (resetting_q[CtxSelW'(push_ctx)] || reset_ended_q[CtxSelW'(push_ctx)] ||
+        reset_cmd[CtxSelW'(push_ctx)]) begin
       reason = PUSH_DISABLED;
     end else if (pool_full || ctx_full) begin
       reason = PUSH_QUEUE_FULL;
@@ -538,6 +542,7 @@ module lnt_desc_q
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resetting_q     <= '0;
+      reset_ended_q   <= '0;
       reset_settled_q <= '0;
       for (int c = 0; c < NumContexts; c++) begin
         count_q[c] <= '0;
@@ -550,6 +555,7 @@ module lnt_desc_q
           seq_q[c] <= seq_q[c] + SeqW'(1);
         end
         reset_settled_q[c] <= resetting_q[c] && !reset_done[c];
+        reset_ended_q[c]   <= reset_done[c];
         if (reset_cmd[c]) begin
           resetting_q[c] <= 1'b1;
           seq_q[c]       <= '0;
@@ -881,6 +887,7 @@ module lnt_desc_q
   `LNT_COVER(PushRejectQuota_C, push && reason == PUSH_QUEUE_FULL && total != FullCount)
   `LNT_COVER(PushRejectFreeCount_C, push && reason == PUSH_FREE_COUNT)
   `LNT_COVER(PushRejectCsSet_C, push && reason == PUSH_CS_SET)
+  `LNT_COVER(PushAtResetEnd_C, push && reset_ended_q[CtxSelW'(push_ctx)])
   `LNT_COVER(PushRejectBeam_C, push && reason == PUSH_BEAM)
   `LNT_COVER(PushBeam_C, push && reason == PUSH_ACCEPTED && beam_push)
   `LNT_COVER(CommitOutOfOrder_C, commit_i && (live_q & older_than[IdxW'(commit_entry_i)]) != '0)
