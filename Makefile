@@ -706,12 +706,14 @@ FORMAL_FLAGS  := --binary --timing --assert -Wno-fatal -j 2 -Irtl -Idv/formal
 FORMAL_SRC_lnt_fifo    := rtl/lnt_fifo.sv
 FORMAL_SRC_lnt_occ_buf := rtl/lnt_prach_pkg.sv rtl/lnt_ram_sp.sv rtl/lnt_occ_buf.sv
 FORMAL_SRC_lnt_rpt     := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
-                          rtl/lnt_rpt_wdata.sv rtl/lnt_rpt_store.sv rtl/lnt_rpt.sv
+                          rtl/lnt_rpt_wdata.sv rtl/lnt_rpt_store.sv rtl/lnt_rpt.sv \
+                          dv/formal/fv_lnt_wr_mem.sv
 FORMAL_SRC_lnt_rpt_ctx := $(FORMAL_SRC_lnt_rpt)
 FORMAL_SRC_lnt_desc_q  := rtl/lnt_prach_pkg.sv rtl/lnt_ram_1r1w.sv rtl/lnt_desc_q.sv
 FORMAL_SRC_lnt_seq_rpt := rtl/lnt_prach_pkg.sv rtl/lnt_fifo.sv rtl/lnt_ram_1r1w.sv \
                           rtl/lnt_seq_xf_pad.sv rtl/lnt_seq_pair.sv rtl/lnt_seq_job.sv rtl/lnt_seq.sv \
-                          rtl/lnt_rpt_wdata.sv rtl/lnt_rpt_store.sv rtl/lnt_rpt.sv
+                          rtl/lnt_rpt_wdata.sv rtl/lnt_rpt_store.sv rtl/lnt_rpt.sv \
+                          dv/formal/fv_lnt_wr_mem.sv
 FORMAL_SRC_lnt_shift_plan := rtl/lnt_prach_pkg.sv rtl/lnt_zc_pkg.sv rtl/lnt_shift_plan.sv
 FORMAL_SRC_lnt_plan_chan  := rtl/lnt_prach_pkg.sv rtl/lnt_det_plan.sv
 FORMAL_SRC_lnt_plan_chan_drop := $(FORMAL_SRC_lnt_plan_chan) dv/formal/tb_fv_lnt_plan_chan.sv

@@ -40,7 +40,6 @@ module fv_lnt_rpt
   localparam int unsigned Entries = QueueDepth;
   localparam int unsigned CountW = QueueIdxW + 1;
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespExOkay = 2'b01;
 
   // A nonzero FixedSize fixes the ring at FixedBase with that size
   logic [AxiAddrW-1:0] ring_base;
@@ -77,6 +76,8 @@ module fv_lnt_rpt
   logic                       wlast;
   logic                       wvalid;
   logic                       bready;
+  logic                       bvalid;
+  logic        [         1:0] bresp;
   logic        [RingIdxW-1:0] cons_q;
   logic        [RingIdxW-1:0] prod;
   logic                       halted;
@@ -134,8 +135,8 @@ module fv_lnt_rpt
       .m_axi_wvalid_o (wvalid),
       .m_axi_wready_i (wready_i),
       .m_axi_bid_i    ('0),
-      .m_axi_bresp_i  (bresp_i),
-      .m_axi_bvalid_i (bvalid_i),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
       .m_axi_bready_o (bready)
   );
 
@@ -168,19 +169,9 @@ module fv_lnt_rpt
 
   logic rec_accept;
   logic rec_header;
-  logic aw_accept;
-  logic w_accept;
-  logic wlast_accept;
-  logic b_accept;
-  logic b_error;
 
-  assign rec_accept   = rec_valid_i && rec_ready;
-  assign rec_header   = rec_accept && rec_last_i;
-  assign aw_accept    = awvalid && awready_i;
-  assign w_accept     = wvalid && wready_i;
-  assign wlast_accept = w_accept && wlast;
-  assign b_accept     = bvalid_i && bready;
-  assign b_error      = b_accept && bresp_i != RespOkay;
+  assign rec_accept = rec_valid_i && rec_ready;
+  assign rec_header = rec_accept && rec_last_i;
 
   // --------------------------------------------------------------------------
   // Record source
@@ -274,19 +265,37 @@ module fv_lnt_rpt
   // Write slave
   // --------------------------------------------------------------------------
 
-  // A response follows both the address and the last data beat of a burst
-  logic [OpenW-1:0] aw_open_q;
-  logic [OpenW-1:0] w_open_q;
+  logic             aw_accept;
+  logic             w_accept;
+  logic             b_accept;
+  logic             b_error;
+  logic [OpenW-1:0] aw_open;
+  logic [OpenW-1:0] w_open;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_open_q <= '0;
-      w_open_q  <= '0;
-    end else begin
-      aw_open_q <= aw_open_q + OpenW'(aw_accept) - OpenW'(b_accept);
-      w_open_q  <= w_open_q + OpenW'(wlast_accept) - OpenW'(b_accept);
-    end
-  end
+  fv_lnt_wr_mem #(
+      .OpenW (OpenW),
+      .Shaped(1'b0)
+  ) u_mem (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .awvalid_i     (awvalid),
+      .awready_i     (awready_i),
+      .wvalid_i      (wvalid),
+      .wready_i      (wready_i),
+      .wlast_i       (wlast),
+      .bvalid_i      (bvalid_i),
+      .bresp_i       (bresp_i),
+      .bready_i      (bready),
+      .bvalid_o      (bvalid),
+      .bresp_o       (bresp),
+      .aw_accept_o   (aw_accept),
+      .w_accept_o    (w_accept),
+      .wlast_accept_o(),
+      .b_accept_o    (b_accept),
+      .b_error_o     (b_error),
+      .aw_open_o     (aw_open),
+      .w_open_o      (w_open)
+  );
 
   // --------------------------------------------------------------------------
   // Port contracts
@@ -300,8 +309,6 @@ module fv_lnt_rpt
       assume (ring_end <= 64'(1) << AxiAddrW);
       assume (!past_valid_q || (ring_base == base_q && ring_size == size_q));
       assume (consume_i <= unread);
-      assume (!bvalid_i || (aw_open_q != '0 && w_open_q != '0));
-      assume (bresp_i != RespExOkay);
     end
   end
 
@@ -311,7 +318,7 @@ module fv_lnt_rpt
     always @(posedge clk_i) begin
       if (rst_ni) begin
         assume (awready_i && wready_i && ring_enable_i && !resume_i);
-        assume (bvalid_i == (aw_open_q != '0 && w_open_q != '0));
+        assume (bvalid_i == (aw_open != '0 && w_open != '0));
         assume (bresp_i == RespOkay);
         assume (consume_i == unread);
       end
@@ -444,7 +451,7 @@ module fv_lnt_rpt
   assign burst_in_ring = !awvalid || (awaddr[3:0] == '0 && offset < AxiAddrW'(ring_size)
       && offset + AxiAddrW'(beats) <= AxiAddrW'(ring_size));
   assign burst_free = !awvalid || relative + beats <= room;
-  assign commit_clean = !moved || (aw_open_q == '0 && !error_q);
+  assign commit_clean = !moved || (aw_open == '0 && !error_q);
   assign commit_length = !moved || RingIdxW'(aw_beats_q) == advance;
   assign commit_data = !moved || RingIdxW'(beats_q) == advance;
 
@@ -595,7 +602,7 @@ module fv_lnt_rpt
         && aw_count <= 5'd16 && awlen == 8'(aw_count - 5'd1) && LenW'(aw_count) <= plan_index
         && burst_in_ring
         && aw_offset == ring_add(prod, RingIdxW'(plan_index - LenW'(aw_count)), ring_size));
-    invariant[11] = 32'(u_rpt.outstanding_q) == 32'(aw_open_q) + 32'(awvalid)
+    invariant[11] = 32'(u_rpt.outstanding_q) == 32'(aw_open) + 32'(awvalid)
         && u_rpt.outstanding_q <= 3'd4
         && (active && state != StateCommit || u_rpt.outstanding_q == '0);
     invariant[12] = (!error_q || u_rpt.error_q || halted)
@@ -609,7 +616,7 @@ module fv_lnt_rpt
 
     // Between reports and while halted
     invariant[15] = !u_rpt.reload_pending_q[0] && (!moved || state == StateIdle)
-        && (state != StateIdle || ((!error_q || halted) && aw_open_q == '0 && !awvalid))
+        && (state != StateIdle || ((!error_q || halted) && aw_open == '0 && !awvalid))
         && (!halted || (state == StateIdle && !u_rpt.ring_full_q[0]));
 
     // Start values, registered every cycle from an unchanged producer index
@@ -619,7 +626,7 @@ module fv_lnt_rpt
 
     // First two cycles after reset
     invariant[17] = (!settled_q || past_valid_q) && (settled_q || (state == StateIdle
-        && prod == '0 && aw_open_q == '0 && !awvalid && u_rpt.outstanding_q == '0 && !error_q
+        && prod == '0 && aw_open == '0 && !awvalid && u_rpt.outstanding_q == '0 && !error_q
         && (past_valid_q || (rec_index_q == '0 && complete_q == '0 && !tracked_q
             && entry_busy_q == '0))));
   end
@@ -668,7 +675,7 @@ module fv_lnt_rpt
         && u_rpt.to_end_q[0] == ring_size - prod
         && u_rpt.start_addr_q[0] == ring_base + (AxiAddrW'(prod) << 4);
     start_harness = rec_index_q == '0 && past_valid_q && settled_q && base_q == ring_base
-        && size_q == ring_size && aw_open_q == '0 && w_open_q == '0 && prod_q == prod && !commit_q
+        && size_q == ring_size && aw_open == '0 && w_open == '0 && prod_q == prod && !commit_q
         && beats_q == '0 && aw_beats_q == '0 && !error_q && complete_q == '0 && !tracked_q
         && ahead_q == '0 && wait_q == '0 && entry_busy_q == '0 && entry_complete_q == '0;
   end

@@ -44,7 +44,6 @@ module fv_lnt_rpt_ctx
   localparam int unsigned OpenW = 4;
   localparam int unsigned WaitW = 10;
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespExOkay = 2'b01;
 
   logic                                     busy;
   logic                                     rec_ready;
@@ -69,6 +68,8 @@ module fv_lnt_rpt_ctx
   logic                                     wlast;
   logic                                     wvalid;
   logic                                     bready;
+  logic                                     bvalid;
+  logic        [         1:0]               bresp;
   logic        [RingIdxW-1:0]               cons_q        [Contexts];
   logic        [    LenW-1:0]               rec_index_q;
 
@@ -140,8 +141,8 @@ module fv_lnt_rpt_ctx
       .m_axi_wvalid_o (wvalid),
       .m_axi_wready_i (wready_i),
       .m_axi_bid_i    ('0),
-      .m_axi_bresp_i  (bresp_i),
-      .m_axi_bvalid_i (bvalid_i),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
       .m_axi_bready_o (bready)
   );
 
@@ -169,19 +170,9 @@ module fv_lnt_rpt_ctx
 
   logic rec_accept;
   logic rec_header;
-  logic aw_accept;
-  logic w_accept;
-  logic wlast_accept;
-  logic b_accept;
-  logic b_error;
 
-  assign rec_accept   = rec_valid_i && rec_ready;
-  assign rec_header   = rec_accept && rec_last_i;
-  assign aw_accept    = awvalid && awready_i;
-  assign w_accept     = wvalid && wready_i;
-  assign wlast_accept = w_accept && wlast;
-  assign b_accept     = bvalid_i && bready;
-  assign b_error      = b_accept && bresp_i != RespOkay;
+  assign rec_accept = rec_valid_i && rec_ready;
+  assign rec_header = rec_accept && rec_last_i;
 
   // --------------------------------------------------------------------------
   // Context resets
@@ -390,11 +381,37 @@ module fv_lnt_rpt_ctx
   // Write slave
   // --------------------------------------------------------------------------
 
-  // A response follows both the address and the last data beat of a burst.
+  logic             aw_accept;
+  logic [OpenW-1:0] aw_open;
+  logic [OpenW-1:0] w_open;
+
+  fv_lnt_wr_mem #(
+      .OpenW (OpenW),
+      .Shaped(1'b0)
+  ) u_mem (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .awvalid_i     (awvalid),
+      .awready_i     (awready_i),
+      .wvalid_i      (wvalid),
+      .wready_i      (wready_i),
+      .wlast_i       (wlast),
+      .bvalid_i      (bvalid_i),
+      .bresp_i       (bresp_i),
+      .bready_i      (bready),
+      .bvalid_o      (bvalid),
+      .bresp_o       (bresp),
+      .aw_accept_o   (aw_accept),
+      .w_accept_o    (),
+      .wlast_accept_o(),
+      .b_accept_o    (),
+      .b_error_o     (),
+      .aw_open_o     (aw_open),
+      .w_open_o      (w_open)
+  );
+
   // The context of a burst is that of the ring holding its address, and the
-  // open bursts belong to the context of the last address taken.
-  logic [   OpenW-1:0] aw_open_q;
-  logic [   OpenW-1:0] w_open_q;
+  // open bursts belong to the context of the last address taken
   logic                aw_ctx;
   logic                open_ctx_q;
   logic [Contexts-1:0] ctx_open;
@@ -406,20 +423,14 @@ module fv_lnt_rpt_ctx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_open_q  <= '0;
-      w_open_q   <= '0;
       open_ctx_q <= 1'b0;
-    end else begin
-      aw_open_q <= aw_open_q + OpenW'(aw_accept) - OpenW'(b_accept);
-      w_open_q  <= w_open_q + OpenW'(wlast_accept) - OpenW'(b_accept);
-      if (aw_accept) begin
-        open_ctx_q <= aw_ctx;
-      end
+    end else if (aw_accept) begin
+      open_ctx_q <= aw_ctx;
     end
   end
 
   for (genvar c = 0; c < Contexts; c++) begin : gen_open
-    assign ctx_open[c] = (aw_open_q != '0 && open_ctx_q == 1'(c)) || (awvalid && aw_ctx == 1'(c));
+    assign ctx_open[c] = (aw_open != '0 && open_ctx_q == 1'(c)) || (awvalid && aw_ctx == 1'(c));
   end
 
   // Cycles that each channel has waited, for the memory latency bound
@@ -431,7 +442,7 @@ module fv_lnt_rpt_ctx
     end else begin
       aw_wait_q <= (awvalid && !awready_i) ? aw_wait_q + WaitW'(1) : '0;
       w_wait_q  <= (wvalid && !wready_i) ? w_wait_q + WaitW'(1) : '0;
-      b_wait_q  <= (aw_open_q != '0 && w_open_q != '0 && !bvalid_i) ? b_wait_q + WaitW'(1) : '0;
+      b_wait_q  <= (aw_open != '0 && w_open != '0 && !bvalid_i) ? b_wait_q + WaitW'(1) : '0;
     end
   end
 
@@ -446,8 +457,6 @@ module fv_lnt_rpt_ctx
       assume (!reset_end[1] || (quiet[1] && !(filling && fill_ctx_q == 1'b1)));
       assume (ring_end[0] <= 64'(ring_base[1]));
       assume (ring_end[1] <= 64'(1) << AxiAddrW);
-      assume (!bvalid_i || (aw_open_q != '0 && w_open_q != '0));
-      assume (bresp_i != RespExOkay);
       for (int c = 0; c < Contexts; c++) begin
         assume (ring_size[c] >= RingIdxW'(MinRingRecords));
         assume (ring_base[c][3:0] == '0);
@@ -552,7 +561,7 @@ module fv_lnt_rpt_ctx
           && !ring_state[!entry_ctx_q[commit_entry]].report_done
           && 4'(ring_state[entry_ctx_q[commit_entry]].report_status)
              == entry_status_q[commit_entry]);
-  assign one_context_open = !aw_accept || aw_open_q == '0 || aw_ctx == open_ctx_q;
+  assign one_context_open = !aw_accept || aw_open == '0 || aw_ctx == open_ctx_q;
 
   always_comb begin
     reports_held = 1'b1;
@@ -633,7 +642,7 @@ module fv_lnt_rpt_ctx
         && u_rpt.u_wdata.u_beat_fifo.ready_q && u_rpt.u_wdata.beat_q == '0
         && !u_rpt.u_wdata.read_valid_q && !u_rpt.u_wdata.wvalid_q
         && rec_index_q == '0 && past_valid_q && resetting_q == '0 && resetting == '0
-        && aw_open_q == '0 && w_open_q == '0 && aw_wait_q == '0 && w_wait_q == '0
+        && aw_open == '0 && w_open == '0 && aw_wait_q == '0 && w_wait_q == '0
         && b_wait_q == '0 && wait_q == '0 && entry_busy_q == '0 && entry_kept_q == '0;
     for (int e = 0; e < QueueDepth; e++) begin
       start_quiet &= 2'(u_rpt.u_store.state_q[e]) == 2'd0;

@@ -65,8 +65,6 @@ module fv_lnt_seq_rpt
   localparam logic [1:0] OpResolve = 2'd1;
   localparam logic [1:0] OpClaim = 2'd2;
   localparam logic [1:0] OpClose = 2'd3;
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespExOkay = 2'b01;
 
   typedef enum logic [1:0] {
     OwnerFree,
@@ -752,27 +750,38 @@ module fv_lnt_seq_rpt
   // soon as it is committed, so a report waits for the ring only while the
   // ring enable is low. The memory answers a burst only after its address
   // and last data beat.
-  logic [OpenW-1:0] aw_open_q;
-  logic [OpenW-1:0] w_open_q;
-  logic             aw_accept;
-  logic             w_accept;
-  logic             b_accept;
+  logic w_accept;
 
-  assign aw_accept   = awvalid && awready_i;
-  assign w_accept    = wvalid && wready_i;
-  assign ring_bvalid = bvalid_i && aw_open_q != '0 && w_open_q != '0;
-  assign ring_bresp  = (bresp_i == RespExOkay) ? RespOkay : bresp_i;
-  assign b_accept    = ring_bvalid && bready;
+  fv_lnt_wr_mem #(
+      .OpenW (OpenW),
+      .Shaped(1'b1)
+  ) u_mem (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .awvalid_i     (awvalid),
+      .awready_i     (awready_i),
+      .wvalid_i      (wvalid),
+      .wready_i      (wready_i),
+      .wlast_i       (wlast),
+      .bvalid_i      (bvalid_i),
+      .bresp_i       (bresp_i),
+      .bready_i      (bready),
+      .bvalid_o      (ring_bvalid),
+      .bresp_o       (ring_bresp),
+      .aw_accept_o   (),
+      .w_accept_o    (w_accept),
+      .wlast_accept_o(),
+      .b_accept_o    (),
+      .b_error_o     (),
+      .aw_open_o     (),
+      .w_open_o      ()
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cons_q    <= '0;
-      aw_open_q <= '0;
-      w_open_q  <= '0;
+      cons_q <= '0;
     end else begin
-      cons_q    <= prod;
-      aw_open_q <= aw_open_q + OpenW'(aw_accept) - OpenW'(b_accept);
-      w_open_q  <= w_open_q + OpenW'(w_accept && wlast) - OpenW'(b_accept);
+      cons_q <= prod;
     end
   end
 

@@ -134,7 +134,7 @@ module tb_fv_lnt_rpt
     resume[0] = u_random.halted && ($urandom_range(15) == 0);
     awready[0] = ($urandom_range(2) != 0);
     wready[0] = ($urandom_range(3) != 0);
-    bvalid[0] = u_random.aw_open_q != '0 && u_random.w_open_q != '0 && ($urandom_range(2) != 0);
+    bvalid[0] = u_random.aw_open != '0 && u_random.w_open != '0 && ($urandom_range(2) != 0);
     bresp[0] = ($urandom_range(99) == 0) ? 2'($urandom_range(3, 2)) : 2'b00;
     pick[0] = ($urandom_range(3) == 0);
 
@@ -144,7 +144,7 @@ module tb_fv_lnt_rpt
     resume[1]      = 1'b0;
     awready[1]     = 1'b1;
     wready[1]      = 1'b1;
-    bvalid[1]      = u_responsive.aw_open_q != '0 && u_responsive.w_open_q != '0;
+    bvalid[1]      = u_responsive.aw_open != '0 && u_responsive.w_open != '0;
     bresp[1]       = 2'b00;
     pick[1]        = ($urandom_range(3) == 0);
   endtask

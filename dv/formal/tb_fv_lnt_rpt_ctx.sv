@@ -164,7 +164,7 @@ module tb_fv_lnt_rpt_ctx
   // of context 1 can meet an error
   task automatic drive_memory();
     logic open;
-    open = u_harness.aw_open_q != '0 && u_harness.w_open_q != '0;
+    open = u_harness.aw_open != '0 && u_harness.w_open != '0;
     awready = draining || ($urandom_range(2) != 0) || 32'(u_harness.aw_wait_q) + 1 >= Latency;
     wready = draining || ($urandom_range(3) != 0) || 32'(u_harness.w_wait_q) + 1 >= Latency;
     bvalid = open &&
