@@ -685,16 +685,18 @@ coverage-report:
 # Every .sby file in dv/formal is one proof, run in its own folder. A proof
 # passes only when sby reports PASS, so a timeout or an undecided result fails
 # the target. Each harness is then simulated with Verilator, where the same
-# properties run as concurrent assertions against random stimulus.
+# properties run as concurrent assertions against random stimulus. A file
+# named a+b proves the properties of a and b in one run, because they share
+# the harness, its parameters and the depth and would unroll it twice.
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 # The longest proofs start first so that no job slot is left with one of them
 # at the end. Proofs not named here follow in name order.
-FORMAL_LONG   := rpt_ctx_progress rpt_commit_wrap rpt_order_wrap rpt_ring_wrap rpt_order \
-                 rpt_ring rpt_commit rpt_ctx_order rpt_progress rpt_ctx_reset plan_chan_drain \
-                 plan_chan_drop shift_plan_items seq_rpt_order_d3 seq_rpt_abort_d3 \
-                 seq_rpt_order_d2 seq_rpt_abort_d2 plan_chan_owner
+FORMAL_LONG   := rpt_order_wrap+rpt_commit_wrap+rpt_ring_wrap seq_rpt_order_d3 \
+                 rpt_order+rpt_commit+rpt_ring seq_rpt_abort_d3 rpt_ctx_reset seq_rpt_order_d2 \
+                 rpt_ctx_order rpt_ctx_progress rpt_progress seq_rpt_abort_d2 desc_q \
+                 plan_chan_drain plan_chan_drop shift_plan_items plan_chan_owner
 FORMAL_ORDER  := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_rpt_ctx lnt_desc_q lnt_seq_rpt lnt_shift_plan \
                  lnt_plan_chan lnt_plan_chan_drop

@@ -1,5 +1,5 @@
 # ============================================================================
-# rpt_commit_wrap.sby : bounded producer index across the ring end, depth 20
+# rpt_order_wrap+rpt_commit_wrap+rpt_ring_wrap.sby : writer properties across the ring end, depth 20
 # ============================================================================
 
 [options]
@@ -11,7 +11,7 @@ timeout 2700
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_wr_mem.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=18 -G IdleStart=1 -G FixedSize=66 -G FixedBase=3072 -G AxiAddrW=13 -G ReportLimit=4
+read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_wr_mem.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=23 -G IdleStart=1 -G FixedSize=66 -G FixedBase=3072 -G AxiAddrW=13 -G ReportLimit=4
 prep -top fv_lnt_rpt
 setundef -undriven -anyseq
 

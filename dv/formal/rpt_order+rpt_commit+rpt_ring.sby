@@ -1,17 +1,17 @@
 # ============================================================================
-# rpt_order_wrap.sby : bounded report order across the ring end, depth 20
+# rpt_order+rpt_commit+rpt_ring.sby : report order, producer index and ring room, depth 16
 # ============================================================================
 
 [options]
 mode bmc
-depth 20
+depth 16
 timeout 2700
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_wr_mem.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=20 -G IdleStart=1 -G FixedSize=66 -G FixedBase=3072 -G AxiAddrW=13 -G ReportLimit=4
+read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_wr_mem.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=23
 prep -top fv_lnt_rpt
 setundef -undriven -anyseq
 
