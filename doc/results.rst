@@ -1294,19 +1294,14 @@ section 11.3.
        slot never, pointers in order
      - abc pdr
      - unbounded
-   * - ``rpt_ring``
-     - Every burst stays inside the ring and below the consumer index
-     - smtbmc (Yices)
-     - bounded, depth 16
-   * - ``rpt_commit``
-     - The producer index moves only with no response outstanding and no error
-       in the attempt, by exactly the report length
-     - smtbmc (Yices)
-     - bounded, depth 16
-   * - ``rpt_order``
+   * - ``rpt_order+rpt_commit+rpt_ring``
      - Reports commit in the order they complete, which is push order with one
        context, and every commit names a complete report of a queue entry, so
-       none commits twice, in the report writer
+       none commits twice, in the report writer (``rpt_order``). The producer
+       index moves only with no response outstanding and no error in the
+       attempt, by exactly the report length (``rpt_commit``). Every burst
+       stays inside the ring and below the consumer index (``rpt_ring``).
+       The 18 harness invariants hold.
      - smtbmc (Yices)
      - bounded, depth 16
    * - ``rpt_progress``
@@ -1314,7 +1309,7 @@ section 11.3.
        ring has room and memory answers at once
      - smtbmc (Yices)
      - bounded, depth 48
-   * - ``rpt_ring_wrap``, ``rpt_commit_wrap``, ``rpt_order_wrap``
+   * - ``rpt_order_wrap+rpt_commit_wrap+rpt_ring_wrap``
      - The three properties above and 18 harness invariants across the ring
        end, from an idle writer whose producer index is within 4 records of the
        end of a 66-record ring
@@ -1376,6 +1371,34 @@ section 11.3.
        also when a later occasion reuses an aborted tag
      - abc bmc3
      - bounded, depth 17
+
+Proofs that share a harness, its parameters and a depth run as one proof, whose
+name joins theirs with ``+``, because the solver would otherwise unroll the
+same model once for each of them. A joined proof passes only if every
+assertion of its parts holds at every step up to the depth, which is what the
+parts proved one by one. The harnesses of the report writer share one memory
+responder (``dv/formal/fv_lnt_wr_mem.sv``).
+
+The times of the joined proofs and of the separate proofs that they replace
+are given in the following table. Both were measured within ``make formal``
+with ``JOBS=2``, in two runs one after the other on the shared machine, at
+load averages sampled between 16 and 34 on eight cores and beside the formal
+runs of other trees, so the figures are noisy. ``rpt_ctx_progress``, which is unchanged, took 139 s
+in the first run and 572 s in the second.
+
+================================================  ======================  ========
+Proof                                             Separate                Joined
+================================================  ======================  ========
+``rpt_order+rpt_commit+rpt_ring``                 860 + 809 + 662 s       390 s
+``rpt_order_wrap+rpt_commit_wrap+rpt_ring_wrap``  629 + 509 + 918 s       1,018 s
+================================================  ======================  ========
+
+The whole ``make formal`` with the joined proofs passed with ``JOBS=2`` in
+2,809 s of wall time and 5,289 s of summed proof time, of which
+``seq_rpt_order_d3`` took 1,634 s. With the separate proofs in its place the
+sum would have been 8,268 s. The first run was stopped after the separate
+proofs to leave the machine to the second, so the wall time of a whole run
+with them was not measured.
 
 10 Mutants and Coverage
 =======================
@@ -1634,12 +1657,12 @@ needs none.
 11.3 Formal Bounds
 ------------------
 
-The report writer proofs from reset (``rpt_ring``, ``rpt_commit``,
-``rpt_order``) are bounded at depth 16, where a ring does not wrap. The
-``_wrap`` proofs start idle near the end of a 66-record ring and reach a wrap
-within 20 cycles, at that ring size and base and with reports of up to 4
-records. Unbounded runs (abc pdr, k-induction over the harness invariants) did
-not finish in five minutes.
+The report writer proof from reset (``rpt_order+rpt_commit+rpt_ring``) is
+bounded at depth 16, where a ring does not wrap. The ``_wrap`` proof starts
+idle near the end of a 66-record ring and reaches a wrap within 20 cycles, at
+that ring size and base and with reports of up to 4 records. Unbounded runs
+(abc pdr, k-induction over the harness invariants) did not finish in five
+minutes.
 
 The two-context proofs (``rpt_ctx_order``, ``rpt_ctx_progress``,
 ``rpt_ctx_reset``) use the harness ``dv/formal/fv_lnt_rpt_ctx.sv`` with
