@@ -1302,7 +1302,7 @@ section 11.3.
        attempt, by exactly the report length (``rpt_commit``). Every burst
        stays inside the ring and below the consumer index (``rpt_ring``).
        The 18 harness invariants hold.
-     - smtbmc (Yices)
+     - abc bmc3
      - bounded, depth 16
    * - ``rpt_progress``
      - A complete report of up to 4 records commits within 40 cycles when the
@@ -1399,6 +1399,16 @@ The whole ``make formal`` with the joined proofs passed with ``JOBS=2`` in
 sum would have been 8,268 s. The first run was stopped after the separate
 proofs to leave the machine to the second, so the wall time of a whole run
 with them was not measured.
+
+The engines of the joined proofs were then compared in pairs run side by side
+at load averages of 4 to 9. On ``rpt_order+rpt_commit+rpt_ring`` abc bmc3
+passed in 175 s and smtbmc with Yices in 286 s, so the proof now uses abc
+bmc3. On the ``_wrap`` proof smtbmc with Bitwuzla passed in 375 s, while abc
+bmc3 had reached frame 15 of 20 after about 320 s and was stopped, so that
+proof keeps Bitwuzla. A run of ``seq_rpt_order_d3`` with abc bmc3 in the same
+period had finished frame 25 of 29 after 533 s and was stopped, so it also
+keeps Bitwuzla. The whole ``make formal`` above was run with Yices on the
+first proof, and its target alone later passed with abc bmc3 in 176 s.
 
 10 Mutants and Coverage
 =======================

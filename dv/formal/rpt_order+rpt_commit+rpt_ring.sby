@@ -8,7 +8,7 @@ depth 16
 timeout 2700
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -DSYNTHESIS lnt_prach_pkg.sv lnt_fifo.sv fv_ram_free.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_wr_mem.sv fv_lnt_rpt.sv --top fv_lnt_rpt -G Checks=23
