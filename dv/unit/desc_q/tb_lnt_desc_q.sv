@@ -513,6 +513,76 @@ module tb_lnt_desc_q
     expect_eq("pool empty after the locks", int'(count), 0);
   endtask
 
+  // The ingress decides a waiting entry in the cycle of the context's reset
+  // command (a first beat in the access phase of the CMD.RESET write). Its
+  // result is still on the way to the sequencer, so the entry must stay out
+  // of the pool until it is settled, as it does one cycle later.
+  task automatic case_adv_in_reset_cycle();
+    int entry;
+    int other;
+    int cycles;
+    push_expect(2, 70, Accepted);
+    entry = find_entry(2, 70);
+    @(negedge clk);
+    ctx_cmd[2].reset = 1'b1;
+    data_adv = 1'b1;
+    data_adv_entry = entry_t'(entry);
+    @(negedge clk);
+    ctx_cmd[2].reset = 1'b0;
+    data_adv = 1'b0;
+    cycles = 0;
+    while (ctx_resetting[2] && cycles < 128) begin
+      @(negedge clk);
+      cycles++;
+    end
+    expect_eq("reset with a decision in its command cycle ended", int'(ctx_resetting[2]), 0);
+    expect_eq("decided entry left its context", int'(entry_live[entry]), 0);
+    expect_eq("decided entry held out of the pool until settled", int'(u_dut.retired_q[entry]),
+              1);
+    push_expect(0, 71, Accepted);
+    other = find_entry(0, 71);
+    expect_eq("new push does not reuse the unsettled entry", int'(other != entry), 1);
+    settle_entry(entry);
+    finish_entry(other);
+    expect_eq("pool empty after the decision in the reset cycle", int'(count), 0);
+  endtask
+
+  // STATUS is read with the events of its setup cycle applied, and
+  // PUSH_RESULT shows an accepted push two cycles after the access phase
+  // (specification 3.2), so QUEUE_COUNT, IDLE and QUEUE_FULL must count the
+  // push in that cycle. A report committed in a cycle is out of the count in
+  // the same cycle, in which IRQ_STATUS.REPORT is set (5.1, 5.3).
+  task automatic case_status_at_result();
+    int entry;
+    expect_eq("context 3 empty before the status case", int'(ctx_state[3].count), 0);
+    quota[3] = 1;
+    write_root(3, 0, 1);
+    @(negedge clk);
+    stage_cfg = legal_cfg(3, 90);
+    ctx_cmd[3].push = 1'b1;
+    @(negedge clk);
+    ctx_cmd[3].push = 1'b0;
+    expect_eq("push result of the status case", int'(ctx_state[3].push_done), 1);
+    expect_eq("push accepted", int'(ctx_state[3].push_reason), Accepted);
+    expect_eq("QUEUE_COUNT in the cycle the result is visible", int'(ctx_state[3].count), 1);
+    expect_eq("QUEUE_FULL in the cycle the result is visible", int'(ctx_state[3].queue_full),
+              1);
+    @(negedge clk);
+    entry = find_entry(3, 90);
+    decide(entry);
+    start_report(entry);
+    @(negedge clk);
+    commit = 1'b1;
+    commit_entry = entry_t'(entry);
+    #1ns;
+    expect_eq("QUEUE_COUNT in the commit cycle", int'(ctx_state[3].count), 0);
+    expect_eq("QUEUE_FULL in the commit cycle", int'(ctx_state[3].queue_full), 0);
+    @(negedge clk);
+    commit = 1'b0;
+    quota[3] = QuotaW'(Depth / NumContexts);
+    expect_eq("pool empty after the status case", int'(count), 0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Push check vectors
   // --------------------------------------------------------------------------
@@ -655,6 +725,8 @@ module tb_lnt_desc_q
     case_weight_lock();
     case_quota_full();
     case_reset();
+    if ($test$plusargs("case_adv_reset")) case_adv_in_reset_cycle();
+    if ($test$plusargs("case_status_view")) case_status_at_result();
     if ($value$plusargs("cs_vectors=%s", vector_path)) case_cs_set_vectors(vector_path);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "FAIL %s", test_name);

@@ -143,6 +143,7 @@ module tb_lnt_rpt;
   bit strict_order;
   int unsigned order_checked;
   bit debug;
+  bit prod_at_report;
 
   // Report source and the reports in flight
   report_t pending_q[$];
@@ -428,6 +429,13 @@ module tb_lnt_rpt;
           end
           if (ring_state[c].report_status != occ_status_e'(held[e].status)) fail("report status");
           model_prod[c] = mod_size(c, longint'(model_prod[c]) + held[e].len);
+          // The host sees the new producer index in the cycle in which
+          // IRQ_STATUS.REPORT is set, which is the cycle of report_done (5.3)
+          if (prod_at_report && !resetting[c] && ring_state[c].prod != RingIdxW'(model_prod[c]))
+          begin
+            fail($sformatf("producer %0d of ring %0d in the report cycle, expected %0d",
+                           ring_state[c].prod, c, model_prod[c]));
+          end
           entry_used[e] = 1'b0;
           commits_of[c]++;
           reports_done++;
@@ -600,6 +608,7 @@ module tb_lnt_rpt;
     int unsigned responses_before;
     cycle = 0;
     debug = $test$plusargs("debug");
+    prod_at_report = $test$plusargs("prod_at_report");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
     resetting = '0;
