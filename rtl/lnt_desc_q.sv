@@ -193,6 +193,8 @@ module lnt_desc_q
 
   // Per-context counts and state
   logic         [     QuotaW-1:0] count_q         [NumContexts];
+  logic         [     QuotaW-1:0] count_view      [NumContexts];
+  logic         [      Depth-1:0] pool_view;
   logic         [     QuotaW-1:0] total;
   logic         [       SeqW-1:0] seq_q           [NumContexts];
   logic         [NumContexts-1:0] resetting_q;
@@ -473,18 +475,20 @@ module lnt_desc_q
   end
 
   // A waiting entry removed by a context reset counts as started, because
-  // it will never report. The ingress clears that mark again for an entry
-  // whose packet it opened in the reset's cycle.
+  // it will never report. An entry decided by the ingress in the reset's
+  // cycle or later keeps the mark clear, because its result still has to be
+  // settled by the sequencer.
   always_comb begin
     live_d    = live_q & ~freeing & ~reset_free;
     waiting_d = waiting_q & ~adv_bit & ~reset_free;
-    started_d = (started_q | start_bit | settle_i) & ~adv_bit;
+    started_d = started_q | start_bit | settle_i;
     for (int c = 0; c < NumContexts; c++) begin
       if (reset_cmd[c]) begin
         started_d |= waiting_q & in_ctx[c];
         waiting_d &= ~in_ctx[c];
       end
     end
+    started_d &= ~adv_bit;
     if (accept_q) begin
       live_d[alloc]    = 1'b1;
       waiting_d[alloc] = 1'b1;
@@ -670,13 +674,24 @@ module lnt_desc_q
   // Context state
   // --------------------------------------------------------------------------
 
+  // The register file reads the state with the events of the cycle applied.
+  // An accepted push is counted from the cycle of its result, and a
+  // committed report leaves the count in its commit cycle.
+  assign pool_view = (live_q | retired_q | (accept_q ? entry_bit(alloc) : '0)) & ~freeing;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      count_view[c] = count_q[c] + QuotaW'(accept_ctx[c]) - QuotaW'(commit_ctx[c]);
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       ctx_state_o[c]             = '0;
       ctx_state_o[c].push_done   = done_q && push_ctx_q == context_t'(c);
       ctx_state_o[c].push_reason = reason_q;
-      ctx_state_o[c].count       = count_q[c];
-      ctx_state_o[c].queue_full  = no_free || (count_q[c] >= quota_i[c]);
+      ctx_state_o[c].count       = count_view[c];
+      ctx_state_o[c].queue_full  = (pool_view == '1) || (count_view[c] >= quota_i[c]);
       ctx_state_o[c].abort_miss  = abort_miss_i[c];
       ctx_state_o[c].discard     = ingress_discard_i[c];
       ctx_state_o[c].open        = ingress_open_i[c];
