@@ -466,8 +466,11 @@ module tb_lnt_regs #(
   typedef enum int unsigned {
     HOOK_DISCARD,
     HOOK_REPORT,
-    HOOK_ABORT_MISS
+    HOOK_ABORT_MISS,
+    HOOK_BUS_ERROR
   } hook_e;
+
+  int unsigned hook_delay = 0;
 
   bit hook_armed;
   bit hook_fired;
@@ -483,6 +486,7 @@ module tb_lnt_regs #(
         tb_report_status[hook_ctx] = value ? ST_TIMEOUT : ST_OK;
       end
       HOOK_ABORT_MISS: tb_abort_miss[hook_ctx] = value;
+      HOOK_BUS_ERROR:  tb_bus_error[hook_ctx] = value;
       default:         ;
     endcase
   endtask
@@ -493,6 +497,7 @@ module tb_lnt_regs #(
       if (hook_armed && psel && !penable && paddr == hook_addr) begin
         hook_armed = 1'b0;
         @(negedge clk);
+        repeat (hook_delay) @(negedge clk);
         apply_hook(1'b1);
         @(negedge clk);
         apply_hook(1'b0);
@@ -1488,6 +1493,40 @@ module tb_lnt_regs #(
     quota_model[c] = QuotaReset;
   endtask
 
+  // The queue side shows RESETTING from the cycle after the reset pulse, and
+  // the report writer takes the reset from then on, so a commit or a write
+  // response of the context can still reach the register file in the first
+  // cycles after the access phase of CMD.RESET. A commit near the reset
+  // leaves IRQ_STATUS cleared, and responses after the reset set no status
+  // (specification 5.6 and 5.9).
+  task automatic test_reset_write_events();
+    int unsigned c = NumContexts - 1;
+    $display("case reset_write_events");
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int unsigned delay = 1; delay <= 2; delay++) begin
+        wr(ctx_addr(c, A_RING_SIZE), 32'd80);
+        wr(ctx_addr(c, A_RING_BASE_LO), 32'h0020_0000);
+        wr(ctx_addr(c, A_CTRL), 32'h3);
+        wr(ctx_addr(c, A_IRQ_ENABLE), 32'hFF);
+        hook_delay = delay;
+        arm_hook((kind == 0) ? HOOK_REPORT : HOOK_BUS_ERROR, c, ctx_addr(c, A_CMD));
+        wr(ctx_addr(c, A_CMD), CmdReset);
+        tb_resetting[c] = 1'b1;
+        idle_cycles(4);
+        if (!hook_fired) fail("event hook did not fire");
+        check(ctx_addr(c, A_IRQ_STATUS), 32'h0);
+        tb_resetting[c] = 1'b0;
+        idle_cycles(2);
+        check(ctx_addr(c, A_IRQ_STATUS), 32'h0);
+        if (irq) fail("interrupt left by an event in the first cycles of a context reset");
+        wr(ctx_addr(c, A_IRQ_STATUS), 32'hFF);
+      end
+    end
+    hook_delay = 0;
+    wr(ctx_addr(c, A_CTRL), 32'h0);
+    wr(ctx_addr(c, A_IRQ_ENABLE), 32'h0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Power
   // --------------------------------------------------------------------------
@@ -1550,6 +1589,8 @@ module tb_lnt_regs #(
       test_weights();
       test_locks();
       test_power();
+    end else if (case_name == "reset_write_events") begin
+      test_reset_write_events();
     end else if (case_name == "") begin
       test_reset_values();
       test_unmapped();
