@@ -193,8 +193,6 @@ module lnt_desc_q
 
   // Per-context counts and state
   logic         [     QuotaW-1:0] count_q         [NumContexts];
-  logic         [     QuotaW-1:0] count_view      [NumContexts];
-  logic         [      Depth-1:0] pool_view;
   logic         [     QuotaW-1:0] total;
   logic         [       SeqW-1:0] seq_q           [NumContexts];
   logic         [NumContexts-1:0] resetting_q;
@@ -674,24 +672,13 @@ module lnt_desc_q
   // Context state
   // --------------------------------------------------------------------------
 
-  // The register file reads the state with the events of the cycle applied.
-  // An accepted push is counted from the cycle of its result, and a
-  // committed report leaves the count in its commit cycle.
-  assign pool_view = (live_q | retired_q | (accept_q ? entry_bit(alloc) : '0)) & ~freeing;
-
-  always_comb begin
-    for (int c = 0; c < NumContexts; c++) begin
-      count_view[c] = count_q[c] + QuotaW'(accept_ctx[c]) - QuotaW'(commit_ctx[c]);
-    end
-  end
-
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       ctx_state_o[c]             = '0;
       ctx_state_o[c].push_done   = done_q && push_ctx_q == context_t'(c);
       ctx_state_o[c].push_reason = reason_q;
-      ctx_state_o[c].count       = count_view[c];
-      ctx_state_o[c].queue_full  = (pool_view == '1) || (count_view[c] >= quota_i[c]);
+      ctx_state_o[c].count       = count_q[c];
+      ctx_state_o[c].queue_full  = no_free || (count_q[c] >= quota_i[c]);
       ctx_state_o[c].abort_miss  = abort_miss_i[c];
       ctx_state_o[c].discard     = ingress_discard_i[c];
       ctx_state_o[c].open        = ingress_open_i[c];

@@ -305,9 +305,7 @@ module lnt_rpt #(
     // Whether a reload or a resume in this cycle clears the producer index.
     // The register bank reads the index as zero in that cycle, so a read
     // right after the ring enable or the resume never returns the old index.
-    // In a commit cycle it reads the new index, because IRQ_STATUS.REPORT is
-    // read as set in that cycle.
-    assign ring_state_o[c].prod          = commit_ring[c] ? prod_next_q : prod_q[c];
+    assign ring_state_o[c].prod          = prod_q[c];
     assign ring_state_o[c].reload_clears = !halted_q[c] && !commit_ring[c];
     assign ring_state_o[c].resume_clears = halted_q[c] && reload_pending_q[c];
     assign ring_state_o[c].ring_full     = ring_full_q[c];

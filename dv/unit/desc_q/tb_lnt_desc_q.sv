@@ -235,8 +235,6 @@ module tb_lnt_desc_q
     commit_entry = entry_t'(entry);
     @(negedge clk);
     commit = 1'b0;
-    // The status view follows the commit input, so read it once it settled
-    #1ns;
   endtask
 
   task automatic finish_entry(int entry);
