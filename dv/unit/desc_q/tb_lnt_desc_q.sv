@@ -537,8 +537,7 @@ module tb_lnt_desc_q
     end
     expect_eq("reset with a decision in its command cycle ended", int'(ctx_resetting[2]), 0);
     expect_eq("decided entry left its context", int'(entry_live[entry]), 0);
-    expect_eq("decided entry held out of the pool until settled", int'(u_dut.retired_q[entry]),
-              1);
+    expect_eq("decided entry held out of the pool until settled", int'(u_dut.retired_q[entry]), 1);
     push_expect(0, 71, Accepted);
     other = find_entry(0, 71);
     expect_eq("new push does not reuse the unsettled entry", int'(other != entry), 1);
@@ -565,8 +564,7 @@ module tb_lnt_desc_q
     expect_eq("push result of the status case", int'(ctx_state[3].push_done), 1);
     expect_eq("push accepted", int'(ctx_state[3].push_reason), Accepted);
     expect_eq("QUEUE_COUNT in the cycle the result is visible", int'(ctx_state[3].count), 1);
-    expect_eq("QUEUE_FULL in the cycle the result is visible", int'(ctx_state[3].queue_full),
-              1);
+    expect_eq("QUEUE_FULL in the cycle the result is visible", int'(ctx_state[3].queue_full), 1);
     @(negedge clk);
     entry = find_entry(3, 90);
     decide(entry);
@@ -578,7 +576,7 @@ module tb_lnt_desc_q
     expect_eq("QUEUE_COUNT in the commit cycle", int'(ctx_state[3].count), 0);
     expect_eq("QUEUE_FULL in the commit cycle", int'(ctx_state[3].queue_full), 0);
     @(negedge clk);
-    commit = 1'b0;
+    commit   = 1'b0;
     quota[3] = QuotaW'(Depth / NumContexts);
     expect_eq("pool empty after the status case", int'(count), 0);
   endtask

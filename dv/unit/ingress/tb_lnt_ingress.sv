@@ -243,6 +243,7 @@ module tb_lnt_ingress
   int unsigned ignore_writes;
   bit          hold_halves;
   bit          random_ready;
+  bit          hold_results;
   int unsigned gap_percent;
   int unsigned first_beat_stalls;
   int unsigned packet_stalls;
@@ -428,7 +429,7 @@ module tb_lnt_ingress
 
   always @(posedge clk) ready_draw <= ($urandom_range(3) != 0);
 
-  assign done_ready = rst_n && (!random_ready || ready_draw);
+  assign done_ready = rst_n && (!random_ready || ready_draw) && !hold_results;
 
   always @(posedge clk) begin
     if (rst_n && done_valid && done_ready) begin
@@ -1416,6 +1417,51 @@ module tb_lnt_ingress
     drain("stale release");
   endtask
 
+  // A first beat accepted long before a context reset waits at the slice
+  // output, because the result register is full and the MISSING_DATA result
+  // of the older descriptor cannot leave. The reset then ends its packet.
+  // Only a first beat accepted within 2 cycles of the reset's access phase
+  // may be counted in DISCARDS (specification 5.6), so this one must not be.
+  task automatic scenario_held_first_beat();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int missing_entry;
+    int held_entry;
+    int base0;
+    int base1;
+    base0 = discards_ctx[0];
+    base1 = discards_ctx[1];
+    hold_results = 1;
+    good_occasion(8'he0, LRA_139, 2, 0, 1);
+    wait (done_valid);
+    push_desc(8'he1, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    push_desc(8'he2, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    missing_entry = entry_of(1, 8'he1);
+    held_entry = entry_of(1, 8'he2);
+    cfg = cfg_of(8'he2, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    make_packet(beats, cfg);
+    send_raw(beats);
+    wait (u_dut.beat_valid_q && u_dut.beat_user_q.ctx == context_t'(1));
+    repeat (50) @(posedge clk);
+    if (!(u_dut.beat_valid_q && u_dut.beat_user_q.ctx == context_t'(1)) || beats_sent < 1) begin
+      $fatal(1, "held first beat setup: the first beat of context 1 is not held");
+    end
+    // Context reset as the pool shows it: RESETTING and no waiting entry
+    @(negedge clk);
+    ctx_resetting[1] = 1'b1;
+    waiting[missing_entry] = 1'b0;
+    waiting[held_entry] = 1'b0;
+    hold_results = 0;
+    wait (stream_q.size() == 0);
+    repeat (20) @(posedge clk);
+    ctx_resetting[1] = 1'b0;
+    live[missing_entry] = 1'b0;
+    live[held_entry] = 1'b0;
+    check_discards("first beat accepted 50 cycles before the reset", base0, base1,
+                   discards_unknown);
+    drain("first beat accepted before the reset");
+  endtask
+
   task automatic scenario_reset();
     occ_cfg_t cfg;
     beat_t beats[$];
@@ -1474,10 +1520,17 @@ module tb_lnt_ingress
     any_order = 0;
     abort_pairs_seen = 0;
     reset_all();
+    hold_results = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
+
+    if ($test$plusargs("held_first_beat")) begin
+      scenario_held_first_beat();
+      $display("PASS %s", test_name);
+      $finish;
+    end
 
     scenario_formats();
     scenario_sources();

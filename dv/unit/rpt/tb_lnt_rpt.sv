@@ -433,8 +433,12 @@ module tb_lnt_rpt;
           // IRQ_STATUS.REPORT is set, which is the cycle of report_done (5.3)
           if (prod_at_report && !resetting[c] && ring_state[c].prod != RingIdxW'(model_prod[c]))
           begin
-            fail($sformatf("producer %0d of ring %0d in the report cycle, expected %0d",
-                           ring_state[c].prod, c, model_prod[c]));
+            fail($sformatf(
+                 "producer %0d of ring %0d in the report cycle, expected %0d",
+                 ring_state[c].prod,
+                 c,
+                 model_prod[c]
+                 ));
           end
           entry_used[e] = 1'b0;
           commits_of[c]++;
