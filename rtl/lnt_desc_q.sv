@@ -193,6 +193,8 @@ module lnt_desc_q
 
   // Per-context counts and state
   logic         [     QuotaW-1:0] count_q         [NumContexts];
+  logic         [     QuotaW-1:0] count_view      [NumContexts];
+  logic         [      Depth-1:0] pool_view;
   logic         [     QuotaW-1:0] total;
   logic         [       SeqW-1:0] seq_q           [NumContexts];
   logic         [NumContexts-1:0] resetting_q;
@@ -578,7 +580,9 @@ module lnt_desc_q
       end
     end
   end
-  assign count_o = total;
+
+  // Global count for the idle flag, with the events of the cycle applied
+  assign count_o = total + QuotaW'(accept_q) - QuotaW'(commit_i);
 
   // --------------------------------------------------------------------------
   // Root slot ownership
@@ -672,13 +676,25 @@ module lnt_desc_q
   // Context state
   // --------------------------------------------------------------------------
 
+  // STATUS is read with the events of the cycle applied, as the push result
+  // is. An accepted push counts from the cycle of its result and a commit
+  // leaves the count in its own cycle. No push is decided in a result cycle,
+  // so the view is also what a push of this cycle is checked against.
+  assign pool_view = (live_q | retired_q | (accept_q ? entry_bit(alloc) : '0)) & ~freeing;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      count_view[c] = count_q[c] + QuotaW'(accept_ctx[c]) - QuotaW'(commit_ctx[c]);
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       ctx_state_o[c]             = '0;
       ctx_state_o[c].push_done   = done_q && push_ctx_q == context_t'(c);
       ctx_state_o[c].push_reason = reason_q;
-      ctx_state_o[c].count       = count_q[c];
-      ctx_state_o[c].queue_full  = no_free || (count_q[c] >= quota_i[c]);
+      ctx_state_o[c].count       = count_view[c];
+      ctx_state_o[c].queue_full  = (pool_view == '1) || (count_view[c] >= quota_i[c]);
       ctx_state_o[c].abort_miss  = abort_miss_i[c];
       ctx_state_o[c].discard     = ingress_discard_i[c];
       ctx_state_o[c].open        = ingress_open_i[c];

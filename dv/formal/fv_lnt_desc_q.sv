@@ -220,7 +220,7 @@ module fv_lnt_desc_q
           n++;
         end
       end
-      counts_match &= int'(ctx_state[c].count) == n;
+      counts_match &= int'(u_queue.count_q[c]) == n;
     end
     for (int e = 0; e < Depth; e++) begin
       if (live[e]) begin

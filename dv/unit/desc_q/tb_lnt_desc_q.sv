@@ -229,12 +229,15 @@ module tb_lnt_desc_q
     settle[entry] = 1'b0;
   endtask
 
+  // The status view counts a commit in its own cycle, so the strobe is let
+  // settle before the caller reads it
   task automatic commit_entry_now(int entry);
     @(negedge clk);
     commit = 1'b1;
     commit_entry = entry_t'(entry);
     @(negedge clk);
     commit = 1'b0;
+    #1ns;
   endtask
 
   task automatic finish_entry(int entry);
@@ -373,6 +376,8 @@ module tb_lnt_desc_q
     int busy_entry;
     int other;
     int cycles;
+    int reason;
+    occ_cfg_t two_roots;
     // Context 1 holds a waiting descriptor and one in processing, context 0
     // one with an equal tag
     push_expect(1, 7, Accepted);
@@ -389,8 +394,15 @@ module tb_lnt_desc_q
     expect_eq("status shows resetting", int'(ctx_state[1].resetting), 1);
     expect_eq("waiting descriptor removed", int'(entry_waiting[waiting_entry]), 0);
     expect_eq("other context untouched", int'(entry_waiting[other]), 1);
-    // A push is refused while resetting
+    // A push is refused while resetting, with DISABLED also at a full quota,
+    // and QUEUE_FULL still shows the quota
     push_expect(1, 9, Disabled, 0);
+    quota[1] = 2;
+    @(negedge clk);
+    expect_eq("queue full at the quota while resetting", int'(ctx_state[1].queue_full), 1);
+    push_expect(1, 10, Disabled, 0);
+    // A root write while resetting counts for the next push
+    write_root(1, 1, 5);
     repeat (10) @(negedge clk);
     expect_eq("reset waits for processing", int'(ctx_resetting[1]), 1);
     proc_busy[1] = 1'b0;
@@ -403,6 +415,7 @@ module tb_lnt_desc_q
       cycles++;
     end
     expect_eq("reset ended", int'(ctx_resetting[1]), 0);
+    quota[1] = QuotaW'(Depth / NumContexts);
     expect_eq("count of the reset context", int'(ctx_state[1].count), 0);
     expect_eq("entries of the reset context freed", live_of(1), 0);
     expect_eq("other context keeps its entry", int'(entry_live[other]), 1);
@@ -421,9 +434,14 @@ module tb_lnt_desc_q
     expect_eq("drop stays low", int'(u_dut.ctx_drop_o[1]), 0);
     expect_eq("retired entry back in the pool", int'(u_dut.retired_q[busy_entry]), 0);
     expect_eq("other context count", int'(ctx_state[0].count), 1);
-    // Root marks of the context were cleared, and its sequence restarts
+    // Root marks before the reset were cleared, the one written while
+    // resetting is kept, and the sequence restarts
     push_expect(1, 8, Roots, 0);
-    push_expect(1, 8, Accepted);
+    write_root(1, 0, 1);
+    two_roots = legal_cfg(1, 8);
+    two_roots.roots = 7'd2;
+    push_cfg(two_roots, reason);
+    expect_eq("push with a root written while resetting", reason, Accepted);
     expect_eq("sequence number after the reset", int'(entry_cfg[find_entry(1, 8)].seq), 0);
     finish_entry(find_entry(1, 8));
     finish_entry(other);
@@ -578,6 +596,7 @@ module tb_lnt_desc_q
     @(negedge clk);
     commit   = 1'b0;
     quota[3] = QuotaW'(Depth / NumContexts);
+    #1ns;
     expect_eq("pool empty after the status case", int'(count), 0);
   endtask
 
