@@ -107,6 +107,8 @@ module lnt_rpt #(
   logic        [ NumContexts-1:0] prod_write;
   logic        [ NumContexts-1:0] room_ok;
   logic        [ NumContexts-1:0] waiting;
+  logic        [ NumContexts-1:0] queued;
+  logic        [ NumContexts-1:0] committed_q;
   logic        [ NumContexts-1:0] eligible;
   logic        [ NumContexts-1:0] pick;
   logic        [ NumContexts-1:0] ring_full_q;
@@ -239,6 +241,13 @@ module lnt_rpt #(
     assign eligible[c] = waiting[c] && room_ok[c];
     assign settled[c] = fresh_q[c] || ctx_resetting_i[c];
 
+    // A complete report that waits for the writer keeps the context busy,
+    // also in the cycle after a producer update or a reload, in which it is
+    // not yet eligible. The store shows the next head of the context one
+    // cycle after a commit, so the context stays busy in that cycle as well.
+    assign queued[c] = (head_valid[c] && ring_cfg_i[c].enable && !ctx_resetting_i[c]) ||
+        committed_q[c];
+
     always_comb begin
       pick[c] = eligible[c];
       for (int other = 0; other < NumContexts; other++) begin
@@ -295,22 +304,26 @@ module lnt_rpt #(
       if (!rst_ni) begin
         ring_full_q[c] <= 1'b0;
         bus_error_q[c] <= 1'b0;
+        committed_q[c] <= 1'b0;
       end else begin
+        committed_q[c] <= commit_ring[c];
         ring_full_q[c] <= waiting[c] && !room_ok[c];
         bus_error_q[c] <= b_error && !error_q && !dropping_q && !drop_now &&
             (sel_ctx_q == CtxIdxW'(c));
       end
     end
 
-    // Whether a reload or a resume in this cycle clears the producer index.
-    // The register bank reads the index as zero in that cycle, so a read
-    // right after the ring enable or the resume never returns the old index.
-    assign ring_state_o[c].prod          = prod_q[c];
+    // The index is read with a commit of the cycle applied, because
+    // IRQ_STATUS.REPORT reads as set in the commit cycle. Whether a reload or
+    // a resume in this cycle clears the index is given alongside, and the
+    // register bank reads zero in that cycle, so a read right after the ring
+    // enable or the resume never returns the old index.
+    assign ring_state_o[c].prod          = commit_ring[c] ? prod_next_q : prod_q[c];
     assign ring_state_o[c].reload_clears = !halted_q[c] && !commit_ring[c];
     assign ring_state_o[c].resume_clears = halted_q[c] && reload_pending_q[c];
     assign ring_state_o[c].ring_full     = ring_full_q[c];
     assign ring_state_o[c].halted        = halted_q[c];
-    assign ring_state_o[c].busy          = held || halted_q[c] || waiting[c];
+    assign ring_state_o[c].busy          = held || halted_q[c] || queued[c];
     assign ring_state_o[c].bus_error     = bus_error_q[c];
     assign ring_state_o[c].report_done   = commit_ring[c];
     assign ring_state_o[c].report_status = sel_status_q;

@@ -139,7 +139,7 @@ module fv_lnt_rpt
       .m_axi_bready_o (bready)
   );
 
-  assign prod          = ring_state[0].prod;
+  assign prod          = u_rpt.prod_q[0];
   assign halted        = ring_state[0].halted;
   assign report_done   = ring_state[0].report_done;
   assign report_status = ring_state[0].report_status;

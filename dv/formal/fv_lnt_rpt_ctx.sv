@@ -353,7 +353,7 @@ module fv_lnt_rpt_ctx
   logic [  RingIdxW:0] cons_sum     [Contexts];
 
   for (genvar c = 0; c < Contexts; c++) begin : gen_ring
-    assign prod[c] = ring_state[c].prod;
+    assign prod[c] = u_rpt.prod_q[c];
     assign ring_end[c] = 64'(ring_base[c]) + (64'(ring_size[c]) << 4);
     assign unread[c]   = (prod[c] >= cons_q[c]) ? prod[c] - cons_q[c] :
         prod[c] + ring_size[c] - cons_q[c];

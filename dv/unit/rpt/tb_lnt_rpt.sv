@@ -455,6 +455,28 @@ module tb_lnt_rpt;
     end
   end
 
+  // A complete report keeps its context busy while its ring is enabled, also
+  // in the cycles between two reports of the context (4.2). The store takes
+  // a few cycles to show a report as complete, so the check starts 4 cycles
+  // after the last record was accepted.
+  localparam int unsigned BusyLatency = 4;
+  int unsigned complete_age[Contexts];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (complete_of[c].size() != 0 && ring_cfg[c].enable && !resetting[c]) begin
+          if (complete_age[c] >= BusyLatency && !ring_state[c].busy) begin
+            fail($sformatf("context %0d not busy with a complete report", c));
+          end
+          complete_age[c] <= complete_age[c] + 1;
+        end else begin
+          complete_age[c] <= 0;
+        end
+      end
+    end
+  end
+
   // The producer index follows the model one cycle after a commit
   always @(posedge clk) begin
     if (rst_n) begin
