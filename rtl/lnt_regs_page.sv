@@ -92,6 +92,9 @@ module lnt_regs_page
   logic                resume_refused;
   logic [    IrqW-1:0] irq_enable_d;
   logic [    IrqW-1:0] irq_clear;
+  logic                report_event;
+  logic                bus_error_event;
+  logic                ring_full_event;
 
   // Always-on state
   logic                resetting;
@@ -295,19 +298,26 @@ module lnt_regs_page
 
   assign irq_clear = (write_i && access_sel_i == REG_IRQ_STATUS) ? strobed[IrqW-1:0] : '0;
 
+  // The writer takes a context reset two cycles after its access phase, so a
+  // commit or a response can still arrive once the status has been cleared.
+  // Writer events are ignored while the context is resetting.
+  assign report_event    = ring_state_i.report_done && !resetting;
+  assign bus_error_event = ring_state_i.bus_error && !resetting;
+  assign ring_full_event = ring_state_i.ring_full && !resetting;
+
   lnt_regs_irq #(
       .IrqW(IrqW)
   ) u_irq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .report_done_i  (ring_state_i.report_done),
+      .report_done_i  (report_event),
       .report_status_i(ring_state_i.report_status),
       .push_done_i    (ctx_state_i.push_done),
       .push_reason_i  (ctx_state_i.push_reason),
       .discard_i      (ctx_state_i.discard),
       .abort_miss_i   (ctx_state_i.abort_miss),
-      .bus_error_i    (ring_state_i.bus_error),
-      .ring_full_i    (ring_state_i.ring_full),
+      .bus_error_i    (bus_error_event),
+      .ring_full_i    (ring_full_event),
       .ring_cfg_i     (ring_cfg_fail || resume_refused || size_refused_i),
       .reset_i        (reset_access),
       .clear_i        (irq_clear),
