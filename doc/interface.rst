@@ -413,7 +413,7 @@ Reason Name         Condition
 4      STREAMS      2^STREAMS_LOG2 above NUM_STREAMS
 5      SYMBOLS      SYMBOLS is 0 or above 12, NCOH is 0, or NCOH x GROUPS differs from SYMBOLS
 6      FIT          ceil(SYMBOLS x 2^STREAMS_LOG2 / NUM_STREAMS) x row beats above 432
-7      ROOTS        ROOTS is 0 or above 64, or an entry below ROOTS was not written since the last accepted push of the context, or holds u of LRA or more
+7      ROOTS        ROOTS is 0 or above 64, or an entry below ROOTS was not written since the last accepted push or ``CMD.RESET`` of the context, or holds u of LRA or more
 8      SHIFTS       CS_SET is 0, and SHIFTS is 0, NCS is above LRA or SHIFTS x NCS' is above LRA, where NCS' is LRA when NCS is 0
 9      PREAMBLES    PREAMBLES is 0 or above 64, or CS_SET is 0 and PREAMBLES is above ROOTS x SHIFTS
 10     LOAD         LOAD above 16384 or LOAD + RETRY_LOAD above 16384
@@ -422,6 +422,18 @@ Reason Name         Condition
 13     CS_SET       CS_SET is 3, or CS_SET is 1 or 2 and LRA is 139, NCS is below 15 or above 839, or NCOH is above 1
 14     BEAM         PORTS_LOG2 is not 0, and it is 7 (above 64 ports), or 2^PORTS_LOG2 is below 2^STREAMS_LOG2, or ``WSTATUS.READY`` of the context's set WSET is 0
 ====== ============ ===============================================================
+
+A context that is resetting refuses every push with DISABLED, also when the
+queue or its quota is full, so for a resetting context DISABLED is checked
+ahead of QUEUE_FULL. A ROOT write whose access phase follows that of
+``CMD.RESET`` counts for the next push of the context, also while
+``RESETTING`` is 1, and the ROOT writes before it are forgotten.
+
+An accepted descriptor waits for data from the third cycle after the access
+phase of its push. A first beat is judged in the cycle after it is accepted,
+or later if it waits in the input register (section 2.3), so a first beat
+accepted two or more cycles after the access phase of an accepted push is
+always matched against the new descriptor.
 
 The FIT rule admits 12 symbols of LRA 139 at the full stream count of either
 build. For LRA 839 it admits SYMBOLS x 2^STREAMS_LOG2 up to 2 x NUM_STREAMS,
@@ -547,14 +559,27 @@ The global ``STATUS.IDLE`` is 1 when no descriptor of any context is queued,
 no packet is open, no occasion is in processing and the report writer holds
 no report. ``STATUS.IDLE`` of a context page is 1 when the context has no
 descriptor that is accepted and not yet reported, no open packet, and is not
-resetting. ``STATUS.QUEUE_FULL`` of a context is 1 while a push of the
-context would be refused with QUEUE_FULL. ``STATUS.WRITER_BUSY`` of a
-context page is 1 while a report of that context is being written, is held
-halted, or is complete and waits for room in the context's enabled ring. The
-global ``STATUS.WRITER_BUSY`` is 1 while the report writer has a write of any
+resetting. ``STATUS.QUEUE_FULL`` of a context is 1 while the queue holds 16
+descriptors or the context holds QUOTA or more, which is when a push of the
+context is refused with QUEUE_FULL. It keeps showing the queue and the quota
+while the context is resetting, although a push is then refused with DISABLED.
+``STATUS.WRITER_BUSY`` of a context page is 1 while a report of that context
+is being written or is held halted, and in the cycle after each commit of the
+context. It is also 1 while the context's ring is enabled and its oldest
+uncommitted report is complete and waits for the writer, whether for room or
+for the reports of other contexts, so it never falls between two complete
+reports. The global ``STATUS.WRITER_BUSY`` is 1 while the report writer has a write of any
 report outstanding or holds a halted report. ``STATUS.RING_FULL`` of a context is 1
 while the oldest uncommitted report of the context is complete and waits for
 room in its ring.
+
+``STATUS`` is read with the events of its setup cycle applied. The
+``QUEUE_COUNT``, ``QUEUE_FULL`` and ``IDLE`` of a context count an accepted
+push from the cycle in which ``PUSH_RESULT`` shows it, and a committed report
+leaves them in the cycle in which ``IRQ_STATUS.REPORT`` and ``RING_PROD``
+show it. The global ``QUEUE_COUNT`` follows the same rule. The global
+``IDLE`` is registered, so it shows a change of the queue one cycle after the
+global ``QUEUE_COUNT`` does.
 
 The global ``CTRL.ENABLE`` and the ``CTRL.ENABLE`` of a context must both be
 1 for a push of the context to be accepted. Clearing either never affects an
@@ -570,8 +595,8 @@ completes without PSLVERR, leaves the register unchanged and sets
 written, whether the writer is idle or halted. Setting ``CTRL.RING_ENABLE``
 while ``RING_SIZE`` is below 66 (as after reset) or the ring would cross the
 top of the address space leaves the bit at 0 and sets ``IRQ_STATUS.RING_CFG``.
-Clearing ``CTRL.RING_ENABLE`` is honored only while the writer holds no
-report of the context. ``RING_CONS`` must hold a value below ``RING_SIZE``.
+Clearing ``CTRL.RING_ENABLE`` is honored only while ``STATUS.WRITER_BUSY`` of
+the context is 0 in the access phase of the write. ``RING_CONS`` must hold a value below ``RING_SIZE``.
 Enabling the ring resets ``RING_PROD`` to zero and loads the writer's
 consumer copy of the context.
 
@@ -752,10 +777,13 @@ QUOTA write making the quotas add up to more than 16  PSLVERR, no effect
 QUOTA write below the count of its context            Accepted, pushes of the context refused until the count is below it
 QUOTA write right after a push of that context        The push is decided with the quota before the write
 CMD write with RESET and PUSH, ABORT or RESUME        The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
-Push, abort or resume while the context is resetting  Push refused with DISABLED, abort and resume ignored without status
-Report of the context committed in the reset's cycle  The commit takes effect, and the reset then clears RING_PROD and IRQ_STATUS
+Push, abort or resume while the context is resetting  Push refused with DISABLED even with the queue or quota full, abort and resume ignored without status
+Root write while the context is resetting             Stored, and counts for the next push
+Report of the context committed near its reset        A commit before the access phase of CMD.RESET sets its bits, which the reset clears. From the access phase until RESETTING falls, a commit, a write response or a full ring sets no IRQ_STATUS bit. RING_PROD is zero when RESETTING falls
 Reset with a burst of the context's report issued     The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
-First beat of the context's packet near its reset     A first beat accepted within 2 cycles of the reset's access phase may be counted in DISCARDS or not, and yields no report either way
+First beat of the context's packet near its reset     A first beat judged from two cycles after the reset's access phase until RESETTING falls is discarded and counted in DISCARDS, also one accepted earlier that waited in the input register. One judged within 2 cycles before that may be counted or not. No report results either way
+First beat near a clear of the context's CTRL.ENABLE  The beat is judged with ENABLE of its judging cycle, so one accepted in or after the access phase of the write, or waiting in the input register until then, is discarded and counted. An open packet is not affected
+First beat right after a push of its tag              Matched against the new descriptor if accepted two or more cycles after the access phase of the push
 Weight write to a set locked by a resetting context   PSLVERR until the reset releases the lock, at the latest when RESETTING falls
 Two contexts' reports complete, both rings with room  The one that entered the processing order first is written first
 Abort in one context, equal tag queued in another     Only the descriptor of the aborting context can be the target
@@ -845,7 +873,9 @@ after the access phase until the reset has ended. The reset takes the
 following steps, in no order that software can see.
 
 * The context's ``IRQ_STATUS``, ``PUSH_RESULT`` and ``DISCARDS`` are cleared
-  in the cycle after the access phase. While ``RESETTING`` is 1, a push of the
+  in the cycle after the access phase. From the access phase until
+  ``RESETTING`` falls, a report commit, a write response or a full ring of the
+  context sets no ``IRQ_STATUS`` bit. While ``RESETTING`` is 1, a push of the
   context is refused with DISABLED and sets ``PUSH_RESULT`` and
   ``IRQ_STATUS.PUSH_REJECT`` as usual, and a packet of the context is
   discarded and counted in ``DISCARDS``. Abort and resume commands of the
