@@ -568,10 +568,10 @@ is being written or is held halted, and in the cycle after each commit of the
 context. It is also 1 while the context's ring is enabled and its oldest
 uncommitted report is complete and waits for the writer, whether for room or
 for the reports of other contexts, so it never falls between two complete
-reports. The global ``STATUS.WRITER_BUSY`` is 1 while the report writer has a write of any
-report outstanding or holds a halted report. ``STATUS.RING_FULL`` of a context is 1
-while the oldest uncommitted report of the context is complete and waits for
-room in its ring.
+reports. The global ``STATUS.WRITER_BUSY`` is 1 while the report writer has a
+write of any report outstanding or holds a halted report.
+``STATUS.RING_FULL`` of a context is 1 while the oldest uncommitted report of
+the context is complete and waits for room in its ring.
 
 ``STATUS`` is read with the events of its setup cycle applied. The
 ``QUEUE_COUNT``, ``QUEUE_FULL`` and ``IDLE`` of a context count an accepted
@@ -596,8 +596,8 @@ written, whether the writer is idle or halted. Setting ``CTRL.RING_ENABLE``
 while ``RING_SIZE`` is below 66 (as after reset) or the ring would cross the
 top of the address space leaves the bit at 0 and sets ``IRQ_STATUS.RING_CFG``.
 Clearing ``CTRL.RING_ENABLE`` is honored only while ``STATUS.WRITER_BUSY`` of
-the context is 0 in the access phase of the write. ``RING_CONS`` must hold a value below ``RING_SIZE``.
-Enabling the ring resets ``RING_PROD`` to zero and loads the writer's
+the context is 0 in the access phase of the write. ``RING_CONS`` must hold a
+value below ``RING_SIZE``. Enabling the ring resets ``RING_PROD`` to zero and loads the writer's
 consumer copy of the context.
 
 A ROOT write with u of 0 or above 838 completes with PSLVERR and is not stored.
@@ -777,13 +777,11 @@ QUOTA write making the quotas add up to more than 16  PSLVERR, no effect
 QUOTA write below the count of its context            Accepted, pushes of the context refused until the count is below it
 QUOTA write right after a push of that context        The push is decided with the quota before the write
 CMD write with RESET and PUSH, ABORT or RESUME        The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
-Push, abort or resume while the context is resetting  Push refused with DISABLED even with the queue or quota full, abort and resume ignored without status
-Root write while the context is resetting             Stored, and counts for the next push
-Report of the context committed near its reset        A commit before the access phase of CMD.RESET sets its bits, which the reset clears. From the access phase until RESETTING falls, a commit, a write response or a full ring sets no IRQ_STATUS bit. RING_PROD is zero when RESETTING falls
+Push, abort or resume while the context is resetting  Push refused with DISABLED, abort and resume ignored without status
+Report of the context committed near its reset        A commit before the access phase of CMD.RESET sets its bits, which the reset clears. A commit from the access phase on sets no bit (section 5.9). RING_PROD is zero when RESETTING falls
 Reset with a burst of the context's report issued     The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
-First beat of the context's packet near its reset     A first beat judged from two cycles after the reset's access phase until RESETTING falls is discarded and counted in DISCARDS, also one accepted earlier that waited in the input register. One judged within 2 cycles before that may be counted or not. No report results either way
+First beat of the context's packet near its reset     A first beat judged from two cycles after the reset's access phase until RESETTING falls is discarded and counted in DISCARDS, also one accepted earlier that waited in the input register. One judged in the access phase or the cycle after is matched as usual and counted only if no waiting descriptor of the context has its tag. No report results either way
 First beat near a clear of the context's CTRL.ENABLE  The beat is judged with ENABLE of its judging cycle, so one accepted in or after the access phase of the write, or waiting in the input register until then, is discarded and counted. An open packet is not affected
-First beat right after a push of its tag              Matched against the new descriptor if accepted two or more cycles after the access phase of the push
 Weight write to a set locked by a resetting context   PSLVERR until the reset releases the lock, at the latest when RESETTING falls
 Two contexts' reports complete, both rings with room  The one that entered the processing order first is written first
 Abort in one context, equal tag queued in another     Only the descriptor of the aborting context can be the target
