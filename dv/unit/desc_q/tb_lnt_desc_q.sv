@@ -229,12 +229,15 @@ module tb_lnt_desc_q
     settle[entry] = 1'b0;
   endtask
 
+  // The status view counts a commit in its own cycle, so the strobe is let
+  // settle before the caller reads it
   task automatic commit_entry_now(int entry);
     @(negedge clk);
     commit = 1'b1;
     commit_entry = entry_t'(entry);
     @(negedge clk);
     commit = 1'b0;
+    #1ns;
   endtask
 
   task automatic finish_entry(int entry);
@@ -373,6 +376,8 @@ module tb_lnt_desc_q
     int busy_entry;
     int other;
     int cycles;
+    int reason;
+    occ_cfg_t two_roots;
     // Context 1 holds a waiting descriptor and one in processing, context 0
     // one with an equal tag
     push_expect(1, 7, Accepted);
@@ -389,8 +394,15 @@ module tb_lnt_desc_q
     expect_eq("status shows resetting", int'(ctx_state[1].resetting), 1);
     expect_eq("waiting descriptor removed", int'(entry_waiting[waiting_entry]), 0);
     expect_eq("other context untouched", int'(entry_waiting[other]), 1);
-    // A push is refused while resetting
+    // A push is refused while resetting, with DISABLED also at a full quota,
+    // and QUEUE_FULL still shows the quota
     push_expect(1, 9, Disabled, 0);
+    quota[1] = 2;
+    @(negedge clk);
+    expect_eq("queue full at the quota while resetting", int'(ctx_state[1].queue_full), 1);
+    push_expect(1, 10, Disabled, 0);
+    // A root write while resetting counts for the next push
+    write_root(1, 1, 5);
     repeat (10) @(negedge clk);
     expect_eq("reset waits for processing", int'(ctx_resetting[1]), 1);
     proc_busy[1] = 1'b0;
@@ -403,6 +415,7 @@ module tb_lnt_desc_q
       cycles++;
     end
     expect_eq("reset ended", int'(ctx_resetting[1]), 0);
+    quota[1] = QuotaW'(Depth / NumContexts);
     expect_eq("count of the reset context", int'(ctx_state[1].count), 0);
     expect_eq("entries of the reset context freed", live_of(1), 0);
     expect_eq("other context keeps its entry", int'(entry_live[other]), 1);
@@ -421,9 +434,14 @@ module tb_lnt_desc_q
     expect_eq("drop stays low", int'(u_dut.ctx_drop_o[1]), 0);
     expect_eq("retired entry back in the pool", int'(u_dut.retired_q[busy_entry]), 0);
     expect_eq("other context count", int'(ctx_state[0].count), 1);
-    // Root marks of the context were cleared, and its sequence restarts
+    // Root marks before the reset were cleared, the one written while
+    // resetting is kept, and the sequence restarts
     push_expect(1, 8, Roots, 0);
-    push_expect(1, 8, Accepted);
+    write_root(1, 0, 1);
+    two_roots = legal_cfg(1, 8);
+    two_roots.roots = 7'd2;
+    push_cfg(two_roots, reason);
+    expect_eq("push with a root written while resetting", reason, Accepted);
     expect_eq("sequence number after the reset", int'(entry_cfg[find_entry(1, 8)].seq), 0);
     finish_entry(find_entry(1, 8));
     finish_entry(other);
@@ -511,6 +529,75 @@ module tb_lnt_desc_q
     expect_eq("refused push leaves no lock", int'(ctx_state[3].weight_lock), 0);
     weight_ready[3][0] = 1'b1;
     expect_eq("pool empty after the locks", int'(count), 0);
+  endtask
+
+  // The ingress decides a waiting entry in the cycle of the context's reset
+  // command (a first beat in the access phase of the CMD.RESET write). Its
+  // result is still on the way to the sequencer, so the entry must stay out
+  // of the pool until it is settled, as it does one cycle later.
+  task automatic case_adv_in_reset_cycle();
+    int entry;
+    int other;
+    int cycles;
+    push_expect(2, 70, Accepted);
+    entry = find_entry(2, 70);
+    @(negedge clk);
+    ctx_cmd[2].reset = 1'b1;
+    data_adv = 1'b1;
+    data_adv_entry = entry_t'(entry);
+    @(negedge clk);
+    ctx_cmd[2].reset = 1'b0;
+    data_adv = 1'b0;
+    cycles = 0;
+    while (ctx_resetting[2] && cycles < 128) begin
+      @(negedge clk);
+      cycles++;
+    end
+    expect_eq("reset with a decision in its command cycle ended", int'(ctx_resetting[2]), 0);
+    expect_eq("decided entry left its context", int'(entry_live[entry]), 0);
+    expect_eq("decided entry held out of the pool until settled", int'(u_dut.retired_q[entry]), 1);
+    push_expect(0, 71, Accepted);
+    other = find_entry(0, 71);
+    expect_eq("new push does not reuse the unsettled entry", int'(other != entry), 1);
+    settle_entry(entry);
+    finish_entry(other);
+    expect_eq("pool empty after the decision in the reset cycle", int'(count), 0);
+  endtask
+
+  // STATUS is read with the events of its setup cycle applied, and
+  // PUSH_RESULT shows an accepted push two cycles after the access phase
+  // (specification 3.2), so QUEUE_COUNT, IDLE and QUEUE_FULL must count the
+  // push in that cycle. A report committed in a cycle is out of the count in
+  // the same cycle, in which IRQ_STATUS.REPORT is set (5.1, 5.3).
+  task automatic case_status_at_result();
+    int entry;
+    expect_eq("context 3 empty before the status case", int'(ctx_state[3].count), 0);
+    quota[3] = 1;
+    write_root(3, 0, 1);
+    @(negedge clk);
+    stage_cfg = legal_cfg(3, 90);
+    ctx_cmd[3].push = 1'b1;
+    @(negedge clk);
+    ctx_cmd[3].push = 1'b0;
+    expect_eq("push result of the status case", int'(ctx_state[3].push_done), 1);
+    expect_eq("push accepted", int'(ctx_state[3].push_reason), Accepted);
+    expect_eq("QUEUE_COUNT in the cycle the result is visible", int'(ctx_state[3].count), 1);
+    expect_eq("QUEUE_FULL in the cycle the result is visible", int'(ctx_state[3].queue_full), 1);
+    @(negedge clk);
+    entry = find_entry(3, 90);
+    decide(entry);
+    start_report(entry);
+    @(negedge clk);
+    commit = 1'b1;
+    commit_entry = entry_t'(entry);
+    #1ns;
+    expect_eq("QUEUE_COUNT in the commit cycle", int'(ctx_state[3].count), 0);
+    expect_eq("QUEUE_FULL in the commit cycle", int'(ctx_state[3].queue_full), 0);
+    @(negedge clk);
+    commit   = 1'b0;
+    quota[3] = QuotaW'(Depth / NumContexts);
+    #1ns;
+    expect_eq("pool empty after the status case", int'(count), 0);
   endtask
 
   // --------------------------------------------------------------------------
@@ -655,6 +742,8 @@ module tb_lnt_desc_q
     case_weight_lock();
     case_quota_full();
     case_reset();
+    if ($test$plusargs("case_adv_reset")) case_adv_in_reset_cycle();
+    if ($test$plusargs("case_status_view")) case_status_at_result();
     if ($value$plusargs("cs_vectors=%s", vector_path)) case_cs_set_vectors(vector_path);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "FAIL %s", test_name);

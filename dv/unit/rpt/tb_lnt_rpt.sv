@@ -143,6 +143,7 @@ module tb_lnt_rpt;
   bit strict_order;
   int unsigned order_checked;
   bit debug;
+  bit prod_at_report;
 
   // Report source and the reports in flight
   report_t pending_q[$];
@@ -428,6 +429,17 @@ module tb_lnt_rpt;
           end
           if (ring_state[c].report_status != occ_status_e'(held[e].status)) fail("report status");
           model_prod[c] = mod_size(c, longint'(model_prod[c]) + held[e].len);
+          // The host sees the new producer index in the cycle in which
+          // IRQ_STATUS.REPORT is set, which is the cycle of report_done (5.3)
+          if (prod_at_report && !resetting[c] && ring_state[c].prod != RingIdxW'(model_prod[c]))
+          begin
+            fail($sformatf(
+                 "producer %0d of ring %0d in the report cycle, expected %0d",
+                 ring_state[c].prod,
+                 c,
+                 model_prod[c]
+                 ));
+          end
           entry_used[e] = 1'b0;
           commits_of[c]++;
           reports_done++;
@@ -439,6 +451,28 @@ module tb_lnt_rpt;
       if (commit && !(|{ring_state[0].report_done, ring_state[1].report_done,
                         ring_state[2].report_done, ring_state[3].report_done})) begin
         fail("commit without a report done");
+      end
+    end
+  end
+
+  // A complete report keeps its context busy while its ring is enabled, also
+  // in the cycles between two reports of the context (4.2). The store takes
+  // a few cycles to show a report as complete, so the check starts 4 cycles
+  // after the last record was accepted.
+  localparam int unsigned BusyLatency = 4;
+  int unsigned complete_age[Contexts];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (complete_of[c].size() != 0 && ring_cfg[c].enable && !resetting[c]) begin
+          if (complete_age[c] >= BusyLatency && !ring_state[c].busy) begin
+            fail($sformatf("context %0d not busy with a complete report", c));
+          end
+          complete_age[c] <= complete_age[c] + 1;
+        end else begin
+          complete_age[c] <= 0;
+        end
       end
     end
   end
@@ -600,6 +634,7 @@ module tb_lnt_rpt;
     int unsigned responses_before;
     cycle = 0;
     debug = $test$plusargs("debug");
+    prod_at_report = $test$plusargs("prod_at_report");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
     resetting = '0;
