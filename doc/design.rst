@@ -417,6 +417,7 @@ side decides are listed in the following table.
 Case                                            Rule
 =============================================== ====================================================
 Push of a resetting context, queue full         Refused with DISABLED, ahead of QUEUE_FULL
+Push in the cycle in which the reset ends       Refused with DISABLED, because the push is decided one cycle after its access phase
 Root write while the context is resetting       Counts for the next push
 Entry retired and the pool otherwise full       Push refused with QUEUE_FULL until the entry returns
 Retired entry whose job was dropped silently    Returns at a later report start or an idle detector
@@ -514,12 +515,12 @@ The per-context state of the writer, returned to the register file in
 ============== ================================================================
 Field          Meaning
 ============== ================================================================
-prod           Producer index of the ring
+prod           Producer index of the ring, with the new value already in the commit cycle
 reload_clears  A reload in this cycle clears the producer index
 resume_clears  A resume in this cycle clears the producer index
 ring_full      The head of the context is complete and waits for room
 halted         The ring is halted after a write error
-busy           The writer holds a report of the context or the ring is halted
+busy           The writer holds a report of the context, the ring is halted, a complete report of the context waits for an enabled ring, or a report was committed in the cycle before
 bus_error      One-cycle event at the first error response of a report
 report_done    One-cycle event at the commit of a report of the context
 report_status  Status of the committed report, valid with report_done

@@ -331,12 +331,12 @@ with the beam front end. The cases are given in the following table.
      - The ring of context 1 is full, halted after DECERR or disabled after a reset, and its reports are 65 records long. Two of its pairs fill a report buffer of four reports, the detector stalls, and the processing and stream of context 0 stop until the software of context 1 acts
      - major
      - The report store holds one report of the longest length for every queue entry, so the detector never waits for a ring, and a stuck ring holds only its own context's entries, which its quota bounds
-     - top_ctx_ring_stuck_* (long reports of context 1 held by a full, halted and disabled ring while context 0 keeps its latency over several slots)
+     - top_ctx_ring_stuck_* (long reports of context 1 held by a full, halted and disabled ring while context 0 keeps its latency over several slots), top_ctx_wait_* (the writer's service rule judged at the ports while rings wait), top_ctx_coll_order_*
    * - 39
      - Quotas in each context's own page with a reset value of 16 reserve nothing: the software of context 1 queues 16 descriptors that never match, and every push of context 0 is refused with QUEUE_FULL
      - major
      - Quotas sit in the global page, reset to 16 / NUM_CONTEXTS, and a write that makes them add up to more than 16 is refused with PSLVERR
-     - top_ctx_quota_* (context 1 fills its quota with unmatched descriptors while context 0 pushes and is reported, quota write refusals), regs_*
+     - top_ctx_quota_* (context 1 fills its quota with unmatched descriptors while context 0 pushes and is reported, quota write refusals), top_ctx_coll_quota_push_* and top_ctx_coll_commit_push_* (a quota write and a commit in the cycles around a push), regs_*
    * - 40
      - Shared slot: the fourth occasion gets a half only about 87,300 cycles into the slot and is reported about 150,500 cycles into it, 123,000 cycles after its last sample would have arrived at line rate. Measuring from the last accepted sample hides the wait in the source, and a beam-mode pair in a shared slot overruns the slot
      - major
@@ -346,4 +346,4 @@ with the beam front end. The cases are given in the following table.
      - Context 0 is reset while its 65-record report has four bursts issued and WREADY is stalled after 24 beats. Its records are discarded and reused by a report of context 1, whose records are then sent into the ring of context 0. An SLVERR among the collected responses halts ring 0 with a report whose descriptor was discarded
      - major
      - A report with an issued burst keeps its records until its last data beat and last response. Responses of a context being reset set no status and keep no report, and the reset ends only after them
-     - top_ctx_reset_* (reset with a report in mid-write under a stalled WREADY, and with an SLVERR response, memory contents and the ring of the other context checked), rpt unit test
+     - top_ctx_reset_* (reset with a report in mid-write under a stalled WREADY, and with an SLVERR response, memory contents and the ring of the other context checked), top_ctx_coll_commit_reset_* (reset in the cycles around a commit), top_ctx_edge_* (push and register write exactly in the first cycle after the reset ends and in the cycle before), regs_reset_events_small, rpt unit test
