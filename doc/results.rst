@@ -306,6 +306,75 @@ reset in every phase, discards and ``rst_ni`` in mid-traffic) against the
 bit-accurate model, and ``design_review.rst`` section 7 names the test of each
 review case.
 
+3.2 Collisions and Reset Edges of the Cell Contexts
+---------------------------------------------------
+
+The tests below place two requests on exact cycles from the ports. A first
+run finds the cycle of one event (a write response, a report's last beat or
+the first STATUS read that shows a change), and replays of the same
+deterministic scenario put the other request in that cycle and in the cycles
+around it. Each fails if the observed event moves between runs, and each
+checks the outcome against the row of section 5.6 or 5.9 of the interface
+specification and every report against the bit-accurate model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Requests that meet
+     - Result
+   * - ``top_ctx_coll_quota_push_*``
+     - QUOTA write right after a push of that context
+     - pass
+   * - ``top_ctx_coll_commit_push_*``, ``top_ctx_coll_commit_tag_*``
+     - push of another context, and push with the committed TAG, from 5
+       cycles before to 3 after a commit with the pool full
+     - pass
+   * - ``top_ctx_coll_commit_reset_*``
+     - context reset from 3 cycles before to 2 after a commit of its report
+     - pass
+   * - ``top_ctx_coll_reset_cmd_*``
+     - CMD with RESET and PUSH, ABORT or RESUME, and each while resetting
+     - pass
+   * - ``top_ctx_coll_wlock_reset_*``
+     - weight write to a set locked by a resetting context, around the release
+     - pass
+   * - ``top_ctx_coll_first_beat_*``
+     - first beat of the context's packet around its reset
+     - pass
+   * - ``top_ctx_coll_reuse_tag_*``
+     - packet with a tag that a push after the reset reuses
+     - pass
+   * - ``top_ctx_coll_order_*``
+     - two contexts' reports complete while a third context's burst is held
+     - pass
+   * - ``top_ctx_edge_*``
+     - push and register write exactly in the first cycle after ``RESETTING``
+       falls and in the cycle before, in mid-traffic, also after a slow write
+       response
+     - pass
+   * - ``top_ctx_unknown_small``, ``top_ctx_single_small``
+     - builds with 2 and 1 contexts, packets of contexts 2 and 3 and a change
+       to context 2 inside a packet
+     - pass
+   * - ``top_ctx_wait_*``
+     - the writer's service rule judged at the ports while rings wait
+     - pass
+
+Before the fixes of this release, ``top_ctx_coll_commit_push_*`` and
+``top_ctx_coll_commit_tag_*`` accepted a push set up two cycles before the
+producer index moved, ``top_ctx_coll_commit_reset_*`` left IRQ_STATUS.REPORT
+set after a reset that met a commit, and ``top_ctx_edge_*`` accepted a push
+made in the last cycle in which STATUS still read ``RESETTING``. A reading of
+the pool, ingress, register page and writer RTL against the specification
+found four more faults, each now a unit test: an entry decided by the ingress
+in the reset cycle returned to the pool before it settled
+(``desc_q_adv_reset_small``), STATUS counted a push one cycle after
+PUSH_RESULT showed it (``desc_q_status_view_small``), RING_PROD moved one
+cycle after REPORT (``rpt_prod_at_report``), and events of the writer in the
+first cycles of a reset set interrupt bits (``regs_reset_events_small``). A
+CFG write with bit 1 set also set IRC_BYPASS (``regs_*``). All are fixed.
+
 4 Detection Set
 ===============
 
@@ -2009,14 +2078,14 @@ outside the table each of ``det_rs_tie``, ``det_small_rs_tie`` and
 
 The tests of the cell contexts have the following limits. With
 ``NUM_CONTEXTS`` = 4 every value of the two-bit context field of TUSER names a
-context, so the discard of a packet of an unknown context and the global
-``DISCARDS`` count are reached only by ``ingress_small``, whose unit build has
-2 contexts, and the top-level tests read the global counter as zero. The
-access to a context in the first cycle after its reset ends is made by the
-testbench as soon as its STATUS poll sees ``RESETTING`` low, which is the first
-or the second cycle after the fall. The order of reports across contexts is
-judged only for contexts whose ring never waits, halts or is disabled in a
-test, from the address handshakes of the report headers. The resets of
+context, so the discard of a packet of an unknown context is reached at the
+top level only by ``top_ctx_unknown_small``, built with 2 contexts. The
+access to a context in the first cycle after its reset ends is exact only in
+``top_ctx_edge_*``; the other reset tests access the context as soon as a
+STATUS poll sees ``RESETTING`` low, which is the first or the second cycle
+after the fall. Where rings wait, the writer's service rule is judged only
+outside two cycles of a consumer index write and for reports whose order is
+fixed by the model (``top_ctx_wait_*``). The resets of
 ``top_ctx_reset_*`` and ``top_ctx_equal_tags_*`` that aim at a processing phase
 land at times estimated from the phase times of section 8 of the interface
 specification. The expected values of the unit tests of the register pages,
