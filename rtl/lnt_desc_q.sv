@@ -644,6 +644,8 @@ module lnt_desc_q
   // An accepted beam entry holds its set until its report is committed, the
   // ingress drops it, an abort or a context reset ends it. The push cycle
   // and the entry write cycle lock the set on their own.
+  // A commit releases the set in its own cycle, in which RING_PROD already
+  // shows the new index.
   assign dropping = (ingress_valid_i && ingress_ready_i && ingress_status_i != ST_OK) ? entry_bit(
       IdxW'(ingress_entry_i)
   ) : '0;
@@ -671,7 +673,7 @@ module lnt_desc_q
     end
     for (int c = 0; c < NumContexts; c++) begin
       for (int s = 0; s < WeightSets; s++) begin
-        weight_lock[c][s] = ((held_q & in_set[s] & in_ctx[c]) != '0) ||
+        weight_lock[c][s] = ((held_q & ~freeing & in_set[s] & in_ctx[c]) != '0) ||
             ((push || accept_q) && beam_push && push_ctx == context_t'(c) &&
              stage_cfg_i.wset == 1'(s));
       end
