@@ -1518,6 +1518,18 @@ waived. Row m098 was out of the table in that run, because a later change had
 removed its line; that change was reverted, the row went back with its line,
 and a run of it alone killed it with ``seq_large``.
 
+The timing and review fixes after commit f3c227c (the registered detector
+flush, the one-hot read path of the register file and the fixes listed in
+section 3.2) rewrote the lines of rows m072, m092, m098 and m100, which left
+the table. Eight rows, m112 to m119, were drawn by ``shuf`` over the lines
+changed since commit f3c227c (``dv/mutants/draw.py --seed 2212 --count 10
+--changed f3c227c``), 5 in control and 3 in the datapath, because the changed
+lines held no further datapath candidate. Rows m113 and m116 survived the
+tests first recorded and are caught by ``top_ctx_coll_commit_push_small`` and
+``top_regs_small``, which the table now names. Rows m114 and m115 are caught
+by assertions of the mutated module (``OneFirst_A`` of ``lnt_seq`` and
+``OneEntryQueued_A`` of ``lnt_det``), not by a check against the model.
+
 The 14 rows of the beam front end (m072 to m085) were drawn by ``shuf`` over
 the lines changed since commit 80c52e6, 7 of them in control. Rows m086 to
 m088, and m089 before its removal, were drawn over the lines changed since
