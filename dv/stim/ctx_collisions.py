@@ -830,6 +830,287 @@ def test_order(runner):
 
 
 # ----------------------------------------------------------------------------
+# First beat of a packet near the push of its descriptor
+# ----------------------------------------------------------------------------
+
+PUSH_AT = 20
+
+
+def packet_of(sc, desc):
+    """Rows of desc and its beats on the current context, before any push decision."""
+    signal = sn.random_signal(sc.rng, desc, 10.0, ues=1)
+    occ = st.Occasion("pushed", desc, st.make_rows(sc.rng, desc, signal), None, signal)
+    return occ, sc.beats_of(occ)
+
+
+def read_discards(sc, ctx):
+    """DISCARDS and IRQ_STATUS of a context as timed reads, judged by the caller."""
+    lock(sc)
+    timed_read(sc, "+0", lm.page_address(ctx, st.REG_DISCARDS))
+    timed_read(sc, "+2", lm.page_address(ctx, st.REG_IRQ_STATUS))
+    free(sc)
+    sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+
+def close_either(sc, ctx):
+    """The context is reset before the occasion could report, whatever the ingress did."""
+    sc.context_reset(ctx)
+    sc.context_reset_done(ctx)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    cs.ring_again(sc, ctx)
+    occ = sc.push("after", small(sc, 0x7E), expect_reason=0)
+    cs.send(sc, occ)
+
+
+def scenario_push_beat(sc, release_at, mode):
+    """Push of context 1 set up in cycle +PUSH_AT, its packet released by the host at release_at.
+
+    mode says how the model takes the first beat: matched, discarded (the
+    packet is then sent again and matched) or either (the context is reset).
+    """
+    cs.ctx_setup(sc, contexts=(0, 1))
+    tags = sn.Tags(0x40)
+    sc.use(1)
+    desc = small(sc, tags.next())
+    stage(sc, desc)
+    key = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {key}")
+    occ, beats = packet_of(sc, desc)
+    if mode == "discarded":
+        sc.send(beats, gap_max=0)
+    lock(sc)
+    sc.host.append(f"TSIG +{release_at} {key}")
+    timed_write(sc, f"+{PUSH_AT}", cmd_address(1), st.CMD_PUSH)
+    timed_read(sc, f"+{PUSH_AT + 4}", lm.page_address(1, st.REG_PUSH_RESULT),
+               result_word(0, desc.tag), 0xFFFF)
+    reason, entry = sc.block.push(desc, sc.root_written, None, 1)
+    assert reason == 0
+    occ.entry = entry
+    if mode != "discarded":
+        sc.send(beats, gap_max=0)
+    free(sc)
+    sc.block.push_result_seen(1)
+    sc.root_written = [False] * 64
+    cs.source_reached(sc)
+    read_discards(sc, 1)
+
+    if mode == "discarded":
+        cs.send(sc, occ)
+    elif mode == "either":
+        close_either(sc, 1)
+    cs.wait_all(sc, 1)
+    return 0
+
+
+def beat_sweep(runner, scenario, event_at, offsets, judge):
+    """First beat of context 1 placed on event access phase + offset for every offset.
+
+    judge(offset) gives the expected outcome, matched, discarded or either.
+    Returns the failures as text.
+    """
+    out = runner.run("find", scenario, event_at + 200, "either", plusargs=["+trace_beats"])
+    base = lock_cycle(out)
+    access = base + event_at + 1
+    beat = first_beat(out, base)
+    if beat is None:
+        raise Failure("no beat of context 1 after the release")
+    delay = beat - (base + event_at + 200)
+    print(f"access phase in cycle {access}, first beat {delay} cycles after the release")
+
+    bad = []
+    for offset in offsets:
+        label = f"beat{offset:+d}"
+        release = event_at + 1 + offset - delay
+        mode = judge(offset)
+        try:
+            out = runner.run(label, scenario, release, mode, plusargs=["+trace_beats"])
+        except Failure as failure:
+            bad.append(f"first beat {offset:+d} from the access phase, expected {mode}: {failure}")
+            continue
+        if lock_cycle(out) != base:
+            raise Failure(f"run {label}: the bus was held in another cycle")
+        seen = first_beat(out, base)
+        if seen != access + offset:
+            raise Failure(f"run {label}: first beat in cycle {seen}, wanted {access + offset}")
+        reads = {addr: value for _, addr, value, _ in timed(out, "R")}
+        discards = reads[lm.page_address(1, st.REG_DISCARDS)]
+        irq = reads[lm.page_address(1, st.REG_IRQ_STATUS)]
+        outcome = "discarded" if discards == 1 else "matched" if discards == 0 else "?"
+        print(f"first beat {offset:+d} from the access phase: DISCARDS {discards}, "
+              f"IRQ_STATUS {irq:02x}, {outcome}, expected {mode}")
+        if outcome == "?" or (mode != "either" and outcome != mode):
+            bad.append(f"first beat {offset:+d} from the access phase: DISCARDS {discards}, "
+                       f"expected {mode}")
+        if bool(irq & st.IRQ_DISCARD) != (discards != 0):
+            bad.append(f"first beat {offset:+d}: IRQ_STATUS {irq:02x} with DISCARDS {discards}")
+    return bad
+
+
+def test_push_beat(runner):
+    # Judged at or before the access phase it finds no waiting descriptor, and
+    # from two cycles after it the descriptor is always waiting. The two
+    # offsets between are left open by the text of section 3.2.
+    def judge(offset):
+        return "discarded" if offset < 0 else "matched" if offset >= 2 else "either"
+
+    bad = beat_sweep(runner, scenario_push_beat, PUSH_AT, range(-4, 6), judge)
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+# ----------------------------------------------------------------------------
+# First beat near a clear of CTRL.ENABLE of its context
+# ----------------------------------------------------------------------------
+
+ENABLE_AT = 20
+CTRL_RING = 2
+
+
+def scenario_enable_beat(sc, release_at, mode):
+    """CTRL.ENABLE of context 1 cleared by a write set up in cycle +ENABLE_AT.
+
+    The packet of a waiting descriptor is released by the host at release_at.
+    A discarded packet is sent again after ENABLE is set, an open outcome
+    ends with a context reset.
+    """
+    cs.ctx_setup(sc, contexts=(0, 1))
+    tags = sn.Tags(0x60)
+    sc.use(1)
+    desc = small(sc, tags.next())
+    signal = sn.random_signal(sc.rng, desc, 10.0, ues=1)
+    occ = sc.push("waiting", desc, signal, expect_reason=0)
+    key = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {key}")
+    beats = sc.beats_of(occ)
+    if mode != "discarded":
+        sc.send(beats, gap_max=0)
+    lock(sc)
+    sc.host.append(f"TSIG +{release_at} {key}")
+    timed_write(sc, f"+{ENABLE_AT}", lm.page_address(1, st.REG_CTRL), CTRL_RING)
+    sc.block.contexts[1].enable = 0
+    if mode == "discarded":
+        sc.send(beats, gap_max=0)
+    free(sc)
+    cs.source_reached(sc)
+    read_discards(sc, 1)
+    sc.write_ring(st.REG_CTRL, 3)
+
+    if mode == "discarded":
+        cs.send(sc, occ)
+    elif mode == "either":
+        close_either(sc, 1)
+    cs.wait_all(sc, 1)
+
+    # ENABLE cleared inside an open packet, which ends normally
+    sc.comment("CTRL.ENABLE cleared inside an open packet")
+    occ = sc.push("open", small(sc, tags.next()), expect_reason=0)
+    beats = sc.beats_of(occ)
+    cut = len(beats) // 3
+    rest = cs.hold_at(sc, beats, cut)
+    key = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {key}")
+    sc.send(rest, gap_max=0)
+    sc.write_raw(lm.page_address(1, st.REG_CTRL), CTRL_RING)
+    sc.host.append(f"SIGNAL {key}")
+    sc.block.contexts[1].enable = 0
+    cs.source_reached(sc)
+    sc.read(st.REG_CTRL, CTRL_RING)
+    sc.read(st.REG_DISCARDS, 0)
+    sc.read(st.REG_IRQ_STATUS, 0, st.IRQ_DISCARD)
+    sc.write_ring(st.REG_CTRL, 3)
+    cs.wait_all(sc, 1)
+    return 0
+
+
+def test_enable_beat(runner):
+    # Judged in the access phase of the write, the beat may still see the old
+    # ENABLE, so a beat accepted one cycle before the access phase is left open.
+    def judge(offset):
+        return "matched" if offset < -1 else "discarded" if offset >= 0 else "either"
+
+    bad = beat_sweep(runner, scenario_enable_beat, ENABLE_AT, range(-4, 5), judge)
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+# ----------------------------------------------------------------------------
+# Context reset shortly after an abort whose report waits for the detector
+# ----------------------------------------------------------------------------
+
+ABORT_GAPS = (2, 3, 4, 5, 6, 7, 9, 12, 20, 40, 100)
+
+
+def scenario_abort_reset(sc, gap):
+    """Context 1 aborted, then reset with its access phase gap cycles after the abort's.
+
+    Context 0 takes 15 of the 16 queue entries, with two occasions in
+    processing, so the abort's report waits behind them and the push after
+    the reset can only take the entry the reset freed.
+    """
+    cs.ctx_setup(sc, contexts=(0, 1), quotas=[15, 1, 0, 0])
+    tags = sn.Tags(0x20)
+    sc.use(0)
+    busy = [sc.push("busy", small(sc, tags.next()), expect_reason=0) for _ in range(2)]
+    for _ in range(13):
+        sc.push("idle", small(sc, tags.next()), expect_reason=0)
+    sc.use(1)
+    target = sc.push("aborted", small(sc, tags.next()), expect_reason=0)
+    sc.read_global(st.GLOBAL_STATUS, 16 << 4, STATUS_QUEUE_COUNT)
+    for occ in busy:
+        cs.send(sc, occ)
+    cs.source_reached(sc)
+
+    arm_reset(sc, 1)
+    lock(sc)
+    timed_write(sc, "+0", cmd_address(1), st.CMD_ABORT | (target.desc.tag << 8))
+    assert sc.block.abort(target.desc.tag, 1, ordered=True) is target.entry
+    timed_reset(sc, 1, f"+{gap}")
+    free(sc)
+    sc.context_reset_done(1)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.read(st.REG_STATUS, 0, STATUS_QUEUE_COUNT | st.STATUS_RESETTING)
+    sc.read_global(st.GLOBAL_STATUS, 15 << 4, STATUS_QUEUE_COUNT)
+
+    # the only free entry is the one of the ended occasion
+    cs.ring_again(sc, 1)
+    again = sc.push("again", small(sc, target.desc.tag), expect_reason=0)
+    sc.read_global(st.GLOBAL_STATUS, 16 << 4, STATUS_QUEUE_COUNT)
+    cs.send(sc, again)
+    sc.use(0)
+    sc.wait_reports(2, 0)
+    sc.context_reset(0)
+    sc.context_reset_done(0)
+    cs.wait_all(sc, 1)
+    sc.use(1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_REPORT, 0xFF)
+    return 0
+
+
+def test_abort_reset(runner):
+    bad = []
+    for gap in ABORT_GAPS:
+        label = f"reset{gap}"
+        try:
+            out = runner.run(label, scenario_abort_reset, gap)
+        except Failure as failure:
+            bad.append(f"reset {gap} cycles after the abort: {failure}")
+            continue
+        base = lock_cycle(out)
+        reset = base + 1 + gap
+        responses = [c for c in b_handshakes(out) if c >= base]
+        if not responses or responses[0] <= reset:
+            raise Failure(f"run {label}: a report of context 0 committed before the reset, "
+                          "so the abort's report did not wait")
+        print(f"reset {gap} cycles after the abort (access phase {reset}): the next push "
+              f"reported normally, first report of context 0 answered in cycle {responses[0]}")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+# ----------------------------------------------------------------------------
 # Judgement
 # ----------------------------------------------------------------------------
 
@@ -936,6 +1217,9 @@ TESTS = {
     "first_beat": test_first_beat,
     "reuse_tag": test_reuse_tag,
     "order": test_order,
+    "push_beat": test_push_beat,
+    "enable_beat": test_enable_beat,
+    "abort_reset": test_abort_reset,
 }
 
 
