@@ -895,7 +895,9 @@ def scenario_push_beat(sc, release_at, mode):
     cs.source_reached(sc)
     read_discards(sc, 1)
 
+    # the packet again, held until the count was read
     if mode == "discarded":
+        sc.sync()
         cs.send(sc, occ)
     elif mode == "either":
         close_either(sc, 1)
@@ -997,7 +999,9 @@ def scenario_enable_beat(sc, release_at, mode):
     read_discards(sc, 1)
     sc.write_ring(st.REG_CTRL, 3)
 
+    # the packet again, held until ENABLE is set
     if mode == "discarded":
+        sc.sync()
         cs.send(sc, occ)
     elif mode == "either":
         close_either(sc, 1)
@@ -1018,7 +1022,7 @@ def scenario_enable_beat(sc, release_at, mode):
     sc.block.contexts[1].enable = 0
     cs.source_reached(sc)
     sc.read(st.REG_CTRL, CTRL_RING)
-    sc.read(st.REG_DISCARDS, 0)
+    sc.read(st.REG_DISCARDS, sc.block.contexts[1].discards)
     sc.read(st.REG_IRQ_STATUS, 0, st.IRQ_DISCARD)
     sc.write_ring(st.REG_CTRL, 3)
     cs.wait_all(sc, 1)
