@@ -1115,6 +1115,101 @@ def test_abort_reset(runner):
 
 
 # ----------------------------------------------------------------------------
+# Context reset shortly after a drop whose report waits for the detector
+# ----------------------------------------------------------------------------
+
+DROP_GAPS = (1, 2, 3, 4, 6, 9, 20, 60)
+
+
+def scenario_drop_reset(sc, reset_at=None, long=True):
+    """Context 1 dropped by a first beat with a stream out of range, then reset.
+
+    The rest of the packet follows, or with long cleared the failing beat
+    carries TLAST and is the whole packet. The reset write is set up in cycle reset_at. Without it the error report
+    is committed, and the run gives the cycle of the failing beat.
+    """
+    cs.ctx_setup(sc, contexts=(0, 1), quotas=[15, 1, 0, 0])
+    tags = sn.Tags(0x28)
+    sc.use(0)
+    busy = [sc.push("busy", small(sc, tags.next()), expect_reason=0) for _ in range(2)]
+    for _ in range(13):
+        sc.push("idle", small(sc, tags.next()), expect_reason=0)
+    sc.use(1)
+    target = sc.push("dropped", small(sc, tags.next()), expect_reason=0)
+    beats = sc.beats_of(target)
+    bad_stream = 3
+    beats[0][1] = (beats[0][1] & ~0xF) | bad_stream
+    if reset_at is not None:
+        arm_reset(sc, 1)
+    lock(sc)
+    for occ in busy:
+        cs.send(sc, occ)
+    sc.send(beats if long else beats[:1], gap_max=0)
+    if reset_at is None:
+        timed_read(sc, "+2", lm.page_address(1, st.REG_STATUS))
+        free(sc)
+        # the error report follows both reports of context 0
+        cs.wait_all(sc, 1)
+        sc.wait_reports(2, 0)
+        sc.context_reset(1)
+    else:
+        timed_reset(sc, 1, reset_at)
+        timed_read(sc, reset_at + 2, lm.page_address(1, st.REG_STATUS))
+        free(sc)
+    sc.context_reset_done(1)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.read(st.REG_STATUS, 0, STATUS_QUEUE_COUNT | st.STATUS_RESETTING)
+    sc.read_global(st.GLOBAL_STATUS, sc.block.queued() << 4, STATUS_QUEUE_COUNT)
+
+    # the only free entry is the one of the ended occasion
+    cs.ring_again(sc, 1)
+    again = sc.push("again", small(sc, target.desc.tag), expect_reason=0)
+    cs.send(sc, again)
+    sc.use(0)
+    sc.wait_reports(2, 0)
+    sc.context_reset(0)
+    sc.context_reset_done(0)
+    cs.wait_all(sc, 1)
+    sc.use(1)
+    sc.read(st.REG_IRQ_STATUS, st.IRQ_REPORT, 0xFF)
+    return 0
+
+
+def test_drop_reset(runner):
+    out = runner.run("find", scenario_drop_reset, plusargs=["+trace_beats"])
+    base = lock_cycle(out)
+    beat = first_beat(out, base)
+    if beat is None:
+        raise Failure("no beat of context 1")
+    judged = beat + 1
+    print(f"failing beat accepted in cycle {beat}, judged in cycle {judged}")
+    if beat <= base + 4:
+        raise Failure("the failing beat comes before the first timed transfer")
+    bad = []
+    for gap in DROP_GAPS:
+        label = f"reset{gap}"
+        access = judged + gap
+        try:
+            out = runner.run(label, scenario_drop_reset, access - 1, plusargs=["+trace_beats"])
+        except Failure as failure:
+            bad.append(f"reset {gap} cycles after the drop: {failure}")
+            continue
+        if lock_cycle(out) != base or first_beat(out, base) != beat:
+            raise Failure(f"run {label}: the failing beat moved, so the alignment is lost")
+        later = [c for c in b_handshakes(out) if c > access]
+        if not later:
+            raise Failure(f"run {label}: no report of context 0 after the reset")
+        print(f"reset {gap} cycles after the drop (access phase {access}): the next push "
+              f"reported normally, a report of context 0 answered in cycle {later[0]}")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+def test_drop_short(runner):
+    runner.run("main", scenario_drop_reset, None, False, plusargs=["+trace_beats"])
+
+
+# ----------------------------------------------------------------------------
 # Judgement
 # ----------------------------------------------------------------------------
 
@@ -1224,6 +1319,8 @@ TESTS = {
     "push_beat": test_push_beat,
     "enable_beat": test_enable_beat,
     "abort_reset": test_abort_reset,
+    "drop_reset": test_drop_reset,
+    "drop_short": test_drop_short,
 }
 
 
