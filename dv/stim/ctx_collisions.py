@@ -1144,7 +1144,9 @@ def scenario_drop_reset(sc, reset_at=None, long=True):
     lock(sc)
     for occ in busy:
         cs.send(sc, occ)
-    sc.send(beats if long else beats[:1], gap_max=0)
+    if not long:
+        beats = [[beats[0][0], beats[0][1], 1]]
+    sc.send(beats, gap_max=0)
     if reset_at is None:
         timed_read(sc, "+2", lm.page_address(1, st.REG_STATUS))
         free(sc)
