@@ -397,7 +397,7 @@ module lnt_ingress
             truncate_d = 1'b0;
             timer_d    = '0;
             status_d   = ST_OK;
-            state_d    = StOpen;
+            state_d    = beat_last_q ? StClose : StOpen;
           end
         end else begin
           // One waiting descriptor is resolved per cycle

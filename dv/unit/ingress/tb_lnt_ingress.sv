@@ -1463,6 +1463,152 @@ module tb_lnt_ingress
     drain("first beat accepted before the reset");
   endtask
 
+  // One beat with TLAST whose packet fails a check at that beat, then a good
+  // packet of the same context. The drop must end at the beat it was
+  // decided on, or the next first beat is never taken.
+  task automatic one_beat_packet(ref beat_t beats[$], input logic [TagW-1:0] tag, input int ctx,
+                                 input int stream, input int symbol);
+    beats.delete();
+    row_ctx = context_t'(ctx);
+    make_row(beats, tag, LRA_139, stream, symbol, 1);
+    beats[0].last = 1;
+    row_ctx = '0;
+  endtask
+
+  task automatic scenario_one_beat_drop();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int ctx;
+    int base[2];
+    int base_unknown;
+
+    for (int c = 0; c < 2; c++) begin
+      ctx = (NumContexts > 1) ? c : 0;
+
+      // ROW_RANGE on the stream index
+      push_desc(8'h37, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      cfg = cfg_of(8'h37, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      one_beat_packet(beats, 8'h37, ctx, 3, 0);
+      send_matched(cfg, beats, ST_OK);
+      push_desc(8'h38, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      cfg = cfg_of(8'h38, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain($sformatf("one-beat ROW_RANGE on the stream, context %0d", ctx));
+
+      // ROW_RANGE on the symbol index
+      push_desc(8'h39, LRA_839, 2, 0, 2, 400, COV_SEQUENCE, ctx);
+      cfg = cfg_of(8'h39, LRA_839, 2, 0, 2, 400, COV_SEQUENCE, ctx);
+      beats.delete();
+      row_ctx = context_t'(ctx);
+      make_row(beats, 8'h39, LRA_839, 0, 2, 1);
+      row_ctx = '0;
+      beats[0].last = 1;
+      send_matched(cfg, beats, ST_OK);
+      push_desc(8'h3a, LRA_139, 5, 0, 1, 400, COV_SEQUENCE, ctx);
+      cfg = cfg_of(8'h3a, LRA_139, 5, 0, 1, 400, COV_SEQUENCE, ctx);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain($sformatf("one-beat ROW_RANGE on the symbol, context %0d", ctx));
+
+      // ROW_LENGTH on TLAST in the first beat of a row
+      push_desc(8'h3b, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      cfg = cfg_of(8'h3b, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      one_beat_packet(beats, 8'h3b, ctx, 1, 0);
+      send_matched(cfg, beats, ST_OK);
+      push_desc(8'h3c, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      cfg = cfg_of(8'h3c, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain($sformatf("one-beat ROW_LENGTH, context %0d", ctx));
+
+      // Tag of the second waiting descriptor: MISSING_DATA for the first,
+      // then the one beat is matched and fails
+      push_desc(8'h3d, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      push_desc(8'h3e, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      expect_only(8'h3d, ST_MISSING_DATA, ctx);
+      cfg = cfg_of(8'h3e, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      one_beat_packet(beats, 8'h3e, ctx, 3, 0);
+      send_matched(cfg, beats, ST_OK);
+      push_desc(8'h3f, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      cfg = cfg_of(8'h3f, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, ctx);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain($sformatf("one-beat packet out of tag order, context %0d", ctx));
+    end
+
+    // Discards at the first beat, each one beat with TLAST and followed by a
+    // good packet of the same context
+    if (NumContexts > 1) begin
+      base[0] = discards_ctx[0];
+      base[1] = discards_ctx[1];
+      base_unknown = discards_unknown;
+
+      // No waiting descriptor with the tag
+      push_desc(8'h40, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+      one_beat_packet(beats, 8'h41, 1, 0, 0);
+      send_raw(beats);
+      expect_discards++;
+      cfg = cfg_of(8'h40, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain("one-beat packet with an unknown tag");
+      check_discards("one-beat packet with an unknown tag", base[0], base[1] + 1, base_unknown);
+
+      // Disabled context
+      push_desc(8'h42, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+      ctx_enable[1] = 1'b0;
+      one_beat_packet(beats, 8'h42, 1, 0, 0);
+      send_raw(beats);
+      expect_discards++;
+      wait (stream_q.size() == 0);
+      repeat (10) @(posedge clk);
+      ctx_enable[1] = 1'b1;
+      cfg = cfg_of(8'h42, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain("one-beat packet of a disabled context");
+      check_discards("one-beat packet of a disabled context", base[0], base[1] + 2, base_unknown);
+
+      // Resetting context
+      push_desc(8'h43, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+      ctx_resetting[1] = 1'b1;
+      one_beat_packet(beats, 8'h43, 1, 0, 0);
+      send_raw(beats);
+      expect_discards++;
+      wait (stream_q.size() == 0);
+      repeat (10) @(posedge clk);
+      ctx_resetting[1] = 1'b0;
+      cfg = cfg_of(8'h43, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      drain("one-beat packet of a resetting context");
+      check_discards("one-beat packet of a resetting context", base[0], base[1] + 3, base_unknown);
+
+      // Context number at or above NumContexts
+      if (NumContexts < 4) begin
+        one_beat_packet(beats, 8'h44, 3, 0, 0);
+        send_raw(beats);
+        expect_discards++;
+        push_desc(8'h44, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+        cfg = cfg_of(8'h44, LRA_139, 2, 1, 1, 400, COV_SEQUENCE, 1);
+        beats.delete();
+        make_packet(beats, cfg);
+        send_matched(cfg, beats, ST_OK);
+        drain("one-beat packet of an unknown context");
+        check_discards("one-beat packet of an unknown context", base[0], base[1] + 3,
+                       base_unknown + 1);
+      end
+    end
+  endtask
+
   task automatic scenario_reset();
     occ_cfg_t cfg;
     beat_t beats[$];
@@ -1533,6 +1679,14 @@ module tb_lnt_ingress
       $finish;
     end
 
+    if ($test$plusargs("one_beat_drop")) begin
+      scenario_one_beat_drop();
+      gap_percent = 30;
+      scenario_one_beat_drop();
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
     scenario_formats();
     scenario_sources();
     gap_percent   = 0;
@@ -1549,6 +1703,7 @@ module tb_lnt_ingress
     scenario_abort_two();
     scenario_halves();
     scenario_stale();
+    scenario_one_beat_drop();
     scenario_reset();
     gap_percent = 5;
     scenario_malformed();
