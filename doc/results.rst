@@ -854,6 +854,53 @@ of whole builds and of single units are given in the following table.
      - Target
      - Measured
      - Make target
+   * - Synthesis of the small build, ASAP7, before placement, RTL of commit
+       26247f8 (cell contexts with the registered detector flush and the
+       one-hot read path of the register file)
+     - no negative setup slack
+     - 892,994 cells, 152,010.5 um2, 80 macros, 78,936 flip-flops. Worst setup
+       +249.1 ps at WC (``penable_i`` and ``paddr_i`` to the read data register
+       of ``lnt_regs``) and +611.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at
+       BC on 72 macro data pins (left to the layout repair). The release RTL
+       differs from it in two lines that were not synthesized: the weight
+       lock view of ``lnt_desc_q`` masks the entry committed in the cycle, and
+       a first beat with TLAST closes its packet in ``lnt_ingress``
+     - ``make synth-small`` (2,389 s with 4 cores beside other jobs, 2.4 GB)
+   * - Synthesis of the small build, ASAP7, before placement, RTL of commit
+       f3c227c (the first release with the cell contexts)
+     - no negative setup slack
+     - Miss. 894,197 cells, 152,082.1 um2, 80 macros, 78,886 flip-flops. Worst
+       setup -438.9 ps at WC on 634 endpoints, from the head of the detector's
+       report order through the abort decision of the sequencer to the scan
+       state of the detector and the free list of the descriptor pool, and
+       +448.8 ps at BC. The abort target is now found from registered state,
+       with the report start of the cycle only choosing between the oldest
+       and the second oldest candidate, and the detector acts on a registered
+       flush one cycle later. A run of that change alone left only the read
+       path of the register file failing (-90.7 ps at WC), and a run of the
+       new read path alone gave +241.6 ps into ``lnt_regs``
+     - ``make synth-small`` (5,648 s beside eight other jobs, 2.4 GB)
+   * - Changed units of the large build, each linked with its blocks and
+       timed from register to register, ASAP7, before placement, RTL of
+       commit 26247f8
+     - no negative setup slack
+     - setup at WC / BC: ``lnt_det`` +757.7 / +1,593.2 ps (138,171 cells,
+       20,545 flip-flops), ``lnt_desc_q`` +1,367.9 / +1,887.4 ps (37,437
+       cells), ``lnt_rpt`` +1,107.0 / +1,770.1 ps (21,454 cells),
+       ``lnt_ingress`` +1,102.4 / +1,760.5 ps, ``lnt_regs`` +1,595.4 /
+       +1,994.2 ps. Hold positive at both corners, at least +7.8 ps at BC
+     - ``make synth-unit-large-<unit>``
+   * - Synthesis of the large build unit by unit, ASAP7, before placement, RTL
+       of commit f3c227c, every unit netlist linked under ``lnt_prach_top``
+     - no negative setup slack
+     - Miss. 2,428,646 cells, 424,389.6 um2, 172 macros, 226,683 flip-flops.
+       Worst setup -389.3 ps at WC on 299 endpoints (the abort path of the
+       small build) and +599.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC
+       on 288 macro data pins. The units ``lnt_seq`` and ``lnt_occ_buf`` gave
+       no unit figure, because the port budget of ``lnt_seq`` still named a
+       port that the contexts removed
+     - ``make synth-large`` (3 units at a time beside other jobs, link 83 s
+       and 5.7 GB, timing 310 s and 10.3 GB)
    * - Synthesis of the small build, ASAP7, before placement, RTL with the
        cell contexts, the per-bank kill of the detector and an abort target
        of the sequencer found from registered state (commit 4075dad)
