@@ -897,8 +897,8 @@ of whole builds and of single units are given in the following table.
        Worst setup -389.3 ps at WC on 299 endpoints (the abort path of the
        small build) and +599.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC
        on 288 macro data pins. The units ``lnt_seq`` and ``lnt_occ_buf`` gave
-       no unit figure, because the port budget of ``lnt_seq`` still named a
-       port that the contexts removed
+       no unit figure, because their port budgets in ``syn/budget`` were those
+       of the RTL before the contexts and the timer stopped on them
      - ``make synth-large`` (3 units at a time beside other jobs, link 83 s
        and 5.7 GB, timing 310 s and 10.3 GB)
    * - Synthesis of the small build, ASAP7, before placement, RTL with the
