@@ -117,13 +117,13 @@ and `doc/results.rst` gives every figure in full.
 | EVM of the factor L handed to the whitener | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 4075dad (330 s on 3 jobs), the same figures as on commit fef560d before the contexts | `make detection` |
-| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.74% / 98.92% (95.24% / 97.62% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit fa8e668 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
+| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 6d5b7d8 (313 s on 3 jobs), the same figures as on commits 4075dad and fef560d | `make detection` |
+| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.70% / 98.91% (95.20% / 97.61% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 6d5b7d8 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.2% / 98.9% overall over 254 tests, lowest file 93.2% / 92.3%, 154 of 154 cover points | commit 113e062 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 78 rows run: 75 killed, 1 proved equivalent by eqy, 2 waived. Row m098 went back into the table afterwards and was killed in a run of its own | commit 113e062 | `make mutants` |
 | Formal proofs | | 22 proofs, 4 unbounded and 18 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit 113e062 | `make formal` |
 | CI time | | 33 min 9 s on eight cores (formal 1,011 s); 19 min 13 s and 66 min 13 s on two cores before the contexts | commit 113e062, commits 0f99ac3 and 257ee04 before | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | Miss with the cell contexts: -455.8 ps at WC (commit b6895c1), -90.7 ps with two timing changes that were then taken out; +344.1 ps before the contexts | RTL of commits b6895c1 and 4075dad, fef560d before the contexts | `make synth-small` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +249.1 ps at WC and +611.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout (-438.9 ps at WC on the first release with the contexts) | RTL of commit 26247f8, two later one-line changes not synthesized | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +402.8 ps at WC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit fef560d | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlists of commit fef560d and four earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, commit ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
@@ -138,7 +138,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `make synth-small` misses setup with the cell contexts: -455.8 ps at WC on the first RTL (report start through the abort decision to the detector flush) and -90.7 ps on an RTL with a registered abort target and a per-bank detector kill (APB address to the read data of the register pages). The registered abort target failed a unit test and the per-bank kill left a mutant row uncaught, so both were taken out and the RTL of this release was not synthesized (6, 11.1).
+- The last `make synth-small` is of commit 26247f8. Two later one-line changes (the weight lock view of `lnt_desc_q` and the packet state of `lnt_ingress`) were not synthesized, and `make gls` ran on that netlist (6, 7).
 - `make gls` and the large-build unit synthesis were not run on the RTL with the cell contexts (6, 7).
 - `.ci/run` takes 33 min on eight cores with the cell contexts, formal 1,011 s of it, because the report store made the writer proofs several times slower, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
@@ -155,9 +155,9 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - A dropped beam-mode packet is discarded at one beat per two cycles, because the rest of the packet runs at the beam-mode rate (11.5).
 - The lock release cycles after a commit, an abort or a drop are measured at the ports and judged for consistency only, because the specification does not fix them (11.6).
 - The register-file unit test checks the lock release at the queue inputs only, because it drives commit, drop and abort directly (11.6).
-- With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is reached only by the ingress unit test, built with 2 contexts (11.10).
-- The access to a context in the first cycle after its reset ends lands in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
-- The order of reports across contexts is judged only for contexts whose ring never waits, halts or is disabled in a test, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
+- With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
+- The access to a context exactly in the first cycle after its reset ends is made only by `top_ctx_edge_*`; the other reset tests land in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
+- Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - An entry whose detector job was dropped by a context reset returns to the pool only when the detector has passed it, so a push can meet QUEUE_FULL for a few hundred cycles after a reset with a full pool (3.7 of `doc/design.rst`).
 - The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44, and the order proof reaches only the first commit. The sequencer and writer proofs run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
@@ -173,5 +173,6 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The retry window of `top_retry_overlap_*` is taken from the model's phase times rather than observed in the design, and 9 of 17 offsets fall inside it (11.10).
 - `top_power_*` reads the domain enables inside the design, because they are not visible at the ports (11.10).
 - The expected values of `ingress_*` and of the push checks of `regs_*` are not independent of the RTL, because they were written with it, so the top-level tests check the same rules against the bit-accurate model (11.10).
+- The draw over the lines changed after commit f3c227c gave 8 rows instead of 10, because those lines held no further datapath candidate, and rows m114 and m115 are caught by assertions inside the mutated module rather than by a check against the model (10.1).
 - Rows m038 to m046 and m051 to m056 of the mutant table were placed by hand, because the draw script could not then restrict a draw to given lines, and m046 is waived as equivalent (10.1).
 - The restricted occasions of the detection set stand at positions drawn by a generator of their own, so unrestricted occasions also follow restricted ones (4.3).
