@@ -228,7 +228,8 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Flip-flops behind a disabled clock enable while the host rewrites a
        weight set, worst cycle, small / large build
      - 95%
-     - 96.57% / 98.59% (96.73% / 98.72% on average over the rewrite)
+     - 95.20% / 97.61% (95.63% / 97.95% on average over the rewrite), flip-flop
+       counts of commit 6d5b7d8
      - ``make test`` (``top_power_beam_*``) with ``make power-ffs``
 
 The power figures combine two measurements. ``top_power_*`` checks in
@@ -293,7 +294,7 @@ measured in both builds by the test named, in the ``.ci/run`` of commit
    * - Flip-flops behind a disabled clock enable while idle with every
        context and ring enabled, worst cycle
      - 95%
-     - 98.92% / 96.74%
+     - 98.91% / 96.70%, flip-flop counts of commit 6d5b7d8
      - ``make test`` (``top_power_ctx_*``) with ``make power-ffs``
 
 The shared slot reproduces the plan's estimate of the second pair in the
