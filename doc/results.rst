@@ -881,15 +881,19 @@ of whole builds and of single units are given in the following table.
        path of the register file failing (-90.7 ps at WC), and a run of the
        new read path alone gave +241.6 ps into ``lnt_regs``
      - ``make synth-small`` (5,648 s beside eight other jobs, 2.4 GB)
-   * - Changed units of the large build, each linked with its blocks and
-       timed from register to register, ASAP7, before placement, RTL of
-       commit 26247f8
+   * - Units of the large build changed by the cell contexts, each linked with
+       its blocks and timed from register to register, ASAP7, before
+       placement, release RTL (``lnt_det``, ``lnt_regs`` and ``lnt_rpt`` on
+       commit 26247f8, unchanged since)
      - no negative setup slack
      - setup at WC / BC: ``lnt_det`` +757.7 / +1,593.2 ps (138,171 cells,
-       20,545 flip-flops), ``lnt_desc_q`` +1,367.9 / +1,887.4 ps (37,437
-       cells), ``lnt_rpt`` +1,107.0 / +1,770.1 ps (21,454 cells),
-       ``lnt_ingress`` +1,102.4 / +1,760.5 ps, ``lnt_regs`` +1,595.4 /
-       +1,994.2 ps. Hold positive at both corners, at least +7.8 ps at BC
+       20,545 flip-flops), ``lnt_seq`` +1,285.2 / +1,843.4 ps (17,074 cells),
+       ``lnt_desc_q`` +1,263.7 / +1,839.1 ps (37,176 cells), ``lnt_rpt``
+       +1,107.0 / +1,770.1 ps (21,454 cells), ``lnt_ingress`` +1,157.7 /
+       +1,778.5 ps, ``lnt_occ_buf`` +1,878.1 / +2,081.0 ps (64,597 cells, 64
+       macros), ``lnt_regs`` +1,595.4 / +1,994.2 ps. Hold positive at both
+       corners, at least +7.8 ps at BC. ``lnt_seq`` and ``lnt_occ_buf`` ran
+       after the port budgets were generated again (commit 3a21253)
      - ``make synth-unit-large-<unit>``
    * - Synthesis of the large build unit by unit, ASAP7, before placement, RTL
        of commit f3c227c, every unit netlist linked under ``lnt_prach_top``
