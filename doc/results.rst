@@ -895,6 +895,18 @@ of whole builds and of single units are given in the following table.
        corners, at least +7.8 ps at BC. ``lnt_seq`` and ``lnt_occ_buf`` ran
        after the port budgets were generated again (commit 3a21253)
      - ``make synth-unit-large-<unit>``
+   * - Synthesis of the large build unit by unit, ASAP7, before placement,
+       release RTL (commit 3a21253), every unit netlist linked under
+       ``lnt_prach_top``
+     - no negative setup slack
+     - 2,428,525 cells, 424,469.9 um2, 172 macros, 226,722 flip-flops. Worst
+       setup +312.7 ps at WC (``paddr_i`` to the read data registers of
+       ``lnt_regs``) and +643.0 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC
+       on 288 macro data pins (left to the layout repair). The unit netlists of
+       commit f3c227c were kept for the units that did not change after it
+     - ``make synth-unit-large-lnt_prach_top`` after ``make
+       synth-unit-large-<unit>`` of the changed units (link 110 s and 5.7 GB,
+       timing 425 s and 10.3 GB)
    * - Synthesis of the large build unit by unit, ASAP7, before placement, RTL
        of commit f3c227c, every unit netlist linked under ``lnt_prach_top``
      - no negative setup slack
