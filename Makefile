@@ -561,7 +561,7 @@ GLS_LIBS      = $(basename $(notdir $(filter-out %/top.v,$(wildcard $(GLS_DIR)/u
 gls: gls-smoke gls-reset
 
 $(GLS_DIR)/lnt_prach_small.v: $(GLS_NETLIST) dv/gls/lnt_gls_netlist.py | $(GLS_DIR)
-	python3 dv/gls/lnt_gls_netlist.py $< $@ --param NUM_STREAMS=4 --param AXI_ADDR_W=40 \
+	python3 dv/gls/lnt_gls_netlist.py $< $@ --param NUM_STREAMS=4 --param AXI_ADDR_W=40 --param NUM_CONTEXTS=4 \
 	  --vector dom_en $(addprefix --unit ,$(GLS_UNITS)) --split $(GLS_DIR)/units
 
 GLS_CELL_COPY = awk -v own="$(basename $(notdir $(1)))" 'BEGIN { split(own, names, " "); \
