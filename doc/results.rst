@@ -1137,7 +1137,8 @@ The netlist of ``make synth-small`` is simulated by the two targets of
      - every one known
      - all known from the second edge in reset and for 64 cycles after release,
        on the netlists of commits 73296dc, 5b39b32 (with the restricted sets),
-       4f36141, bccb9e6 (with the beam front end) and fef560d (the final RTL)
+       4f36141, bccb9e6 (with the beam front end), fef560d and 26247f8 (with
+       the cell contexts)
      - ``make gls-reset`` (7 min, 7.2 GB, and 148 s and 8.7 GB on the netlist
        of commit fef560d)
    * - ``top_smoke_small`` on the netlist of ``make synth-small``
@@ -1145,8 +1146,12 @@ The netlist of ``make synth-small`` is simulated by the two targets of
      - passes on the netlist of commit 73296dc, its report equal word for word
        to the model's, register reads and port assertions checked over 6,208
        cycles, and passes on the netlists of commits 5b39b32 (with the
-       restricted sets), bccb9e6 (with the beam front end) and fef560d (the
-       final RTL)
+       restricted sets), bccb9e6 (with the beam front end), fef560d and
+       26247f8 (with the cell contexts, 6,228 cycles, report equal to the
+       model's). For the netlist of commit 26247f8 the gate-level top was
+       regenerated with the ``NUM_CONTEXTS`` parameter that the testbench now
+       sets, and the unit libraries already built from the same netlist were
+       reused
      - ``make gls-smoke`` (about 17 min with 2 jobs, 1.3 GB, and 18 min 48 s
        and 2.3 GB on the netlist of commit fef560d)
 
