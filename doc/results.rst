@@ -11,11 +11,9 @@ measured it and, where it was recorded, the commit or RTL it was measured on.
 The figures against the targets of the requirements are summarized in
 ``README.md``.
 
-The final RTL is the RTL of commit fef560d. Commit f08e590 later rewrote two
-expressions of ``rtl/lnt_det.sv`` (``acc_end`` is derived from
-``acc_leftover``, and the serial-order test of sequence numbers is the package
-function ``seq_after``) and removed row m089 from the mutant table, because its
-line is gone. No figure in this document was measured on commit f08e590.
+The release RTL is the RTL of commit ccad265, the cell contexts with the
+timing changes and fixes of sections 3.2 and 6. Figures measured on earlier
+RTL name their commit.
 
 1 Release
 =========
@@ -28,8 +26,12 @@ with the CI targets, with ``make synth-small`` and ``make gls`` on the netlist
 of the small build, and with ``make pnr`` unit by unit. The preamble-free
 source, the restricted sets, the beam front end and the cell contexts are built
 through the whole block, each with its specification, models, RTL and tests in
-CI. The cell contexts miss ``make synth-small`` and were not taken through
-``make gls`` or the large-build unit synthesis (section 11.1).
+CI. With the cell contexts, ``make synth-small`` meets setup on commit 26247f8,
+whose RTL differs from the release in two lines, ``make gls`` passes on that
+netlist, and the linked large build meets setup (sections 6 and 7). A one-beat
+packet dropped at its first beat stopped the ingress for good; the collision
+tests of section 3.2 found it and it is fixed. Whether release 1.0 had the same
+hang was not checked.
 
 2 Continuous Integration
 ========================
