@@ -1673,20 +1673,20 @@ Each known issue of ``README.md`` is given here with its figures and reasons.
 11.1 Synthesis and Timing
 -------------------------
 
-The cell contexts miss setup in ``make synth-small`` after two attempts. The
-first RTL gave -455.8 ps at WC on a loop that starts at the detector's report
-start, runs through the sequencer's abort decision against the oldest
-descriptor of the context and the detector flush, and ends in the
-restricted-set scan and the free list of the descriptor pool. Finding the abort
-target from registered state and comparing the flush entry per profile bank
-brought it to -90.7 ps, where the worst path runs from ``paddr_i`` to the read
-data register of the register pages, whose multiplexer now spans five pages.
-The registered abort target failed the coverage build of ``seq_small`` (an
-occasion of context 0 aborted after a reset of context 1), and with the
-per-bank kill mutant row m100 survived every test tried, so both changes were
-taken out of this RTL, which was therefore not synthesized. ``make gls``,
-``make synth-large`` and the large-build unit synthesis were not run with the
-cell contexts.
+The first release with the cell contexts missed setup in ``make
+synth-small`` (-455.8 ps at WC on commit b6895c1 and -438.9 ps on commit
+f3c227c) on a loop from the detector's report start through the sequencer's
+abort decision against the oldest descriptor of the context and the detector
+flush to the restricted-set scan and the free list of the descriptor pool. A
+first attempt with a registered abort target and a per-bank detector kill
+reached -90.7 ps but failed the coverage build of ``seq_small`` and left row
+m100 uncaught, and was taken out. The release finds the abort target from
+registered state and registers the flush in the detector, and the race that
+had failed ``seq_small`` turned out to be older than that change and is fixed
+in ``lnt_seq_job``. The read path of the register file, whose multiplexer
+spanned five pages, is decoded one-hot and ORed per page. ``make synth-small``
+then meets setup with +249.1 ps at WC on commit 26247f8, and the worst paths
+are the APB read decode again.
 
 The linked large build is timed before placement only. Its hold at BC is -2.0
 ps on 288 macro data pins, left to the hold repair of the layout, and no
@@ -1718,8 +1718,9 @@ setup at WC and +1,573.3 ps at BC and +59.6 / +3.0 ps of hold, 68,306 cells
 (inside the unit, register to register).
 
 ``lnt_seq`` keeps combinational paths from its inputs to ``det_flush_o`` and
-``det_flush_tag_o``, because the collision rule for an abort racing a report
-start is decided in the same cycle, and to the unit starts and the transform
+``det_flush_entry_o``, because the collision rule for an abort racing a report
+start is decided in the same cycle (the detector registers the flush before it
+acts on it), and to the unit starts and the transform
 handshake. In ``make synth-small`` these paths have more than half a period of
 slack, and the paths between units with less are listed in ``doc/design.rst``.
 
