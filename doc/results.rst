@@ -253,7 +253,7 @@ queue counts and reset state.
 
 The figures of the cell contexts are given in the following table. Each was
 measured in both builds by the test named, in the ``.ci/run`` of commit
-2774627.
+ccad265.
 
 .. list-table::
    :header-rows: 1
@@ -280,7 +280,7 @@ measured in both builds by the test named, in the ``.ci/run`` of commit
        last beat (first / second occasion), and every report of a slot
        committed before the next slot begins
      - stated, about 123,000 cycles for the fourth occasion in the large build
-     - 104,835 / 122,521 and 44,023 / 54,600 cycles, every slot committed before the next
+     - 104,830 / 122,518 and 44,021 / 54,600 cycles, every slot committed before the next
      - ``make test`` (``top_ctx_shared_*``)
    * - Context 0 with every other context idle, B4 pair every 212,500 cycles
        (first / second)

@@ -107,13 +107,13 @@ and `doc/results.rst` gives every figure in full.
 
 | Figure | Target | Measured | Measured on | Make target |
 |---|---|---|---|---|
-| Latency of a back-to-back B4 pair every 212,500 cycles, sequence source, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_large`) |
-| Same, small build | 106,000 cycles | 22,854 / 33,430 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_small`) |
-| Same, preamble-free source, large build | 106,000 cycles | 42,498 / 60,173 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_free_large`) |
-| Same, preamble-free source, small build | 106,000 cycles | 18,837 / 29,410 worst over three pairs | commit 2774627 | `make test` (`top_pair_latency_free_small`) |
-| Four contexts in rotation with different configurations, one B4 pair per slot over eight slots, large / small build | 106,000 cycles | 73,826 / 33,440 worst | commit 2774627 | `make test` (`top_ctx_rotation_*`) |
-| Two direct-mode contexts sharing a slot over four slots, first pair from its last beat, large / small build (first / second) | 106,000 cycles | 56,150 / 73,835 and 22,854 / 33,436 | commit 2774627 | `make test` (`top_ctx_shared_*`) |
-| Same, second pair from its line-rate last beat, every report committed within its slot | stated, about 123,000 for the fourth occasion (large) | 104,835 / 122,521 and 44,023 / 54,600, every slot met | commit 2774627 | `make test` (`top_ctx_shared_*`) |
+| Latency of a back-to-back B4 pair every 212,500 cycles, sequence source, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_large`) |
+| Same, small build | 106,000 cycles | 22,854 / 33,430 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_small`) |
+| Same, preamble-free source, large build | 106,000 cycles | 42,498 / 60,173 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_free_large`) |
+| Same, preamble-free source, small build | 106,000 cycles | 18,837 / 29,410 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_free_small`) |
+| Four contexts in rotation with different configurations, one B4 pair per slot over eight slots, large / small build | 106,000 cycles | 73,826 / 33,440 worst | commit ccad265 | `make test` (`top_ctx_rotation_*`) |
+| Two direct-mode contexts sharing a slot over four slots, first pair from its last beat, large / small build (first / second) | 106,000 cycles | 56,150 / 73,835 and 22,854 / 33,436 | commit ccad265 | `make test` (`top_ctx_shared_*`) |
+| Same, second pair from its line-rate last beat, every report committed within its slot | stated, about 123,000 for the fourth occasion (large) | 104,830 / 122,518 and 44,021 / 54,600, every slot met | commit ccad265 | `make test` (`top_ctx_shared_*`) |
 | EVM of the factor L handed to the whitener | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
