@@ -119,8 +119,8 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 6d5b7d8 (313 s on 3 jobs), the same figures as on commits 4075dad and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.70% / 98.91% (95.20% / 97.61% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 6d5b7d8 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.2% / 98.9% overall over 254 tests, lowest file 93.2% / 92.3%, 154 of 154 cover points | commit 113e062 | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 78 rows run: 75 killed, 1 proved equivalent by eqy, 2 waived. Row m098 went back into the table afterwards and was killed in a run of its own | commit 113e062 | `make mutants` |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.8% overall over 291 tests, lowest file 93.2% / 92.3%, 157 of 157 cover points | commit ccad265 | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 83 rows run: 80 killed, 1 proved equivalent by eqy, 2 waived | commit ccad265 | `make mutants` |
 | Formal proofs | | 22 proofs, 4 unbounded and 18 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit 113e062 | `make formal` |
 | CI time | | 33 min 9 s on eight cores (formal 1,011 s); 19 min 13 s and 66 min 13 s on two cores before the contexts | commit 113e062, commits 0f99ac3 and 257ee04 before | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +249.1 ps at WC and +611.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout (-438.9 ps at WC on the first release with the contexts) | RTL of commit 26247f8, two later one-line changes not synthesized | `make synth-small` |
