@@ -351,6 +351,17 @@ specification and every report against the bit-accurate model.
    * - ``top_ctx_coll_order_*``
      - two contexts' reports complete while a third context's burst is held
      - pass
+   * - ``top_ctx_coll_push_beat_small``, ``top_ctx_coll_enable_beat_small``
+     - first beat from 4 cycles before to 5 after a push, and around a write
+       that clears CTRL.ENABLE, also inside an open packet
+     - pass
+   * - ``top_ctx_coll_abort_reset_small``, ``top_ctx_coll_drop_reset_small``
+     - context reset 1 to 100 cycles after an abort or a drop of an occasion
+       waiting for its detector job, then a push that reuses its entry
+     - pass
+   * - ``top_ctx_coll_drop_short_small``
+     - one-beat packet dropped at its first beat, then the next packet
+     - pass
    * - ``top_ctx_edge_*``
      - push and register write exactly in the first cycle after ``RESETTING``
        falls and in the cycle before, in mid-traffic, also after a slow write
@@ -368,12 +379,16 @@ Before the fixes of this release, ``top_ctx_coll_commit_push_*`` and
 ``top_ctx_coll_commit_tag_*`` accepted a push set up two cycles before the
 producer index moved, ``top_ctx_coll_commit_reset_*`` left IRQ_STATUS.REPORT
 set after a reset that met a commit, and ``top_ctx_edge_*`` accepted a push
-made in the last cycle in which STATUS still read ``RESETTING``. A reading of
+made in the last cycle in which STATUS still read ``RESETTING``, and
+``top_ctx_coll_drop_short_small`` hung: a one-beat packet dropped at its first
+beat left the ingress waiting for a TLAST that it had already taken, so no
+later packet was accepted (now also a case of ``ingress_small`` and
+``ingress_large``). A reading of
 the pool, ingress, register page and writer RTL against the specification
 found four more faults, each now a unit test: an entry decided by the ingress
 in the reset cycle returned to the pool before it settled
-(``desc_q_adv_reset_small``), STATUS counted a push one cycle after
-PUSH_RESULT showed it (``desc_q_status_view_small``), RING_PROD moved one
+(a case of ``desc_q_small``), STATUS counted a push one cycle after
+PUSH_RESULT showed it (another case of ``desc_q_small``), RING_PROD moved one
 cycle after REPORT (``rpt_prod_at_report``), and events of the writer in the
 first cycles of a reset set interrupt bits (``regs_reset_events_small``). A
 CFG write with bit 1 set also set IRC_BYPASS (``regs_*``). All are fixed.
