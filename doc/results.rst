@@ -36,19 +36,19 @@ hang was not checked.
 2 Continuous Integration
 ========================
 
-``.ci/run`` ends with a table of the seconds of each target. With the cell
-contexts, ``.ci/run`` on a clean clone of commit 113e062 with an empty HOME
-passed in 33 min 9 s on eight cores (JOBS unset), beside the last minutes of a
-detection run: lint 13 s, elab 31 s, coverage 460 s, mutants 474 s and formal
-1,011 s. The proofs of the report writer and of the sequencer with the writer
-grew several times slower with the report store, so formal is now the longest
-target, and no two-core run was made. The later commits of this release change
-documents, restore mutant row m098 (killed in a run of its own), and compute
-the slot base of the report store in one package function for the writer and
-the store (commit 777bcdc, checked with make lint, make elab, the ``rpt*``
-tests, ``top_smoke_small``, ``top_ctx_mixed_small``,
-``top_ctx_ring_stuck_small``, ``top_ctx_reset_small`` and the simulations of
-the two writer harnesses, not with a whole ``.ci/run``). At commit 0f99ac3, before the contexts, ``.ci/run``
+``.ci/run`` ends with a table of the seconds of each target. On a clean clone
+of commit ccad265 (the release RTL) with an empty HOME, ``.ci/run`` passed in
+43 min 56 s on eight cores (JOBS unset), beside a gate-level build, two
+syntheses and the large-build timing: lint 14 s, elab 41 s, coverage 1,000 s,
+mutants 792 s and formal 786 s. Its processes used 213 min of user and 10 min
+of system CPU time, so a two-core machine would need about 110 minutes, close
+to the 120-minute limit, and no two-core run was made. The commits after
+ccad265 change documents, the port budgets, the GLS rule of the Makefile, and
+the test list (the two pool cases run inside ``desc_q_small`` and the
+one-beat drop lines go, because ``ingress_small`` and ``ingress_large`` run
+that case), checked with ``desc_q_small`` and ``ingress_small`` and not with a
+whole ``.ci/run``. The earlier ``.ci/run`` of commit 113e062 with the cell
+contexts passed in 33 min 9 s (formal 1,011 s). At commit 0f99ac3, before the contexts, ``.ci/run``
 passed in 19 min 13 s on eight cores on an otherwise idle machine. The time of
 each target of that run is given in the following table.
 

@@ -121,8 +121,8 @@ and `doc/results.rst` gives every figure in full.
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.70% / 98.91% (95.20% / 97.61% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 6d5b7d8 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.8% overall over 291 tests, lowest file 93.2% / 92.3%, 157 of 157 cover points | commit ccad265 | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 83 rows run: 80 killed, 1 proved equivalent by eqy, 2 waived | commit ccad265 | `make mutants` |
-| Formal proofs | | 22 proofs, 4 unbounded and 18 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit 113e062 | `make formal` |
-| CI time | | 33 min 9 s on eight cores (formal 1,011 s); 19 min 13 s and 66 min 13 s on two cores before the contexts | commit 113e062, commits 0f99ac3 and 257ee04 before | `.ci/run` |
+| Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit ccad265 | `make formal` |
+| CI time | | 43 min 56 s on eight cores beside other jobs (formal 786 s), 223 min of CPU time; 19 min 13 s and 66 min 13 s on two cores before the contexts | commit ccad265, commits 0f99ac3 and 257ee04 before | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +249.1 ps at WC and +611.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout (-438.9 ps at WC on the first release with the contexts) | RTL of commit 26247f8, two later one-line changes not synthesized | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | release RTL (commit 3a21253) | `make synth-large` (changed units and the link) |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 26247f8 and five earlier commits | `make gls` |
@@ -139,7 +139,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
 - The last `make synth-small` is of commit 26247f8. Two later one-line changes (the weight lock view of `lnt_desc_q` and the packet state of `lnt_ingress`) were not synthesized, and `make gls` ran on that netlist (6, 7).
-- `.ci/run` takes 33 min on eight cores with the cell contexts, formal 1,011 s of it, because the report store made the writer proofs several times slower, and no two-core run was made with the contexts (2).
+- `.ci/run` took 44 min on eight cores beside other jobs and 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision tests replay whole top-level runs, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
