@@ -1574,8 +1574,10 @@ first proof, and its target alone later passed with abc bmc3 in 176 s.
 ``make mutants`` runs every row of ``dv/mutants/mutants.tsv`` against its
 catching test on a copy of the tree, and a row whose test is ``eqy`` is proved
 equal to the RTL by eqy instead. The target is 30 rows with at most 2 waived.
-The last recorded run is that of ``.ci/run`` at commit 0f99ac3, which took 476
-s, and its figures are given in the following table.
+In ``.ci/run`` at commit ccad265, the release RTL, it ran 83 rows in 792 s:
+80 killed, m082 proved equivalent by eqy, and m017 and m046 waived. The run
+of commit 0f99ac3 took 476 s, and its figures are given in the following
+table.
 
 ========================  =================
 Figure                    Rows
@@ -1639,11 +1641,12 @@ were removed or rewritten.
 
 ``make coverage`` reports every RTL file and judges each against the goal of
 90% of lines and of branches and every cover point hit. In ``.ci/run`` at
-commit 113e062, with the cell contexts, it ran 254 tests in 453 s on 8 jobs and
-measured 99.2% of lines and 98.9% of branches overall. The lowest file had
-93.2% of lines (``lnt_det_plan``) and the lowest 92.3% of branches
-(``lnt_white_lane``), 154 of 154 cover points were hit, and 6 exclusions are
-kept with their reasons. In ``.ci/run`` at commit 0f99ac3, before the
+commit ccad265, the release RTL, it ran 291 tests in 1,000 s on 8 jobs beside
+other jobs and measured 99.3% of lines and 98.8% of branches overall. The
+lowest file had 93.2% of lines (``lnt_det_plan``) and the lowest 92.3% of
+branches (``lnt_white_lane``), 157 of 157 cover points were hit, and 6
+exclusions are kept with their reasons. At commit 113e062 it ran 254 tests
+and measured 99.2% and 98.9% with 154 of 154 cover points. In ``.ci/run`` at commit 0f99ac3, before the
 contexts, it ran 227 tests in 491 s and measured 99.3% and 98.6%, with 131 of
 131 cover points. The table below is that of commit 0f99ac3.
 
