@@ -2222,21 +2222,20 @@ written apart from the RTL, in ``top_free_guard_*``, ``top_sweep_free_*`` and
 12 Checks Not Run
 =================
 
-The following checks were not run on the final RTL, or not run at all.
+The following checks were not run on the release RTL (commit ccad265), or not
+run at all.
 
+- ``make synth-small`` and ``make gls`` ran on commit 26247f8, whose RTL
+  differs from the release in two lines (section 6).
 - No netlist of the large build was simulated.
-- ``make pnr`` was not run whole. On the final RTL the blocks
-  ``lnt_beam_lane``, ``lnt_beam_weights``, ``lnt_ifft_sdf``,
-  ``lnt_ifft_sdf_even``, ``lnt_white_out``, ``lnt_det_scan`` and
-  ``lnt_det_rscan`` and the unit ``lnt_seq`` were laid out, and ``lnt_occ_buf``
-  was attempted twice without reaching routing. The other rows of the layout
-  table are runs on earlier RTL, and of their units ``lnt_regs``,
-  ``lnt_desc_q``, ``lnt_ingress``, ``lnt_cov``,
-  ``lnt_det_thresh``, ``lnt_zc`` and ``lnt_white_lane`` have changed since
-  commit 73296dc and were not laid out again. No unit was laid out at the size
-  of the large build.
+- ``make pnr`` was not run whole, and no unit was laid out with the cell
+  contexts. The layout rows of section 8 are runs on earlier RTL (``lnt_chol``
+  on commit ac3a6a1, seven blocks and ``lnt_seq`` on commit fef560d, the rest
+  earlier), and ``lnt_comb`` and ``lnt_occ_buf`` miss layout (section 11.2).
+  No unit was laid out at the size of the large build.
 - ``make gain``, ``make doppler`` and ``make beam`` use the float model only
-  and were not run again on the final RTL. ``make doppler`` was run again for
-  its interferer part only, with 100 occasions per cell.
-- No run on commit f08e590 of a CI target, ``make detection``, synthesis or
-  layout is recorded, and no run of ``make mutants`` on the 76-row table.
+  and were not run again. ``make doppler`` was run again for its interferer
+  part only, with 100 occasions per cell.
+- ``make detection`` ran on commit 6d5b7d8, which lacks the last two RTL
+  lines of the release.
+- No ``.ci/run`` was made on two cores with the cell contexts.
