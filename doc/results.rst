@@ -2236,6 +2236,6 @@ run at all.
 - ``make gain``, ``make doppler`` and ``make beam`` use the float model only
   and were not run again. ``make doppler`` was run again for its interferer
   part only, with 100 occasions per cell.
-- ``make detection`` ran on commit 6d5b7d8, which lacks the last two RTL
-  lines of the release.
+- ``make detection`` ran on commit 6d5b7d8, which lacks the one-line fix of
+  ``lnt_ingress`` for a packet whose first beat carries TLAST.
 - No ``.ci/run`` was made on two cores with the cell contexts.
