@@ -26,9 +26,10 @@ with the CI targets, with ``make synth-small`` and ``make gls`` on the netlist
 of the small build, and with ``make pnr`` unit by unit. The preamble-free
 source, the restricted sets, the beam front end and the cell contexts are built
 through the whole block, each with its specification, models, RTL and tests in
-CI. With the cell contexts, ``make synth-small`` meets setup on commit 26247f8,
-whose RTL differs from the release in two lines, ``make gls`` passes on that
-netlist, and the linked large build meets setup (sections 6 and 7). A one-beat
+CI. With the cell contexts, ``make synth-small`` meets setup on the release RTL,
+``make gls`` passes on the netlist of commit 26247f8, whose RTL differs from
+the release in two lines, and the linked large build meets setup (sections 6
+and 7). A one-beat
 packet dropped at its first beat stopped the ingress for good; the collision
 tests of section 3.2 found it and it is fixed. Whether release 1.0 had the same
 hang was not checked.
@@ -872,17 +873,25 @@ of whole builds and of single units are given in the following table.
      - Target
      - Measured
      - Make target
+   * - Synthesis of the small build, ASAP7, before placement, release RTL
+       (commit e8509e6, whose RTL is that of ccad265)
+     - no negative setup slack
+     - 895,340 cells, 152,330.1 um2, 80 macros, 78,936 flip-flops. Worst setup
+       +249.1 ps at WC (``penable_i`` and ``paddr_i`` to the read data register
+       of ``lnt_regs``) and +611.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at
+       BC on 72 macro data pins (left to the layout repair)
+     - ``make synth-small`` (3,046 s with 3 cores beside other jobs, 2.4 GB)
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
        26247f8 (cell contexts with the registered detector flush and the
-       one-hot read path of the register file)
+       one-hot read path of the register file), the netlist of ``make gls``
      - no negative setup slack
      - 892,994 cells, 152,010.5 um2, 80 macros, 78,936 flip-flops. Worst setup
        +249.1 ps at WC (``penable_i`` and ``paddr_i`` to the read data register
        of ``lnt_regs``) and +611.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at
        BC on 72 macro data pins (left to the layout repair). The release RTL
-       differs from it in two lines that were not synthesized: the weight
-       lock view of ``lnt_desc_q`` masks the entry committed in the cycle, and
-       a first beat with TLAST closes its packet in ``lnt_ingress``
+       differs from it in two lines: the weight lock view of ``lnt_desc_q``
+       masks the entry committed in the cycle, and a first beat with TLAST
+       closes its packet in ``lnt_ingress``
      - ``make synth-small`` (2,389 s with 4 cores beside other jobs, 2.4 GB)
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
        f3c227c (the first release with the cell contexts)
@@ -2225,8 +2234,8 @@ written apart from the RTL, in ``top_free_guard_*``, ``top_sweep_free_*`` and
 The following checks were not run on the release RTL (commit ccad265), or not
 run at all.
 
-- ``make synth-small`` and ``make gls`` ran on commit 26247f8, whose RTL
-  differs from the release in two lines (section 6).
+- ``make gls`` ran on the netlist of commit 26247f8, whose RTL differs from
+  the release in two lines (section 6).
 - No netlist of the large build was simulated.
 - ``make pnr`` was not run whole, and no unit was laid out with the cell
   contexts. The layout rows of section 8 are runs on earlier RTL (``lnt_chol``
