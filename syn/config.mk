@@ -175,10 +175,13 @@ endif
 # Timing repair
 # ----------------------------------------------------------------------------
 
-# Units with RAM macros have hold repaired to 20 ps instead of 0. In
-# lnt_desc_q the routed parasitics took up to 8.8 ps back from the hold
-# repaired after global routing, on the macro write pins.
-LNT_HOLD_MARGIN_UNITS := lnt_desc_q lnt_occ_buf lnt_det lnt_ifft lnt_beam_weights
+# Units and blocks with RAM macros have hold repaired to 20 ps instead of 0.
+# In lnt_desc_q the routed parasitics took up to 8.8 ps back from the hold
+# repaired after global routing, on the macro write pins. lnt_ifft_sdf holds
+# the delay lines of both stages laid out for lnt_ifft, and lnt_det and
+# lnt_ifft are listed for a full-size run of their own targets.
+LNT_HOLD_MARGIN_UNITS := lnt_desc_q lnt_occ_buf lnt_rpt lnt_beam_weights lnt_ifft_sdf \
+                         lnt_det lnt_ifft
 
 ifneq ($(filter $(LNT_TOP),$(LNT_HOLD_MARGIN_UNITS)),)
   export HOLD_SLACK_MARGIN = 20
