@@ -33,10 +33,13 @@ create_clock -name clk_i -period $clk_period $clock_ports
 #             Between two units it is judged whole, flop to flop, in the
 #             full-design timing of make synth, and at a port of the top
 #             level it must be broken by a flop.
-#   min 20%   The far side takes at least 20% (471 ps) to change its output
-#             after the edge and holds its input for the same time. The hold
-#             check at a port is therefore loose. Hold between two units is
-#             seen flop to flop in the full-design timing of make synth.
+#   min 20%   The far side is taken to change its output no earlier than
+#             20% (471 ps) after the edge, and an output is given the same
+#             minimum delay, so the hold slack of an output is its arrival
+#             plus 471 ps and cannot fail. Hold between two units is timed
+#             flop to flop only on ideal clocks, in the full-design timing of
+#             make synth, which reports it but does not judge it, and no run
+#             times it with the clock trees of the laid-out units.
 set io_min_fraction  0.20
 set io_max_fraction  0.60
 
@@ -72,11 +75,12 @@ set_output_delay -clock clk_i -max $io_delay_max $data_outputs
 # path there keeps the flat budget above.
 #
 # The budgets set the maximum delays only. Their minimum delays are arrivals
-# on an ideal clock before placement, which leave out the clock tree in front
-# of the launching flop, so against the clock tree of a unit laid out alone
-# they ask a hold margin that the full design never needs (-350 ps on the
-# macro pins of lnt_occ_buf after clock tree synthesis). The flat 20% minimum
-# is therefore set again after them.
+# on an ideal clock before placement (39 to 130 ps), which leave out the clock
+# tree in front of the launching flop. Against the clock tree of a unit laid
+# out alone they gave -350 ps of hold on the macro pins of lnt_occ_buf after
+# clock tree synthesis, so the flat 20% minimum is set again after them. That
+# the launching clock tree covers the difference is an assumption that no run
+# has checked.
 if {[info exists ::env(LNT_BUDGET_SDC)] && $::env(LNT_BUDGET_SDC) ne ""} {
   source $::env(LNT_BUDGET_SDC)
   set_input_delay  -clock clk_i -min $io_delay_min $data_inputs
