@@ -1412,15 +1412,15 @@ An occasion that finds every unit free is reported within the sum of its
 phase times, counted from its last beat. The terms use ``n`` streams, ``S``
 symbols, ``G`` groups of ``NCOH`` symbols, ``R`` roots, sequence length ``L``,
 transform size ``N``, ``B`` row beats that hold sequence subcarriers, ``A``
-Cholesky attempts (1 or 2), ``P = NUM_STREAMS`` and ``V`` covariance vectors
-(``S x L`` with the sequence source and ``S x F`` with the preamble-free
-source, with ``F`` free subcarriers per row, 5 for LRA 139 and 25 for LRA
-839). The phase times in cycles are given in the following table, and each
-test named beside a phase runs in ``make test`` and prints the cycles it
-measured. The rows up to the whitening follow the schedules of their units.
-The correlation, transform latency and last scan rows hold for the
-unrestricted set and are estimates from their unit tests. An occasion that
-follows another waits, in each unit, for the previous occasion to leave it.
+Cholesky attempts (1 or 2), ``P = NUM_STREAMS``, ``D`` detection records and
+``V`` covariance vectors (``S x L`` with the sequence source and ``S x F``
+with the preamble-free source, with ``F`` free subcarriers per row, 5 for LRA
+139 and 25 for LRA 839). The phase times in cycles are given in the following
+table, and each test named beside a phase runs in ``make test`` and prints the
+cycles it measured. The rows up to the whitening follow the schedules of their
+units. The correlation, transform latency and last scan rows hold for the
+unrestricted set. An occasion that follows another waits, in each unit, for
+the previous occasion to leave it.
 
 ================= =========================================================== ==================
 Phase             Cycles                                                      Measured by
@@ -1430,9 +1430,10 @@ Covariance        ceil(V / 2) x max(n + 1, 3) + n (n + 1) / 2 + n + 24        co
 Cholesky          A x C(n) + n (n + 1) / 2, C = 32, 66, 147, 332, 1113        chol_large
                   for n = 1, 2, 4, 8, 16
 Whitening         (K + 1) x max(W_c, W_l) + P / 2 + 28                        white_large
-Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
+Correlation       M + (R - 1) x max(M, Scan_u) + 250                          corr_large
 Transform latency 129 for N = 256, 469 for N = 1024                           ifft_latency_small
-Last scan, report 400 for N = 256, 1,400 for N = 1024                         det_budget (N = 256)
+Last scan         Scan_u                                                      det_budget (N = 256)
+Report            4 x (D + 1) + 48
 ================= =========================================================== ==================
 
 The covariance unit takes a pair of vectors every ``max(n + 1, 3)`` cycles,
@@ -1457,20 +1458,37 @@ build and 9 per 2 beats in the small build). The small build then whitens
 faster, because the write-back of its short batches falls into the cycles in
 which the combiner waits for a free slot.
 
-The large build has two correlator lanes and the small build one. For the
-budget case in the large build (``n = 16``, ``S = G = 12``, ``L = 139``,
-``B = 35``, ``R = 4``, ``N = 256``) the sum is about 56,300 cycles. With the
-preamble-free source the covariance phase of that occasion takes about 690
-cycles instead of 14,350, because only the row beats that hold a free
-subcarrier are read, so the same occasion is reported about 13,700 cycles
-earlier when it finds every unit free.
+The large build has two correlator lanes and the small build one. A root is
+fed to the inverse FFT in ``M = G x ceil(n / lanes) x N / 4`` cycles. The
+detector holds two profiles and scans one root at a time, and a profile is
+written again only once the scan of the root it held has ended, so the roots
+follow one another at the pace of the longer of the feed and the scan. In the
+unrestricted set a scan takes
 
-In a restricted set the correlation phase, the transform latency and the last
-scan are replaced by the root walk of section 7.11.4, and the report takes
-``4 x (D + 1) + 48`` cycles for a header and ``D`` detection records. This
-report time holds for a memory that takes a write beat within a few cycles
-and answers a burst within 12 cycles, as the memory of the top-level
-testbench does.
+    Scan_u = 5 x N / 4 + ceil(WINDOW / 2) + Z + 27
+
+cycles, where ``Z`` is the smaller of SHIFTS and PREAMBLES. The peak pass
+reads one bin per cycle, the noise pass reads one word of four bins per cycle
+and starts ``ceil(WINDOW / 2)`` words early to cover windows that wrap, and
+the threshold pass tests one zone per cycle. On few streams and groups the
+scans set the pace (at least 348 cycles per root against a feed of 64 for
+LRA 139 on one stream and one symbol), and at 16 streams or 12 groups the
+feed does. The generator prepares every root after the first while the previous
+root is fed, so only the preparation of the first root counts, and the
+constant of the correlation row covers it.
+
+The report row covers a header and ``D`` detection records, for a memory that
+takes a write beat within a few cycles and answers a burst within 12 cycles,
+as the memory of the top-level testbench does. For the budget case in the
+large build (``n = 16``, ``S = G = 12``, ``L = 139``, ``B = 35``, ``R = 4``,
+``N = 256``) the sum is about 56,400 cycles. With the preamble-free source
+the covariance phase of that occasion takes about 690 cycles instead of
+14,350, because only the row beats that hold a free subcarrier are read, so
+the same occasion is reported about 13,700 cycles earlier when it finds every
+unit free.
+
+In a restricted set the correlation, transform latency and last scan rows are
+replaced by the root walk of section 7.11.4.
 
 Each walked root first takes the generator's inverse search, four candidates
 per cycle, and the shift plan, so root ``r`` is prepared in
@@ -1481,9 +1499,9 @@ cycles, where ``q_r`` is the inverse of the root modulo 839. A root that
 follows a correlated root is prepared while that root is fed to the inverse
 FFT, which takes longer than any preparation, so its ``U_r`` is hidden. The
 preparation of every other walked root counts, whether the root is
-correlated or skipped. A correlated root is fed to the inverse FFT in
-``M = G x ceil(n / lanes) x N / 4`` cycles, and its profile is complete 469
-cycles after its last word. The detector then scans it in
+correlated or skipped. A correlated root is fed to the inverse FFT in ``M``
+cycles, and its profile is complete 469 cycles after its last word. The
+detector then scans it in
 
     Scan_r = N / 4 + Z_r x (T x (ceil(Wz / 4) + 2) + 10) + 60
 
@@ -1493,10 +1511,8 @@ one word per term to start and one per group of four zone bins, then one word
 per term at the ghost bins of its peak, and its metric pipeline drains before
 the next zone starts.
 
-The scans run one at a time, and a profile bank is written again only once
-the scan of the root it held has ended. The correlated roots are numbered in
-walk order, and times are counted from the start of the correlator. The walk
-then follows
+The correlated roots are numbered in walk order, and times are counted from
+the start of the correlator. The walk then follows
 
     F_r = max(F_(r-1), P_(r-1) - 469) + U'_r + M
 
