@@ -417,7 +417,7 @@ side decides are listed in the following table.
 Case                                            Rule
 =============================================== ====================================================
 Push of a resetting context, queue full         Refused with DISABLED, ahead of QUEUE_FULL
-Push in the cycle in which the reset ends       Refused with DISABLED, because the push is decided one cycle after its access phase
+Push around the end of a context reset          A push whose setup phase is in the last cycle in which a read shows RESETTING at 1, or in a later cycle, is decided normally, and an earlier one is refused with DISABLED
 Root write while the context is resetting       Counts for the next push
 Entry retired and the pool otherwise full       Push refused with QUEUE_FULL until the entry returns
 Retired entry whose job was dropped silently    Returns at a later report start or an idle detector

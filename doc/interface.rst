@@ -399,10 +399,10 @@ never affects an accepted descriptor.
 A push is rejected, with no report, when one of the conditions in the following
 table holds. The first matching reason in table order is stored in
 ``PUSH_RESULT`` and ``IRQ_STATUS.PUSH_REJECT`` is set. An accepted push sets
-``PUSH_RESULT.ACCEPTED`` and takes the staging root slot. The result is
-visible two cycles after the access phase of the push write, so an APB transfer
-that follows the push write without an idle cycle can still read the previous
-result.
+``PUSH_RESULT.ACCEPTED`` and takes the staging root slot. A push is decided
+in the cycle after its access phase. The result is visible two cycles after
+the access phase of the push write, so an APB transfer that follows the push
+write without an idle cycle can still read the previous result.
 
 ====== ============ ===============================================================
 Reason Name         Condition
@@ -768,39 +768,39 @@ the address space is refused. The writer stays halted and
 Where two requests can meet on one register or resource, the outcome is
 defined in the following table.
 
-===================================================== ====================================================
-Case                                                  Outcome
-===================================================== ====================================================
-Push while 16 descriptors are queued                  Rejected with QUEUE_FULL, staging slot unchanged
-Push while the context holds QUOTA descriptors        Rejected with QUEUE_FULL, staging slot unchanged
-Push in the cycle another context's report commits    The commit frees its entry first, so a push refused only for the full queue is accepted
-QUOTA write making the quotas add up to more than 16  PSLVERR, no effect
-QUOTA write below the count of its context            Accepted, pushes of the context refused until the count is below it
-QUOTA write right after a push of that context        The push is decided with the quota before the write
-CMD write with RESET and PUSH, ABORT or RESUME        The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
-Push, abort or resume while the context is resetting  Push refused with DISABLED, abort and resume ignored without status
-Report of the context committed near its reset        A commit before the access phase of CMD.RESET sets its bits, which the reset clears. A commit from the access phase on sets no bit (section 5.9). RING_PROD is zero when RESETTING falls
-Reset with a burst of the context's report issued     The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
-First beat of the context's packet near its reset     A first beat judged from two cycles after the reset's access phase until RESETTING falls is discarded and counted in DISCARDS, also one accepted earlier that waited in the input register. One judged in the access phase or the cycle after is matched as usual and counted only if no waiting descriptor of the context has its tag. No report results either way
-First beat near a clear of the context's CTRL.ENABLE  The beat is judged with ENABLE of its judging cycle, so one accepted in or after the access phase of the write, or waiting in the input register until then, is discarded and counted. An open packet is not affected
-Weight write to a set locked by a resetting context   PSLVERR until the reset releases the lock, at the latest when RESETTING falls
-Two contexts' reports complete, both rings with room  The one that entered the processing order first is written first
-Abort in one context, equal tag queued in another     Only the descriptor of the aborting context can be the target
-Push in the cycle a report is committed               The commit frees its entry first, so the push is accepted
-Push with the TAG of the report committed that cycle  The commit frees its entry first, so the TAG rule does not reject it
-Root write while the running occasion uses a slot     Never the same slot, because the staging slot is free
-Abort racing the start of the target's report         The report start is decided first, so the abort misses and sets ABORT_MISS
-Abort racing a phase end of the target                The occasion is aborted, its later phases never start
-Consumer write while the writer checks room           The check uses the value before the write
-Register write during an occasion start               Sampled values belong to the next push, never to a started occasion
-IRQ_STATUS write-one-to-clear with a new event        The event wins, the bit stays set
-Ring registers written while the writer is active     PSLVERR, no effect
-Weight write right after a push naming its set        The set is locked from the push's access phase, PSLVERR, no effect
-Weight write right after a refused beam push          Refused with PSLVERR if its setup phase is before PUSH_RESULT shows the refusal
-Beam push while its set is being rewritten            The set is not ready, the push is refused with BEAM
-Weight write decoded in the cycle a lock is released  The release is seen from the next cycle, so PSLVERR
-Report commit of one beam occasion, another queued    The set stays locked while any occasion naming it holds its lock
-===================================================== ====================================================
+============================================================== ====================================================
+Case                                                           Outcome
+============================================================== ====================================================
+Push while 16 descriptors are queued                           Rejected with QUEUE_FULL, staging slot unchanged
+Push while the context holds QUOTA descriptors                 Rejected with QUEUE_FULL, staging slot unchanged
+Push decided as a read first shows another context's commit    The commit frees its entry first, so a push refused only for the full queue is accepted
+QUOTA write making the quotas add up to more than 16           PSLVERR, no effect
+QUOTA write below the count of its context                     Accepted, pushes of the context refused until the count is below it
+QUOTA write right after a push of that context                 The push is decided with the quota before the write
+CMD write with RESET and PUSH, ABORT or RESUME                 The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
+Push, abort or resume while the context is resetting           Push refused with DISABLED, abort and resume ignored without status
+Report of the context committed near its reset                 A commit before the access phase of CMD.RESET sets its bits, which the reset clears. A commit from the access phase on sets no bit (section 5.9). RING_PROD is zero when RESETTING falls
+Reset with a burst of the context's report issued              The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
+First beat of the context's packet near its reset              A first beat judged from two cycles after the reset's access phase until RESETTING falls is discarded and counted in DISCARDS, also one accepted earlier that waited in the input register. One judged in the access phase or the cycle after is matched as usual and counted only if no waiting descriptor of the context has its tag. No report results either way
+First beat near a clear of the context's CTRL.ENABLE           The beat is judged with ENABLE of its judging cycle, so one accepted in or after the access phase of the write, or waiting in the input register until then, is discarded and counted. An open packet is not affected
+Weight write to a set locked by a resetting context            PSLVERR until the reset releases the lock, at the latest when RESETTING falls
+Two contexts' reports complete, both rings with room           The one that entered the processing order first is written first
+Abort in one context, equal tag queued in another              Only the descriptor of the aborting context can be the target
+Push decided as a read first shows a commit of its context     The commit frees its entry first, so the push is accepted. Its access phase is one cycle before the first cycle in which a read shows the new RING_PROD
+Push with the TAG of that report, decided in that cycle        The commit frees its entry first, so the TAG rule does not reject it
+Root write while the running occasion uses a slot              Never the same slot, because the staging slot is free
+Abort racing the start of the target's report                  The report start is decided first, so the abort misses and sets ABORT_MISS
+Abort racing a phase end of the target                         The occasion is aborted, its later phases never start
+Consumer write while the writer checks room                    The check uses the value before the write
+Register write during an occasion start                        Sampled values belong to the next push, never to a started occasion
+IRQ_STATUS write-one-to-clear with a new event                 The event wins, the bit stays set
+Ring registers written while the writer is active              PSLVERR, no effect
+Weight write right after a push naming its set                 The set is locked from the push's access phase, PSLVERR, no effect
+Weight write right after a refused beam push                   Refused with PSLVERR if its setup phase is before PUSH_RESULT shows the refusal
+Beam push while its set is being rewritten                     The set is not ready, the push is refused with BEAM
+Weight write decoded in the cycle a lock is released           The release is seen from the next cycle, so PSLVERR
+Report commit of one beam occasion, another queued             The set stays locked while any occasion naming it holds its lock
+============================================================== ====================================================
 
 5.7 Reset
 ---------
@@ -907,8 +907,9 @@ the command and the last write response of a burst of the context that was
 issued before the reset. The reset never waits for the source: a packet that
 is being discarded is still discarded after the reset has ended, up to its
 TLAST or a beat with another tag or context. An APB transfer to the context in
-the first cycle after ``RESETTING`` falls sees the reset state above, and a
-push from then on is decided normally. The occasions, reports, order and
+the first cycle after ``RESETTING`` falls sees the reset state above. A push
+whose setup phase is in the last cycle in which a read shows ``RESETTING`` at
+1, or in a later cycle, is decided normally. The occasions, reports, order and
 latency of the other contexts are not changed by the reset. ``rst_ni`` still
 resets every context.
 
