@@ -639,15 +639,27 @@ beam-mode push whose set is not ready is refused with reason BEAM.
 
 A set is locked from the access phase of a push that names it (a push with
 PORTS_LOG2 other than zero and that WSET), whatever the outcome of the push.
-A refused push holds its lock until ``PUSH_RESULT`` shows the refusal, two
-cycles after the access phase. An accepted push holds it until the report of
-its occasion is committed, or, if earlier, until the ingress drops the
-occasion or an abort removes it. ``WSTATUS.LOCKn`` shows the lock. A ``WDATA``
-write to a locked set completes with PSLVERR and changes nothing: the staging
-register, the weights, the written flags, the ready bit and ``WADDR`` keep
-their values. Reads, ``WADDR`` writes and ``WCMD`` are never refused. A
-beam-mode occasion therefore always forms its beams from the weights that
-were ready at its push.
+A refused push holds its lock until ``PUSH_RESULT`` shows the refusal. An
+accepted push holds it until the report of its occasion is committed, or, if
+earlier, until the ingress drops the occasion or an abort removes it. The
+lock is released in the cycle given in the following table.
+
+================== ===========================================================================================
+Event              Release cycle
+================== ===========================================================================================
+Refused push       The cycle after the access phase of the push, the last before ``PUSH_RESULT`` shows the refusal
+Commit             The last cycle in which a read shows the old ``RING_PROD``
+Abort              The third cycle after the setup phase of the ``CMD`` write, in every state of the occasion
+MISSING_DATA drop  The second cycle after the first beat of the next packet is accepted
+TIMEOUT drop       The sixth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT
+Other drop         The thirteenth cycle after the beat that decides the drop is accepted
+================== ===========================================================================================
+
+``WSTATUS.LOCKn`` shows the lock. A ``WDATA`` write to a locked set completes
+with PSLVERR and changes nothing: the staging register, the weights, the
+written flags, the ready bit and ``WADDR`` keep their values. Reads, ``WADDR``
+writes and ``WCMD`` are never refused. A beam-mode occasion therefore always
+forms its beams from the weights that were ready at its push.
 
 5 Operation
 ===========
@@ -796,7 +808,6 @@ Register write during an occasion start                        Sampled values be
 IRQ_STATUS write-one-to-clear with a new event                 The event wins, the bit stays set
 Ring registers written while the writer is active              PSLVERR, no effect
 Weight write right after a push naming its set                 The set is locked from the push's access phase, PSLVERR, no effect
-Weight write right after a refused beam push                   Refused with PSLVERR if its setup phase is before PUSH_RESULT shows the refusal
 Beam push while its set is being rewritten                     The set is not ready, the push is refused with BEAM
 Weight write decoded in the cycle a lock is released           The release is seen from the next cycle, so PSLVERR
 Report commit of one beam occasion, another queued             The set stays locked while any occasion naming it holds its lock

@@ -2048,13 +2048,6 @@ the abort flag on a waiting occasion, which the top level drives from
 ``lnt_seq``, is exercised at the top level only. The unit test of ``lnt_beam``
 does not check the lock.
 
-``doc/interface.rst`` fixes the cycle of a lock release only for a refused push
-(the write set up two cycles after the push is refused, the next one is
-accepted) and, through section 5.6, says that a write decoded in the release
-cycle is refused. It does not say in which cycle after the last write response
-a report is committed, nor how many cycles after an abort or after the beat
-that drops an occasion the lock is released.
-
 ``top_beam_lock_release_*`` sweeps a write to the locked set over every cycle
 around each release and judges it against the release cycle taken from the
 ports: the last cycle in which RING_PROD still reads the old index for a
@@ -2079,10 +2072,10 @@ builds release the lock in the third cycle after the setup phase of either
 abort, in the second cycle after the deciding beat for MISSING_DATA, in the
 thirteenth cycle after it for the malformed-stream statuses and TRUNCATED, and
 in the sixth cycle after the expiry for TIMEOUT (the fifteenth after the last
-beat at a TIMEOUT of 8), and every write up to those cycles gets PSLVERR. These
-release cycles are measured at the ports and judged for consistency, because
-the specification does not fix them. ROW_RANGE is swept by port index only and
-TIMEOUT at a value of 8 only.
+beat at a TIMEOUT of 8), and every write up to those cycles gets PSLVERR.
+Section 4.3 of ``doc/interface.rst`` gives these release cycles, and the test
+does not compare the cycles it measures with them. ROW_RANGE is swept by port
+index only and TIMEOUT at a value of 8 only.
 
 11.7 Gate-Level Simulation
 --------------------------
