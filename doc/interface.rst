@@ -215,9 +215,10 @@ TIMEOUT           no beat is accepted for TIMEOUT cycles inside an open packet
 
 A dropped occasion releases its buffer half and receives an error report in
 its place in the report order, with the saturated beats counted up to and
-including the failing beat. After TRUNCATED the beat with the new tag or
-context starts the next packet. After TIMEOUT the rest of the packet is discarded as above.
-A timeout of zero disables the check.
+including the failing beat (for TRUNCATED, up to the last beat of the packet).
+After TRUNCATED the beat with the new tag or context starts the next packet.
+After TIMEOUT the rest of the packet is discarded as above. A timeout of zero
+disables the check.
 
 The ingress takes the free buffer half with the lower index when a matched
 packet starts. TREADY is driven by a flop, ANDed only with ``rst_ni``, and
@@ -227,8 +228,8 @@ one beat per cycle. The beat after TLAST is not accepted (TREADY is low)
 while no half is free or while the previous packet is being closed. A first
 beat that follows a tag change without TLAST is accepted and waits in the input
 register instead, and TREADY falls once one more beat has been taken behind
-it. TREADY is also low for one cycle when the ingress wakes from clock gating,
-and always low in reset.
+it. TREADY is low while the ingress is gated, and a beat offered then is
+accepted within three cycles of TVALID rising.
 
 A half is released when the correlator has made its last read of the
 occasion, so the next packet can be stored while the previous occasion is
@@ -970,7 +971,7 @@ the header, so the port count of a beam-mode report is not repeated there,
 and software finds it in its own descriptor through the sequence number. A
 direct-mode report reads exactly as in the first release. The saturated beat
 count needs 13 bits, because a direct-mode occasion holds at most 6,912 beats
-and the count stops at the failing beat. A beam-mode occasion can hold up to
+and the count never passes the failing beat. A beam-mode occasion can hold up to
 27,648 port beats, and its count stops at 8,191. The status
 codes are given in the following table. Reports with a status other
 than OK carry no detection records, and only the TAG, sequence number, status
