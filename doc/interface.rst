@@ -947,7 +947,7 @@ Bits       Field
 [31:16]    sequence number of the push, counting accepted pushes of the context from 0 after reset or a context reset
 [38:32]    number of detection records
 [39]       weight set used, WSET of a beam-mode descriptor, zero in direct mode
-[45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] roots short, [5] whitener saturation
+[45:40]    flags: [0] input saturation, set when the saturated beat count is above zero, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] roots short, [5] whitener saturation
 [47:46]    preambles searched, bits 1:0
 [60:48]    saturated beat count
 [63:61]    preambles searched, bits 4:2
@@ -967,16 +967,18 @@ restricted sets in section 7.11.4 and are zero for the unrestricted set. The
 count is split over three bit ranges because the fields of the restricted sets
 occupy only bits that are zero in every report of the unrestricted set, which
 therefore reads exactly as before. The weight set takes the last free bit of
-the header, so the port count of a beam-mode report is not repeated there,
-and software finds it in its own descriptor through the sequence number. A
+the header, so the port count of a beam-mode report is not repeated there, and
+software finds it in its own descriptor through the sequence number. A
 direct-mode report reads exactly as in the first release. The saturated beat
 count needs 13 bits, because a direct-mode occasion holds at most 6,912 beats
-and the count never passes the failing beat. A beam-mode occasion can hold up to
-27,648 port beats, and its count stops at 8,191. The status
-codes are given in the following table. Reports with a status other
-than OK carry no detection records, and only the TAG, sequence number, status
-and saturated beat count fields. The count covers the beats of the occasion
-that arrived before it was dropped or aborted, and is zero when none did.
+and the count never passes the failing beat. A beam-mode occasion can hold up
+to 27,648 port beats, and its count stops at 8,191. The status codes are given
+in the following table. Reports with a status other than OK carry no detection
+records. Their header holds the kind, TAG, sequence number, status and
+saturated beat count, and every other bit is zero (the weight set, covariance
+source and cyclic-shift set included). The count covers the beats of the
+occasion that arrived before it was dropped or aborted, and is zero when none
+did.
 
 ==== ================ ===========================================
 Code Name             Meaning
@@ -1101,8 +1103,9 @@ has no effect. The first attempt uses ``R'``. If it fails, the retry uses
 ``R'`` with ``RETRY_LOAD`` added to every diagonal entry and sets the retry
 flag. If the retry fails too, the fallback flag is set and the whitener uses
 the identity factor (``L = 0`` below the diagonal, ``rm = 32768``, ``re = 0``).
-With ``CFG.IRC_BYPASS`` set at push, the factorization is not attempted, the
-identity factor is used and the bypass flag is set.
+With ``CFG.IRC_BYPASS`` set at push, the covariance is still taken and its
+exponent reported, the factorization is not attempted, the identity factor is
+used and the bypass flag is set.
 
 7.4 Coherent Combining
 ----------------------
