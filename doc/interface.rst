@@ -591,9 +591,9 @@ are discarded (section 2.3).
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` of a context may be
 written only while its ``CTRL.RING_ENABLE`` is 0 or its ``STATUS.HALTED`` is
 1. A write at any other time completes with PSLVERR and has no effect. While
-they may be written, a ``RING_SIZE`` write of a value below 66 is refused. It
-completes without PSLVERR, leaves the register unchanged and sets
-``IRQ_STATUS.RING_CFG``, so the size is never below 66 once it has been
+they may be written, a ``RING_SIZE`` write that would leave a value below 66
+is refused. It completes without PSLVERR, leaves the register unchanged and
+sets ``IRQ_STATUS.RING_CFG``, so the size is never below 66 once it has been
 written, whether the writer is idle or halted. Setting ``CTRL.RING_ENABLE``
 while ``RING_SIZE`` is below 66 (as after reset) or the ring would cross the
 top of the address space leaves the bit at 0 and sets ``IRQ_STATUS.RING_CFG``.
