@@ -791,6 +791,7 @@ QUOTA write making the quotas add up to more than 16           PSLVERR, no effec
 QUOTA write below the count of its context                     Accepted, pushes of the context refused until the count is below it
 QUOTA write right after a push of that context                 The push is decided with the quota before the write
 CMD write with RESET and PUSH, ABORT or RESUME                 The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
+CMD write with PUSH and ABORT                                  The abort is decided before the push and never takes the pushed descriptor
 Push, abort or resume while the context is resetting           Push refused with DISABLED, abort and resume ignored without status
 Report of the context committed near its reset                 A commit before the access phase of CMD.RESET sets its bits, which the reset clears. A commit from the access phase on sets no bit (section 5.9). RING_PROD is zero when RESETTING falls
 Reset with a burst of the context's report issued              The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
