@@ -215,9 +215,10 @@ TIMEOUT           no beat is accepted for TIMEOUT cycles inside an open packet
 
 A dropped occasion releases its buffer half and receives an error report in
 its place in the report order, with the saturated beats counted up to and
-including the failing beat. After TRUNCATED the beat with the new tag or
-context starts the next packet. After TIMEOUT the rest of the packet is discarded as above.
-A timeout of zero disables the check.
+including the failing beat (for TRUNCATED, up to the last beat of the packet).
+After TRUNCATED the beat with the new tag or context starts the next packet.
+After TIMEOUT the rest of the packet is discarded as above. A timeout of zero
+disables the check.
 
 The ingress takes the free buffer half with the lower index when a matched
 packet starts. TREADY is driven by a flop, ANDed only with ``rst_ni``, and
@@ -227,8 +228,8 @@ one beat per cycle. The beat after TLAST is not accepted (TREADY is low)
 while no half is free or while the previous packet is being closed. A first
 beat that follows a tag change without TLAST is accepted and waits in the input
 register instead, and TREADY falls once one more beat has been taken behind
-it. TREADY is also low for one cycle when the ingress wakes from clock gating,
-and always low in reset.
+it. TREADY is low while the ingress is gated, and a beat offered then is
+accepted within three cycles of TVALID rising.
 
 A half is released when the correlator has made its last read of the
 occasion, so the next packet can be stored while the previous occasion is
@@ -399,10 +400,10 @@ never affects an accepted descriptor.
 A push is rejected, with no report, when one of the conditions in the following
 table holds. The first matching reason in table order is stored in
 ``PUSH_RESULT`` and ``IRQ_STATUS.PUSH_REJECT`` is set. An accepted push sets
-``PUSH_RESULT.ACCEPTED`` and takes the staging root slot. The result is
-visible two cycles after the access phase of the push write, so an APB transfer
-that follows the push write without an idle cycle can still read the previous
-result.
+``PUSH_RESULT.ACCEPTED`` and takes the staging root slot. A push is decided
+in the cycle after its access phase. The result is visible two cycles after
+the access phase of the push write, so an APB transfer that follows the push
+write without an idle cycle can still read the previous result.
 
 ====== ============ ===============================================================
 Reason Name         Condition
@@ -590,9 +591,9 @@ are discarded (section 2.3).
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` of a context may be
 written only while its ``CTRL.RING_ENABLE`` is 0 or its ``STATUS.HALTED`` is
 1. A write at any other time completes with PSLVERR and has no effect. While
-they may be written, a ``RING_SIZE`` write of a value below 66 is refused. It
-completes without PSLVERR, leaves the register unchanged and sets
-``IRQ_STATUS.RING_CFG``, so the size is never below 66 once it has been
+they may be written, a ``RING_SIZE`` write that would leave a value below 66
+is refused. It completes without PSLVERR, leaves the register unchanged and
+sets ``IRQ_STATUS.RING_CFG``, so the size is never below 66 once it has been
 written, whether the writer is idle or halted. Setting ``CTRL.RING_ENABLE``
 while ``RING_SIZE`` is below 66 (as after reset) or the ring would cross the
 top of the address space leaves the bit at 0 and sets ``IRQ_STATUS.RING_CFG``.
@@ -639,15 +640,27 @@ beam-mode push whose set is not ready is refused with reason BEAM.
 
 A set is locked from the access phase of a push that names it (a push with
 PORTS_LOG2 other than zero and that WSET), whatever the outcome of the push.
-A refused push holds its lock until ``PUSH_RESULT`` shows the refusal, two
-cycles after the access phase. An accepted push holds it until the report of
-its occasion is committed, or, if earlier, until the ingress drops the
-occasion or an abort removes it. ``WSTATUS.LOCKn`` shows the lock. A ``WDATA``
-write to a locked set completes with PSLVERR and changes nothing: the staging
-register, the weights, the written flags, the ready bit and ``WADDR`` keep
-their values. Reads, ``WADDR`` writes and ``WCMD`` are never refused. A
-beam-mode occasion therefore always forms its beams from the weights that
-were ready at its push.
+A refused push holds its lock until ``PUSH_RESULT`` shows the refusal. An
+accepted push holds it until the report of its occasion is committed, or, if
+earlier, until the ingress drops the occasion or an abort removes it. The
+lock is released in the cycle given in the following table.
+
+================== ===========================================================================================
+Event              Release cycle
+================== ===========================================================================================
+Refused push       The cycle after the access phase of the push, the last before ``PUSH_RESULT`` shows the refusal
+Commit             The last cycle in which a read shows the old ``RING_PROD``
+Abort              The third cycle after the setup phase of the ``CMD`` write, in every state of the occasion
+MISSING_DATA drop  The second cycle after the first beat of the next packet is accepted
+TIMEOUT drop       The sixth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT
+Other drop         The thirteenth cycle after the beat that decides the drop is accepted
+================== ===========================================================================================
+
+``WSTATUS.LOCKn`` shows the lock. A ``WDATA`` write to a locked set completes
+with PSLVERR and changes nothing: the staging register, the weights, the
+written flags, the ready bit and ``WADDR`` keep their values. Reads, ``WADDR``
+writes and ``WCMD`` are never refused. A beam-mode occasion therefore always
+forms its beams from the weights that were ready at its push.
 
 5 Operation
 ===========
@@ -768,39 +781,39 @@ the address space is refused. The writer stays halted and
 Where two requests can meet on one register or resource, the outcome is
 defined in the following table.
 
-===================================================== ====================================================
-Case                                                  Outcome
-===================================================== ====================================================
-Push while 16 descriptors are queued                  Rejected with QUEUE_FULL, staging slot unchanged
-Push while the context holds QUOTA descriptors        Rejected with QUEUE_FULL, staging slot unchanged
-Push in the cycle another context's report commits    The commit frees its entry first, so a push refused only for the full queue is accepted
-QUOTA write making the quotas add up to more than 16  PSLVERR, no effect
-QUOTA write below the count of its context            Accepted, pushes of the context refused until the count is below it
-QUOTA write right after a push of that context        The push is decided with the quota before the write
-CMD write with RESET and PUSH, ABORT or RESUME        The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
-Push, abort or resume while the context is resetting  Push refused with DISABLED, abort and resume ignored without status
-Report of the context committed near its reset        A commit before the access phase of CMD.RESET sets its bits, which the reset clears. A commit from the access phase on sets no bit (section 5.9). RING_PROD is zero when RESETTING falls
-Reset with a burst of the context's report issued     The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
-First beat of the context's packet near its reset     A first beat judged from two cycles after the reset's access phase until RESETTING falls is discarded and counted in DISCARDS, also one accepted earlier that waited in the input register. One judged in the access phase or the cycle after is matched as usual and counted only if no waiting descriptor of the context has its tag. No report results either way
-First beat near a clear of the context's CTRL.ENABLE  The beat is judged with ENABLE of its judging cycle, so one accepted in or after the access phase of the write, or waiting in the input register until then, is discarded and counted. An open packet is not affected
-Weight write to a set locked by a resetting context   PSLVERR until the reset releases the lock, at the latest when RESETTING falls
-Two contexts' reports complete, both rings with room  The one that entered the processing order first is written first
-Abort in one context, equal tag queued in another     Only the descriptor of the aborting context can be the target
-Push in the cycle a report is committed               The commit frees its entry first, so the push is accepted
-Push with the TAG of the report committed that cycle  The commit frees its entry first, so the TAG rule does not reject it
-Root write while the running occasion uses a slot     Never the same slot, because the staging slot is free
-Abort racing the start of the target's report         The report start is decided first, so the abort misses and sets ABORT_MISS
-Abort racing a phase end of the target                The occasion is aborted, its later phases never start
-Consumer write while the writer checks room           The check uses the value before the write
-Register write during an occasion start               Sampled values belong to the next push, never to a started occasion
-IRQ_STATUS write-one-to-clear with a new event        The event wins, the bit stays set
-Ring registers written while the writer is active     PSLVERR, no effect
-Weight write right after a push naming its set        The set is locked from the push's access phase, PSLVERR, no effect
-Weight write right after a refused beam push          Refused with PSLVERR if its setup phase is before PUSH_RESULT shows the refusal
-Beam push while its set is being rewritten            The set is not ready, the push is refused with BEAM
-Weight write decoded in the cycle a lock is released  The release is seen from the next cycle, so PSLVERR
-Report commit of one beam occasion, another queued    The set stays locked while any occasion naming it holds its lock
-===================================================== ====================================================
+============================================================== ====================================================
+Case                                                           Outcome
+============================================================== ====================================================
+Push while 16 descriptors are queued                           Rejected with QUEUE_FULL, staging slot unchanged
+Push while the context holds QUOTA descriptors                 Rejected with QUEUE_FULL, staging slot unchanged
+Push decided as a read first shows another context's commit    The commit frees its entry first, so a push refused only for the full queue is accepted
+QUOTA write making the quotas add up to more than 16           PSLVERR, no effect
+QUOTA write below the count of its context                     Accepted, pushes of the context refused until the count is below it
+QUOTA write right after a push of that context                 The push is decided with the quota before the write
+CMD write with RESET and PUSH, ABORT or RESUME                 The reset is taken, the push is refused with DISABLED, abort and resume are ignored without status
+CMD write with PUSH and ABORT                                  The abort is decided before the push and never takes the pushed descriptor
+Push, abort or resume while the context is resetting           Push refused with DISABLED, abort and resume ignored without status
+Report of the context committed near its reset                 A commit before the access phase of CMD.RESET sets its bits, which the reset clears. A commit from the access phase on sets no bit (section 5.9). RING_PROD is zero when RESETTING falls
+Reset with a burst of the context's report issued              The issued bursts complete on the bus, their responses set nothing, RESETTING stays 1 until the last one
+First beat of the context's packet near its reset              A first beat judged from two cycles after the reset's access phase until RESETTING falls is discarded and counted in DISCARDS, also one accepted earlier that waited in the input register. One judged in the access phase or the cycle after is matched as usual and counted only if no waiting descriptor of the context has its tag. No report results either way
+First beat near a clear of the context's CTRL.ENABLE           The beat is judged with ENABLE of its judging cycle, so one accepted in or after the access phase of the write, or waiting in the input register until then, is discarded and counted. An open packet is not affected
+Weight write to a set locked by a resetting context            PSLVERR until the reset releases the lock, at the latest when RESETTING falls
+Two contexts' reports complete, both rings with room           The one that entered the processing order first is written first
+Abort in one context, equal tag queued in another              Only the descriptor of the aborting context can be the target
+Push decided as a read first shows a commit of its context     The commit frees its entry first, so the push is accepted. Its access phase is one cycle before the first cycle in which a read shows the new RING_PROD
+Push with the TAG of that report, decided in that cycle        The commit frees its entry first, so the TAG rule does not reject it
+Root write while the running occasion uses a slot              Never the same slot, because the staging slot is free
+Abort racing the start of the target's report                  The report start is decided first, so the abort misses and sets ABORT_MISS
+Abort racing a phase end of the target                         The occasion is aborted, its later phases never start
+Consumer write while the writer checks room                    The check uses the value before the write
+Register write during an occasion start                        Sampled values belong to the next push, never to a started occasion
+IRQ_STATUS write-one-to-clear with a new event                 The event wins, the bit stays set
+Ring registers written while the writer is active              PSLVERR, no effect
+Weight write right after a push naming its set                 The set is locked from the push's access phase, PSLVERR, no effect
+Beam push while its set is being rewritten                     The set is not ready, the push is refused with BEAM
+Weight write decoded in the cycle a lock is released           The release is seen from the next cycle, so PSLVERR
+Report commit of one beam occasion, another queued             The set stays locked while any occasion naming it holds its lock
+============================================================== ====================================================
 
 5.7 Reset
 ---------
@@ -907,8 +920,9 @@ the command and the last write response of a burst of the context that was
 issued before the reset. The reset never waits for the source: a packet that
 is being discarded is still discarded after the reset has ended, up to its
 TLAST or a beat with another tag or context. An APB transfer to the context in
-the first cycle after ``RESETTING`` falls sees the reset state above, and a
-push from then on is decided normally. The occasions, reports, order and
+the first cycle after ``RESETTING`` falls sees the reset state above. A push
+whose setup phase is in the last cycle in which a read shows ``RESETTING`` at
+1, or in a later cycle, is decided normally. The occasions, reports, order and
 latency of the other contexts are not changed by the reset. ``rst_ni`` still
 resets every context.
 
@@ -934,7 +948,7 @@ Bits       Field
 [31:16]    sequence number of the push, counting accepted pushes of the context from 0 after reset or a context reset
 [38:32]    number of detection records
 [39]       weight set used, WSET of a beam-mode descriptor, zero in direct mode
-[45:40]    flags: [0] input saturation, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] roots short, [5] whitener saturation
+[45:40]    flags: [0] input saturation, set when the saturated beat count is above zero, [1] IRC bypass, [2] Cholesky retry, [3] fallback, [4] roots short, [5] whitener saturation
 [47:46]    preambles searched, bits 1:0
 [60:48]    saturated beat count
 [63:61]    preambles searched, bits 4:2
@@ -954,16 +968,18 @@ restricted sets in section 7.11.4 and are zero for the unrestricted set. The
 count is split over three bit ranges because the fields of the restricted sets
 occupy only bits that are zero in every report of the unrestricted set, which
 therefore reads exactly as before. The weight set takes the last free bit of
-the header, so the port count of a beam-mode report is not repeated there,
-and software finds it in its own descriptor through the sequence number. A
+the header, so the port count of a beam-mode report is not repeated there, and
+software finds it in its own descriptor through the sequence number. A
 direct-mode report reads exactly as in the first release. The saturated beat
 count needs 13 bits, because a direct-mode occasion holds at most 6,912 beats
-and the count stops at the failing beat. A beam-mode occasion can hold up to
-27,648 port beats, and its count stops at 8,191. The status
-codes are given in the following table. Reports with a status other
-than OK carry no detection records, and only the TAG, sequence number, status
-and saturated beat count fields. The count covers the beats of the occasion
-that arrived before it was dropped or aborted, and is zero when none did.
+and the count never passes the failing beat. A beam-mode occasion can hold up
+to 27,648 port beats, and its count stops at 8,191. The status codes are given
+in the following table. Reports with a status other than OK carry no detection
+records. Their header holds the kind, TAG, sequence number, status and
+saturated beat count, and every other bit is zero (the weight set, covariance
+source and cyclic-shift set included). The count covers the beats of the
+occasion that arrived before it was dropped or aborted, and is zero when none
+did.
 
 ==== ================ ===========================================
 Code Name             Meaning
@@ -1088,8 +1104,9 @@ has no effect. The first attempt uses ``R'``. If it fails, the retry uses
 ``R'`` with ``RETRY_LOAD`` added to every diagonal entry and sets the retry
 flag. If the retry fails too, the fallback flag is set and the whitener uses
 the identity factor (``L = 0`` below the diagonal, ``rm = 32768``, ``re = 0``).
-With ``CFG.IRC_BYPASS`` set at push, the factorization is not attempted, the
-identity factor is used and the bypass flag is set.
+With ``CFG.IRC_BYPASS`` set at push, the covariance is still taken and its
+exponent reported, the factorization is not attempted, the identity factor is
+used and the bypass flag is set.
 
 7.4 Coherent Combining
 ----------------------
@@ -1412,15 +1429,15 @@ An occasion that finds every unit free is reported within the sum of its
 phase times, counted from its last beat. The terms use ``n`` streams, ``S``
 symbols, ``G`` groups of ``NCOH`` symbols, ``R`` roots, sequence length ``L``,
 transform size ``N``, ``B`` row beats that hold sequence subcarriers, ``A``
-Cholesky attempts (1 or 2), ``P = NUM_STREAMS`` and ``V`` covariance vectors
-(``S x L`` with the sequence source and ``S x F`` with the preamble-free
-source, with ``F`` free subcarriers per row, 5 for LRA 139 and 25 for LRA
-839). The phase times in cycles are given in the following table, and each
-test named beside a phase runs in ``make test`` and prints the cycles it
-measured. The rows up to the whitening follow the schedules of their units.
-The correlation, transform latency and last scan rows hold for the
-unrestricted set and are estimates from their unit tests. An occasion that
-follows another waits, in each unit, for the previous occasion to leave it.
+Cholesky attempts (1 or 2), ``P = NUM_STREAMS``, ``D`` detection records and
+``V`` covariance vectors (``S x L`` with the sequence source and ``S x F``
+with the preamble-free source, with ``F`` free subcarriers per row, 5 for LRA
+139 and 25 for LRA 839). The phase times in cycles are given in the following
+table, and each test named beside a phase runs in ``make test`` and prints the
+cycles it measured. The rows up to the whitening follow the schedules of their
+units. The correlation, transform latency and last scan rows hold for the
+unrestricted set. An occasion that follows another waits, in each unit, for
+the previous occasion to leave it.
 
 ================= =========================================================== ==================
 Phase             Cycles                                                      Measured by
@@ -1430,9 +1447,10 @@ Covariance        ceil(V / 2) x max(n + 1, 3) + n (n + 1) / 2 + n + 24        co
 Cholesky          A x C(n) + n (n + 1) / 2, C = 32, 66, 147, 332, 1113        chol_large
                   for n = 1, 2, 4, 8, 16
 Whitening         (K + 1) x max(W_c, W_l) + P / 2 + 28                        white_large
-Correlation       R x G x ceil(n / lanes) x N / 4 + 250                       corr_large
+Correlation       M + (R - 1) x max(M, Scan_u) + 250                          corr_large
 Transform latency 129 for N = 256, 469 for N = 1024                           ifft_latency_small
-Last scan, report 400 for N = 256, 1,400 for N = 1024                         det_budget (N = 256)
+Last scan         Scan_u                                                      det_budget (N = 256)
+Report            4 x (D + 1) + 48
 ================= =========================================================== ==================
 
 The covariance unit takes a pair of vectors every ``max(n + 1, 3)`` cycles,
@@ -1457,20 +1475,37 @@ build and 9 per 2 beats in the small build). The small build then whitens
 faster, because the write-back of its short batches falls into the cycles in
 which the combiner waits for a free slot.
 
-The large build has two correlator lanes and the small build one. For the
-budget case in the large build (``n = 16``, ``S = G = 12``, ``L = 139``,
-``B = 35``, ``R = 4``, ``N = 256``) the sum is about 56,300 cycles. With the
-preamble-free source the covariance phase of that occasion takes about 690
-cycles instead of 14,350, because only the row beats that hold a free
-subcarrier are read, so the same occasion is reported about 13,700 cycles
-earlier when it finds every unit free.
+The large build has two correlator lanes and the small build one. A root is
+fed to the inverse FFT in ``M = G x ceil(n / lanes) x N / 4`` cycles. The
+detector holds two profiles and scans one root at a time, and a profile is
+written again only once the scan of the root it held has ended, so the roots
+follow one another at the pace of the longer of the feed and the scan. In the
+unrestricted set a scan takes
 
-In a restricted set the correlation phase, the transform latency and the last
-scan are replaced by the root walk of section 7.11.4, and the report takes
-``4 x (D + 1) + 48`` cycles for a header and ``D`` detection records. This
-report time holds for a memory that takes a write beat within a few cycles
-and answers a burst within 12 cycles, as the memory of the top-level
-testbench does.
+    Scan_u = 5 x N / 4 + ceil(WINDOW / 2) + Z + 27
+
+cycles, where ``Z`` is the smaller of SHIFTS and PREAMBLES. The peak pass
+reads one bin per cycle, the noise pass reads one word of four bins per cycle
+and starts ``ceil(WINDOW / 2)`` words early to cover windows that wrap, and
+the threshold pass tests one zone per cycle. On few streams and groups the
+scans set the pace (at least 348 cycles per root against a feed of 64 for
+LRA 139 on one stream and one symbol), and at 16 streams or 12 groups the
+feed does. The generator prepares every root after the first while the previous
+root is fed, so only the preparation of the first root counts, and the
+constant of the correlation row covers it.
+
+The report row covers a header and ``D`` detection records, for a memory that
+takes a write beat within a few cycles and answers a burst within 12 cycles,
+as the memory of the top-level testbench does. For the budget case in the
+large build (``n = 16``, ``S = G = 12``, ``L = 139``, ``B = 35``, ``R = 4``,
+``N = 256``) the sum is about 56,400 cycles. With the preamble-free source
+the covariance phase of that occasion takes about 690 cycles instead of
+14,350, because only the row beats that hold a free subcarrier are read, so
+the same occasion is reported about 13,700 cycles earlier when it finds every
+unit free.
+
+In a restricted set the correlation, transform latency and last scan rows are
+replaced by the root walk of section 7.11.4.
 
 Each walked root first takes the generator's inverse search, four candidates
 per cycle, and the shift plan, so root ``r`` is prepared in
@@ -1481,9 +1516,9 @@ cycles, where ``q_r`` is the inverse of the root modulo 839. A root that
 follows a correlated root is prepared while that root is fed to the inverse
 FFT, which takes longer than any preparation, so its ``U_r`` is hidden. The
 preparation of every other walked root counts, whether the root is
-correlated or skipped. A correlated root is fed to the inverse FFT in
-``M = G x ceil(n / lanes) x N / 4`` cycles, and its profile is complete 469
-cycles after its last word. The detector then scans it in
+correlated or skipped. A correlated root is fed to the inverse FFT in ``M``
+cycles, and its profile is complete 469 cycles after its last word. The
+detector then scans it in
 
     Scan_r = N / 4 + Z_r x (T x (ceil(Wz / 4) + 2) + 10) + 60
 
@@ -1493,10 +1528,8 @@ one word per term to start and one per group of four zone bins, then one word
 per term at the ghost bins of its peak, and its metric pipeline drains before
 the next zone starts.
 
-The scans run one at a time, and a profile bank is written again only once
-the scan of the root it held has ended. The correlated roots are numbered in
-walk order, and times are counted from the start of the correlator. The walk
-then follows
+The correlated roots are numbered in walk order, and times are counted from
+the start of the correlator. The walk then follows
 
     F_r = max(F_(r-1), P_(r-1) - 469) + U'_r + M
 
