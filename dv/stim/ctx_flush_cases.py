@@ -1,0 +1,352 @@
+# ============================================================================
+# ctx_flush_cases.py : aborts, context resets and pushes around detector jobs
+# ============================================================================
+"""Top-level runs of aborts and context resets that meet the detector's job
+queue. Every run is judged by the testbench against the bit-accurate model,
+and the sweeps place the reset on cycles found by a first run."""
+
+import argparse
+import os
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from dv.model import lnt_model as lm  # noqa: E402
+from dv.stim import ctx_collisions as cc  # noqa: E402
+from dv.stim import ctx_scenarios as cs  # noqa: E402
+from dv.stim import lnt_stim as st  # noqa: E402
+from dv.stim import scenarios as sn  # noqa: E402
+from dv.unit.shared_build import verilate, verilator_flags  # noqa: E402
+
+Failure = cc.Failure
+
+# a run that loses a report hangs, so it is cut off well past its end
+MAX_CYCLES = 400_000
+
+
+class Runner(cc.Runner):
+    """Runner of ctx_collisions with -G overrides and a watchdog of its own."""
+
+    def __init__(self, name, streams, directory, seed, params=()):
+        super().__init__(name, streams, directory, seed)
+        self.params = list(params)
+
+    def build(self):
+        size = "large" if self.streams == 16 else "small"
+        command = (["verilator"] + verilator_flags()
+                   + ["--top-module", "tb_lnt_prach", "-Irtl", "-o", "sim"] + cc.TESTBENCH
+                   + ["-f", f"rtl/lnt_prach_{size}.f", f"-GNUM_STREAMS={self.streams}"]
+                   + [f"-G{param}" for param in self.params])
+        obj, built = verilate(command, str(self.directory / "obj"), cwd=ROOT,
+                              capture_output=True, text=True)
+        if built.returncode != 0:
+            print(built.stdout[-4000:])
+            print(built.stderr[-4000:])
+            raise Failure("testbench build failed")
+        self.sim = Path(obj) / "sim"
+
+    def run(self, label, scenario, *args, plusargs=()):
+        return super().run(label, scenario, *args,
+                           plusargs=[f"+max_cycles={MAX_CYCLES}"] + list(plusargs))
+
+
+def last_beat(output, ctx, tag):
+    """Cycle of the TLAST beat of a packet."""
+    found = [int(m[1]) for m in re.finditer(
+        rf"^beat (\d+) context {ctx} stream \d+ symbol \d+ tag {tag} exp \d+ last 1$", output,
+        re.MULTILINE)]
+    if len(found) != 1:
+        raise Failure(f"{len(found)} last beats of tag {tag} in context {ctx}, one expected")
+    return found[0]
+
+
+# ----------------------------------------------------------------------------
+# Detector jobs queued with the job queue wrapped
+# ----------------------------------------------------------------------------
+
+WRAP_WAIT = 160
+
+
+def long_desc(sc, tag):
+    return sn.build_desc(sc, dict(streams="full", symbols=4, roots=list(range(1, 9)), ncs=13,
+                                  shifts=8), tag)
+
+
+def duplicate_row(sc, occ):
+    """Beats of a packet with its first row sent twice, dropped with ROW_DUP."""
+    beats = sc.beats_of(occ)
+    row = occ.desc.row_beats
+    return [list(b) for b in beats[:row]] + [list(b) for b in beats]
+
+
+def scenario_wrap(sc, mode, warm):
+    """Jobs of contexts 0, 2 and 0 ahead of a dropped occasion B of context 1.
+
+    warm occasions of context 0 are reported first, which places the head of
+    the job queue. B's error report waits behind the long occasion, when
+    context 1 aborts B (mode abort) or is reset (mode reset).
+    """
+    cs.ctx_setup(sc, contexts=(0, 1, 2))
+    tags = sn.Tags(0x70)
+    sc.use(0)
+    for _ in range(warm):
+        occ = sc.push("warm", cc.small(sc, tags.next()), expect_reason=0)
+        cs.send(sc, occ)
+    cs.wait_all(sc, 0)
+
+    first = sc.push("first", long_desc(sc, tags.next()), expect_reason=0)
+    sc.use(2)
+    waiting = sc.push("waiting", cc.small(sc, tags.next()), expect_reason=0)
+    sc.use(0)
+    second = sc.push("second", cc.small(sc, tags.next()), expect_reason=0)
+    sc.use(1)
+    dropped = sc.push("dropped", sn.small_desc(sc, tags.next(), streams=1, symbols=2),
+                      expect_reason=0)
+
+    # processing order: first, waiting (aborted), second, dropped
+    cs.send(sc, first)
+    cs.source_reached(sc)
+    sc.use(2)
+    assert sc.abort(waiting.desc.tag, ordered=True) is waiting.entry
+    cs.send(sc, second)
+    sc.send(duplicate_row(sc, dropped), gap_max=0)
+    assert dropped.entry.result.status == lm.STATUS_ROW_DUP
+    cs.source_reached(sc)
+    sc.wait(WRAP_WAIT)
+
+    sc.use(1)
+    if mode == "abort":
+        assert sc.abort(dropped.desc.tag) is dropped.entry
+        cs.wait_all(sc, 0, 1, 2)
+        sc.read(st.REG_IRQ_STATUS, 0, st.IRQ_ABORT_MISS)
+        return 0
+
+    sc.context_reset(1)
+    sc.context_reset_done(1)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    cs.ring_again(sc, 1)
+    again = sc.push("again", sn.small_desc(sc, dropped.desc.tag, streams=1, symbols=2),
+                    expect_reason=0)
+    cs.wait_all(sc, 0, 2)
+    cs.send(sc, again)
+    cs.wait_all(sc, 1)
+    # a report of an ended occasion would land in the ring after the new one
+    sc.wait(4000)
+    records = lm.report_records(again.entry.result, again.desc.tag, again.entry.seq)
+    sc.read(st.REG_RING_PROD, len(records))
+    return 0
+
+
+def test_flush_wrap(runner):
+    bad = []
+    for warm in range(4):
+        try:
+            runner.run(f"warm{warm}", scenario_wrap, "abort", warm)
+        except Failure as failure:
+            bad.append(f"{warm} occasions ahead: {failure}")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+def test_reset_wrap(runner):
+    bad = []
+    for warm in range(4):
+        try:
+            runner.run(f"warm{warm}", scenario_wrap, "reset", warm)
+        except Failure as failure:
+            bad.append(f"{warm} occasions ahead: {failure}")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+# ----------------------------------------------------------------------------
+# Context reset on every cycle of the detector's work
+# ----------------------------------------------------------------------------
+
+KILL_TAG = 0x90
+# reset offsets from the last beat that met a bank opening or a scan start
+KILL_CENTRE = {16: 2388, 4: 1952}
+KILL_DENSE = 32
+KILL_SPARSE = 37
+KILL_FIRST = 200
+
+
+def kill_desc(sc, tag):
+    return sn.build_desc(sc, dict(streams=1, symbols=6, ncoh=3, roots=[17, 55, 101], ncs=13,
+                                  shifts=10, preambles=30, window=15, bypass=1), tag)
+
+
+def scenario_kill(sc, reset_at):
+    """Occasion X of context 0 reset with its setup phase in cycle reset_at, then Y.
+
+    Y is an occasion of context 1, or of context 0 in a one-context build.
+    Without reset_at X is reported and Y follows it.
+    """
+    single = lm.NUM_CONTEXTS == 1
+    cs.ctx_setup(sc, contexts=(0,) if single else (0, 1))
+    sc.use(0)
+    desc = kill_desc(sc, KILL_TAG)
+    killed = sc.push("killed", desc, sn.random_signal(sc.rng, desc, 10.0, ues=3),
+                     expect_reason=0)
+    if reset_at is None:
+        cs.send(sc, killed)
+        cs.wait_all(sc, 0)
+    else:
+        cc.arm_reset(sc, 0)
+        cc.lock(sc)
+        cs.send(sc, killed)
+        cc.timed_reset(sc, 0, reset_at)
+        cc.free(sc)
+        sc.context_reset_done(0)
+        sc.read(st.REG_IRQ_STATUS, 0)
+        if single:
+            cs.ring_again(sc, 0)
+
+    later_ctx = 0 if single else 1
+    sc.use(later_ctx)
+    later = sc.push("later", cc.small(sc, KILL_TAG + 1), expect_reason=0)
+    cs.send(sc, later)
+    cs.wait_all(sc, later_ctx)
+    return 0
+
+
+def test_reset_kill(runner):
+    out = runner.run("find", scenario_kill, None, plusargs=["+trace_beats"])
+    last = last_beat(out, 0, KILL_TAG)
+    responses = [c for c in cc.b_handshakes(out) if c > last]
+    if not responses:
+        raise Failure("no report of X")
+    reported = responses[0] - last
+    centre = KILL_CENTRE[runner.streams]
+    print(f"X: last beat in cycle {last}, first write response {reported} cycles later")
+    if centre + KILL_DENSE + 100 > reported:
+        raise Failure(f"X is reported {reported} cycles after its last beat, before the window")
+    offsets = sorted(set(range(centre - KILL_DENSE, centre + KILL_DENSE + 1))
+                     | set(range(KILL_FIRST, reported - 100, KILL_SPARSE)))
+
+    bad = []
+    for offset in offsets:
+        label = f"reset{offset}"
+        access = last + offset
+        try:
+            out = runner.run(label, scenario_kill, access - 1, plusargs=["+trace_beats"])
+        except Failure as failure:
+            bad.append(f"reset {offset} cycles after the last beat: {failure}")
+            continue
+        if last_beat(out, 0, KILL_TAG) != last:
+            raise Failure(f"run {label}: the last beat moved, so the alignment is lost")
+        if f"context 0 reset: access phase in cycle {access}" not in out:
+            raise Failure(f"run {label}: CMD.RESET not in cycle {access}")
+    print(f"{len(offsets)} reset offsets from {offsets[0]} to {offsets[-1]}, {len(bad)} failed")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+# ----------------------------------------------------------------------------
+# Pushes after a context reset with the pool full
+# ----------------------------------------------------------------------------
+
+# cycles from the last beat of context 1's occasion to its reset, up to its
+# last detector scan with the occasion behind it already in the detector
+POOL_WAITS = (6000, 14000, 20000)
+
+
+def scenario_pool(sc, wait):
+    """Context 1 reset while the detector works on its 64-root occasion, then four pushes.
+
+    Context 0's long occasion follows in the other buffer half, and contexts
+    0, 2 and 3 hold the other 12 entries of the pool.
+    """
+    cs.ctx_setup(sc)
+    tags = sn.Tags(0xA0)
+    sc.use(1)
+    target = sc.push("target", sn.build_desc(sc, dict(streams=1, symbols=2,
+                                                      roots=list(range(1, 65)), ncs=13,
+                                                      shifts=1, preambles=64), tags.next()),
+                     expect_reason=0)
+    for _ in range(3):
+        sc.push("held", cc.small(sc, tags.next()), expect_reason=0)
+    sc.use(0)
+    behind = sc.push("behind", long_desc(sc, tags.next()), expect_reason=0)
+    for ctx, count in ((0, 3), (2, 4), (3, 4)):
+        sc.use(ctx)
+        for _ in range(count):
+            sc.push("held", cc.small(sc, tags.next()), expect_reason=0)
+    sc.read_global(st.GLOBAL_STATUS, lm.QUEUE_DEPTH << 4, cc.STATUS_QUEUE_COUNT)
+
+    cs.send(sc, target)
+    mark = sc.keys
+    sc.keys += 1
+    sc.source_mark(mark)
+    cs.send(sc, behind)
+    sc.wait_source(mark)
+    sc.wait(wait)
+    sc.context_reset(1)
+    sc.context_reset_done(1)
+
+    sc.use(1)
+    # the model's count holds 12 entries of the other contexts and the new ones
+    pushed = [sc.push("again", cc.small(sc, tags.next())) for _ in range(4)]
+    assert all(occ.entry is not None for occ in pushed), "the model refuses a push"
+    cs.ring_again(sc, 1)
+    for occ in pushed:
+        cs.send(sc, occ)
+    cs.wait_all(sc, 1)
+
+    # the occasion behind is reported, then the held entries are ended
+    sc.use(0)
+    sc.wait_reports(1, 0)
+    for ctx in (0, 2, 3):
+        sc.context_reset(ctx)
+        sc.context_reset_done(ctx)
+    return 0
+
+
+def test_reset_pool(runner):
+    bad = []
+    for wait in POOL_WAITS:
+        try:
+            runner.run(f"wait{wait}", scenario_pool, wait)
+        except Failure as failure:
+            bad.append(f"reset {wait} cycles after the last beat: {failure}")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
+TESTS = {
+    "flush_wrap": test_flush_wrap,
+    "reset_wrap": test_reset_wrap,
+    "reset_kill": test_reset_kill,
+    "reset_pool": test_reset_pool,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("--streams", type=int, required=True)
+    parser.add_argument("--contexts", type=int, default=lm.NUM_CONTEXTS)
+    parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
+    parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
+    args = parser.parse_args()
+    name = args.name or f"top_ctx_{args.test}"
+    lm.set_num_contexts(args.contexts)
+    params = [] if args.contexts == 4 else [f"NUM_CONTEXTS={args.contexts}"]
+    runner = Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed, params)
+    try:
+        runner.build()
+        TESTS[args.test](runner)
+    except Failure as failure:
+        print(f"FAIL {name}: {failure}")
+        return 1
+    print(f"{runner.runs} runs")
+    print(f"PASS {name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
