@@ -24,7 +24,7 @@ from dv.unit.shared_build import verilate, verilator_flags  # noqa: E402
 Failure = cc.Failure
 
 # a run that loses a report hangs, so it is cut off well past its end
-MAX_CYCLES = 400_000
+MAX_CYCLES = 150_000
 
 
 class Runner(cc.Runner):
