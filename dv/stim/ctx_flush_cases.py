@@ -168,9 +168,9 @@ def test_reset_wrap(runner):
 
 KILL_TAG = 0x90
 # reset offsets from the last beat that met a bank opening or a scan start
-KILL_CENTRE = {16: 2388, 4: 1952}
+KILL_CENTRES = {16: (2013, 2388), 4: (1952,)}
 KILL_DENSE = 32
-KILL_SPARSE = 37
+KILL_SPARSE = 13
 KILL_FIRST = 200
 
 
@@ -220,12 +220,14 @@ def test_reset_kill(runner):
     if not responses:
         raise Failure("no report of X")
     reported = responses[0] - last
-    centre = KILL_CENTRE[runner.streams]
+    centres = KILL_CENTRES[runner.streams]
     print(f"X: last beat in cycle {last}, first write response {reported} cycles later")
-    if centre + KILL_DENSE + 100 > reported:
+    if max(centres) + KILL_DENSE + 100 > reported:
         raise Failure(f"X is reported {reported} cycles after its last beat, before the window")
-    offsets = sorted(set(range(centre - KILL_DENSE, centre + KILL_DENSE + 1))
-                     | set(range(KILL_FIRST, reported - 100, KILL_SPARSE)))
+    offsets = set(range(KILL_FIRST, reported - 100, KILL_SPARSE))
+    for centre in centres:
+        offsets |= set(range(centre - KILL_DENSE, centre + KILL_DENSE + 1))
+    offsets = sorted(offsets)
 
     bad = []
     for offset in offsets:
