@@ -72,6 +72,18 @@ module tb_axi_mem #(
   // WREADY held low by the host script
   bit w_hold;
 
+  // Write-first orders, both legal for a subordinate. With aw_wait_w AWREADY
+  // is raised only while WVALID is high, and with w_wait_aw a data beat is
+  // taken only once the address of its burst has been accepted.
+  bit aw_wait_w = 0;
+  bit w_wait_aw = 0;
+
+  // Cycles a manager may wait on a ready that this order holds low before it
+  // raises the other valid
+  localparam int unsigned ValidWaitLimit = 1000;
+  int unsigned aw_alone_cycles = 0;
+  int unsigned w_alone_cycles = 0;
+
   // ring geometry and the unread window of every context, kept by the scoreboard
   longint unsigned ring_base[Rings];
   int unsigned ring_size[Rings];
@@ -107,6 +119,8 @@ module tb_axi_mem #(
     trace = $test$plusargs("trace_axi");
     void'($value$plusargs("w_stall=%d", w_stall));
     void'($value$plusargs("b_delay=%d", b_delay_max));
+    aw_wait_w = $test$plusargs("aw_wait_w");
+    w_wait_aw = $test$plusargs("w_wait_aw");
     foreach (error_size[i]) begin
       error_base[i] = 0;
       error_size[i] = 0;
@@ -234,6 +248,13 @@ module tb_axi_mem #(
     return ring;
   endfunction
 
+  // The next W beat belongs to a burst whose address has been taken
+  function automatic bit w_has_address();
+    int needed = 0;
+    foreach (aw_queue[i]) needed += aw_queue[i].len + 1;
+    return w_queue.size() < needed;
+  endfunction
+
   // Ring of the next W beat, when its address has been taken
   function automatic int w_ring();
     int beats = w_queue.size();
@@ -289,6 +310,8 @@ module tb_axi_mem #(
       collecting = 0;
       w_hold = 0;
       aw_grace = 0;
+      aw_alone_cycles = 0;
+      w_alone_cycles = 0;
       cycle = 0;
     end else begin
       cycle++;
@@ -394,7 +417,30 @@ module tb_axi_mem #(
                                                ring_aw_stall[aw_ring] : aw_stall));
         wready_o = !w_hold && ($urandom_range(99, 0) >= ((data_ring >= 0 && ring_stall_set[data_ring
                                                           ]) ? ring_w_stall[data_ring] : w_stall));
+        if (aw_wait_w && !wvalid_i) awready_o = 1'b0;
+        if (w_wait_aw && !w_has_address()) wready_o = 1'b0;
       end
+
+      // A manager must not wait for AWREADY or WREADY before it raises the
+      // other valid (IHI 0022 A3.3.1). Under a write-first order this shows
+      // at the ports as one valid held alone while the ready it waits for
+      // is held low for want of the other valid.
+      if (aw_wait_w && cb.awvalid_i && !cb.wvalid_i) aw_alone_cycles++;
+      else aw_alone_cycles = 0;
+      if (w_wait_aw && cb.wvalid_i && !cb.awvalid_i && !w_has_address()) w_alone_cycles++;
+      else w_alone_cycles = 0;
+      if (aw_alone_cycles > ValidWaitLimit)
+        $fatal(
+            1,
+            "AWVALID held %0d cycles with WVALID low while AWREADY waits for WVALID",
+            aw_alone_cycles
+        );
+      if (w_alone_cycles > ValidWaitLimit)
+        $fatal(
+            1,
+            "WVALID held %0d cycles without an address while WREADY waits for AWVALID",
+            w_alone_cycles
+        );
     end
   end
 
