@@ -99,6 +99,13 @@ module tb_axi_mem #(
   bit ring_closed[Rings];
   bit close_grace[Rings];
 
+  // The testbench closes a ring just after the edge that ends the access
+  // phase, in the same time step as this model takes the handshakes of that
+  // edge, so the edge of each is kept to judge them in either order.
+  realtime last_edge = 0;
+  realtime close_edge[Rings];
+  always @(posedge clk_i) last_edge = $realtime;
+
   // The burst in progress at an error response must still complete: its
   // address may be waiting, or its data may have started ahead of it.
   bit aw_grace;
@@ -134,6 +141,7 @@ module tb_axi_mem #(
       halted[r] = 0;
       ring_closed[r] = 0;
       close_grace[r] = 0;
+      close_edge[r] = 0;
       last_aw_time[r] = 0;
       last_resp_time[r] = 0;
       ring_stall_set[r] = 0;
@@ -194,6 +202,7 @@ module tb_axi_mem #(
     halted[ring] = 0;
     ring_closed[ring] = 1;
     close_grace[ring] = aw_offered && ring_of(64'(awaddr_i)) == ring;
+    close_edge[ring] = last_edge;
     unread_first[ring] = 0;
     unread_count[ring] = 0;
   endfunction
@@ -338,10 +347,11 @@ module tb_axi_mem #(
           $fatal(1, "AW issued while the responses of a failed report are collected");
         if (b.ring >= 0 && halted[b.ring] && !aw_grace)
           $fatal(1, "AW to ring %0d issued after its error response before resume", b.ring);
-        if (b.ring >= 0 && ring_closed[b.ring] && !close_grace[b.ring])
+        if (b.ring >= 0 && ring_closed[b.ring] && !close_grace[b.ring] &&
+            last_edge > close_edge[b.ring])
           $fatal(1, "AW to ring %0d issued after its context reset", b.ring);
         if (b.ring >= 0) begin
-          close_grace[b.ring]  = 0;
+          if (!ring_closed[b.ring] || last_edge > close_edge[b.ring]) close_grace[b.ring] = 0;
           last_aw_time[b.ring] = $realtime;
         end
         aw_time[b.addr>>4] = $realtime;
