@@ -73,7 +73,9 @@ module tb_axi_mem #(
   bit w_hold;
 
   // Write-first orders, both legal for a subordinate. With aw_wait_w AWREADY
-  // is raised only while WVALID is high, and with w_wait_aw a data beat is
+  // is raised only while WVALID is high, or once a beat of the waiting
+  // address has been taken, because a manager that sent a whole burst ahead
+  // of its address has no more data to offer. With w_wait_aw a data beat is
   // taken only once the address of its burst has been accepted.
   bit aw_wait_w = 0;
   bit w_wait_aw = 0;
@@ -427,7 +429,7 @@ module tb_axi_mem #(
                                                ring_aw_stall[aw_ring] : aw_stall));
         wready_o = !w_hold && ($urandom_range(99, 0) >= ((data_ring >= 0 && ring_stall_set[data_ring
                                                           ]) ? ring_w_stall[data_ring] : w_stall));
-        if (aw_wait_w && !wvalid_i) awready_o = 1'b0;
+        if (aw_wait_w && !wvalid_i && !w_ahead(1'b0)) awready_o = 1'b0;
         if (w_wait_aw && !w_has_address()) wready_o = 1'b0;
       end
 
@@ -435,7 +437,7 @@ module tb_axi_mem #(
       // other valid (IHI 0022 A3.3.1). Under a write-first order this shows
       // at the ports as one valid held alone while the ready it waits for
       // is held low for want of the other valid.
-      if (aw_wait_w && cb.awvalid_i && !cb.wvalid_i) aw_alone_cycles++;
+      if (aw_wait_w && cb.awvalid_i && !cb.wvalid_i && !w_ahead(1'b0)) aw_alone_cycles++;
       else aw_alone_cycles = 0;
       if (w_wait_aw && cb.wvalid_i && !cb.awvalid_i && !w_has_address()) w_alone_cycles++;
       else w_alone_cycles = 0;
