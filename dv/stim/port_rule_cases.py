@@ -272,6 +272,9 @@ def scenario_timeout_gap(sc):
         expected = lm.STATUS_TIMEOUT if gap >= timeout else lm.STATUS_OK
         assert occ.entry.result.status == expected, (timeout, gap, occ.entry.result.status)
         cs.wait_all(sc, 0)
+
+    # the beats after a timeout belong to the dropped occasion, no packet is counted
+    sc.read(st.REG_DISCARDS, sc.block.contexts[0].discards)
     return 0
 
 
