@@ -32,6 +32,7 @@ module lnt_det #(
     input logic rec_ready_i,
     output lnt_prach_pkg::store_rec_t rec_o,
     output logic report_start_o,
+    output logic report_drop_o,
     output lnt_prach_pkg::entry_t report_start_entry_o
 );
 
@@ -740,7 +741,9 @@ module lnt_det #(
       .rec_o             (rec_o)
   );
 
+  // A silent head leaves with a drop strobe instead, on the same entry
   assign report_start_o       = header_accept && !silent_q[head_q];
+  assign report_drop_o        = header_accept && silent_q[head_q];
   assign report_start_entry_o = head_job.cfg.entry;
 
   // --------------------------------------------------------------------------

@@ -156,6 +156,7 @@ module tb_lnt_det #(
       .rec_ready_i         (rec_ready),
       .rec_o               (rec),
       .report_start_o      (report_start),
+      .report_drop_o       (),
       .report_start_entry_o(report_start_entry)
   );
 
