@@ -48,6 +48,7 @@ module lnt_desc_q
     input  logic        [      Depth-1:0] aborted_i,
     input  logic        [      Depth-1:0] settle_i,
     input  logic        [      Depth-1:0] det_held_i,
+    input  logic        [      Depth-1:0] det_next_i,
     input  logic        [NumContexts-1:0] abort_miss_i,
     input  logic        [NumContexts-1:0] proc_busy_i,
     input  logic                          report_start_i,
@@ -200,6 +201,7 @@ module lnt_desc_q
   logic         [NumContexts-1:0] resetting_q;
   logic         [NumContexts-1:0] reset_ended_q;
   logic         [NumContexts-1:0] reset_settled_q;
+  logic         [NumContexts-1:0] det_next_q;
   logic         [NumContexts-1:0] reset_cmd;
   logic         [NumContexts-1:0] reset_done;
   logic         [NumContexts-1:0] commit_ctx;
@@ -525,14 +527,29 @@ module lnt_desc_q
   end
 
   // The reset ends once the context has no open occasion at the ingress,
-  // no slot, half or pending flush in the sequencer, and nothing in the
-  // writer. The settle cycle lets the strobes that the ingress decided
-  // before the reset arrive.
+  // no slot, half or pending flush in the sequencer, no job next to leave
+  // the detector, and nothing in the writer. The settle cycle lets the
+  // strobes that the ingress decided before the reset arrive.
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      reset_done[c] = resetting_q[c] && reset_settled_q[c] &&
+      reset_done[c] = resetting_q[c] && reset_settled_q[c] && !det_next_q[c] &&
           !adv_ctx[c] &&
           !ingress_open_i[c] && !proc_busy_i[c] && ctx_quiet_i[c];
+    end
+  end
+
+  // The detector drops the killed jobs of a resetting context within a few
+  // cycles each while they are next to leave, so the reset waits for them
+  // and frees their entries. The wait is registered to keep the vector
+  // reduction off the reset path. A job that becomes next one cycle late is
+  // only retired, which is always safe.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      det_next_q <= '0;
+    end else begin
+      for (int c = 0; c < NumContexts; c++) begin
+        det_next_q[c] <= (det_next_i & in_ctx[c]) != '0;
+      end
     end
   end
 
@@ -896,6 +913,7 @@ module lnt_desc_q
       StartDecided_A,
       report_start_i |-> (live_q[IdxW'(report_start_entry_i)] && !waiting_q[IdxW'(report_start_entry_i)]) || retired_q[IdxW'(report_start_entry_i)])
   `LNT_ASSERT(RetiredApart_A, (retired_q & live_q) == '0)
+  `LNT_ASSERT(NextNotFreed_A, (reset_free & $past(det_next_i)) == '0)
   `LNT_ASSERT(WaitingLive_A, (waiting_q & ~live_q) == '0)
   `LNT_ASSERT(HeldOnlyLive_A, (held_q & ~live_q) == '0)
   `LNT_ASSERT(CountsWithinPool_A, total <= FullCount)
@@ -914,6 +932,9 @@ module lnt_desc_q
   `LNT_COVER(ResetWithWaiting_C, |reset_cmd && (waiting_q != '0))
   `LNT_COVER(ResetDone_C, |reset_done)
   `LNT_COVER(ResetRetires_C, retire != '0)
+  `LNT_COVER(
+      ResetWaitsForDetector_C,
+      |(resetting_q & reset_settled_q & det_next_q & ctx_quiet_i & ~proc_busy_i & ~ingress_open_i))
 
 `ifndef SYNTHESIS
   // Every slot is free, a staging slot or owned by one live entry, and the

@@ -123,6 +123,7 @@ module lnt_prach_top
   logic           [ QueueDepth-1:0] entry_older        [  QueueDepth];
   logic           [ QueueDepth-1:0] settle;
   logic           [ QueueDepth-1:0] det_held;
+  logic           [ QueueDepth-1:0] det_next;
   logic                             waiting_aborted;
   entry_t                           data_adv_entry;
   entry_t                           report_start_entry;
@@ -292,6 +293,7 @@ module lnt_prach_top
   logic                             rec_ready;
   store_rec_t                       rec;
   logic                             report_start;
+  logic                             report_drop;
   logic                             rpt_busy;
   logic                             rpt_rec_ready;
 
@@ -475,6 +477,7 @@ module lnt_prach_top
       .aborted_i           (aborted),
       .settle_i            (settle),
       .det_held_i          (det_held),
+      .det_next_i          (det_next),
       .abort_miss_i        (ctx_abort_miss),
       .proc_busy_i         (proc_busy),
       .report_start_i      (report_start),
@@ -652,6 +655,7 @@ module lnt_prach_top
       .abort_miss_o        (ctx_abort_miss),
       .proc_busy_o         (proc_busy),
       .report_start_i      (report_start),
+      .report_drop_i       (report_drop),
       .report_start_entry_i(report_start_entry),
       .commit_i            (commit),
       .commit_entry_i      (commit_entry),
@@ -720,7 +724,8 @@ module lnt_prach_top
       .det_flush_o         (det_flush),
       .det_flush_entry_o   (det_flush_entry),
       .det_busy_i          (det_busy),
-      .det_held_o          (det_held)
+      .det_held_o          (det_held),
+      .det_next_o          (det_next)
   );
 
   // --------------------------------------------------------------------------
@@ -924,6 +929,7 @@ module lnt_prach_top
       .rec_ready_i         (rec_ready),
       .rec_o               (rec),
       .report_start_o      (report_start),
+      .report_drop_o       (report_drop),
       .report_start_entry_o(report_start_entry)
   );
 

@@ -38,6 +38,7 @@ module lnt_seq
     output logic           [NumContexts-1:0] abort_miss_o,
     output logic           [NumContexts-1:0] proc_busy_o,
     input  logic                             report_start_i,
+    input  logic                             report_drop_i,
     input  entry_t                           report_start_entry_i,
     input  logic                             commit_i,
     input  entry_t                           commit_entry_i,
@@ -112,7 +113,8 @@ module lnt_seq
     output logic                             det_flush_o,
     output entry_t                           det_flush_entry_o,
     input  logic                             det_busy_i,
-    output logic           [ QueueDepth-1:0] det_held_o
+    output logic           [ QueueDepth-1:0] det_held_o,
+    output logic           [ QueueDepth-1:0] det_next_o
 );
 
   localparam int unsigned NumHalves = 2;
@@ -146,6 +148,7 @@ module lnt_seq
   logic           [           QueueDepth-1:0] jobbed_q;
   logic           [           QueueDepth-1:0] jobbed_now;
   logic           [           QueueDepth-1:0] start_bit;
+  logic           [           QueueDepth-1:0] drop_bit;
   logic           [           QueueDepth-1:0] abort_cand;
   logic           [           QueueDepth-1:0] abort_first;
   logic           [           QueueDepth-1:0] abort_second;
@@ -247,6 +250,7 @@ module lnt_seq
 
   assign aborted   = aborted_q | doomed;
   assign start_bit = report_start_i ? (QueueDepth'(1) << report_start_entry_i) : '0;
+  assign drop_bit  = report_drop_i ? (QueueDepth'(1) << report_start_entry_i) : '0;
 
   // --------------------------------------------------------------------------
   // Ingress results
@@ -729,6 +733,7 @@ module lnt_seq
       .live_i           (entry_live_i),
       .started_i        (entry_started_i | start_bit),
       .start_i          (start_bit),
+      .drop_i           (drop_bit),
       .abort_hit_i      (abort_hit),
       .abort_entry_i    (abort_entry),
       .abort_jobbed_i   (abort_jobbed),
@@ -741,7 +746,8 @@ module lnt_seq
       .det_wake_o       (det_wake),
       .det_busy_i       (det_busy_i),
       .det_held_o       (det_held_o),
-      .det_left_o       (det_left)
+      .det_left_o       (det_left),
+      .det_next_o       (det_next_o)
   );
 
   // A context stays in reset while it holds a slot, a half or a pending

@@ -41,6 +41,7 @@ module lnt_seq_job
     input  logic           [QueueDepth-1:0] live_i,
     input  logic           [QueueDepth-1:0] started_i,
     input  logic           [QueueDepth-1:0] start_i,
+    input  logic           [QueueDepth-1:0] drop_i,
     // abort
     input  logic                            abort_hit_i,
     input  entry_t                          abort_entry_i,
@@ -55,7 +56,8 @@ module lnt_seq_job
     output logic                            det_wake_o,
     input  logic                            det_busy_i,
     output logic           [QueueDepth-1:0] det_held_o,
-    output logic           [QueueDepth-1:0] det_left_o
+    output logic           [QueueDepth-1:0] det_left_o,
+    output logic           [QueueDepth-1:0] det_next_o
 );
 
   localparam int unsigned NumHalves = 2;
@@ -85,7 +87,10 @@ module lnt_seq_job
   logic     [QueueDepth-1:0] held_left;
   logic     [    StampW-1:0] fire_stamp_q;
   logic     [    StampW-1:0] stamp_q         [QueueDepth];
-  entry_t                    start_entry;
+  logic     [    StampW-1:0] leave_stamp_q;
+  logic     [QueueDepth-1:0] leave;
+  logic     [QueueDepth-1:0] oldest_held;
+  entry_t                    leave_entry;
 
   // --------------------------------------------------------------------------
   // Job sources
@@ -266,12 +271,11 @@ module lnt_seq_job
   // Jobs held by the detector
   // --------------------------------------------------------------------------
 
-  // The detector drops a job of a resetting context without a report start,
-  // so its entry would never be seen to leave. Every fired job is therefore
-  // stamped in firing order. A report start proves that every job fired
-  // before it has left, and an idle detector that all have left. Held
-  // entries span at most 16 consecutive stamps, so one extra stamp bit
-  // orders them modulo the counter.
+  // Every fired job is stamped in firing order and leaves the detector in
+  // that order, with a report start or, if a context reset silenced it, a
+  // drop. Either proves that every job fired before it has left, and an idle
+  // detector that all have left. Held entries span at most 16 consecutive
+  // stamps, so one extra stamp bit orders them modulo the counter.
   always_comb begin
     held_set = '0;
     if (job_fire) begin
@@ -279,11 +283,13 @@ module lnt_seq_job
     end
   end
 
+  assign leave = start_i | drop_i;
+
   always_comb begin
-    start_entry = '0;
+    leave_entry = '0;
     for (int e = 0; e < QueueDepth; e++) begin
-      if (start_i[e]) begin
-        start_entry = entry_t'(e);
+      if (leave[e]) begin
+        leave_entry = entry_t'(e);
       end
     end
   end
@@ -291,18 +297,21 @@ module lnt_seq_job
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
       logic [StampW-1:0] distance;
-      distance = stamp_q[start_entry] - stamp_q[e];
-      held_ahead[e] = held_q[e] && (start_i != '0) && !start_i[e] && (distance != '0)
+      distance = stamp_q[leave_entry] - stamp_q[e];
+      held_ahead[e] = held_q[e] && (leave != '0) && !leave[e] && (distance != '0)
                       && !distance[StampW-1];
     end
   end
 
-  assign held_left = held_ahead | (det_busy_i ? '0 : (held_q & ~start_i));
+  assign held_left = held_ahead | (held_q & drop_i) | (det_busy_i ? '0 : (held_q & ~start_i));
 
+  // The stamp of the next job to leave follows the leaves, and catches up
+  // with the firing count whenever the detector is idle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q       <= '0;
-      fire_stamp_q <= '0;
+      held_q        <= '0;
+      fire_stamp_q  <= '0;
+      leave_stamp_q <= '0;
       for (int e = 0; e < QueueDepth; e++) begin
         stamp_q[e] <= '0;
       end
@@ -312,6 +321,23 @@ module lnt_seq_job
         fire_stamp_q             <= fire_stamp_q + StampW'(1);
         stamp_q[job_q.cfg.entry] <= fire_stamp_q;
       end
+      if (!det_busy_i) begin
+        leave_stamp_q <= fire_stamp_q;
+      end else if (leave != '0) begin
+        leave_stamp_q <= stamp_q[leave_entry] + StampW'(1);
+      end
+    end
+  end
+
+  // The job that leaves the detector next: the oldest held job, or the job
+  // in the register while the detector holds none
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      oldest_held[e] = held_q[e] && (stamp_q[e] == leave_stamp_q);
+    end
+    det_next_o = oldest_held;
+    if (held_q == '0 && job_valid_q) begin
+      det_next_o[job_q.cfg.entry] = 1'b1;
     end
   end
 
@@ -333,7 +359,12 @@ module lnt_seq_job
       abort_hit_i |-> abort_jobbed_i == (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]))
   `LNT_ASSERT(StartHeld_A, (start_i & live_i & ~held_q) == '0)
   `LNT_ASSERT(FireNotHeld_A, (held_set & held_q) == '0)
+  `LNT_ASSERT(OneLeave_A, $onehot0(leave))
+  `LNT_ASSERT(DropHeld_A, (drop_i & ~held_q) == '0)
+  `LNT_ASSERT(LeaveInOrder_A, leave != '0 && held_q[leave_entry] |-> oldest_held[leave_entry])
+  `LNT_ASSERT(OneNext_A, $onehot0(oldest_held))
   `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)
+  `LNT_COVER(DropWithHeldBehind_C, drop_i != '0 && (held_q & ~drop_i) != '0)
   `LNT_COVER(HeldLeftIdle_C, !det_busy_i && (held_q & ~start_i) != '0)
   `LNT_COVER(AbortInDetection_C, abort_hit_i && abort_flush && !(|kill_i))
   `LNT_COVER(ResetFlush_C, det_flush_o && !abort_flush && doomed_i[det_flush_entry_o])

@@ -29,6 +29,7 @@ module fv_lnt_desc_q
     input occ_status_e                   ingress_status_i,
     input logic        [      Depth-1:0] aborted_i,
     input logic        [      Depth-1:0] settle_i,
+    input logic        [      Depth-1:0] det_next_i,
     input logic        [NumContexts-1:0] proc_busy_i,
     input logic        [NumContexts-1:0] ingress_open_i,
     input logic        [NumContexts-1:0] ctx_quiet_i,
@@ -95,6 +96,7 @@ module fv_lnt_desc_q
       .ingress_open_i      (ingress_open_i),
       .aborted_i           (aborted_i),
       .settle_i            (settle_i),
+      .det_next_i          (det_next_i),
       .abort_miss_i        ('0),
       .proc_busy_i         (proc_busy_i),
       .report_start_i      (report_start_i),
@@ -136,6 +138,9 @@ module fv_lnt_desc_q
   occ_cfg_t                   stage_q;
   logic     [      Depth-1:0] retired;
   logic     [      Depth-1:0] resetting_entry;
+  logic     [      Depth-1:0] referred_q;
+  logic     [      Depth-1:0] referred_d;
+  logic     [      Depth-1:0] next_q;
 
   assign retired = u_queue.retired_q;
 
@@ -155,6 +160,31 @@ module fv_lnt_desc_q
     end else begin
       push_q  <= |push_bits;
       stage_q <= stage_cfg_i;
+    end
+  end
+
+  // Units refer to an occasion from its ingress decision until its report
+  // starts, the sequencer settles it or its report is committed
+  always_comb begin
+    referred_d = referred_q & ~settle_i;
+    if (report_start_i) begin
+      referred_d[report_start_entry_i] = 1'b0;
+    end
+    if (data_adv_i) begin
+      referred_d[data_adv_entry_i] = 1'b1;
+    end
+    if (commit_i) begin
+      referred_d[commit_entry_i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      referred_q <= '0;
+      next_q     <= '0;
+    end else begin
+      referred_q <= referred_d;
+      next_q     <= det_next_i;
     end
   end
 
@@ -181,6 +211,7 @@ module fv_lnt_desc_q
       assume (!commit_i || (32'(commit_entry_i) < Depth && live[commit_entry_i] &&
                             started[commit_entry_i]));
       assume ((settle_i & ~((live & ~waiting & ~started) | retired)) == '0);
+      assume ((det_next_i & ~referred_q) == '0);
     end
   end
 
@@ -252,11 +283,16 @@ module fv_lnt_desc_q
   logic slots_partition;
   logic pool_apart;
   logic count_bound;
+  logic free_unreferred;
+  logic next_kept;
 
   assign slots_partition = (owned & free_mask) == '0 && (staging_mask & (owned | free_mask)) == '0
       && (owned | free_mask | staging_mask) == '1;
   assign pool_apart = (retired & live) == '0 && (waiting & ~live) == '0;
   assign count_bound = count <= QuotaW'(Depth);
+  assign free_unreferred = (referred_q & ~live & ~retired) == '0;
+  // The pool sees the job next to leave the detector one cycle late
+  assign next_kept = (u_queue.retire & next_q) == '0;
 
   always @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
@@ -268,6 +304,8 @@ module fv_lnt_desc_q
       assert (count_bound);
       assert (!tags_twice);
       assert (!order_broken);
+      assert (free_unreferred);
+      assert (next_kept);
     end
   end
 
@@ -279,5 +317,7 @@ module fv_lnt_desc_q
   `LNT_ASSERT(CountBound_A, count_bound)
   `LNT_ASSERT(TagsDistinct_A, !tags_twice)
   `LNT_ASSERT(AgeOrder_A, !order_broken)
+  `LNT_ASSERT(FreeUnreferred_A, free_unreferred)
+  `LNT_ASSERT(NextNotRetired_A, next_kept)
 
 endmodule

@@ -220,6 +220,7 @@ module fv_lnt_seq_rpt
       .abort_miss_o        (abort_miss),
       .proc_busy_o         (proc_busy),
       .report_start_i      (header_accept),
+      .report_drop_i       (1'b0),
       .report_start_entry_i(start_entry),
       .commit_i            (commit),
       .commit_entry_i      (commit_entry),
@@ -288,7 +289,8 @@ module fv_lnt_seq_rpt
       .det_flush_o         (det_flush),
       .det_flush_entry_o   (det_flush_entry),
       .det_busy_i          (det_busy),
-      .det_held_o          (det_held)
+      .det_held_o          (det_held),
+      .det_next_o          ()
   );
 
   // The ring is fixed by the parameters, so the reload input stays low

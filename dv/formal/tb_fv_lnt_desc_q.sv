@@ -31,6 +31,7 @@ module tb_fv_lnt_desc_q
   occ_status_e                   ingress_status;
   logic        [      Depth-1:0] aborted;
   logic        [      Depth-1:0] settle;
+  logic        [      Depth-1:0] det_next;
   logic        [NumContexts-1:0] proc_busy;
   logic        [NumContexts-1:0] ingress_open;
   logic        [NumContexts-1:0] ctx_quiet;
@@ -68,6 +69,7 @@ module tb_fv_lnt_desc_q
       .ingress_status_i    (ingress_status),
       .aborted_i           (aborted),
       .settle_i            (settle),
+      .det_next_i          (det_next),
       .proc_busy_i         (proc_busy),
       .ingress_open_i      (ingress_open),
       .ctx_quiet_i         (ctx_quiet),
@@ -182,6 +184,9 @@ module tb_fv_lnt_desc_q
     settle = '0;
     e = pick((decided | retired) & ~((report_start ? Depth'(1) : '0) << report_start_entry));
     if (e >= 0 && $urandom_range(19) == 0) settle[e] = 1'b1;
+    det_next = '0;
+    e = pick(u_harness.referred_q);
+    if (e >= 0 && $urandom_range(2) == 0) det_next[e] = 1'b1;
     aborted = ($urandom_range(9) == 0) ? Depth'($urandom) & live : '0;
     proc_busy = ($urandom_range(3) == 0) ? NumContexts'($urandom) : '0;
     ingress_open = ($urandom_range(3) == 0) ? NumContexts'($urandom) : '0;
@@ -208,6 +213,7 @@ module tb_fv_lnt_desc_q
     ingress_status     = ST_OK;
     aborted            = '0;
     settle             = '0;
+    det_next           = '0;
     proc_busy          = '0;
     ingress_open       = '0;
     ctx_quiet          = '1;

@@ -53,6 +53,7 @@ module tb_lnt_desc_q
   logic       [      Depth-1:0] aborted;
   logic       [      Depth-1:0] settle;
   logic       [      Depth-1:0] det_held;
+  logic       [      Depth-1:0] det_next;
   logic       [NumContexts-1:0] ingress_open;
   logic       [NumContexts-1:0] proc_busy;
   logic                         report_start;
@@ -99,6 +100,7 @@ module tb_lnt_desc_q
       .aborted_i           (aborted),
       .settle_i            (settle),
       .det_held_i          (det_held),
+      .det_next_i          (det_next),
       .abort_miss_i        ('0),
       .proc_busy_i         (proc_busy),
       .report_start_i      (report_start),
@@ -447,6 +449,70 @@ module tb_lnt_desc_q
     finish_entry(other);
   endtask
 
+  // The pool is full when context 1 is reset, and the job of one of its
+  // occasions is the next to leave the detector. The detector drops that
+  // job some cycles into the reset. The reset must end only after the drop,
+  // so that the pushes of the context right after RESETTING falls find the
+  // entry free and are accepted up to the quota.
+  task automatic case_reset_full_pool();
+    localparam int DropDelay = 60;
+    int per_ctx;
+    int held_entry;
+    int reason;
+    int cycles;
+    bit dropped;
+    bit fell_before_drop;
+    per_ctx = Depth / NumContexts;
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int t = 0; t < per_ctx; t++) push_expect(c, 50 + t, Accepted);
+    end
+    expect_eq("pool full before the reset", int'(count), int'(Depth));
+    held_entry = find_entry(1, 50);
+    decide(held_entry);
+    @(negedge clk);
+    det_held[held_entry] = 1'b1;
+    det_next[held_entry] = 1'b1;
+    dropped = 0;
+    fork
+      begin
+        // Detector: the killed job drains and leaves with a drop, which the
+        // sequencer settles in the same cycle and forgets in the next
+        wait (ctx_resetting[1]);
+        repeat (DropDelay) @(negedge clk);
+        settle[held_entry] = 1'b1;
+        @(negedge clk);
+        settle[held_entry] = 1'b0;
+        det_held[held_entry] = 1'b0;
+        det_next[held_entry] = 1'b0;
+        dropped = 1;
+      end
+    join_none
+    reset_context(1);
+    write_root(1, 0, 1);
+    cycles = 0;
+    while (ctx_resetting[1] && cycles < 2 * DropDelay) begin
+      @(negedge clk);
+      cycles++;
+    end
+    fell_before_drop = !dropped;
+    expect_eq("reset ended", int'(ctx_resetting[1]), 0);
+    expect_eq("reset waits for the detector to drop the job", int'(fell_before_drop), 0);
+    expect_eq("dropped entry counted free at the end of the reset",
+              int'(entry_live[held_entry] || u_dut.retired_q[held_entry]), 0);
+    push_cfg(legal_cfg(1, 60), reason);
+    expect_eq("first push after RESETTING falls", reason, Accepted);
+    for (int t = 1; t < per_ctx; t++) push_expect(1, 60 + t, Accepted);
+    expect_eq("pool full again", int'(count), int'(Depth));
+    expect_eq("queue full at the quota", int'(ctx_state[1].queue_full), 1);
+    for (int t = 0; t < per_ctx; t++) finish_entry(find_entry(1, 60 + t));
+    for (int c = 0; c < NumContexts; c++) begin
+      if (c != 1) begin
+        for (int t = 0; t < per_ctx; t++) finish_entry(find_entry(c, 50 + t));
+      end
+    end
+    expect_eq("pool empty after the full-pool reset", int'(count), 0);
+  endtask
+
   // Push of one configuration with its roots written, and the reason checked
   task automatic push_cfg_expect(string what, occ_cfg_t cfg, int want);
     int reason;
@@ -724,6 +790,7 @@ module tb_lnt_desc_q
     aborted = '0;
     settle = '0;
     det_held = '0;
+    det_next = '0;
     ingress_open = '0;
     proc_busy = '0;
     report_start = 1'b0;
@@ -742,6 +809,7 @@ module tb_lnt_desc_q
     case_weight_lock();
     case_quota_full();
     case_reset();
+    case_reset_full_pool();
     if ($test$plusargs("case_adv_reset")) case_adv_in_reset_cycle();
     if ($test$plusargs("case_status_view")) case_status_at_result();
     if ($value$plusargs("cs_vectors=%s", vector_path)) case_cs_set_vectors(vector_path);

@@ -52,7 +52,9 @@ module tb_lnt_seq
   logic           [NumContexts-1:0] abort_miss;
   logic           [NumContexts-1:0] proc_busy;
   logic                             report_start;
+  logic                             report_drop;
   entry_t                           report_start_entry;
+  logic           [ QueueDepth-1:0] det_next;
   logic                             commit;
   entry_t                           commit_entry;
   logic           [            1:0] release_half;
@@ -159,6 +161,7 @@ module tb_lnt_seq
       .abort_miss_o        (abort_miss),
       .proc_busy_o         (proc_busy),
       .report_start_i      (report_start),
+      .report_drop_i       (report_drop),
       .report_start_entry_i(report_start_entry),
       .commit_i            (commit),
       .commit_entry_i      (commit_entry),
@@ -227,7 +230,8 @@ module tb_lnt_seq
       .det_flush_o         (det_flush),
       .det_flush_entry_o   (det_flush_entry),
       .det_busy_i          (det_busy),
-      .det_held_o          (det_held)
+      .det_held_o          (det_held),
+      .det_next_o          (det_next)
   );
 
   // --------------------------------------------------------------------------
@@ -1019,6 +1023,7 @@ module tb_lnt_seq
   bit hold_starts = 0;
   int n_silent = 0;
   int n_left_silent = 0;
+  longint drop_cycle[QueueDepth] = '{default: -1};
 
   // The pool drops the records of a context while it resets, and of a
   // retired entry until its job has entered the detector
@@ -1056,6 +1061,7 @@ module tb_lnt_seq
 
   always @(posedge clk) begin
     report_start <= 1'b0;
+    report_drop  <= 1'b0;
     commit       <= 1'b0;
     det_busy     <= (det_q.size() != 0) || report_open || job_valid;
     if (!rst_n) begin
@@ -1073,12 +1079,17 @@ module tb_lnt_seq
           retired[e] = 0;
           entry_started[e] = 1'b1;
           if (det_held[e]) begin
-            // A job that the detector dropped silently
+            // A job that the detector dropped silently, settled with its drop
             foreach (det_q[i]) begin
               if (det_q[i].job.cfg.entry == entry_t'(e)) begin
                 $fatal(1, "cycle %0d: entry %0d settled with its job in the detector", cycle, e);
               end
             end
+            if (drop_cycle[e] < 0 || longint'(cycle) - drop_cycle[e] > 2) begin
+              $fatal(1, "cycle %0d: entry %0d settled %0d cycles after its drop", cycle, e,
+                     longint'(cycle) - drop_cycle[e]);
+            end
+            drop_cycle[e] = -1;
             n_left_silent++;
           end else begin
             occ_dropped[entry_occ[e]] = 1;
@@ -1157,6 +1168,9 @@ module tb_lnt_seq
           if (!occ_reset[e.occ]) begin
             $fatal(1, "cycle %0d: job of occasion %0d dropped silently", cycle, e.occ);
           end
+          report_drop <= 1'b1;
+          report_start_entry <= e.job.cfg.entry;
+          drop_cycle[e.job.cfg.entry] = longint'(cycle);
           n_silent++;
           finish(e.occ);
         end
@@ -1408,6 +1422,9 @@ module tb_lnt_seq
   // The ingress side ends when no result of the context is presented
   function automatic bit reset_may_end(int ctx);
     if (proc_busy[ctx]) return 0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (det_next[e] && entry_live[e] && occ_ctx[entry_occ[e]] == ctx) return 0;
+    end
     if (result_valid && presented >= 0 && occ_ctx[presented] == ctx) return 0;
     return 1;
   endfunction
@@ -1417,6 +1434,7 @@ module tb_lnt_seq
   // of the context is left in processing
   task automatic reset_context(int ctx);
     int waited;
+    bit blocked;
     @(negedge clk);
     ctx_cmd[ctx].reset = 1'b1;
     @(posedge clk);
@@ -1448,12 +1466,20 @@ module tb_lnt_seq
     @(posedge clk);
     #1ns;
     // An entry still queued for the detector is retired until its header
-    // leaves or the sequencer drops it
+    // leaves or the sequencer drops it. The jobs of the context that the
+    // detector can drop at once are waited for, so an entry is retired only
+    // behind a job or a result of another occasion that is still alive.
+    blocked = (u_dut.fifo_count != 0);
+    foreach (det_q[i]) blocked |= !det_q[i].silent;
     for (int e = 0; e < QueueDepth; e++) begin
       if (entry_live[e] && occ_ctx[entry_occ[e]] == ctx) begin
         entry_live[e] = 1'b0;
         retired[e] = !entry_started[e];
         if (retired[e]) retired_seen++;
+        if (retired[e] && !blocked) begin
+          $fatal(1, "cycle %0d: entry %0d retired with nothing of another occasion ahead", cycle,
+                 e);
+        end
         finish(entry_occ[e]);
       end
     end
