@@ -387,31 +387,53 @@ A context reset takes the following steps:
   detector after the job has left, and its pending bit would then abort the
   next occasion of the entry.
 * The reset ends, and RESETTING falls, once the context has no open occasion
-  at the ingress, no slot, owned half or pending flush in ``lnt_seq``, the
-  writer shows ``ctx_quiet``, and one settle cycle has passed. The entries
-  of the context are then freed, its count becomes zero and its locks are
-  released.
+  at the ingress, no slot, owned half or pending flush in ``lnt_seq``, no
+  job that leaves the detector next (``det_next``), the writer shows
+  ``ctx_quiet``, and one settle cycle has passed. The entries of the
+  context are then freed, its count becomes zero and its locks are
+  released, so they count as free for QUEUE_FULL and the allocation from
+  the first cycle after RESETTING falls.
+* A killed job at the head of the detector queue is drained without
+  records and leaves with ``report_drop`` instead of a report start.
+  ``lnt_seq`` settles its entry in the same cycle, which marks it as
+  started. Every job of the context that is not queued behind a job of
+  another context is therefore gone when the reset ends, and no unit holds
+  its entry any more.
 * An entry whose result or job is still queued behind another context (in
-  the result FIFO, the job register or the detector) is retired at the end
-  instead of freed. It belongs to no context and returns to the pool when
-  ``lnt_seq`` settles it. A result is settled when it is dropped. A job is
-  settled when it is known to have left the detector, which drops it
-  without a report start. While a retired entry of a context has not
+  the result FIFO, the job register, or the detector behind another
+  context's job) is retired at the end instead of freed. It belongs to no
+  context and returns to the pool when ``lnt_seq`` settles it. A result is
+  settled when it is dropped, and a job when the detector drops it or is
+  seen to have passed it. While a retired entry of a context has not
   entered the detector, ``ctx_drop`` stays high for that context, so the
   detector drops that job as well. The drop then falls, because a new
   occasion of the context must not be dropped with it.
 
-``lnt_seq`` stamps every job that enters the detector with a 5-bit count of
-the jobs issued. The detector leaves jobs in issue order, so a report start
-shows that every job stamped earlier has left, and a detector that is not
-busy holds no job. The jobs held at once cover at most 16 consecutive
-stamps, which the fifth bit orders.
+The queue entry is the identity of an occasion in the detector (its job,
+flush and pending bit), in ``lnt_seq`` (its result, job register, flush mask
+and stamp) and in the report path, so an entry is never handed to a new
+descriptor while one of these may still act on the old occasion. A retired
+entry stays out of the allocation and of the pool count for that reason.
 
-Retiring keeps the end of a reset within the bound of the interface
-specification when the detector is busy with another context. The bound
-holds if the writer's part ends within it, which is the writer's own rule.
-The rules that the interface specification leaves open and that the queue
-side decides are listed in the following table.
+``lnt_seq`` stamps every job that enters the detector with a 5-bit count of
+the jobs issued. The detector leaves jobs in issue order, each with a report
+start or a drop, so ``lnt_seq`` counts the stamp of the next job to leave.
+The held entry with that stamp is ``det_next``, and while the detector holds
+no job, the job in the job register is. A report start or a drop shows that
+every job stamped earlier has left, and a detector that is not busy holds no
+job. The jobs held at once cover at most 16 consecutive stamps, which the
+fifth bit orders.
+
+The wait for ``det_next`` is bounded. A killed head drains the records that
+it has buffered at one per cycle (at most 64), and each further killed job
+leaves within a few cycles. At most five jobs of the context can be next in
+turn (four in the detector and one in the job register). ``lnt_desc_q``
+registers the wait per context, so a job that becomes next in the last
+cycle of a reset is retired. Retiring keeps the end of a reset within the
+bound of the interface specification when the detector is busy with another
+context. The bound holds if the writer's part ends within it, which is the
+writer's own rule. The rules that the interface specification leaves open
+and that the queue side decides are listed in the following table.
 
 =============================================== ====================================================
 Case                                            Rule
@@ -419,8 +441,9 @@ Case                                            Rule
 Push of a resetting context, queue full         Refused with DISABLED, ahead of QUEUE_FULL
 Push in the cycle in which the reset ends       Refused with DISABLED, because the push is decided one cycle after its access phase
 Root write while the context is resetting       Counts for the next push
+Job of the context next to leave the detector   Reset ends after the detector drops it, entry freed
 Entry retired and the pool otherwise full       Push refused with QUEUE_FULL until the entry returns
-Retired entry whose job was dropped silently    Returns at a later report start or an idle detector
+Retired entry whose job was dropped silently    Returns with the drop, once the detector reaches it
 Two aborted waiting entries of two contexts     The lower entry enters the processing order first
 First beat of a context before a beam packet    Paced by the oldest waiting entry of its own context
 Weight lock in the push and entry-write cycles  Given by ``lnt_desc_q`` as before the contexts
@@ -439,6 +462,8 @@ entry_older            lnt_desc_q, seq, ingress Age matrix, [i][j] set when entr
 data_adv, entry        ingress, lnt_desc_q      The outcome of the entry is decided
 settle                 lnt_seq, lnt_desc_q      Entries that leave without a report
 det_held               lnt_seq, lnt_desc_q      Entry whose job is in the detector
+det_next               lnt_seq, lnt_desc_q      Entry whose job leaves the detector next
+report_drop            lnt_det, lnt_seq         The head job left without a report start
 det_busy               lnt_det, lnt_seq         The detector holds a job or data
 proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half or pending flush
 ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half

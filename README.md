@@ -157,7 +157,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
 - The access to a context exactly in the first cycle after its reset ends is made only by `top_ctx_edge_*`; the other reset tests land in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
-- An entry whose detector job was dropped by a context reset returns to the pool only when the detector has passed it, so a push can meet QUEUE_FULL for a few hundred cycles after a reset with a full pool (3.7 of `doc/design.rst`).
+- An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool (3.7 of `doc/design.rst`).
 - The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44, and the order proof reaches only the first commit. The sequencer and writer proofs run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
 - `make gls-reset` needs about 8.7 GB in the Icarus elaboration, so it is run alone or where 9 GB are free (11.7).
