@@ -42,6 +42,7 @@ module lnt_seq_job
     input  logic           [QueueDepth-1:0] started_i,
     input  logic           [QueueDepth-1:0] start_i,
     input  logic           [QueueDepth-1:0] drop_i,
+    input  entry_t                          leave_entry_i,
     // abort
     input  logic                            abort_hit_i,
     input  entry_t                          abort_entry_i,
@@ -90,7 +91,6 @@ module lnt_seq_job
   logic     [    StampW-1:0] leave_stamp_q;
   logic     [QueueDepth-1:0] leave;
   logic     [QueueDepth-1:0] oldest_held;
-  entry_t                    leave_entry;
 
   // --------------------------------------------------------------------------
   // Job sources
@@ -283,21 +283,14 @@ module lnt_seq_job
     end
   end
 
+  // A report start and a drop name the head entry on the same port, which
+  // selects the stamp directly
   assign leave = start_i | drop_i;
-
-  always_comb begin
-    leave_entry = '0;
-    for (int e = 0; e < QueueDepth; e++) begin
-      if (leave[e]) begin
-        leave_entry = entry_t'(e);
-      end
-    end
-  end
 
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
       logic [StampW-1:0] distance;
-      distance = stamp_q[leave_entry] - stamp_q[e];
+      distance = stamp_q[leave_entry_i] - stamp_q[e];
       held_ahead[e] = held_q[e] && (leave != '0) && !leave[e] && (distance != '0)
                       && !distance[StampW-1];
     end
@@ -324,7 +317,7 @@ module lnt_seq_job
       if (!det_busy_i) begin
         leave_stamp_q <= fire_stamp_q;
       end else if (leave != '0) begin
-        leave_stamp_q <= stamp_q[leave_entry] + StampW'(1);
+        leave_stamp_q <= stamp_q[leave_entry_i] + StampW'(1);
       end
     end
   end
@@ -359,9 +352,9 @@ module lnt_seq_job
       abort_hit_i |-> abort_jobbed_i == (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]))
   `LNT_ASSERT(StartHeld_A, (start_i & live_i & ~held_q) == '0)
   `LNT_ASSERT(FireNotHeld_A, (held_set & held_q) == '0)
-  `LNT_ASSERT(OneLeave_A, $onehot0(leave))
+  `LNT_ASSERT(OneLeave_A, $onehot0(leave) && (leave == '0 || leave[leave_entry_i]))
   `LNT_ASSERT(DropHeld_A, (drop_i & ~held_q) == '0)
-  `LNT_ASSERT(LeaveInOrder_A, leave != '0 && held_q[leave_entry] |-> oldest_held[leave_entry])
+  `LNT_ASSERT(LeaveInOrder_A, leave != '0 && held_q[leave_entry_i] |-> oldest_held[leave_entry_i])
   `LNT_ASSERT(OneNext_A, $onehot0(oldest_held))
   `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)
   `LNT_COVER(DropWithHeldBehind_C, drop_i != '0 && (held_q & ~drop_i) != '0)
