@@ -427,9 +427,9 @@ fifth bit orders.
 The wait for ``det_next`` is bounded. A killed head drains the records that
 it has buffered at one per cycle (at most 64), and each further killed job
 leaves within a few cycles. At most five jobs of the context can be next in
-turn (four in the detector and one in the job register). ``lnt_desc_q``
-registers the wait per context, so a job that becomes next in the last
-cycle of a reset is retired. Retiring keeps the end of a reset within the
+turn (four in the detector and one in the job register). ``lnt_seq``
+registers ``det_next`` and ``lnt_desc_q`` registers the wait per context,
+so a job that becomes next in the last two cycles of a reset is retired. Retiring keeps the end of a reset within the
 bound of the interface specification when the detector is busy with another
 context. The bound holds if the writer's part ends within it, which is the
 writer's own rule. The rules that the interface specification leaves open

@@ -541,8 +541,8 @@ module lnt_desc_q
   // The detector drops the killed jobs of a resetting context within a few
   // cycles each while they are next to leave, so the reset waits for them
   // and frees their entries. The wait is registered to keep the vector
-  // reduction off the reset path. A job that becomes next one cycle late is
-  // only retired, which is always safe.
+  // reduction off the reset path. A job that becomes next in the last
+  // cycles of a reset is only retired, which is always safe.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       det_next_q <= '0;

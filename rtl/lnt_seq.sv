@@ -734,6 +734,7 @@ module lnt_seq
       .started_i        (entry_started_i | start_bit),
       .start_i          (start_bit),
       .drop_i           (drop_bit),
+      .leave_i          (report_start_i || report_drop_i),
       .leave_entry_i    (report_start_entry_i),
       .abort_hit_i      (abort_hit),
       .abort_entry_i    (abort_entry),

@@ -42,6 +42,7 @@ module lnt_seq_job
     input  logic           [QueueDepth-1:0] started_i,
     input  logic           [QueueDepth-1:0] start_i,
     input  logic           [QueueDepth-1:0] drop_i,
+    input  logic                            leave_i,
     input  entry_t                          leave_entry_i,
     // abort
     input  logic                            abort_hit_i,
@@ -91,6 +92,8 @@ module lnt_seq_job
   logic     [    StampW-1:0] leave_stamp_q;
   logic     [QueueDepth-1:0] leave;
   logic     [QueueDepth-1:0] oldest_held;
+  logic     [QueueDepth-1:0] next_d;
+  logic     [QueueDepth-1:0] next_q;
 
   // --------------------------------------------------------------------------
   // Job sources
@@ -284,15 +287,14 @@ module lnt_seq_job
   end
 
   // A report start and a drop name the head entry on the same port, which
-  // selects the stamp directly
+  // selects the stamp directly. The leaving entry itself is at distance 0.
   assign leave = start_i | drop_i;
 
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
       logic [StampW-1:0] distance;
       distance = stamp_q[leave_entry_i] - stamp_q[e];
-      held_ahead[e] = held_q[e] && (leave != '0) && !leave[e] && (distance != '0)
-                      && !distance[StampW-1];
+      held_ahead[e] = held_q[e] && leave_i && (distance != '0) && !distance[StampW-1];
     end
   end
 
@@ -316,23 +318,35 @@ module lnt_seq_job
       end
       if (!det_busy_i) begin
         leave_stamp_q <= fire_stamp_q;
-      end else if (leave != '0) begin
+      end else if (leave_i) begin
         leave_stamp_q <= stamp_q[leave_entry_i] + StampW'(1);
       end
     end
   end
 
   // The job that leaves the detector next: the oldest held job, or the job
-  // in the register while the detector holds none
+  // in the register while the detector holds none. It is registered, so the
+  // pool sees it one cycle late, which only retires a job that became next
+  // in the last cycle of a reset.
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
       oldest_held[e] = held_q[e] && (stamp_q[e] == leave_stamp_q);
     end
-    det_next_o = oldest_held;
+    next_d = oldest_held;
     if (held_q == '0 && job_valid_q) begin
-      det_next_o[job_q.cfg.entry] = 1'b1;
+      next_d[job_q.cfg.entry] = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+    end else begin
+      next_q <= next_d;
+    end
+  end
+
+  assign det_next_o = next_q;
 
   assign det_held_o = held_q;
   assign det_left_o = held_left;
@@ -352,9 +366,10 @@ module lnt_seq_job
       abort_hit_i |-> abort_jobbed_i == (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]))
   `LNT_ASSERT(StartHeld_A, (start_i & live_i & ~held_q) == '0)
   `LNT_ASSERT(FireNotHeld_A, (held_set & held_q) == '0)
-  `LNT_ASSERT(OneLeave_A, $onehot0(leave) && (leave == '0 || leave[leave_entry_i]))
+  `LNT_ASSERT(OneLeave_A, $onehot0(leave)
+              && (leave != '0) == leave_i && (!leave_i || leave[leave_entry_i]))
   `LNT_ASSERT(DropHeld_A, (drop_i & ~held_q) == '0)
-  `LNT_ASSERT(LeaveInOrder_A, leave != '0 && held_q[leave_entry_i] |-> oldest_held[leave_entry_i])
+  `LNT_ASSERT(LeaveInOrder_A, leave_i && held_q[leave_entry_i] |-> oldest_held[leave_entry_i])
   `LNT_ASSERT(OneNext_A, $onehot0(oldest_held))
   `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)
   `LNT_COVER(DropWithHeldBehind_C, drop_i != '0 && (held_q & ~drop_i) != '0)

@@ -476,15 +476,17 @@ module tb_lnt_desc_q
     fork
       begin
         // Detector: the killed job drains and leaves with a drop, which the
-        // sequencer settles in the same cycle and forgets in the next
+        // sequencer settles in the same cycle, forgets in the next and
+        // stops naming as next one cycle later
         wait (ctx_resetting[1]);
         repeat (DropDelay) @(negedge clk);
         settle[held_entry] = 1'b1;
         @(negedge clk);
         settle[held_entry] = 1'b0;
         det_held[held_entry] = 1'b0;
-        det_next[held_entry] = 1'b0;
         dropped = 1;
+        @(negedge clk);
+        det_next[held_entry] = 1'b0;
       end
     join_none
     reset_context(1);
