@@ -41,6 +41,9 @@ module lnt_seq_job
     input  logic           [QueueDepth-1:0] live_i,
     input  logic           [QueueDepth-1:0] started_i,
     input  logic           [QueueDepth-1:0] start_i,
+    input  logic           [QueueDepth-1:0] drop_i,
+    input  logic                            leave_i,
+    input  entry_t                          leave_entry_i,
     // abort
     input  logic                            abort_hit_i,
     input  entry_t                          abort_entry_i,
@@ -55,7 +58,8 @@ module lnt_seq_job
     output logic                            det_wake_o,
     input  logic                            det_busy_i,
     output logic           [QueueDepth-1:0] det_held_o,
-    output logic           [QueueDepth-1:0] det_left_o
+    output logic           [QueueDepth-1:0] det_left_o,
+    output logic           [QueueDepth-1:0] det_next_o
 );
 
   localparam int unsigned NumHalves = 2;
@@ -85,7 +89,11 @@ module lnt_seq_job
   logic     [QueueDepth-1:0] held_left;
   logic     [    StampW-1:0] fire_stamp_q;
   logic     [    StampW-1:0] stamp_q         [QueueDepth];
-  entry_t                    start_entry;
+  logic     [    StampW-1:0] leave_stamp_q;
+  logic     [QueueDepth-1:0] leave;
+  logic     [QueueDepth-1:0] oldest_held;
+  logic     [QueueDepth-1:0] next_d;
+  logic     [QueueDepth-1:0] next_q;
 
   // --------------------------------------------------------------------------
   // Job sources
@@ -266,12 +274,11 @@ module lnt_seq_job
   // Jobs held by the detector
   // --------------------------------------------------------------------------
 
-  // The detector drops a job of a resetting context without a report start,
-  // so its entry would never be seen to leave. Every fired job is therefore
-  // stamped in firing order. A report start proves that every job fired
-  // before it has left, and an idle detector that all have left. Held
-  // entries span at most 16 consecutive stamps, so one extra stamp bit
-  // orders them modulo the counter.
+  // Every fired job is stamped in firing order and leaves the detector in
+  // that order, with a report start or, if a context reset silenced it, a
+  // drop. Either proves that every job fired before it has left, and an idle
+  // detector that all have left. Held entries span at most 16 consecutive
+  // stamps, so one extra stamp bit orders them modulo the counter.
   always_comb begin
     held_set = '0;
     if (job_fire) begin
@@ -279,30 +286,27 @@ module lnt_seq_job
     end
   end
 
-  always_comb begin
-    start_entry = '0;
-    for (int e = 0; e < QueueDepth; e++) begin
-      if (start_i[e]) begin
-        start_entry = entry_t'(e);
-      end
-    end
-  end
+  // A report start and a drop name the head entry on the same port, which
+  // selects the stamp directly. The leaving entry itself is at distance 0.
+  assign leave = start_i | drop_i;
 
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
       logic [StampW-1:0] distance;
-      distance = stamp_q[start_entry] - stamp_q[e];
-      held_ahead[e] = held_q[e] && (start_i != '0) && !start_i[e] && (distance != '0)
-                      && !distance[StampW-1];
+      distance = stamp_q[leave_entry_i] - stamp_q[e];
+      held_ahead[e] = held_q[e] && leave_i && (distance != '0) && !distance[StampW-1];
     end
   end
 
-  assign held_left = held_ahead | (det_busy_i ? '0 : (held_q & ~start_i));
+  assign held_left = held_ahead | (held_q & drop_i) | (det_busy_i ? '0 : (held_q & ~start_i));
 
+  // The stamp of the next job to leave follows the leaves, and catches up
+  // with the firing count whenever the detector is idle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q       <= '0;
-      fire_stamp_q <= '0;
+      held_q        <= '0;
+      fire_stamp_q  <= '0;
+      leave_stamp_q <= '0;
       for (int e = 0; e < QueueDepth; e++) begin
         stamp_q[e] <= '0;
       end
@@ -312,8 +316,37 @@ module lnt_seq_job
         fire_stamp_q             <= fire_stamp_q + StampW'(1);
         stamp_q[job_q.cfg.entry] <= fire_stamp_q;
       end
+      if (!det_busy_i) begin
+        leave_stamp_q <= fire_stamp_q;
+      end else if (leave_i) begin
+        leave_stamp_q <= stamp_q[leave_entry_i] + StampW'(1);
+      end
     end
   end
+
+  // The job that leaves the detector next: the oldest held job, or the job
+  // in the register while the detector holds none. It is registered, so the
+  // pool sees it one cycle late, which only retires a job that became next
+  // in the last cycle of a reset.
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      oldest_held[e] = held_q[e] && (stamp_q[e] == leave_stamp_q);
+    end
+    next_d = oldest_held;
+    if (held_q == '0 && job_valid_q) begin
+      next_d[job_q.cfg.entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+    end else begin
+      next_q <= next_d;
+    end
+  end
+
+  assign det_next_o = next_q;
 
   assign det_held_o = held_q;
   assign det_left_o = held_left;
@@ -333,7 +366,13 @@ module lnt_seq_job
       abort_hit_i |-> abort_jobbed_i == (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]))
   `LNT_ASSERT(StartHeld_A, (start_i & live_i & ~held_q) == '0)
   `LNT_ASSERT(FireNotHeld_A, (held_set & held_q) == '0)
+  `LNT_ASSERT(OneLeave_A, $onehot0(leave)
+              && (leave != '0) == leave_i && (!leave_i || leave[leave_entry_i]))
+  `LNT_ASSERT(DropHeld_A, (drop_i & ~held_q) == '0)
+  `LNT_ASSERT(LeaveInOrder_A, leave_i && held_q[leave_entry_i] |-> oldest_held[leave_entry_i])
+  `LNT_ASSERT(OneNext_A, $onehot0(oldest_held))
   `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)
+  `LNT_COVER(DropWithHeldBehind_C, drop_i != '0 && (held_q & ~drop_i) != '0)
   `LNT_COVER(HeldLeftIdle_C, !det_busy_i && (held_q & ~start_i) != '0)
   `LNT_COVER(AbortInDetection_C, abort_hit_i && abort_flush && !(|kill_i))
   `LNT_COVER(ResetFlush_C, det_flush_o && !abort_flush && doomed_i[det_flush_entry_o])
