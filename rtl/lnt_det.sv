@@ -225,9 +225,12 @@ module lnt_det #(
     end
   end
 
+  // The offset from the head wraps in SlotW bits before it meets the count
   always_comb begin
     for (int s = 0; s < JobSlots; s++) begin
-      slot_valid[s] = (SlotW + 1)'(SlotW'(s) - head_q) < count_q;
+      logic [SlotW-1:0] offset;
+      offset        = SlotW'(s) - head_q;
+      slot_valid[s] = {1'b0, offset} < count_q;
     end
   end
 

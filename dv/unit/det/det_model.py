@@ -940,6 +940,29 @@ def scenario(name, seed, lanes):
         late["reset_end"] = 50
         peak_job(b, 0x07)
         peak_job(b, 0x15, after_reports=2)
+    elif name == "flush_wrapped":
+        # Three failed jobs and the target fill the queue behind the first
+        # report while records are held, so the target sits in slot 0 below
+        # the head when the flush comes
+        peak_job(b, 0x02)
+        for tag, status in ((0x0A, ST_TIMEOUT), (0x0B, ST_ROW_DUP), (0x0C, ST_TIMEOUT)):
+            b.job(tag=tag, status=status)
+        target = peak_job(b, 0x0D)
+        target.update(flush=(128 + 20, 40), flush_wait=1)
+        peak_job(b, 0x0E)
+        b.hold = (1, 3000)
+    elif name == "reset_wrapped":
+        # As flush_wrapped, with a reset of context 1 instead of the flush.
+        # Its job in slot 0 leaves silently, and a later occasion of context
+        # 1 takes the same entry.
+        peak_job(b, 0x02)
+        for tag, status in ((0x0A, ST_TIMEOUT), (0x0B, ST_ROW_DUP), (0x0C, ST_TIMEOUT)):
+            b.job(tag=tag, status=status)
+        killed = peak_job(b, 0x1D, silent=True)
+        killed.update(reset=(128 + 20, 40), reset_end=50)
+        peak_job(b, 0x0E)
+        peak_job(b, 0x1D, after_reports=5)
+        b.hold = (1, 3000)
     elif name == "full_scale":
         # The largest legal profile: 192 transforms of -2^17 in both parts
         job = b.job(lra=0, ncs=13, shifts=8, preambles=64, window=2, threshold=255)
