@@ -116,6 +116,7 @@ module lnt_det #(
   logic take_ready;
   logic drop_ready;
   logic take;
+  logic bank_open;
   logic acc_open_q;
   logic acc_bank_q;
   logic first_xf_q;
@@ -188,6 +189,8 @@ module lnt_det #(
   logic scan_restricted_q;
   logic scan_sel;
   logic scan_start;
+  logic scan_ready;
+  logic head_resetting;
   logic scan_kill;
   logic scan_busy;
   logic scan_done;
@@ -394,6 +397,9 @@ module lnt_det #(
       (!acc_valid && entered_beat));
   assign in_ready_o = take_ready || drop_ready;
   assign take = in_valid_i && take_ready;
+  // A beat taken in the cycle that kills its job opens no bank. A reset kill
+  // does not stall the input, because that would put the kill on in_ready_o.
+  assign bank_open = take && !acc_open_q && !kill[acc_q];
   assign root_close = take && in_last_i && in_meta_i.last_of_root;
   assign acc_restricted = (job_q[acc_q].cfg.cs_set != CS_UNRESTRICTED);
 
@@ -427,7 +433,7 @@ module lnt_det #(
       acc_bank_q <= 1'b0;
       first_xf_q <= 1'b0;
     end else begin
-      if (take && !acc_open_q) begin
+      if (bank_open) begin
         acc_open_q <= 1'b1;
         first_xf_q <= 1'b1;
       end
@@ -513,7 +519,7 @@ module lnt_det #(
         bank_info_q[b]  <= '0;
       end else if (bank_state_q[b] != BankFree && kill[bank_info_q[b].slot]) begin
         bank_state_q[b] <= BankFree;
-      end else if (take && !acc_open_q && acc_bank_q == 1'(b)) begin
+      end else if (bank_open && acc_bank_q == 1'(b)) begin
         bank_state_q[b] <= BankAcc;
         bank_info_q[b]  <= '{slot: acc_q, root: in_meta_i.root, last: 1'b0};
       end else if (root_close && acc_bank_q == 1'(b)) begin
@@ -593,10 +599,16 @@ module lnt_det #(
   assign head_job = job_q[head_q];
   assign head_restricted = (head_job.cfg.cs_set != CS_UNRESTRICTED);
   assign scan_sel = (bank_state_q[older_q] == BankFull) ? older_q : !older_q;
-  assign scan_start = !scan_busy && (bank_state_q[scan_sel] == BankFull) &&
+  assign scan_ready = !scan_busy && (bank_state_q[scan_sel] == BankFull) &&
       (count_q != '0) && (bank_info_q[scan_sel].slot == head_q) && !inflight[scan_sel] &&
       report_idle && !head_complete_q && !flush_now &&
       (!head_restricted || plan_complete[scan_sel]);
+  // A scan never starts for a head that a context reset kills in the same
+  // cycle, as the kill frees its bank. With the report idle that kill is just
+  // the reset of the head context, which is taken instead of reset_kill to
+  // keep the report handshake off the start.
+  assign head_resetting = resetting[head_job.cfg.ctx] && !silent_q[head_q];
+  assign scan_start = scan_ready && !head_resetting;
   assign scan_kill = (bank_state_q[scan_bank_q] == BankScan) && kill[bank_info_q[scan_bank_q].slot];
   assign plain_start = scan_start && !head_restricted;
   assign rs_start = scan_start && head_restricted;
@@ -790,6 +802,7 @@ module lnt_det #(
   `LNT_ASSERT(ExponentOrder_A, take |-> in_meta_i.exp_lane0 <= acc_exp_max)
   `LNT_ASSERT(LongMatchesJob_A, take |-> in_long_i == (acc_lra == LRA_839))
   `LNT_ASSERT(RootStartsTransform_A, take && !acc_open_q |-> in_first_i)
+  `LNT_ASSERT(NoScanOfKilledHead_A, scan_start |-> !kill[head_q])
   `LNT_ASSERT(OneScan_A, !(plain_busy && rs_busy))
   `LNT_ASSERT(PlanMatchesRoot_A, rs_start |-> plan_root[scan_sel] == bank_info_q[scan_sel].root)
   `LNT_ASSERT(RestrictedLong_A, take && acc_restricted |-> acc_lra == LRA_839)
@@ -817,6 +830,8 @@ module lnt_det #(
       ReusedEntryDropped_C,
       in_valid_i && drop_ready && !acc_valid && job_valid_i && (job_i.cfg.entry == in_meta_i.entry))
   `LNT_COVER(ResetKill_C, reset_kill != '0)
+  `LNT_COVER(KillMeetsOpen_C, take && !acc_open_q && kill[acc_q])
+  `LNT_COVER(KillMeetsScanStart_C, scan_ready && kill[head_q])
   `LNT_COVER(SilentHeadPopped_C, job_pop && silent_q[head_q])
 
 endmodule

@@ -156,7 +156,8 @@ module lnt_det_plan
   // --------------------------------------------------------------------------
 
   // The k-th PLAN_ROOT of an occasion goes with the k-th root of transforms,
-  // which fills bank acc_bank_i when k equals the count of closed roots
+  // which fills bank acc_bank_i when k equals the count of closed roots. A
+  // root taken in the cycle that kills its job fills no bank.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       planned_q <= '0;
@@ -183,7 +184,7 @@ module lnt_det_plan
         filled_q[b] <= '0;
       end else if (valid_q[b] && kill_i[root_q[b].slot]) begin
         valid_q[b] <= 1'b0;
-      end else if (root_write) begin
+      end else if (root_write && !kill_i[acc_slot_i]) begin
         valid_q[b]  <= 1'b1;
         filled_q[b] <= '0;
       end else if (zone_write) begin

@@ -37,6 +37,11 @@ CS_TYPE_B = 2
 PLAN_ROOT = 0
 PLAN_ZONE = 1
 PLAN_END = 2
+# Reset delays of the sweep in cycles after the first beat of the killed job,
+# around the second bank open and first scan start, and around the end of the
+# first scan, where the third root opens its bank as the second scan starts
+SWEEP_DELAYS = list(range(60, 80)) + list(range(418, 442))
+SWEEP_RS_DELAYS = list(range(893, 917))
 
 
 # ----------------------------------------------------------------------------
@@ -195,6 +200,7 @@ class Builder:
             "reset_end": None,
             "silent": False,
             "reset_hold": 0,
+            "sweep": None,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -388,7 +394,7 @@ class Builder:
         lines = []
         if self.hold is not None:
             lines.append("H %d %d" % self.hold)
-        for job in self.jobs:
+        for job_index, job in enumerate(self.jobs):
             if job["threshold"] is None:
                 job["threshold"] = 0
             lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
@@ -399,6 +405,10 @@ class Builder:
                 job["reset_hold"]))
             if job["cs_set"] and job["status"] == ST_OK:
                 lines += self.plan_lines(job)
+            if job["sweep"] is not None:
+                # Reset of the context a delay after the first beat of the job
+                lines.append("S %d %d %d %d" % (((job["tag"] >> 4) % 4, job_index) +
+                                                job["sweep"]))
         beats = []
         for job_index, job in enumerate(self.jobs):
             if job["status"] != ST_OK:
@@ -751,6 +761,18 @@ def rs_scenario(b, name):
         rs_random_job(b, CS_TYPE_A, preambles=64, roots=[root_of(50, 0)])
         b.restricted_job([4], 137, CS_TYPE_B, preambles=1)
         random_jobs(b, 1, 1, 1, 1)
+    elif name == "rs_reset_sweep":
+        # As reset_sweep with restricted jobs, where the plan of the third
+        # root waits for the plan bank of the first, so a kill near the end of
+        # the first scan also meets the root item that fills that plan bank
+        for episode, delay in enumerate(SWEEP_RS_DELAYS):
+            killed = b.restricted_job((3, 6, 4), 46, CS_TYPE_A, preambles=16, window=2,
+                                      tag=0x11 + 2 * (episode % 2), silent=True,
+                                      after_reports=episode, sweep=(delay, 8))
+            for index in range(3):
+                b.rs_root(killed, index, peaks=rs_peaks(b, killed, index, 2))
+            rs_random_job(b, CS_TYPE_A, roots=(3, 6, 4), ncs=46, preambles=16,
+                          tag=0x04 + 2 * (episode % 2))
     elif name == "rs_flush":
         # Flushes while the plan of the occasion is half delivered
         rs_random_job(b, CS_TYPE_A, preambles=64)
@@ -963,6 +985,18 @@ def scenario(name, seed, lanes):
         peak_job(b, 0x0E)
         peak_job(b, 0x1D, after_reports=5)
         b.hold = (1, 3000)
+    elif name == "reset_sweep":
+        # Per episode a job of context 1 with three roots, so that its third
+        # root waits for the bank of the first, is killed by a reset at one of
+        # the delays. The job of context 0 behind it must be reported alone.
+        for episode, delay in enumerate(SWEEP_DELAYS):
+            killed = b.job(tag=0x11 + 2 * (episode % 2), lra=0, ncs=13, shifts=8, preambles=24,
+                           window=2, threshold=64 * 256, silent=True, after_reports=episode,
+                           sweep=(delay, 8))
+            for _ in range(3):
+                zones = b.rng.sample(range(8), 3)
+                b.root(killed, pairs=1, peaks=[place(b, killed, zone, "any") for zone in zones])
+            peak_job(b, 0x04 + 2 * (episode % 2))
     elif name == "full_scale":
         # The largest legal profile: 192 transforms of -2^17 in both parts
         job = b.job(lra=0, ncs=13, shifts=8, preambles=64, window=2, threshold=255)

@@ -13,6 +13,9 @@ module tb_lnt_det #(
   localparam int unsigned Samples = SamplesPerBeat;
   // Order numbers start close to the wrap of their modulo-2^16 count
   localparam int unsigned OrderOffset = 65500;
+  // Full state of a detector profile bank, which Verilator cannot reach by
+  // a hierarchical name of the enumeration in every build
+  localparam logic [1:0] BankFull = 2'd2;
 
   typedef struct {
     det_job_t job;
@@ -27,6 +30,13 @@ module tb_lnt_det #(
     int         wait_flushes;
     int         job;
   } plan_entry_t;
+
+  typedef struct {
+    context_t ctx;
+    int       job;
+    int       delay;
+    int       length;
+  } sweep_item_t;
 
   typedef struct {
     bit                  flush;
@@ -88,6 +98,7 @@ module tb_lnt_det #(
   job_item_t jobs[$];
   beat_item_t beats[$];
   plan_entry_t plans[$];
+  sweep_item_t sweeps[$];
   logic [128:0] expected[$];
   string test_name;
   string stim_path;
@@ -125,6 +136,9 @@ module tb_lnt_det #(
   int unsigned scan_max = 0;
   int unsigned scans = 0;
   longint unsigned scan_total = 0;
+  int unsigned kill_open_hits = 0;
+  int unsigned kill_scan_hits = 0;
+  int unsigned kill_plan_hits = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -251,6 +265,14 @@ module tb_lnt_det #(
         item.wait_jobs = values[3];
         item.job = values[4];
         beats.push_back(item);
+      end else if (kind == "S") begin
+        sweep_item_t item;
+        code = $fscanf(fd, "%d %d %d %d", values[0], values[1], values[2], values[3]);
+        item.ctx = context_t'(values[0]);
+        item.job = values[1];
+        item.delay = values[2];
+        item.length = values[3];
+        sweeps.push_back(item);
       end else if (kind == "W") begin
         beat_item_t item;
         code = $fscanf(fd, "%d %d", values[0], values[1]);
@@ -472,9 +494,47 @@ module tb_lnt_det #(
     beats_done = 1'b1;
   endtask
 
+  // Context resets timed from the first accepted beat of a job, while the
+  // beats keep flowing, so that a sweep of the delay meets every event of
+  // the detector in the cycle of the kill
+  task automatic drive_sweeps();
+    foreach (sweeps[i]) begin
+      do @(negedge clk);
+      while (!(in_valid && in_ready && in_meta.order == jobs[sweeps[i].job].job.cfg.order));
+      repeat (sweeps[i].delay) @(negedge clk);
+      ctx_resetting[sweeps[i].ctx] = 1'b1;
+      resets_issued++;
+      repeat (sweeps[i].length) @(negedge clk);
+      ctx_resetting[sweeps[i].ctx] = 1'b0;
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
+
+  // Kill cycles that meet a bank open, a scan start or a root item of the
+  // killed job. A scan is due when the head could start one, whether or not
+  // the kill holds it back.
+  logic scan_due;
+
+  assign scan_due = !u_dut.scan_busy && (u_dut.bank_state_q[u_dut.scan_sel] == BankFull) &&
+      (u_dut.count_q != '0) && (u_dut.bank_info_q[u_dut.scan_sel].slot == u_dut.head_q) &&
+      !u_dut.inflight[u_dut.scan_sel] && u_dut.report_idle && !u_dut.head_complete_q &&
+      !u_dut.flush_now && (!u_dut.head_restricted || u_dut.plan_complete[u_dut.scan_sel]);
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.reset_kill != '0) begin
+      if (u_dut.acc_valid && u_dut.reset_kill[u_dut.acc_q] && in_valid && u_dut.own_beat &&
+          !u_dut.acc_open_q && u_dut.bank_ok) begin
+        kill_open_hits++;
+      end
+      if (scan_due && u_dut.reset_kill[u_dut.head_q]) kill_scan_hits++;
+      if (u_dut.u_plan.take && plan_item.kind == PLAN_ROOT && u_dut.reset_kill[u_dut.acc_q])
+        kill_plan_hits++;
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
@@ -607,6 +667,7 @@ module tb_lnt_det #(
       drive_jobs();
       drive_beats();
       drive_plans();
+      drive_sweeps();
       begin
         wait (beats_done && expected.size() == 0);
       end
@@ -626,6 +687,15 @@ module tb_lnt_det #(
     end
     if (stalls > max_stalls) $fatal(1, "input stalled %0d cycles", stalls);
     if (records_seen != 0 && race_flushes == 0) $fatal(1, "no flush raced a header");
+    if (sweeps.size() != 0) begin
+      bit restricted;
+      restricted = 1'b0;
+      foreach (sweeps[i]) restricted |= (jobs[sweeps[i].job].job.cfg.cs_set != CS_UNRESTRICTED);
+      $display("%s: %0d kills met a bank open, %0d a scan start, %0d a root item", test_name,
+               kill_open_hits, kill_scan_hits, kill_plan_hits);
+      if (kill_open_hits == 0 || kill_scan_hits == 0 || (restricted && kill_plan_hits == 0))
+        $fatal(1, "reset sweep missed its events");
+    end
     $display("%s: %0d flushes raced a header, %0d met a held header", test_name, race_flushes,
              header_flushes);
     if (max_scan != 0 && scan_max > max_scan) begin
