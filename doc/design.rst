@@ -489,8 +489,10 @@ halted or disabled.
 Every ring has its own copies of base, size and consumer index, its
 producer index, room, halt and pending reload. The writer works on one report
 at a time, with the bursts, the four outstanding addresses and the producer
-update of the single ring before contexts. The data channel reads the
-records from the store slot of the report. At the commit the producer index
+update of the single ring before contexts. Each burst is queued for the
+data channel in the cycle its address is presented, and the data channel
+reads its records from the store slot of the report and offers them without
+waiting for AWREADY. At the commit the producer index
 of the ring advances, the slot empties and ``commit_o`` with
 ``commit_entry_o`` frees the queue entry. On a SLVERR or DECERR the writer
 issues nothing more, collects the outstanding responses, halts only that

@@ -144,6 +144,7 @@ module lnt_rpt #(
   logic        [             7:0] awlen_q;
   logic        [      BeatsW-1:0] aw_beats_q;
   logic        [  StoreAddrW-1:0] aw_store_addr_q;
+  logic                           aw_new_q;
   logic                           aw_accept;
 
   // Responses
@@ -514,7 +515,9 @@ module lnt_rpt #(
       awlen_q         <= '0;
       aw_beats_q      <= '0;
       aw_store_addr_q <= '0;
+      aw_new_q        <= 1'b0;
     end else begin
+      aw_new_q <= issue;
       if (issue) begin
         awvalid_q       <= 1'b1;
         awaddr_q        <= plan_addr_q;
@@ -540,6 +543,8 @@ module lnt_rpt #(
   // Data channel
   // --------------------------------------------------------------------------
 
+  // A burst is queued for its data beats in the cycle its address is
+  // presented, so WVALID never waits for AWREADY
   lnt_rpt_wdata #(
       .BufAddrW(StoreAddrW),
       .BeatsW  (BeatsW),
@@ -547,7 +552,7 @@ module lnt_rpt #(
   ) u_wdata (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cmd_valid_i   (aw_accept),
+      .cmd_valid_i   (aw_new_q),
       .cmd_addr_i    (aw_store_addr_q),
       .cmd_beats_i   (aw_beats_q),
       .idle_o        (wdata_idle),
@@ -612,6 +617,7 @@ module lnt_rpt #(
   `LNT_ASSERT(OnePick_A, $onehot0(pick))
   `LNT_ASSERT(PickWhenEligible_A, state_q == S_IDLE && eligible != '0 && settled == '1 |-> start)
   `LNT_ASSERT(NoIssueWhileDropping_A, dropping_q |-> !issue)
+  `LNT_ASSERT(DataWithAddress_A, aw_new_q |-> m_axi_awvalid_o)
   `LNT_ASSERT(CommitNotDropped_A, commit_o |-> !dropping_q && !error_q)
   `LNT_ASSERT(HaltedNotPicked_A, start |-> !halted_q[pick_ctx])
   `LNT_ASSERT(ContextInRange_A, 32'(sel_ctx_q) < NumContexts)

@@ -11,7 +11,7 @@ module lnt_rpt_wdata #(
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    // burst commands, one per accepted address
+    // burst commands, one per issued burst
     input  logic                               cmd_valid_i,
     input  logic [               BufAddrW-1:0] cmd_addr_i,
     input  logic [                 BeatsW-1:0] cmd_beats_i,

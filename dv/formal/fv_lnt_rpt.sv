@@ -654,7 +654,8 @@ module fv_lnt_rpt
     start_quiet = state == StateIdle && u_rpt.u_store.live_q && !u_rpt.u_store.write_valid_q
         && u_rpt.sel_ctx_q == '0 && !u_rpt.dropping_q && !u_rpt.error_q
         && !u_rpt.reload_pending_q[0] && !u_rpt.halted_q[0] && !u_rpt.ring_full_q[0]
-        && !u_rpt.bus_error_q[0] && !u_rpt.awvalid_q && u_rpt.outstanding_q == '0
+        && !u_rpt.bus_error_q[0] && !u_rpt.awvalid_q && !u_rpt.aw_new_q
+        && u_rpt.outstanding_q == '0
         && u_rpt.u_store.head_valid_o == '0
         && u_rpt.u_store.gen_order[0].u_order.count_q == '0
         && u_rpt.u_store.gen_order[0].u_order.read_ptr_q

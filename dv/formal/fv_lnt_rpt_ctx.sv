@@ -633,7 +633,7 @@ module fv_lnt_rpt_ctx
   always_comb begin
     start_quiet = 3'(u_rpt.state_q) == 3'd0 && u_rpt.u_store.live_q
         && !u_rpt.u_store.write_valid_q && !u_rpt.dropping_q && !u_rpt.error_q
-        && !u_rpt.awvalid_q && u_rpt.outstanding_q == '0
+        && !u_rpt.awvalid_q && !u_rpt.aw_new_q && u_rpt.outstanding_q == '0
         && u_rpt.u_store.head_valid_o == '0 && u_rpt.u_store.ctx_quiet_o == '1
         && u_rpt.u_wdata.u_cmd_fifo.count_q == '0
         && u_rpt.u_wdata.u_cmd_fifo.read_ptr_q == u_rpt.u_wdata.u_cmd_fifo.write_ptr_q

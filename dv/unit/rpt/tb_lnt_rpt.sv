@@ -144,6 +144,8 @@ module tb_lnt_rpt;
   int unsigned order_checked;
   bit debug;
   bit prod_at_report;
+  bit aw_after_w;
+  bit w_after_aw;
 
   // Report source and the reports in flight
   report_t pending_q[$];
@@ -264,11 +266,24 @@ module tb_lnt_rpt;
   resp_t b_q[$];
   int unsigned beat_index;
   int unsigned b_wait;
+  logic awready_q;
+  logic wready_q;
+  logic w_ahead_q;
+  int unsigned w_credit;
+
+  // A memory may wait for the data of a burst before it takes the address,
+  // so AWREADY is high only while WVALID is high or beats wait for their
+  // address (w_ahead_q). It may also take data only for a burst whose
+  // address it has (w_credit).
+  assign awready = awready_q && (!aw_after_w || wvalid || w_ahead_q);
+  assign wready  = wready_q && (!w_after_aw || w_credit != 0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      awready <= 1'b0;
-      wready <= 1'b0;
+      awready_q <= 1'b0;
+      wready_q <= 1'b0;
+      w_ahead_q <= 1'b0;
+      w_credit <= 0;
       bvalid <= 1'b0;
       bresp <= '0;
       bid <= '0;
@@ -308,14 +323,15 @@ module tb_lnt_rpt;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
       end
-      awready <= $urandom_range(99) >= aw_stall;
+      awready_q <= $urandom_range(99) >= aw_stall;
+      w_credit  <= w_credit + int'(awvalid && awready) - int'(wvalid && wready && wlast);
 
       // Data channel
       if (wvalid && wready) begin
         if (wstrb != '1) fail("partial write strobes");
         w_q.push_back({wlast, wdata});
       end
-      wready <= !w_hold && $urandom_range(99) >= w_stall;
+      wready_q <= !w_hold && $urandom_range(99) >= w_stall;
 
       // Write beats into memory once the address is known
       while (aw_q.size() != 0 && w_q.size() != 0) begin
@@ -352,6 +368,7 @@ module tb_lnt_rpt;
           burst_count++;
         end
       end
+      w_ahead_q <= w_q.size() != 0;
 
       // Response channel
       if (bvalid && bready) begin
@@ -635,6 +652,8 @@ module tb_lnt_rpt;
     cycle = 0;
     debug = $test$plusargs("debug");
     prod_at_report = $test$plusargs("prod_at_report");
+    w_after_aw = $test$plusargs("w_after_aw");
+    aw_after_w = w_after_aw || $test$plusargs("aw_after_w");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
     resetting = '0;
