@@ -444,6 +444,7 @@ proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half o
 ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half
 ctx_resetting          lnt_desc_q, seq, ingress Context reset in progress (RESETTING)
 ctx_drop               lnt_desc_q, lnt_rpt      Drop records of the context
+ctx_reset              lnt_regs, lnt_rpt        Reset pulse of the context, one cycle ahead of ctx_drop
 waiting_aborted        lnt_desc_q, top          Wakes the ingress for an aborted waiting entry
 ====================== ======================== ===================================================
 
@@ -500,8 +501,12 @@ ring and returns the report to its slot as complete, where the halt keeps it
 from being taken. A resume clears the halt and the report is written again
 from its first record.
 
-While ``ctx_resetting_i[c]`` is high the store drops every record of
-context ``c``, empties its slots that are not in writing and flushes its
+A context reset reaches the writer as the register file pulse
+``ctx_reset_i[c]`` in the cycle after the access phase, followed by the held
+state ``ctx_resetting_i[c]``, so the writer counts the context as resetting
+from the same cycle as ``STATUS.RESETTING``. The pick and the ``busy`` field
+use the held state alone, because the ring enable falls with the pulse.
+While either is high the store drops every record of context ``c``, empties its slots that are not in writing and flushes its
 order list, and the writer clears the producer index, the halt and the
 pending reload of ring ``c``. If the writer holds a report of ``c``, it
 issues no further burst, sends the data beats of the bursts already issued,

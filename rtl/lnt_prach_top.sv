@@ -109,6 +109,7 @@ module lnt_prach_top
   ctx_state_t                       ctx_state          [    Contexts];
   ctx_mask_t                        ctx_resetting;
   ctx_mask_t                        ctx_drop;
+  ctx_mask_t                        ctx_reset;
   ctx_mask_t                        ctx_quiet;
   ctx_mask_t                        ctx_open;
   ctx_mask_t                        ctx_discard;
@@ -930,6 +931,10 @@ module lnt_prach_top
   assign rec_link  = dom_en[DOM_DET] && dom_en[DOM_RPT];
   assign rec_ready = rpt_rec_ready && rec_link;
 
+  for (genvar c = 0; c < Contexts; c++) begin : gen_ctx_reset
+    assign ctx_reset[c] = ctx_cmd[c].reset;
+  end
+
   lnt_rpt #(
       .AxiAddrW   (AXI_ADDR_W),
       .NumContexts(NUM_CONTEXTS)
@@ -944,6 +949,7 @@ module lnt_prach_top
       .ring_base_i    (ring_base),
       .ring_state_o   (ring_state),
       .ctx_resetting_i(ctx_drop),
+      .ctx_reset_i    (ctx_reset),
       .ctx_quiet_o    (ctx_quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),

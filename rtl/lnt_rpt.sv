@@ -18,6 +18,7 @@ module lnt_rpt #(
     input  logic                       [               AxiAddrW-1:0] ring_base_i    [NumContexts],
     output lnt_prach_pkg::ring_state_t                               ring_state_o   [NumContexts],
     input  logic                       [            NumContexts-1:0] ctx_resetting_i,
+    input  logic                       [            NumContexts-1:0] ctx_reset_i,
     output logic                       [            NumContexts-1:0] ctx_quiet_o,
     output logic                                                     commit_o,
     output lnt_prach_pkg::entry_t                                    commit_entry_o,
@@ -114,6 +115,7 @@ module lnt_rpt #(
   logic        [ NumContexts-1:0] ring_full_q;
   logic        [ NumContexts-1:0] bus_error_q;
   logic        [ NumContexts-1:0] commit_ring;
+  logic        [ NumContexts-1:0] resetting;
   logic                           start;
 
   // Report in hand
@@ -162,6 +164,10 @@ module lnt_rpt #(
   // Report store
   // --------------------------------------------------------------------------
 
+  // The register file pulse marks the first cycle of a context reset, one
+  // cycle before the queue side holds it
+  assign resetting = ctx_resetting_i | ctx_reset_i;
+
   lnt_rpt_store #(
       .NumContexts(NumContexts)
   ) u_store (
@@ -170,7 +176,7 @@ module lnt_rpt #(
       .rec_valid_i    (rec_valid_i),
       .rec_ready_o    (rec_ready_o),
       .rec_i          (rec_i),
-      .ctx_resetting_i(ctx_resetting_i),
+      .ctx_resetting_i(resetting),
       .head_valid_o   (head_valid),
       .head_entry_o   (head_entry),
       .head_len_o     (head_len),
@@ -236,6 +242,9 @@ module lnt_rpt #(
     end
 
     // Service rule
+    // The register file clears the ring enable with the reset pulse, so the
+    // pick and the busy flag below use the held state alone. This keeps the
+    // pulse off the pick path and off the input-to-output path of the flag.
     assign room_ok[c] = room_q[c] >= RingIdxW'(head_len[c]);
     assign waiting[c] = head_valid[c] && ring_cfg_i[c].enable && !halted_q[c] &&
         !ctx_resetting_i[c] && fresh_q[c] && !ring_cfg_i[c].reload;
@@ -265,7 +274,7 @@ module lnt_rpt #(
     assign commit_ring[c] = commit_o && (sel_ctx_q == CtxIdxW'(c));
     assign resume = ring_cfg_i[c].resume && halted_q[c];
     assign prod_write[c] = commit_ring[c] || (ring_cfg_i[c].reload && !halted_q[c]) ||
-        (resume && reload_pending_q[c]) || ctx_resetting_i[c];
+        (resume && reload_pending_q[c]) || resetting[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -279,11 +288,11 @@ module lnt_rpt #(
           prod_q[c] <= '0;
         end else if (resume && reload_pending_q[c]) begin
           prod_q[c] <= '0;
-        end else if (ctx_resetting_i[c]) begin
+        end else if (resetting[c]) begin
           prod_q[c] <= '0;
         end
 
-        if (ctx_resetting_i[c]) begin
+        if (resetting[c]) begin
           reload_pending_q[c] <= 1'b0;
         end else if (ring_cfg_i[c].reload && halted_q[c]) begin
           reload_pending_q[c] <= 1'b1;
@@ -291,7 +300,7 @@ module lnt_rpt #(
           reload_pending_q[c] <= 1'b0;
         end
 
-        if (ctx_resetting_i[c]) begin
+        if (resetting[c]) begin
           halted_q[c] <= 1'b0;
         end else if (store_release && sel_ctx_q == CtxIdxW'(c)) begin
           halted_q[c] <= 1'b1;
@@ -308,7 +317,7 @@ module lnt_rpt #(
         committed_q[c] <= 1'b0;
       end else begin
         committed_q[c] <= commit_ring[c];
-        ring_full_q[c] <= waiting[c] && !room_ok[c];
+        ring_full_q[c] <= waiting[c] && !room_ok[c] && !ctx_reset_i[c];
         bus_error_q[c] <= b_error && !error_q && !dropping_q && !drop_now &&
             (sel_ctx_q == CtxIdxW'(c));
       end
@@ -360,7 +369,7 @@ module lnt_rpt #(
 
   // A context reset of the report in hand stops further bursts. The bursts
   // already issued finish silently, and the report is discarded.
-  assign drop_now = (state_q != S_IDLE) && ctx_resetting_i[sel_ctx_q];
+  assign drop_now = (state_q != S_IDLE) && resetting[sel_ctx_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -617,6 +626,7 @@ module lnt_rpt #(
   `LNT_ASSERT(OnePick_A, $onehot0(pick))
   `LNT_ASSERT(PickWhenEligible_A, state_q == S_IDLE && eligible != '0 && settled == '1 |-> start)
   `LNT_ASSERT(NoIssueWhileDropping_A, dropping_q |-> !issue)
+  `LNT_ASSERT(NoIssueWhileResetting_A, issue |-> !resetting[sel_ctx_q])
   `LNT_ASSERT(DataWithAddress_A, aw_new_q |-> m_axi_awvalid_o)
   `LNT_ASSERT(CommitNotDropped_A, commit_o |-> !dropping_q && !error_q)
   `LNT_ASSERT(HaltedNotPicked_A, start |-> !halted_q[pick_ctx])

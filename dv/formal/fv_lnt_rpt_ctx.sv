@@ -52,6 +52,10 @@ module fv_lnt_rpt_ctx
   logic        [AxiAddrW-1:0]               ring_base_port[Contexts];
   ring_state_t                              ring_state    [Contexts];
   logic        [Contexts-1:0]               resetting;
+  logic        [Contexts-1:0]               resetting_q;
+  logic        [Contexts-1:0]               reset_start;
+  logic        [Contexts-1:0]               reset_end;
+  logic        [Contexts-1:0]               reset_held;
   logic        [Contexts-1:0]               quiet;
   logic                                     commit;
   entry_t                                   commit_entry;
@@ -122,7 +126,8 @@ module fv_lnt_rpt_ctx
       .ring_cfg_i     (ring_cfg),
       .ring_base_i    (ring_base_port),
       .ring_state_o   (ring_state),
-      .ctx_resetting_i(resetting),
+      .ctx_resetting_i(reset_held),
+      .ctx_reset_i    (reset_start),
       .ctx_quiet_o    (quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),
@@ -179,16 +184,8 @@ module fv_lnt_rpt_ctx
   // --------------------------------------------------------------------------
 
   // A context reset lasts until the writer shows the context quiet and the
-  // detector has left its report, as on the queue side
-  logic [Contexts-1:0] resetting_q;
-  logic [Contexts-1:0] reset_start;
-  logic [Contexts-1:0] reset_end;
-  logic [Contexts-1:0] reset_held;
-
-  assign reset_start = resetting & ~resetting_q;
-  assign reset_end   = resetting_q & ~resetting;
-  assign reset_held  = resetting & resetting_q;
-
+  // detector has left its report, as on the queue side. The writer sees its
+  // first cycle as the register file pulse and the rest as the held state.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resetting_q <= '0;
@@ -196,6 +193,10 @@ module fv_lnt_rpt_ctx
       resetting_q <= resetting;
     end
   end
+
+  assign reset_start = resetting & ~resetting_q;
+  assign reset_end   = resetting_q & ~resetting;
+  assign reset_held  = resetting & resetting_q;
 
   // --------------------------------------------------------------------------
   // Record source

@@ -315,6 +315,7 @@ module fv_lnt_seq_rpt
       .ring_base_i    (ring_base),
       .ring_state_o   (ring_state),
       .ctx_resetting_i(1'b0),
+      .ctx_reset_i    (1'b0),
       .ctx_quiet_o    (quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),

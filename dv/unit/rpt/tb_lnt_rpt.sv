@@ -9,6 +9,7 @@ module tb_lnt_rpt;
   localparam int unsigned AddrW = 40;
   localparam int unsigned Contexts = 4;
   localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned WindowCycles = 40;
   localparam logic [AddrW-1:0] UnmappedBase = 40'hF0_0000_0000;
 
   typedef logic [AddrW-1:0] addr_t;
@@ -48,6 +49,8 @@ module tb_lnt_rpt;
   addr_t ring_base[Contexts];
   ring_state_t ring_state[Contexts];
   logic [Contexts-1:0] resetting;
+  logic [Contexts-1:0] reset_pulse;
+  logic [Contexts-1:0] reset_view;
   logic [Contexts-1:0] quiet;
   logic commit;
   entry_t commit_entry;
@@ -87,6 +90,7 @@ module tb_lnt_rpt;
       .ring_base_i    (ring_base),
       .ring_state_o   (ring_state),
       .ctx_resetting_i(resetting),
+      .ctx_reset_i    (reset_pulse),
       .ctx_quiet_o    (quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),
@@ -109,6 +113,11 @@ module tb_lnt_rpt;
       .m_axi_bvalid_i (bvalid),
       .m_axi_bready_o (bready)
   );
+
+  // The register file pulses the reset in the cycle after the access phase,
+  // and the queue side holds it from the cycle after that. The register view
+  // counts the context as resetting from the pulse.
+  assign reset_view = resetting | reset_pulse;
 
   // --------------------------------------------------------------------------
   // Shared testbench state
@@ -240,7 +249,7 @@ module tb_lnt_rpt;
       rec <= '0;
     end else begin
       if (rec_valid && rec_ready) begin
-        if (rec.last && !resetting[rec.ctx]) begin
+        if (rec.last && !reset_view[rec.ctx]) begin
           complete_q.push_back(int'(rec.entry));
           complete_of[rec.ctx].push_back(int'(rec.entry));
           foreach (held[rec.entry].records[r])
@@ -352,7 +361,7 @@ module tb_lnt_rpt;
             ring, longint'(ring_cfg[ring].cons) - model_prod[ring] - 1
         );
         if (beat[AxiDataW] != last) fail("WLAST on the wrong beat");
-        if (!resetting[ring] && offset >= room) begin
+        if (!reset_view[ring] && offset >= room) begin
           fail($sformatf("record written into unconsumed space of ring %0d at %0d", ring, offset));
         end
         if (!error) mem[addr[AddrW-1:4]] = beat[AxiDataW-1:0];
@@ -393,24 +402,39 @@ module tb_lnt_rpt;
     end
   end
 
-  // No burst of a context starts once the writer has seen its reset. An
-  // address already waiting for AWREADY is allowed to complete.
+  // No burst of a context starts and no report of it commits from the cycle
+  // after the reset pulse on. An address already waiting for AWREADY is
+  // allowed to complete.
   logic aw_wait_q;
-  logic [Contexts-1:0] resetting_q;
+  logic [Contexts-1:0] view_q;
   int unsigned drops_before_burst;
+  int unsigned pulses_at_plan;
+  int unsigned pulses_at_issue;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_wait_q   <= 1'b0;
-      resetting_q <= '0;
+      aw_wait_q <= 1'b0;
+      view_q    <= '0;
     end else begin
-      if (awvalid && !aw_wait_q && ring_of(awaddr) < Contexts && resetting_q[ring_of(awaddr)]) begin
+      if (awvalid && !aw_wait_q && ring_of(awaddr) < Contexts && view_q[ring_of(awaddr)]) begin
         fail($sformatf("burst %h of resetting context %0d issued", awaddr, ring_of(awaddr)));
       end
-      aw_wait_q   <= awvalid && !awready;
-      resetting_q <= resetting;
+      for (int c = 0; c < Contexts; c++) begin
+        if (ring_state[c].report_done && view_q[c]) fail("commit of a resetting context");
+        if (ring_state[c].bus_error && view_q[c]) fail("bus error set by a resetting context");
+      end
+      aw_wait_q <= awvalid && !awready;
+      view_q    <= reset_view;
       if (dut.drop_now && dut.state_q == dut.S_PLAN && dut.plan_index_q == '0) begin
         drops_before_burst++;
+      end
+
+      // Pulses that meet a later burst of the report in hand being planned
+      // or decided
+      if (reset_pulse != '0 && dut.state_q != dut.S_IDLE && reset_pulse[dut.sel_ctx_q] &&
+          dut.plan_index_q != '0) begin
+        if (dut.state_q == dut.S_PLAN) pulses_at_plan++;
+        if (dut.state_q == dut.S_ISSUE) pulses_at_issue++;
       end
     end
   end
@@ -448,7 +472,7 @@ module tb_lnt_rpt;
           model_prod[c] = mod_size(c, longint'(model_prod[c]) + held[e].len);
           // The host sees the new producer index in the cycle in which
           // IRQ_STATUS.REPORT is set, which is the cycle of report_done (5.3)
-          if (prod_at_report && !resetting[c] && ring_state[c].prod != RingIdxW'(model_prod[c]))
+          if (prod_at_report && !reset_view[c] && ring_state[c].prod != RingIdxW'(model_prod[c]))
           begin
             fail($sformatf(
                  "producer %0d of ring %0d in the report cycle, expected %0d",
@@ -463,7 +487,6 @@ module tb_lnt_rpt;
           if (debug) $display("[%0d] commit ctx %0d entry %0d len %0d", cycle, c, e, held[e].len);
         end
         if (ring_state[c].bus_error) bus_errors_of[c]++;
-        if (ring_state[c].bus_error && resetting[c]) fail("bus error set by a resetting context");
       end
       if (commit && !(|{ring_state[0].report_done, ring_state[1].report_done,
                         ring_state[2].report_done, ring_state[3].report_done})) begin
@@ -482,7 +505,7 @@ module tb_lnt_rpt;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < Contexts; c++) begin
-        if (complete_of[c].size() != 0 && ring_cfg[c].enable && !resetting[c]) begin
+        if (complete_of[c].size() != 0 && ring_cfg[c].enable && !reset_view[c]) begin
           if (complete_age[c] >= BusyLatency && !ring_state[c].busy) begin
             fail($sformatf("context %0d not busy with a complete report", c));
           end
@@ -499,7 +522,7 @@ module tb_lnt_rpt;
     if (rst_n) begin
       for (int c = 0; c < Contexts; c++) begin
         done_q[c] <= ring_state[c].report_done;
-        if (done_q[c] && !resetting[c] && ring_state[c].prod != RingIdxW'(model_prod[c])) begin
+        if (done_q[c] && !reset_view[c] && ring_state[c].prod != RingIdxW'(model_prod[c])) begin
           fail($sformatf(
                "producer %0d of ring %0d, expected %0d", ring_state[c].prod, c, model_prod[c]));
         end
@@ -520,7 +543,7 @@ module tb_lnt_rpt;
       if (!rst_n) begin
         ring_cfg[c].cons <= '0;
         pause = 0;
-      end else if (resetting[c] || cons_clear[c]) begin
+      end else if (reset_view[c] || cons_clear[c]) begin
         ring_cfg[c].cons <= '0;
       end else if (pause != 0) begin
         pause--;
@@ -607,13 +630,15 @@ module tb_lnt_rpt;
     end
   endtask
 
-  // Context reset of c as the queue side drives it: RESETTING until the
-  // writer is quiet, the ring disabled and its consumer index cleared
+  // Context reset of c as the register file and the queue side drive it: the
+  // pulse with the ring disabled, then RESETTING until the writer is quiet
   task automatic context_reset(int unsigned c, int unsigned hold_cycles);
-    int unsigned commits_at_start = commits_of[c];
     int unsigned limit = cycle + 100_000;
-    resetting[c] <= 1'b1;
+    reset_pulse[c] <= 1'b1;
     ring_cfg[c].enable <= 1'b0;
+    @(posedge clk);
+    reset_pulse[c] <= 1'b0;
+    resetting[c]   <= 1'b1;
     @(posedge clk);
     // A record of the resetting context is dropped by the store
     make_report(c, 3);
@@ -623,7 +648,6 @@ module tb_lnt_rpt;
       if (cycle > limit) fail("context reset never quiet");
     end
     if (outstanding_of[c] != 0) fail("quiet with a burst of the context outstanding");
-    if (commits_of[c] != commits_at_start) fail("commit of a resetting context");
     if (ring_state[c].prod != '0 || ring_state[c].halted || ring_state[c].busy) begin
       fail("ring state not cleared by the context reset");
     end
@@ -642,7 +666,45 @@ module tb_lnt_rpt;
     @(posedge clk);
   endtask
 
-  string test_name;
+  // Context reset pulse on every cycle of a window that starts at the enable
+  // of a ring whose report waits in the store and spans the decisions of its
+  // bursts
+  task automatic reset_window();
+    configure(0, 40'h00_0001_0000, 3000);
+    set_stalls(0, 0, 0, 0);
+    pulses_at_plan  = 0;
+    pulses_at_issue = 0;
+    for (int unsigned offset = 0; offset < WindowCycles; offset++) begin
+      configure(1, 40'h00_0010_0000, 66);
+      ring_cfg[1].enable <= 1'b0;
+      make_report(1, 65);
+      while (complete_of[1].size() == 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+      ring_cfg[1].enable <= 1'b1;
+      repeat (offset) @(posedge clk);
+      context_reset(1, 4);
+      make_report(0, 20);
+      wait_drained();
+    end
+    if (pulses_at_plan == 0 || pulses_at_issue == 0) begin
+      fail("no reset pulse met the planning and the decision of a later burst");
+    end
+    configure(1, 40'h00_0010_0000, 66);
+    set_stalls(30, 30, 30, 20);
+    random_reports(20, 65, 2);
+    wait_drained();
+    $display("reset window: %0d pulses at the planning and %0d at the decision of a later burst",
+             pulses_at_plan, pulses_at_issue);
+  endtask
+
+  task automatic pass();
+    string test_name;
+    $display("%0d reports, %0d error responses, %0d cycles", reports_done, errors_seen, cycle);
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_rpt";
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
   int unsigned seed;
 
   initial begin
@@ -657,6 +719,7 @@ module tb_lnt_rpt;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
     resetting = '0;
+    reset_pulse = '0;
     for (int c = 0; c < Contexts; c++) begin
       ring_cfg[c].enable = 1'b0;
       ring_cfg[c].size = '0;
@@ -679,6 +742,11 @@ module tb_lnt_rpt;
     if (rec_ready || awvalid || wvalid || bready) fail("handshake outputs active in reset");
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if ($test$plusargs("reset_window")) begin
+      reset_window();
+      pass();
+    end
 
     // One context, ring of 66 records across a 4 KB page
     configure(0, 40'h12_0000_0E00, 66);
@@ -871,10 +939,7 @@ module tb_lnt_rpt;
     $display("reset at the pick: %0d resets met a picked report before its first burst",
              drops_before_burst);
 
-    $display("%0d reports, %0d error responses, %0d cycles", reports_done, errors_seen, cycle);
-    if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_lnt_rpt";
-    $display("PASS %s", test_name);
-    $finish;
+    pass();
   end
 
 endmodule
