@@ -581,9 +581,11 @@ module fv_lnt_rpt_ctx
   assign commit_in_time = 32'(wait_q) < Bound;
 
   // Reset: from the second cycle of a context reset the context commits
-  // nothing, shows no status and a cleared producer index, and stays quiet
-  // once quiet. It is quiet within QuietBound cycles of its last response.
+  // nothing, shows no status and a cleared producer index, presents no new
+  // address and stays quiet once quiet. It is quiet within QuietBound cycles
+  // of its last response.
   logic [Contexts-1:0] reset_silent;
+  logic [Contexts-1:0] burst_silent;
   logic [Contexts-1:0] quiet_in_time;
 
   for (genvar c = 0; c < Contexts; c++) begin : gen_reset_check
@@ -592,6 +594,7 @@ module fv_lnt_rpt_ctx
         && (prod[c] == '0 || report_done_q[c])
         && !(commit && commit_valid && entry_ctx_q[commit_entry] == 1'(c))
         && (!quiet_q[c] || quiet[c]));
+    assign burst_silent[c] = !(resetting_q[c] && awvalid && aw_wait_q == '0 && aw_ctx == 1'(c));
     assign quiet_in_time[c] = 32'(quiet_wait_q[c]) < QuietBound;
   end
 
@@ -697,6 +700,7 @@ module fv_lnt_rpt_ctx
       end
       if (Checks[2]) begin
         assert (reset_silent == '1);
+        assert (burst_silent == '1);
         assert (quiet_in_time == '1);
       end
     end
@@ -709,6 +713,7 @@ module fv_lnt_rpt_ctx
   `LNT_ASSERT(OneContextOpen_A, one_context_open)
   `LNT_ASSERT(CommitInTime_A, !Checks[1] || commit_in_time)
   `LNT_ASSERT(ResetSilent_A, reset_silent == '1)
+  `LNT_ASSERT(BurstSilent_A, burst_silent == '1)
   `LNT_ASSERT(QuietInTime_A, quiet_in_time == '1)
 
 endmodule
