@@ -117,6 +117,7 @@ module fv_lnt_rpt
       .ring_base_i    (ring_base_port),
       .ring_state_o   (ring_state),
       .ctx_resetting_i(1'b0),
+      .ctx_reset_i    (1'b0),
       .ctx_quiet_o    (quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),
@@ -654,7 +655,8 @@ module fv_lnt_rpt
     start_quiet = state == StateIdle && u_rpt.u_store.live_q && !u_rpt.u_store.write_valid_q
         && u_rpt.sel_ctx_q == '0 && !u_rpt.dropping_q && !u_rpt.error_q
         && !u_rpt.reload_pending_q[0] && !u_rpt.halted_q[0] && !u_rpt.ring_full_q[0]
-        && !u_rpt.bus_error_q[0] && !u_rpt.awvalid_q && u_rpt.outstanding_q == '0
+        && !u_rpt.bus_error_q[0] && !u_rpt.awvalid_q && !u_rpt.aw_new_q
+        && u_rpt.outstanding_q == '0
         && u_rpt.u_store.head_valid_o == '0
         && u_rpt.u_store.gen_order[0].u_order.count_q == '0
         && u_rpt.u_store.gen_order[0].u_order.read_ptr_q

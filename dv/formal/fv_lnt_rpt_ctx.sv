@@ -52,6 +52,10 @@ module fv_lnt_rpt_ctx
   logic        [AxiAddrW-1:0]               ring_base_port[Contexts];
   ring_state_t                              ring_state    [Contexts];
   logic        [Contexts-1:0]               resetting;
+  logic        [Contexts-1:0]               resetting_q;
+  logic        [Contexts-1:0]               reset_start;
+  logic        [Contexts-1:0]               reset_end;
+  logic        [Contexts-1:0]               reset_held;
   logic        [Contexts-1:0]               quiet;
   logic                                     commit;
   entry_t                                   commit_entry;
@@ -122,7 +126,8 @@ module fv_lnt_rpt_ctx
       .ring_cfg_i     (ring_cfg),
       .ring_base_i    (ring_base_port),
       .ring_state_o   (ring_state),
-      .ctx_resetting_i(resetting),
+      .ctx_resetting_i(reset_held),
+      .ctx_reset_i    (reset_start),
       .ctx_quiet_o    (quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),
@@ -179,16 +184,8 @@ module fv_lnt_rpt_ctx
   // --------------------------------------------------------------------------
 
   // A context reset lasts until the writer shows the context quiet and the
-  // detector has left its report, as on the queue side
-  logic [Contexts-1:0] resetting_q;
-  logic [Contexts-1:0] reset_start;
-  logic [Contexts-1:0] reset_end;
-  logic [Contexts-1:0] reset_held;
-
-  assign reset_start = resetting & ~resetting_q;
-  assign reset_end   = resetting_q & ~resetting;
-  assign reset_held  = resetting & resetting_q;
-
+  // detector has left its report, as on the queue side. The writer sees its
+  // first cycle as the register file pulse and the rest as the held state.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resetting_q <= '0;
@@ -196,6 +193,10 @@ module fv_lnt_rpt_ctx
       resetting_q <= resetting;
     end
   end
+
+  assign reset_start = resetting & ~resetting_q;
+  assign reset_end   = resetting_q & ~resetting;
+  assign reset_held  = resetting & resetting_q;
 
   // --------------------------------------------------------------------------
   // Record source
@@ -580,9 +581,11 @@ module fv_lnt_rpt_ctx
   assign commit_in_time = 32'(wait_q) < Bound;
 
   // Reset: from the second cycle of a context reset the context commits
-  // nothing, shows no status and a cleared producer index, and stays quiet
-  // once quiet. It is quiet within QuietBound cycles of its last response.
+  // nothing, shows no status and a cleared producer index, presents no new
+  // address and stays quiet once quiet. It is quiet within QuietBound cycles
+  // of its last response.
   logic [Contexts-1:0] reset_silent;
+  logic [Contexts-1:0] burst_silent;
   logic [Contexts-1:0] quiet_in_time;
 
   for (genvar c = 0; c < Contexts; c++) begin : gen_reset_check
@@ -591,6 +594,7 @@ module fv_lnt_rpt_ctx
         && (prod[c] == '0 || report_done_q[c])
         && !(commit && commit_valid && entry_ctx_q[commit_entry] == 1'(c))
         && (!quiet_q[c] || quiet[c]));
+    assign burst_silent[c] = !(resetting_q[c] && awvalid && aw_wait_q == '0 && aw_ctx == 1'(c));
     assign quiet_in_time[c] = 32'(quiet_wait_q[c]) < QuietBound;
   end
 
@@ -633,7 +637,7 @@ module fv_lnt_rpt_ctx
   always_comb begin
     start_quiet = 3'(u_rpt.state_q) == 3'd0 && u_rpt.u_store.live_q
         && !u_rpt.u_store.write_valid_q && !u_rpt.dropping_q && !u_rpt.error_q
-        && !u_rpt.awvalid_q && u_rpt.outstanding_q == '0
+        && !u_rpt.awvalid_q && !u_rpt.aw_new_q && u_rpt.outstanding_q == '0
         && u_rpt.u_store.head_valid_o == '0 && u_rpt.u_store.ctx_quiet_o == '1
         && u_rpt.u_wdata.u_cmd_fifo.count_q == '0
         && u_rpt.u_wdata.u_cmd_fifo.read_ptr_q == u_rpt.u_wdata.u_cmd_fifo.write_ptr_q
@@ -696,6 +700,7 @@ module fv_lnt_rpt_ctx
       end
       if (Checks[2]) begin
         assert (reset_silent == '1);
+        assert (burst_silent == '1);
         assert (quiet_in_time == '1);
       end
     end
@@ -708,6 +713,7 @@ module fv_lnt_rpt_ctx
   `LNT_ASSERT(OneContextOpen_A, one_context_open)
   `LNT_ASSERT(CommitInTime_A, !Checks[1] || commit_in_time)
   `LNT_ASSERT(ResetSilent_A, reset_silent == '1)
+  `LNT_ASSERT(BurstSilent_A, burst_silent == '1)
   `LNT_ASSERT(QuietInTime_A, quiet_in_time == '1)
 
 endmodule
