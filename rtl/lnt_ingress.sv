@@ -131,6 +131,8 @@ module lnt_ingress
   logic good_d, good_q;
   logic truncate_d, truncate_q;
   logic [TimeoutW-1:0] timer_d, timer_q;
+  logic timeout_due_d, timeout_due_q;
+  logic gap_cycle;
   occ_status_e status_d, status_q;
   logic pend_d, pend_q;
   logic                  beam_q;
@@ -302,11 +304,14 @@ module lnt_ingress
   // Packet control
   // --------------------------------------------------------------------------
 
-  // In beam mode TREADY is low in every other cycle, so only the cycles in
-  // which the source could have sent a beat are counted
-  assign timeout_hit = (state_q == StOpen) && good_q && (timeout_q != '0)
-                       && (beam_q ? (s_axis_tready_o && !s_axis_tvalid_i) : (!s1_valid_q && !pop))
-                       && (timer_q + TimeoutW'(1) >= timeout_q);
+  // Only the cycles in which the source could have sent a beat are counted,
+  // because in beam mode TREADY is low in every other cycle. The timeout is
+  // acted on a cycle later, when the last beat before the gap has reached
+  // the first stage and is checked ahead of it.
+  assign gap_cycle = good_q && s_axis_tready_o && !s_axis_tvalid_i;
+  assign timeout_due_d = (state_q == StOpen) && gap_cycle && (timeout_q != '0)
+                         && (timer_q + TimeoutW'(1) >= timeout_q);
+  assign timeout_hit = timeout_due_q && (state_q == StOpen) && good_q;
   assign abort_hit = ((state_q == StOpen) || (state_q == StClose)) && good_q
                      && aborted_i[pkt_idx_q];
 
@@ -417,15 +422,9 @@ module lnt_ingress
         end else if (pop && beat_last_q) begin
           state_d = StClose;
         end
-        if (beam_q) begin
-          if (accept) begin
-            timer_d = '0;
-          end else if (good_q && s_axis_tready_o && !s_axis_tvalid_i) begin
-            timer_d = timer_q + TimeoutW'(1);
-          end
-        end else if (pop) begin
+        if (accept) begin
           timer_d = '0;
-        end else if (good_q) begin
+        end else if (gap_cycle) begin
           timer_d = timer_q + TimeoutW'(1);
         end
       end
@@ -490,6 +489,7 @@ module lnt_ingress
       good_q         <= 1'b0;
       truncate_q     <= 1'b0;
       timer_q        <= '0;
+      timeout_due_q  <= 1'b0;
       status_q       <= ST_OK;
       pend_q         <= 1'b0;
       wait_q         <= 1'b0;
@@ -505,15 +505,16 @@ module lnt_ingress
       timeout_q      <= '0;
       row_total_q    <= '0;
     end else begin
-      state_q    <= state_d;
-      tag_q      <= tag_d;
-      ctx_q      <= ctx_d;
-      good_q     <= good_d;
-      truncate_q <= truncate_d;
-      timer_q    <= timer_d;
-      status_q   <= status_d;
-      pend_q     <= pend_d;
-      wait_q     <= wait_d;
+      state_q       <= state_d;
+      tag_q         <= tag_d;
+      ctx_q         <= ctx_d;
+      good_q        <= good_d;
+      truncate_q    <= truncate_d;
+      timer_q       <= timer_d;
+      timeout_due_q <= timeout_due_d;
+      status_q      <= status_d;
+      pend_q        <= pend_d;
+      wait_q        <= wait_d;
       if (start_pkt) begin
         pkt_idx_q <= head_idx;
         pkt_half_q <= half_pick;
@@ -781,6 +782,7 @@ module lnt_ingress
   `LNT_COVER(DiscardResetting_C,
              |discard_d && beat_known && ctx_resetting_i[CtxSelW'(beat_user_q.ctx)])
   `LNT_COVER(Timeout_C, timeout_hit)
+  `LNT_COVER(TimeoutOneCycle_C, timeout_hit && (timeout_q == TimeoutW'(1)))
   `LNT_COVER(MissingData_C, emit_head && emit_status == ST_MISSING_DATA)
   `LNT_COVER(
       LongOneStream_C,

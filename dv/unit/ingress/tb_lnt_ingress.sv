@@ -1463,6 +1463,39 @@ module tb_lnt_ingress
     drain("first beat accepted before the reset");
   endtask
 
+  // TIMEOUT N against a gap of N-1 and of N cycles with TVALID low between
+  // two beats of a row. The rest of a timed-out packet is discarded.
+  task automatic scenario_timeout_gaps();
+    int timeouts[6] = '{1, 2, 3, 4, 7, 16};
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    beat_t rest[$];
+    foreach (timeouts[i]) begin
+      int limit = timeouts[i];
+      if (limit > 1) begin
+        cfg = cfg_of(8'h45, LRA_139, 2, 0, 1, limit);
+        push_desc(8'h45, LRA_139, 2, 0, 1, limit);
+        beats.delete();
+        make_packet(beats, cfg);
+        beats[10].gap = limit - 1;
+        send_matched(cfg, beats, ST_OK);
+        drain($sformatf("TIMEOUT %0d, gap %0d", limit, limit - 1));
+      end
+      cfg = cfg_of(8'h46, LRA_139, 2, 0, 1, limit);
+      push_desc(8'h46, LRA_139, 2, 0, 1, limit);
+      beats.delete();
+      rest.delete();
+      make_packet(beats, cfg);
+      for (int b = 10; b < beats.size(); b++) rest.push_back(beats[b]);
+      beats = beats[0:9];
+      send_matched(cfg, beats, ST_TIMEOUT);
+      rest[0].gap = limit;
+      send_raw(rest);
+      good_occasion(8'h47, LRA_139, 2, 0, 1);
+      drain($sformatf("TIMEOUT %0d, gap %0d", limit, limit));
+    end
+  endtask
+
   // One beat with TLAST whose packet fails a check at that beat, then a good
   // packet of the same context. The drop must end at the beat it was
   // decided on, or the next first beat is never taken.
@@ -1675,6 +1708,13 @@ module tb_lnt_ingress
 
     if ($test$plusargs("held_first_beat")) begin
       scenario_held_first_beat();
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
+    if ($test$plusargs("timeout_gaps")) begin
+      gap_percent = 0;
+      scenario_timeout_gaps();
       $display("PASS %s", test_name);
       $finish;
     end
