@@ -372,6 +372,22 @@ waiting entries of that context. The mode of the beat at the port is taken
 from the oldest waiting entry of the context that the beat names, so the
 beam-mode pacing of a first beat does not depend on other contexts.
 
+A first beat that matches a later waiting entry of its context starts the
+packet at once. The older waiting entries of the context are decided as
+MISSING_DATA in that cycle, and an aborted waiting entry is decided as
+ABORTED in the cycle the abort is seen, whatever the state of the stream.
+``lnt_ingress_result`` holds these results, one bit per entry, with a
+16 x 16 matrix that marks for each owed entry the owed entries decided before
+it. Entries decided together are ordered by the age matrix. The result
+register takes the owed entry that has no earlier owed entry, one per cycle,
+and the result of a packet waits only for the owed entries decided before
+the packet's outcome. Because ``data_adv`` names one entry per cycle, the
+owed entries are advanced in the background in the cycles that no packet
+start uses, and each result leaves only after its advance. The ingress
+hides entries not yet advanced from its view of the waiting list, and
+``ctx_open`` stays high for their context, so a context reset ends only
+after the pool has seen every advance.
+
 A context reset takes the following steps:
 
 * In the cycle after the command its waiting entries are removed and marked
@@ -421,7 +437,7 @@ Push in the cycle in which the reset ends       Refused with DISABLED, because t
 Root write while the context is resetting       Counts for the next push
 Entry retired and the pool otherwise full       Push refused with QUEUE_FULL until the entry returns
 Retired entry whose job was dropped silently    Returns at a later report start or an idle detector
-Two aborted waiting entries of two contexts     The lower entry enters the processing order first
+Two aborted waiting entries of two contexts     The older entry enters the processing order first
 First beat of a context before a beam packet    Paced by the oldest waiting entry of its own context
 Weight lock in the push and entry-write cycles  Given by ``lnt_desc_q`` as before the contexts
 =============================================== ====================================================
@@ -441,7 +457,7 @@ settle                 lnt_seq, lnt_desc_q      Entries that leave without a rep
 det_held               lnt_seq, lnt_desc_q      Entry whose job is in the detector
 det_busy               lnt_det, lnt_seq         The detector holds a job or data
 proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half or pending flush
-ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half
+ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half, or an entry decided at the ingress and not yet advanced
 ctx_resetting          lnt_desc_q, seq, ingress Context reset in progress (RESETTING)
 ctx_drop               lnt_desc_q, lnt_rpt      Drop records of the context
 waiting_aborted        lnt_desc_q, top          Wakes the ingress for an aborted waiting entry

@@ -89,16 +89,18 @@ module lnt_ingress
   logic                         beat_ctx_ok;
 
   // Queue view
-  entry_t                       head_idx;
-  logic                         head_valid;
-  logic                         head_match;
-  logic                         later_match;
+  logic                         match;
+  entry_t                       match_idx;
+  logic       [ QueueDepth-1:0] skip;
   logic       [NumContexts-1:0] head_beam_ctx;
   logic                         abort_valid;
-  entry_t                       abort_idx;
+  logic       [ QueueDepth-1:0] abort_wait;
+  logic       [ QueueDepth-1:0] pending;
+  logic       [NumContexts-1:0] ctx_pending;
+  logic                         owed;
+  logic                         adv_valid;
+  entry_t                       adv_entry;
   entry_t                       adv_entry_d;
-  entry_t                       emit_entry;
-  logic                         can_emit;
   logic                         half_avail;
   logic                         half_pick;
   logic                         resolve;
@@ -138,60 +140,62 @@ module lnt_ingress
   logic                  beam_q;
   logic [PortsLog2W-1:0] index_log2_q;
   logic wait_d, wait_q;
-  logic                             head_beam;
-  logic                             pace;
-  logic                             start_pkt;
-  logic                             pkt_error;
-  occ_status_e                      pkt_error_status;
-  logic                             pkt_close;
-  logic                             discarding;
-  logic                             timeout_hit;
-  logic                             abort_hit;
+  logic                               head_beam;
+  logic                               pace;
+  logic                               start_pkt;
+  logic                               pkt_error;
+  occ_status_e                        pkt_error_status;
+  logic                               pkt_close;
+  logic                               discarding;
+  logic                               timeout_hit;
+  logic                               abort_hit;
 
   // First stage
-  logic                             s1_valid_q;
-  logic        [     AxisDataW-1:0] s1_data_q;
-  logic        [       StreamW-1:0] s1_stream_q;
-  logic        [               1:0] s1_port_high_q;
-  logic        [       SymbolW-1:0] s1_symbol_q;
-  logic        [        InExpW-1:0] s1_exp_q;
-  logic                             s1_last_q;
-  logic                             s1_hold;
-  logic                             s1_block;
-  logic                             s1_work;
+  logic                               s1_valid_q;
+  logic          [     AxisDataW-1:0] s1_data_q;
+  logic          [       StreamW-1:0] s1_stream_q;
+  logic          [               1:0] s1_port_high_q;
+  logic          [       SymbolW-1:0] s1_symbol_q;
+  logic          [        InExpW-1:0] s1_exp_q;
+  logic                               s1_last_q;
+  logic                               s1_hold;
+  logic                               s1_block;
+  logic                               s1_work;
 
   // Row tracking
-  logic        [         PortW-1:0] s1_index;
-  logic                             s1_start;
-  logic                             s1_first;
-  logic        [         BeatW-1:0] s1_beat;
-  logic                             s1_err;
-  occ_status_e                      s1_status;
-  logic                             s1_write;
+  logic          [         PortW-1:0] s1_index;
+  logic                               s1_start;
+  logic                               s1_first;
+  logic          [         BeatW-1:0] s1_beat;
+  logic                               s1_err;
+  occ_status_e                        s1_status;
+  logic                               s1_write;
 
   // Storage format and buffer write
-  logic        [SamplesPerBeat-1:0] s1_in_fit;
-  logic                             s1_sets_exp;
-  stream_exp_t                      stream_exp_q;
-  logic        [     SatCountW-1:0] sat_count_q;
-  logic                             buf_en_q;
-  buf_req_t                         direct_req;
-  logic                             buf_half_q;
-  logic        [      BankSelW-1:0] buf_bank_q;
+  logic          [SamplesPerBeat-1:0] s1_in_fit;
+  logic                               s1_sets_exp;
+  stream_exp_t                        stream_exp_q;
+  logic          [     SatCountW-1:0] sat_count_q;
+  logic                               buf_en_q;
+  buf_req_t                           direct_req;
+  logic                               buf_half_q;
+  logic          [      BankSelW-1:0] buf_bank_q;
 
   // Beam datapath
-  logic                             beam_start;
-  beam_occ_t                        beam_occ;
-  logic                             beam_load;
-  beam_beat_t                       beam_beat;
-  logic                             beam_hold;
-  logic                             beam_drained;
-  logic                             beam_close;
-  logic                             beam_open;
-  logic done_valid_d, done_valid_q;
-  ingress_done_t done_d, done_q;
-  logic        emit_head;
-  occ_status_e emit_status;
+  logic                               beam_start;
+  beam_occ_t                          beam_occ;
+  logic                               beam_load;
+  beam_beat_t                         beam_beat;
+  logic                               beam_hold;
+  logic                               beam_drained;
+  logic                               beam_close;
+  logic                               beam_open;
+
+  // Occasion results
+  logic                               pkt_decide;
+  logic                               pkt_take;
+  ingress_done_t                      pkt_result;
+  logic                               done_valid_q;
 
   // --------------------------------------------------------------------------
   // Input slice
@@ -213,7 +217,7 @@ module lnt_ingress
   // A beam-mode packet is taken at most every other cycle. Before its first
   // beat is matched, the slice assumes the mode of the oldest waiting
   // descriptor of the context that the beat names.
-  assign head_beam = head_valid && (entry_cfg_i[head_idx].ports_log2 != '0);
+  assign head_beam = entry_cfg_i[match_idx].ports_log2 != '0;
   assign pace = (state_q == StOpen) || (state_q == StClose);
 
   lnt_ingress_slice #(
@@ -256,15 +260,15 @@ module lnt_ingress
       .aborted_i       (aborted_i),
       .data_adv_o      (data_adv_o),
       .data_adv_entry_o(data_adv_entry_o),
+      .pending_i       (pending),
       .beat_ctx_i      (beat_user_q.ctx),
       .beat_tag_i      (beat_user_q.tag),
-      .head_idx_o      (head_idx),
-      .head_valid_o    (head_valid),
-      .head_match_o    (head_match),
-      .later_match_o   (later_match),
+      .match_o         (match),
+      .match_idx_o     (match_idx),
+      .skip_o          (skip),
       .head_beam_o     (head_beam_ctx),
       .abort_valid_o   (abort_valid),
-      .abort_idx_o     (abort_idx),
+      .abort_o         (abort_wait),
       .half_free_i     (half_free_i),
       .half_avail_o    (half_avail),
       .half_pick_o     (half_pick),
@@ -297,8 +301,6 @@ module lnt_ingress
 
   assign discard_o = discard_q;
   assign discard_unknown_o = discard_unknown_q;
-
-  assign can_emit = (!done_valid_q || done_ready_i) && !pend_q && !wait_q;
 
   // --------------------------------------------------------------------------
   // Packet control
@@ -335,10 +337,12 @@ module lnt_ingress
                      && (!beam_q || beam_drained);
 
   // A beat at the slice output is matched in the cycle it arrives, and a
-  // matched first beat is taken at once. An abort of the waiting head with no
-  // beat present moves to StMatch first, so that every strobe below is raised
-  // while active_o keeps the clock running for the cycle that follows.
-  assign resolve = ((state_q == StIdle) && beat_valid_q) || (state_q == StMatch);
+  // matched first beat is taken at once. The older waiting entries of its
+  // context are skipped and owe MISSING_DATA results, which leave in the
+  // background. A cycle with an abort of a waiting entry changes the waiting
+  // list, so the beat is judged in the next cycle.
+  assign resolve = ((state_q == StIdle) || (state_q == StMatch)) && beat_valid_q && !abort_valid;
+  assign pkt_decide = pkt_error || pkt_close;
 
   always_comb begin
     state_d           = state_q;
@@ -351,11 +355,8 @@ module lnt_ingress
     pend_d            = pend_q;
     wait_d            = wait_q;
     start_pkt         = 1'b0;
-    emit_head         = 1'b0;
-    emit_status       = ST_MISSING_DATA;
-    emit_entry        = head_idx;
     data_adv_d        = 1'b0;
-    adv_entry_d       = head_idx;
+    adv_entry_d       = match_idx;
     claim_d           = 1'b0;
     discard_d         = '0;
     discard_unknown_d = 1'b0;
@@ -364,22 +365,11 @@ module lnt_ingress
 
     unique case (state_q)
       StIdle, StMatch: begin
-        if (!resolve) begin
-          if (abort_valid) begin
-            state_d = StMatch;
-          end
-        end else if (abort_valid) begin
-          state_d = StMatch;
-          if (can_emit) begin
-            emit_head   = 1'b1;
-            emit_status = ST_ABORTED;
-            emit_entry  = abort_idx;
-            data_adv_d  = 1'b1;
-            adv_entry_d = abort_idx;
-          end
-        end else if (!beat_valid_q) begin
+        if (!beat_valid_q) begin
           state_d = StIdle;
-        end else if (!beat_known || !beat_ctx_ok || !(head_match || later_match)) begin
+        end else if (!resolve) begin
+          state_d = state_q;
+        end else if (!beat_known || !beat_ctx_ok || !match) begin
           // Unknown, disabled or resetting context, or no waiting descriptor
           // of the context with the tag
           if (beat_known) begin
@@ -390,7 +380,7 @@ module lnt_ingress
           tag_d   = beat_user_q.tag;
           ctx_d   = beat_user_q.ctx;
           state_d = StDiscard;
-        end else if (head_match) begin
+        end else begin
           state_d = StMatch;
           if (half_avail && !pend_q && !wait_q) begin
             start_pkt  = 1'b1;
@@ -403,14 +393,6 @@ module lnt_ingress
             timer_d    = '0;
             status_d   = ST_OK;
             state_d    = beat_last_q ? StClose : StOpen;
-          end
-        end else begin
-          // One waiting descriptor is resolved per cycle
-          state_d = StMatch;
-          if (can_emit) begin
-            emit_head   = 1'b1;
-            emit_status = ST_MISSING_DATA;
-            data_adv_d  = 1'b1;
           end
         end
       end
@@ -475,9 +457,14 @@ module lnt_ingress
       release_d = 1'b1;
     end
 
-    // Pending packet result leaves when the output register is free
-    if (pend_q && (!done_valid_q || done_ready_i)) begin
+    if (pend_q && pkt_take) begin
       pend_d = 1'b0;
+    end
+
+    // Owed results advance in the cycles that no packet start takes
+    if (!start_pkt && adv_valid) begin
+      data_adv_d  = 1'b1;
+      adv_entry_d = adv_entry;
     end
   end
 
@@ -516,22 +503,22 @@ module lnt_ingress
       pend_q        <= pend_d;
       wait_q        <= wait_d;
       if (start_pkt) begin
-        pkt_idx_q <= head_idx;
+        pkt_idx_q <= match_idx;
         pkt_half_q <= half_pick;
-        streams_log2_q <= entry_cfg_i[head_idx].streams_log2;
-        symbols_q <= entry_cfg_i[head_idx].symbols;
-        lra_q <= entry_cfg_i[head_idx].lra;
-        kbar_q <= entry_cfg_i[head_idx].kbar;
-        cov_src_q <= entry_cfg_i[head_idx].cov_src;
-        timeout_q <= entry_cfg_i[head_idx].timeout;
+        streams_log2_q <= entry_cfg_i[match_idx].streams_log2;
+        symbols_q <= entry_cfg_i[match_idx].symbols;
+        lra_q <= entry_cfg_i[match_idx].lra;
+        kbar_q <= entry_cfg_i[match_idx].kbar;
+        cov_src_q <= entry_cfg_i[match_idx].cov_src;
+        timeout_q <= entry_cfg_i[match_idx].timeout;
         beam_q <= head_beam;
         if (head_beam) begin
-          index_log2_q <= entry_cfg_i[head_idx].ports_log2;
-          row_total_q  <= RowCountW'(entry_cfg_i[head_idx].symbols) << entry_cfg_i[head_idx].ports_log2;
+          index_log2_q <= entry_cfg_i[match_idx].ports_log2;
+          row_total_q  <= RowCountW'(entry_cfg_i[match_idx].symbols) << entry_cfg_i[match_idx].ports_log2;
         end else begin
-          index_log2_q <= PortsLog2W'(entry_cfg_i[head_idx].streams_log2);
-          row_total_q  <= RowCountW'(entry_cfg_i[head_idx].symbols)
-                          << entry_cfg_i[head_idx].streams_log2;
+          index_log2_q <= PortsLog2W'(entry_cfg_i[match_idx].streams_log2);
+          row_total_q  <= RowCountW'(entry_cfg_i[match_idx].symbols)
+                          << entry_cfg_i[match_idx].streams_log2;
         end
       end
     end
@@ -641,10 +628,10 @@ module lnt_ingress
 
   always_comb begin
     beam_occ.half         = half_pick;
-    beam_occ.streams_log2 = entry_cfg_i[head_idx].streams_log2;
-    beam_occ.lra          = entry_cfg_i[head_idx].lra;
-    beam_occ.ctx          = entry_cfg_i[head_idx].ctx;
-    beam_occ.wset         = entry_cfg_i[head_idx].wset;
+    beam_occ.streams_log2 = entry_cfg_i[match_idx].streams_log2;
+    beam_occ.lra          = entry_cfg_i[match_idx].lra;
+    beam_occ.ctx          = entry_cfg_i[match_idx].ctx;
+    beam_occ.wset         = entry_cfg_i[match_idx].wset;
   end
 
   always_comb begin
@@ -694,37 +681,40 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   always_comb begin
-    done_valid_d = done_valid_q && !done_ready_i;
-    done_d = done_q;
-    if (emit_head) begin
-      done_valid_d      = 1'b1;
-      done_d.entry      = emit_entry;
-      done_d.half       = 1'b0;
-      done_d.status     = emit_status;
-      done_d.sat_count  = '0;
-      done_d.stream_exp = '0;
-    end else if (pend_q && (!done_valid_q || done_ready_i)) begin
-      done_valid_d      = 1'b1;
-      done_d.entry      = pkt_idx_q;
-      done_d.half       = pkt_half_q;
-      done_d.status     = status_q;
-      done_d.sat_count  = 16'(sat_count_q);
-      done_d.stream_exp = beam_q ? beam_exp_i : stream_exp_q;
-    end
+    pkt_result.entry      = pkt_idx_q;
+    pkt_result.half       = pkt_half_q;
+    pkt_result.status     = status_q;
+    pkt_result.sat_count  = 16'(sat_count_q);
+    pkt_result.stream_exp = beam_q ? beam_exp_i : stream_exp_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_q       <= '0;
-    end else begin
-      done_valid_q <= done_valid_d;
-      done_q       <= done_d;
-    end
-  end
+  lnt_ingress_result #(
+      .NumContexts(NumContexts)
+  ) u_result (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entry_cfg_i  (entry_cfg_i),
+      .entry_older_i(entry_older_i),
+      .start_i      (start_pkt),
+      .skip_i       (skip),
+      .aborted_i    (abort_wait),
+      .pending_o    (pending),
+      .ctx_pending_o(ctx_pending),
+      .owed_o       (owed),
+      .adv_valid_o  (adv_valid),
+      .adv_entry_o  (adv_entry),
+      .adv_grant_i  (!start_pkt),
+      .pkt_decide_i (pkt_decide),
+      .pkt_open_i   (pend_q || wait_q),
+      .pkt_valid_i  (pend_q),
+      .pkt_result_i (pkt_result),
+      .pkt_take_o   (pkt_take),
+      .done_valid_o (done_valid_q),
+      .done_ready_i (done_ready_i),
+      .done_o       (done_o)
+  );
 
   assign done_valid_o = done_valid_q;
-  assign done_o = done_q;
 
   // --------------------------------------------------------------------------
   // Power
@@ -734,7 +724,7 @@ module lnt_ingress
   // until TVALID wakes the domain again.
   assign discarding = (state_q == StDiscard) || ((state_q == StOpen) && !good_q);
   assign active_o = ((state_q != StIdle) && !discarding) || beat_valid_q || skid_valid_q
-                    || s1_valid_q || buf_en_q || done_valid_q || pend_q || wait_q || beam_open;
+                    || s1_valid_q || buf_en_q || owed || pend_q || wait_q || beam_open;
   assign wake_o = active_o;
 
   // --------------------------------------------------------------------------
@@ -742,14 +732,15 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   // From the start of a matched packet until its half is handed over or
-  // released. A context reset waits for this. The result that follows may
-  // wait behind other contexts at the sequencer, which the pool covers by
-  // retiring the entry.
+  // released, and while an entry of the context decided without data is not
+  // yet advanced. A context reset waits for this. The results that follow
+  // may wait behind other contexts, which the pool covers by retiring the
+  // entry.
   always_comb begin
     logic pkt_live;
     pkt_live = (((state_q == StOpen) || (state_q == StClose)) && good_q) || wait_q;
     for (int c = 0; c < NumContexts; c++) begin
-      ctx_open_o[c] = pkt_live && ctx_q == context_t'(c);
+      ctx_open_o[c] = (pkt_live && ctx_q == context_t'(c)) || ctx_pending[c];
     end
   end
 
@@ -758,11 +749,9 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT(FirstBeatNeedsHalf_A, s_axis_tready_o && port_first_q |-> $past(half_avail))
-  `LNT_ASSERT(DoneStable_A, done_valid_q && !done_ready_i |=> done_valid_q && $stable(done_q))
-  `LNT_ASSERT(OneResultSource_A, !(emit_head && pend_q))
   `LNT_ASSERT(
       StrobesWhileActive_A,
-      data_adv_d || claim_d || (|discard_d) || discard_unknown_d || handover_d || release_d || done_valid_d |-> active_o)
+      data_adv_d || claim_d || (|discard_d) || discard_unknown_d || handover_d || release_d |-> active_o)
   `LNT_ASSERT(
       StrobesClocked_A,
       data_adv_o || claim_o || (|discard_o) || discard_unknown_o || handover_o || release_o || done_valid_q |-> domain_en_i)
@@ -771,7 +760,7 @@ module lnt_ingress
   `LNT_ASSERT(DrainOnlyBeam_A, wait_q |-> beam_q && !good_q)
   `LNT_ASSERT(BeamOpenClocked_A, beam_open |-> domain_en_i)
   `LNT_ASSERT(BeamModeLegal_A,
-              start_pkt && head_beam |-> 32'(entry_cfg_i[head_idx].ports_log2) <= MaxPortsLog2)
+              start_pkt && head_beam |-> 32'(entry_cfg_i[match_idx].ports_log2) <= MaxPortsLog2)
   `LNT_COVER(BeamDropDrained_C, wait_q && beam_drained)
   `LNT_COVER(BeamStageHeld_C, s1_block)
   `LNT_COVER(Truncated_C, pkt_close && truncate_q)
@@ -782,11 +771,12 @@ module lnt_ingress
   `LNT_COVER(DiscardResetting_C,
              |discard_d && beat_known && ctx_resetting_i[CtxSelW'(beat_user_q.ctx)])
   `LNT_COVER(Timeout_C, timeout_hit)
+  `LNT_COVER(MissingData_C, start_pkt && (skip != '0))
+  `LNT_COVER(AbortWhileOpen_C, abort_valid && (state_q == StOpen) && good_q)
   `LNT_COVER(TimeoutOneCycle_C, timeout_hit && (timeout_q == TimeoutW'(1)))
-  `LNT_COVER(MissingData_C, emit_head && emit_status == ST_MISSING_DATA)
   `LNT_COVER(
       LongOneStream_C,
-      start_pkt && (entry_cfg_i[head_idx].lra == LRA_839) && (entry_cfg_i[head_idx].streams_log2 == '0))
+      start_pkt && (entry_cfg_i[match_idx].lra == LRA_839) && (entry_cfg_i[match_idx].streams_log2 == '0))
   `LNT_COVER(FirstBeatHeld_C, s_axis_tvalid_i && !s_axis_tready_o && port_first_q && !half_avail)
 
 endmodule

@@ -18,17 +18,17 @@ module lnt_ingress_queue
     input  logic     [ QueueDepth-1:0] aborted_i,
     output logic                       data_adv_o,
     output entry_t                     data_adv_entry_o,
-    // waiting head of the context of the beat at the slice output
+    input  logic     [ QueueDepth-1:0] pending_i,
+    // match of the beat at the slice output
     input  context_t                   beat_ctx_i,
     input  logic     [       TagW-1:0] beat_tag_i,
-    output entry_t                     head_idx_o,
-    output logic                       head_valid_o,
-    output logic                       head_match_o,
-    output logic                       later_match_o,
+    output logic                       match_o,
+    output entry_t                     match_idx_o,
+    output logic     [ QueueDepth-1:0] skip_o,
     output logic     [NumContexts-1:0] head_beam_o,
-    // aborted waiting entry, reported in its place
+    // aborted waiting entries
     output logic                       abort_valid_o,
-    output entry_t                     abort_idx_o,
+    output logic     [ QueueDepth-1:0] abort_o,
     // buffer halves
     input  logic     [            1:0] half_free_i,
     output logic                       half_avail_o,
@@ -58,10 +58,10 @@ module lnt_ingress_queue
   logic   [QueueDepth-1:0] older_than       [ QueueDepth];
   logic   [QueueDepth-1:0] tag_hit;
   logic   [QueueDepth-1:0] beat_cand;
-  logic   [QueueDepth-1:0] beat_head;
+  logic   [QueueDepth-1:0] match_hit;
+  logic   [QueueDepth-1:0] skip;
   logic   [QueueDepth-1:0] abort_wait;
-  entry_t                  head_idx;
-  entry_t                  abort_idx;
+  entry_t                  match_idx;
   logic   [           1:0] half_open;
   logic                    half_pick;
   logic                    data_adv_q;
@@ -78,10 +78,11 @@ module lnt_ingress_queue
   // Waiting descriptors
   // --------------------------------------------------------------------------
 
-  // The pool sees an advance one cycle after it is decided, so the advance
-  // in flight is taken out here to keep one resolution per cycle
+  // The pool sees an advance one cycle after it is decided, and the entries
+  // decided without data are advanced one per cycle after their decision.
+  // Both are taken out here, so that no entry is decided twice.
   always_comb begin
-    waiting = entry_waiting_i;
+    waiting = entry_waiting_i & ~pending_i;
     if (data_adv_q) begin
       waiting[data_adv_entry_q] = 1'b0;
     end
@@ -112,45 +113,35 @@ module lnt_ingress_queue
     end
   end
 
-  // A context number at or above NumContexts has no waiting entry
+  // A context number at or above NumContexts has no waiting entry. The
+  // queued descriptors of a context have distinct tags, so at most one
+  // matches, and every waiting entry of the context older than it is skipped.
   always_comb begin
     beat_cand = '0;
-    beat_head = '0;
     for (int c = 0; c < NumContexts; c++) begin
       if (beat_ctx_i == context_t'(c)) begin
         beat_cand = in_ctx[c];
-        beat_head = head_onehot[c];
       end
     end
-    head_idx = '0;
+    match_hit = beat_cand & tag_hit;
+    match_idx = '0;
     for (int e = 0; e < QueueDepth; e++) begin
-      if (beat_head[e]) begin
-        head_idx = entry_t'(e);
+      skip[e] = beat_cand[e] && ((entry_older_i[e] & match_hit) != '0);
+      if (match_hit[e]) begin
+        match_idx = match_idx | entry_t'(e);
       end
     end
   end
 
-  assign head_idx_o    = head_idx;
-  assign head_valid_o  = beat_head != '0;
-  assign head_match_o  = (beat_head & tag_hit) != '0;
-  assign later_match_o = (beat_cand & ~beat_head & tag_hit) != '0;
+  assign match_o       = match_hit != '0;
+  assign match_idx_o   = match_idx;
+  assign skip_o        = skip;
 
   // An aborted waiting entry is the head of its own context, because the
-  // abort takes the oldest entry whose report has not started. Two contexts
-  // may have one each, and the lower entry goes first.
-  assign abort_wait = waiting & aborted_i;
-
-  always_comb begin
-    abort_idx = '0;
-    for (int e = QueueDepth - 1; e >= 0; e--) begin
-      if (abort_wait[e]) begin
-        abort_idx = entry_t'(e);
-      end
-    end
-  end
-
+  // abort takes the oldest entry whose report has not started
+  assign abort_wait    = waiting & aborted_i;
   assign abort_valid_o = abort_wait != '0;
-  assign abort_idx_o   = abort_idx;
+  assign abort_o       = abort_wait;
 
   // --------------------------------------------------------------------------
   // Buffer halves
@@ -195,7 +186,7 @@ module lnt_ingress_queue
       end
       if (claim_i) begin
         claim_half_q <= half_pick;
-        claim_idx_q  <= head_idx;
+        claim_idx_q  <= match_idx;
       end
       if (handover_i || release_i) begin
         own_half_q <= pkt_half_i;
@@ -218,11 +209,16 @@ module lnt_ingress_queue
   // Assertions
   // --------------------------------------------------------------------------
 
-  `LNT_ASSERT(AdvanceOnlyWaiting_A, data_adv_i |-> waiting[data_adv_entry_i])
+  `LNT_ASSERT(AdvanceOnlyWaiting_A,
+              data_adv_i |-> waiting[data_adv_entry_i] || pending_i[data_adv_entry_i])
   `LNT_ASSERT(ClaimNeedsHalf_A, claim_i |-> half_open[half_pick])
   `LNT_ASSERT(ClaimNotRepeated_A, claim_q |-> !claim_i)
   `LNT_ASSERT(HandoverOrRelease_A, !(handover_i && release_i))
-  `LNT_ASSERT(OneHeadPerContext_A, $onehot0(beat_head))
+  `LNT_ASSERT(OneMatch_A, $onehot0(match_hit))
   `LNT_COVER(AbortWaitingTwo_C, $countones(abort_wait) > 1)
+
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_head_check
+    `LNT_ASSERT(OneHeadPerContext_A, $onehot0(head_onehot[c]))
+  end
 
 endmodule

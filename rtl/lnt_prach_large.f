@@ -50,6 +50,7 @@ rtl/lnt_ingress_beam.sv
 rtl/lnt_ingress_slice.sv
 rtl/lnt_ingress_queue.sv
 rtl/lnt_ingress_store.sv
+rtl/lnt_ingress_result.sv
 rtl/lnt_ingress.sv
 rtl/lnt_occ_buf.sv
 rtl/lnt_pwr.sv

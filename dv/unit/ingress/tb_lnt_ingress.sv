@@ -1418,10 +1418,11 @@ module tb_lnt_ingress
   endtask
 
   // A first beat accepted long before a context reset waits at the slice
-  // output, because the result register is full and the MISSING_DATA result
-  // of the older descriptor cannot leave. It is matched only while the
-  // context is resetting, so its packet is discarded and counted exactly
-  // once, and neither descriptor gets a result (specification 5.6).
+  // output, because it follows a packet that lost its TLAST and the result
+  // of that packet cannot leave the full result register. It is matched
+  // only while the context is resetting, so its packet is discarded and
+  // counted exactly once, and neither descriptor of the context gets a
+  // result (specification 5.6).
   task automatic scenario_held_first_beat();
     occ_cfg_t cfg;
     beat_t beats[$];
@@ -1434,11 +1435,18 @@ module tb_lnt_ingress
     hold_results = 1;
     good_occasion(8'he0, LRA_139, 2, 0, 1);
     wait (done_valid);
+    push_desc(8'he3, LRA_139, 2, 0, 1, 400);
+    cfg = cfg_of(8'he3, LRA_139, 2, 0, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    beats[beats.size()-1].last = 0;
+    send_matched(cfg, beats, ST_TRUNCATED);
     push_desc(8'he1, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
     push_desc(8'he2, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
     missing_entry = entry_of(1, 8'he1);
     held_entry = entry_of(1, 8'he2);
     cfg = cfg_of(8'he2, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    beats.delete();
     make_packet(beats, cfg);
     send_raw(beats);
     wait (u_dut.beat_valid_q && u_dut.beat_user_q.ctx == context_t'(1));
@@ -1461,6 +1469,41 @@ module tb_lnt_ingress
                    discards_unknown);
     expect_discards++;
     drain("first beat accepted before the reset");
+  endtask
+
+  // An abort of a waiting descriptor of context 1 while a packet of context 0
+  // is open. The ABORTED result is decided at the abort and must leave ahead
+  // of the open packet's result, within a few cycles.
+  task automatic scenario_abort_while_open();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int waiting_entry;
+    int abort_cycle;
+    for (int round = 0; round < 3; round++) begin
+      push_desc(8'h84, LRA_839, 2, 1, 2, 400, COV_SEQUENCE, 0);
+      push_desc(8'h85, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+      waiting_entry = entry_of(1, 8'h85);
+      expect_only(8'h85, ST_ABORTED, 1);
+      cfg = cfg_of(8'h84, LRA_839, 2, 1, 2, 400, COV_SEQUENCE, 0);
+      beats.delete();
+      make_packet(beats, cfg);
+      beats[100].gap = 40;
+      beats[300].gap = 40;
+      send_matched(cfg, beats, ST_OK);
+      wait (stream_q.size() < beats.size() - 100 - 200 * round);
+      @(negedge clk);
+      if (!ctx_open[0]) $fatal(1, "abort while open, round %0d: packet not open", round);
+      aborted[waiting_entry] = 1'b1;
+      abort_cycle = cycle;
+      wait (expect_q.size() == 1);
+      if (cycle - abort_cycle > 8 || !ctx_open[0]) begin
+        $fatal(1, "abort while open, round %0d: ABORTED result %0d cycles after the abort", round,
+               cycle - abort_cycle);
+      end
+      $display("abort while open, round %0d: ABORTED result %0d cycles after the abort", round,
+               cycle - abort_cycle);
+      drain($sformatf("abort while open, round %0d", round));
+    end
   endtask
 
   // TIMEOUT N against a gap of N-1 and of N cycles with TVALID low between
@@ -1493,6 +1536,41 @@ module tb_lnt_ingress
       send_raw(rest);
       good_occasion(8'h47, LRA_139, 2, 0, 1);
       drain($sformatf("TIMEOUT %0d, gap %0d", limit, limit));
+    end
+  endtask
+
+  // k waiting descriptors skipped by the packet of the next one, with the
+  // result path stalled behind an earlier occasion. The packet streams
+  // without TREADY falling, and the MISSING_DATA results leave ahead of its
+  // own, in push order.
+  task automatic scenario_missing_stream();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int unsigned limit;
+    for (int k = 1; k <= 8; k++) begin
+      @(negedge clk);
+      hold_results = 1;
+      good_occasion(8'h20, LRA_139, 2, 0, 1);
+      wait (done_valid);
+      for (int i = 0; i < k; i++) begin
+        push_desc(8'h30 + 8'(i), LRA_139, 2, 0, 1, 400);
+        expect_only(8'h30 + 8'(i), ST_MISSING_DATA);
+      end
+      cfg = cfg_of(8'h3f, LRA_139, 2, 1, 2, 400);
+      push_desc(8'h3f, LRA_139, 2, 1, 2, 400);
+      beats.delete();
+      make_packet(beats, cfg);
+      send_matched(cfg, beats, ST_OK);
+      packet_stalls = 0;
+      limit = cycle + 4 * beats.size() + 200;
+      while (stream_q.size() != 0 && cycle < limit) @(posedge clk);
+      if (stream_q.size() != 0 || packet_stalls != 0) begin
+        $fatal(1, "%0d skipped: TREADY low in %0d cycles inside the packet, %0d beats left", k,
+               packet_stalls, stream_q.size());
+      end
+      @(negedge clk);
+      hold_results = 0;
+      drain($sformatf("%0d descriptors skipped", k));
     end
   endtask
 
@@ -1712,9 +1790,23 @@ module tb_lnt_ingress
       $finish;
     end
 
+    if ($test$plusargs("abort_while_open")) begin
+      random_ready = 0;
+      scenario_abort_while_open();
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
     if ($test$plusargs("timeout_gaps")) begin
       gap_percent = 0;
       scenario_timeout_gaps();
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
+    if ($test$plusargs("missing_stream")) begin
+      gap_percent = 0;
+      scenario_missing_stream();
       $display("PASS %s", test_name);
       $finish;
     end
