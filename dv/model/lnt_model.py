@@ -384,7 +384,6 @@ def root_walk(desc):
 
 CHOL_CYCLES = {1: 32, 2: 66, 4: 147, 8: 332, 16: 1113}
 TRANSFORM_LATENCY = {256: 129, 1024: 469}
-LAST_SCAN_CYCLES = {256: 400, 1024: 1400}
 
 
 def row_beats_used(desc):
@@ -395,6 +394,11 @@ def row_beats_used(desc):
 def root_prep_cycles(u, length):
     """Inverse search of the generator, four candidates a cycle, and the shift plan."""
     return -(-pow(u, -1, length) // 4) + 64
+
+
+def unrestricted_scan_cycles(desc):
+    """Peak, noise and threshold passes of one root of the unrestricted set."""
+    return 5 * desc.nfft // 4 + -(-desc.window // 2) + min(desc.shifts, desc.preambles) + 27
 
 
 def restricted_scan_cycles(desc, zones):
@@ -450,14 +454,17 @@ def phase_times(desc, num_streams, lanes, attempts=1, records=None):
         whitening=(batches + 1) * max(compute, load) + half + 28,
     )
     if desc.cs_set == CS_UNRESTRICTED:
-        times["correlation"] = len(desc.roots) * feed + 250
+        scan = unrestricted_scan_cycles(desc)
+        times["correlation"] = feed + (len(desc.roots) - 1) * max(feed, scan) + 250
         times["transform"] = TRANSFORM_LATENCY[desc.nfft]
-        times["report"] = LAST_SCAN_CYCLES[desc.nfft]
+        times["scan"] = scan
+        if records is None:
+            records = 1 + desc.preambles
     else:
         if records is None:
             records = 1 + root_walk(desc)[1]
         times["correlation"] = restricted_walk_cycles(desc, feed)
-        times["report"] = 4 * records + 48
+    times["report"] = 4 * records + 48
     return times
 
 
