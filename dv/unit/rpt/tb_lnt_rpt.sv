@@ -822,6 +822,13 @@ module tb_lnt_rpt;
     repeat (3) @(posedge clk);
     mem.delete();
     model_prod[2] = 0;
+
+    // The other rings go on while the moved ring waits for its resume
+    count_before = commits_of[0];
+    for (int n = 0; n < 3; n++) make_report(0, $urandom_range(65, 1));
+    for (int n = 0; n < 20000 && commits_of[0] != count_before + 3; n++) @(posedge clk);
+    if (commits_of[0] != count_before + 3) fail("ring 0 stopped while ring 2 waited to resume");
+    if (!ring_state[2].halted) fail("moved ring 2 left its halt without a resume");
     pulse_resume(2);
     wait_drained();
     if (ring_state[2].prod != RingIdxW'(30)) fail("relocated ring 2 producer index");

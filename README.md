@@ -143,6 +143,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
+- Hold at unit boundaries is judged by no run. A unit laid out alone gets minimum port delays of 20% of the period (471 ps), so every output passes its hold check by construction, and the full-design timing of `make synth` times boundary paths on ideal clocks without judging hold (`syn/constraint.sdc`, 11.2).
 - `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic around the blocks of `lnt_corr` and `lnt_beam` is only synthesized (8, 11.2).
 - The report writer and sequencer proofs are bounded at depths 16 to 29, because the unbounded runs tried did not finish in five minutes (11.3).
 - The PLAN_ZONE items and the 20-cycle drain bound are checked in simulation only, because depths 27 and 17 do not reach them, and the transform rule of `lnt_det` is in no proof (11.3).
@@ -157,6 +158,11 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The access to a context exactly in the first cycle after its reset ends is made only by `top_ctx_edge_*`; the other reset tests land in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool (3.7 of `doc/design.rst`).
+- A context reset that lands while entries decided at the ingress without data wait for their advance, and an abort of an entry decided as MISSING_DATA whose result has not left the ingress, have no test aimed at them (3.3).
+- An abort flush and a context reset kill that meet the job accumulating in the detector in the same cycle leave only the abort target on the plan channel. This case was found by reading the RTL, was not examined further and has no test (3.3).
+- The report writer alone can pick a report in the cycle of a context reset pulse while the ring is still enabled. The block never does this because the register file clears the ring enable at the same edge, but no assertion checks it (3.3).
+- `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed. `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
+- The proofs through the sequencer tie the detector's drop strobe low, so the settling of a dropped job is checked by the sequencer testbench only (9).
 - The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44, and the order proof reaches only the first commit. The sequencer and writer proofs run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
 - `make gls-reset` needs about 8.7 GB in the Icarus elaboration, so it is run alone or where 9 GB are free (11.7).
