@@ -394,6 +394,72 @@ cycle after REPORT (``rpt_prod_at_report``), and events of the writer in the
 first cycles of a reset set interrupt bits (``regs_reset_events_small``). A
 CFG write with bit 1 set also set IRC_BYPASS (``regs_*``). All are fixed.
 
+3.3 Flushes, Context Resets and Port Rules
+------------------------------------------
+
+The tests in the following table check rules of the interface specification
+around detector jobs, context resets, the AXI4 write channels, TIMEOUT and
+TREADY. Each was run on the RTL of commit 60fb40d, where it failed as the
+second column gives, and passes on the RTL of this release. The top-level
+tests take their expected reports from the bit-accurate model, and the unit
+tests from their own models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rule and stimulus
+     - Failure on the RTL of commit 60fb40d
+   * - ``top_ctx_flush_wrap_*``, ``det_flush_wrapped``
+     - 5.2, an abort of an occasion whose detector job sits in a wrapped slot
+       of the job queue, with 0 to 3 occasions ahead of it
+     - ``PendingNotQueued_A``, and with the assertions off the wrong occasion
+       reported ABORTED
+   * - ``top_ctx_reset_wrap_*``, ``det_reset_wrapped``
+     - 5.9, a context reset of the same occasion
+     - ``CommitLive_A``, and with the assertions off a stale header in the
+       ring after the reset
+   * - ``top_ctx_reset_kill_*``, ``det_reset_sweep``,
+       ``det_small_reset_sweep``, ``det_rs_reset_sweep``
+     - 5.9, a reset of the context of the occasion in detection, every 13
+       cycles over the detector phase and every cycle around the offsets
+       that failed (274 offsets in the small build, 340 in the large)
+     - the next occasion never reported, or reported with the records of
+       the reset one
+   * - ``top_ctx_reset_pool_large``, ``desc_q_*`` (full pool case)
+     - 3.2 and 5.9, four pushes of a reset context into a full pool, right
+       after RESETTING falls
+     - the fourth push refused with QUEUE_FULL
+   * - ``top_axi_wfirst_*``, ``rpt_aw_after_w``, ``rpt_w_after_aw``
+     - AMBA AXI4 A3.3.1, a memory that raises AWREADY only once it has seen
+       write data of the burst, and one that also takes data only for a
+       burst whose address it has
+     - AWVALID held for 1,000 cycles with WVALID low, no report written
+   * - ``top_abort_open_large``, ``ingress_abort_while_open_small``
+     - 5.1, an abort of a waiting descriptor while another context's packet
+       is open, at four points of that packet
+     - the ABORTED report written after the open packet's report
+   * - ``top_timeout_gap_*``, ``ingress_timeout_gaps_small``
+     - 2.3, TIMEOUT 1, 2, 3, 4, 7 and 16 against gaps of TIMEOUT - 1 and
+       TIMEOUT cycles
+     - TIMEOUT 1 never fired
+   * - ``top_missing_stream_*``, ``ingress_missing_stream_small``
+     - 2.3, 1 to 8 descriptors completed as MISSING_DATA ahead of a packet
+       sent without gaps, with the datapath idle and busy
+     - TREADY low inside the packet for up to 31,005 cycles
+   * - ``top_reset_burst_*``, ``rpt_reset_window``
+     - 5.9, a context reset placed on every cycle around each burst decision
+       of the context's report
+     - a burst into the reset context's ring issued in the second cycle
+       after the access phase
+
+With ``top_reset_burst_*`` the check of the testbench memory that judges an
+AW handshake against a context reset now keeps the time of the clock edge,
+which removed false failures in the access cycle and changes no expectation.
+The write-first memory raises AWREADY also once a beat of the waiting burst
+has been taken, because a subordinate that waits for write data it has
+already taken would stop any manager.
+
 4 Detection Set
 ===============
 
@@ -1195,10 +1261,12 @@ stages for ``lnt_ifft`` (``lnt_ifft_sdf`` is stage 7 with the twiddle
 multiplier, ``lnt_ifft_sdf_even`` stage 6 without), ``lnt_det_acc``,
 ``lnt_det_thresh``, ``lnt_det_scan`` and ``lnt_det_rscan`` for ``lnt_det``,
 ``lnt_zc`` for ``lnt_corr``, and one MAC lane (``lnt_beam_lane``) and the
-weight memory block (``lnt_beam_weights``) for ``lnt_beam``. Units with RAM
-macros are repaired for hold to 20 ps. ``lnt_ingress`` is placed at 20%
-utilization and ``lnt_seq`` at 16%, so that their port bits (2,900 and 4,163)
-fit on the die edge.
+weight memory block (``lnt_beam_weights``) for ``lnt_beam``. The units and
+blocks laid out with RAM macros (``lnt_desc_q``, ``lnt_occ_buf``, ``lnt_rpt``,
+``lnt_beam_weights`` and stage 7 of ``lnt_ifft``) are repaired for hold to
+20 ps, and so is stage 6, which is laid out from the same module and holds its
+delay line in flip-flops. ``lnt_ingress`` and ``lnt_seq`` are placed at 16%
+utilization, so that their port bits (4,851 and 4,163) fit on the die edge.
 
 ``lnt_occ_buf``, ``lnt_seq``, the output block of ``lnt_white``, the stages of
 ``lnt_ifft``, the scans of ``lnt_det`` and the weight memory block of
@@ -1387,22 +1455,24 @@ shared machine.
      - pass (25 min after synthesis, 10.0 GB in detailed routing). The first
        attempt, on the RTL of commit 73296dc, was still in detailed routing
        when its figures were last read, and no result of it was kept
-   * - ``lnt_ifft_sdf`` (stage 7 of ``lnt_ifft``, port budget, RTL of commit
-       fef560d)
-     - 29,103
-     - 3,450.7
-     - +390.3 / +994.9
-     - +85.3 / +37.9
+   * - ``lnt_ifft_sdf`` (stage 7 of ``lnt_ifft``, port budget, 20 ps hold
+       margin, commit ca84d48)
+     - 29,092
+     - 3,448.3
+     - +383.8 / +992.9
+     - +83.8 / +37.4
      - 0, 0
-     - pass (35 min beside ``.ci/run``, 9.9 GB)
-   * - ``lnt_ifft_sdf_even`` (stage 6 of ``lnt_ifft``, port budget, RTL of
-       commit fef560d)
-     - 6,157
-     - 734.2
-     - +852.0 / +986.2
-     - +100.1 / +46.0
+     - pass (46 min on 3 cores beside other jobs, 8.6 GB in detailed
+       routing). Without the margin, on the RTL of commit fef560d, it passed
+       with +390.3 / +994.9 ps of setup and +85.3 / +37.9 ps of hold
+   * - ``lnt_ifft_sdf_even`` (stage 6 of ``lnt_ifft``, port budget, 20 ps
+       hold margin, commit ca84d48)
+     - 6,161
+     - 736.0
+     - +850.9 / +989.1
+     - +100.9 / +46.1
      - 0, 0
-     - pass (19 min beside ``.ci/run``, 4.7 GB)
+     - pass (17 min on 3 cores beside other jobs, 2.7 GB)
    * - ``lnt_det_scan`` (block of ``lnt_det``, port budget, RTL of commit
        fef560d)
      - 46,541
