@@ -2048,34 +2048,45 @@ the abort flag on a waiting occasion, which the top level drives from
 ``lnt_seq``, is exercised at the top level only. The unit test of ``lnt_beam``
 does not check the lock.
 
-``top_beam_lock_release_*`` sweeps a write to the locked set over every cycle
-around each release and judges it against the release cycle taken from the
-ports: the last cycle in which RING_PROD still reads the old index for a
-commit, PUSH_RESULT for a refused push, and WSTATUS.LOCK, which must agree with
-both, for an abort or a drop. Both builds release the lock at a commit in the
-second cycle after the report's last write response, in the third cycle after
-the setup phase of an abort of a waiting occasion, and in the thirteenth cycle
-after the TLAST beat of a beam packet dropped with ROWS_MISSING, and every
-write up to those cycles gets PSLVERR. No write can be decoded before the
-release of a refused push, because the only locked cycle before it is the
-push's own access phase.
+``top_beam_lock_release_*`` sweeps a write to the locked set over the cycles
+around each release and judges every write against the release cycle of the
+table in section 4.3 of ``doc/interface.rst``. A write set up in the release
+cycle must get PSLVERR and one set up in the next cycle must complete without
+it (section 5.6), and a sweep without a write in both cycles fails. The table
+ties a commit to RING_PROD, so its release is the last cycle in which a read of
+RING_PROD set up in that cycle returns the old index. WSTATUS.LOCK must be last
+read as set in the release cycle, and PUSH_RESULT must show a refusal from the
+third cycle after the push's setup phase (section 3.2). The test judges every
+sweep and fails at the end of the run when one of them disagrees, so that each
+sweep prints its last refused and first accepted write.
 
-The same test sweeps an abort of an occasion in processing, issued 100 to 1,000
-cycles after its last beat, an abort of an open packet with the source held
-inside a row, and every other drop status that a beam-mode occasion can get:
-MISSING_DATA, ROW_RANGE, ROW_LENGTH (a row change inside a row and TLAST inside
-a row), ROW_DUP, OVERRUN, TRUNCATED and TIMEOUT. A drop is timed from the
-accepted beat that decides it, which is the first beat of the next packet for
-MISSING_DATA and TRUNCATED, and a timeout from the cycle in which the count of
-cycles with TREADY high and TVALID low reaches TIMEOUT at the ports. Both
-builds release the lock in the third cycle after the setup phase of either
-abort, in the second cycle after the deciding beat for MISSING_DATA, in the
-thirteenth cycle after it for the malformed-stream statuses and TRUNCATED, and
-in the sixth cycle after the expiry for TIMEOUT (the fifteenth after the last
-beat at a TIMEOUT of 8), and every write up to those cycles gets PSLVERR.
-Section 4.3 of ``doc/interface.rst`` gives these release cycles, and the test
-does not compare the cycles it measures with them. ROW_RANGE is swept by port
-index only and TIMEOUT at a value of 8 only.
+The sweeps cover a commit, a refused push, an abort of a waiting occasion, of
+an occasion in processing (issued 100 to 1,000 cycles after its last beat) and
+of an open packet with the source held inside a row, and every drop status
+that a beam-mode occasion can get: MISSING_DATA, ROW_RANGE, ROW_LENGTH (a row
+change inside a row and TLAST inside a row), ROW_DUP, OVERRUN, ROWS_MISSING,
+TRUNCATED and TIMEOUT. A drop is timed from the accepted beat that decides it,
+which is the first beat of the next packet for MISSING_DATA and TRUNCATED, and
+a timeout from the cycle in which the count of cycles with TREADY high and
+TVALID low reaches TIMEOUT at the ports, that is the TIMEOUT-th such cycle. The
+measured release cycles of both builds are given in the following table, each
+counted from the reference of its event.
+
+================== ============================== ========
+Event              Reference                      Release
+================== ============================== ========
+Refused push       Setup phase of the push        2
+Commit             Last write response            1
+Abort              Setup phase of the abort       3
+MISSING_DATA drop  Deciding beat                  2
+TIMEOUT drop       TIMEOUT-th idle cycle          6
+Other drop         Deciding beat                  13
+================== ============================== ========
+
+ROW_RANGE is swept by port index only and TIMEOUT at a value of 8 only, where
+the count reaches TIMEOUT nine cycles after the last beat. A refused push is
+swept on the release side only, because the only locked cycle before its
+release is the push's own access phase.
 
 11.7 Gate-Level Simulation
 --------------------------

@@ -1259,10 +1259,29 @@ module tb_lnt_prach #(
              lock_kind_name(kind), name, last_high, first_low);
   endtask
 
-  // Every write of a sweep against the release cycle. Cycles count from the
-  // last write response of the report for a commit, from the cycle in which
-  // the idle count reaches TIMEOUT for a timeout, and from the reference of
-  // the sweep otherwise.
+  // Release cycle of each event in the table of section 4.3, counted from
+  // the reference of its sweep. The table ties a commit to RING_PROD rather
+  // than to the write response, so its release is read from the probes.
+  function automatic int lock_release_cycle(input int kind);
+    case (kind)
+      LockPush: return 2;
+      LockAbort, LockProcessing, LockAbortOpen: return 3;
+      LockMissingData: return 2;
+      LockTimeout: return 6;
+      default: return 13;
+    endcase
+  endfunction
+
+  // sweeps that disagree with the table, failed at the end of the script
+  int lock_failures = 0;
+
+  // Every write of a sweep against the release cycle of the table. A write
+  // decoded in the release cycle is refused, so the last refused write must
+  // be set up in that cycle and the first accepted one in the next, and the
+  // sweep must hold a write in both. Cycles count from the last write
+  // response of the report for a commit, from the cycle in which the idle
+  // count reaches TIMEOUT for a timeout, and from the reference of the sweep
+  // otherwise.
   task automatic lock_check(input int kind, input int need_before, input int need_at,
                             input int need_after);
     int lock_last;
@@ -1270,10 +1289,19 @@ module tb_lnt_prach #(
     int first;
     int release_cycle;
     int at;
+    int last_refused;
+    int first_accepted;
     int writes_before;
     int writes_at;
     int writes_after;
+    int faults;
+    bit reached_next;
+    bit any_refused;
+    bit any_accepted;
     bit expected;
+    string refused_text;
+    string accepted_text;
+
     // A push locks its set from its access phase, and the set is free before it.
     first = -1000;
     if (kind == LockPush) begin
@@ -1284,8 +1312,7 @@ module tb_lnt_prach #(
         $fatal(1, "refused push sweep: WSTATUS.LOCK set in cycle %0d before the push",
                lock_probes[i].offset);
     end
-    lock_edge(kind, 0, "WSTATUS.LOCK", first, lock_last);
-    release_cycle = lock_last;
+    release_cycle = lock_release_cycle(kind);
     if (kind == LockCommit) begin
       // A read of RING_PROD set up in the commit cycle still returns the old index.
       lock_edge(kind, 1, "RING_PROD before the commit", first, spec_last);
@@ -1297,31 +1324,64 @@ module tb_lnt_prach #(
       lock_edge(kind, 1, "PUSH_RESULT before the refusal", first, spec_last);
       if (spec_last != 2)
         $fatal(1, "refused push sweep: PUSH_RESULT changes after cycle %0d, not 2", spec_last);
-      release_cycle = spec_last;
     end
-    if (lock_last != release_cycle)
-      $fatal(1, "%s sweep: WSTATUS.LOCK is last set in cycle %0d, the release is in cycle %0d",
-             lock_kind_name(kind), lock_last, release_cycle);
 
+    // writes against the expected release
+    faults = 0;
     writes_before = 0;
     writes_at = 0;
     writes_after = 0;
+    reached_next = 0;
+    any_refused = 0;
+    any_accepted = 0;
+    last_refused = 0;
+    first_accepted = 0;
     foreach (lock_writes[i]) begin
       if (lock_writes[i].kind != kind) continue;
       at = lock_writes[i].offset - lock_writes[i].shift;
+      if (lock_writes[i].error && (!any_refused || at > last_refused)) begin
+        last_refused = at;
+        any_refused  = 1;
+      end
+      if (!lock_writes[i].error && (!any_accepted || at < first_accepted)) begin
+        first_accepted = at;
+        any_accepted   = 1;
+      end
       expected = (at <= release_cycle);
-      if (lock_writes[i].error != expected)
-        $fatal(1, "%s sweep: write in cycle %0d, release in cycle %0d, PSLVERR %0d, expected %0d",
-               lock_kind_name(kind), at, release_cycle, lock_writes[i].error, expected);
+      if (lock_writes[i].error != expected) begin
+        $display("LOCKCHECK %s FAIL: write in cycle %0d, PSLVERR %0d, expected %0d",
+                 lock_kind_name(kind), at, lock_writes[i].error, expected);
+        faults++;
+      end
       if (at < release_cycle) writes_before++;
       else if (at == release_cycle) writes_at++;
       else writes_after++;
+      if (at == release_cycle + 1) reached_next = 1;
     end
-    $display("LOCKCHECK %s: release in cycle %0d, writes before %0d, at %0d, after %0d",
-             lock_kind_name(kind), release_cycle, writes_before, writes_at, writes_after);
-    if (writes_before < need_before || writes_at < need_at || writes_after < need_after)
-      $fatal(1, "%s sweep: writes before, at and after the release %0d %0d %0d, needed %0d %0d %0d",
-             lock_kind_name(kind), writes_before, writes_at, writes_after, need_before, need_at, need_after);
+    refused_text  = any_refused ? $sformatf("%0d", last_refused) : "none";
+    accepted_text = any_accepted ? $sformatf("%0d", first_accepted) : "none";
+    $display("LOCKCHECK %s: release expected %0d, last write refused %s, first accepted %s",
+             lock_kind_name(kind), release_cycle, refused_text, accepted_text);
+    if (writes_at == 0 || !reached_next) begin
+      $display("LOCKCHECK %s FAIL: the sweep has no write in cycle %0d or %0d",
+               lock_kind_name(kind), release_cycle, release_cycle + 1);
+      faults++;
+    end
+    if (writes_before < need_before || writes_at < need_at || writes_after < need_after) begin
+      $display("LOCKCHECK %s FAIL: writes before, at, after %0d %0d %0d, need %0d %0d %0d",
+               lock_kind_name(kind), writes_before, writes_at, writes_after, need_before, need_at,
+               need_after);
+      faults++;
+    end
+
+    // WSTATUS.LOCK is read as a write is decoded, so it is last set in the release cycle.
+    lock_edge(kind, 0, "WSTATUS.LOCK", first, lock_last);
+    if (lock_last != release_cycle) begin
+      $display("LOCKCHECK %s FAIL: WSTATUS.LOCK is last set in cycle %0d, not %0d",
+               lock_kind_name(kind), lock_last, release_cycle);
+      faults++;
+    end
+    if (faults != 0) lock_failures++;
   endtask
 
   // ==========================================================================
@@ -2143,6 +2203,9 @@ module tb_lnt_prach #(
             $display("TREADY packet %0d low %0d cycles", i, source.packet_stall[i]);
           end
           if (mismatches != 0) $fatal(1, "%0d reports differ from the model", mismatches);
+          if (lock_failures != 0)
+            $fatal(1, "%0d lock sweeps disagree with the release cycles of section 4.3",
+                   lock_failures);
           $fclose(fd);
           return;
         end
