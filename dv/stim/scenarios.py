@@ -4055,6 +4055,7 @@ LOCK_EVENTS = {
     "truncated":        (11, lm.STATUS_TRUNCATED),
     "timeout":          (12, lm.STATUS_TIMEOUT),
     "open":             (13, lm.STATUS_ABORTED),
+    "missing_pair":     (14, lm.STATUS_MISSING_DATA),
 }
 LOCK_KINDS.update({kind: code for kind, (code, _) in LOCK_EVENTS.items()})
 
@@ -4104,7 +4105,7 @@ def lock_malformed(desc, kind, beats, later):
     row = desc.row_beats
     cut = 3 * row
     middle = cut + row // 2
-    if kind == "missing_data":
+    if kind in ("missing_data", "missing_pair"):
         return [], later
     if kind == "truncated":
         return lock_copy(beats[:middle]), later
@@ -4127,6 +4128,11 @@ def lock_event_occasion(sc, case, kind, offset, tags, port, words, value):
     desc = bm.beam_desc(sc.num_streams, tags.next(), case.get("ports", 16), beam_count(sc, case),
                         0, **dict(BEAM_SPEC, timeout=timeout))
     occ = beam_push(sc, f"lock_{kind}", desc)
+    skipped = [occ]
+    if kind == "missing_pair":
+        second = bm.beam_desc(sc.num_streams, tags.next(), case.get("ports", 16),
+                              beam_count(sc, case), 0, **dict(BEAM_SPEC, timeout=0))
+        skipped.append(beam_push(sc, f"lock_{kind}_second", second))
 
     # abort in processing
     if kind == "processing":
@@ -4151,7 +4157,7 @@ def lock_event_occasion(sc, case, kind, offset, tags, port, words, value):
     # drop at the ingress
     else:
         later = None
-        if kind in ("missing_data", "truncated"):
+        if kind in ("missing_data", "missing_pair", "truncated"):
             later = direct_beats(sc, beam_direct(sc, tags, f"lock_{kind}_next"))
         before, after = lock_malformed(desc, kind, sc.beats_of(occ, "random"), later)
         sc.send(before, gap_max=0)
@@ -4167,7 +4173,9 @@ def lock_event_occasion(sc, case, kind, offset, tags, port, words, value):
         sc.send(after, gap_max=0)
         target = lock_sweep_write(sc, kind, key, offset, 0, port, words, value, True)
 
-    assert occ.entry.result.status == status, (kind, lm.STATUS_NAMES[occ.entry.result.status])
+    for dropped in skipped:
+        result = dropped.entry.result.status
+        assert result == status, (kind, lm.STATUS_NAMES[result])
     lock_read_back(sc, target)
     sc.wait_reports(len(sc.block.entries))
     lock_store_port(sc, 0, port, words, ready=True)

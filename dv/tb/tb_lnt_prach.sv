@@ -921,6 +921,7 @@ module tb_lnt_prach #(
   localparam int LockTruncated = 11;
   localparam int LockTimeout = 12;
   localparam int LockAbortOpen = 13;
+  localparam int LockMissingPair = 14;
 
   // transfer kinds of one sweep chain
   localparam int SlotWrite = 0;
@@ -992,6 +993,7 @@ module tb_lnt_prach #(
       LockTruncated: return "TRUNCATED";
       LockTimeout: return "TIMEOUT";
       LockAbortOpen: return "abort of an open packet";
+      LockMissingPair: return "two MISSING_DATA";
       default: return $sformatf("kind %0d", kind);
     endcase
   endfunction
@@ -1266,7 +1268,7 @@ module tb_lnt_prach #(
     case (kind)
       LockPush: return 2;
       LockAbort, LockProcessing, LockAbortOpen: return 3;
-      LockMissingData: return 2;
+      LockMissingData, LockMissingPair: return 2;
       LockTimeout: return 6;
       default: return 13;
     endcase
@@ -1415,7 +1417,7 @@ module tb_lnt_prach #(
   end
 
   function automatic bit lock_from_beat(input int kind);
-    return kind >= LockMissingData && kind <= LockTimeout;
+    return (kind >= LockMissingData && kind <= LockTimeout) || kind == LockMissingPair;
   endfunction
 
   // The key holds the number of the beat since reset in bits 31:0 and, for
