@@ -2088,6 +2088,14 @@ the count reaches TIMEOUT nine cycles after the last beat. A refused push is
 swept on the release side only, because the only locked cycle before its
 release is the push's own access phase.
 
+``top_beam_lock_release_pair_small`` pushes two beam occasions on the same set
+ahead of a direct one and sends only the direct packet, whose first beat
+completes both as MISSING_DATA. Section 4.3 gives one release cycle for every
+MISSING_DATA drop, the second after that beat, but the RTL holds the lock for
+one cycle more, so the test fails. It keeps its own case file
+(``beam_lock_release_pair.json``) and runs in the small build only, where the
+sweep takes about 2 s of simulation.
+
 11.7 Gate-Level Simulation
 --------------------------
 
