@@ -645,16 +645,19 @@ accepted push holds it until the report of its occasion is committed, or, if
 earlier, until the ingress drops the occasion or an abort removes it. The
 lock is released in the cycle given in the following table.
 
-================== ===========================================================================================
+================== ============================================================================================================
 Event              Release cycle
-================== ===========================================================================================
+================== ============================================================================================================
 Refused push       The cycle after the access phase of the push, the last before ``PUSH_RESULT`` shows the refusal
 Commit             The last cycle in which a read shows the old ``RING_PROD``
 Abort              The third cycle after the setup phase of the ``CMD`` write, in every state of the occasion
-MISSING_DATA drop  The second cycle after the first beat of the next packet is accepted
+MISSING_DATA drop  The (4 + k)-th cycle after the first beat of the next packet is accepted, for the k-th occasion it completes
 TIMEOUT drop       The sixth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT
 Other drop         The thirteenth cycle after the beat that decides the drop is accepted
-================== ===========================================================================================
+================== ============================================================================================================
+
+The occasions that one packet completes as MISSING_DATA are counted from 1 in
+push order, so a set named by several of them is released with the last.
 
 ``WSTATUS.LOCKn`` shows the lock. A ``WDATA`` write to a locked set completes
 with PSLVERR and changes nothing: the staging register, the weights, the

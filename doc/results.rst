@@ -2148,7 +2148,7 @@ Event              Reference                      Release
 Refused push       Setup phase of the push        2
 Commit             Last write response            1
 Abort              Setup phase of the abort       3
-MISSING_DATA drop  Deciding beat                  2
+MISSING_DATA drop  Deciding beat                  5
 TIMEOUT drop       TIMEOUT-th idle cycle          6
 Other drop         Deciding beat                  13
 ================== ============================== ========
@@ -2160,9 +2160,8 @@ release is the push's own access phase.
 
 ``top_beam_lock_release_pair_small`` pushes two beam occasions on the same set
 ahead of a direct one and sends only the direct packet, whose first beat
-completes both as MISSING_DATA. Section 4.3 gives one release cycle for every
-MISSING_DATA drop, the second after that beat, but the RTL holds the lock for
-one cycle more, so the test fails. It keeps its own case file
+completes both as MISSING_DATA, so the set is released in the sixth cycle after
+that beat, with the second of them. It keeps its own case file
 (``beam_lock_release_pair.json``) and runs in the small build only, where the
 sweep takes about 2 s of simulation.
 

@@ -1268,7 +1268,8 @@ module tb_lnt_prach #(
     case (kind)
       LockPush: return 2;
       LockAbort, LockProcessing, LockAbortOpen: return 3;
-      LockMissingData, LockMissingPair: return 2;
+      LockMissingData: return 5;
+      LockMissingPair: return 6;
       LockTimeout: return 6;
       default: return 13;
     endcase

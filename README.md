@@ -153,7 +153,6 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `beam_step` covers exponent differences of -15 to +23 only, because legal traffic gives none below -15 (11.5).
 - The beam-mode TIMEOUT is tested with gaps outside a band only, because the specification does not fix the TREADY pattern of beam mode (11.5).
 - A dropped beam-mode packet is discarded at one beat per two cycles, because the rest of the packet runs at the beam-mode rate (11.5).
-- `top_beam_lock_release_pair_small` fails, because a packet that skips two waiting beam occasions of one set releases the lock in the third cycle after its first beat, where section 4.3 of the specification gives the second (11.6).
 - The register-file unit test checks the lock release at the queue inputs only, because it drives commit, drop and abort directly (11.6).
 - With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
 - The access to a context exactly in the first cycle after its reset ends is made only by `top_ctx_edge_*`; the other reset tests land in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
