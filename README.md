@@ -163,6 +163,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The report writer alone can pick a report in the cycle of a context reset pulse while the ring is still enabled. The block never does this because the register file clears the ring enable at the same edge, but no assertion checks it (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed. `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
 - The proofs through the sequencer tie the detector's drop strobe low, so the settling of a dropped job is checked by the sequencer testbench only (9).
+- `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves. The proofs through the sequencer reach it with the drop strobe tied low, and its two cover points are excluded from `make coverage` (9).
 - The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44, and the order proof reaches only the first commit. The sequencer and writer proofs run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
 - `make gls-reset` needs about 8.7 GB in the Icarus elaboration, so it is run alone or where 9 GB are free (11.7).
