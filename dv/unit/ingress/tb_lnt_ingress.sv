@@ -1506,6 +1506,52 @@ module tb_lnt_ingress
     end
   endtask
 
+  // A closed packet of context 0 whose result waits behind a full result
+  // register, and an abort of a waiting descriptor of context 1 decided
+  // while it waits. The ABORTED result was decided after the packet, so it
+  // must leave after the packet's result.
+  task automatic scenario_abort_behind_packet();
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int waiting_entry;
+    int base_results;
+    @(negedge clk);
+    hold_results = 1;
+    good_occasion(8'h86, LRA_139, 2, 0, 1);
+    wait (done_valid);
+    base_results = results_seen;
+
+    // Packet result held behind the register
+    push_desc(8'h87, LRA_139, 2, 1, 2, 400, COV_SEQUENCE, 0);
+    push_desc(8'h88, LRA_139, 2, 0, 1, 400, COV_SEQUENCE, 1);
+    waiting_entry = entry_of(1, 8'h88);
+    cfg = cfg_of(8'h87, LRA_139, 2, 1, 2, 400, COV_SEQUENCE, 0);
+    beats.delete();
+    make_packet(beats, cfg);
+    send_matched(cfg, beats, ST_OK);
+    wait (u_dut.pend_q);
+    repeat (10) @(posedge clk);
+
+    // Abort decided while the packet result waits
+    @(negedge clk);
+    if (!u_dut.pend_q || !waiting[waiting_entry]) begin
+      $fatal(1, "abort behind packet: the packet result is not waiting");
+    end
+    aborted[waiting_entry] = 1'b1;
+    expect_only(8'h88, ST_ABORTED, 1);
+    repeat (20) @(posedge clk);
+    if (expect_q.size() != 3 || !u_dut.pend_q) begin
+      $fatal(1, "abort behind packet: %0d results left while the path is held", expect_q.size());
+    end
+
+    @(negedge clk);
+    hold_results = 0;
+    drain("abort behind packet");
+    if (results_seen - base_results != 3) begin
+      $fatal(1, "abort behind packet: %0d results, expected 3", results_seen - base_results);
+    end
+  endtask
+
   // TIMEOUT N against a gap of N-1 and of N cycles with TVALID low between
   // two beats of a row. The rest of a timed-out packet is discarded.
   task automatic scenario_timeout_gaps();
@@ -1793,6 +1839,7 @@ module tb_lnt_ingress
     if ($test$plusargs("abort_while_open")) begin
       random_ready = 0;
       scenario_abort_while_open();
+      scenario_abort_behind_packet();
       $display("PASS %s", test_name);
       $finish;
     end
