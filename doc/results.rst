@@ -939,6 +939,15 @@ of whole builds and of single units are given in the following table.
      - Target
      - Measured
      - Make target
+   * - Synthesis of the small build, ASAP7, before placement, RTL of commit
+       bd1a18d (the repairs of section 3.3), the netlist of ``make budget``
+     - no negative setup slack
+     - 896,726 cells, 152,580.3 um2, 80 macros, 79,302 flip-flops. Worst setup
+       +231.8 ps at WC (``penable_i`` to the read data register of
+       ``lnt_regs``) and +606.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at
+       BC on 72 macro data pins (left to the layout repair)
+     - ``make synth-small`` (2,652 s with 4 cores beside two layouts and
+       tests, 2.4 GB)
    * - Synthesis of the small build, ASAP7, before placement, release RTL
        (commit e8509e6, whose RTL is that of ccad265)
      - no negative setup slack
@@ -1891,8 +1900,9 @@ layouts.
 A port budget gives each side of a boundary the whole slack of the path, so two
 neighbours laid out alone are not checked against each other, and the budgets
 must be generated again after an RTL change (``doc/design.rst`` section 7.1).
-The budgets in ``syn/budget/`` come from ``make synth-small`` of commit
-fef560d, the final RTL. The logic of ``lnt_corr`` around ``lnt_zc`` has no
+The budgets of ``lnt_desc_q``, ``lnt_ingress`` and ``lnt_seq`` in
+``syn/budget/`` come from ``make synth-small`` of commit bd1a18d, and the
+others from that of commit 26247f8, as the header of each file states. The logic of ``lnt_corr`` around ``lnt_zc`` has no
 smaller legal size and was not laid out.
 
 ``lnt_beam`` is laid out as its two blocks, one MAC lane (``lnt_beam_lane``,
