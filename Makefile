@@ -472,6 +472,7 @@ $(PNR_SYNTH_TARGETS): pnr-synth-%: syn-flow-home | $(SYN_DIR)
 BUDGET_BLOCKS := lnt_occ_buf       u_occ_buf \
                  lnt_desc_q        u_desc_q \
                  lnt_ingress       u_ingress \
+                 lnt_rpt           u_rpt \
                  lnt_seq           u_seq \
                  lnt_white_out     u_white/u_out \
                  lnt_ifft_sdf      u_ifft/gen_sdf?7?.u_sdf \
@@ -479,7 +480,7 @@ BUDGET_BLOCKS := lnt_occ_buf       u_occ_buf \
                  lnt_det_scan      u_det/u_scan \
                  lnt_det_rscan     u_det/u_rscan \
                  lnt_beam_weights  u_beam/u_weights
-BUDGET_UNITS  := $(foreach i,1 3 5 7 9 11 13 15 17 19,$(word $(i),$(BUDGET_BLOCKS)))
+BUDGET_UNITS  := $(foreach i,1 3 5 7 9 11 13 15 17 19 21,$(word $(i),$(BUDGET_BLOCKS)))
 BUDGET_TIMES  := arrival_max_rise arrival_max_fall slack_max_rise slack_max_fall \
                  arrival_min_rise arrival_min_fall slack_min_rise slack_min_fall
 

@@ -1900,7 +1900,7 @@ layouts.
 A port budget gives each side of a boundary the whole slack of the path, so two
 neighbours laid out alone are not checked against each other, and the budgets
 must be generated again after an RTL change (``doc/design.rst`` section 7.1).
-The budgets of ``lnt_desc_q``, ``lnt_ingress`` and ``lnt_seq`` in
+The budgets of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` in
 ``syn/budget/`` come from ``make synth-small`` of commit bd1a18d, and the
 others from that of commit 26247f8, as the header of each file states. The logic of ``lnt_corr`` around ``lnt_zc`` has no
 smaller legal size and was not laid out.

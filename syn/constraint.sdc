@@ -66,9 +66,9 @@ set_output_delay -clock clk_i -max $io_delay_max $data_outputs
 # ----------------------------------------------------------------------------
 
 # Some units and blocks have port paths that a flat 40% cannot hold, from an
-# input to an output (lnt_seq, lnt_desc_q, lnt_ingress, the output block of
-# lnt_white, and the blocks laid out for lnt_ifft and lnt_det) or from an
-# input through a wide decode to the macros (lnt_occ_buf). Their ports take
+# input to an output (lnt_seq, lnt_desc_q, lnt_ingress, lnt_rpt, the output
+# block of lnt_white, and the blocks laid out for lnt_ifft and lnt_det) or
+# from an input through a wide decode to the macros (lnt_occ_buf). Their ports take
 # the budgets of LNT_BUDGET_SDC, which come from the full-design timing of
 # make synth-small and not from a flat 40%.
 # An input gets the worst arrival at its pin of the instance, and an output
