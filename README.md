@@ -107,23 +107,23 @@ and `doc/results.rst` gives every figure in full.
 
 | Figure | Target | Measured | Measured on | Make target |
 |---|---|---|---|---|
-| Latency of a back-to-back B4 pair every 212,500 cycles, sequence source, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_large`) |
-| Same, small build | 106,000 cycles | 22,854 / 33,430 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_small`) |
-| Same, preamble-free source, large build | 106,000 cycles | 42,498 / 60,173 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_free_large`) |
-| Same, preamble-free source, small build | 106,000 cycles | 18,837 / 29,410 worst over three pairs | commit ccad265 | `make test` (`top_pair_latency_free_small`) |
-| Four contexts in rotation with different configurations, one B4 pair per slot over eight slots, large / small build | 106,000 cycles | 73,826 / 33,440 worst | commit ccad265 | `make test` (`top_ctx_rotation_*`) |
-| Two direct-mode contexts sharing a slot over four slots, first pair from its last beat, large / small build (first / second) | 106,000 cycles | 56,150 / 73,835 and 22,854 / 33,436 | commit ccad265 | `make test` (`top_ctx_shared_*`) |
-| Same, second pair from its line-rate last beat, every report committed within its slot | stated, about 123,000 for the fourth occasion (large) | 104,830 / 122,518 and 44,021 / 54,600, every slot met | commit ccad265 | `make test` (`top_ctx_shared_*`) |
+| Latency of a back-to-back B4 pair every 212,500 cycles, sequence source, large build (first / second) | 106,000 cycles | 56,146 / 73,833 worst over three pairs | commit 8c0ec2f (CI run) | `make test` (`top_pair_latency_large`) |
+| Same, small build | 106,000 cycles | 22,851 / 33,432 worst over three pairs | commit 8c0ec2f (CI run) | `make test` (`top_pair_latency_small`) |
+| Same, preamble-free source, large build | 106,000 cycles | 42,498 / 60,173 worst over three pairs | commit 8c0ec2f (CI run) | `make test` (`top_pair_latency_free_large`) |
+| Same, preamble-free source, small build | 106,000 cycles | 18,834 / 29,413 worst over three pairs | commit 8c0ec2f (CI run) | `make test` (`top_pair_latency_free_small`) |
+| Four contexts in rotation with different configurations, one B4 pair per slot over eight slots, large / small build | 106,000 cycles | 73,832 / 33,440 worst | commit 8c0ec2f (CI run) | `make test` (`top_ctx_rotation_*`) |
+| Two direct-mode contexts sharing a slot over four slots, first pair from its last beat, large / small build (first / second) | 106,000 cycles | 56,150 / 73,835 and 22,853 / 33,437 | commit 8c0ec2f (CI run) | `make test` (`top_ctx_shared_*`) |
+| Same, second pair from its line-rate last beat, every report committed within its slot | stated, about 123,000 for the fourth occasion (large) | 104,830 / 122,518 and 44,018 / 54,600, every slot met | commit 8c0ec2f (CI run) | `make test` (`top_ctx_shared_*`) |
 | EVM of the factor L handed to the whitener | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 6d5b7d8 (313 s on 3 jobs), the same figures as on commits 4075dad and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.70% / 98.91% (95.20% / 97.61% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 6d5b7d8 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.8% overall over 291 tests, lowest file 93.2% / 92.3%, 157 of 157 cover points | commit ccad265 | `make coverage` |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 315 tests, lowest file 93.9% / 92.3%, 163 of 163 cover points (2 excluded with reasons) | commit 8c0ec2f (CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 83 rows run: 80 killed, 1 proved equivalent by eqy, 2 waived | commit ccad265 | `make mutants` |
 | Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit ccad265 | `make formal` |
 | CI time | | 43 min 56 s on eight cores beside other jobs (formal 786 s), 223 min of CPU time; 19 min 13 s and 66 min 13 s on two cores before the contexts | commit ccad265, commits 0f99ac3 and 257ee04 before | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +249.1 ps at WC and +611.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout (-438.9 ps at WC on the first release with the contexts) | release RTL (commit e8509e6) | `make synth-small` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit bd1a18d, that of this README | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | release RTL (commit 3a21253) | `make synth-large` (changed units and the link) |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 26247f8 and five earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, commit ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
