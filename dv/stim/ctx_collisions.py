@@ -1326,6 +1326,19 @@ TESTS = {
 }
 
 
+
+def run_test(runner, body):
+    """Build once, run the body and print the closing line of the test."""
+    try:
+        runner.build()
+        body()
+    except Failure as failure:
+        print(f"FAIL {runner.name}: {failure}")
+        return 1
+    print(f"{runner.runs} runs")
+    print(f"PASS {runner.name}")
+    return 0
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", choices=sorted(TESTS))
@@ -1336,15 +1349,7 @@ def main():
     args = parser.parse_args()
     name = args.name or f"top_ctx_coll_{args.test}"
     runner = Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed)
-    try:
-        runner.build()
-        TESTS[args.test](runner)
-    except Failure as failure:
-        print(f"FAIL {name}: {failure}")
-        return 1
-    print(f"{runner.runs} runs")
-    print(f"PASS {name}")
-    return 0
+    return run_test(runner, lambda: TESTS[args.test](runner))
 
 
 if __name__ == "__main__":

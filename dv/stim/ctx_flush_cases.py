@@ -339,15 +339,7 @@ def main():
     lm.set_num_contexts(args.contexts)
     params = [] if args.contexts == 4 else [f"NUM_CONTEXTS={args.contexts}"]
     runner = Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed, params)
-    try:
-        runner.build()
-        TESTS[args.test](runner)
-    except Failure as failure:
-        print(f"FAIL {name}: {failure}")
-        return 1
-    print(f"{runner.runs} runs")
-    print(f"PASS {name}")
-    return 0
+    return cc.run_test(runner, lambda: TESTS[args.test](runner))
 
 
 if __name__ == "__main__":

@@ -440,15 +440,7 @@ def main():
     args = parser.parse_args()
     name = args.name or f"top_port_{args.test}"
     runner = cc.Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed)
-    try:
-        runner.build()
-        TESTS[args.test](runner, args)
-    except Failure as failure:
-        print(f"FAIL {name}: {failure}")
-        return 1
-    print(f"{runner.runs} runs")
-    print(f"PASS {name}")
-    return 0
+    return cc.run_test(runner, lambda: TESTS[args.test](runner, args))
 
 
 if __name__ == "__main__":

@@ -123,7 +123,7 @@ and `doc/results.rst` gives every figure in full.
 | Mutants | 30 rows, at most 2 waived | 83 rows run: 80 killed, 1 proved equivalent by eqy, 2 waived | commit ccad265 | `make mutants` |
 | Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit ccad265 | `make formal` |
 | CI time | | 43 min 56 s on eight cores beside other jobs (formal 786 s), 223 min of CPU time; 19 min 13 s and 66 min 13 s on two cores before the contexts | commit ccad265, commits 0f99ac3 and 257ee04 before | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit bd1a18d, that of this README | `make synth-small` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit bd1a18d (the current RTL) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | release RTL (commit 3a21253) | `make synth-large` (changed units and the link) |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 26247f8 and five earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, commit ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
