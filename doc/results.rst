@@ -1239,7 +1239,7 @@ The netlist of ``make synth-small`` is simulated by the two targets of
      - all known from the second edge in reset and for 64 cycles after release,
        on the netlists of commits 73296dc, 5b39b32 (with the restricted sets),
        4f36141, bccb9e6 (with the beam front end), fef560d and 26247f8 (with
-       the cell contexts)
+       the cell contexts), and bd1a18d (the repairs of section 3.3)
      - ``make gls-reset`` (7 min, 7.2 GB, and 148 s and 8.7 GB on the netlist
        of commit fef560d)
    * - ``top_smoke_small`` on the netlist of ``make synth-small``
@@ -1252,7 +1252,8 @@ The netlist of ``make synth-small`` is simulated by the two targets of
        model's). For the netlist of commit 26247f8 the gate-level top was
        regenerated with the ``NUM_CONTEXTS`` parameter that the testbench now
        sets, and the unit libraries already built from the same netlist were
-       reused
+       reused. Passes on the netlist of commit bd1a18d, report equal to the
+       model's
      - ``make gls-smoke`` (about 17 min with 2 jobs, 1.3 GB, and 18 min 48 s
        and 2.3 GB on the netlist of commit fef560d)
 

@@ -125,7 +125,7 @@ and `doc/results.rst` gives every figure in full.
 | CI time | | 43 min 56 s on eight cores beside other jobs (formal 786 s), 223 min of CPU time; 19 min 13 s and 66 min 13 s on two cores before the contexts | commit ccad265, commits 0f99ac3 and 257ee04 before | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit bd1a18d (the current RTL) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | release RTL (commit 3a21253) | `make synth-large` (changed units and the link) |
-| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 26247f8 and five earlier commits | `make gls` |
+| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit bd1a18d (the current RTL) and six earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, commit ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
@@ -138,7 +138,6 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `make gls` ran on the netlist of commit 26247f8, which lacks two later one-line changes (the weight lock view of `lnt_desc_q` and the packet state of `lnt_ingress`) (6, 7).
 - `.ci/run` took 44 min on eight cores beside other jobs and 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision tests replay whole top-level runs, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
