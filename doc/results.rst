@@ -34,6 +34,11 @@ packet dropped at its first beat stopped the ingress for good; the collision
 tests of section 3.2 found it and it is fixed. Whether release 1.0 had the same
 hang was not checked.
 
+The repairs of section 3.3 change ``lnt_det``, ``lnt_desc_q``, ``lnt_seq``,
+``lnt_ingress`` and ``lnt_rpt``. On their RTL (commit bd1a18d) ``make
+synth-small`` meets setup and ``make gls`` passes, and the layout of the
+changed units is given in section 8.
+
 2 Continuous Integration
 ========================
 
