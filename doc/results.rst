@@ -1507,6 +1507,61 @@ shared machine.
      - 0, 0
      - pass (61 min after synthesis beside ``.ci/run``, 17.4 GB in detailed
        routing)
+   * - ``lnt_ingress`` (flat budget, RTL of commit bd1a18d)
+     - 22,743
+     - 2,684.2
+     - -776.2 / -616.4 on 560 endpoints
+     - +82.2 / +37.6
+     - 0, 0
+     - miss. The worst paths run from ``entry_cfg_i`` to ``ctx_open_o`` and
+       from ``beam_req_i`` to ``buf_req_o``, input to output, which the flat
+       budget cannot hold. The attempt before it, at 20% utilization, stopped
+       in pin placement with 4,851 pins against 4,464 positions
+   * - ``lnt_ingress`` (port budget, RTL of commit bd1a18d)
+     - INGRESS_CELLS
+     - INGRESS_AREA
+     - INGRESS_SETUP
+     - INGRESS_HOLD
+     - INGRESS_ROUTE
+     - INGRESS_RESULT
+   * - ``lnt_rpt`` (flat budget, 20 ps hold margin, RTL of commit bd1a18d)
+     -
+     - 8,217 after global routing
+     - -736.6 at WC after global routing
+     -
+     -
+     - not finished. Detailed routing was stopped by the kernel at 9.5 GB in
+       its first pass (4,113 violations left at 90%), beside the layout of
+       ``lnt_ingress``. Its worst path, ``ctx_resetting_i`` to
+       ``ring_state_o``, is an input-to-output path that its port budget now
+       covers
+   * - ``lnt_rpt`` (port budget, RTL of commit bd1a18d, after synthesis)
+     - 21,673
+     - 7,840.1
+     - +424.3 / +688.2
+     - +69.7 / +27.2
+     -
+     - not laid out
+   * - ``lnt_desc_q`` (port budget, RTL of commit bd1a18d, after synthesis)
+     - 37,000
+     - 5,617.7
+     - +319.9 / +427.8
+     - +78.2 / +20.2
+     -
+     - not laid out. Under the flat budget it misses by -1,149.1 ps after
+       synthesis on ``commit_entry_i`` to ``ctx_state_o``
+   * - ``lnt_seq`` (port budget, RTL of commit bd1a18d, after synthesis)
+     - 17,787
+     - 2,089.2
+     - +406.3 / +694.6
+     - +79.1 / +36.9
+     -
+     - not laid out
+
+The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` that
+pass above are runs on RTL before the repairs of section 3.3, and for the first
+three before the cell contexts. On the RTL of commit bd1a18d they are given by
+the last rows of the table.
 
 ``lnt_pwr`` was laid out in an earlier run, and its RTL has not changed since.
 The rows of ``lnt_white_lane`` and ``lnt_occ_buf`` are runs on
@@ -1711,6 +1766,19 @@ tests first recorded and are caught by ``top_ctx_coll_commit_push_small`` and
 ``top_regs_small``, which the table now names. Rows m114 and m115 are caught
 by assertions of the mutated module (``OneFirst_A`` of ``lnt_seq`` and
 ``OneEntryQueued_A`` of ``lnt_det``), not by a check against the model.
+
+The repairs of section 3.3 moved rows but removed none. Seven rows, m120 to
+m126, were drawn by ``shuf`` over the lines changed since commit 60fb40d
+(``dv/mutants/draw.py --seed 1223 --count 10 --changed 60fb40d``), 5 in
+control and 2 in the datapath, because the changed lines held no further
+datapath candidate. Row m124 survived ``rpt`` at first: with it, a ring halted
+with a reload pending held back the reports of every other ring. ``rpt`` now
+checks that the other rings go on while a moved ring waits for its resume, and
+kills it. Row m076 survived ``ingress_large`` once the repaired ingress reached
+its line only in beam mode, which the ingress testbench does not send, and
+``top_beam_errors_small`` now names it and kills it. In ``.ci/run`` at commit
+8c0ec2f ``make mutants`` ran 90 rows: 87 killed, m082 proved equivalent by
+eqy, m017 and m046 waived.
 
 The 14 rows of the beam front end (m072 to m085) were drawn by ``shuf`` over
 the lines changed since commit 80c52e6, 7 of them in control. Rows m086 to

@@ -120,7 +120,7 @@ and `doc/results.rst` gives every figure in full.
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 6d5b7d8 (313 s on 3 jobs), the same figures as on commits 4075dad and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.70% / 98.91% (95.20% / 97.61% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 6d5b7d8 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 315 tests, lowest file 93.9% / 92.3%, 163 of 163 cover points (2 excluded with reasons) | commit 8c0ec2f (CI run) | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 83 rows run: 80 killed, 1 proved equivalent by eqy, 2 waived | commit ccad265 | `make mutants` |
+| Mutants | 30 rows, at most 2 waived | 90 rows run: 87 killed, 1 proved equivalent by eqy, 2 waived | commit 8c0ec2f (CI run) | `make mutants` |
 | Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit ccad265 | `make formal` |
 | CI time | | 43 min 56 s on eight cores beside other jobs (formal 786 s), 223 min of CPU time; 19 min 13 s and 66 min 13 s on two cores before the contexts | commit ccad265, commits 0f99ac3 and 257ee04 before | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit bd1a18d (the current RTL) | `make synth-small` |
