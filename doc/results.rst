@@ -2396,20 +2396,24 @@ written apart from the RTL, in ``top_free_guard_*``, ``top_sweep_free_*`` and
 12 Checks Not Run
 =================
 
-The following checks were not run on the release RTL (commit ccad265), or not
-run at all.
+The following checks were not run on the current RTL (commit bd1a18d, the
+repairs of section 3.3), or not run at all.
 
-- ``make gls`` ran on the netlist of commit 26247f8, whose RTL differs from
-  the release in two lines (section 6).
-- No netlist of the large build was simulated.
-- ``make pnr`` was not run whole, and no unit was laid out with the cell
-  contexts. The layout rows of section 8 are runs on earlier RTL (``lnt_chol``
-  on commit ac3a6a1, seven blocks and ``lnt_seq`` on commit fef560d, the rest
-  earlier), and ``lnt_comb`` and ``lnt_occ_buf`` miss layout (section 11.2).
-  No unit was laid out at the size of the large build.
+- No netlist of the large build was simulated, and the large build was not
+  synthesized again after the repairs. Of the changed units only
+  ``lnt_ingress`` was synthesized alone at that size (+1,443.0 ps at WC,
+  ``make synth-unit-large-lnt_ingress``), and the linked large build was not
+  timed.
+- ``make pnr`` was not run whole. Of the units the repairs change, only
+  ``lnt_ingress`` was laid out, and ``lnt_desc_q``, ``lnt_rpt`` and ``lnt_seq``
+  were only synthesized alone with their port budgets (section 8). The other
+  layout rows of section 8 are runs on earlier RTL, ``lnt_comb`` and
+  ``lnt_occ_buf`` miss layout (section 11.2), and no unit was laid out at the
+  size of the large build.
 - ``make gain``, ``make doppler`` and ``make beam`` use the float model only
   and were not run again. ``make doppler`` was run again for its interferer
   part only, with 100 occasions per cell.
-- ``make detection`` ran on commit 6d5b7d8, which lacks the one-line fix of
-  ``lnt_ingress`` for a packet whose first beat carries TLAST.
+- ``make power-ffs`` was not run again. The idle figures use the flip-flop
+  counts of commit 6d5b7d8, which lack the flip-flops that the repairs add
+  (337 in ``lnt_ingress`` of the large build).
 - No ``.ci/run`` was made on two cores with the cell contexts.
