@@ -140,7 +140,8 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
 - `.ci/run` took 44 min on eight cores beside other jobs and 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision tests replay whole top-level runs, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
-- `lnt_seq`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
+- `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
+- Of the units that the repairs of section 3.3 change, only `lnt_ingress` was laid out again. The layout of `lnt_rpt` under the flat budget was stopped by the kernel for memory in detailed routing, and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` meet setup and hold with their new port budgets after synthesis only, because their layouts did not fit beside the others in the time of the run (8).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
 - Hold at unit boundaries is judged by no run. A unit laid out alone gets minimum port delays of 20% of the period (471 ps), so every output passes its hold check by construction, and the full-design timing of `make synth` times boundary paths on ideal clocks without judging hold (`syn/constraint.sdc`, 11.2).
 - `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic around the blocks of `lnt_corr` and `lnt_beam` is only synthesized (8, 11.2).
