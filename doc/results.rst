@@ -43,17 +43,19 @@ changed units is given in section 8.
 ========================
 
 ``.ci/run`` ends with a table of the seconds of each target. On a clean clone
-of commit ccad265 (the release RTL) with an empty HOME, ``.ci/run`` passed in
-43 min 56 s on eight cores (JOBS unset), beside a gate-level build, two
-syntheses and the large-build timing: lint 14 s, elab 41 s, coverage 1,000 s,
-mutants 792 s and formal 786 s. Its processes used 213 min of user and 10 min
-of system CPU time, so a two-core machine would need about 110 minutes, close
-to the 120-minute limit, and no two-core run was made. The commits after
-ccad265 change documents, the port budgets, the GLS rule of the Makefile, and
-the test list (the two pool cases run inside ``desc_q_small`` and the
-one-beat drop lines go, because ``ingress_small`` and ``ingress_large`` run
-that case), checked with ``desc_q_small`` and ``ingress_small`` and not with a
-whole ``.ci/run``. The earlier ``.ci/run`` of commit 113e062 with the cell
+of commit 8c0ec2f (the RTL of the repairs, commit bd1a18d) with an empty HOME,
+``.ci/run`` passed in 54 min 55 s on eight cores with ``JOBS=4``, beside a
+layout, the gate-level runs and ``make detection``: lint 11 s, elab 31 s,
+coverage 1,218 s (315 tests), mutants 720 s (90 rows) and formal 1,315 s. The
+commits after 8c0ec2f change documents, port budgets, the Makefile rule of
+``make budget``, the wrapper that the exact-cycle top-level tests share (checked
+with ``top_ctx_flush_wrap_small``, ``top_timeout_gap_small`` and
+``top_ctx_coll_reuse_tag_small``), and were not checked with a whole
+``.ci/run``. On a clean clone of commit ccad265
+(the release RTL) ``.ci/run`` passed in 43 min 56 s on eight cores (JOBS
+unset) with 213 min of user and 10 min of system CPU time, which suggests
+about 110 minutes on two cores, close to the 120-minute limit. No two-core run
+was made with the cell contexts. The earlier ``.ci/run`` of commit 113e062 with the cell
 contexts passed in 33 min 9 s (formal 1,011 s). At commit 0f99ac3, before the contexts, ``.ci/run``
 passed in 19 min 13 s on eight cores on an otherwise idle machine. The time of
 each target of that run is given in the following table.
@@ -1518,12 +1520,13 @@ shared machine.
        budget cannot hold. The attempt before it, at 20% utilization, stopped
        in pin placement with 4,851 pins against 4,464 positions
    * - ``lnt_ingress`` (port budget, RTL of commit bd1a18d)
-     - INGRESS_CELLS
-     - INGRESS_AREA
-     - INGRESS_SETUP
-     - INGRESS_HOLD
-     - INGRESS_ROUTE
-     - INGRESS_RESULT
+     - 22,354
+     - 2,543.4
+     - +486.9 / +683.5
+     - +82.0 / +37.1
+     - 0, 0
+     - pass (47 min on 3 cores beside ``.ci/run``, 10.1 GB in detailed
+       routing)
    * - ``lnt_rpt`` (flat budget, 20 ps hold margin, RTL of commit bd1a18d)
      -
      - 8,217 after global routing
@@ -2405,7 +2408,7 @@ repairs of section 3.3), or not run at all.
   ``make synth-unit-large-lnt_ingress``), and the linked large build was not
   timed.
 - ``make pnr`` was not run whole. Of the units the repairs change, only
-  ``lnt_ingress`` was laid out, and ``lnt_desc_q``, ``lnt_rpt`` and ``lnt_seq``
+  ``lnt_ingress`` was laid out (it passes), and ``lnt_desc_q``, ``lnt_rpt`` and ``lnt_seq``
   were only synthesized alone with their port budgets (section 8). The other
   layout rows of section 8 are runs on earlier RTL, ``lnt_comb`` and
   ``lnt_occ_buf`` miss layout (section 11.2), and no unit was laid out at the

@@ -122,11 +122,11 @@ and `doc/results.rst` gives every figure in full.
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 315 tests, lowest file 93.9% / 92.3%, 163 of 163 cover points (2 excluded with reasons) | commit 8c0ec2f (CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 90 rows run: 87 killed, 1 proved equivalent by eqy, 2 waived | commit 8c0ec2f (CI run) | `make mutants` |
 | Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit ccad265 | `make formal` |
-| CI time | | 43 min 56 s on eight cores beside other jobs (formal 786 s), 223 min of CPU time; 19 min 13 s and 66 min 13 s on two cores before the contexts | commit ccad265, commits 0f99ac3 and 257ee04 before | `.ci/run` |
+| CI time | | 54 min 55 s on eight cores with `JOBS=4` beside a layout and other jobs (coverage 1,218 s, mutants 720 s, formal 1,315 s); 43 min 56 s and 223 min of CPU time on the release RTL, about 110 min estimated on two cores | commit 8c0ec2f, commit ccad265 | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit bd1a18d (the current RTL) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | release RTL (commit 3a21253) | `make synth-large` (changed units and the link) |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit bd1a18d (the current RTL) and six earlier commits | `make gls` |
-| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed | RTL of commit fef560d for 7 blocks and `lnt_seq`, commit ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
+| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass on earlier RTL, `lnt_comb` and `lnt_occ_buf` missed. Of the units the repairs change, `lnt_ingress` passes with its port budget (+486.9 / +683.5 ps setup, +82.0 / +37.1 ps hold), and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` were not laid out again | commit bd1a18d for `lnt_ingress`, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks and `lnt_seq`, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
 
@@ -138,7 +138,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `.ci/run` took 44 min on eight cores beside other jobs and 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision tests replay whole top-level runs, and no two-core run was made with the contexts (2).
+- `.ci/run` took 55 min on eight cores with `JOBS=4` beside other jobs, and on the release RTL 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision and exact-cycle tests replay whole top-level runs, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Of the units that the repairs of section 3.3 change, only `lnt_ingress` was laid out again. The layout of `lnt_rpt` under the flat budget was stopped by the kernel for memory in detailed routing, and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` meet setup and hold with their new port budgets after synthesis only, because their layouts did not fit beside the others in the time of the run (8).
