@@ -48,8 +48,9 @@ of commit 8c0ec2f (the RTL of the repairs, commit bd1a18d) with an empty HOME,
 layout, the gate-level runs and ``make detection``: lint 11 s, elab 31 s,
 coverage 1,218 s (315 tests), mutants 720 s (90 rows) and formal 1,315 s. The
 commits after 8c0ec2f change documents, port budgets, the Makefile rule of
-``make budget``, the wrapper that the exact-cycle top-level tests share (checked
-with ``top_ctx_flush_wrap_small``, ``top_timeout_gap_small`` and
+``make budget``, and the runner and wrapper that the exact-cycle top-level
+tests share (checked with ``top_ctx_flush_wrap_small``,
+``top_ctx_reset_kill_small``, ``top_timeout_gap_small`` and
 ``top_ctx_coll_reuse_tag_small``), and were not checked with a whole
 ``.ci/run``. On a clean clone of commit ccad265
 (the release RTL) ``.ci/run`` passed in 43 min 56 s on eight cores (JOBS

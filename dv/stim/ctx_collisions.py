@@ -48,7 +48,7 @@ class Failure(Exception):
 
 
 class Runner:
-    def __init__(self, name, streams, directory, seed):
+    def __init__(self, name, streams, directory, seed, params=()):
         self.name = name
         self.streams = streams
         self.directory = Path(directory)
@@ -64,12 +64,14 @@ class Runner:
             elif not flag.startswith(("+test_name=", "+test_dir=")):
                 self.flags.append(flag)
         self.sim = None
+        self.params = list(params)
 
     def build(self):
         size = "large" if self.streams == 16 else "small"
         command = (["verilator"] + verilator_flags()
                    + ["--top-module", "tb_lnt_prach", "-Irtl", "-o", "sim"] + TESTBENCH
-                   + ["-f", f"rtl/lnt_prach_{size}.f", f"-GNUM_STREAMS={self.streams}"])
+                   + ["-f", f"rtl/lnt_prach_{size}.f", f"-GNUM_STREAMS={self.streams}"]
+                   + [f"-G{param}" for param in self.params])
         obj, built = verilate(command, str(self.directory / "obj"), cwd=ROOT,
                               capture_output=True, text=True)
         if built.returncode != 0:

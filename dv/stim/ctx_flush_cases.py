@@ -19,7 +19,6 @@ from dv.stim import ctx_collisions as cc  # noqa: E402
 from dv.stim import ctx_scenarios as cs  # noqa: E402
 from dv.stim import lnt_stim as st  # noqa: E402
 from dv.stim import scenarios as sn  # noqa: E402
-from dv.unit.shared_build import verilate, verilator_flags  # noqa: E402
 
 Failure = cc.Failure
 
@@ -28,25 +27,7 @@ MAX_CYCLES = 150_000
 
 
 class Runner(cc.Runner):
-    """Runner of ctx_collisions with -G overrides and a watchdog of its own."""
-
-    def __init__(self, name, streams, directory, seed, params=()):
-        super().__init__(name, streams, directory, seed)
-        self.params = list(params)
-
-    def build(self):
-        size = "large" if self.streams == 16 else "small"
-        command = (["verilator"] + verilator_flags()
-                   + ["--top-module", "tb_lnt_prach", "-Irtl", "-o", "sim"] + cc.TESTBENCH
-                   + ["-f", f"rtl/lnt_prach_{size}.f", f"-GNUM_STREAMS={self.streams}"]
-                   + [f"-G{param}" for param in self.params])
-        obj, built = verilate(command, str(self.directory / "obj"), cwd=ROOT,
-                              capture_output=True, text=True)
-        if built.returncode != 0:
-            print(built.stdout[-4000:])
-            print(built.stderr[-4000:])
-            raise Failure("testbench build failed")
-        self.sim = Path(obj) / "sim"
+    """Runner of ctx_collisions with a watchdog of its own."""
 
     def run(self, label, scenario, *args, plusargs=()):
         return super().run(label, scenario, *args,
