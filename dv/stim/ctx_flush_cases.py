@@ -121,22 +121,12 @@ def scenario_wrap(sc, mode, warm):
     return 0
 
 
-def test_flush_wrap(runner):
+def test_wrap(runner, kind):
+    """The abort or reset of scenario_wrap with 0 to 3 occasions ahead of it."""
     bad = []
     for warm in range(4):
         try:
-            runner.run(f"warm{warm}", scenario_wrap, "abort", warm)
-        except Failure as failure:
-            bad.append(f"{warm} occasions ahead: {failure}")
-    if bad:
-        raise Failure("; ".join(bad))
-
-
-def test_reset_wrap(runner):
-    bad = []
-    for warm in range(4):
-        try:
-            runner.run(f"warm{warm}", scenario_wrap, "reset", warm)
+            runner.run(f"warm{warm}", scenario_wrap, kind, warm)
         except Failure as failure:
             bad.append(f"{warm} occasions ahead: {failure}")
     if bad:
@@ -300,8 +290,8 @@ def test_reset_pool(runner):
 
 
 TESTS = {
-    "flush_wrap": test_flush_wrap,
-    "reset_wrap": test_reset_wrap,
+    "flush_wrap": lambda runner: test_wrap(runner, "abort"),
+    "reset_wrap": lambda runner: test_wrap(runner, "reset"),
     "reset_kill": test_reset_kill,
     "reset_pool": test_reset_pool,
 }
