@@ -666,6 +666,19 @@ module tb_lnt_rpt;
     @(posedge clk);
   endtask
 
+  // Context 1 reset a given number of cycles after its ring is enabled with
+  // one report of the given length complete in the store
+  task automatic reset_after_enable(int unsigned len, int unsigned offset);
+    configure(1, 40'h00_0010_0000, 66);
+    ring_cfg[1].enable <= 1'b0;
+    make_report(1, len);
+    while (complete_of[1].size() == 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    ring_cfg[1].enable <= 1'b1;
+    repeat (offset) @(posedge clk);
+    context_reset(1, 4);
+  endtask
+
   // Context reset pulse on every cycle of a window that starts at the enable
   // of a ring whose report waits in the store and spans the decisions of its
   // bursts
@@ -675,14 +688,7 @@ module tb_lnt_rpt;
     pulses_at_plan  = 0;
     pulses_at_issue = 0;
     for (int unsigned offset = 0; offset < WindowCycles; offset++) begin
-      configure(1, 40'h00_0010_0000, 66);
-      ring_cfg[1].enable <= 1'b0;
-      make_report(1, 65);
-      while (complete_of[1].size() == 0) @(posedge clk);
-      repeat (4) @(posedge clk);
-      ring_cfg[1].enable <= 1'b1;
-      repeat (offset) @(posedge clk);
-      context_reset(1, 4);
+      reset_after_enable(65, offset);
       make_report(0, 20);
       wait_drained();
     end
@@ -824,7 +830,7 @@ module tb_lnt_rpt;
     model_prod[2] = 0;
 
     // The other rings go on while the moved ring waits for its resume
-    count_before = commits_of[0];
+    count_before  = commits_of[0];
     for (int n = 0; n < 3; n++) make_report(0, $urandom_range(65, 1));
     for (int n = 0; n < 20000 && commits_of[0] != count_before + 3; n++) @(posedge clk);
     if (commits_of[0] != count_before + 3) fail("ring 0 stopped while ring 2 waited to resume");
@@ -929,14 +935,7 @@ module tb_lnt_rpt;
     set_stalls(0, 0, 0, 0);
     drops_before_burst = 0;
     for (int unsigned offset = 0; offset < 8; offset++) begin
-      configure(1, 40'h00_0010_0000, 66);
-      ring_cfg[1].enable <= 1'b0;
-      make_report(1, 40);
-      while (complete_of[1].size() == 0) @(posedge clk);
-      repeat (4) @(posedge clk);
-      ring_cfg[1].enable <= 1'b1;
-      repeat (offset) @(posedge clk);
-      context_reset(1, 4);
+      reset_after_enable(40, offset);
     end
     if (drops_before_burst == 0) fail("no context reset between the pick and the first burst");
     configure(1, 40'h00_0010_0000, 66);
