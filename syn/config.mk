@@ -149,11 +149,11 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # A unit with more port bits than pin positions on the edge of its die gets a
 # larger die. lnt_ingress has 4,851 port bits, which need 466 um, and at 20%
-# its perimeter is 435 um, so it is floorplanned at 16%. lnt_seq has 4,163
-# port bits, which need 406 um, and at 40% its perimeter is 269 um, so it is
-# floorplanned at 16% (426 um).
+# its perimeter is 435 um, so it is floorplanned at 16%. lnt_seq has 4,954
+# port bits, which need 482 um, and at 16% its perimeter is 473 um, so it is
+# floorplanned at 14% (506 um).
 LNT_UTILIZATION_lnt_ingress := 16
-LNT_UTILIZATION_lnt_seq     := 16
+LNT_UTILIZATION_lnt_seq     := 14
 
 export CORE_UTILIZATION     ?= $(or $(LNT_UTILIZATION_$(LNT_TOP)),40)
 export CORE_ASPECT_RATIO    ?= 1
