@@ -239,23 +239,16 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Flip-flops behind a disabled clock enable while the host rewrites a
        weight set, worst cycle, small / large build
      - 95%
-     - 95.20% / 97.61% (95.63% / 97.95% on average over the rewrite), flip-flop
-       counts of commit 6d5b7d8
+     - 95.19% / 97.60% (95.62% / 97.94% on average over the rewrite), flip-flop
+       counts of the RTL of commit bd1a18d
      - ``make test`` (``top_power_beam_*``) with ``make power-ffs``
 
 The power figures combine two measurements. ``top_power_*`` checks in
 simulation that every domain enable is off once the block is idle, and
-``make power-ffs`` counts the flip-flops behind each enable. On the RTL of
-commit f92df7c, 2,120 of 73,481 flip-flops are always on in the small build and
-2,120 of 233,965 in the large build. The beam front end adds 142 always-on
-flip-flops, among them the registered weight request of the register file and
-the lock bits of the queue, and the sequence number of the transform metadata
-adds 16. With the cell contexts, 2,610 of 80,125 flip-flops are always on in
-the small build and 2,610 of 241,767 in the large build (``make power-ffs`` on
-the RTL of commit fa8e668, which differs from the RTL of this release only in
-the flush compare of the detector banks). The additions are the per-context command, status,
-push result and discard counter logic of the register pages and the per-context
-queue counts and reset state.
+``make power-ffs`` counts the flip-flops behind each enable
+(``dv/tests/cases/power_ffs_<build>.txt``). On the RTL of commit bd1a18d,
+2,671 of 80,538 flip-flops are always on in the small build and 2,671 of
+242,180 in the large build.
 
 3.1 Cell Contexts
 -----------------
@@ -305,7 +298,7 @@ ccad265.
    * - Flip-flops behind a disabled clock enable while idle with every
        context and ring enabled, worst cycle
      - 95%
-     - 98.91% / 96.70%, flip-flop counts of commit 6d5b7d8
+     - 98.90% / 96.68%, flip-flop counts of the RTL of commit bd1a18d
      - ``make test`` (``top_power_ctx_*``) with ``make power-ffs``
 
 The shared slot reproduces the plan's estimate of the second pair in the
@@ -2417,7 +2410,4 @@ repairs of section 3.3), or not run at all.
 - ``make gain``, ``make doppler`` and ``make beam`` use the float model only
   and were not run again. ``make doppler`` was run again for its interferer
   part only, with 100 occasions per cell.
-- ``make power-ffs`` was not run again. The idle figures use the flip-flop
-  counts of commit 6d5b7d8, which lack the flip-flops that the repairs add
-  (337 in ``lnt_ingress`` of the large build).
 - No ``.ci/run`` was made on two cores with the cell contexts.
