@@ -733,6 +733,15 @@ module lnt_regs #(
   `LNT_ASSERT(WeightReadWaits_A, weight_read_start |-> ##[2:3] pready_o)
   `LNT_ASSERT(WeightWriteRefused_A, weight_write_refused |=> pslverr_o && !weight_req_o.data_we)
   `LNT_ASSERT_KNOWN(ApbControlKnown_A, {psel_i, penable_i})
+
+  // Ring enable in a context reset
+  // The writer leaves the reset pulse out of its pick, so the ring enable
+  // must already be low in the cycle of the pulse.
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_reset_ring
+    `LNT_ASSERT(RingOffInReset_A,
+                ctx_cmd_o[c].reset || ctx_state_i[c].resetting |-> !ring_cfg_o[c].enable)
+  end
+
   `LNT_COVER(LateDecode_C, access && !pready_q)
   `LNT_COVER(QuotaRefused_C, decode && pwrite_i && setup_sel == REG_QUOTA && setup_err)
   `LNT_COVER(UnmappedPage_C, decode && !setup_global && !setup_context)

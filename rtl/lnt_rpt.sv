@@ -626,11 +626,17 @@ module lnt_rpt #(
   `LNT_ASSERT(OnePick_A, $onehot0(pick))
   `LNT_ASSERT(PickWhenEligible_A, state_q == S_IDLE && eligible != '0 && settled == '1 |-> start)
   `LNT_ASSERT(NoIssueWhileDropping_A, dropping_q |-> !issue)
-  `LNT_ASSERT(NoIssueWhileResetting_A, issue |-> !resetting[sel_ctx_q])
   `LNT_ASSERT(DataWithAddress_A, aw_new_q |-> m_axi_awvalid_o)
   `LNT_ASSERT(CommitNotDropped_A, commit_o |-> !dropping_q && !error_q)
   `LNT_ASSERT(HaltedNotPicked_A, start |-> !halted_q[pick_ctx])
   `LNT_ASSERT(ContextInRange_A, 32'(sel_ctx_q) < NumContexts)
+
+  // No pick or burst of a resetting context
+  // They read the two reset inputs, not their OR, because the pick leaves
+  // out the pulse and relies on the ring enable falling with it.
+  `LNT_ASSERT(NoPickInReset_A, start |-> !ctx_reset_i[pick_ctx] && !ctx_resetting_i[pick_ctx])
+  `LNT_ASSERT(NoIssueInReset_A, issue |-> !ctx_reset_i[sel_ctx_q] && !ctx_resetting_i[sel_ctx_q])
+
   `LNT_COVER(ErrorWhileIssuing_C, b_error && state_q == S_ISSUE)
   `LNT_COVER(DropWithBurstIssued_C, drop_now && outstanding_q != '0)
   `LNT_COVER(DropBeforeBurst_C, drop_now && state_q == S_PLAN && plan_index_q == '0)
