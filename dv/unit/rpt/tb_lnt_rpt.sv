@@ -10,6 +10,7 @@ module tb_lnt_rpt;
   localparam int unsigned Contexts = 4;
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned WindowCycles = 40;
+  localparam int unsigned RoomCycles = 30;
   localparam logic [AddrW-1:0] UnmappedBase = 40'hF0_0000_0000;
 
   typedef logic [AddrW-1:0] addr_t;
@@ -149,12 +150,28 @@ module tb_lnt_rpt;
   bit consumer_hold[Contexts];
   bit cons_clear[Contexts];
   int unsigned consumer_rate;
+  int unsigned resp_delay;
   bit strict_order;
   int unsigned order_checked;
   bit debug;
   bit prod_at_report;
   bit aw_after_w;
   bit w_after_aw;
+  bit consumer_steady;
+
+  // Events of a context in the cycle of its reset pulse, or the cycle before
+  int unsigned edge_addresses;
+  int unsigned edge_beats;
+  int unsigned edge_responses;
+  int unsigned edge_errors;
+  int unsigned edge_errors_before;
+  int unsigned edge_commits;
+  int unsigned edge_commits_before;
+  int unsigned edge_halts;
+  int unsigned edge_halted_reloads;
+  int unsigned edge_consumer_writes;
+  int unsigned edge_full;
+  logic [Contexts-1:0] error_resp_q;
 
   // Report source and the reports in flight
   report_t pending_q[$];
@@ -300,6 +317,7 @@ module tb_lnt_rpt;
       w_q.delete();
       b_q.delete();
       resp_ring_q.delete();
+      error_resp_q <= '0;
       beat_index = 0;
       b_wait = 0;
       outstanding = 0;
@@ -370,7 +388,7 @@ module tb_lnt_rpt;
           automatic resp_t response;
           response.resp = (burst.addr >= UnmappedBase) ? 2'b11 :
               (burst_count == error_burst) ? error_resp : 2'b00;
-          response.delay = $urandom_range(3);
+          response.delay = $urandom_range(resp_delay);
           b_q.push_back(response);
           void'(aw_q.pop_front());
           beat_index = 0;
@@ -380,10 +398,17 @@ module tb_lnt_rpt;
       w_ahead_q <= w_q.size() != 0;
 
       // Response channel
+      error_resp_q <= '0;
       if (bvalid && bready) begin
+        automatic int unsigned ring = resp_ring_q.pop_front();
         if (bresp != 2'b00) errors_seen++;
+        if (reset_pulse[ring]) begin
+          edge_responses++;
+          if (bresp != 2'b00) edge_errors++;
+        end
+        if (bresp != 2'b00) error_resp_q[ring] <= 1'b1;
         outstanding--;
-        outstanding_of[resp_ring_q.pop_front()]--;
+        outstanding_of[ring]--;
         bvalid <= 1'b0;
       end
       if (!bvalid || bready) begin
@@ -402,9 +427,9 @@ module tb_lnt_rpt;
     end
   end
 
-  // No burst of a context starts and no report of it commits from the cycle
-  // after the reset pulse on. An address already waiting for AWREADY is
-  // allowed to complete.
+  // No burst of a context starts, no report of it commits and its ring does
+  // not report full from the cycle after the reset pulse on. An address
+  // already waiting for AWREADY is allowed to complete.
   logic aw_wait_q;
   logic [Contexts-1:0] view_q;
   int unsigned drops_before_burst;
@@ -422,6 +447,7 @@ module tb_lnt_rpt;
       for (int c = 0; c < Contexts; c++) begin
         if (ring_state[c].report_done && view_q[c]) fail("commit of a resetting context");
         if (ring_state[c].bus_error && view_q[c]) fail("bus error set by a resetting context");
+        if (ring_state[c].ring_full && view_q[c]) fail("ring full set by a resetting context");
       end
       aw_wait_q <= awvalid && !awready;
       view_q    <= reset_view;
@@ -435,6 +461,38 @@ module tb_lnt_rpt;
           dut.plan_index_q != '0) begin
         if (dut.state_q == dut.S_PLAN) pulses_at_plan++;
         if (dut.state_q == dut.S_ISSUE) pulses_at_issue++;
+      end
+    end
+  end
+
+  // Writer events that meet the reset pulse of their context
+  logic [Contexts-1:0] done_before_q;
+  logic [Contexts-1:0] halted_before_q;
+  logic [Contexts-1:0] reload_before_q;
+  logic [RingIdxW-1:0] cons_before_q[Contexts];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_before_q   <= '0;
+      halted_before_q <= '0;
+      reload_before_q <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (reset_pulse[c]) begin
+          if (awvalid && awready && ring_of(awaddr) == c) edge_addresses++;
+          if (wvalid && wready && outstanding_of[c] != 0) edge_beats++;
+          if (error_resp_q[c]) edge_errors_before++;
+          if (ring_state[c].report_done) edge_commits++;
+          if (done_before_q[c]) edge_commits_before++;
+          if (ring_state[c].halted && !halted_before_q[c]) edge_halts++;
+          if (ring_state[c].halted && reload_before_q[c]) edge_halted_reloads++;
+          if (ring_cfg[c].cons != cons_before_q[c]) edge_consumer_writes++;
+          if (ring_state[c].ring_full) edge_full++;
+        end
+        done_before_q[c]   <= ring_state[c].report_done;
+        halted_before_q[c] <= ring_state[c].halted;
+        reload_before_q[c] <= ring_cfg[c].reload;
+        cons_before_q[c]   <= ring_cfg[c].cons;
       end
     end
   end
@@ -566,7 +624,7 @@ module tb_lnt_rpt;
         void'(expect_of[c].pop_front());
         mem.delete(addr[AddrW-1:4]);
         ring_cfg[c].cons <= RingIdxW'(mod_size(c, longint'(ring_cfg[c].cons) + 1));
-        if ($urandom_range(3) == 0) pause = $urandom_range(40, 5);
+        if (!consumer_steady && $urandom_range(3) == 0) pause = $urandom_range(40, 5);
       end
     end
   end
@@ -651,6 +709,8 @@ module tb_lnt_rpt;
     if (ring_state[c].prod != '0 || ring_state[c].halted || ring_state[c].busy) begin
       fail("ring state not cleared by the context reset");
     end
+    // A relocation left pending would clear the index at the next resume
+    if (dut.reload_pending_q[c]) fail("pending relocation kept by the context reset");
     // The queue side frees the entries of the context
     foreach (held[e]) begin
       if (entry_used[e] && held[e].ctx == c) entry_used[e] = 1'b0;
@@ -667,8 +727,9 @@ module tb_lnt_rpt;
   endtask
 
   // Context 1 reset a given number of cycles after its ring is enabled with
-  // one report of the given length complete in the store
-  task automatic reset_after_enable(int unsigned len, int unsigned offset);
+  // one report of the given length complete in the store. With relocate set,
+  // a halted ring is reloaded in the cycle before the reset pulse.
+  task automatic reset_after_enable(int unsigned len, int unsigned offset, bit relocate = 1'b0);
     configure(1, 40'h00_0010_0000, 66);
     ring_cfg[1].enable <= 1'b0;
     make_report(1, len);
@@ -676,6 +737,11 @@ module tb_lnt_rpt;
     repeat (4) @(posedge clk);
     ring_cfg[1].enable <= 1'b1;
     repeat (offset) @(posedge clk);
+    if (relocate && ring_state[1].halted) begin
+      ring_cfg[1].reload <= 1'b1;
+      @(posedge clk);
+      ring_cfg[1].reload <= 1'b0;
+    end
     context_reset(1, 4);
   endtask
 
@@ -701,6 +767,60 @@ module tb_lnt_rpt;
     wait_drained();
     $display("reset window: %0d pulses at the planning and %0d at the decision of a later burst",
              pulses_at_plan, pulses_at_issue);
+  endtask
+
+  // Context reset pulse on every cycle from the ring enable of a waiting
+  // report to past its commit, with OKAY responses and with a SLVERR on the
+  // first burst, then on every cycle of the consumer reads that free room
+  // for a report behind a full ring
+  task automatic reset_edges();
+    configure(0, 40'h00_0001_0000, 3000);
+    set_stalls(0, 0, 0, 0);
+    resp_delay = 0;
+    error_resp = 2'b10;
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      for (int unsigned offset = 0; offset < WindowCycles; offset++) begin
+        error_burst = (kind == 0) ? '1 : burst_count;
+        reset_after_enable(20, offset, kind == 1);
+        error_burst = '1;
+        make_report(0, 5);
+        wait_drained();
+      end
+    end
+
+    consumer_rate   = 100;
+    consumer_steady = 1'b1;
+    for (int unsigned offset = 0; offset < RoomCycles; offset++) begin
+      configure(1, 40'h00_0010_0000, 66);
+      consumer_hold[1] = 1'b1;
+      make_report(1, 40);
+      make_report(1, 40);
+      while (!ring_state[1].ring_full) @(posedge clk);
+      consumer_hold[1] = 1'b0;
+      repeat (offset) @(posedge clk);
+      context_reset(1, 4);
+      make_report(0, 5);
+      wait_drained();
+    end
+    consumer_steady = 1'b0;
+    consumer_rate   = 60;
+    resp_delay      = 3;
+
+    configure(1, 40'h00_0010_0000, 66);
+    set_stalls(30, 30, 30, 20);
+    random_reports(20, 65, 2);
+    wait_drained();
+    $display("reset edges: pulse with %0d addresses, %0d beats, %0d responses, %0d SLVERR,",
+             edge_addresses, edge_beats, edge_responses, edge_errors);
+    $display("  %0d commits, %0d first halted cycles, %0d consumer writes, %0d full rings;",
+             edge_commits, edge_halts, edge_consumer_writes, edge_full);
+    $display("  in the cycle before: %0d SLVERR, %0d commits, %0d reloads while halted",
+             edge_errors_before, edge_commits_before, edge_halted_reloads);
+    if (edge_addresses == 0 || edge_beats == 0 || edge_responses == 0 || edge_errors == 0 ||
+        edge_commits == 0 || edge_halts == 0 || edge_consumer_writes == 0 || edge_full == 0 ||
+        edge_errors_before == 0 || edge_commits_before == 0 || edge_halted_reloads == 0) begin
+      fail("a writer event never met the reset pulse of its context");
+    end
   endtask
 
   task automatic pass();
@@ -739,6 +859,7 @@ module tb_lnt_rpt;
     w_hold = 1'b0;
     b_hold = 1'b0;
     consumer_rate = 60;
+    resp_delay = 3;
     error_burst = '1;
     error_resp = 2'b10;
     burst_count = 0;
@@ -751,6 +872,11 @@ module tb_lnt_rpt;
 
     if ($test$plusargs("reset_window")) begin
       reset_window();
+      pass();
+    end
+
+    if ($test$plusargs("reset_edges")) begin
+      reset_edges();
       pass();
     end
 
