@@ -551,6 +551,9 @@ A context reset reaches the writer as the register file pulse
 state ``ctx_resetting_i[c]``, so the writer counts the context as resetting
 from the same cycle as ``STATUS.RESETTING``. The pick and the ``busy`` field
 use the held state alone, because the ring enable falls with the pulse.
+Assertions in ``lnt_regs`` (the ring enable is low from the pulse on) and in
+``lnt_rpt`` (no pick and no burst of a context while either input is high)
+check that rule.
 While either is high the store drops every record of context ``c``, empties its slots that are not in writing and flushes its
 order list, and the writer clears the producer index, the halt and the
 pending reload of ring ``c``. If the writer holds a report of ``c``, it

@@ -461,6 +461,16 @@ The write-first memory raises AWREADY also once a beat of the waiting burst
 has been taken, because a subordinate that waits for write data it has
 already taken would stop any manager.
 
+The writer test ``rpt_reset_edges`` places the reset pulse of a context on
+each of 40 cycles from the ring enable of a two-burst report, once with OKAY
+responses and once with SLVERR on the first burst, and on each of 30 cycles
+while a consumer frees room for a report that waits behind a full ring. The
+pulse thus meets an address handshake, a data beat, a write response, a bus
+error, a commit, a reload while halted and a consumer index write in its own
+cycle or the cycle before, and the test fails if one of these never met it.
+Assertions in ``lnt_regs`` and ``lnt_rpt`` check that the ring enable is low
+from the pulse on and that no report or burst of a resetting context is taken.
+
 4 Detection Set
 ===============
 
