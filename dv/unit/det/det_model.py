@@ -42,6 +42,10 @@ PLAN_END = 2
 # first scan, where the third root opens its bank as the second scan starts
 SWEEP_DELAYS = list(range(60, 80)) + list(range(418, 442))
 SWEEP_RS_DELAYS = list(range(893, 917))
+# Delays of a reset kill that meets an abort, spread over the whole
+# accumulation of the killed job
+SWEEP_PAIR_DELAYS = list(range(0, 500, 25))
+SWEEP_RS_PAIR_DELAYS = list(range(0, 1200, 40))
 
 
 # ----------------------------------------------------------------------------
@@ -201,6 +205,7 @@ class Builder:
             "silent": False,
             "reset_hold": 0,
             "sweep": None,
+            "sweep_abort": False,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -313,9 +318,10 @@ class Builder:
         for job in self.jobs:
             if job["silent"]:
                 continue
-            if job["status"] != ST_OK or job["flush"] is not None:
+            aborted = job["flush"] is not None or job["sweep_abort"]
+            if job["status"] != ST_OK or aborted:
                 hdr_job = dict(job)
-                if job["flush"] is not None:
+                if aborted:
                     hdr_job["status"] = ST_ABORTED
                 if job["cs_set"]:
                     records.append((1, lnt_model.header_record(
@@ -406,9 +412,12 @@ class Builder:
             if job["cs_set"] and job["status"] == ST_OK:
                 lines += self.plan_lines(job)
             if job["sweep"] is not None:
-                # Reset of the context a delay after the first beat of the job
-                lines.append("S %d %d %d %d" % (((job["tag"] >> 4) % 4, job_index) +
-                                                job["sweep"]))
+                # Reset of the context a delay after the first beat of the job,
+                # one cycle after the flush of a tag when the sweep names one
+                delay, length = job["sweep"][:2]
+                abort_tag = job["sweep"][2] if len(job["sweep"]) > 2 else -1
+                lines.append("S %d %d %d %d %d" % ((job["tag"] >> 4) % 4, job_index, delay,
+                                                   length, abort_tag))
         beats = []
         for job_index, job in enumerate(self.jobs):
             if job["status"] != ST_OK:
@@ -773,6 +782,23 @@ def rs_scenario(b, name):
                 b.rs_root(killed, index, peaks=rs_peaks(b, killed, index, 2))
             rs_random_job(b, CS_TYPE_A, roots=(3, 6, 4), ncs=46, preambles=16,
                           tag=0x04 + 2 * (episode % 2))
+    elif name == "rs_abort_reset_sweep":
+        # As abort_reset_sweep with a restricted killed job, whose plan rest
+        # is on the channel until its third root item is taken. The job after
+        # the pair is unrestricted in every other episode, so only the drop of
+        # that rest can free the channel.
+        for episode, delay in enumerate(SWEEP_RS_PAIR_DELAYS):
+            target = 0x08 + 2 * (episode % 2)
+            killed = b.restricted_job((3, 6, 4), 46, CS_TYPE_A, preambles=16, window=2,
+                                      tag=0x11 + 2 * (episode % 2), silent=True,
+                                      after_reports=2 * episode, sweep=(delay, 8, target))
+            for index in range(3):
+                b.rs_root(killed, index, peaks=rs_peaks(b, killed, index, 2))
+            b.job(tag=target, sweep_abort=True)
+            if episode % 2 == 0:
+                peak_job(b, 0x04)
+            else:
+                rs_random_job(b, CS_TYPE_A, roots=(3, 6, 4), ncs=46, preambles=16, tag=0x06)
     elif name == "rs_flush":
         # Flushes while the plan of the occasion is half delivered
         rs_random_job(b, CS_TYPE_A, preambles=64)
@@ -996,6 +1022,20 @@ def scenario(name, seed, lanes):
             for _ in range(3):
                 zones = b.rng.sample(range(8), 3)
                 b.root(killed, pairs=1, peaks=[place(b, killed, zone, "any") for zone in zones])
+            peak_job(b, 0x04 + 2 * (episode % 2))
+    elif name == "abort_reset_sweep":
+        # Per episode a reset of context 1 kills the accumulating job in the
+        # cycle in which a flush aborts the job of context 0 queued behind it,
+        # which has no transforms yet. The job after the pair is reported.
+        for episode, delay in enumerate(SWEEP_PAIR_DELAYS):
+            target = 0x08 + 2 * (episode % 2)
+            killed = b.job(tag=0x11 + 2 * (episode % 2), lra=0, ncs=13, shifts=8, preambles=24,
+                           window=2, threshold=64 * 256, silent=True, after_reports=2 * episode,
+                           sweep=(delay, 8, target))
+            for _ in range(3):
+                zones = b.rng.sample(range(8), 3)
+                b.root(killed, pairs=1, peaks=[place(b, killed, zone, "any") for zone in zones])
+            b.job(tag=target, sweep_abort=True)
             peak_job(b, 0x04 + 2 * (episode % 2))
     elif name == "full_scale":
         # The largest legal profile: 192 transforms of -2^17 in both parts

@@ -36,6 +36,7 @@ module tb_lnt_det #(
     int       job;
     int       delay;
     int       length;
+    int       abort_tag;
   } sweep_item_t;
 
   typedef struct {
@@ -67,6 +68,8 @@ module tb_lnt_det #(
   entry_t flush_entry = '0;
   logic race_flush = 1'b0;
   entry_t race_entry = '0;
+  logic sweep_flush = 1'b0;
+  entry_t sweep_entry = '0;
   logic det_flush;
   entry_t det_flush_entry;
   int unsigned race_flushes = 0;
@@ -139,6 +142,8 @@ module tb_lnt_det #(
   int unsigned kill_open_hits = 0;
   int unsigned kill_scan_hits = 0;
   int unsigned kill_plan_hits = 0;
+  int unsigned pair_hits = 0;
+  int unsigned pair_plan_hits = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -268,11 +273,13 @@ module tb_lnt_det #(
         beats.push_back(item);
       end else if (kind == "S") begin
         sweep_item_t item;
-        code = $fscanf(fd, "%d %d %d %d", values[0], values[1], values[2], values[3]);
+        code = $fscanf(fd, "%d %d %d %d %d", values[0], values[1], values[2], values[3],
+                       values[4]);
         item.ctx = context_t'(values[0]);
         item.job = values[1];
         item.delay = values[2];
         item.length = values[3];
+        item.abort_tag = values[4];
         sweeps.push_back(item);
       end else if (kind == "W") begin
         beat_item_t item;
@@ -497,12 +504,20 @@ module tb_lnt_det #(
 
   // Context resets timed from the first accepted beat of a job, while the
   // beats keep flowing, so that a sweep of the delay meets every event of
-  // the detector in the cycle of the kill
+  // the detector in the cycle of the kill. A flush one cycle ahead of the
+  // reset acts in the cycle of the kill.
   task automatic drive_sweeps();
     foreach (sweeps[i]) begin
       do @(negedge clk);
       while (!(in_valid && in_ready && in_meta.order == jobs[sweeps[i].job].job.cfg.order));
       repeat (sweeps[i].delay) @(negedge clk);
+      if (sweeps[i].abort_tag >= 0) begin
+        sweep_flush = 1'b1;
+        sweep_entry = entry_of(TagW'(sweeps[i].abort_tag));
+        @(negedge clk);
+        sweep_flush = 1'b0;
+        flushes_issued++;
+      end
       ctx_resetting[sweeps[i].ctx] = 1'b1;
       resets_issued++;
       repeat (sweeps[i].length) @(negedge clk);
@@ -533,6 +548,11 @@ module tb_lnt_det #(
       if (scan_due && u_dut.reset_kill[u_dut.head_q]) kill_scan_hits++;
       if (u_dut.u_plan.take && plan_item.kind == PLAN_ROOT && u_dut.reset_kill[u_dut.acc_q])
         kill_plan_hits++;
+      // Abort of another job in the cycle of the kill of the accumulating job
+      if (u_dut.abort_now && u_dut.acc_valid && u_dut.reset_kill[u_dut.acc_q]) begin
+        pair_hits++;
+        if (plan_valid && plan_item.entry == u_dut.acc_entry) pair_plan_hits++;
+      end
     end
   end
 
@@ -626,12 +646,12 @@ module tb_lnt_det #(
   // Every header accepted outside a flush of the stimulus meets a flush of
   // its own entry in the same cycle. The report start is decided first, so
   // such a flush must change nothing, and the expected reports stand.
-  assign det_flush = flush || race_flush;
-  assign det_flush_entry = flush ? flush_entry : race_entry;
+  assign det_flush = flush || sweep_flush || race_flush;
+  assign det_flush_entry = flush ? flush_entry : (sweep_flush ? sweep_entry : race_entry);
 
   always @(negedge clk) begin
     race_flush = 1'b0;
-    if (rst_n && !flush && !hold_header && !force_ready) begin
+    if (rst_n && !flush && !sweep_flush && !hold_header && !force_ready) begin
       if (rec_valid && rec_ready && rec.last) begin
         race_flush = 1'b1;
         race_entry = rec.entry;
@@ -689,13 +709,37 @@ module tb_lnt_det #(
     if (stalls > max_stalls) $fatal(1, "input stalled %0d cycles", stalls);
     if (records_seen != 0 && race_flushes == 0) $fatal(1, "no flush raced a header");
     if (sweeps.size() != 0) begin
-      bit restricted;
-      restricted = 1'b0;
-      foreach (sweeps[i]) restricted |= (jobs[sweeps[i].job].job.cfg.cs_set != CS_UNRESTRICTED);
-      $display("%s: %0d kills met a bank open, %0d a scan start, %0d a root item", test_name,
-               kill_open_hits, kill_scan_hits, kill_plan_hits);
-      if (kill_open_hits == 0 || kill_scan_hits == 0 || (restricted && kill_plan_hits == 0))
-        $fatal(1, "reset sweep missed its events");
+      int unsigned kills;
+      int unsigned pairs;
+      bit kill_restricted;
+      bit pair_restricted;
+      kills = 0;
+      pairs = 0;
+      kill_restricted = 1'b0;
+      pair_restricted = 1'b0;
+      foreach (sweeps[i]) begin
+        bit restricted;
+        restricted = (jobs[sweeps[i].job].job.cfg.cs_set != CS_UNRESTRICTED);
+        if (sweeps[i].abort_tag < 0) begin
+          kills++;
+          kill_restricted |= restricted;
+        end else begin
+          pairs++;
+          pair_restricted |= restricted;
+        end
+      end
+      if (kills != 0) begin
+        $display("%s: %0d kills met a bank open, %0d a scan start, %0d a root item", test_name,
+                 kill_open_hits, kill_scan_hits, kill_plan_hits);
+        if (kill_open_hits == 0 || kill_scan_hits == 0 || (kill_restricted && kill_plan_hits == 0))
+          $fatal(1, "reset sweep missed its events");
+      end
+      if (pairs != 0) begin
+        $display("%s: %0d of %0d aborts met the kill of the accumulating job, %0d with its plan held",
+                 test_name, pair_hits, pairs, pair_plan_hits);
+        if (pair_hits != pairs || (pair_restricted && pair_plan_hits == 0))
+          $fatal(1, "abort missed the cycle of the reset kill");
+      end
     end
     $display("%s: %0d flushes raced a header, %0d met a held header", test_name, race_flushes,
              header_flushes);
