@@ -99,7 +99,6 @@ module lnt_det #(
   logic [JobSlots-1:0] reset_kill;
   logic [MaxContexts-1:0] resetting;
   logic [JobSlots-1:0] kill;
-  logic acc_killed;
   logic plan_drop;
   entry_t plan_drop_entry;
   logic [SlotW-1:0] plan_drop_slot;
@@ -356,12 +355,11 @@ module lnt_det #(
     end
   end
 
-  // The plan store forgets the rest of one killed plan, that of the abort
-  // target or else that of the accumulating job
-  assign acc_killed = acc_valid && reset_kill[acc_q];
-  assign plan_drop = abort_now || acc_killed;
-  assign plan_drop_entry = abort_now ? job_q[target_slot].cfg.entry : acc_entry;
-  assign plan_drop_slot = abort_now ? target_slot : acc_q;
+  // The plan store forgets the rest of the plan of the abort target, and
+  // on its own that of an accumulating job that any kill hits
+  assign plan_drop = abort_now;
+  assign plan_drop_entry = job_q[target_slot].cfg.entry;
+  assign plan_drop_slot = target_slot;
 
   // Processing order number of the newest job
   always_ff @(posedge clk_i or negedge rst_ni) begin

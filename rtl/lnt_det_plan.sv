@@ -86,9 +86,14 @@ module lnt_det_plan
   logic drop_valid_q;
   entry_t drop_entry_q;
   logic [SlotW-1:0] drop_slot_q;
+  logic acc_killed;
+  logic acc_drop_valid_q;
+  entry_t acc_drop_entry_q;
+  logic [SlotW-1:0] acc_drop_slot_q;
   logic leftover_q;
   entry_t leftover_entry_q;
   logic leftover;
+  logic leftover_start;
 
   // --------------------------------------------------------------------------
   // Classification
@@ -105,15 +110,21 @@ module lnt_det_plan
   assign take_ready = open && entry_match && room && !flush_i;
   assign leftover = leftover_q && (plan_item_i.entry == leftover_entry_q);
   assign drop_ready = !flush_i && ((open && !entry_match) || leftover ||
-      (!acc_valid_i && drop_valid_q && (plan_item_i.entry == drop_entry_q)));
+      (!acc_valid_i && drop_valid_q && (plan_item_i.entry == drop_entry_q)) ||
+      (!acc_valid_i && acc_drop_valid_q && (plan_item_i.entry == acc_drop_entry_q)));
   assign plan_ready_o = take_ready || drop_ready;
   assign take = plan_valid_i && take_ready;
 
-  // The last aborted entry is forgotten once a job enters the slot of the
-  // aborted job. A later occasion can reuse the entry only after that job has
-  // left, and its job can wait outside a full queue while its items arrive,
-  // but a full queue has given the slot to a newer job by then. The rest of
-  // an aborted plan after the last read is dropped by the rule below.
+  // Two killed entries are kept, that of the last abort target and that of
+  // the last killed accumulating job, because a context reset can kill the
+  // accumulating job in the cycle in which an abort hits another one.
+  // A kept entry is forgotten once a job enters the slot of the killed job.
+  // A later occasion can reuse the entry only after that job has left, and
+  // its job can wait outside a full queue while its items arrive, but a full
+  // queue has given the slot to a newer job by then. The rest of a killed
+  // plan after the last read is dropped by the leftover rule below.
+  assign acc_killed = acc_valid_i && kill_i[acc_slot_i];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_valid_q <= 1'b0;
@@ -132,20 +143,34 @@ module lnt_det_plan
     end
   end
 
-  // A flush after the last read of a restricted occasion leaves the rest of
-  // its plan on the channel, where the planner holds it without a gap until
-  // its PLAN_END. That rest is dropped whatever job accumulates, because a
-  // later unrestricted job takes no item and would hold it forever.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_drop_valid_q <= 1'b0;
+      acc_drop_entry_q <= '0;
+      acc_drop_slot_q  <= '0;
+    end else if (acc_killed) begin
+      acc_drop_valid_q <= 1'b1;
+      acc_drop_entry_q <= acc_entry_i;
+      acc_drop_slot_q  <= acc_slot_i;
+    end else if (take || (push_i && push_slot_i == acc_drop_slot_q)) begin
+      acc_drop_valid_q <= 1'b0;
+    end
+  end
+
+  // A flush or kill after the last read of a restricted occasion leaves the
+  // rest of its plan on the channel, where the planner holds it without a gap
+  // until its PLAN_END. That rest is dropped whatever job accumulates,
+  // because a later unrestricted job takes no item and would hold it forever.
+  assign leftover_start = plan_valid_i && ((flush_i && (plan_item_i.entry == flush_entry_i)) ||
+      (drop_i && (plan_item_i.entry == drop_entry_i)) || (acc_killed && entry_match));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leftover_q       <= 1'b0;
       leftover_entry_q <= '0;
-    end else if (flush_i && plan_valid_i && (plan_item_i.entry == flush_entry_i)) begin
+    end else if (leftover_start) begin
       leftover_q       <= 1'b1;
-      leftover_entry_q <= flush_entry_i;
-    end else if (drop_i && plan_valid_i && (plan_item_i.entry == drop_entry_i)) begin
-      leftover_q       <= 1'b1;
-      leftover_entry_q <= drop_entry_i;
+      leftover_entry_q <= plan_item_i.entry;
     end else if (!plan_valid_i || (plan_ready_o && plan_item_i.kind == PLAN_END)) begin
       leftover_q <= 1'b0;
     end
@@ -265,6 +290,13 @@ module lnt_det_plan
   `LNT_ASSERT(ZonesAfterRoot_A, take && plan_item_i.kind == PLAN_ZONE |-> valid_q[write_bank_q])
   `LNT_ASSERT(KnownKind_A, plan_valid_i |-> plan_item_i.kind != 2'd3)
   `LNT_ASSERT(LeftoverNotTaken_A, leftover |-> !take)
+  // Every kill of the accumulating job keeps its entry, and the rest of its
+  // plan that is on the channel becomes a leftover
+  `LNT_ASSERT(KilledEntryKept_A, acc_killed |=> acc_drop_valid_q && acc_drop_entry_q == $past
+                                 (acc_entry_i))
+  `LNT_ASSERT(KilledRestDropped_A,
+              acc_killed && plan_valid_i && entry_match |=> leftover_q && leftover_entry_q == $past
+              (acc_entry_i))
   `LNT_COVER(PlanHeldBack_C, plan_valid_i && open && entry_match && !room)
   `LNT_COVER(PlanLeftoverDropped_C, plan_valid_i && drop_ready)
   `LNT_COVER(LeftoverAfterFlush_C, plan_valid_i && leftover && acc_valid_i && !acc_restricted_i)
