@@ -217,7 +217,11 @@ leftover, and a beat of a later occasion waits until its job enters. The
 comparison is taken modulo 2^16. It is exact because a leftover is dropped
 within the latency of the transform path after its abort, long before half
 of the order numbers have been used. Plan items are matched on the entry in
-the same way.
+the same way. The plan store keeps two killed entries, that of the last abort
+target and that of the last accumulating job that a kill hit, because a
+context reset can kill the accumulating job in the cycle in which an abort
+hits another job. The rest of either plan that is still on the channel is
+dropped, whatever job accumulates next.
 
 The detector names every job by its queue entry. A flush carries the entry,
 and at most one queued job holds it. The flush and its entry are registered

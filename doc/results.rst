@@ -461,6 +461,21 @@ The write-first memory raises AWREADY also once a beat of the waiting burst
 has been taken, because a subordinate that waits for write data it has
 already taken would stop any manager.
 
+The detector tests ``det_abort_reset_sweep`` (unrestricted) and
+``det_rs_abort_reset_sweep`` (restricted) reset a context while its job
+accumulates and let an abort flush of the job queued behind it act in the same
+cycle, over 0 to 475 and 0 to 1,160 cycles of accumulation, with an
+unrestricted job after the pair in every other episode of the restricted
+test. On the RTL of commit e9c6cc9 the restricted test stopped at its cycle
+watchdog with 278 records outstanding, because the rest of the killed job's
+plan stayed on the plan channel and the next unrestricted occasion never
+started. The plan store now keeps the entry of a killed accumulating job
+beside that of the abort target. A plan item of a reused entry that arrived
+in the very cycle in which its job is pushed would be dropped by that rule.
+This cannot happen in the block, because the job enters before the
+correlator starts and its first item comes at least five cycles later, but
+no test or proof checks it at the top level.
+
 The writer test ``rpt_reset_edges`` places the reset pulse of a context on
 each of 40 cycles from the ring enable of a two-burst report, once with OKAY
 responses and once with SLVERR on the first burst, and on each of 30 cycles

@@ -159,7 +159,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool (3.7 of `doc/design.rst`).
 - A context reset that lands while entries decided at the ingress without data wait for their advance, and an abort of an entry decided as MISSING_DATA whose result has not left the ingress, have no test aimed at them (3.3).
-- An abort flush and a context reset kill that meet the job accumulating in the detector in the same cycle leave only the abort target on the plan channel. This case was found by reading the RTL, was not examined further and has no test (3.3).
+- A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan. The block never does this, because the first item comes at least five cycles after the job enters, but no top-level test or proof checks it (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed. `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
 - The proofs through the sequencer tie the detector's drop strobe low, so the settling of a dropped job is checked by the sequencer testbench only (9).
 - `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves. The proofs through the sequencer reach it with the drop strobe tied low, and its two cover points are excluded from `make coverage` (9).
