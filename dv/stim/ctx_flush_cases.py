@@ -184,32 +184,40 @@ def scenario_kill(sc, reset_at):
     return 0
 
 
-def test_reset_kill(runner):
+def test_reset_kill(runner, step=KILL_SPARSE, first=KILL_FIRST, last=None):
+    """Resets every step cycles from first to last and every cycle around the centres.
+
+    last defaults to 100 cycles short of X's first write response.
+    """
     out = runner.run("find", scenario_kill, None, plusargs=["+trace_beats"])
-    last = last_beat(out, 0, KILL_TAG)
-    responses = [c for c in cc.b_handshakes(out) if c > last]
+    end = last_beat(out, 0, KILL_TAG)
+    responses = [c for c in cc.b_handshakes(out) if c > end]
     if not responses:
         raise Failure("no report of X")
-    reported = responses[0] - last
+    reported = responses[0] - end
     centres = KILL_CENTRES[runner.streams]
-    print(f"X: last beat in cycle {last}, first write response {reported} cycles later")
+    print(f"X: last beat in cycle {end}, first write response {reported} cycles later")
     if max(centres) + KILL_DENSE + 100 > reported:
         raise Failure(f"X is reported {reported} cycles after its last beat, before the window")
-    offsets = set(range(KILL_FIRST, reported - 100, KILL_SPARSE))
+    if last is None:
+        last = reported - 101
+    offsets = set(range(first, last + 1, step))
     for centre in centres:
         offsets |= set(range(centre - KILL_DENSE, centre + KILL_DENSE + 1))
-    offsets = sorted(offsets)
+    offsets = sorted(offset for offset in offsets if first <= offset <= last)
+    if not offsets:
+        raise Failure(f"no reset offset from {first} to {last}")
 
     bad = []
     for offset in offsets:
         label = f"reset{offset}"
-        access = last + offset
+        access = end + offset
         try:
             out = runner.run(label, scenario_kill, access - 1, plusargs=["+trace_beats"])
         except Failure as failure:
             bad.append(f"reset {offset} cycles after the last beat: {failure}")
             continue
-        if last_beat(out, 0, KILL_TAG) != last:
+        if last_beat(out, 0, KILL_TAG) != end:
             raise Failure(f"run {label}: the last beat moved, so the alignment is lost")
         if f"context 0 reset: access phase in cycle {access}" not in out:
             raise Failure(f"run {label}: CMD.RESET not in cycle {access}")
@@ -305,11 +313,18 @@ def main():
     parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
     parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
     parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
+    # reset offsets of reset_kill, --step 1 for every cycle
+    parser.add_argument("--step", type=int, default=KILL_SPARSE)
+    parser.add_argument("--first", type=int, default=KILL_FIRST)
+    parser.add_argument("--last", type=int)
     args = parser.parse_args()
     name = args.name or f"top_ctx_{args.test}"
     lm.set_num_contexts(args.contexts)
     params = [] if args.contexts == 4 else [f"NUM_CONTEXTS={args.contexts}"]
     runner = Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed, params)
+    if args.test == "reset_kill":
+        return cc.run_test(runner, lambda: test_reset_kill(runner, args.step, args.first,
+                                                           args.last))
     return cc.run_test(runner, lambda: TESTS[args.test](runner))
 
 
