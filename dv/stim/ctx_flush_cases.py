@@ -138,8 +138,9 @@ def test_wrap(runner, kind):
 # ----------------------------------------------------------------------------
 
 KILL_TAG = 0x90
-# reset offsets from the last beat that met a bank opening or a scan start
-KILL_CENTRES = {16: (2013, 2388), 4: (1952,)}
+# reset offsets from the last beat that met a bank opening or a scan start,
+# every one that an every-cycle sweep found without the kill hold of lnt_det
+KILL_CENTRES = {16: (1885, 2013, 2023, 2387, 2751), 4: (1814, 1942, 1952, 2316, 2680)}
 KILL_DENSE = 32
 KILL_SPARSE = 13
 KILL_FIRST = 200
