@@ -703,8 +703,8 @@ A report has started once its header record has left the detector. The report
 store of section 5.3 has room for the report of every queue entry, so the
 header of an occasion leaves the detector as soon as the occasion finishes,
 whatever the state of its ring, and an abort of it then misses. The target
-can be an occasion that the ingress already dropped, whose error report then
-becomes an ABORTED report.
+can be an occasion that the ingress already dropped or completed as
+MISSING_DATA, whose error report then becomes an ABORTED report.
 
 An aborted occasion receives a report with status ``ABORTED`` in its place in
 the report order and no detection records. Its buffer half is released within
