@@ -237,6 +237,83 @@ $(SYNTH_TARGETS): synth-%: syn-flow-home | $(SYN_DIR)
 	  status=$$?; cat $(SYN_DIR)/synth_$*.txt; exit $$status
 
 # ----------------------------------------------------------------------------
+# Hold between units of the small build
+# ----------------------------------------------------------------------------
+
+# A unit laid out alone sees a minimum port delay of 20% of the period, so no
+# layout judges hold between two units. make hold-units times it on the
+# netlist of make synth-small, with each register and macro clock pin given
+# the clock latency of a laid-out unit. The launch clock arrives at the lowest
+# latency and the capture clock at the highest plus HOLD_ROOT_SKEW. Only
+# paths from a clock pin of one unit to a pin of another are counted, and the
+# cells of the top netlist itself count as the unit top.
+#
+# The range (ps, rising edge) spans the sink latencies of the units laid out
+# so far: lnt_ingress after routing, and lnt_desc_q, lnt_seq and lnt_rpt after
+# global routing. HOLD_ROOT_SKEW is the skew allowed to the top-level tree
+# between the clock roots of the units and the flops of the top. It is about
+# the hold skew CTS reached inside lnt_ingress and lnt_seq (45 and 48 ps), and
+# it is not scaled down at BC.
+HOLD_LATENCY_WC := 139 364
+HOLD_LATENCY_BC := 88 286
+HOLD_ROOT_SKEW  := 50
+HOLD_ODB        := $(call SYN_WORK,results,lnt_prach,small)/1_synth.odb
+
+# Unit of a pin name, or top for a cell of the top netlist
+HOLD_UNIT = [expr {[llength [split $(1) /]] > 2 ? [lindex [split $(1) /] 0] : "top"}]
+
+# Recovery and removal checks are off as in the synthesis query. The clock
+# pins come from all_registers, which holds the macro clock pins too, because
+# a search of every pin of the netlist took 2 GB. Each search starts from the
+# clock pins of one unit, so that a path inside a unit cannot hide a slower
+# path from another unit to the same endpoint.
+HOLD_UNITS = \
+  set sta_recovery_removal_checks_enabled 0; \
+  array set sinks {}; \
+  set clock_pins [all_registers -clock_pins]; \
+  foreach pin $$clock_pins { lappend sinks($(call HOLD_UNIT,[get_full_name $$pin])) $$pin }; \
+  foreach {scene early late} {WC $(HOLD_LATENCY_WC) BC $(HOLD_LATENCY_BC)} { \
+    set late [expr {$$late + $(HOLD_ROOT_SKEW)}]; \
+    set_clock_latency -min $$early $$clock_pins; \
+    set_clock_latency -max $$late $$clock_pins; \
+    puts "LNT_LATENCY $$scene $$early $$late [llength $$clock_pins]"; \
+    array unset worst; array unset pair_slack; array unset pair_text; \
+    foreach launch [array names sinks] { \
+      foreach end [find_timing_paths -path_delay min -scenes $$scene -from $$sinks($$launch) \
+          -group_path_count 100000000 -endpoint_path_count 1] { \
+        set name [get_full_name [$$end pin]]; \
+        set capture $(call HOLD_UNIT,$$name); \
+        if {[string first / $$name] < 0 || $$capture eq $$launch} { continue }; \
+        set slack [$$end slack]; \
+        if {![info exists worst($$name)] || $$slack < $$worst($$name)} { set worst($$name) $$slack }; \
+        set key "$$launch $$capture"; \
+        if {[info exists pair_slack($$key)] && $$slack >= $$pair_slack($$key)} { continue }; \
+        set pins [[$$end path] pins]; \
+        set start [lindex $$pins end]; \
+        foreach pin $$pins { if {[get_property $$pin is_register_clock]} { set start $$pin; break } }; \
+        set pair_slack($$key) $$slack; \
+        set pair_text($$key) "[get_full_name $$start] $$name" \
+      } \
+    }; \
+    set violators 0; \
+    foreach name [array names worst] { if {$$worst($$name) < 0} { incr violators } }; \
+    puts "LNT_HOLD $$scene [array size worst] $$violators [array size pair_slack]"; \
+    foreach key [array names pair_slack] { \
+      puts "LNT_HOLD_PAIR $$scene [sta::format_time $$pair_slack($$key) 1] $$key $$pair_text($$key)" \
+    } \
+  };
+
+.PHONY: hold-units
+
+hold-units: syn-flow-home | $(SYN_DIR)
+	@test -f $(HOLD_ODB) || { echo "hold-units: no $(HOLD_ODB), run make synth-small first"; exit 1; }
+	echo '$(HOLD_UNITS) exit' | $(UNIT_TIME) $(SYN_FLOW) LNT_BUILD=small GUI_TIMING=1 open_synth \
+	  > $(SYN_DIR)/hold_units_sta.log 2>&1
+	$(SYN_REPORT) hold --top $(TOP) --build small --sta $(SYN_DIR)/hold_units_sta.log \
+	  > $(SYN_DIR)/hold_units.txt; \
+	  status=$$?; cat $(SYN_DIR)/hold_units.txt; exit $$status
+
+# ----------------------------------------------------------------------------
 # Synthesis unit by unit
 # ----------------------------------------------------------------------------
 

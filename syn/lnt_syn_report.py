@@ -25,6 +25,9 @@ STA_MASTER = re.compile(r"^LNT_MASTER (\S+) (\d+) ([\d.]+)$")
 STA_RUN = re.compile(r"^LNT_RUN ([\d.]+) (\d+)$")
 STA_PAIRS = re.compile(r"^LNT_PAIRS (\d+)$")
 STA_PAIR = re.compile(r"^LNT_PAIR (-?[\d.]+) (\S+) (\S+) (\S+) (\S+) (\S+)$")
+HOLD_LATENCY = re.compile(r"^LNT_LATENCY (\w+) ([\d.]+) ([\d.]+) (\d+)$")
+HOLD_RESULT = re.compile(r"^LNT_HOLD (\w+) (\d+) (\d+) (\d+)$")
+HOLD_PAIR = re.compile(r"^LNT_HOLD_PAIR (\w+) (-?[\d.]+) (\S+) (\S+) (\S+) (\S+)$")
 BUDGET_PERIOD = re.compile(r"^LNT_PERIOD ([\d.]+)$")
 BUDGET_BLOCK = re.compile(r"^LNT_BLOCK (\S+) (\d+)$")
 BUDGET_PIN = re.compile(r"^LNT_(PORT|PIN) (\S+) (\S+) (input|output)( .+)?$")
@@ -366,6 +369,63 @@ def report_pnr(args):
     return failing
 
 
+def report_hold(args):
+    """Hold between units on estimated clock latencies."""
+    latency = {}
+    result = {}
+    pairs = defaultdict(list)
+    run = None
+    for line in read_lines(args.sta):
+        if not line.startswith("LNT_"):
+            continue
+        match = HOLD_LATENCY.match(line)
+        if match:
+            scene, early, late, pins = match.groups()
+            latency[scene] = (float(early), float(late), int(pins))
+            continue
+        match = HOLD_RESULT.match(line)
+        if match:
+            scene, *counts = match.groups()
+            result[scene] = tuple(int(count) for count in counts)
+            continue
+        match = HOLD_PAIR.match(line)
+        if match:
+            scene, slack, *names = match.groups()
+            pairs[scene].append((float(slack), *names))
+            continue
+        match = STA_RUN.match(line)
+        if match:
+            run = (float(match.group(1)), int(match.group(2)) // 1024)
+            continue
+        raise ReportError(f"unparsed line in {args.sta}: {line}")
+    scenes = [scene for kind, scene in CHECKS if kind == "min"]
+    for scene in scenes:
+        if scene not in latency or scene not in result:
+            raise ReportError(f"no hold result at {scene} in {args.sta}")
+        if not pairs[scene] or len(pairs[scene]) != result[scene][2]:
+            raise ReportError(f"{len(pairs[scene])} of {result[scene][2]} unit pairs at {scene}")
+    if run is None:
+        raise ReportError(f"no run time in {args.sta}")
+
+    print(f"Hold between units of {args.top}, {args.build} build")
+    print(f"  {'corner':<8}{'launch':>8}{'capture':>9}{'endpoints':>11}"
+          f"{'violators':>11}{'worst slack':>13}")
+    for scene in scenes:
+        early, late, _ = latency[scene]
+        endpoints, violators, _ = result[scene]
+        print(f"  {scene:<8}{early:>8.0f}{late:>9.0f}{endpoints:>11}{violators:>11}"
+              f"{min(pairs[scene])[0]:>13.1f}")
+    print(f"  {'clock pins':<22}{latency[scenes[0]][2]:>12}")
+    print(f"  {'run time (s)':<22}{run[0]:>12.0f}")
+    print(f"  {'peak memory (MB)':<22}{run[1]:>12}")
+    for scene in scenes:
+        print(f"Slowest hold path per pair of units at {scene} (ps)")
+        print(f"  {'from':<12}{'to':<12}{'slack':>9}")
+        for slack, launch, capture, start, end in sorted(pairs[scene]):
+            print(f"  {launch:<12}{capture:<12}{slack:>9.1f}  {start}  ->  {end}")
+    return [("min", scene) for scene in scenes if result[scene][1] > 0]
+
+
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
@@ -656,13 +716,16 @@ def main():
     units.add_argument("--folder", required=True)
 
 
+    hold = commands.add_parser("hold")
+    hold.add_argument("--sta", required=True)
+
     budget = commands.add_parser("budget")
     budget.add_argument("--sta", required=True)
     budget.add_argument("--out-dir", required=True)
     budget.add_argument("--commit", required=True)
     budget.add_argument("units", nargs="+")
 
-    for command in (synth, pnr, ffs, unit, units, budget):
+    for command in (synth, pnr, ffs, unit, units, hold, budget):
         command.add_argument("--top", required=True)
         command.add_argument("--build", required=True)
         command.add_argument("--paths", type=int, default=20)
@@ -674,6 +737,7 @@ def main():
         "ffs": report_ffs,
         "unit": report_unit,
         "units": report_units,
+        "hold": report_hold,
         "budget": report_budget,
     }[args.command]
     try:
