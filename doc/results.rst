@@ -2020,6 +2020,57 @@ meets setup and hold at both corners, at WC ``lnt_occ_buf`` +1,289.8 ps,
 out with it on that RTL and passes. ``lnt_beam_lane`` meets the flat budget and
 needs none.
 
+Hold between units is timed by ``make hold-units`` on the netlist of ``make
+synth-small`` of commit bd1a18d. Every register and macro clock pin is given
+the clock latency range of a laid-out unit, the launch clock at its low end
+and the capture clock at its high end plus 50 ps, and only paths launched in
+one unit and captured in another are counted. The cells of the top netlist
+count as one more unit. The range spans the sink latencies of the units laid
+out on the RTL of commit bd1a18d, which are given in the following table at
+the rising edge.
+
+===============  ===================================  ===============  ===============
+Unit             Stage                                WC (ps)          BC (ps)
+===============  ===================================  ===============  ===============
+``lnt_ingress``  routed                               199.3 to 243.0   118.5 to 151.2
+``lnt_desc_q``   global routing                       139.3 to 310.5   87.7 to 206.9
+``lnt_seq``      global routing                       211.8 to 260.3   137.0 to 179.7
+``lnt_rpt``      global routing, before its budget    227.6 to 363.8   152.9 to 286.1
+===============  ===================================  ===============  ===============
+
+The top-level clock tree is taken to deliver the clock to the root of every
+unit and to the flops of the top within 50 ps of each other at each corner,
+which is about the hold skew that clock tree synthesis reached inside
+``lnt_ingress`` and ``lnt_seq`` (45 and 48 ps). The result is given in the
+following table.
+
+=======  ===========  ============  =========  =========  ===========
+Corner   Launch (ps)  Capture (ps)  Endpoints  Violators  Worst slack
+=======  ===========  ============  =========  =========  ===========
+WC       139          414           28,336     15,069     -202.1 ps
+BC       88           336           28,336     26,408     -214.2 ps
+=======  ===========  ============  =========  =========  ===========
+
+Hold fails between units under this estimate, a miss. Of the 100 pairs of
+units with a path between them, 88 fail at WC and 98 at BC. The worst are
+``u_regs`` to ``u_desc_q`` (``root_we_o`` to ``root_wr_q``, -202.1 / -214.2
+ps), ``u_regs`` to ``u_beam`` (-197.2 / -211.6 ps) and ``u_rpt`` to
+``u_regs`` (-183.2 / -205.2 ps). Because every clock pin gets the same range,
+the slack of a boundary path is its slack on ideal clocks less the spread
+between launch and capture (275 ps at WC and 248 ps at BC). The least slack
+on ideal clocks is +72.9 ps at WC and +33.8 ps at BC. A top-level tree that
+balanced the insertion delays of the units would still leave the spread of
+sink latencies inside a unit (171 ps in ``lnt_desc_q`` at WC), so the
+boundaries need hold buffers on their nets, placed by a layout of the linked
+design, which no run has made. The run takes 278 s and 3.8 GB.
+
+The estimate assumes that the sinks of every unit lie within the range of the
+four units measured and that the top-level tree meets the 50 ps rule. The
+data paths are timed before placement, without wire delay or the buffers of
+the layouts, which understates their delay. A path that leaves a unit and
+returns to it, and a path between blocks of one unit laid out apart, counts
+as inside that unit and is not judged.
+
 11.3 Formal Bounds
 ------------------
 

@@ -90,6 +90,7 @@ The targets outside CI are listed in the following table.
 | `make budget` | Port budgets in `syn/budget/` from the timing of `make synth-small`. |
 | `make pnr`, `make pnr-<unit>` | Layout unit by unit on the small build. |
 | `make pnr-synth-<unit>` | One unit synthesized alone and timed with its port budget, without layout. |
+| `make hold-units` | Hold between units on the netlist of `make synth-small`, with clock latencies estimated from the unit layouts. |
 | `make gls` | `gls-smoke` and `gls-reset` on the netlist of `make synth-small`. |
 | `make power-ffs` | Count of the flip-flops behind each clock enable. |
 
@@ -143,7 +144,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Of the units that the repairs of section 3.3 change, only `lnt_ingress` was laid out again. The layout of `lnt_rpt` under the flat budget was stopped by the kernel for memory in detailed routing, and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` meet setup and hold with their new port budgets after synthesis only, because their layouts did not fit beside the others in the time of the run (8).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
-- Hold at unit boundaries is judged by no run. A unit laid out alone gets minimum port delays of 20% of the period (471 ps), so every output passes its hold check by construction, and the full-design timing of `make synth` times boundary paths on ideal clocks without judging hold (`syn/constraint.sdc`, 11.2).
+- Hold between units misses under the clock latencies that `make hold-units` estimates from the unit layouts (-202.1 ps at WC and -214.2 ps at BC, 15,069 and 26,408 of 28,336 boundary endpoints), because each unit is laid out against a 20% minimum port delay and no layout of the linked design adds hold buffers at the boundaries (11.2).
 - `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic around the blocks of `lnt_corr` and `lnt_beam` is only synthesized (8, 11.2).
 - The report writer and sequencer proofs are bounded at depths 16 to 29, because the unbounded runs tried did not finish in five minutes (11.3).
 - The PLAN_ZONE items and the 20-cycle drain bound are checked in simulation only, because depths 27 and 17 do not reach them, and the transform rule of `lnt_det` is in no proof (11.3).
