@@ -172,6 +172,7 @@ class Builder:
         self.lanes = lanes
         self.jobs = []
         self.hold = None
+        self.full_waits = None
 
     def job(self, **kw):
         job = {
@@ -206,6 +207,7 @@ class Builder:
             "reset_hold": 0,
             "sweep": None,
             "sweep_abort": False,
+            "hold_report": 0,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -316,6 +318,7 @@ class Builder:
     def expected(self):
         records = []
         for job in self.jobs:
+            job["records_before"] = len(records)
             if job["silent"]:
                 continue
             aborted = job["flush"] is not None or job["sweep_abort"]
@@ -400,6 +403,12 @@ class Builder:
         lines = []
         if self.hold is not None:
             lines.append("H %d %d" % self.hold)
+        for job in self.jobs:
+            if job["hold_report"]:
+                # Records held from the report of this job on
+                lines.append("H %d %d" % (job["records_before"], job["hold_report"]))
+        if self.full_waits is not None:
+            lines.append("Q %d %d" % self.full_waits)
         for job_index, job in enumerate(self.jobs):
             if job["threshold"] is None:
                 job["threshold"] = 0
@@ -723,6 +732,37 @@ def rs_random_job(b, cs_set, roots=None, ncs=None, pairs=1, peaks=3, **kw):
     return job
 
 
+def rs_full_queue_jobs(b):
+    """Per episode the report of an ordinary job is held while the job behind
+    it is killed and two failed jobs fill the queue, so no job accumulates. A
+    restricted occasion then waits outside the full queue while its plan
+    arrives, and must keep every item of it until its job enters."""
+    tags = iter(range(1, 16))
+    for kill in ("reset", "abort", "target"):
+        peak_job(b, next(tags), hold_report=3000)
+        if kill == "target":
+            # Abort of a job past accumulation, so only the abort target is kept
+            killed = peak_job(b, next(tags), flush=(1 << 20, 0), flush_wait=0)
+        else:
+            # Kill of the restricted job accumulating behind the held one, in
+            # its second root, by a reset of context 2 or by an abort
+            tag = next(tags) | (0x20 if kill == "reset" else 0)
+            killed = b.restricted_job((3, 6, 4), 46, CS_TYPE_A, preambles=16, window=2, tag=tag)
+            if kill == "reset":
+                killed.update(silent=True, reset=(NFFT[1] // 4 + 100, 20), reset_end=50)
+            else:
+                killed.update(flush=(NFFT[1] // 4 + 150, 20), flush_wait=0)
+            for index in range(3):
+                b.rs_root(killed, index, peaks=rs_peaks(b, killed, index, 2))
+        b.job(tag=next(tags), status=ST_TIMEOUT)
+        b.job(tag=next(tags), status=ST_ROW_DUP)
+        rs_random_job(b, CS_TYPE_A, roots=(3, 6, 4), ncs=46, preambles=16, tag=next(tags),
+                      late=1)
+    # Occasions that waited with the entry of a killed accumulating job kept,
+    # and with that of an abort target kept
+    b.full_waits = (2, 2)
+
+
 def rs_scenario(b, name):
     if name == "rs_type_a":
         for _ in range(4):
@@ -799,6 +839,8 @@ def rs_scenario(b, name):
                 peak_job(b, 0x04)
             else:
                 rs_random_job(b, CS_TYPE_A, roots=(3, 6, 4), ncs=46, preambles=16, tag=0x06)
+    elif name == "rs_plan_full_queue":
+        rs_full_queue_jobs(b)
     elif name == "rs_flush":
         # Flushes while the plan of the occasion is half delivered
         rs_random_job(b, CS_TYPE_A, preambles=64)

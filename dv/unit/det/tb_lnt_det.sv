@@ -40,6 +40,11 @@ module tb_lnt_det #(
   } sweep_item_t;
 
   typedef struct {
+    int unsigned records;
+    int unsigned cycles;
+  } hold_item_t;
+
+  typedef struct {
     bit                  flush;
     bit                  at_header;
     bit                  reset;
@@ -118,8 +123,7 @@ module tb_lnt_det #(
   int unsigned leftover_wait_max = 0;
   bit flushed[int];
   int beat_job = 0;
-  int unsigned hold_records = 0;
-  int unsigned hold_left = 0;
+  hold_item_t holds[$];
   bit plans_done = 1'b0;
   int unsigned plans_passed = 0;
   int unsigned beats_passed = 0;
@@ -144,6 +148,10 @@ module tb_lnt_det #(
   int unsigned kill_plan_hits = 0;
   int unsigned pair_hits = 0;
   int unsigned pair_plan_hits = 0;
+  int unsigned full_acc_need = 0;
+  int unsigned full_abort_need = 0;
+  int unsigned full_acc_waits = 0;
+  int unsigned full_abort_waits = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -323,8 +331,11 @@ module tb_lnt_det #(
         beats.push_back(item);
       end else if (kind == "H") begin
         code = $fscanf(fd, "%d %d", values[0], values[1]);
-        hold_records = values[0];
-        hold_left = values[1];
+        if (values[1] != 0) holds.push_back('{records: values[0], cycles: values[1]});
+      end else if (kind == "Q") begin
+        code = $fscanf(fd, "%d %d", values[0], values[1]);
+        full_acc_need = values[0];
+        full_abort_need = values[1];
       end else begin
         $fatal(1, "bad stimulus token %s", kind);
       end
@@ -556,6 +567,26 @@ module tb_lnt_det #(
     end
   end
 
+  // Plan items held back while their job waits outside the full queue, no
+  // job accumulates and a killed entry is kept. One wait is counted per job.
+  logic full_wait;
+  logic full_acc_kept;
+  logic full_abort_kept;
+  logic full_acc_kept_q = 1'b0;
+  logic full_abort_kept_q = 1'b0;
+
+  assign full_wait = rst_n && plan_valid && !plan_ready && job_valid && !job_ready &&
+      (plan_item.entry == job.cfg.entry) && !u_dut.acc_valid;
+  assign full_acc_kept = full_wait && u_dut.u_plan.acc_drop_valid_q;
+  assign full_abort_kept = full_wait && u_dut.u_plan.drop_valid_q;
+
+  always @(posedge clk) begin
+    if (full_acc_kept && !full_acc_kept_q) full_acc_waits++;
+    if (full_abort_kept && !full_abort_kept_q) full_abort_waits++;
+    full_acc_kept_q   <= full_acc_kept;
+    full_abort_kept_q <= full_abort_kept;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
@@ -627,9 +658,10 @@ module tb_lnt_det #(
         end
       end
       // Records held back for a while, as by a full report ring
-      if (hold_records != 0 && records_seen >= hold_records && hold_left != 0) begin
+      if (holds.size() != 0 && records_seen >= holds[0].records) begin
         rec_draw <= 1'b0;
-        hold_left--;
+        holds[0].cycles = holds[0].cycles - 1;
+        if (holds[0].cycles == 0) void'(holds.pop_front());
       end
     end
   end
@@ -740,6 +772,12 @@ module tb_lnt_det #(
         if (pair_hits != pairs || (pair_restricted && pair_plan_hits == 0))
           $fatal(1, "abort missed the cycle of the reset kill");
       end
+    end
+    if (full_acc_need != 0 || full_abort_need != 0) begin
+      $display("%s: %0d plans waited at a full queue with a killed job kept, %0d with a target kept",
+               test_name, full_acc_waits, full_abort_waits);
+      if (full_acc_waits < full_acc_need || full_abort_waits < full_abort_need)
+        $fatal(1, "plan waits at a full queue missed a kept entry");
     end
     $display("%s: %0d flushes raced a header, %0d met a held header", test_name, race_flushes,
              header_flushes);
