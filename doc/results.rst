@@ -476,6 +476,17 @@ This cannot happen in the block, because the job enters before the
 correlator starts and its first item comes at least five cycles later, but
 no test or proof checks it at the top level.
 
+The detector test ``det_rs_plan_full_queue`` holds the report of an ordinary
+job while the job behind it is killed. In the three episodes that job is a
+restricted job accumulating, killed by a context reset and then by an abort
+of it, and last a job past accumulation hit by an abort. Two failed jobs then
+fill the queue, so no job accumulates, and a restricted occasion waits outside
+the full queue while its plan items arrive. Its records are compared with the
+model once its job enters. The test fails unless two such waits met the
+entry of a killed accumulating job kept and two met that of an abort target.
+It passes on the RTL, and mutant m128, which drops every plan item of another
+entry while no job accumulates, stops it at the cycle watchdog.
+
 The writer test ``rpt_reset_edges`` places the reset pulse of a context on
 each of 40 cycles from the ring enable of a two-burst report, once with OKAY
 responses and once with SLVERR on the first burst, and on each of 30 cycles
