@@ -423,8 +423,9 @@ tests from their own models.
    * - ``top_ctx_reset_kill_*``, ``det_reset_sweep``,
        ``det_small_reset_sweep``, ``det_rs_reset_sweep``
      - 5.9, a reset of the context of the occasion in detection, every 13
-       cycles over the detector phase and every cycle around the offsets
-       that failed (274 offsets in the small build, 340 in the large)
+       cycles over the detector phase and every cycle within 32 cycles of
+       each offset that failed (463 offsets in the small build, 468 in the
+       large)
      - the next occasion never reported, or reported with the records of
        the reset one
    * - ``top_ctx_reset_pool_large``, ``desc_q_*`` (full pool case)
@@ -486,6 +487,34 @@ model once its job enters. The test fails unless two such waits met the
 entry of a killed accumulating job kept and two met that of an abort target.
 It passes on the RTL, and mutant m128, which drops every plan item of another
 entry while no job accumulates, stops it at the cycle watchdog.
+
+The reset of ``top_ctx_reset_kill_*`` was also placed on every cycle from
+the last beat of X to its first write response, outside CI, with ``python3 -m
+dv.stim.ctx_flush_cases reset_kill --step 1`` and the seeds of the CI lines,
+so X and the cycle of its last beat are those of CI. Every run passed, as the
+following table gives. The CI lines are centred on every offset at which
+these sweeps failed with the kill hold of ``lnt_det`` (the repair of
+``top_ctx_reset_kill_*`` in the table above) taken out: 1814, 1942, 1952, 2316
+and 2680 in the small build, and 1885, 2013, 2023, 2387 and 2751 in the large.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Offsets after the last beat of X
+     - Runs passed
+     - RTL
+     - Time of one core
+   * - small, ``--streams 4 --contexts 1``
+     - 1 to 3,076
+     - 3,076 of 3,076
+     - commits e9c6cc9 and 8276cc9
+     - 260 s (609 s beside layouts)
+   * - large, ``--streams 16``
+     - 1 to 3,139
+     - 3,139 of 3,139
+     - commit e9c6cc9
+     - 379 s
 
 The writer test ``rpt_reset_edges`` places the reset pulse of a context on
 each of 40 cycles from the ring enable of a two-burst report, once with OKAY
