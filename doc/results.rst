@@ -1604,14 +1604,17 @@ shared machine.
      - +69.7 / +27.2
      -
      - not laid out
-   * - ``lnt_desc_q`` (port budget, RTL of commit bd1a18d, after synthesis)
-     - 37,000
-     - 5,617.7
-     - +319.9 / +427.8
-     - +78.2 / +20.2
-     -
-     - not laid out. Under the flat budget it misses by -1,149.1 ps after
-       synthesis on ``commit_entry_i`` to ``ctx_state_o``
+   * - ``lnt_desc_q`` (port budget, 20 ps hold margin, RTL of commit
+       bd1a18d)
+     - 45,770
+     - 6,265.8
+     - +63.2 / +279.5
+     - +80.5 / +9.0
+     - 0, 0
+     - pass (1 h 22 min on 4 cores beside another layout and synthesis, 14.1
+       GB in detailed routing). Its worst paths run from the flip-flops of
+       ``entry_cfg_o`` to the port. Under the flat budget it misses by
+       -1,149.1 ps after synthesis on ``commit_entry_i`` to ``ctx_state_o``
    * - ``lnt_seq`` (port budget, RTL of commit bd1a18d, after synthesis)
      - 17,787
      - 2,089.2
