@@ -256,7 +256,10 @@ has not started its report is killed as by a flush and marked silent, and so
 is a job of ``c`` that enters in that time. A silent job leaves the queue
 without records and without a report start, because by the time it reaches
 the head its entry may belong to a new occasion of the context. The context
-reset therefore never waits for the detector. Unlike a flush, a reset kill
+reset therefore never waits for the detector. A record of the head that is
+offered and not yet taken when the kill comes is taken back in the next
+cycle. The writer never sees the difference, because the store drops every
+record of a context while that context resets. Unlike a flush, a reset kill
 does not stall beats or plan items, which keeps it off ``in_ready_o`` and
 ``plan_ready_o``. A beat or root item of a job taken in the cycle of its kill
 opens no profile bank or plan bank. A scan does not start for a head that is

@@ -780,6 +780,11 @@ module lnt_det #(
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [QueueDepth-1:0] queued_entries;
+  logic record_waits;
+  logic record_flushed;
+
+  assign record_waits   = rec_valid_o && !rec_ready_i;
+  assign record_flushed = flush_i && (flush_entry_i == rec_o.entry);
 
   always_comb begin
     queued_entries = '0;
@@ -792,9 +797,12 @@ module lnt_det #(
 `endif
 
   `LNT_ASSERT_KNOWN(ControlKnown_A, {job_valid_i, in_valid_i, rec_ready_i, flush_i})
+  // An abort of the head rewrites its header in place, and a reset kill of
+  // the head takes its record back
   `LNT_ASSERT(RecordStable_A,
-              rec_valid_o && !rec_ready_i && !flush_i && kill == '0 |=> rec_valid_o && $stable
+              record_waits && !record_flushed && !reset_kill[head_q] |=> rec_valid_o && $stable
               (rec_o))
+  `LNT_ASSERT(RecordTakenBack_A, record_waits && reset_kill[head_q] |=> !rec_valid_o)
   `LNT_ASSERT(JobStable_A, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
   `LNT_ASSERT(BeatStable_A, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_word_i)
                             && $stable(in_meta_i) && $stable(in_last_i))
@@ -831,6 +839,7 @@ module lnt_det #(
       ReusedEntryDropped_C,
       in_valid_i && drop_ready && !acc_valid && job_valid_i && (job_i.cfg.entry == in_meta_i.entry))
   `LNT_COVER(ResetKill_C, reset_kill != '0)
+  `LNT_COVER(RecordTakenBack_C, record_waits && reset_kill[head_q])
   `LNT_COVER(KillMeetsOpen_C, take && !acc_open_q && kill[acc_q])
   `LNT_COVER(KillMeetsScanStart_C, scan_ready && kill[head_q])
   `LNT_COVER(SilentHeadPopped_C, job_pop && silent_q[head_q])

@@ -998,6 +998,26 @@ module lnt_prach_top
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic       [MaxContexts-1:0] dropping;
+  logic                         rec_waits;
+  logic                         rec_flushed;
+  logic                         rec_killed;
+  store_rec_t                   rec_place;
+
+  // Offered record and what may change it
+  assign dropping = MaxContexts'(ctx_drop);
+  assign rec_waits = rec_valid && !rec_ready;
+  assign rec_flushed = det_flush && (det_flush_entry == rec.entry);
+  assign rec_killed = dropping[rec.ctx];
+  assign rec_place = '{
+          entry: rec.entry,
+          ctx: rec.ctx,
+          index: rec.index,
+          data: '0,
+          last: rec.last
+      };
+`endif
 
   // A unit with work in hand always has its clock
   `LNT_ASSERT_CLK(IngressClocked_A, ingress_active |-> dom_en[DOM_INGRESS], clk_i, rst_n)
@@ -1015,7 +1035,16 @@ module lnt_prach_top
   `LNT_ASSERT_CLK(WeightClocked_A, weight_access |-> dom_en[DOM_WEIGHT], clk_i, rst_n)
 
   `LNT_ASSERT_CLK(RddStable_A, rdd_valid && !rdd_ready |=> $stable(rdd), clk_i, rst_n)
-  `LNT_ASSERT_CLK(RecStable_A, rec_valid && !rec_ready && !det_flush |=> $stable(rec), clk_i, rst_n)
+  // An offered record is held until taken, with two exceptions. An abort of
+  // its occasion rewrites the header in place. A context reset kills the
+  // head job that owns it and so takes the record back, which the writer
+  // never sees, because it drops every record of a resetting context. While
+  // the detector clock is stopped, the kill waits and the record stays.
+  `LNT_ASSERT_CLK(RecStable_A, rec_waits && !rec_flushed && !rec_killed |=> rec_valid && $stable
+                               (rec), clk_i, rst_n)
+  `LNT_ASSERT_CLK(RecFlushed_A, rec_waits && rec_flushed && !rec_killed |=> rec_valid && $stable
+                                (rec_place) && (rec.last || $stable(rec.data)), clk_i, rst_n)
+  `LNT_ASSERT_CLK(RecKilled_A, rec_waits && rec_killed |=> !rec_valid || $stable(rec), clk_i, rst_n)
   `LNT_ASSERT_CLK(PdpStable_A, ifft_out_valid && !ifft_out_ready |=> $stable(ifft_out_meta), clk_i,
                   rst_n)
 
