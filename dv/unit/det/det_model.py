@@ -29,6 +29,7 @@ FLAG_RESERVED = 1 << 4
 XF_MIN = -(1 << 17)
 XF_MAX = (1 << 17) - 1
 ST_OK = 0
+ST_MISSING_DATA = 1
 ST_ROW_DUP = 4
 ST_TIMEOUT = 8
 ST_ABORTED = 9
@@ -202,6 +203,7 @@ class Builder:
             "flush_at_header": 0,
             "reset": None,
             "reset_end": None,
+            "reset_at_header": False,
             "silent": False,
             "reset_hold": 0,
             "sweep": None,
@@ -420,7 +422,15 @@ class Builder:
                                                    length, abort_tag))
         beats = []
         for job_index, job in enumerate(self.jobs):
+            ctx = (job["tag"] >> 4) % 4
+            if job["reset_at_header"]:
+                # ctx_resetting rises while the header of this job is offered
+                # and held back
+                beats.append("X %d 1 0 0 %d 1" % (ctx, job_index))
             if job["status"] != ST_OK:
+                if job["reset_end"] is not None:
+                    beats += ["W %d %d" % (job["reset_end"], job_index),
+                              "X %d 0 0 %d %d 0" % (ctx, job_index + 1, job_index)]
                 continue
             n_words = NFFT[job["lra"]] // 4
             job_beats = []
@@ -457,16 +467,15 @@ class Builder:
                                                 job["flush_at_header"])
                 job_beats = job_beats[:cut] + [flush_line] + \
                     delay + job_beats[cut:cut + leftover]
-            ctx = (job["tag"] >> 4) % 4
             if job["reset"] is not None:
                 # ctx_resetting rises here and the rest of the transforms are leftovers
                 cut, leftover = job["reset"]
-                job_beats = job_beats[:cut] + ["X %d 1 0 0 %d" % (ctx, job_index)] + \
+                job_beats = job_beats[:cut] + ["X %d 1 0 0 %d 0" % (ctx, job_index)] + \
                     job_beats[cut:cut + leftover]
             if job["reset_end"] is not None:
                 # ctx_resetting falls once this job has entered and the delay passed
                 job_beats += ["W %d %d" % (job["reset_end"], job_index),
-                              "X %d 0 0 %d %d" % (ctx, job_index + 1, job_index)]
+                              "X %d 0 0 %d %d 0" % (ctx, job_index + 1, job_index)]
             beats += job_beats
         with open(stim_path, "w") as f:
             f.write("\n".join(lines + beats + ["E"]) + "\n")
@@ -988,6 +997,17 @@ def scenario(name, seed, lanes):
         late["reset_end"] = 50
         peak_job(b, 0x07)
         peak_job(b, 0x15, after_reports=2)
+    elif name == "reset_held":
+        # Context 1 resets while the header of its failed job is offered at
+        # the head and held back, as with the writer clock still stopped.
+        # The kill takes the header back, the failed job queued behind it
+        # leaves silently too, and the job of context 0 after them is
+        # reported. Once the reset has fallen, a new occasion of context 1
+        # takes the entry of the held job.
+        b.job(tag=0x15, status=ST_MISSING_DATA, silent=True, reset_at_header=True)
+        b.job(tag=0x16, status=ST_MISSING_DATA, silent=True, reset_end=50)
+        peak_job(b, 0x07)
+        peak_job(b, 0x15, after_reports=1)
     elif name == "flush_wrapped":
         # Three failed jobs and the target fill the queue behind the first
         # report while records are held, so the target sits in slot 0 below

@@ -92,6 +92,8 @@ module tb_lnt_det #(
   entry_t hold_entry = '0;
   logic force_ready = 1'b0;
   int unsigned header_flushes = 0;
+  int unsigned held_resets = 0;
+  int unsigned taken_back = 0;
   store_rec_t rec;
   logic report_start;
   entry_t report_start_entry;
@@ -261,8 +263,8 @@ module tb_lnt_det #(
         beats.push_back(item);
       end else if (kind == "X") begin
         beat_item_t item;
-        code = $fscanf(fd, "%d %d %d %d %d", values[0], values[1], values[2], values[3],
-                       values[4]);
+        code = $fscanf(fd, "%d %d %d %d %d %d", values[0], values[1], values[2], values[3],
+                       values[4], values[5]);
         item = '{default: 0};
         item.reset = 1'b1;
         item.ctx = context_t'(values[0]);
@@ -270,6 +272,7 @@ module tb_lnt_det #(
         item.wait_reports = values[2];
         item.wait_jobs = values[3];
         item.job = values[4];
+        item.at_header = values[5][0];
         beats.push_back(item);
       end else if (kind == "S") begin
         sweep_item_t item;
@@ -467,8 +470,20 @@ module tb_lnt_det #(
         in_valid <= 1'b0;
         while (reports_started < beats[i].wait_reports || jobs_pushed < beats[i].wait_jobs)
           @(posedge clk);
-        ctx_resetting[beats[i].ctx] <= beats[i].level;
-        @(posedge clk);
+        if (beats[i].at_header) begin
+          // The header of the job is held back, and the reset rises while it
+          // is offered, so the kill must take it back
+          hold_entry  = jobs[beats[i].job].job.cfg.entry;
+          hold_header = 1'b1;
+          do @(negedge clk); while (!(rec_valid && rec.last && rec.entry == hold_entry));
+          ctx_resetting[beats[i].ctx] = 1'b1;
+          @(negedge clk);
+          hold_header = 1'b0;
+          held_resets++;
+        end else begin
+          ctx_resetting[beats[i].ctx] <= beats[i].level;
+          @(posedge clk);
+        end
         if (beats[i].level) resets_issued++;
         beats_passed++;
         continue;
@@ -546,6 +561,7 @@ module tb_lnt_det #(
         kill_open_hits++;
       end
       if (scan_due && u_dut.reset_kill[u_dut.head_q]) kill_scan_hits++;
+      if (rec_valid && !rec_ready && u_dut.reset_kill[u_dut.head_q]) taken_back++;
       if (u_dut.u_plan.take && plan_item.kind == PLAN_ROOT && u_dut.reset_kill[u_dut.acc_q])
         kill_plan_hits++;
       // Abort of another job in the cycle of the kill of the accumulating job
@@ -743,6 +759,11 @@ module tb_lnt_det #(
     end
     $display("%s: %0d flushes raced a header, %0d met a held header", test_name, race_flushes,
              header_flushes);
+    if (held_resets != 0) begin
+      $display("%s: %0d resets met a held header, %0d offered records taken back", test_name,
+               held_resets, taken_back);
+      if (taken_back < held_resets) $fatal(1, "a reset missed its held header");
+    end
     if (max_scan != 0 && scan_max > max_scan) begin
       $fatal(1, "scan of %0d cycles above %0d", scan_max, max_scan);
     end
