@@ -1005,6 +1005,29 @@ of whole builds and of single units are given in the following table.
      - Target
      - Measured
      - Make target
+   * - Synthesis of the large build unit by unit, ASAP7, before placement,
+       RTL of commit 9bf1a00 (the logic of this release), every unit
+       synthesized again and linked under ``lnt_prach_top``
+     - no negative setup slack
+     - 2,431,126 cells, 424,890.0 um2, 172 macros, 227,092 flip-flops. Worst
+       setup +312.7 ps at WC (``paddr_i`` to the read data registers of
+       ``lnt_regs``) and +643.0 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC
+       on 288 macro data pins (left to the layout repair). Slowest path
+       between units +464.3 ps at WC (``lnt_regs`` to the weight memory of
+       ``lnt_beam``)
+     - ``make synth-large`` (units 2 at a time beside layouts, 63 min; link
+       89 s and 5.7 GB, timing 298 s and 10.3 GB)
+   * - Units of the large build changed by the repairs of section 3.3, each
+       linked with its blocks and timed from register to register, in the
+       same run
+     - no negative setup slack
+     - setup at WC / BC: ``lnt_det`` +862.1 / +1,632.1 ps (138,777 cells,
+       20,552 flip-flops), ``lnt_seq`` +1,291.4 / +1,843.1 ps (17,336
+       cells), ``lnt_desc_q`` +1,338.8 / +1,872.2 ps (36,526 cells),
+       ``lnt_rpt`` +1,146.0 / +1,793.9 ps (21,673 cells), ``lnt_ingress``
+       +1,443.0 / +1,920.7 ps (18,713 cells). Hold positive at both corners,
+       at least +7.8 ps at BC
+     - ``make synth-unit-large-<unit>``
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
        bd1a18d (the repairs of section 3.3), the netlist of ``make budget``
      - no negative setup slack
@@ -2515,11 +2538,7 @@ written apart from the RTL, in ``top_free_guard_*``, ``top_sweep_free_*`` and
 The following checks were not run on the current RTL (commit bd1a18d, the
 repairs of section 3.3), or not run at all.
 
-- No netlist of the large build was simulated, and the large build was not
-  synthesized again after the repairs. Of the changed units only
-  ``lnt_ingress`` was synthesized alone at that size (+1,443.0 ps at WC,
-  ``make synth-unit-large-lnt_ingress``), and the linked large build was not
-  timed.
+- No netlist of the large build was simulated.
 - ``make pnr`` was not run whole. Of the units the repairs change, only
   ``lnt_ingress`` was laid out (it passes), and ``lnt_desc_q``, ``lnt_rpt`` and ``lnt_seq``
   were only synthesized alone with their port budgets (section 8). The other
