@@ -1015,7 +1015,7 @@ of whole builds and of single units are given in the following table.
        on 288 macro data pins (left to the layout repair). Slowest path
        between units +464.3 ps at WC (``lnt_regs`` to the weight memory of
        ``lnt_beam``)
-     - ``make synth-large`` (units 2 at a time beside layouts, 63 min; link
+     - ``make synth-large`` (units 2 at a time beside layouts, 64 min; link
        89 s and 5.7 GB, timing 298 s and 10.3 GB)
    * - Units of the large build changed by the repairs of section 3.3, each
        linked with its blocks and timed from register to register, in the
