@@ -462,6 +462,36 @@ The write-first memory raises AWREADY also once a beat of the waiting burst
 has been taken, because a subordinate that waits for write data it has
 already taken would stop any manager.
 
+The tests ``top_reset_missing_*``, ``top_reset_missing_busy_*``,
+``top_abort_missing_*``, ``top_abort_missing_busy_*`` and
+``top_abort_younger_busy_*`` (``dv/stim/no_data_cases.py``) push one to eight
+descriptors of context 1 that are never sent and then one whose first beat
+decides them as MISSING_DATA. A CMD.RESET or CMD.ABORT of context 1 is placed
+on every cycle from 3 cycles before that first beat to the first write
+response of context 1 with the datapath idle, and from -3 to +24 cycles and at
+32 to 300 cycles with a long occasion of context 0 ahead in the processing
+order. The reset tests check that nothing of the ended descriptors reaches the
+ring, that QUOTA pushes are accepted once RESETTING falls and the next one is
+refused with QUEUE_FULL, and the reports of those pushes. The abort tests
+check that the abort takes the oldest descriptor whose report has not
+started, whether it waits or was completed as MISSING_DATA, and that an abort
+naming the younger descriptor misses. With the datapath idle the abort hits
+up to 9 cycles after the first beat and misses from 10 cycles on, once the
+header of the oldest report has left the detector.
+
+These runs found two faults. A reset whose pulse met the first offer of that
+header fired ``RecStable_A`` in ``lnt_prach_top``, because the detector takes
+the record back when the reset kills its job. The writer is built for this
+(its store drops every record of a resetting context), so the record checks
+now name that case (``RecKilled_A`` and, in ``lnt_det``,
+``RecordTakenBack_A``, with the detector test ``det_reset_held``). The second
+fault remains, and ``top_reset_missing_*`` are kept as known failures: a first
+beat that follows a packet dropped at its only beat is judged four cycles
+after it is accepted, so a reset of its context in those cycles (0 to 3
+cycles after the beat) counts it in DISCARDS and sets IRQ_STATUS.DISCARD. The
+test judges it in the cycle after its acceptance, as any other first beat,
+and section 2.3 states no exception for it.
+
 The detector tests ``det_abort_reset_sweep`` (unrestricted) and
 ``det_rs_abort_reset_sweep`` (restricted) reset a context while its job
 accumulates and let an abort flush of the job queued behind it act in the same
