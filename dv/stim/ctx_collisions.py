@@ -1329,6 +1329,23 @@ TESTS = {
 
 
 
+def case_parser(tests):
+    """Arguments that every case driver takes: the case, the build and the run."""
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=sorted(tests))
+    parser.add_argument("--streams", type=int, required=True)
+    parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
+    parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
+    return parser
+
+
+def case_runner(args, prefix, params=(), kind=Runner):
+    """Runner of the parsed case, named by the prefix unless the harness names it."""
+    name = args.name or f"{prefix}{args.test}"
+    return kind(name, args.streams, args.dir or f"build/test/{name}", args.seed, params)
+
+
 def run_test(runner, body):
     """Build once, run the body and print the closing line of the test."""
     try:
@@ -1342,15 +1359,8 @@ def run_test(runner, body):
     return 0
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=sorted(TESTS))
-    parser.add_argument("--streams", type=int, required=True)
-    parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
-    parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
-    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
-    args = parser.parse_args()
-    name = args.name or f"top_ctx_coll_{args.test}"
-    runner = Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed)
+    args = case_parser(TESTS).parse_args()
+    runner = case_runner(args, "top_ctx_coll_")
     return run_test(runner, lambda: TESTS[args.test](runner))
 
 

@@ -5,8 +5,6 @@
 queue. Every run is judged by the testbench against the bit-accurate model,
 and the sweeps place the reset on cycles found by a first run."""
 
-import argparse
-import os
 import re
 import sys
 from pathlib import Path
@@ -307,22 +305,16 @@ TESTS = {
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=sorted(TESTS))
-    parser.add_argument("--streams", type=int, required=True)
+    parser = cc.case_parser(TESTS)
     parser.add_argument("--contexts", type=int, default=lm.NUM_CONTEXTS)
-    parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
-    parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
-    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
     # reset offsets of reset_kill, --step 1 for every cycle
     parser.add_argument("--step", type=int, default=KILL_SPARSE)
     parser.add_argument("--first", type=int, default=KILL_FIRST)
     parser.add_argument("--last", type=int)
     args = parser.parse_args()
-    name = args.name or f"top_ctx_{args.test}"
     lm.set_num_contexts(args.contexts)
     params = [] if args.contexts == 4 else [f"NUM_CONTEXTS={args.contexts}"]
-    runner = Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed, params)
+    runner = cc.case_runner(args, "top_ctx_", params, Runner)
     if args.test == "reset_kill":
         return cc.run_test(runner, lambda: test_reset_kill(runner, args.step, args.first,
                                                            args.last))

@@ -8,8 +8,6 @@ moves only the register write. The vectors and reports come from the
 bit-accurate model, and each offset is judged against sections 5.2 and 5.9
 of the specification."""
 
-import argparse
-import os
 import re
 import sys
 from dataclasses import dataclass
@@ -415,15 +413,8 @@ TESTS = {
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=sorted(TESTS))
-    parser.add_argument("--streams", type=int, required=True)
-    parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
-    parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
-    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
-    args = parser.parse_args()
-    name = args.name or f"top_{args.test}"
-    runner = cc.Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed)
+    args = cc.case_parser(TESTS).parse_args()
+    runner = cc.case_runner(args, "top_")
     return cc.run_test(runner, lambda: TESTS[args.test](runner))
 
 

@@ -2,8 +2,6 @@
 # port_rule_cases.py : AXI4, stream and context reset rules at the ports
 # ============================================================================
 
-import argparse
-import os
 import re
 import sys
 from pathlib import Path
@@ -430,16 +428,10 @@ TESTS = {
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=sorted(TESTS))
-    parser.add_argument("--streams", type=int, required=True)
+    parser = cc.case_parser(TESTS)
     parser.add_argument("--counts", type=int, nargs="*")
-    parser.add_argument("--name", default=os.environ.get("TEST_NAME"))
-    parser.add_argument("--dir", default=os.environ.get("TEST_DIR"))
-    parser.add_argument("--seed", type=int, default=int(os.environ.get("TEST_SEED", "1")))
     args = parser.parse_args()
-    name = args.name or f"top_port_{args.test}"
-    runner = cc.Runner(name, args.streams, args.dir or f"build/test/{name}", args.seed)
+    runner = cc.case_runner(args, "top_port_")
     return cc.run_test(runner, lambda: TESTS[args.test](runner, args))
 
 
