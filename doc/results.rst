@@ -1059,6 +1059,14 @@ of whole builds and of single units are given in the following table.
        at least +7.8 ps at BC
      - ``make synth-unit-large-<unit>``
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
+       6d376e3 (the logic of this release), the netlist of ``make gls``
+     - no negative setup slack
+     - 896,807 cells, 152,585.8 um2, 80 macros, 79,309 flip-flops. Worst setup
+       +231.8 ps at WC (``penable_i`` to the read data register of
+       ``lnt_regs``) and +606.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at
+       BC on 72 macro data pins (left to the layout repair)
+     - ``make synth-small`` (2,468 s with 2 cores beside layouts, 2.4 GB)
+   * - Synthesis of the small build, ASAP7, before placement, RTL of commit
        bd1a18d (the repairs of section 3.3), the netlist of ``make budget``
      - no negative setup slack
      - 896,726 cells, 152,580.3 um2, 80 macros, 79,302 flip-flops. Worst setup

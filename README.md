@@ -124,7 +124,7 @@ and `doc/results.rst` gives every figure in full.
 | Mutants | 30 rows, at most 2 waived | 90 rows run: 87 killed, 1 proved equivalent by eqy, 2 waived | commit 8c0ec2f (CI run) | `make mutants` |
 | Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit ccad265 | `make formal` |
 | CI time | | 54 min 55 s on eight cores with `JOBS=4` beside a layout and other jobs (coverage 1,218 s, mutants 720 s, formal 1,315 s); 43 min 56 s and 223 min of CPU time on the release RTL, about 110 min estimated on two cores | commit 8c0ec2f, commit ccad265 | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit bd1a18d (the current RTL) | `make synth-small` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00 (the current logic) | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit bd1a18d (the current RTL) and six earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass on earlier RTL, `lnt_comb` and `lnt_occ_buf` missed. Of the units the repairs change, `lnt_ingress` passes with its port budget (+486.9 / +683.5 ps setup, +82.0 / +37.1 ps hold), and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` were not laid out again | commit bd1a18d for `lnt_ingress`, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks and `lnt_seq`, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
