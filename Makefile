@@ -769,7 +769,13 @@ coverage-report:
 # named a+b proves the properties of a and b in one run, because they share
 # the harness, its parameters and the depth and would unroll it twice.
 FORMAL_DIR    := $(BUILD_DIR)/formal
-FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_ALL    := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+# The sequencer proofs with context resets and the detector's drop strobe
+# take up to an hour each, so make formal-resets runs them outside CI, and
+# make formal runs the same harness with resets off
+FORMAL_RESETS := $(filter seq_rpt_reset_%,$(FORMAL_ALL))
+FORMAL_PROOFS := $(filter-out $(FORMAL_RESETS),$(FORMAL_ALL))
 
 # The longest proofs start first so that no job slot is left with one of them
 # at the end. Proofs not named here follow in name order.
@@ -802,10 +808,10 @@ FORMAL_SRC_lnt_plan_chan_drop := $(FORMAL_SRC_lnt_plan_chan) dv/formal/tb_fv_lnt
 # A harness simulated with another testbench names its own
 FORMAL_FV_lnt_plan_chan_drop := dv/formal/fv_lnt_plan_chan.sv
 
-FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_ORDER))
+FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_ORDER) $(FORMAL_RESETS))
 FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
 
-.PHONY: formal $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS)
+.PHONY: formal formal-resets $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS)
 
 # ----------------------------------------------------------------------------
 # Proofs and harness simulations
@@ -815,8 +821,8 @@ FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
 # at the end if any line is not a pass
 formal: | $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/*.result
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS) \
-	  > $(FORMAL_DIR)/formal.log 2>&1; true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-proof-,$(FORMAL_ORDER)) \
+	  $(FORMAL_SIM_TARGETS) > $(FORMAL_DIR)/formal.log 2>&1; true
 	@for run in $(FORMAL_PROOFS) $(addprefix sim_,$(FORMAL_SIMS)); do \
 	  line=$$(cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"); \
 	  case " $(FORMAL_KNOWN_FAIL) " in \
@@ -825,6 +831,14 @@ formal: | $(FORMAL_DIR)
 	  esac; \
 	done | tee $(FORMAL_DIR)/summary.txt
 	@! grep -qv ': PASS \|: KNOWN_FAIL (' $(FORMAL_DIR)/summary.txt
+
+formal-resets: | $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-proof-,$(FORMAL_RESETS)) \
+	  > $(FORMAL_DIR)/resets.log 2>&1; true
+	@for run in $(FORMAL_RESETS); do \
+	  cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"; \
+	done | tee $(FORMAL_DIR)/resets.txt
+	@! grep -qv ': PASS ' $(FORMAL_DIR)/resets.txt
 
 # A bounded proof states its depth, and a pdr or induction proof is unbounded
 $(FORMAL_PROOF_TARGETS): formal-proof-%: | $(FORMAL_DIR)

@@ -15,7 +15,8 @@ module fv_lnt_seq_rpt
     parameter int unsigned ReportLimit = 2,
     parameter int unsigned RingBase    = 0,
     parameter int unsigned RingSize    = MinRingRecords,
-    parameter int unsigned Checks      = 3
+    parameter int unsigned Checks      = 3,
+    parameter bit          Resets      = 1'b1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -25,6 +26,7 @@ module fv_lnt_seq_rpt
     input logic           [   TagW-1:0] stale_tag_i,
     input logic                         abort_i,
     input logic           [   TagW-1:0] abort_tag_i,
+    input logic                         ctx_reset_i,
     // ingress
     input logic           [        1:0] ingress_op_i,
     input logic                         ingress_half_i,
@@ -46,6 +48,7 @@ module fv_lnt_seq_rpt
     input logic                         det_take_i,
     input logic                         det_offer_i,
     input logic           [        6:0] det_count_i,
+    input logic                         det_drop_i,
     // ring and memory
     input logic                         ring_enable_i,
     input logic                         resume_i,
@@ -132,6 +135,7 @@ module fv_lnt_seq_rpt
   entry_t                         det_flush_entry;
   logic                           det_busy;
   logic          [QueueDepth-1:0] det_held;
+  logic          [QueueDepth-1:0] det_next;
 
   // Report writer
   logic                           busy;
@@ -163,7 +167,16 @@ module fv_lnt_seq_rpt
   logic                           bready;
 
   // Environment
+  logic                           abort_req;
   logic                           abort;
+  logic                           reset_req;
+  logic                           reset_cmd;
+  logic                           resetting_q;
+  logic                           reset_ended_q;
+  logic                           reset_done;
+  logic                           ctx_drop;
+  logic          [QueueDepth-1:0] pending_q;
+  logic          [QueueDepth-1:0] retired;
   occ_cfg_t                       entry_cfg       [QueueDepth];
   logic          [      PtrW-1:0] wr_ptr_q;
   logic          [      PtrW-1:0] rd_ptr_q;
@@ -182,6 +195,7 @@ module fv_lnt_seq_rpt
   domain_mask_t                   domain_en_q;
   logic                           job_ready;
   logic                           header_accept;
+  logic                           report_drop;
   logic                           ring_bvalid;
   logic          [           1:0] ring_bresp;
   logic          [  RingIdxW-1:0] cons_q;
@@ -216,11 +230,11 @@ module fv_lnt_seq_rpt
       .aborted_o           (aborted),
       .settle_o            (settle),
       .ctx_cmd_i           (ctx_cmd),
-      .ctx_resetting_i     (1'b0),
+      .ctx_resetting_i     (resetting_q),
       .abort_miss_o        (abort_miss),
       .proc_busy_o         (proc_busy),
       .report_start_i      (header_accept),
-      .report_drop_i       (1'b0),
+      .report_drop_i       (report_drop),
       .report_start_entry_i(start_entry),
       .commit_i            (commit),
       .commit_entry_i      (commit_entry),
@@ -290,12 +304,13 @@ module fv_lnt_seq_rpt
       .det_flush_entry_o   (det_flush_entry),
       .det_busy_i          (det_busy),
       .det_held_o          (det_held),
-      .det_next_o          ()
+      .det_next_o          (det_next)
   );
 
-  // The ring is fixed by the parameters, so the reload input stays low
+  // The ring is fixed by the parameters, so the reload input stays low. The
+  // register file clears the ring enable with a context reset.
   assign ring_cfg[0] = '{
-          enable: ring_enable_i,
+          enable: ring_enable_i && !reset_req && !resetting_q,
           size: RingIdxW'(RingSize),
           cons: cons_q,
           reload: 1'b0,
@@ -316,8 +331,8 @@ module fv_lnt_seq_rpt
       .ring_cfg_i     (ring_cfg),
       .ring_base_i    (ring_base),
       .ring_state_o   (ring_state),
-      .ctx_resetting_i(1'b0),
-      .ctx_reset_i    (1'b0),
+      .ctx_resetting_i(ctx_drop),
+      .ctx_reset_i    (reset_req),
       .ctx_quiet_o    (quiet),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),
@@ -353,7 +368,9 @@ module fv_lnt_seq_rpt
   // At most QueueLimit descriptors are queued, each with a tag that no other
   // queued descriptor has. The sequence number of a descriptor is its write
   // pointer, so it counts accepted pushes modulo twice the queue size. The
-  // commit frees its entry before a push in the same cycle is checked.
+  // commit frees its entry before a push in the same cycle is checked. A
+  // push is refused from the reset command to the cycle after the reset
+  // ends, and while the entry at the write pointer is still retired.
   logic [TagBits-1:0] tag_q            [Stored];
   logic [   PtrW-1:0] count_after_free;
   logic               tag_taken;
@@ -373,13 +390,17 @@ module fv_lnt_seq_rpt
     end
   end
 
-  assign push_accept = push_i && count_after_free < PtrW'(QueueLimit) && !tag_taken;
+  assign push_accept = push_i && count_after_free < PtrW'(QueueLimit) && !tag_taken
+      && !reset_req && !resetting_q && !reset_ended_q
+      && !pending_q[entry_t'(wr_ptr_q[QueueIdxW-1:0])];
 
   // An abort takes the oldest descriptor whose header has not left the
   // detector, counting a header that leaves in the same cycle, and only if
-  // the tags are equal. Otherwise it misses. Aborts come from register
-  // writes, so two of them are at least two cycles apart.
-  logic              abort_last_q;
+  // the tags are equal. Otherwise it misses. Aborts and resets come from
+  // register writes, so two commands are at least two cycles apart. A reset
+  // wins over an abort in the same write, and a resetting context ignores
+  // aborts without status.
+  logic              command_last_q;
   logic [Stored-1:0] aborted_q;
   logic [  PtrW-1:0] started_q;
   logic [  PtrW-1:0] target;
@@ -387,19 +408,26 @@ module fv_lnt_seq_rpt
   logic              miss_q;
 
   assign target = started_q + PtrW'(header_accept);
-  assign abort = abort_i && !abort_last_q;
+  assign abort_req = abort_i && !command_last_q;
+  // Without Resets the harness is that of a context that is never reset,
+  // which keeps the longer proofs within their time
+  assign reset_req = Resets && ctx_reset_i && !command_last_q;
+  assign abort = abort_req && !reset_req && !resetting_q;
   assign abort_hit = abort && target != wr_ptr_q && TagW'(tag_q[target[StoreW-1:0]]) == abort_tag_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_last_q <= 1'b0;
-      aborted_q    <= '0;
-      started_q    <= '0;
-      miss_q       <= 1'b0;
+      command_last_q <= 1'b0;
+      aborted_q      <= '0;
+      started_q      <= '0;
+      miss_q         <= 1'b0;
     end else begin
-      abort_last_q <= abort;
-      started_q    <= started_q + PtrW'(header_accept);
-      miss_q       <= abort && !abort_hit;
+      command_last_q <= abort_req || reset_req;
+      started_q      <= started_q + PtrW'(header_accept);
+      miss_q         <= abort && !abort_hit;
+      if (reset_done) begin
+        started_q <= wr_ptr_q;
+      end
       if (push_accept) begin
         aborted_q[wr_ptr_q[StoreW-1:0]] <= 1'b0;
       end
@@ -416,6 +444,9 @@ module fv_lnt_seq_rpt
     end else begin
       wr_ptr_q <= wr_ptr_q + PtrW'(push_accept);
       rd_ptr_q <= rd_ptr_q + PtrW'(commit && count != '0);
+      if (reset_done) begin
+        rd_ptr_q <= wr_ptr_q;
+      end
     end
   end
 
@@ -427,11 +458,12 @@ module fv_lnt_seq_rpt
 
   // Entries are taken in pointer order here, so the entry of a descriptor is
   // its write pointer and the age order follows the pointers. Entries
-  // outside the queue show a free stale tag.
+  // outside the queue show a free stale tag. An entry counts as started once
+  // its descriptor has left the pending set.
   assign ctx_cmd[0].push      = 1'b0;
-  assign ctx_cmd[0].abort_req = abort;
+  assign ctx_cmd[0].abort_req = abort_req;
   assign ctx_cmd[0].abort_tag = abort_tag_i;
-  assign ctx_cmd[0].reset     = 1'b0;
+  assign ctx_cmd[0].reset     = reset_req;
 
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin
@@ -439,7 +471,7 @@ module fv_lnt_seq_rpt
       logic [QueueIdxW-1:0] other_offset;
       offset           = QueueIdxW'(e) - rd_ptr_q[QueueIdxW-1:0];
       entry_live[e]    = PtrW'(offset) < count;
-      entry_started[e] = PtrW'(offset) < PtrW'(started_q - rd_ptr_q);
+      entry_started[e] = entry_live[e] && !pending_q[e];
       for (int other = 0; other < QueueDepth; other++) begin
         other_offset = QueueIdxW'(other) - rd_ptr_q[QueueIdxW-1:0];
         entry_older[e][other] = offset < other_offset;
@@ -530,6 +562,9 @@ module fv_lnt_seq_rpt
         result_q.half <= open_half_q;
         result_q.status <= ingress_good_i ? ST_OK : (open_aborted ? ST_ABORTED : ST_TRUNCATED);
       end
+      if (reset_cmd) begin
+        data_ptr_q <= wr_ptr_q;
+      end
     end
   end
 
@@ -555,6 +590,69 @@ module fv_lnt_seq_rpt
 
     assign half_proc[h]  = owner_q[h] == OwnerProc;
     assign half_index[h] = owner_index_q[h];
+  end
+
+  // --------------------------------------------------------------------------
+  // Context reset
+  // --------------------------------------------------------------------------
+
+  // A descriptor is pending from its push until its report starts, the
+  // sequencer settles it, or a reset command removes it while it waits for
+  // data. A decision of the ingress in the command cycle still stands. The
+  // reset ends on the conditions of the descriptor queue, and the queue is
+  // then empty. A pending entry outside the queue is retired and keeps the
+  // detector and writer dropping the context until its job has entered the
+  // detector.
+  logic                  reset_settled_q;
+  logic                  det_next_q;
+  logic [      PtrW-1:0] decided_ptr;
+  logic [QueueDepth-1:0] skipped;
+  logic [QueueDepth-1:0] pending_d;
+
+  assign reset_cmd = reset_req && !resetting_q;
+  assign decided_ptr = data_ptr_q + PtrW'(do_resolve || do_claim);
+  assign reset_done = resetting_q && reset_settled_q && !det_next_q && !open_q
+      && !(do_resolve || do_claim) && !proc_busy[0] && quiet[0];
+
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      logic [QueueIdxW-1:0] offset;
+      offset     = QueueIdxW'(e) - decided_ptr[QueueIdxW-1:0];
+      skipped[e] = reset_cmd && PtrW'(offset) < wr_ptr_q - decided_ptr;
+    end
+  end
+
+  always_comb begin
+    pending_d = pending_q & ~settle & ~skipped;
+    if (header_accept) begin
+      pending_d[start_entry] = 1'b0;
+    end
+    if (push_accept) begin
+      pending_d[entry_t'(wr_ptr_q[QueueIdxW-1:0])] = 1'b1;
+    end
+  end
+
+  assign retired  = pending_q & ~entry_live;
+  assign ctx_drop = resetting_q || (retired & ~det_held) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resetting_q     <= 1'b0;
+      reset_settled_q <= 1'b0;
+      reset_ended_q   <= 1'b0;
+      det_next_q      <= 1'b0;
+      pending_q       <= '0;
+    end else begin
+      reset_settled_q <= resetting_q && !reset_done;
+      reset_ended_q   <= reset_done;
+      det_next_q      <= (det_next & entry_live) != '0;
+      pending_q       <= pending_d;
+      if (reset_cmd) begin
+        resetting_q <= 1'b1;
+      end else if (reset_done) begin
+        resetting_q <= 1'b0;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -628,11 +726,23 @@ module fv_lnt_seq_rpt
   // writes no more detection records and reports as aborted with a count of
   // zero, and its header may change while it waits. Jobs and records move
   // only while the detector clock runs.
+  //
+  // While the context drops, every queued job except a head whose header is
+  // taken in that cycle is silenced, and so is a job that enters. A silent
+  // job offers no record, is skipped by a flush and leaves only by a drop.
+  // The drop strobe is a free input under these limits:
+  //   - a job is queued, because a drop names a job that leaves the queue
+  //   - the head is silent, because a reset kill is the only cause of a drop
+  //   - the detector clock runs, because the head leaves on that clock
+  //   - no record is offered, so a drop never meets a report start
   logic        [    TagW-1:0] det_tag_q     [DetSlots];
   entry_t                     det_entry_q   [DetSlots];
   logic        [    SeqW-1:0] det_seq_q     [DetSlots];
   occ_status_e                det_status_q  [DetSlots];
   logic        [DetSlots-1:0] det_flushed_q;
+  logic        [DetSlots-1:0] det_silent_q;
+  logic        [DetSlots-1:0] det_valid;
+  logic                       det_leave;
   logic        [DetSlotW-1:0] det_head_q;
   logic        [DetSlotW-1:0] det_tail_q;
   logic        [  DetSlotW:0] det_jobs_q;
@@ -663,8 +773,29 @@ module fv_lnt_seq_rpt
   assign head_total = (det_index_q == '0) ? body_count : det_total_q;
   assign body_next = head_status == ST_OK && det_index_q < head_total;
 
-  assign flush_target = det_jobs_q > (DetSlotW + 1)'(header_accept);
-  assign flush_slot = det_head_q + DetSlotW'(header_accept);
+  always_comb begin
+    for (int s = 0; s < DetSlots; s++) begin
+      logic [DetSlotW-1:0] offset;
+      offset       = DetSlotW'(s) - det_head_q;
+      det_valid[s] = (DetSlotW + 1)'(offset) < det_jobs_q;
+    end
+  end
+
+  // The flush target is the oldest job that is neither silent nor taking
+  // its header
+  always_comb begin
+    flush_target = 1'b0;
+    flush_slot   = det_head_q;
+    for (int k = DetSlots - 1; k >= 0; k--) begin
+      logic [DetSlotW-1:0] slot;
+      slot = det_head_q + DetSlotW'(k);
+      if ((DetSlotW + 1)'(k) < det_jobs_q && !(k == 0 && header_accept) && !det_silent_q[slot]) begin
+        flush_target = 1'b1;
+        flush_slot   = slot;
+      end
+    end
+  end
+
   assign flush_now = det_flush && flush_target && det_entry_q[flush_slot] == det_flush_entry;
   assign flush_waits = det_flush && !flush_target;
   assign push_flushed = (wait_flush_q && job.cfg.entry == wait_entry_q)
@@ -679,7 +810,8 @@ module fv_lnt_seq_rpt
     header[38:32] = (head_status == ST_OK) ? head_total : '0;
   end
 
-  assign rec_valid = det_offer_i && det_jobs_q != '0 && domain_en_q[DOM_DET];
+  assign rec_valid = det_offer_i && det_jobs_q != '0 && !det_silent_q[det_head_q]
+      && domain_en_q[DOM_DET];
   assign rec.entry = det_entry_q[det_head_q];
   assign rec.ctx = '0;
   assign rec.index = body_next ? PreambleW'(det_index_q + 7'd1) : '0;
@@ -688,6 +820,9 @@ module fv_lnt_seq_rpt
   assign rec_accept = rec_valid && rec_ready;
   assign body_accept = rec_accept && body_next;
   assign header_accept = rec_accept && !body_next;
+  assign report_drop = Resets && det_drop_i && det_jobs_q != '0 && det_silent_q[det_head_q]
+      && domain_en_q[DOM_DET];
+  assign det_leave = header_accept || report_drop;
   assign start_entry = det_entry_q[det_head_q];
   assign det_busy = det_jobs_q != '0;
 
@@ -699,21 +834,30 @@ module fv_lnt_seq_rpt
       det_index_q   <= '0;
       det_total_q   <= '0;
       det_flushed_q <= '0;
+      det_silent_q  <= '0;
       wait_flush_q  <= 1'b0;
       wait_entry_q  <= '0;
     end else begin
+      if (ctx_drop) begin
+        for (int s = 0; s < DetSlots; s++) begin
+          if (det_valid[s] && !(DetSlotW'(s) == det_head_q && header_accept)) begin
+            det_silent_q[s] <= 1'b1;
+          end
+        end
+      end
       if (job_accept) begin
         det_tail_q <= det_tail_q + DetSlotW'(1);
         det_flushed_q[det_tail_q] <= push_flushed;
+        det_silent_q[det_tail_q] <= ctx_drop;
       end
       if (flush_now) begin
         det_flushed_q[flush_slot] <= 1'b1;
       end
-      if (header_accept) begin
+      if (det_leave) begin
         det_head_q <= det_head_q + DetSlotW'(1);
       end
-      det_jobs_q <= det_jobs_q + (DetSlotW + 1)'(job_accept) - (DetSlotW + 1)'(header_accept);
-      if (header_accept) begin
+      det_jobs_q <= det_jobs_q + (DetSlotW + 1)'(job_accept) - (DetSlotW + 1)'(det_leave);
+      if (det_leave) begin
         det_index_q <= '0;
       end else if (body_accept) begin
         det_index_q <= det_index_q + 7'd1;
@@ -806,10 +950,12 @@ module fv_lnt_seq_rpt
   assign head_seq    = rd_ptr_q;
   assign header_beat = w_accept && header_next_q;
 
+  // A reset ends only with the writer quiet, so the next beat after it is a
+  // header even if the reset cut an attempt short
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_next_q <= 1'b1;
-    end else if (commit || halted) begin
+    end else if (commit || halted || reset_done) begin
       header_next_q <= 1'b1;
     end else if (w_accept) begin
       header_next_q <= 1'b0;
@@ -840,7 +986,80 @@ module fv_lnt_seq_rpt
       && commit_entry == entry_t'(rd_ptr_q[QueueIdxW-1:0]));
   assign commit_written = !commit || !header_next_q;
 
-  // Checks selects the proof: 1 report order, 2 abort outcome
+  // --------------------------------------------------------------------------
+  // Detector leaves
+  // --------------------------------------------------------------------------
+
+  // A descriptor leaves once, by its report start or settled by the
+  // sequencer, and is settled only in a reset of its context. A job enters
+  // the detector at most once per descriptor, and the sequencer settles a
+  // job held there only with its drop, which frees the entry. The held and
+  // next-to-leave views of the sequencer follow the detector queue.
+  logic [QueueDepth-1:0] det_jobbed_q;
+  logic [QueueDepth-1:0] det_holds;
+  logic [QueueDepth-1:0] drop_bit;
+  logic [QueueDepth-1:0] next_expect;
+  logic [QueueDepth-1:0] next_expect_q;
+  logic                  job_once;
+  logic                  start_pending;
+  logic                  settle_once;
+  logic                  settle_held;
+  logic                  drop_settles;
+  logic                  silence_scoped;
+  logic                  held_match;
+  logic                  next_match;
+  logic                  no_silent_leave;
+  logic                  no_idle_leave;
+
+  always_comb begin
+    det_holds = '0;
+    for (int s = 0; s < DetSlots; s++) begin
+      if (det_valid[s]) begin
+        det_holds[det_entry_q[s]] = 1'b1;
+      end
+    end
+    next_expect = '0;
+    if (det_jobs_q != '0) begin
+      next_expect[det_entry_q[det_head_q]] = 1'b1;
+    end else if (job_valid) begin
+      next_expect[job.cfg.entry] = 1'b1;
+    end
+  end
+
+  assign drop_bit = report_drop ? (QueueDepth'(1) << start_entry) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      det_jobbed_q  <= '0;
+      next_expect_q <= '0;
+    end else begin
+      next_expect_q <= next_expect;
+      if (job_accept) begin
+        det_jobbed_q[job.cfg.entry] <= 1'b1;
+      end
+      if (push_accept) begin
+        det_jobbed_q[entry_t'(wr_ptr_q[QueueIdxW-1:0])] <= 1'b0;
+      end
+    end
+  end
+
+  assign job_once = !job_accept || (pending_q[job.cfg.entry] && !det_jobbed_q[job.cfg.entry]);
+  assign start_pending = !header_accept || pending_q[start_entry];
+  assign settle_once = (settle & ~pending_q) == '0
+      && (settle & ~retired & ~{QueueDepth{resetting_q}}) == '0
+      && !(header_accept && settle[start_entry]);
+  assign settle_held = (settle & det_holds & ~drop_bit) == '0;
+  assign drop_settles = !report_drop || settle[start_entry];
+  assign silence_scoped = !ctx_drop || resetting_q
+      || ((det_holds & entry_live) == '0 && !(job_accept && entry_live[job.cfg.entry]));
+  assign held_match = det_held == det_holds;
+  assign next_match = det_next == next_expect_q;
+
+  // The two releases of held jobs that no strobe announced
+  assign no_silent_leave = u_seq.u_job.held_ahead == '0;
+  assign no_idle_leave = det_busy || (u_seq.u_job.held_q & ~u_seq.start_bit) == '0;
+
+  // Checks selects the proofs: 1 report order, 2 abort outcome, 4 leaves
   always @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
       if (Checks[0]) begin
@@ -852,6 +1071,18 @@ module fv_lnt_seq_rpt
         assert (header_status);
         assert (abort_answered);
       end
+      if (Checks[2]) begin
+        assert (job_once);
+        assert (start_pending);
+        assert (settle_once);
+        assert (settle_held);
+        assert (drop_settles);
+        assert (silence_scoped);
+        assert (held_match);
+        assert (next_match);
+        assert (no_silent_leave);
+        assert (no_idle_leave);
+      end
     end
   end
 
@@ -862,5 +1093,15 @@ module fv_lnt_seq_rpt
   `LNT_ASSERT(AbortAnswered_A, abort_answered)
   `LNT_ASSERT(CommitQueued_A, commit_queued)
   `LNT_ASSERT(CommitWritten_A, commit_written)
+  `LNT_ASSERT(JobOnce_A, job_once)
+  `LNT_ASSERT(StartPending_A, start_pending)
+  `LNT_ASSERT(SettleOnce_A, settle_once)
+  `LNT_ASSERT(SettleHeld_A, settle_held)
+  `LNT_ASSERT(DropSettles_A, drop_settles)
+  `LNT_ASSERT(SilenceScoped_A, silence_scoped)
+  `LNT_ASSERT(HeldMatch_A, held_match)
+  `LNT_ASSERT(NextMatch_A, next_match)
+  `LNT_ASSERT(NoSilentLeave_A, no_silent_leave)
+  `LNT_ASSERT(NoIdleLeave_A, no_idle_leave)
 
 endmodule

@@ -11,7 +11,7 @@ timeout 2700
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFV_RAM_TRACKED lnt_prach_pkg.sv lnt_fifo.sv lnt_seq_xf_pad.sv lnt_seq_pair.sv lnt_seq_job.sv lnt_seq.sv fv_ram_tracked.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_wr_mem.sv fv_lnt_seq_rpt.sv --top fv_lnt_seq_rpt -G QueueLimit=3 -G Checks=2
+read_slang -DSYNTHESIS -DFV_RAM_TRACKED lnt_prach_pkg.sv lnt_fifo.sv lnt_seq_xf_pad.sv lnt_seq_pair.sv lnt_seq_job.sv lnt_seq.sv fv_ram_tracked.sv lnt_rpt_wdata.sv lnt_rpt_store.sv lnt_rpt.sv fv_lnt_wr_mem.sv fv_lnt_seq_rpt.sv --top fv_lnt_seq_rpt -G QueueLimit=3 -G Checks=2 -G Resets=0
 prep -top fv_lnt_seq_rpt
 setundef -undriven -anyseq
 

@@ -8,6 +8,8 @@ module tb_fv_lnt_seq_rpt
     parameter int unsigned Cycles = 200_000
 );
 
+  localparam int unsigned DrainCycles = 5_000;
+
   localparam time ClockPeriod = 10ns;
   localparam int unsigned Harnesses = 2;
   localparam int unsigned Units = 5;
@@ -23,6 +25,7 @@ module tb_fv_lnt_seq_rpt
   logic           [ TagW-1:0] stale_tag      [Harnesses];
   logic                       abort          [Harnesses];
   logic           [ TagW-1:0] abort_tag      [Harnesses];
+  logic                       ctx_reset      [Harnesses];
   logic           [      1:0] ingress_op     [Harnesses];
   logic                       ingress_half   [Harnesses];
   logic                       ingress_good   [Harnesses];
@@ -41,6 +44,7 @@ module tb_fv_lnt_seq_rpt
   logic                       det_take       [Harnesses];
   logic                       det_offer      [Harnesses];
   logic           [      6:0] det_count      [Harnesses];
+  logic                       det_drop       [Harnesses];
   logic                       ring_enable    [Harnesses];
   logic                       resume         [Harnesses];
   logic                       awready        [Harnesses];
@@ -67,6 +71,7 @@ module tb_fv_lnt_seq_rpt
       .stale_tag_i      (stale_tag[0]),
       .abort_i          (abort[0]),
       .abort_tag_i      (abort_tag[0]),
+      .ctx_reset_i      (ctx_reset[0]),
       .ingress_op_i     (ingress_op[0]),
       .ingress_half_i   (ingress_half[0]),
       .ingress_good_i   (ingress_good[0]),
@@ -85,6 +90,7 @@ module tb_fv_lnt_seq_rpt
       .det_take_i       (det_take[0]),
       .det_offer_i      (det_offer[0]),
       .det_count_i      (det_count[0]),
+      .det_drop_i       (det_drop[0]),
       .ring_enable_i    (ring_enable[0]),
       .resume_i         (resume[0]),
       .awready_i        (awready[0]),
@@ -101,6 +107,7 @@ module tb_fv_lnt_seq_rpt
       .stale_tag_i      (stale_tag[1]),
       .abort_i          (abort[1]),
       .abort_tag_i      (abort_tag[1]),
+      .ctx_reset_i      (ctx_reset[1]),
       .ingress_op_i     (ingress_op[1]),
       .ingress_half_i   (ingress_half[1]),
       .ingress_good_i   (ingress_good[1]),
@@ -119,6 +126,7 @@ module tb_fv_lnt_seq_rpt
       .det_take_i       (det_take[1]),
       .det_offer_i      (det_offer[1]),
       .det_count_i      (det_count[1]),
+      .det_drop_i       (det_drop[1]),
       .ring_enable_i    (ring_enable[1]),
       .resume_i         (resume[1]),
       .awready_i        (awready[1]),
@@ -136,11 +144,14 @@ module tb_fv_lnt_seq_rpt
     return $urandom_range(99) < percent;
   endfunction
 
-  task automatic drive(int h, logic [TagW-1:0] queued_tag);
-    push[h]            = chance(10);
+  // The drain stops new work and lets the ring and memory run freely, so
+  // every descriptor left must end with a commit or a drop
+  task automatic drive(int h, logic [TagW-1:0] queued_tag, logic drain);
+    push[h]            = chance(10) && !drain;
     push_tag[h]        = TagW'($urandom_range((1 << TagBits[h]) - 1));
     stale_tag[h]       = TagW'($urandom);
-    abort[h]           = chance(2);
+    abort[h]           = chance(2) && !drain;
+    ctx_reset[h]       = $urandom_range(999) < 2 && !drain;
     abort_tag[h]       = chance(80) ? queued_tag : TagW'($urandom_range((1 << TagBits[h]) - 1));
     ingress_op[h]      = 2'($urandom_range(3));
     ingress_half[h]    = 1'($urandom);
@@ -160,12 +171,13 @@ module tb_fv_lnt_seq_rpt
     det_take[h]        = chance(60);
     det_offer[h]       = chance(60);
     det_count[h]       = chance(50) ? 7'd0 : 7'($urandom_range(MaxReportRecords));
-    ring_enable[h]     = chance(95);
-    resume[h]          = chance(5);
+    det_drop[h]        = chance(40);
+    ring_enable[h]     = chance(95) || drain;
+    resume[h]          = chance(5) || drain;
     awready[h]         = chance(70);
     wready[h]          = chance(75);
     bvalid[h]          = chance(60);
-    bresp[h]           = chance(1) ? 2'($urandom_range(3, 1)) : 2'b00;
+    bresp[h]           = (chance(1) && !drain) ? 2'($urandom_range(3, 1)) : 2'b00;
   endtask
 
   initial begin
@@ -175,6 +187,9 @@ module tb_fv_lnt_seq_rpt
     logic [QueueDepth-1:0] full_aborted;
     logic [1:0] small_aborted;
     int unsigned halts  [Harnesses];
+    int unsigned resets [Harnesses];
+    int unsigned drops  [Harnesses];
+    logic was_resetting[Harnesses];
     full_aborted  = '0;
     small_aborted = '0;
     for (int h = 0; h < Harnesses; h++) begin
@@ -182,7 +197,10 @@ module tb_fv_lnt_seq_rpt
       kills[h]   = 0;
       hits[h]    = 0;
       halts[h]   = 0;
-      drive(h, '0);
+      resets[h]  = 0;
+      drops[h]   = 0;
+      was_resetting[h] = 1'b0;
+      drive(h, '0, 1'b0);
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -200,24 +218,38 @@ module tb_fv_lnt_seq_rpt
       small_aborted = u_small.aborted_q;
       halts[0] += int'(u_full.bus_error);
       halts[1] += int'(u_small.bus_error);
-      drive(0, u_full.entry_cfg[QueueIdxW'(u_full.started_q)+QueueIdxW'($urandom_range(1
-            ))].tag);
-      drive(1, u_small.entry_cfg[QueueIdxW'(u_small.started_q)+QueueIdxW'($urandom_range(1
-            ))].tag);
+      resets[0] += int'(u_full.resetting_q && !was_resetting[0]);
+      resets[1] += int'(u_small.resetting_q && !was_resetting[1]);
+      was_resetting[0] = u_full.resetting_q;
+      was_resetting[1] = u_small.resetting_q;
+      drops[0] += int'(u_full.report_drop);
+      drops[1] += int'(u_small.report_drop);
+      drive(0, u_full.entry_cfg[QueueIdxW'(u_full.started_q)+QueueIdxW'($urandom_range(1))].tag,
+            cycle >= Cycles - DrainCycles);
+      drive(1, u_small.entry_cfg[QueueIdxW'(u_small.started_q)+QueueIdxW'($urandom_range(1))].tag,
+            cycle >= Cycles - DrainCycles);
     end
 
     for (int h = 0; h < Harnesses; h++) begin
-      if (commits[h] < 100 || hits[h] == 0 || halts[h] == 0) begin
-        $fatal(1, "harness %0d too quiet: %0d commits, %0d aborts, %0d bus errors", h, commits[h],
-               hits[h], halts[h]);
+      if (commits[h] < 100 || hits[h] == 0 || halts[h] == 0 || resets[h] == 0 || drops[h] == 0) begin
+        $fatal(
+            1,
+            "harness %0d too quiet: %0d commits, %0d aborts, %0d bus errors, %0d resets, %0d drops",
+            h, commits[h], hits[h], halts[h], resets[h], drops[h]);
       end
     end
     if (kills[0] + kills[1] == 0) begin
       $fatal(1, "no occasion aborted in processing");
     end
+    if (u_full.count != '0 || u_full.pending_q != '0 || u_small.count != '0
+        || u_small.pending_q != '0) begin
+      $fatal(1, "descriptors left after the drain: %0d and %0d queued, %h and %h pending",
+             u_full.count, u_small.count, u_full.pending_q, u_small.pending_q);
+    end
     $display(
-        "PASS tb_fv_lnt_seq_rpt (%0d and %0d commits, %0d and %0d aborts, %0d kills, %0d bus errors)",
-        commits[0], commits[1], hits[0], hits[1], kills[0] + kills[1], halts[0] + halts[1]);
+        "PASS tb_fv_lnt_seq_rpt (%0d and %0d commits, %0d and %0d aborts, %0d kills, %0d bus errors, %0d resets, %0d drops)",
+        commits[0], commits[1], hits[0], hits[1], kills[0] + kills[1], halts[0] + halts[1],
+        resets[0] + resets[1], drops[0] + drops[1]);
     $finish;
   end
 
