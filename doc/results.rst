@@ -1366,9 +1366,10 @@ The netlist of ``make synth-small`` is simulated by the two targets of
      - all known from the second edge in reset and for 64 cycles after release,
        on the netlists of commits 73296dc, 5b39b32 (with the restricted sets),
        4f36141, bccb9e6 (with the beam front end), fef560d and 26247f8 (with
-       the cell contexts), and bd1a18d (the repairs of section 3.3)
-     - ``make gls-reset`` (7 min, 7.2 GB, and 148 s and 8.7 GB on the netlist
-       of commit fef560d)
+       the cell contexts), bd1a18d (the repairs of section 3.3) and 6d376e3
+       (the logic of this release)
+     - ``make gls-reset`` (210 s and 9.3 GB on the netlist of commit 6d376e3,
+       7 min and 7.2 GB earlier)
    * - ``top_smoke_small`` on the netlist of ``make synth-small``
      - passes
      - passes on the netlist of commit 73296dc, its report equal word for word
@@ -1379,10 +1380,10 @@ The netlist of ``make synth-small`` is simulated by the two targets of
        model's). For the netlist of commit 26247f8 the gate-level top was
        regenerated with the ``NUM_CONTEXTS`` parameter that the testbench now
        sets, and the unit libraries already built from the same netlist were
-       reused. Passes on the netlist of commit bd1a18d, report equal to the
-       model's
-     - ``make gls-smoke`` (about 17 min with 2 jobs, 1.3 GB, and 18 min 48 s
-       and 2.3 GB on the netlist of commit fef560d)
+       reused. Passes on the netlists of commits bd1a18d and 6d376e3 (the
+       logic of this release), report equal to the model's
+     - ``make gls-smoke`` (24 min 32 s and 2.3 GB with 2 jobs beside a
+       layout and CI on the netlist of commit 6d376e3)
 
 8 Layout
 ========
@@ -1658,13 +1659,17 @@ shared machine.
        ``lnt_ingress``. Its worst path, ``ctx_resetting_i`` to
        ``ring_state_o``, is an input-to-output path that its port budget now
        covers
-   * - ``lnt_rpt`` (port budget, RTL of commit bd1a18d, after synthesis)
-     - 21,673
-     - 7,840.1
-     - +424.3 / +688.2
-     - +69.7 / +27.2
-     -
-     - not laid out
+   * - ``lnt_rpt`` (port budget, 20 ps hold margin, RTL of commit bd1a18d)
+     - 26,986
+     - 8,176.3
+     - +296.0 / +517.6
+     - +65.6 / +25.2
+     - 0, 0
+     - pass (about 53 min on 3 cores beside another layout, held for an hour
+       at the start of detailed routing so that the two did not meet in it,
+       10.7 GB in detailed routing). Its worst path runs from the
+       ``rec_ready_o`` flip-flop of the store to the port. The RTL of this
+       release adds only assertions to ``lnt_rpt``
    * - ``lnt_desc_q`` (port budget, 20 ps hold margin, RTL of commit
        bd1a18d)
      - 45,770
@@ -1779,6 +1784,21 @@ section 11.3.
        raised exactly for the aborts that miss
      - smtbmc (Bitwuzla)
      - bounded, depth 24
+   * - ``seq_rpt_reset_abort_d2``, ``seq_rpt_reset_abort_d3``, outside CI
+       (``make formal-resets``)
+     - The properties of ``seq_rpt_abort_*`` with context resets and the
+       drop strobe of the detector driven, and in addition each descriptor
+       leaves once, by its report start or settled in a reset, a job held by
+       the detector is settled only by its own drop, which frees its entry,
+       no descriptor pushed after a reset is silenced, and the held and
+       next-to-leave views of ``lnt_seq`` follow the detector queue
+     - smtbmc (Bitwuzla)
+     - bounded, depth 24 (queue depth 2), queue depth 3 reached step 20 only
+   * - ``seq_rpt_reset_order_d2``, ``seq_rpt_reset_order_d3``, outside CI
+       (``make formal-resets``)
+     - The properties of ``seq_rpt_order_*`` with context resets and drops
+     - smtbmc (Bitwuzla)
+     - bounded, depth 29 (queue depth 2), queue depth 3 not run
    * - ``shift_plan_items``
      - Plan item protocol of ``lnt_shift_plan``: tag and order of the items, no
        gap from the last root plan to the PLAN_END, stalled item held, flush
@@ -2241,8 +2261,26 @@ the header has left stops the records, and the header then says ABORTED with
 a count of zero. The proofs track the header at one free store address
 (``dv/formal/fv_ram_tracked.sv``), so the header check holds for every slot.
 The ring is fixed at 66 records and the host reads every committed record at
-once, so ring-full stalls are not in the proofs, nor are context resets or a
-second context. A cover run of the order harness at queue depth 2 and depth
+once, so ring-full stalls are not in the proofs, nor is a second context.
+
+The harness takes a parameter ``Resets``. ``make formal`` runs it with
+``Resets`` = 0, a context that is never reset, and ``make formal-resets``
+runs the ``seq_rpt_reset_*`` proofs with resets, outside CI, because they take
+up to an hour each. There a context reset is a free command, at least two
+cycles apart from an abort or another reset. It removes the descriptors that
+wait for data and ends on the conditions of the descriptor queue, after which
+the queue is empty. An entry whose descriptor has neither started its report
+nor been settled is then retired, and it keeps the writer and the detector
+stand-in dropping the context until its job has entered the detector, as in
+the block. The stand-in silences every job it holds while the context drops,
+a silent job offers no record, and the drop strobe is a free input limited to
+a silent head while the detector clock runs. The pushes of the harness take
+entries in pointer order and wait while the next entry is retired, whereas
+the block takes the lowest free entry. The leave properties (``Checks`` bit
+2) include that the releases of held jobs behind the cover points
+``HeldLeftSilently_C`` and ``HeldLeftIdle_C`` of ``lnt_seq_job`` never fire.
+
+A cover run of the order harness at queue depth 2 and depth
 29 (smtbmc with Bitwuzla, run by hand and not part of ``make formal``)
 reached an ABORTED header on the bus at step 17 and the first commit at step
 20. It was stopped after about 5 minutes, before it reported its other two
@@ -2251,25 +2289,38 @@ report). The proofs are therefore known to reach one commit, and whether they
 reach a second one was not established.
 No unbounded engine was tried on the ported harness.
 
-The run times of the four proofs are given in the following table, alone
-with three jobs and then within a whole ``make formal`` with ``JOBS=3``, both
-on the shared machine. Each proof has a timeout of 900 s, which
-``seq_rpt_order_d3`` came within 74 s of in the second run.
+The run times of the proofs are given in the following table. The first two
+columns are for the harness before the resets were added, alone with three
+jobs and then within a whole ``make formal`` with ``JOBS=3``. The third is
+for the present harness with ``Resets`` = 0, four proofs at once at load
+averages of 12 to 16 from layouts, and the last for the ``seq_rpt_reset_*``
+proof of the same row, run alone by ``sby -f`` at the same load. Each proof
+has a timeout of 2,700 s.
 
-====================  =====  ==============
-Proof                 Alone  ``make formal``
-====================  =====  ==============
-``seq_rpt_order_d2``  157 s  416 s
-``seq_rpt_order_d3``  551 s  826 s
-``seq_rpt_abort_d2``  57 s   186 s
-``seq_rpt_abort_d3``  234 s  368 s
-====================  =====  ==============
+====================  =====  ===============  ============  ======================
+Proof                 Alone  ``make formal``  Resets off    With resets
+====================  =====  ===============  ============  ======================
+``seq_rpt_order_d2``  157 s  416 s            282 s         828 s
+``seq_rpt_order_d3``  551 s  826 s            1,451 s       not run
+``seq_rpt_abort_d2``  57 s   186 s            140 s         1,046 s
+``seq_rpt_abort_d3``  234 s  368 s            607 s         stopped after 1,900 s
+====================  =====  ===============  ============  ======================
 
-The simulation of the same harness runs 200,000 cycles with two instances,
-one at full size (16 entries, 8-bit tags, reports of up to 65 records) and
-one at the size of the proofs. The run of the ported harness made 11,459 and
-8,271 commits, 1,164 and 886 aborts that hit, 822 aborts of occasions in
-processing and 146 bus errors, with every assertion passing.
+``seq_rpt_reset_abort_d3`` had checked steps 0 to 20 without a failure when
+it was stopped in step 21 of 24, and ``seq_rpt_reset_order_d3`` was not run,
+so ``make formal-resets`` has not passed whole. A cover run of the abort
+harness with resets at queue depth 2 (run by hand) reached a drop at step 7
+and a drop of a retired entry after its reset had ended at step 8.
+
+The simulation of the same harness (with resets) runs 200,000 cycles with
+two instances, one at full size (16 entries, 8-bit tags, reports of up to 65
+records) and one at the size of the proofs. It issues a context reset with a
+chance of 0.2% and the drop strobe with 40% in each cycle, and the last 5,000
+cycles drain the harness with no push, abort or reset and with a free ring
+and memory, after which no descriptor may be queued or pending. The run made
+9,942 and 7,774 commits, 1,224 and 865 aborts that hit, 1,092 aborts of
+occasions in processing, 110 bus errors, 767 context resets and 489 drops,
+with every assertion passing and nothing left after the drain.
 
 The plan items from the correlator to the detector are proved in two parts.
 ``shift_plan_items`` proves the item protocol of ``lnt_shift_plan`` to depth 27

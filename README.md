@@ -92,6 +92,7 @@ The targets outside CI are listed in the following table.
 | `make pnr-synth-<unit>` | One unit synthesized alone and timed with its port budget, without layout. |
 | `make hold-units` | Hold between units on the netlist of `make synth-small`, with clock latencies estimated from the unit layouts. |
 | `make gls` | `gls-smoke` and `gls-reset` on the netlist of `make synth-small`. |
+| `make formal-resets` | The sequencer proofs with context resets and drops. |
 | `make power-ffs` | Count of the flip-flops behind each clock enable. |
 
 Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with Yices
@@ -126,7 +127,7 @@ and `doc/results.rst` gives every figure in full.
 | CI time | | 54 min 55 s on eight cores with `JOBS=4` beside a layout and other jobs (coverage 1,218 s, mutants 720 s, formal 1,315 s); 43 min 56 s and 223 min of CPU time on the release RTL, about 110 min estimated on two cores | commit 8c0ec2f, commit ccad265 | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00 (the current logic) | `make synth-large` |
-| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit bd1a18d (the current RTL) and six earlier commits | `make gls` |
+| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3 (the current logic) and seven earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass on earlier RTL, `lnt_comb` and `lnt_occ_buf` missed. Of the units the repairs change, `lnt_ingress` passes with its port budget (+486.9 / +683.5 ps setup, +82.0 / +37.1 ps hold), and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` were not laid out again | commit bd1a18d for `lnt_ingress`, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks and `lnt_seq`, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
@@ -162,8 +163,8 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `top_reset_missing_*` fail (known failures): a first beat right after a packet dropped at its only beat is judged four cycles after it is accepted, so a context reset in those cycles counts it as a discard, and section 2.3 of the interface states no such wait (3.3).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan. The block never does this, because the first item comes at least five cycles after the job enters, but no top-level test or proof checks it (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed. `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
-- The proofs through the sequencer tie the detector's drop strobe low, so the settling of a dropped job is checked by the sequencer testbench only (9).
-- `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves. The proofs through the sequencer reach it with the drop strobe tied low, and its two cover points are excluded from `make coverage` (9).
+- The sequencer proofs with context resets and the detector's drop strobe take up to an hour each, so they run outside CI (`make formal-resets`), where the queue-depth-3 pair is not finished, and the CI proofs run the same harness with resets off. That harness has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
+- `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves. `seq_rpt_reset_abort_d2` proves that neither fires to depth 24, and the two cover points are excluded from `make coverage` (9).
 - The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44, and the order proof reaches only the first commit. The sequencer and writer proofs run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
 - `make gls-reset` needs about 8.7 GB in the Icarus elaboration, so it is run alone or where 9 GB are free (11.7).
