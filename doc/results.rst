@@ -35,9 +35,13 @@ tests of section 3.2 found it and it is fixed. Whether release 1.0 had the same
 hang was not checked.
 
 The repairs of section 3.3 change ``lnt_det``, ``lnt_desc_q``, ``lnt_seq``,
-``lnt_ingress`` and ``lnt_rpt``. On their RTL (commit bd1a18d) ``make
-synth-small`` meets setup and ``make gls`` passes, and the layout of the
-changed units is given in section 8.
+``lnt_ingress`` and ``lnt_rpt``, and a later one the plan store of
+``lnt_det``. On the logic of this release (commit 6d376e3, after which only
+assertions, tests and documents change) ``make synth-small`` meets setup,
+``make gls`` passes and the linked large build meets setup. The four changed
+units that ``make pnr`` lays out whole pass their layouts on the RTL of
+commit bd1a18d, which is theirs apart from assertions (section 8), and the
+blocks laid out for ``lnt_det`` are not changed.
 
 2 Continuous Integration
 ========================
@@ -1404,7 +1408,8 @@ blocks laid out with RAM macros (``lnt_desc_q``, ``lnt_occ_buf``, ``lnt_rpt``,
 ``lnt_beam_weights`` and stage 7 of ``lnt_ifft``) are repaired for hold to
 20 ps, and so is stage 6, which is laid out from the same module and holds its
 delay line in flip-flops. ``lnt_ingress`` and ``lnt_seq`` are placed at 16%
-utilization, so that their port bits (4,851 and 4,163) fit on the die edge.
+and 14% utilization, so that their port bits (4,851 and 4,954) fit on the die
+edge.
 
 ``lnt_occ_buf``, ``lnt_seq``, the output block of ``lnt_white``, the stages of
 ``lnt_ifft``, the scans of ``lnt_det`` and the weight memory block of
@@ -1681,18 +1686,25 @@ shared machine.
        GB in detailed routing). Its worst paths run from the flip-flops of
        ``entry_cfg_o`` to the port. Under the flat budget it misses by
        -1,149.1 ps after synthesis on ``commit_entry_i`` to ``ctx_state_o``
-   * - ``lnt_seq`` (port budget, RTL of commit bd1a18d, after synthesis)
-     - 17,787
-     - 2,089.2
-     - +406.3 / +694.6
-     - +79.1 / +36.9
-     -
-     - not laid out
+   * - ``lnt_seq`` (port budget, RTL of commit bd1a18d)
+     - 24,508
+     - 2,524.2
+     - +158.7 / +583.8
+     - +78.7 / +31.5
+     - 0, 0
+     - pass (35 min of detailed routing and reports on 4 cores beside CI,
+       resumed from global routing, 11.7 GB in detailed routing). Its worst
+       paths, ``entry_cfg_i`` and ``report_start_i`` to ``proc_busy_o``, are
+       input-to-output paths of its port budget. It is floorplanned at 14%
+       for its 4,954 port bits, after an attempt at 16% stopped in pin
+       placement, and a second attempt was stopped in detailed routing to
+       keep memory for the layout of ``lnt_desc_q``
 
-The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` that
-pass above are runs on RTL before the repairs of section 3.3, and for the first
-three before the cell contexts. On the RTL of commit bd1a18d they are given by
-the last rows of the table.
+The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` higher
+in the table are runs on RTL before the repairs of section 3.3, and for the
+first three before the cell contexts. The last rows of the table are their
+layouts on the RTL of commit bd1a18d, which is their RTL in this release apart
+from assertions, and all four pass.
 
 ``lnt_pwr`` was laid out in an earlier run, and its RTL has not changed since.
 The rows of ``lnt_white_lane`` and ``lnt_occ_buf`` are runs on
@@ -2624,16 +2636,21 @@ written apart from the RTL, in ``top_free_guard_*``, ``top_sweep_free_*`` and
 12 Checks Not Run
 =================
 
-The following checks were not run on the current RTL (commit bd1a18d, the
-repairs of section 3.3), or not run at all.
+The following checks were not run on the logic of this release (commit
+6d376e3), or not run at all.
 
 - No netlist of the large build was simulated.
-- ``make pnr`` was not run whole. Of the units the repairs change, only
-  ``lnt_ingress`` was laid out (it passes), and ``lnt_desc_q``, ``lnt_rpt`` and ``lnt_seq``
-  were only synthesized alone with their port budgets (section 8). The other
-  layout rows of section 8 are runs on earlier RTL, ``lnt_comb`` and
-  ``lnt_occ_buf`` miss layout (section 11.2), and no unit was laid out at the
-  size of the large build.
+- ``make pnr`` was not run whole. The units that the repairs change were laid
+  out one at a time (section 8). The other layout rows of section 8 are runs
+  on earlier RTL, ``lnt_comb`` and ``lnt_occ_buf`` miss layout (section 11.2),
+  no unit was laid out at the size of the large build, and no layout of the
+  linked design exists, so hold between units is judged only with estimated
+  clock latencies (``make hold-units``, section 11.2), where it misses.
+- ``make detection`` was last run on the RTL of commit bd1a18d, before the
+  second kept entry of the plan store in ``lnt_det``.
+- ``make formal-resets`` has not passed whole. ``seq_rpt_reset_abort_d3`` was
+  stopped in step 21 of 24 and ``seq_rpt_reset_order_d3`` was not run
+  (section 9).
 - ``make gain``, ``make doppler`` and ``make beam`` use the float model only
   and were not run again. ``make doppler`` was run again for its interferer
   part only, with 100 occasions per cell.

@@ -128,7 +128,7 @@ and `doc/results.rst` gives every figure in full.
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00 (the current logic) | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3 (the current logic) and seven earlier commits | `make gls` |
-| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass on earlier RTL, `lnt_comb` and `lnt_occ_buf` missed. Of the units the repairs change, `lnt_ingress` passes with its port budget (+486.9 / +683.5 ps setup, +82.0 / +37.1 ps hold), and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` were not laid out again | commit bd1a18d for `lnt_ingress`, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks and `lnt_seq`, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
+| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. The units the repairs change pass with their port budgets: `lnt_desc_q` +63.2 / +279.5 ps setup and +80.5 / +9.0 ps hold, `lnt_ingress` +486.9 / +683.5 and +82.0 / +37.1, `lnt_rpt` +296.0 / +517.6 and +65.6 / +25.2, `lnt_seq` +158.7 / +583.8 and +78.7 / +31.5 | commit bd1a18d (their RTL but for assertions) for those four, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
 
@@ -143,7 +143,6 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `.ci/run` took 55 min on eight cores with `JOBS=4` beside other jobs, and on the release RTL 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision and exact-cycle tests replay whole top-level runs, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
-- Of the units that the repairs of section 3.3 change, only `lnt_ingress` was laid out again. The layout of `lnt_rpt` under the flat budget was stopped by the kernel for memory in detailed routing, and `lnt_desc_q`, `lnt_rpt` and `lnt_seq` meet setup and hold with their new port budgets after synthesis only, because their layouts did not fit beside the others in the time of the run (8).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
 - Hold between units misses under the clock latencies that `make hold-units` estimates from the unit layouts (-202.1 ps at WC and -214.2 ps at BC, 15,069 and 26,408 of 28,336 boundary endpoints), because each unit is laid out against a 20% minimum port delay and no layout of the linked design adds hold buffers at the boundaries (11.2).
 - `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic around the blocks of `lnt_corr` and `lnt_beam` is only synthesized (8, 11.2).
