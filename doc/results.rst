@@ -161,8 +161,9 @@ column runs in ``make test`` and therefore in ``make coverage``.
        within one sample for 3,290 of 3,291 decisions that both detect (the
        other is a beam-mode occasion of 64 ports, a miss), every shard equal to
        the bit-accurate model word for word
-     - ``make detection`` (739 s on 2 jobs beside a layout, RTL of commit
-       fef560d, the same figures as the run on the RTL of commit f92df7c)
+     - ``make detection`` (428 s on 2 jobs beside CI, RTL of commit
+       c9d21e0, the logic of this release, with the same figures as the runs
+       on the RTL of commits bd1a18d, fef560d and f92df7c)
    * - Flip-flops behind a disabled clock enable while idle, small / large
        build
      - 95%
@@ -2646,8 +2647,6 @@ The following checks were not run on the logic of this release (commit
   no unit was laid out at the size of the large build, and no layout of the
   linked design exists, so hold between units is judged only with estimated
   clock latencies (``make hold-units``, section 11.2), where it misses.
-- ``make detection`` was last run on the RTL of commit bd1a18d, before the
-  second kept entry of the plan store in ``lnt_det``.
 - ``make formal-resets`` has not passed whole. ``seq_rpt_reset_abort_d3`` was
   stopped in step 21 of 24 and ``seq_rpt_reset_order_d3`` was not run
   (section 9).
