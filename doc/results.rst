@@ -47,16 +47,13 @@ blocks laid out for ``lnt_det`` are not changed.
 ========================
 
 ``.ci/run`` ends with a table of the seconds of each target. On a clean clone
-of commit 8c0ec2f (the RTL of the repairs, commit bd1a18d) with an empty HOME,
-``.ci/run`` passed in 54 min 55 s on eight cores with ``JOBS=4``, beside a
-layout, the gate-level runs and ``make detection``: lint 11 s, elab 31 s,
-coverage 1,218 s (315 tests), mutants 720 s (90 rows) and formal 1,315 s. The
-commits after 8c0ec2f change documents, port budgets, the Makefile rule of
-``make budget``, and the runner and wrapper that the exact-cycle top-level
-tests share (checked with ``top_ctx_flush_wrap_small``,
-``top_ctx_reset_kill_small``, ``top_timeout_gap_small`` and
-``top_ctx_coll_reuse_tag_small``), and were not checked with a whole
-``.ci/run``. On a clean clone of commit ccad265
+of commit c97d16b (the logic of this release) with an empty HOME, ``.ci/run``
+passed in 74 min 3 s on eight cores with ``JOBS=3``, beside a layout, the
+gate-level runs, ``make detection`` and proofs: lint 15 s, elab 42 s, coverage
+2,134 s (330 tests, 2 of them known failures), mutants 694 s (92 rows) and
+formal 1,558 s. The commits after c97d16b change documents only. On a clean
+clone of commit 8c0ec2f (the RTL of the repairs) it passed in 54 min 55 s
+with ``JOBS=4``. On a clean clone of commit ccad265
 (the release RTL) ``.ci/run`` passed in 43 min 56 s on eight cores (JOBS
 unset) with 213 min of user and 10 min of system CPU time, which suggests
 about 110 minutes on two cores, close to the 120-minute limit. No two-core run
@@ -1939,6 +1936,15 @@ its line only in beam mode, which the ingress testbench does not send, and
 8c0ec2f ``make mutants`` ran 90 rows: 87 killed, m082 proved equivalent by
 eqy, m017 and m046 waived.
 
+The second kept entry of the plan store moved four rows and removed none. Two
+rows, m127 and m128, were drawn by ``shuf`` over the lines changed since
+commit e9c6cc9 (``dv/mutants/draw.py --seed 1224 --count 4 --changed
+e9c6cc9``), both in control, because the changed lines held no datapath
+candidate. Row m128 survived ``det_rs_abort_reset_sweep``, and
+``det_rs_plan_full_queue``, written for it, now names it and kills it. In
+``.ci/run`` at commit c97d16b ``make mutants`` ran 92 rows: 89 killed, m082
+proved equivalent by eqy, m017 and m046 waived.
+
 The 14 rows of the beam front end (m072 to m085) were drawn by ``shuf`` over
 the lines changed since commit 80c52e6, 7 of them in control. Rows m086 to
 m088, and m089 before its removal, were drawn over the lines changed since
@@ -1962,6 +1968,11 @@ were removed or rewritten.
 
 ``make coverage`` reports every RTL file and judges each against the goal of
 90% of lines and of branches and every cover point hit. In ``.ci/run`` at
+commit c97d16b, the logic of this release, it ran 330 tests (328 passed and
+the 2 known failures of ``top_reset_missing_*``) with a regression of 2,052 s
+on 3 jobs beside other jobs, and measured 99.3% of lines and 98.9% of branches
+overall, with 164 of 164 cover points hit and 8 exclusions kept with their
+reasons. In ``.ci/run`` at
 commit ccad265, the release RTL, it ran 291 tests in 1,000 s on 8 jobs beside
 other jobs and measured 99.3% of lines and 98.8% of branches overall. The
 lowest file had 93.2% of lines (``lnt_det_plan``) and the lowest 92.3% of

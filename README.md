@@ -121,10 +121,10 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit c9d21e0, the current logic (428 s on 2 jobs beside CI), the same figures as on commits bd1a18d, 6d5b7d8 and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.68% / 98.90% (95.19% / 97.60% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit bd1a18d (the current RTL) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 315 tests, lowest file 93.9% / 92.3%, 163 of 163 cover points (2 excluded with reasons) | commit 8c0ec2f (CI run) | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 90 rows run: 87 killed, 1 proved equivalent by eqy, 2 waived | commit 8c0ec2f (CI run) | `make mutants` |
-| Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit ccad265 | `make formal` |
-| CI time | | 54 min 55 s on eight cores with `JOBS=4` beside a layout and other jobs (coverage 1,218 s, mutants 720 s, formal 1,315 s); 43 min 56 s and 223 min of CPU time on the release RTL, about 110 min estimated on two cores | commit 8c0ec2f, commit ccad265 | `.ci/run` |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 330 tests (2 known failures), lowest file 93.9% / 92.3%, 164 of 164 cover points (2 excluded with reasons) | commit c97d16b (CI run) | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 92 rows run: 89 killed, 1 proved equivalent by eqy, 2 waived | commit c97d16b (CI run) | `make mutants` |
+| Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit c97d16b (CI run) | `make formal` |
+| CI time | | 74 min 3 s on eight cores with `JOBS=3` beside layouts and other jobs (coverage 2,134 s, mutants 694 s, formal 1,558 s); 43 min 56 s and 223 min of CPU time on the release RTL, about 110 min estimated on two cores | commit c97d16b, commit ccad265 | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00 (the current logic) | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3 (the current logic) and seven earlier commits | `make gls` |
@@ -140,7 +140,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `.ci/run` took 55 min on eight cores with `JOBS=4` beside other jobs, and on the release RTL 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision and exact-cycle tests replay whole top-level runs, and no two-core run was made with the contexts (2).
+- `.ci/run` took 74 min 3 s on eight cores with `JOBS=3` beside layouts and other jobs, and on the release RTL 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision and exact-cycle tests replay whole top-level runs. The suite has grown since, the CPU time of the last run was not measured, and no two-core run was made with the contexts (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
 - `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
