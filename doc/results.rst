@@ -242,15 +242,15 @@ column runs in ``make test`` and therefore in ``make coverage``.
        weight set, worst cycle, small / large build
      - 95%
      - 95.19% / 97.60% (95.62% / 97.94% on average over the rewrite), flip-flop
-       counts of the RTL of commit bd1a18d
+       counts of the RTL of commit 27a81ab (the logic of this release)
      - ``make test`` (``top_power_beam_*``) with ``make power-ffs``
 
 The power figures combine two measurements. ``top_power_*`` checks in
 simulation that every domain enable is off once the block is idle, and
 ``make power-ffs`` counts the flip-flops behind each enable
-(``dv/tests/cases/power_ffs_<build>.txt``). On the RTL of commit bd1a18d,
-2,671 of 80,538 flip-flops are always on in the small build and 2,671 of
-242,180 in the large build.
+(``dv/tests/cases/power_ffs_<build>.txt``). On the RTL of commit 27a81ab,
+2,671 of 80,545 flip-flops are always on in the small build and 2,671 of
+242,187 in the large build.
 
 3.1 Cell Contexts
 -----------------
@@ -300,7 +300,7 @@ ccad265.
    * - Flip-flops behind a disabled clock enable while idle with every
        context and ring enabled, worst cycle
      - 95%
-     - 98.90% / 96.68%, flip-flop counts of the RTL of commit bd1a18d
+     - 98.90% / 96.68%, flip-flop counts of the RTL of commit 27a81ab
      - ``make test`` (``top_power_ctx_*``) with ``make power-ffs``
 
 The shared slot reproduces the plan's estimate of the second pair in the

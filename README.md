@@ -120,7 +120,7 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit c9d21e0, the current logic (428 s on 2 jobs beside CI), the same figures as on commits bd1a18d, 6d5b7d8 and fef560d | `make detection` |
-| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.68% / 98.90% (95.19% / 97.60% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit bd1a18d (the current RTL) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
+| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.68% / 98.90% (95.19% / 97.60% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 27a81ab (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 330 tests (2 known failures), lowest file 93.9% / 92.3%, 164 of 164 cover points (2 excluded with reasons) | commit c97d16b (CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 92 rows run: 89 killed, 1 proved equivalent by eqy, 2 waived | commit c97d16b (CI run) | `make mutants` |
 | Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit c97d16b (CI run) | `make formal` |
