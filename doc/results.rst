@@ -51,7 +51,9 @@ of commit c97d16b (the logic of this release) with an empty HOME, ``.ci/run``
 passed in 74 min 3 s on eight cores with ``JOBS=3``, beside a layout, the
 gate-level runs, ``make detection`` and proofs: lint 15 s, elab 42 s, coverage
 2,134 s (330 tests, 2 of them known failures), mutants 694 s (92 rows) and
-formal 1,558 s. The commits after c97d16b change documents only. On a clean
+formal 1,558 s. The commits after c97d16b change documents and the
+flip-flop counts of ``dv/tests/cases/power_ffs_<build>.txt``, with which
+``top_power_ctx_*`` and ``top_power_beam_*`` pass. On a clean
 clone of commit 8c0ec2f (the RTL of the repairs) it passed in 54 min 55 s
 with ``JOBS=4``. On a clean clone of commit ccad265
 (the release RTL) ``.ci/run`` passed in 43 min 56 s on eight cores (JOBS
