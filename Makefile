@@ -260,7 +260,7 @@ HOLD_ROOT_SKEW  := 50
 HOLD_ODB        := $(call SYN_WORK,results,lnt_prach,small)/1_synth.odb
 
 # Unit of a pin name, or top for a cell of the top netlist
-HOLD_UNIT = [expr {[llength [split $(1) /]] > 2 ? [lindex [split $(1) /] 0] : "top"}]
+PIN_UNIT = [expr {[llength [split $(1) /]] > 2 ? [lindex [split $(1) /] 0] : "top"}]
 
 # Recovery and removal checks are off as in the synthesis query. The clock
 # pins come from all_registers, which holds the macro clock pins too, because
@@ -271,7 +271,7 @@ HOLD_UNITS = \
   set sta_recovery_removal_checks_enabled 0; \
   array set sinks {}; \
   set clock_pins [all_registers -clock_pins]; \
-  foreach pin $$clock_pins { lappend sinks($(call HOLD_UNIT,[get_full_name $$pin])) $$pin }; \
+  foreach pin $$clock_pins { lappend sinks($(call PIN_UNIT,[get_full_name $$pin])) $$pin }; \
   foreach {scene early late} {WC $(HOLD_LATENCY_WC) BC $(HOLD_LATENCY_BC)} { \
     set late [expr {$$late + $(HOLD_ROOT_SKEW)}]; \
     set_clock_latency -min $$early $$clock_pins; \
@@ -282,7 +282,7 @@ HOLD_UNITS = \
       foreach end [find_timing_paths -path_delay min -scenes $$scene -from $$sinks($$launch) \
           -group_path_count 100000000 -endpoint_path_count 1] { \
         set name [get_full_name [$$end pin]]; \
-        set capture $(call HOLD_UNIT,$$name); \
+        set capture $(call PIN_UNIT,$$name); \
         if {[string first / $$name] < 0 || $$capture eq $$launch} { continue }; \
         set slack [$$end slack]; \
         if {![info exists worst($$name)] || $$slack < $$worst($$name)} { set worst($$name) $$slack }; \
@@ -407,7 +407,7 @@ UNIT_PAIRS = \
     set pins [[$$end path] pins]; set units {}; set start [lindex $$pins end]; \
     foreach pin $$pins { \
       set name [get_full_name $$pin]; \
-      set unit [expr {[llength [split $$name /]] > 2 ? [lindex [split $$name /] 0] : "top"}]; \
+      set unit $(call PIN_UNIT,$$name); \
       if {$$unit ni $$units} { lappend units $$unit }; \
       if {[get_property $$pin is_register_clock]} { set start $$pin; break } \
     }; \
