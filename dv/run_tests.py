@@ -19,6 +19,9 @@ import zlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv" / "unit"))
+from shared_build import prune  # noqa: E402
+
 TEST_LIST = Path(os.environ.get("LNT_TEST_LIST", ROOT / "dv" / "tests.list"))
 SECONDS_FILE = ROOT / "dv" / "tests" / "cases" / "test_seconds.txt"
 BUILD_ROOT = Path(os.environ.get("LNT_TEST_ROOT", ROOT / "build" / "test"))
@@ -168,6 +171,9 @@ class Builder:
                    + ["--top-module", Path(testbench).stem, "-Mdir", str(entry["directory"]),
                       "-o", "sim"] + sources)
         status, _ = execute(command, entry["log"], BUILD_TIMEOUT)
+        # No later test of this run builds the entry again
+        if status == 0 and os.environ.get("LNT_PRUNE_RUN"):
+            prune(entry["directory"])
         return status == 0
 
 
@@ -267,8 +273,36 @@ def run_test(test, builder):
         test.result = "PASS"
     else:
         test.note = f"status {status}, see {os.path.relpath(log, ROOT)}"
+    if os.environ.get("LNT_PRUNE_RUN"):
+        tidy(test)
     test.seconds = time.monotonic() - start
     return test
+
+
+def tidy(test):
+    """Shrink what a finished test leaves on disk.
+
+    A runner's own Verilator folders are pruned (the shared and the sv builds
+    are pruned once built), and the coverage files of a runner that simulates
+    more than once are merged into one coverage.dat, so that the instrumented
+    regression fits on a small disk.
+    """
+    if test.kind == "cmd":
+        for makefile in test.directory.rglob("V*_classes.mk"):
+            prune(makefile.parent)
+    data = sorted(test.directory.rglob("coverage*.dat"))
+    if BUILD_ROOT != COVERAGE_ROOT or len(data) < 2:
+        return
+    merged = test.directory / "coverage.merge"
+    status, _ = execute(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
+                        test.directory / "merge.log", BUILD_TIMEOUT)
+    if status != 0 or not merged.exists():
+        test.result = "FAIL"
+        test.note = f"coverage files not merged, see {os.path.relpath(test.directory, ROOT)}/merge.log"
+        return
+    for path in data:
+        path.unlink()
+    merged.rename(test.directory / "coverage.dat")
 
 
 def main():
@@ -279,6 +313,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage under build/coverage")
+    parser.add_argument("--keep-builds", action="store_true",
+                        help="keep the sources and objects of every build")
     parser.add_argument("--save-seconds", action="store_true",
                         help=f"record the seconds of each test in {SECONDS_FILE.relative_to(ROOT)}")
     options = parser.parse_args()
@@ -304,6 +340,9 @@ def main():
         print(f"run_tests: no test matches '{options.filter}'")
         return 1
 
+    # Pruned builds are marked with the run's name, which the runners inherit
+    if not options.keep_builds:
+        os.environ["LNT_PRUNE_RUN"] = f"{os.getpid()}.{time.time_ns()}"
     prebuild_runtime()
     builder = Builder()
     queue = Queue(tests, builder)

@@ -36,12 +36,31 @@ def run_flags(seed):
     return flags or [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
 
 
+PRUNE_MARK = "pruned"
+
+
+def prune(folder):
+    """Delete every file of a finished Verilator build but its executables.
+
+    The precompiled headers, generated sources and objects of one build take
+    about 200 MB, the executable under 10 MB. A pruned folder is built again
+    from scratch by the next Verilator run on it.
+    """
+    for path in Path(folder).iterdir():
+        if path.is_file() and not os.access(path, os.X_OK):
+            path.unlink()
+
+
 def verilate(command, obj, **options):
     """Run the Verilator command into obj and return (folder, completed process).
 
     Under dv/run_tests.py, tests whose command and working folder are the same
     build into one folder below VERILATOR_SHARED_DIR instead. The first test
     builds it under a lock, and Verilator finds it up to date for the others.
+    When the regression prunes its builds (LNT_PRUNE_RUN names the run), the
+    first test prunes the shared folder after its build and marks it with the
+    run's name, and the others of that run use the executable without calling
+    Verilator again.
     """
     shared = os.environ.get("VERILATOR_SHARED_DIR")
     if not shared:
@@ -49,9 +68,16 @@ def verilate(command, obj, **options):
     key = "\0".join([str(options.get("cwd", ""))] + [str(word) for word in command])
     folder = Path(shared) / hashlib.sha256(key.encode()).hexdigest()[:16]
     folder.mkdir(parents=True, exist_ok=True)
+    run = os.environ.get("LNT_PRUNE_RUN")
+    mark = folder.with_suffix("." + PRUNE_MARK)
     with open(folder.with_suffix(".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        if run and mark.exists() and mark.read_text() == run:
+            return str(folder), subprocess.CompletedProcess(command, 0, "", "")
         result = subprocess.run(list(command) + ["--Mdir", str(folder)], **options)
+        if run and result.returncode == 0:
+            prune(folder)
+            mark.write_text(run)
     return str(folder), result
 
 

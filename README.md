@@ -60,7 +60,9 @@ The folders of the repository are listed in the following table.
 | `sw/include/` | Register header |
 
 The CI command is the following. `.ci/run` installs what it needs, runs it and
-ends with a table of the seconds of each target.
+ends with a table of the wall and processor seconds of each target and the disk
+left. The regression deletes each Verilator build's sources and objects once
+it is built (`--keep-builds` keeps them), so `build/` stays under 1 GB.
 
 ```
 make lint elab coverage mutants formal
