@@ -62,7 +62,7 @@ The folders of the repository are listed in the following table.
 The CI command is the following. `.ci/run` installs what it needs, runs it and
 ends with a table of the wall and processor seconds of each target and the disk
 left. The regression deletes each Verilator build's sources and objects once
-it is built (`--keep-builds` keeps them), so `build/` stays under 1 GB.
+it is built (`--keep-builds` keeps them).
 
 ```
 make lint elab coverage mutants formal
