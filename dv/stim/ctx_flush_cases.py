@@ -296,11 +296,140 @@ def test_reset_pool(runner):
         raise Failure("; ".join(bad))
 
 
+# ----------------------------------------------------------------------------
+# Pushes after a context reset with its job behind another context's
+# ----------------------------------------------------------------------------
+
+FULL_TAG = 0xB0
+# cycles that the four pushes and the fall of RESETTING take, with a margin
+FULL_PUSHES = 300
+# reset before context 0's buffer half is freed, while the correlator works on it
+FULL_EARLY = 200
+
+
+def roots_desc(sc, tag):
+    return sn.build_desc(sc, dict(streams=1, symbols=2, roots=list(range(1, 65)), ncs=13,
+                                  shifts=1, preambles=64), tag)
+
+
+def scenario_full_pool(sc, wait):
+    """Context 0's 64-root occasion ahead of context 1's, then context 1 reset and four pushes.
+
+    Every context holds its quota of 4, so the pool is full. The held
+    packets of contexts 0, 2 and 3 follow at once, and the first of them
+    enters when context 0's buffer half is freed. The reset comes wait cycles
+    after the last beat of context 1's occasion, and without wait context 1
+    is not reset and its held packets are sent last.
+    """
+    cs.ctx_setup(sc)
+    tags = sn.Tags(FULL_TAG)
+    held = {}
+    sc.use(0)
+    ahead = sc.push("ahead", roots_desc(sc, tags.next()), expect_reason=0)
+    held[0] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
+    sc.use(1)
+    target = sc.push("target", roots_desc(sc, tags.next()), expect_reason=0)
+    held[1] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
+    for ctx in (2, 3):
+        sc.use(ctx)
+        held[ctx] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0)
+                     for _ in range(4)]
+    sc.read_global(st.GLOBAL_STATUS, lm.QUEUE_DEPTH << 4, cc.STATUS_QUEUE_COUNT)
+    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL, st.STATUS_QUEUE_FULL, ctx=1)
+
+    # processing order: ahead, target, then the held packets
+    cs.send(sc, ahead)
+    cs.send(sc, target)
+    mark = sc.keys
+    sc.keys += 1
+    sc.source_mark(mark)
+    for ctx in (0, 2, 3):
+        for occ in held[ctx]:
+            cs.send(sc, occ)
+    sc.wait_source(mark)
+    if wait is None:
+        for occ in held[1]:
+            cs.send(sc, occ)
+        return 0
+
+    sc.wait(wait)
+    sc.context_reset(1)
+    sc.context_reset_done(1)
+
+    # the 12 entries of contexts 0, 2 and 3 leave room for context 1's quota
+    sc.use(1)
+    room = min(sc.block.quotas[1], lm.QUEUE_DEPTH - sc.block.queued())
+    assert room == 4, "the model admits no full quota"
+    again = [sc.push("again", cc.small(sc, tags.next()), expect_reason=0) for _ in range(room)]
+    cs.ring_again(sc, 1)
+    for occ in again:
+        cs.send(sc, occ)
+    return 0
+
+
+def first_beat(output, ctx, tag):
+    """Cycle of the first beat of a packet."""
+    found = re.search(rf"^beat (\d+) context {ctx} stream \d+ symbol \d+ tag {tag} ", output,
+                      re.MULTILINE)
+    if not found:
+        raise Failure(f"no beat of tag {tag} in context {ctx}")
+    return int(found[1])
+
+
+def host_cycle(output, line):
+    """Cycle in which the host started the last of its lines equal to line."""
+    found = re.findall(rf"^host (\d+) {re.escape(line)}$", output, re.MULTILINE)
+    if not found:
+        raise Failure(f"no host line {line}")
+    return int(found[-1])
+
+
+def test_reset_full_pool(runner):
+    """Context 1 reset before and after context 0's buffer half is freed, found by a first run.
+
+    The late reset leaves context 0's occasion in the detector alone, with
+    context 1's job behind it, and the four pushes end before context 0's
+    first write response.
+    """
+    target_tag = FULL_TAG + 4
+    out = runner.run("find", scenario_full_pool, None, plusargs=["+trace_beats"])
+    end = last_beat(out, 1, target_tag)
+    freed = first_beat(out, 0, FULL_TAG + 1)
+    reported = next((c for c in cc.b_handshakes(out) if c > end), None)
+    if reported is None or not end < freed < reported - FULL_PUSHES:
+        raise Failure(f"context 0 is freed in cycle {freed} and reported in cycle {reported}, "
+                      f"no window after the last beat of context 1 in cycle {end}")
+    print(f"context 1 last beat in cycle {end}, context 0 freed in cycle {freed} "
+          f"and reported in cycle {reported}")
+
+    resets = dict(early=freed - FULL_EARLY, late=(freed + reported - FULL_PUSHES) // 2)
+    bad = []
+    for label, cycle in resets.items():
+        try:
+            out = runner.run(label, scenario_full_pool, cycle - end - 4,
+                             plusargs=["+trace_beats", "+trace_host"])
+        except Failure as failure:
+            bad.append(f"{label} reset in cycle {cycle}: {failure}")
+            continue
+        access = int(re.search(r"^context 1 reset: access phase in cycle (\d+)$", out,
+                               re.MULTILINE)[1])
+        # the ring of context 1 is set up again right after the last push
+        pushed = host_cycle(out, f"RING {cs.ring_base(1):010x} 1024 1")
+        first = next(c for c in cc.b_handshakes(out) if c > end)
+        print(f"run {label}: reset in cycle {access}, pushes done in cycle {pushed}, "
+              f"context 0 reported in cycle {first}")
+        if (access < freed) != (label == "early") or not access < pushed < first:
+            raise Failure(f"run {label}: the reset and pushes are not placed as intended")
+    if bad:
+        raise Failure("; ".join(bad))
+
+
 TESTS = {
     "flush_wrap": lambda runner: test_wrap(runner, "abort"),
     "reset_wrap": lambda runner: test_wrap(runner, "reset"),
     "reset_kill": test_reset_kill,
     "reset_pool": test_reset_pool,
+    "reset_full_pool": test_reset_full_pool,
 }
 
 

@@ -160,7 +160,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
 - The access to a context exactly in the first cycle after its reset ends is made only by `top_ctx_edge_*`; the other reset tests land in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
-- An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool (3.7 of `doc/design.rst`).
+- An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool. `top_ctx_reset_full_pool_large` fails on it (known failure), with the fourth of the four pushes that the rule admits refused (3.7 of `doc/design.rst`).
 - `top_reset_missing_*` fail (known failures): a first beat right after a packet dropped at its only beat is judged four cycles after it is accepted, so a context reset in those cycles counts it as a discard, and section 2.3 of the interface states no such wait (3.3).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan. The block never does this, because the first item comes at least five cycles after the job enters, but no top-level test or proof checks it (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed. `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
