@@ -682,7 +682,7 @@ gls-smoke: $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells_vl.v
 	@echo "gls-smoke: PASS (top_smoke_small on the small netlist)"
 
 # Icarus keeps every flop at X until its reset or data sets it. Its
-# elaboration of the netlist peaks at about 7.2 GB.
+# elaboration of the netlist peaks at about 9.3 GB.
 gls-reset: $(GLS_DIR)/lnt_prach_small.v $(GLS_DIR)/asap7_cells.v
 	iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_lnt_gls_reset \
 	  dv/gls/tb_lnt_gls_reset.sv $(GLS_SOURCES) > $(GLS_DIR)/reset_build.log 2>&1 || \

@@ -51,8 +51,8 @@ The cases of the first review are given in the following table.
    * - 5
      - With 16 descriptors queued, writing the next root list overwrites the list of the running occasion
      - major
-     - Seventeen root slots with a staging slot handed over at push
-     - regs_large
+     - 16 + NUM_CONTEXTS root slots in lnt_desc_q, one staging slot per context handed over at push
+     - make formal (desc_q)
    * - 6
      - A factor reused in Q1.15 in later columns gives -25 to -40 dB whitened EVM at condition numbers near 10^4
      - critical
@@ -299,7 +299,7 @@ sound. The cases are given in the following table.
      - A weight write whose setup phase follows a push's access phase is decoded before the push is accepted and changes a set the new occasion uses, and a push made during a rewrite used a half-written set
      - minor
      - A set is locked from the access phase of a push naming it, whatever its outcome, and a push needs the set's ready bit, which every weight write clears
-     - top_beam_rewrite_* (push and weight write with no idle cycle, lock refusals), top_beam_notready_*, top_beam_lock_release_* (writes in every cycle around each release, after a commit, a refused push, an abort of a waiting, open or processing occasion and every drop status), regs_lock_* (unit test with the weight block, a write and a status read in and after the release cycle of every release event at the queue inputs)
+     - top_beam_rewrite_* (push and weight write with no idle cycle, lock refusals), top_beam_notready_*, top_beam_lock_release_* (writes in every cycle around each release, after a commit, a refused push, an abort of a waiting, open or processing occasion and every drop status), regs_lock_* (unit test with the weight block: refusal under a lock driven by the testbench and the lock of a beam push), desc_q_* (lock from push to the last commit)
    * - 36
      - A weight write in the first cycles after reset was overwritten by the clearing sweep
      - minor

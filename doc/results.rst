@@ -51,9 +51,12 @@ of commit c97d16b (the logic of this release) with an empty HOME, ``.ci/run``
 passed in 74 min 3 s on eight cores with ``JOBS=3``, beside a layout, the
 gate-level runs, ``make detection`` and proofs: lint 15 s, elab 42 s, coverage
 2,134 s (330 tests, 2 of them known failures), mutants 694 s (92 rows) and
-formal 1,558 s. The commits after c97d16b change documents and the
-flip-flop counts of ``dv/tests/cases/power_ffs_<build>.txt``, with which
-``top_power_ctx_*`` and ``top_power_beam_*`` pass. On a clean
+formal 1,558 s. The commits after c97d16b change documents, the
+flip-flop counts of ``dv/tests/cases/power_ffs_<build>.txt`` (with which
+``top_power_ctx_*`` and ``top_power_beam_*`` pass), the build pruning and
+coverage merge of ``dv/run_tests.py`` and ``dv/unit/shared_build.py``, the
+table of ``.ci/run`` and the timing queries of the Makefile, which no whole
+``.ci/run`` has checked. On a clean
 clone of commit 8c0ec2f (the RTL of the repairs) it passed in 54 min 55 s
 with ``JOBS=4``. On a clean clone of commit ccad265
 (the release RTL) ``.ci/run`` passed in 43 min 56 s on eight cores (JOBS
@@ -94,7 +97,8 @@ The cycle figures come from simulation at the cycle level, and latency is
 counted from an occasion's last beat to its committed report. The cycle figures
 of ``cov_large``, ``cov_free_large``, ``chol_large``, ``white_large`` and
 ``corr_large`` are printed by those tests and are not judged against their
-targets. The figures are given in the following table. A test named in the last
+targets. The figures with the cell contexts come from the ``.ci/run`` of commit
+8c0ec2f. The figures are given in the following table. A test named in the last
 column runs in ``make test`` and therefore in ``make coverage``.
 
 .. list-table::
@@ -111,7 +115,7 @@ column runs in ``make test`` and therefore in ``make coverage``.
      - ``make test`` (``top_pair_latency_large``)
    * - Latency of the same pair, small build (first / second)
      - 106,000 cycles
-     - 22,856 / 33,432 worst over three pairs, 22,854 / 33,430 with the cell
+     - 22,856 / 33,432 worst over three pairs, 22,851 / 33,432 with the cell
        contexts
      - ``make test`` (``top_pair_latency_small``)
    * - Latency of the same pair with the preamble-free source, large build
@@ -123,7 +127,7 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Latency of the same pair with the preamble-free source, small build
        (first / second)
      - 106,000 cycles
-     - 18,831 / 29,413 worst over three pairs, 18,837 / 29,410 with the cell
+     - 18,831 / 29,413 worst over three pairs, 18,834 / 29,413 with the cell
        contexts
      - ``make test`` (``top_pair_latency_free_small``)
    * - Whitened output EVM against SciPy float64, loaded condition number up to
@@ -166,7 +170,7 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Flip-flops behind a disabled clock enable while idle, small / large
        build
      - 95%
-     - 97.1% / 99.1%
+     - 96.68% / 98.90%, flip-flop counts of the RTL of commit 27a81ab
      - ``make test`` (``top_power_*``) with ``make power-ffs``
    * - Covariance, 12 symbols, LRA 139, 16 streams
      - 14,400 cycles
@@ -259,7 +263,7 @@ simulation that every domain enable is off once the block is idle, and
 
 The figures of the cell contexts are given in the following table. Each was
 measured in both builds by the test named, in the ``.ci/run`` of commit
-ccad265.
+8c0ec2f unless the row names another commit.
 
 .. list-table::
    :header-rows: 1
@@ -274,30 +278,30 @@ ccad265.
        pair per slot of 212,500 cycles, eight slots, worst latency from the
        last beat
      - 106,000 cycles
-     - 73,826 / 33,440 cycles over 16 reports
+     - 73,832 / 33,440 cycles over 16 reports
      - ``make test`` (``top_ctx_rotation_*``)
    * - Shared slot: two contexts send direct-mode B4 pairs at the full stream
        count in one slot, four slots. First pair of the slot, worst latency
        from the last beat (first / second occasion)
      - 106,000 cycles
-     - 56,150 / 73,835 and 22,854 / 33,436 cycles
+     - 56,150 / 73,835 and 22,853 / 33,437 cycles
      - ``make test`` (``top_ctx_shared_*``)
    * - Shared slot, second pair of the slot, worst latency from its line-rate
        last beat (first / second occasion), and every report of a slot
        committed before the next slot begins
      - stated, about 123,000 cycles for the fourth occasion in the large build
-     - 104,830 / 122,518 and 44,021 / 54,600 cycles, every slot committed before the next
+     - 104,830 / 122,518 and 44,018 / 54,600 cycles, every slot committed before the next
      - ``make test`` (``top_ctx_shared_*``)
    * - Context 0 with every other context idle, B4 pair every 212,500 cycles
        (first / second)
      - 106,000 cycles, figures of the block without contexts
-     - 56,146 / 73,833 and 22,854 / 33,430 cycles (preamble-free source 42,498 / 60,173 and 18,837 / 29,410)
+     - 56,146 / 73,833 and 22,851 / 33,432 cycles (preamble-free source 42,498 / 60,173 and 18,834 / 29,413)
      - ``make test`` (``top_pair_latency_*``)
    * - Context 1's ring full, halted by DECERR and disabled after a reset,
        with long reports, while context 0 sends B4 pairs, worst latency of
        context 0
      - 106,000 cycles
-     - 73,833 / 33,439 cycles
+     - 73,833 / 33,439 cycles (``.ci/run`` of commit ccad265)
      - ``make test`` (``top_ctx_ring_stuck_*``)
    * - Flip-flops behind a disabled clock enable while idle with every
        context and ring enabled, worst cycle
@@ -405,7 +409,7 @@ CFG write with bit 1 set also set IRC_BYPASS (``regs_*``). All are fixed.
 The tests in the following table check rules of the interface specification
 around detector jobs, context resets, the AXI4 write channels, TIMEOUT and
 TREADY. Each was run on the RTL of commit 60fb40d, where it failed as the
-second column gives, and passes on the RTL of this release. The top-level
+last column gives, and passes on the RTL of this release. The top-level
 tests take their expected reports from the bit-accurate model, and the unit
 tests from their own models.
 
@@ -688,7 +692,8 @@ each build was run by ``python3 -m dv.stim.detection_run --shards 1`` (200
 occasions, 40 of them restricted at drawn positions, 808 s on 2 jobs beside
 other work). Every report matched the bit-accurate model and all 1,994
 decisions agreed with the float model. ``top_detection_*`` (12 occasions of
-shard 0, 2 restricted) passes too. The full set of ``make detection`` was run
+shard 0 of the large build and shard 1 of the small build, 2 restricted in
+each) passes too. The full set of ``make detection`` was run
 with the drawn positions on the RTL of commits f92df7c and fef560d, and its
 figures in section 3 and section 4.2 come from those runs.
 
@@ -1281,9 +1286,10 @@ of whole builds and of single units are given in the following table.
        register to register, ASAP7, before placement
      - no negative setup slack
      - setup at WC / BC: ``lnt_beam`` large +719.3 / +1,573.3 ps (272,680
-       cells, 13,977 flip-flops, 8 macros, RTL of commit fef560d), small +783.9
-       / +1,607.1 ps (67,699 cells, RTL before the sample operands moved into
-       the lanes); ``lnt_ingress`` large +1,428.2 / +1,915.3 ps (15,397 cells),
+       cells, 13,977 flip-flops, 8 macros, RTL of commit fef560d), small +719.3
+       / +1,573.3 ps (68,306 cells, RTL of commit fef560d), and +783.9 /
+       +1,607.1 ps (67,699 cells) on the RTL before the sample operands moved
+       into the lanes; ``lnt_ingress`` large +1,428.2 / +1,915.3 ps (15,397 cells),
        small +1,473.2 / +1,934.2 ps; ``lnt_occ_buf`` large +1,871.9 / +2,081.0
        ps (64,836 cells, 64 macros), small +1,878.8 / +2,081.0 ps; ``lnt_regs``
        small +1,606.7 / +1,999.9 ps; ``lnt_desc_q`` small +1,474.0 / +1,907.8
@@ -1411,9 +1417,9 @@ delay line in flip-flops. ``lnt_ingress`` and ``lnt_seq`` are placed at 16%
 and 14% utilization, so that their port bits (4,851 and 4,954) fit on the die
 edge.
 
-``lnt_occ_buf``, ``lnt_seq``, the output block of ``lnt_white``, the stages of
-``lnt_ifft``, the scans of ``lnt_det`` and the weight memory block of
-``lnt_beam`` have port paths that do not fit the flat budget of 40% of the
+``lnt_occ_buf``, ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt``, ``lnt_seq``, the
+output block of ``lnt_white``, the stages of ``lnt_ifft``, the scans of
+``lnt_det`` and the weight memory block of ``lnt_beam`` have port paths that do not fit the flat budget of 40% of the
 period. They take one input and output delay per port from the full-design
 timing of ``make synth-small``, which ``make budget`` writes to ``syn/budget/``
 (``doc/design.rst`` section 7.1). ``make pnr-synth-<unit>`` synthesizes a unit
@@ -1904,10 +1910,10 @@ and m086). Twenty rows, m092 to m111, were then drawn by ``shuf`` over the RTL
 lines changed since commit f08e590 (``dv/mutants/draw.py --seed 2912 --count
 20 --changed f08e590``), 10 in control and 10 in the datapath. Row m107 does
 not build and left the table. Five rows survived the test recorded by the
-draw and are caught by the test that the table now names: m100 by
-``det_flush``, m101 by ``regs_large``, and m099, m104 and m110 by new cases of
-``desc_q_large`` (the weight lock of a queued beam occasion and the limits of
-PREAMBLES, LOAD and RETRY_LOAD). In ``.ci/run`` at commit 113e062 ``make
+draw and are caught by the test that the table names: m100 by ``det_flush``
+until its row left the table, m101 by ``regs_large``, and m099, m104 and m110
+by new cases of ``desc_q_large`` (the weight lock of a queued beam occasion
+and the limits of PREAMBLES, LOAD and RETRY_LOAD). In ``.ci/run`` at commit 113e062 ``make
 mutants`` ran 78 rows: 75 killed, m082 proved equivalent by eqy, m017 and m046
 waived. Row m098 was out of the table in that run, because a later change had
 removed its line; that change was reverted, the row went back with its line,
@@ -1959,8 +1965,8 @@ line, not drawn by ``shuf``, because the script could not then restrict a draw
 to given lines. It can now (``--changed REV``), and the rows of the restricted
 sets (m057 to m070) were drawn with it by ``shuf`` over the lines changed since
 commit 73296dc. Row m062 survived the test recorded by the draw,
-``det_rs_type_a``, which aborts no occasion, and is caught by
-``det_rs_flush_late``, which the table now names. Row m046 survives and is
+``det_rs_type_a``, which aborts no occasion, and was caught by
+``det_rs_flush_late`` until its row left the table. Row m046 survives and is
 waived as equivalent with its reason in the table, the second and last waiver
 the table allows. Rows m033, m035 and m013 left the table because their lines
 were removed or rewritten.
@@ -2055,7 +2061,7 @@ decode at +402.8 ps. The lane alone meets the flat budget with +546.3 ps at WC
 and +753.9 ps at BC after synthesis (``make pnr-synth-lnt_white_lane``), and it
 was not laid out again with the flat budget.
 
-The timing run of the linked large build needs 10.1 GB and its link 5.6 GB, so
+The timing run of the linked large build needs 10.3 GB and its link 5.7 GB, so
 it is run where 11 GB are free.
 
 Up to commit 729b057 ``lnt_beam_lane`` missed the flat port budget alone
@@ -2124,10 +2130,10 @@ iteration of detailed routing, at 17.3 GB (4 router threads, 51 min) and
 and simulations, so ``make pnr-lnt_occ_buf`` printed no figures. The router's
 memory did not follow its thread count.
 
-Under the flat budget of 40% of the period, ``lnt_seq``, the output block of
-``lnt_white``, the stages of ``lnt_ifft``, the scan of ``lnt_det`` and the
-weight memory block of ``lnt_beam`` cannot meet timing alone, because paths run
-straight from an input to an output or through long logic after an input. The
+Under the flat budget of 40% of the period, ``lnt_desc_q``, ``lnt_ingress``,
+``lnt_rpt``, ``lnt_seq``, the output block of ``lnt_white``, the stages of
+``lnt_ifft``, the scan of ``lnt_det`` and the weight memory block of
+``lnt_beam`` cannot meet timing alone, because paths run straight from an input to an output or through long logic after an input. The
 worst at synthesis were ``lnt_seq`` -1,117.7 ps (``report_start_i`` to
 ``det_flush_tag_o``), ``lnt_white_out`` -764.1 ps (``streams_log2_i`` to
 ``rexp_wr_o``), ``lnt_det_scan`` -682.2 ps (``kill_i`` to ``done_o``) and
@@ -2148,8 +2154,10 @@ neighbours laid out alone are not checked against each other, and the budgets
 must be generated again after an RTL change (``doc/design.rst`` section 7.1).
 The budgets of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` in
 ``syn/budget/`` come from ``make synth-small`` of commit bd1a18d, and the
-others from that of commit 26247f8, as the header of each file states. The logic of ``lnt_corr`` around ``lnt_zc`` has no
-smaller legal size and was not laid out.
+others from that of commit 26247f8, as the header of each file states. The
+logic of ``lnt_corr`` around ``lnt_zc`` has no smaller legal size and was not
+laid out, and neither were stages 0 to 5 of ``lnt_ifft`` or the logic of
+``lnt_det`` and ``lnt_white`` outside their laid-out blocks.
 
 ``lnt_beam`` is laid out as its two blocks, one MAC lane (``lnt_beam_lane``,
 the lane count of the small build is 2) and the weight memory block
@@ -2444,17 +2452,13 @@ the beam-mode rate of one beat per two cycles, not at one beat per cycle.
 
 The weight lock, the refusal of a write to a locked set and a weight write
 straight after a push are checked at the top level (``top_beam_rewrite_*``,
-``top_beam_lock_release_*``) and in the unit test of the register file
-(``regs_lock_large``, ``regs_lock_small``), which connects ``lnt_regs`` and
-``lnt_desc_q`` to ``lnt_beam_weights`` with its row load port idle. The unit
-test drives the commit, drop and abort inputs of ``lnt_desc_q`` directly, so it
-checks the release cycle at those inputs but not the delay from the last write
-response, an APB abort or a TLAST beat to them, which only the top-level sweep
-covers. It gives an abort of a waiting occasion as an ingress result with
-status ABORTED and raises ``aborted_i`` only for occasions in processing, so
-the abort flag on a waiting occasion, which the top level drives from
-``lnt_seq``, is exercised at the top level only. The unit test of ``lnt_beam``
-does not check the lock.
+``top_beam_lock_release_*``), in the unit test of the register file
+(``regs_lock_large``, ``regs_lock_small``), which connects ``lnt_regs`` to
+``lnt_beam_weights`` with its row load port idle and drives the lock of each
+set itself, and in ``desc_q_*``, which checks the lock from a push to the last
+commit of the set. The release cycle after a write response, an abort or a
+drop is checked at the top level only. The unit test of ``lnt_beam`` does not
+check the lock.
 
 ``top_beam_lock_release_*`` sweeps a write to the locked set over the cycles
 around each release and judges every write against the release cycle of the
@@ -2513,8 +2517,8 @@ platform's sequential primitive as a blocking assignment, which races between a
 flop on ``clk_i`` and a flop behind a clock gate. ``make gls-reset`` uses the
 platform models throughout.
 
-``make gls-reset`` needs about 8.7 GB, all in the Icarus elaboration of the
-netlist, so it is run alone or where 9 GB are free.
+``make gls-reset`` needs about 9.3 GB, all in the Icarus elaboration of the
+netlist, so it is run alone or where 10 GB are free.
 
 11.8 Architecture
 -----------------
@@ -2537,21 +2541,26 @@ preparation, up to 274 cycles each (``doc/interface.rst`` sections 7.11.4 and
 8), and the correlator starts the next occasion only once the detector has
 taken every plan item of the current one.
 
-``lnt_prach_top`` has about 850 lines (mostly unit instances), past the 600 at
-which a module is split. ``lnt_det``, ``lnt_corr``, ``lnt_cov``,
-``lnt_ingress``, ``lnt_regs``, ``lnt_seq`` and ``lnt_chol`` were split into
-blocks (``lnt_det_noise``, ``lnt_det_report``, ``lnt_det_zone``,
-``lnt_det_metric``, ``lnt_corr_walk``, ``lnt_cov_read``, ``lnt_ingress_slice``,
-``lnt_ingress_queue``, ``lnt_ingress_store``, ``lnt_ingress_row``,
-``lnt_ingress_beam``, ``lnt_regs_cmd``, ``lnt_regs_irq``, ``lnt_regs_weight``,
-``lnt_seq_pair``, ``lnt_seq_job``, ``lnt_chol_column``, ``lnt_chol_stream``),
-and the zone table and threshold pass of both detector scans are one block,
-``lnt_det_zone``. After the split ``lnt_regs`` has about 525 lines of logic,
-``lnt_seq`` about 530 and ``lnt_chol`` about 400. The splits of
-``lnt_ingress``, ``lnt_regs``, ``lnt_seq`` and ``lnt_chol`` were compared with
-the unsplit modules by Yosys (``equiv_simple`` and ``equiv_induct`` after
-flattening, at 4 and 16 streams) outside the project's targets, and no script
-or log of that check is kept in the repository.
+Counted without blank and comment lines and with their assertions,
+``lnt_prach_top`` has about 900 lines (mostly unit instances), ``lnt_desc_q``
+about 780, ``lnt_seq`` and ``lnt_det`` about 690, ``lnt_ingress`` about 635 and
+``lnt_regs`` about 610, past the 600 at which a module is split. ``lnt_det``,
+``lnt_corr``, ``lnt_cov``, ``lnt_ingress``, ``lnt_regs``, ``lnt_seq`` and
+``lnt_chol`` were split into blocks (``lnt_det_noise``, ``lnt_det_report``,
+``lnt_det_zone``, ``lnt_det_metric``, ``lnt_corr_walk``, ``lnt_cov_read``,
+``lnt_ingress_slice``, ``lnt_ingress_queue``, ``lnt_ingress_store``,
+``lnt_ingress_row``, ``lnt_ingress_beam``, ``lnt_regs_cmd``, ``lnt_regs_irq``,
+``lnt_regs_weight``, ``lnt_seq_pair``, ``lnt_seq_job``, ``lnt_chol_column``,
+``lnt_chol_stream``), and the zone table and threshold pass of both detector
+scans are one block, ``lnt_det_zone``. After the split ``lnt_regs`` had about
+525 lines, ``lnt_seq`` about 535 and ``lnt_chol`` about 400, and the cell
+contexts and the repairs of section 3.3 have since grown ``lnt_desc_q``,
+``lnt_det``, ``lnt_ingress``, ``lnt_regs`` and ``lnt_seq`` past 600 with no
+further split. The splits of ``lnt_ingress``, ``lnt_regs``, ``lnt_seq`` and
+``lnt_chol`` were compared with the unsplit modules by Yosys (``equiv_simple``
+and ``equiv_induct`` after flattening, at 4 and 16 streams) outside the
+project's targets, and no script or log of that check is kept in the
+repository.
 
 11.9 Covariance Sources and Restricted Sets
 -------------------------------------------
@@ -2639,7 +2648,7 @@ inside it in both builds. Every report equals the model's.
 enables are not visible at the ports.
 
 The expected values of the ingress unit test (``ingress_*``) come from the
-testbench's own model, and those of the push-check sweep in ``regs_*`` from the
+testbench's own model, and those of the push checks in ``desc_q_*`` from the
 rule of the specification coded in the testbench, both written and extended for
 the preamble-free source together with the RTL, so they are not independent of
 it. The same storage and push rules are checked against the bit-accurate model,
