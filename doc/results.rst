@@ -526,6 +526,10 @@ entry of a killed accumulating job kept and two met that of an abort target.
 It passes on the RTL, and mutant m128, which drops every plan item of another
 entry while no job accumulates, stops it at the cycle watchdog.
 
+``top_ctx_reset_pool_large`` places its resets 6,000, 14,000 and 20,000
+cycles after the last beat of the reset context's occasion, waits chosen for
+the present processing time of the detector.
+
 The reset of ``top_ctx_reset_kill_*`` was also placed on every cycle from
 the last beat of X to its first write response, outside CI, with ``python3 -m
 dv.stim.ctx_flush_cases reset_kill --step 1`` and the seeds of the CI lines,
@@ -2128,7 +2132,8 @@ at WC / BC. Both layouts on it were stopped by the kernel in the first
 iteration of detailed routing, at 17.3 GB (4 router threads, 51 min) and
 17.0 GB (2 threads, resumed from global routing, 46 min), beside a synthesis
 and simulations, so ``make pnr-lnt_occ_buf`` printed no figures. The router's
-memory did not follow its thread count.
+memory did not follow its thread count, so its detailed routing needs the
+machine alone.
 
 Under the flat budget of 40% of the period, ``lnt_desc_q``, ``lnt_ingress``,
 ``lnt_rpt``, ``lnt_seq``, the output block of ``lnt_white``, the stages of
@@ -2313,6 +2318,10 @@ entries in pointer order and wait while the next entry is retired, whereas
 the block takes the lowest free entry. The leave properties (``Checks`` bit
 2) include that the releases of held jobs behind the cover points
 ``HeldLeftSilently_C`` and ``HeldLeftIdle_C`` of ``lnt_seq_job`` never fire.
+These releases, by stamp order and by an idle detector, are backstops that the
+block no longer needs, because ``lnt_det`` strobes every job that leaves, and
+the two cover points are excluded from ``make coverage``
+(``dv/coverage_exclusions.txt``).
 
 A cover run of the order harness at queue depth 2 and depth
 29 (smtbmc with Bitwuzla, run by hand and not part of ``make formal``)
