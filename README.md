@@ -29,13 +29,13 @@ are formed. Between occasions the processing units have their clocks gated.
 - LRA 139 and LRA 839 preambles of up to 12 symbols, with coherent combining of `NCOH` symbols per group.
 - 16-bit IQ input with a 4-bit block exponent per resource block, rows aligned to resource blocks.
 - Cholesky factor with a reciprocal square root per pivot, one retry with heavier loading and a fallback to unwhitened combining.
-- Covariance source per descriptor (`DESC0.COV_SRC`): every sequence subcarrier as in the thesis, or the preamble-free subcarriers at the edges of the allocation in every raw symbol (5 per row for LRA 139, 25 for LRA 839), which hold interference and noise alone. Guard subcarriers are stored faithfully, push reason 12 (`FREE_COUNT`) checks the free vector count, and every report header carries the source and an occasion noise figure.
-- Restricted cyclic-shift sets of type A and B for LRA 839 and users at high speed (`DESC0.CS_SET`, 3GPP TS 38.211 section 6.3.3.1), with the shifts of every root planned from its shift distance. Roots without a shift are skipped and preambles are numbered over the walked roots. The detector sums the profile at the 3 or 5 positions that a frequency offset of up to one or two subcarrier spacings moves a preamble to, keeps their windows out of the noise floor and reports the ghost position as a coarse frequency offset. Push reason 13 (`CS_SET`) refuses a restricted set with LRA 139, NCS below 15 or NCOH above 1.
-- Beam mode (`DESC2.PORTS_LOG2`, `DESC2.WSET`): 2 to 64 antenna ports formed into `2^STREAMS_LOG2` beams by one of two host weight sets of Q1.15 complex weights, written through `WADDR` and `WDATA` with auto-increment, with a written flag per port and a ready bit per set. Port rows arrive in any order and are accumulated in place in the buffer half in block floating point, one beat per two cycles. A set is locked from the push that names it until its occasion is reported, dropped or aborted, and a weight write to a locked set gets PSLVERR. Push reason 14 (`BEAM`) refuses more than 64 ports, fewer ports than beams and a set that is not ready.
+- Covariance from every sequence subcarrier or from the preamble-free subcarriers at the edges of the allocation, chosen per descriptor (`DESC0.COV_SRC`).
+- Restricted cyclic-shift sets of type A and B for LRA 839 and users at high speed (`DESC0.CS_SET`), with the ghost position of each detection reported as a coarse frequency offset.
+- Beam mode (`DESC2.PORTS_LOG2`, `DESC2.WSET`): up to 64 antenna ports formed into beams by host-written weight sets, with port rows in any order.
 - Radix-2^2 inverse FFT in block floating point, four samples per cycle per lane, with multipliers only in every other stage.
 - Up to 64 roots and 64 preambles per occasion, peak search per zone with a noise floor outside the peak windows.
 - Two occasions in processing at once, a buffer half freed at the last correlator read, a 16-entry descriptor pool with 16 + `NUM_CONTEXTS` root-list slots, duplicate tags refused at push, abort by tag, and malformed-stream detection with error reports in order.
-- Four cell contexts (`NUM_CONTEXTS`, 1, 2 or 4) sharing the datapath in time: a global register page and one 4 KB page per context with its own staging registers, push, abort, status, interrupts, ring, discard counter and two weight sets, a TUSER context field with matching per context, queue quotas in the global page, a report store of one report per queue entry so that a stuck ring holds back only its own context, and a context reset that ends one context's work without touching the others. Inside the block an occasion is named by its queue entry, so tags may repeat across contexts.
+- Four cell contexts (`NUM_CONTEXTS` 1, 2 or 4) sharing the datapath in time, each with its own register page, queue quota, report ring, weight sets and context reset.
 - Report ring per context with producer and consumer indices, halt on bus error and resume, ring sizes below 66 records refused, and one level interrupt with a summary of the pages.
 - Every output of `lnt_prach_top` driven by a flop, except `prdata_o`, the OR of two read data flops, and the handshake outputs and the interrupt ANDed only with `rst_ni`. TREADY comes from behind an input register, and APB4 responses are decoded in the setup phase.
 - One clock gate per unit through `lnt_clk_gate`, mapped to `ICGx1_ASAP7_75t_R` in synthesis, and operand isolation on every multiplier array.
@@ -76,7 +76,7 @@ The CI targets are described in the following table.
 | `make elab` | Reads both builds into Yosys and fails on a latch outside the clock gate, a combinational loop, or a net that `check -assert` reports as undriven or multiply driven. A variable that is never assigned gets a constant x driver from `read_slang`, so it is caught by the UNDRIVEN warning of `make lint` instead. |
 | `make coverage` | `make test COVERAGE=1`: every test of `dv/tests.list` with random initial state, assertions on, and line and cover-point coverage, so CI runs every test once. It prints the test table and the coverage of every RTL file, and fails on a failed test, a file below 90% of lines or branches, or an unhit cover point. |
 | `make mutants` | Runs every row of `dv/mutants/mutants.tsv` against its catching test on a copy of the tree. A row whose test is `eqy` is proved equal to the RTL by eqy instead. |
-| `make formal` | Runs the SymbiYosys proofs of `dv/formal/` and simulates their properties at full size. |
+| `make formal` | Runs the SymbiYosys proofs of `dv/formal/` except `seq_rpt_reset_*` and simulates their properties at full size. |
 
 The targets outside CI are listed in the following table.
 
@@ -123,32 +123,32 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit c9d21e0, the current logic (428 s on 2 jobs beside CI), the same figures as on commits bd1a18d, 6d5b7d8 and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.68% / 98.90% (95.19% / 97.60% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 27a81ab (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 330 tests (2 known failures), lowest file 93.9% / 92.3%, 164 of 164 cover points (2 excluded with reasons) | commit c97d16b (CI run) | `make coverage` |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 330 tests (2 known failures), 164 of 164 cover points (2 excluded with reasons) | commit c97d16b (CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 92 rows run: 89 killed, 1 proved equivalent by eqy, 2 waived | commit c97d16b (CI run) | `make mutants` |
 | Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit c97d16b (CI run) | `make formal` |
 | CI time | | 74 min 3 s on eight cores with `JOBS=3` beside layouts and other jobs (coverage 2,134 s, mutants 694 s, formal 1,558 s); 43 min 56 s and 223 min of CPU time on the release RTL, about 110 min estimated on two cores | commit c97d16b, commit ccad265 | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00 (the current logic) | `make synth-large` |
-| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3 (the current logic) and seven earlier commits | `make gls` |
+| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3 (the current logic) and six (smoke) or seven (reset) earlier commits | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. The units the repairs change pass with their port budgets: `lnt_desc_q` +63.2 / +279.5 ps setup and +80.5 / +9.0 ps hold, `lnt_ingress` +486.9 / +683.5 and +82.0 / +37.1, `lnt_rpt` +296.0 / +517.6 and +65.6 / +25.2, `lnt_seq` +158.7 / +583.8 and +78.7 / +31.5 | commit bd1a18d (their RTL but for assertions) for those four, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
 
 Each line gives an unmet check or a limit with its reason, and the section of
-`doc/results.rst` that holds the detail.
+`doc/results.rst`, or of `doc/design.rst` where named, that holds the detail.
 
 - The large build is timed before placement only, with -2.0 ps of hold at BC on 288 macro pins left to layout repair, because no unit was laid out at its size, and no netlist of it was simulated (11.1).
-- The timing run of the linked large build needs 10.1 GB and its link 5.6 GB, so it is run where 11 GB are free (11.1).
+- The timing run of the linked large build needs 10.3 GB and its link 5.7 GB, so it is run where 11 GB are free (11.1).
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
 - `.ci/run` took 74 min 3 s on eight cores with `JOBS=3` beside layouts and other jobs, and on the release RTL 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision and exact-cycle tests replay whole top-level runs. The suite has grown since, the CPU time of the last run was not measured, and no two-core run was made with the contexts (2).
-- `lnt_comb` and `lnt_occ_buf` miss layout. The detailed routing of `lnt_comb` was stopped by the kernel for memory beside other jobs. `lnt_occ_buf` now has a scripted macro floorplan that removes its 1,663 hold buffers, but both of its layouts on it were stopped by the kernel at about 17 GB in detailed routing, which needs the machine alone (11.2).
-- `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
+- `lnt_comb` and `lnt_occ_buf` miss layout, because the kernel stopped their detailed routing for memory beside other jobs, at about 17 GB for `lnt_occ_buf` on the scripted macro floorplan that removes its 1,663 hold buffers (11.2).
+- `lnt_occ_buf`, `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
 - Hold between units misses under the clock latencies that `make hold-units` estimates from the unit layouts (-202.1 ps at WC and -214.2 ps at BC, 15,069 and 26,408 of 28,336 boundary endpoints), because each unit is laid out against a 20% minimum port delay and no layout of the linked design adds hold buffers at the boundaries (11.2).
-- `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic around the blocks of `lnt_corr` and `lnt_beam` is only synthesized (8, 11.2).
-- The report writer and sequencer proofs are bounded at depths 16 to 29, because the unbounded runs tried did not finish in five minutes (11.3).
+- `lnt_white`, `lnt_ifft`, `lnt_det`, `lnt_corr` and `lnt_beam` are laid out as their blocks, because they are past 40,000 cells with no smaller legal size, so the logic of these units outside the laid-out blocks, including stages 0 to 5 of `lnt_ifft`, is only synthesized (8, 11.2).
+- The report writer proofs are bounded at depths 16 to 48 and the sequencer proofs at 24 and 29, because unbounded runs of the writer proof did not finish in five minutes and none was tried on the sequencer harness (11.3).
 - The PLAN_ZONE items and the 20-cycle drain bound are checked in simulation only, because depths 27 and 17 do not reach them, and the transform rule of `lnt_det` is in no proof (11.3).
 - `make detection` places one of 439 detections of the 64-port beam occasions outside the timing rule, because its two largest peaks lie within 0.12% and the rounding of the beam accumulation decides between them (11.4).
 - The report does not carry the port count of a beam-mode occasion, because the one free header bit holds the weight set (11.5).
@@ -156,30 +156,30 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `beam_step` covers exponent differences of -15 to +23 only, because legal traffic gives none below -15 (11.5).
 - The beam-mode TIMEOUT is tested with gaps outside a band only, because the specification does not fix the TREADY pattern of beam mode (11.5).
 - A dropped beam-mode packet is discarded at one beat per two cycles, because the rest of the packet runs at the beam-mode rate (11.5).
-- The register-file unit test checks the lock release at the queue inputs only, because it drives commit, drop and abort directly (11.6).
+- The unit tests check the weight lock in parts (`desc_q_*` in the pool, `regs_lock_*` the refusal with the lock driven by the testbench), so the release cycles are checked at the top level only (11.6).
 - With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
-- The access to a context exactly in the first cycle after its reset ends is made only by `top_ctx_edge_*`; the other reset tests land in the first or the second cycle, because the testbench polls STATUS with two-cycle APB transfers (11.10).
+- Only `top_ctx_edge_*` access a context exactly in the first cycle after its reset ends, because the other reset tests poll STATUS with two-cycle APB transfers and land in the first or the second cycle (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool (3.7 of `doc/design.rst`).
 - `top_reset_missing_*` fail (known failures): a first beat right after a packet dropped at its only beat is judged four cycles after it is accepted, so a context reset in those cycles counts it as a discard, and section 2.3 of the interface states no such wait (3.3).
-- A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan. The block never does this, because the first item comes at least five cycles after the job enters, but no top-level test or proof checks it (3.3).
-- `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed. `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
-- The sequencer proofs with context resets and the detector's drop strobe take up to an hour each, so they run outside CI (`make formal-resets`), where the queue-depth-3 pair is not finished, and the CI proofs run the same harness with resets off. That harness has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
-- `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves. `seq_rpt_reset_abort_d2` proves that neither fires to depth 24, and the two cover points are excluded from `make coverage` (9).
-- The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44, and the order proof reaches only the first commit. The sequencer and writer proofs run with one context (9, 11.3).
+- A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which the block never does because the first item comes at least five cycles after the job enters, but no top-level test or proof checks it (3.3).
+- `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed, and `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
+- The sequencer proofs with context resets and the detector's drop strobe take up to an hour each, so they run outside CI (`make formal-resets`), where the queue-depth-3 pair is not finished, and the CI proofs run the same harness with resets off, which has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
+- `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves, so their two cover points are excluded from `make coverage` and `seq_rpt_reset_abort_d2` proves to depth 24 that neither fires (9, 11.3).
+- The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44 and the order proof reaches only the first commit, because deeper runs had not finished after 20 minutes, and the proofs through the sequencer and the writer run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
-- `make gls-reset` needs about 8.7 GB in the Icarus elaboration, so it is run alone or where 9 GB are free (11.7).
+- `make gls-reset` needs about 9.3 GB in the Icarus elaboration, so it is run alone or where 10 GB are free (11.7).
 - The `lnt_ifft` delay lines hold 1,788 words per lane instead of 1,024, because each output beat carries four adjacent bins (11.8).
 - The correlation of the budget case takes 24,602 cycles against 24,600 planned, which the margin of the latency targets absorbs (11.8).
 - With fewer streams than the build the covariance time scales with the stream count, because the accumulator uses half of its lanes per vector pair (11.8).
 - Skipped roots at the end of a restricted root list delay the buffer release by up to 274 cycles each, because the half is freed only when the walk ends (11.8).
-- `lnt_prach_top` has about 850 lines, past the split limit, because it is mostly unit instances, and the other splits were checked for equivalence outside the targets with no script or log kept (11.8).
+- `lnt_prach_top` (about 900 lines, mostly unit instances) and `lnt_desc_q`, `lnt_seq`, `lnt_det`, `lnt_ingress` and `lnt_regs` (610 to 780 lines, grown by the cell contexts and the repairs) are past the split limit of 600 lines, and the splits made were checked for equivalence outside the targets with no script or log kept (11.8).
 - The preamble-free source is blind to foreign-root preambles and interior-only interference, because it sees only the edge subcarriers (11.9).
 - The restricted sets cost detection at small offsets with few streams, lose users beyond about 1.25 (type A) and 2.25 (type B) spacings and need a THRESHOLD per set and shape, because the combined metric sums 3 or 5 bins (11.9).
 - Exact ties of the restricted scan are reached only by crafted profiles and ten crafted occasions, whose stimulus is refused unless the bit-accurate model reports every planned kind of tie (11.9).
 - The retry window of `top_retry_overlap_*` is taken from the model's phase times rather than observed in the design, and 9 of 17 offsets fall inside it (11.10).
 - `top_power_*` reads the domain enables inside the design, because they are not visible at the ports (11.10).
-- The expected values of `ingress_*` and of the push checks of `regs_*` are not independent of the RTL, because they were written with it, so the top-level tests check the same rules against the bit-accurate model (11.10).
+- The expected values of `ingress_*` and of the push checks of `desc_q_*` are not independent of the RTL, because they were written with it, so the top-level tests check the same rules against the bit-accurate model (11.10).
 - The draw over the lines changed after commit f3c227c gave 8 rows instead of 10, because those lines held no further datapath candidate, and rows m114 and m115 are caught by assertions inside the mutated module rather than by a check against the model (10.1).
 - Rows m038 to m046 and m051 to m056 of the mutant table were placed by hand, because the draw script could not then restrict a draw to given lines, and m046 is waived as equivalent (10.1).
 - The restricted occasions of the detection set stand at positions drawn by a generator of their own, so unrestricted occasions also follow restricted ones (4.3).
