@@ -507,9 +507,19 @@ plan stayed on the plan channel and the next unrestricted occasion never
 started. The plan store now keeps the entry of a killed accumulating job
 beside that of the abort target. A plan item of a reused entry that arrived
 in the very cycle in which its job is pushed would be dropped by that rule.
-This cannot happen in the block, because the job enters before the
-correlator starts and its first item comes at least five cycles later, but
-no test or proof checks it at the top level.
+This does not happen in the block. A job that finds room in the queue enters
+before the first item of its plan, and a job that waits at a full queue enters
+only after a newer job has taken the slot of the killed job, which forgets the
+kept entry. The assertion ``PushedItemNotDropped_A`` of ``lnt_det_plan`` fails
+if an item of an entering job meets a kept entry while no job accumulates. On
+a scratch detector scenario, which reuses the entry of a restricted job
+aborted in its second root and offers the first item with the job, it fails
+in the cycle of the push, one cycle before ``ZoneCount_A`` fails on the zone
+item that follows the dropped root item. The scenario is not kept, because
+the block cannot produce it. In the detector tests an item comes in the push
+cycle of its job 70 times, 18 of them while the entry of another killed job
+is kept. In the smoke, abort and context-reset tests of the small build it
+never does, and no proof covers the case.
 
 The detector test ``det_rs_plan_full_queue`` holds the report of an ordinary
 job while the job behind it is killed. In the three episodes that job is a

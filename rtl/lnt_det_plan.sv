@@ -281,6 +281,17 @@ module lnt_det_plan
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic kept_item;
+  logic pushed_item;
+
+  // Item of a kept killed entry, and item of a job entering in this cycle
+  assign kept_item = (drop_valid_q && (plan_item_i.entry == drop_entry_q)) ||
+      (acc_drop_valid_q && (plan_item_i.entry == acc_drop_entry_q));
+  assign pushed_item = plan_valid_i && push_i && !push_aborted_i &&
+      (plan_item_i.entry == push_entry_i);
+`endif
+
   `LNT_ASSERT_KNOWN(PlanValidKnown_A, plan_valid_i)
   // The correlator may withdraw an item when its occasion is flushed
   `LNT_ASSERT(PlanStable_A, plan_valid_i && !plan_ready_o |=> !plan_valid_i || $stable(plan_item_i))
@@ -297,6 +308,11 @@ module lnt_det_plan
   `LNT_ASSERT(KilledRestDropped_A,
               acc_killed && plan_valid_i && entry_match |=> leftover_q && leftover_entry_q == $past
               (acc_entry_i))
+  // An item of a job that enters while no job accumulates is dropped if its
+  // entry is still kept. A job that finds room enters before its first item,
+  // and one that waits at a full queue enters after a newer job has taken the
+  // slot of the killed job, which forgets the entry.
+  `LNT_ASSERT(PushedItemNotDropped_A, pushed_item |-> flush_i || acc_valid_i || !kept_item)
   `LNT_COVER(PlanHeldBack_C, plan_valid_i && open && entry_match && !room)
   `LNT_COVER(PlanLeftoverDropped_C, plan_valid_i && drop_ready)
   `LNT_COVER(LeftoverAfterFlush_C, plan_valid_i && leftover && acc_valid_i && !acc_restricted_i)

@@ -162,7 +162,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool (3.7 of `doc/design.rst`).
 - `top_reset_missing_*` fail (known failures): a first beat right after a packet dropped at its only beat is judged four cycles after it is accepted, so a context reset in those cycles counts it as a discard, and section 2.3 of the interface states no such wait (3.3).
-- A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan. The block never does this, because the first item comes at least five cycles after the job enters, but no top-level test or proof checks it (3.3).
+- A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan. The block never does this, and `PushedItemNotDropped_A` of `lnt_det_plan` fails if it does, but no proof covers it, and the smoke, abort and context-reset tests of the small build never present an item in the push cycle of its job (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed. `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
 - The sequencer proofs with context resets and the detector's drop strobe take up to an hour each, so they run outside CI (`make formal-resets`), where the queue-depth-3 pair is not finished, and the CI proofs run the same harness with resets off. That harness has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
 - `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves. `seq_rpt_reset_abort_d2` proves that neither fires to depth 24, and the two cover points are excluded from `make coverage` (9).
