@@ -511,7 +511,7 @@ plan stayed on the plan channel and the next unrestricted occasion never
 started. The plan store now keeps the entry of a killed accumulating job
 beside that of the abort target. A plan item of a reused entry that arrived
 in the very cycle in which its job is pushed would be dropped by that rule.
-This does not happen in the block. A job that finds room in the queue enters
+By reasoning this does not happen in the block. A job that finds room in the queue enters
 before the first item of its plan, and a job that waits at a full queue enters
 only after a newer job has taken the slot of the killed job, which forgets the
 kept entry. The assertion ``PushedItemNotDropped_A`` of ``lnt_det_plan`` fails
