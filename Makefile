@@ -772,7 +772,7 @@ FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_ALL    := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 # The sequencer proofs with context resets and the detector's drop strobe
-# take up to an hour each, so make formal-resets runs them outside CI, and
+# take up to an hour each at queue depth 2 and longer at depth 3, so make formal-resets runs them outside CI, and
 # make formal runs the same harness with resets off
 FORMAL_RESETS := $(filter seq_rpt_reset_%,$(FORMAL_ALL))
 FORMAL_PROOFS := $(filter-out $(FORMAL_RESETS),$(FORMAL_ALL))

@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 24
-timeout 2700
+timeout 10800
 
 [engines]
 smtbmc bitwuzla

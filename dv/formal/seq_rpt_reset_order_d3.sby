@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 29
-timeout 2700
+timeout 10800
 
 [engines]
 smtbmc bitwuzla
