@@ -165,11 +165,11 @@ class Builder:
 
     @staticmethod
     def build(test, entry):
-        testbench = test.args[0]
+        # The top module is the first file's unless the line names it
         sources = [a for a in test.args if not is_run_plusarg(a)]
-        command = (["verilator"] + VERILATOR_FLAGS
-                   + ["--top-module", Path(testbench).stem, "-Mdir", str(entry["directory"]),
-                      "-o", "sim"] + sources)
+        top = [] if "--top-module" in sources else ["--top-module", Path(sources[0]).stem]
+        command = (["verilator"] + VERILATOR_FLAGS + top
+                   + ["-Mdir", str(entry["directory"]), "-o", "sim"] + sources)
         status, _ = execute(command, entry["log"], BUILD_TIMEOUT)
         # No later test of this run builds the entry again
         if status == 0 and os.environ.get("LNT_PRUNE_RUN"):
