@@ -772,16 +772,19 @@ FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_ALL    := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 # The sequencer proofs with context resets and the detector's drop strobe
-# take up to an hour each at queue depth 2 and longer at depth 3, so make formal-resets runs them outside CI, and
-# make formal runs the same harness with resets off
+# take up to an hour each at queue depth 2 and longer at depth 3, so make
+# formal-resets runs them outside CI, and make formal runs the same harness
+# with resets off. Its queue-depth-3 pair takes 15 to 35 minutes each, which
+# two cores cannot fit beside the rest of CI, so make formal-deep runs it.
 FORMAL_RESETS := $(filter seq_rpt_reset_%,$(FORMAL_ALL))
-FORMAL_PROOFS := $(filter-out $(FORMAL_RESETS),$(FORMAL_ALL))
+FORMAL_DEEP   := seq_rpt_abort_d3 seq_rpt_order_d3
+FORMAL_PROOFS := $(filter-out $(FORMAL_RESETS) $(FORMAL_DEEP),$(FORMAL_ALL))
 
 # The longest proofs start first so that no job slot is left with one of them
 # at the end. Proofs not named here follow in name order.
-FORMAL_LONG   := rpt_order_wrap+rpt_commit_wrap+rpt_ring_wrap seq_rpt_order_d3 \
-                 rpt_order+rpt_commit+rpt_ring seq_rpt_abort_d3 rpt_ctx_reset seq_rpt_order_d2 \
-                 rpt_ctx_order rpt_ctx_progress rpt_progress seq_rpt_abort_d2 desc_q \
+FORMAL_LONG   := rpt_order_wrap+rpt_commit_wrap+rpt_ring_wrap rpt_ctx_progress \
+                 rpt_order+rpt_commit+rpt_ring rpt_ctx_reset seq_rpt_order_d2 \
+                 rpt_ctx_order rpt_progress seq_rpt_abort_d2 desc_q \
                  plan_chan_drain plan_chan_drop shift_plan_items plan_chan_owner
 FORMAL_ORDER  := $(filter $(FORMAL_PROOFS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 FORMAL_SIMS   := lnt_fifo lnt_occ_buf lnt_rpt lnt_rpt_ctx lnt_desc_q lnt_seq_rpt lnt_shift_plan \
@@ -808,10 +811,10 @@ FORMAL_SRC_lnt_plan_chan_drop := $(FORMAL_SRC_lnt_plan_chan) dv/formal/tb_fv_lnt
 # A harness simulated with another testbench names its own
 FORMAL_FV_lnt_plan_chan_drop := dv/formal/fv_lnt_plan_chan.sv
 
-FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_ORDER) $(FORMAL_RESETS))
+FORMAL_PROOF_TARGETS := $(addprefix formal-proof-,$(FORMAL_ORDER) $(FORMAL_RESETS) $(FORMAL_DEEP))
 FORMAL_SIM_TARGETS   := $(addprefix formal-sim-,$(FORMAL_SIMS))
 
-.PHONY: formal formal-resets $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS)
+.PHONY: formal formal-resets formal-deep $(FORMAL_PROOF_TARGETS) $(FORMAL_SIM_TARGETS)
 
 # ----------------------------------------------------------------------------
 # Proofs and harness simulations
@@ -832,13 +835,17 @@ formal: | $(FORMAL_DIR)
 	done | tee $(FORMAL_DIR)/summary.txt
 	@! grep -qv ': PASS \|: KNOWN_FAIL (' $(FORMAL_DIR)/summary.txt
 
-formal-resets: | $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-proof-,$(FORMAL_RESETS)) \
-	  > $(FORMAL_DIR)/resets.log 2>&1; true
-	@for run in $(FORMAL_RESETS); do \
+# Proof sets outside CI
+FORMAL_SET_resets := $(FORMAL_RESETS)
+FORMAL_SET_deep   := $(FORMAL_DEEP)
+
+formal-resets formal-deep: formal-%: | $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-proof-,$(FORMAL_SET_$*)) \
+	  > $(FORMAL_DIR)/$*.log 2>&1; true
+	@for run in $(FORMAL_SET_$*); do \
 	  cat $(FORMAL_DIR)/$$run.result 2>/dev/null || echo "formal $$run: FAIL (no result)"; \
-	done | tee $(FORMAL_DIR)/resets.txt
-	@! grep -qv ': PASS ' $(FORMAL_DIR)/resets.txt
+	done | tee $(FORMAL_DIR)/$*.txt
+	@! grep -qv ': PASS ' $(FORMAL_DIR)/$*.txt
 
 # A bounded proof states its depth, and a pdr or induction proof is unbounded
 $(FORMAL_PROOF_TARGETS): formal-proof-%: | $(FORMAL_DIR)
