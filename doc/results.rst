@@ -46,24 +46,33 @@ blocks laid out for ``lnt_det`` are not changed.
 2 Continuous Integration
 ========================
 
-``.ci/run`` ends with a table of the seconds of each target. On a clean clone
-of commit c97d16b (the logic of this release) with an empty HOME, ``.ci/run``
-passed in 74 min 3 s on eight cores with ``JOBS=3``, beside a layout, the
-gate-level runs, ``make detection`` and proofs: lint 15 s, elab 42 s, coverage
-2,134 s (330 tests, 2 of them known failures), mutants 694 s (92 rows) and
-formal 1,558 s. The commits after c97d16b change documents, the
-flip-flop counts of ``dv/tests/cases/power_ffs_<build>.txt`` (with which
-``top_power_ctx_*`` and ``top_power_beam_*`` pass), the build pruning and
-coverage merge of ``dv/run_tests.py`` and ``dv/unit/shared_build.py``, the
-table of ``.ci/run`` and the timing queries of the Makefile, which no whole
-``.ci/run`` has checked. On a clean
-clone of commit 8c0ec2f (the RTL of the repairs) it passed in 54 min 55 s
-with ``JOBS=4``. On a clean clone of commit ccad265
-(the release RTL) ``.ci/run`` passed in 43 min 56 s on eight cores (JOBS
-unset) with 213 min of user and 10 min of system CPU time, which suggests
-about 110 minutes on two cores, close to the 120-minute limit. No two-core run
-was made with the cell contexts. The earlier ``.ci/run`` of commit 113e062 with the cell
-contexts passed in 33 min 9 s (formal 1,011 s). At commit 0f99ac3, before the contexts, ``.ci/run``
+``.ci/run`` ends with a table of the wall and processor seconds of each
+target and the disk left. On a clean clone of commit d549e56 with an empty
+HOME, pinned to two cores (``taskset -c 0,1``, so ``nproc`` and ``JOBS`` are
+2), ``.ci/run`` passed in 101 min 59 s: lint 15 s, elab 44 s, coverage 2,609 s
+(331 tests, 3 of them known failures), mutants 1,756 s (92 rows) and formal
+1,695 s, 11,849 processor seconds in all, with 1.4 GB left in ``build/``.
+Since then ``make formal`` leaves out ``seq_rpt_abort_d3`` and
+``seq_rpt_order_d3`` (``make formal-deep``), and on commit 9dfb086 it passed
+in 1,094 s on two cores beside other jobs, so the whole run takes about
+92 minutes on two cores. The later commits change documents only.
+
+The ``.ci/run`` of commit 2934917 failed on a full disk. Its coverage
+regression kept about 13 GB, because each Verilator build keeps about 200 MB
+of precompiled headers and objects and the reset sweeps wrote one coverage
+file per simulation. The regression now deletes everything but the
+executable of each build once it is built (``--keep-builds`` keeps it), merges
+the coverage files of each test, and builds the unit tests of one
+configuration once. On four cores beside other jobs with eight jobs, the run of
+commit 5bdb906 passed its mutants and formal targets, but six ingress tests
+hit their 600 s limit while building under about three times that load, and
+it took 12,794 processor seconds.
+
+On a clean clone of commit c97d16b ``.ci/run`` passed in 74 min 3 s on eight
+cores with ``JOBS=3``, beside a layout and other jobs. On a clean clone of
+commit ccad265 (the release RTL) it passed in 43 min 56 s on eight cores (JOBS
+unset) with 213 min of user and 10 min of system CPU time.
+At commit 0f99ac3, before the contexts, ``.ci/run``
 passed in 19 min 13 s on eight cores on an otherwise idle machine. The time of
 each target of that run is given in the following table.
 
@@ -1803,14 +1812,16 @@ section 11.3.
        it is quiet within 8 cycles of the response of its last open burst
      - abc bmc3
      - bounded, depth 24
-   * - ``seq_rpt_order_d2``, ``seq_rpt_order_d3``
+   * - ``seq_rpt_order_d2``, ``seq_rpt_order_d3`` (outside CI, ``make
+       formal-deep``)
      - Through ``lnt_seq`` and ``lnt_rpt`` with one context at queue depth 2
        and 3, every write attempt starts with the header of the oldest queued
        descriptor, and every commit names the entry of that descriptor, with
        aborts, dropped occasions, bus errors and resumes
      - smtbmc (Bitwuzla)
      - bounded, depth 29
-   * - ``seq_rpt_abort_d2``, ``seq_rpt_abort_d3``
+   * - ``seq_rpt_abort_d2``, ``seq_rpt_abort_d3`` (outside CI, ``make
+       formal-deep``)
      - Through ``lnt_seq`` and ``lnt_rpt`` with one context, a report says
        ABORTED exactly when an abort hit its descriptor, and ABORT_MISS is
        raised exactly for the aborts that miss
@@ -1825,12 +1836,12 @@ section 11.3.
        no descriptor pushed after a reset is silenced, and the held and
        next-to-leave views of ``lnt_seq`` follow the detector queue
      - smtbmc (Bitwuzla)
-     - bounded, depth 24 (queue depth 2), queue depth 3 reached step 20 only
+     - bounded, depth 24
    * - ``seq_rpt_reset_order_d2``, ``seq_rpt_reset_order_d3``, outside CI
        (``make formal-resets``)
      - The properties of ``seq_rpt_order_*`` with context resets and drops
      - smtbmc (Bitwuzla)
-     - bounded, depth 29 (queue depth 2), queue depth 3 not run
+     - bounded, depth 29
    * - ``shift_plan_items``
      - Plan item protocol of ``lnt_shift_plan``: tag and order of the items, no
        gap from the last root plan to the PLAN_END, stalled item held, flush
@@ -2359,9 +2370,14 @@ Proof                 Alone  ``make formal``  Resets off    With resets
 ``seq_rpt_abort_d3``  234 s  368 s            607 s         stopped after 1,900 s
 ====================  =====  ===============  ============  ======================
 
-``seq_rpt_reset_abort_d3`` had checked steps 0 to 20 without a failure when
-it was stopped in step 21 of 24, and ``seq_rpt_reset_order_d3`` was not run,
-so ``make formal-resets`` has not passed whole. A cover run of the abort
+With a timeout of three hours, ``make formal-resets`` passed whole on
+commit 2fbcb26 (whose logic is that of this release): ``seq_rpt_reset_abort_d3``
+in 6,797 s and ``seq_rpt_reset_order_d3`` in 3,696 s, run side by side on two
+cores beside other jobs. Within 2,700 s they had reached steps 21 and 27 only.
+``make formal-deep`` runs ``seq_rpt_abort_d3`` and ``seq_rpt_order_d3``
+outside CI, because two cores cannot fit them beside the rest of CI. They
+passed in 367 s and 634 s within the two-core ``.ci/run`` of commit d549e56,
+before they left ``make formal``. A cover run of the abort
 harness with resets at queue depth 2 (run by hand) reached a drop at step 7
 and a drop of a retired entry after its reset had ended at step 8.
 
@@ -2688,9 +2704,8 @@ The following checks were not run on the logic of this release (commit
   no unit was laid out at the size of the large build, and no layout of the
   linked design exists, so hold between units is judged only with estimated
   clock latencies (``make hold-units``, section 11.2), where it misses.
-- ``make formal-resets`` has not passed whole. ``seq_rpt_reset_abort_d3`` was
-  stopped in step 21 of 24 and ``seq_rpt_reset_order_d3`` was not run
-  (section 9).
+- ``make formal-resets`` and ``make formal-deep`` run outside CI. Their last
+  passes are on commits 2fbcb26 and d549e56 (section 9).
 - ``make gain``, ``make doppler`` and ``make beam`` use the float model only
   and were not run again. ``make doppler`` was run again for its interferer
   part only, with 100 occasions per cell.

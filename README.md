@@ -76,7 +76,7 @@ The CI targets are described in the following table.
 | `make elab` | Reads both builds into Yosys and fails on a latch outside the clock gate, a combinational loop, or a net that `check -assert` reports as undriven or multiply driven. A variable that is never assigned gets a constant x driver from `read_slang`, so it is caught by the UNDRIVEN warning of `make lint` instead. |
 | `make coverage` | `make test COVERAGE=1`: every test of `dv/tests.list` with random initial state, assertions on, and line and cover-point coverage, so CI runs every test once. It prints the test table and the coverage of every RTL file, and fails on a failed test, a file below 90% of lines or branches, or an unhit cover point. |
 | `make mutants` | Runs every row of `dv/mutants/mutants.tsv` against its catching test on a copy of the tree. A row whose test is `eqy` is proved equal to the RTL by eqy instead. |
-| `make formal` | Runs the SymbiYosys proofs of `dv/formal/` except `seq_rpt_reset_*` and simulates their properties at full size. |
+| `make formal` | Runs the SymbiYosys proofs of `dv/formal/` except `seq_rpt_reset_*`, `seq_rpt_abort_d3` and `seq_rpt_order_d3`, and simulates their properties at full size. |
 
 The targets outside CI are listed in the following table.
 
@@ -95,6 +95,7 @@ The targets outside CI are listed in the following table.
 | `make hold-units` | Hold between units on the netlist of `make synth-small`, with clock latencies estimated from the unit layouts. |
 | `make gls` | `gls-smoke` and `gls-reset` on the netlist of `make synth-small`. |
 | `make formal-resets` | The sequencer proofs with context resets and drops. |
+| `make formal-deep` | The sequencer proofs at queue depth 3 without resets. |
 | `make power-ffs` | Count of the flip-flops behind each clock enable. |
 
 Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with Yices
@@ -123,10 +124,10 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit c9d21e0, the current logic (428 s on 2 jobs beside CI), the same figures as on commits bd1a18d, 6d5b7d8 and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.68% / 98.90% (95.19% / 97.60% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 27a81ab (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 330 tests (2 known failures), 164 of 164 cover points (2 excluded with reasons) | commit c97d16b (CI run) | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 92 rows run: 89 killed, 1 proved equivalent by eqy, 2 waived | commit c97d16b (CI run) | `make mutants` |
-| Formal proofs | | 18 proofs, 4 unbounded and 14 bounded at depths 16 to 48, and 9 simulations of their properties, all passing | commit c97d16b (CI run) | `make formal` |
-| CI time | | 74 min 3 s on eight cores with `JOBS=3` beside layouts and other jobs (coverage 2,134 s, mutants 694 s, formal 1,558 s); 43 min 56 s and 223 min of CPU time on the release RTL, about 110 min estimated on two cores | commit c97d16b, commit ccad265 | `.ci/run` |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 331 tests (3 known failures), 164 of 164 cover points (2 excluded with reasons) | commit d549e56 (two-core CI run) | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 92 rows run: 89 killed, 1 proved equivalent by eqy, 2 waived | commit d549e56 (two-core CI run) | `make mutants` |
+| Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI the queue-depth-3 pair passes with resets off (367 s, 634 s) and on (6,797 s, 3,696 s), and the depth-2 pair with resets on | commit 9dfb086 (two cores), d549e56 and 2fbcb26 | `make formal`, `make formal-deep`, `make formal-resets` |
+| CI time | well inside 120 min | 102 min on two cores (coverage 2,609 s, mutants 1,756 s, formal 1,695 s with the queue-depth-3 pair, 11,849 CPU seconds, 1.4 GB in `build/`); `make formal` without that pair 1,094 s on two cores, so about 92 min in all | commit d549e56, commit 9dfb086 for `make formal` | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00 (the current logic) | `make synth-large` |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3 (the current logic) and six (smoke) or seven (reset) earlier commits | `make gls` |
@@ -142,7 +143,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `.ci/run` took 74 min 3 s on eight cores with `JOBS=3` beside layouts and other jobs, and on the release RTL 223 min of CPU time, which suggests about 110 min on two cores, close to the 120-minute limit, because the collision and exact-cycle tests replay whole top-level runs. The suite has grown since, the CPU time of the last run was not measured, and no two-core run was made with the contexts (2).
+- `.ci/run` takes about 92 min on two cores (measured as 102 min with the queue-depth-3 proofs, which now run outside CI), inside the 120-minute limit but not well inside it, because the collision and exact-cycle tests replay whole top-level runs and every mutant row builds its test again (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout, because the kernel stopped their detailed routing for memory beside other jobs, at about 17 GB for `lnt_occ_buf` on the scripted macro floorplan that removes its 1,663 hold buffers (11.2).
 - `lnt_occ_buf`, `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
@@ -164,7 +165,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `top_reset_missing_*` fail (known failures): a first beat right after a packet dropped at its only beat is judged four cycles after it is accepted, so a context reset in those cycles counts it as a discard, and section 2.3 of the interface states no such wait (3.3).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed, and `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
-- The sequencer proofs with context resets and the detector's drop strobe take up to an hour each, so they run outside CI (`make formal-resets`), where the queue-depth-3 pair is not finished, and the CI proofs run the same harness with resets off, which has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
+- The sequencer proofs with context resets and the detector's drop strobe take up to two hours each, so they run outside CI (`make formal-resets`) with the queue-depth-3 proofs without resets (`make formal-deep`), and the CI proofs run the depth-2 harness with resets off, which has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
 - `lnt_seq_job` keeps its release of held jobs by stamp order and by an idle detector, which the block no longer needs because `lnt_det` strobes every job that leaves, so their two cover points are excluded from `make coverage` and `seq_rpt_reset_abort_d2` proves to depth 24 that neither fires (9, 11.3).
 - The proofs of the report writer with two contexts are bounded at depths 20, 24 and 44 and the order proof reaches only the first commit, because deeper runs had not finished after 20 minutes, and the proofs through the sequencer and the writer run with one context (9, 11.3).
 - `make gls-smoke` uses project models of two flip-flop cells, because Verilator builds the platform primitive as a blocking assignment that races behind a clock gate (11.7).
