@@ -148,7 +148,11 @@ takes whichever half is free and holds TREADY low while neither is.
 Every stream beat enters a two-entry input register (a beat register and a
 skid register) before the tag is decided, so TREADY comes from a flop (ANDed
 with ``rst_ni`` at the port) and never follows TUSER or TVALID of the same
-cycle, and a matched packet still streams at one beat per cycle.
+cycle, and a matched packet still streams at one beat per cycle. The beat
+after TLAST is refused until the beat with TLAST has left the input register.
+This only costs cycles behind a packet of one beat, whose beat is judged while
+the packet control is still idle, and it keeps a first beat after TLAST from
+waiting behind an earlier beat to be judged.
 
 The configuration of an occasion is sampled when its descriptor is pushed and
 travels with it through every unit. A unit takes its copy at its start, so the

@@ -225,11 +225,12 @@ packet starts. TREADY is driven by a flop, ANDed only with ``rst_ni``, and
 never depends on TVALID or TUSER of the same cycle. Every beat is first taken
 into an input register and its tag is decided there, so a packet streams at
 one beat per cycle. The beat after TLAST is not accepted (TREADY is low)
-while no half is free or while the previous packet is being closed. A first
-beat that follows a tag change without TLAST is accepted and waits in the input
-register instead, and TREADY falls once one more beat has been taken behind
-it. TREADY is low while the ingress is gated, and a beat offered then is
-accepted within three cycles of TVALID rising.
+while the beat with TLAST is in the input register, while no half is free or
+while the previous packet is being closed. A first beat that follows a tag
+change without TLAST is accepted and waits in the input register instead, and
+TREADY falls once one more beat has been taken behind it. TREADY is low while
+the ingress is gated, and a beat offered then is accepted within three cycles
+of TVALID rising.
 
 A half is released when the correlator has made its last read of the
 occasion, so the next packet can be stored while the previous occasion is

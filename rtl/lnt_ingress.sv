@@ -749,6 +749,9 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT(FirstBeatNeedsHalf_A, s_axis_tready_o && port_first_q |-> $past(half_avail))
+  `LNT_ASSERT(FirstBeatJudgedAtOnce_A,
+              accept && port_first_q
+              |=> abort_valid || start_pkt || (|discard_d) || discard_unknown_d)
   `LNT_ASSERT(
       StrobesWhileActive_A,
       data_adv_d || claim_d || (|discard_d) || discard_unknown_d || handover_d || release_d |-> active_o)
@@ -774,6 +777,7 @@ module lnt_ingress
   `LNT_COVER(MissingData_C, start_pkt && (skip != '0))
   `LNT_COVER(AbortWhileOpen_C, abort_valid && (state_q == StOpen) && good_q)
   `LNT_COVER(TimeoutOneCycle_C, timeout_hit && (timeout_q == TimeoutW'(1)))
+  `LNT_COVER(FirstBeatBehindOneBeat_C, resolve && beat_last_q && s_axis_tvalid_i)
   `LNT_COVER(
       LongOneStream_C,
       start_pkt && (entry_cfg_i[match_idx].lra == LRA_839) && (entry_cfg_i[match_idx].streams_log2 == '0))

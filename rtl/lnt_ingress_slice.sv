@@ -123,6 +123,11 @@ module lnt_ingress_slice
   // still being closed, so that the packet streams without a gap once its
   // first beat is in. The first beat after a tag change cannot be told apart
   // before it is registered and waits in the slice instead.
+  //
+  // The beat with TLAST of a one-beat packet is judged in the input register
+  // while the packet control still looks idle, so the next first beat is
+  // also refused until that beat has left. A first beat after TLAST is then
+  // always judged in the cycle after it is accepted.
   always_comb begin
     port_first_d = port_first_q;
     if (accept) begin
@@ -150,7 +155,7 @@ module lnt_ingress_slice
   end
 
   assign ready_d = (active_i || s_axis_tvalid_i) && !skid_valid_d
-                   && !(port_first_d && !first_ready_i) && !(pace && accept);
+                   && !(port_first_d && (beat_valid_d || !first_ready_i)) && !(pace && accept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +179,7 @@ module lnt_ingress_slice
   `LNT_ASSERT(SkidBehindHead_A, skid_valid_q |-> beat_valid_q)
   `LNT_ASSERT(NoAcceptWhenFull_A, skid_valid_q |-> !s_axis_tready_o)
   `LNT_ASSERT(PopOnlyValid_A, pop_i |-> beat_valid_q)
+  `LNT_ASSERT(FirstBeatIntoEmpty_A, accept && port_first_q |-> !beat_valid_q)
   `LNT_ASSERT(BeamPaced_A, pace && accept |=> !s_axis_tready_o)
   `LNT_COVER(SkidUsed_C, skid_valid_q && pop_i)
 

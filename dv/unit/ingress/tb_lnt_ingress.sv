@@ -1766,6 +1766,87 @@ module tb_lnt_ingress
     end
   endtask
 
+  // The first beat of context 0 right behind a one-beat packet of the
+  // context, with a context reset that the pool shows from the second cycle
+  // after the access phase of CMD.RESET. The one beat is dropped for TLAST
+  // inside a row or discarded for its tag. A first beat after TLAST is
+  // judged in the cycle after it is accepted, so it is discarded and counted
+  // only with the access phase before its acceptance (specification 5.6).
+  task automatic first_beat_reset(bit unknown_tag, int offset);
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    int next_entry;
+    int base0;
+    int base1;
+    int base_unknown;
+    int counted;
+    bit discarded;
+    string label;
+    label = $sformatf("reset access phase %0d cycles from the first beat behind a one-beat drop",
+                      offset);
+    if (unknown_tag) label = {label, " for the tag"};
+    base0 = discards_ctx[0];
+    base1 = discards_ctx[1];
+    base_unknown = discards_unknown;
+    counted = 0;
+
+    if (unknown_tag) begin
+      one_beat_packet(beats, 8'h7f, 0, 0, 0);
+      send_raw(beats);
+      counted++;
+    end else begin
+      push_desc(8'h70, LRA_139, 2, 0, 1, 400);
+      cfg = cfg_of(8'h70, LRA_139, 2, 0, 1, 400);
+      one_beat_packet(beats, 8'h70, 0, 0, 0);
+      send_matched(cfg, beats, ST_OK);
+    end
+    push_desc(8'h71, LRA_139, 2, 0, 1, 400);
+    next_entry = entry_of(0, 8'h71);
+    cfg = cfg_of(8'h71, LRA_139, 2, 0, 1, 400);
+    beats.delete();
+    make_packet(beats, cfg);
+    ignore_writes = 1;
+    send_raw(beats);
+
+    // Accepted in cycle t and judged in t + 1, reset seen from t + offset + 2
+    do @(posedge clk); while (!(tvalid && tready && tuser.tag == 8'h71));
+    repeat (offset + 1) @(posedge clk);
+    @(negedge clk);
+    discarded = (1 >= offset + 2);
+    ctx_resetting[0] = 1'b1;
+    // An advance already on its way to the pool wins
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (live[e] && entry_cfg[e].ctx == context_t'(0)
+          && !(data_adv && data_adv_entry == entry_t'(e))) begin
+        waiting[e] = 1'b0;
+      end
+    end
+    if (discarded) begin
+      counted++;
+    end else begin
+      aborted[next_entry] = 1'b1;
+      expect_only(8'h71, ST_ABORTED);
+    end
+
+    wait (stream_q.size() == 0);
+    repeat (20) @(posedge clk);
+    ctx_resetting[0] = 1'b0;
+    if (discarded) live[next_entry] = 1'b0;
+    check_discards(label, base0 + counted, base1, base_unknown);
+    expect_discards += counted;
+    drain(label);
+    ignore_writes = 0;
+    write_q.delete();
+  endtask
+
+  task automatic scenario_first_beat_reset();
+    for (int unknown_tag = 0; unknown_tag < 2; unknown_tag++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        first_beat_reset(unknown_tag != 0, offset);
+      end
+    end
+  endtask
+
   task automatic scenario_reset();
     occ_cfg_t cfg;
     beat_t beats[$];
@@ -1847,6 +1928,13 @@ module tb_lnt_ingress
     if ($test$plusargs("timeout_gaps")) begin
       gap_percent = 0;
       scenario_timeout_gaps();
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
+    if ($test$plusargs("first_beat_reset")) begin
+      gap_percent = 0;
+      scenario_first_beat_reset();
       $display("PASS %s", test_name);
       $finish;
     end
