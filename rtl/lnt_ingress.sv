@@ -133,8 +133,9 @@ module lnt_ingress
   logic good_d, good_q;
   logic truncate_d, truncate_q;
   logic [TimeoutW-1:0] timer_d, timer_q;
-  logic timeout_due_d, timeout_due_q;
+  logic [TimeoutW-1:0] lead_d, lead_q;
   logic gap_cycle;
+  logic skid_load;
   occ_status_e status_d, status_q;
   logic pend_d, pend_q;
   logic                  beam_q;
@@ -306,14 +307,37 @@ module lnt_ingress
   // Packet control
   // --------------------------------------------------------------------------
 
-  // Only the cycles in which the source could have sent a beat are counted,
-  // because in beam mode TREADY is low in every other cycle. The timeout is
-  // acted on a cycle later, when the last beat before the gap has reached
-  // the first stage and is checked ahead of it.
-  assign gap_cycle = good_q && s_axis_tready_o && !s_axis_tvalid_i;
-  assign timeout_due_d = (state_q == StOpen) && gap_cycle && (timeout_q != '0)
-                         && (timer_q + TimeoutW'(1) >= timeout_q);
-  assign timeout_hit = timeout_due_q && (state_q == StOpen) && good_q;
+  // Gap timer. Only the cycles in which the source could have sent a beat
+  // are counted, because in beam mode TREADY is low in every other cycle.
+  // The count runs at the port from the acceptance of a first beat, while
+  // that beat still waits to be judged, and restarts at every accepted beat.
+  assign gap_cycle = s_axis_tready_o && !s_axis_tvalid_i && !port_first_q;
+
+  // A gap that ends before the packet starts is kept for it. That is the gap
+  // ended by a beat taken into the skid register behind the waiting first
+  // beat, or by a beat accepted in the start cycle.
+  assign skid_load = accept && beat_valid_q && !pop;
+
+  always_comb begin
+    timer_d = timer_q;
+    lead_d  = lead_q;
+    if (accept) begin
+      timer_d = '0;
+    end else if (gap_cycle && (timer_q != '1)) begin
+      timer_d = timer_q + TimeoutW'(1);
+    end
+    if (start_pkt && !skid_valid_q) begin
+      lead_d = accept ? timer_q : '0;
+    end else if (skid_load) begin
+      lead_d = timer_q;
+    end
+  end
+
+  // The timeout is acted on a cycle after the count reaches TIMEOUT, when
+  // the last beat before the gap has reached the first stage and is checked
+  // ahead of it
+  assign timeout_hit = (state_q == StOpen) && good_q && (timeout_q != '0)
+                       && ((timer_q >= timeout_q) || (lead_q >= timeout_q));
   assign abort_hit = ((state_q == StOpen) || (state_q == StClose)) && good_q
                      && aborted_i[pkt_idx_q];
 
@@ -350,7 +374,6 @@ module lnt_ingress
     ctx_d             = ctx_q;
     good_d            = good_q;
     truncate_d        = truncate_q;
-    timer_d           = timer_q;
     status_d          = status_q;
     pend_d            = pend_q;
     wait_d            = wait_q;
@@ -390,7 +413,6 @@ module lnt_ingress
             ctx_d      = beat_user_q.ctx;
             good_d     = 1'b1;
             truncate_d = 1'b0;
-            timer_d    = '0;
             status_d   = ST_OK;
             state_d    = beat_last_q ? StClose : StOpen;
           end
@@ -403,11 +425,6 @@ module lnt_ingress
           state_d    = StClose;
         end else if (pop && beat_last_q) begin
           state_d = StClose;
-        end
-        if (accept) begin
-          timer_d = '0;
-        end else if (gap_cycle) begin
-          timer_d = timer_q + TimeoutW'(1);
         end
       end
 
@@ -476,7 +493,7 @@ module lnt_ingress
       good_q         <= 1'b0;
       truncate_q     <= 1'b0;
       timer_q        <= '0;
-      timeout_due_q  <= 1'b0;
+      lead_q         <= '0;
       status_q       <= ST_OK;
       pend_q         <= 1'b0;
       wait_q         <= 1'b0;
@@ -498,7 +515,7 @@ module lnt_ingress
       good_q        <= good_d;
       truncate_q    <= truncate_d;
       timer_q       <= timer_d;
-      timeout_due_q <= timeout_due_d;
+      lead_q        <= lead_d;
       status_q      <= status_d;
       pend_q        <= pend_d;
       wait_q        <= wait_d;
@@ -752,6 +769,9 @@ module lnt_ingress
   `LNT_ASSERT(FirstBeatJudgedAtOnce_A,
               accept && port_first_q
               |=> abort_valid || start_pkt || (|discard_d) || discard_unknown_d)
+  `LNT_ASSERT(GapCounted_A,
+              s_axis_tready_o && !s_axis_tvalid_i && !port_first_q && (timer_q != '1)
+              |=> timer_q == $past(timer_q) + TimeoutW'(1))
   `LNT_ASSERT(
       StrobesWhileActive_A,
       data_adv_d || claim_d || (|discard_d) || discard_unknown_d || handover_d || release_d |-> active_o)
@@ -777,6 +797,8 @@ module lnt_ingress
   `LNT_COVER(MissingData_C, start_pkt && (skip != '0))
   `LNT_COVER(AbortWhileOpen_C, abort_valid && (state_q == StOpen) && good_q)
   `LNT_COVER(TimeoutOneCycle_C, timeout_hit && (timeout_q == TimeoutW'(1)))
+  `LNT_COVER(TimeoutAfterFirstBeat_C, timeout_hit && $past(start_pkt))
+  `LNT_COVER(TimeoutBeforeStart_C, timeout_hit && (timer_q < timeout_q))
   `LNT_COVER(FirstBeatBehindOneBeat_C, resolve && beat_last_q && s_axis_tvalid_i)
   `LNT_COVER(
       LongOneStream_C,

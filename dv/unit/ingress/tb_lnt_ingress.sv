@@ -1585,6 +1585,59 @@ module tb_lnt_ingress
     end
   endtask
 
+  // One stream and one symbol of LRA 139 with TVALID low for gap cycles
+  // ahead of beat place. With a gap of TIMEOUT cycles the occasion is
+  // dropped at the last beat before the gap, and the rest of the packet is
+  // discarded without a count.
+  task automatic gap_packet(logic [TagW-1:0] tag, int limit, int place, int gap);
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    beat_t rest[$];
+    cfg = cfg_of(tag, LRA_139, 2, 0, 1, limit);
+    push_desc(tag, LRA_139, 2, 0, 1, limit);
+    make_packet(beats, cfg);
+    beats[place].gap = gap;
+    if (gap < limit) begin
+      send_matched(cfg, beats, ST_OK);
+    end else begin
+      for (int b = place; b < beats.size(); b++) rest.push_back(beats[b]);
+      beats = beats[0:place-1];
+      send_matched(cfg, beats, ST_TIMEOUT);
+      send_raw(rest);
+    end
+  endtask
+
+  // TIMEOUT N against gaps of N - 1 and N cycles right after the first beat,
+  // ahead of the last beat, and right after a first beat that follows a
+  // packet without TLAST. A packet is open from the acceptance of its first
+  // beat.
+  task automatic scenario_timeout_first_beat();
+    int timeouts[5] = '{1, 2, 3, 16, 1000};
+    int places[2] = '{1, 35};
+    occ_cfg_t cfg;
+    beat_t beats[$];
+    foreach (timeouts[i]) begin
+      int limit = timeouts[i];
+      for (int gap = limit - 1; gap <= limit; gap++) begin
+        if (gap == 0) continue;
+        foreach (places[p]) begin
+          gap_packet(8'h48, limit, places[p], gap);
+          drain($sformatf("TIMEOUT %0d, gap %0d ahead of beat %0d", limit, gap, places[p]));
+        end
+
+        // Behind a packet that lost its TLAST
+        cfg = cfg_of(8'h4a, LRA_139, 2, 0, 1, 400);
+        push_desc(8'h4a, LRA_139, 2, 0, 1, 400);
+        beats.delete();
+        make_packet(beats, cfg);
+        beats = beats[0:19];
+        send_matched(cfg, beats, ST_TRUNCATED);
+        gap_packet(8'h4b, limit, 1, gap);
+        drain($sformatf("TIMEOUT %0d, gap %0d after a tag change", limit, gap));
+      end
+    end
+  endtask
+
   // k waiting descriptors skipped by the packet of the next one, with the
   // result path stalled behind an earlier occasion. The packet streams
   // without TREADY falling, and the MISSING_DATA results leave ahead of its
@@ -1928,6 +1981,13 @@ module tb_lnt_ingress
     if ($test$plusargs("timeout_gaps")) begin
       gap_percent = 0;
       scenario_timeout_gaps();
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
+    if ($test$plusargs("timeout_first_beat")) begin
+      gap_percent = 0;
+      scenario_timeout_first_beat();
       $display("PASS %s", test_name);
       $finish;
     end
