@@ -27,6 +27,7 @@ module lnt_desc_q
     output ctx_state_t                    ctx_state_o         [NumContexts],
     output logic        [NumContexts-1:0] ctx_resetting_o,
     output logic        [NumContexts-1:0] ctx_drop_o,
+    input  logic        [NumContexts-1:0] ctx_stale_i,
     output logic        [     QuotaW-1:0] count_o,
     // entry state for the ingress and the sequencer
     output occ_cfg_t                      entry_cfg_o         [      Depth],
@@ -35,6 +36,7 @@ module lnt_desc_q
     output logic        [      Depth-1:0] entry_started_o,
     output logic        [      Depth-1:0] entry_older_o       [      Depth],
     output logic                          waiting_aborted_o,
+    output logic        [      Depth-1:0] reset_stale_o,
     // ingress
     input  logic                          data_adv_i,
     input  entry_t                        data_adv_entry_i,
@@ -47,7 +49,6 @@ module lnt_desc_q
     // sequencer and report path
     input  logic        [      Depth-1:0] aborted_i,
     input  logic        [      Depth-1:0] settle_i,
-    input  logic        [      Depth-1:0] det_held_i,
     input  logic        [      Depth-1:0] det_next_i,
     input  logic        [NumContexts-1:0] abort_miss_i,
     input  logic        [NumContexts-1:0] proc_busy_i,
@@ -178,9 +179,7 @@ module lnt_desc_q
   logic         [      Depth-1:0] waiting_d;
   logic         [      Depth-1:0] started_q;
   logic         [      Depth-1:0] started_d;
-  logic         [      Depth-1:0] retired_q;
-  logic         [      Depth-1:0] retired_d;
-  logic         [      Depth-1:0] retire;
+  logic         [      Depth-1:0] stale;
   logic                           no_free;
   logic         [      Depth-1:0] older_q         [      Depth];
   logic         [      Depth-1:0] older_than      [      Depth];
@@ -388,7 +387,7 @@ module lnt_desc_q
   end
 
   assign tag_taken = (tag_match & in_ctx[CtxSelW'(push_ctx)] & ~freeing) != '0;
-  assign no_free = (live_q | retired_q) == '1;
+  assign no_free = live_q == '1;
   assign pool_full = no_free && !commit_i;
   assign ctx_full = (count_q[CtxSelW'(push_ctx)] - QuotaW'(commit_ctx[CtxSelW'(push_ctx)])) >=
       quota_i[CtxSelW'(push_ctx)];
@@ -458,17 +457,17 @@ module lnt_desc_q
   always_comb begin
     alloc = '0;
     for (int e = Depth - 1; e >= 0; e--) begin
-      if (!live_q[e] && !retired_q[e]) begin
+      if (!live_q[e]) begin
         alloc = IdxW'(e);
       end
     end
   end
 
-  // At the end of a reset, an entry whose result or job is still queued
-  // behind other contexts (in the result FIFO of the sequencer, its job
-  // register or the detector) is retired rather than freed. It leaves its
-  // context at once and returns to the pool when the sequencer settles it:
-  // a result dropped, or a job seen to have left the detector.
+  // The end of a reset frees every entry of the context. An entry whose
+  // result or job is still queued behind other contexts (on its way to the
+  // sequencer, in its result FIFO or job register, or in the detector) is
+  // named to the sequencer as stale, which keeps that item away from a new
+  // occasion of the entry.
   always_comb begin
     reset_free = '0;
     for (int c = 0; c < NumContexts; c++) begin
@@ -476,9 +475,10 @@ module lnt_desc_q
         reset_free |= in_ctx[c];
       end
     end
-    retire = reset_free & ~waiting_q & ~started_q & ~start_bit & ~settle_i;
-    retired_d = (retired_q | retire) & ~start_bit & ~settle_i;
+    stale = reset_free & ~waiting_q & ~started_q & ~start_bit & ~settle_i;
   end
+
+  assign reset_stale_o = stale;
 
   // A waiting entry removed by a context reset counts as started, because
   // it will never report. An entry decided by the ingress in the reset's
@@ -507,9 +507,7 @@ module lnt_desc_q
       live_q    <= '0;
       waiting_q <= '0;
       started_q <= '0;
-      retired_q <= '0;
     end else begin
-      retired_q <= retired_d;
       live_q    <= live_d;
       waiting_q <= waiting_d;
       started_q <= started_d;
@@ -539,10 +537,10 @@ module lnt_desc_q
   end
 
   // The detector drops the killed jobs of a resetting context within a few
-  // cycles each while they are next to leave, so the reset waits for them
-  // and frees their entries. The wait is registered to keep the vector
-  // reduction off the reset path. A job that becomes next in the last
-  // cycles of a reset is only retired, which is always safe.
+  // cycles each while they are next to leave, so the reset waits for them.
+  // The wait is registered to keep the vector reduction off the reset path.
+  // A job that becomes next in the last cycles of a reset is left stale,
+  // which is always safe.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       det_next_q <= '0;
@@ -590,19 +588,9 @@ module lnt_desc_q
 
   assign ctx_resetting_o = resetting_q;
 
-  // A retired entry keeps its context dropping only until its job has
-  // entered the detector, which drops that job silently. Holding the drop
-  // any longer would also silence the next occasions of the context.
-  always_comb begin
-    for (int c = 0; c < NumContexts; c++) begin
-      ctx_drop_o[c] = resetting_q[c];
-      for (int e = 0; e < Depth; e++) begin
-        if (retired_q[e] && !det_held_i[e] && entry_q[e].ctx == context_t'(c)) begin
-          ctx_drop_o[c] = 1'b1;
-        end
-      end
-    end
-  end
+  // A stale job of the context in the sequencer's job register keeps the
+  // drop up until it has entered the detector, which silences it there
+  assign ctx_drop_o = resetting_q | ctx_stale_i;
 
   // Global count for the idle flag, with the events of the cycle applied
   assign count_o = total + QuotaW'(accept_q) - QuotaW'(commit_i);
@@ -705,7 +693,7 @@ module lnt_desc_q
   // is. An accepted push counts from the cycle of its result and a commit
   // leaves the count in its own cycle. No push is decided in a result cycle,
   // so the view is also what a push of this cycle is checked against.
-  assign pool_view = (live_q | retired_q | (accept_q ? entry_bit(alloc) : '0)) & ~freeing;
+  assign pool_view = (live_q | (accept_q ? entry_bit(alloc) : '0)) & ~freeing;
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
@@ -911,8 +899,9 @@ module lnt_desc_q
       data_adv_i |-> live_q[IdxW'(data_adv_entry_i)] && (waiting_q[IdxW'(data_adv_entry_i)] || resetting_q[CtxSelW'(entry_q[IdxW'(data_adv_entry_i)].ctx)]))
   `LNT_ASSERT(
       StartDecided_A,
-      report_start_i |-> (live_q[IdxW'(report_start_entry_i)] && !waiting_q[IdxW'(report_start_entry_i)]) || retired_q[IdxW'(report_start_entry_i)])
-  `LNT_ASSERT(RetiredApart_A, (retired_q & live_q) == '0)
+      report_start_i |-> live_q[IdxW'(report_start_entry_i)] && !waiting_q[IdxW'(report_start_entry_i)])
+  `LNT_ASSERT(StaleFreed_A, |stale |=> (live_q & $past(stale)) == '0)
+  `LNT_ASSERT(SettleDecided_A, (settle_i & ~(live_q & ~waiting_q)) == '0)
   `LNT_ASSERT(NextNotFreed_A, (reset_free & $past(det_next_i)) == '0)
   `LNT_ASSERT(WaitingLive_A, (waiting_q & ~live_q) == '0)
   `LNT_ASSERT(HeldOnlyLive_A, (held_q & ~live_q) == '0)
@@ -931,7 +920,7 @@ module lnt_desc_q
   `LNT_COVER(CommitOutOfOrder_C, commit_i && (live_q & older_than[IdxW'(commit_entry_i)]) != '0)
   `LNT_COVER(ResetWithWaiting_C, |reset_cmd && (waiting_q != '0))
   `LNT_COVER(ResetDone_C, |reset_done)
-  `LNT_COVER(ResetRetires_C, retire != '0)
+  `LNT_COVER(ResetLeavesStale_C, stale != '0)
   `LNT_COVER(
       ResetWaitsForDetector_C,
       |(resetting_q & reset_settled_q & det_next_q & ctx_quiet_i & ~proc_busy_i & ~ingress_open_i))

@@ -123,7 +123,8 @@ module lnt_prach_top
   logic           [ QueueDepth-1:0] entry_started;
   logic           [ QueueDepth-1:0] entry_older        [  QueueDepth];
   logic           [ QueueDepth-1:0] settle;
-  logic           [ QueueDepth-1:0] det_held;
+  logic           [ QueueDepth-1:0] reset_stale;
+  ctx_mask_t                        ctx_stale;
   logic           [ QueueDepth-1:0] det_next;
   logic                             waiting_aborted;
   entry_t                           data_adv_entry;
@@ -460,6 +461,7 @@ module lnt_prach_top
       .ctx_state_o         (ctx_state),
       .ctx_resetting_o     (ctx_resetting),
       .ctx_drop_o          (ctx_drop),
+      .ctx_stale_i         (ctx_stale),
       .count_o             (queue_count),
       .entry_cfg_o         (entry_cfg),
       .entry_live_o        (entry_live),
@@ -467,6 +469,7 @@ module lnt_prach_top
       .entry_started_o     (entry_started),
       .entry_older_o       (entry_older),
       .waiting_aborted_o   (waiting_aborted),
+      .reset_stale_o       (reset_stale),
       .data_adv_i          (data_adv),
       .data_adv_entry_i    (data_adv_entry),
       .ingress_valid_i     (result_valid),
@@ -477,7 +480,6 @@ module lnt_prach_top
       .ingress_open_i      (ctx_open),
       .aborted_i           (aborted),
       .settle_i            (settle),
-      .det_held_i          (det_held),
       .det_next_i          (det_next),
       .abort_miss_i        (ctx_abort_miss),
       .proc_busy_i         (proc_busy),
@@ -651,6 +653,8 @@ module lnt_prach_top
       .queue_count_i       (queue_count),
       .aborted_o           (aborted),
       .settle_o            (settle),
+      .reset_stale_i       (reset_stale),
+      .ctx_stale_o         (ctx_stale),
       .ctx_cmd_i           (ctx_cmd),
       .ctx_resetting_i     (ctx_resetting),
       .abort_miss_o        (ctx_abort_miss),
@@ -725,7 +729,7 @@ module lnt_prach_top
       .det_flush_o         (det_flush),
       .det_flush_entry_o   (det_flush_entry),
       .det_busy_i          (det_busy),
-      .det_held_o          (det_held),
+      .det_held_o          (),
       .det_next_o          (det_next)
   );
 

@@ -32,6 +32,8 @@ module lnt_seq
     input  logic           [     QuotaW-1:0] queue_count_i,
     output logic           [ QueueDepth-1:0] aborted_o,
     output logic           [ QueueDepth-1:0] settle_o,
+    input  logic           [ QueueDepth-1:0] reset_stale_i,
+    output logic           [NumContexts-1:0] ctx_stale_o,
     // host commands, abort and report order
     input  ctx_cmd_t                         ctx_cmd_i           [NumContexts],
     input  logic           [NumContexts-1:0] ctx_resetting_i,
@@ -122,6 +124,7 @@ module lnt_seq
   localparam int unsigned ResultW = $bits(ingress_done_t);
   localparam int unsigned LongDepth = 8;
   localparam int unsigned CtxSelW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
+  localparam int unsigned StaleW = 2;
 
   // Result FIFO
   logic                                       fifo_valid;
@@ -132,6 +135,8 @@ module lnt_seq
   logic                                       res_good;
   logic                                       res_doomed;
   logic                                       res_drop;
+  logic                                       res_stale;
+  logic           [               StaleW-1:0] stale_results_q   [QueueDepth];
   // Occupancy is not needed, the ready output covers it
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [$clog2(ResultDepth+1)-1:0] fifo_count;
@@ -172,10 +177,10 @@ module lnt_seq
 
   // Occasion slots, one per half
   logic           [            NumHalves-1:0] slot_valid_q;
-  entry_t                                     slot_idx_q        [NumHalves];
-  occ_cfg_t                                   slot_cfg_q        [NumHalves];
-  stream_exp_t                                slot_exp_q        [NumHalves];
-  logic           [                     15:0] slot_sat_q        [NumHalves];
+  entry_t                                     slot_idx_q        [ NumHalves];
+  occ_cfg_t                                   slot_cfg_q        [ NumHalves];
+  stream_exp_t                                slot_exp_q        [ NumHalves];
+  logic           [                     15:0] slot_sat_q        [ NumHalves];
   logic           [            NumHalves-1:0] slot_killed_q;
   logic           [            NumHalves-1:0] slot_aborted;
   logic           [            NumHalves-1:0] slot_doomed;
@@ -190,10 +195,10 @@ module lnt_seq
   logic           [            NumHalves-1:0] abort_release;
   logic           [            NumHalves-1:0] half_aborted;
   logic           [            NumHalves-1:0] release_q;
-  entry_t                                     release_index_q   [NumHalves];
+  entry_t                                     release_index_q   [ NumHalves];
   logic           [            NumHalves-1:0] job_pushed_q;
-  factor_status_t                             slot_factor_q     [NumHalves];
-  wexp_t                                      slot_wexp_q       [NumHalves];
+  factor_status_t                             slot_factor_q     [ NumHalves];
+  wexp_t                                      slot_wexp_q       [ NumHalves];
   logic           [            NumHalves-1:0] slot_wsat_q;
   logic                                       older_q;
   logic           [            NumHalves-1:0] install;
@@ -235,6 +240,8 @@ module lnt_seq
   logic           [           QueueDepth-1:0] flush_pending;
   logic                                       det_wake;
   logic           [           QueueDepth-1:0] det_left;
+  logic                                       stale_job;
+  logic                                       job_queued;
 
   // --------------------------------------------------------------------------
   // Entry views
@@ -287,8 +294,9 @@ module lnt_seq
   // has already given its half back, so it is reported like an error result
   // and never installed. A result of a resetting context leaves without a
   // job and without a place in the order.
-  // A result whose entry was retired by a finished reset is dropped too
-  assign res_doomed = doomed[res_idx] || !entry_live_i[res_idx];
+  // A stale result, whose entry a finished reset freed, is dropped too
+  assign res_stale  = stale_results_q[res_idx] != '0;
+  assign res_doomed = doomed[res_idx] || res_stale;
   assign res_good   = (result.status == ST_OK) && !aborted[res_idx] && !res_doomed;
   assign res_drop   = fifo_valid && res_doomed;
 
@@ -300,6 +308,26 @@ module lnt_seq
   end
 
   assign fifo_pop = (|install) || job_from_result || res_drop;
+
+  // Stale results
+  // Each entry counts its results that a reset end found still on their way
+  // from the ingress or in the FIFO. They arrive ahead of any result of a
+  // new occasion of the entry, so the first ones to reach the head are the
+  // stale ones. A count rather than a bit, because a new occasion can be
+  // decided and reset again before the old result has left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        stale_results_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        stale_results_q[e] <= stale_results_q[e]
+            + StaleW'(reset_stale_i[e] && !jobbed_q[e])
+            - StaleW'(res_drop && res_stale && res_idx == entry_t'(e));
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Abort
@@ -435,7 +463,7 @@ module lnt_seq
   // dropped silently
   always_comb begin
     dropped = '0;
-    if (res_drop) begin
+    if (res_drop && !res_stale) begin
       dropped[res_idx] = 1'b1;
     end
     for (int h = 0; h < NumHalves; h++) begin
@@ -736,6 +764,9 @@ module lnt_seq
       .drop_i           (drop_bit),
       .leave_i          (report_start_i || report_drop_i),
       .leave_entry_i    (report_start_entry_i),
+      .reset_stale_i    (reset_stale_i),
+      .stale_job_o      (stale_job),
+      .job_queued_o     (job_queued),
       .abort_hit_i      (abort_hit),
       .abort_entry_i    (abort_entry),
       .abort_jobbed_i   (abort_jobbed),
@@ -754,7 +785,7 @@ module lnt_seq
 
   // A context stays in reset while it holds a slot, a half or a pending
   // flush. A result or job of it queued behind other contexts does not hold
-  // it, because the pool retires that entry.
+  // it, because the reset end leaves that item stale.
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       proc_busy_o[c] = 1'b0;
@@ -770,6 +801,12 @@ module lnt_seq
           proc_busy_o[c] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_stale_o[c] = stale_job && job_o.cfg.ctx == context_t'(c);
     end
   end
 
@@ -794,7 +831,7 @@ module lnt_seq
       idle_o <= 1'b1;
     end else begin
       idle_o <= (queue_count_i == '0) && !ingress_active_i && !writer_busy_i
-                && !(|slot_valid_q) && !job_valid_o && !fifo_valid;
+                && !(|slot_valid_q) && !job_queued && !fifo_valid;
     end
   end
 
@@ -820,6 +857,14 @@ module lnt_seq
 
   `LNT_ASSERT(LongNoOverflow_A, long_push |-> long_ready)
   `LNT_ASSERT(LongKnownAtOutput_A, pdp_fire_i |-> long_valid)
+  `LNT_ASSERT(ResultLiveOrStale_A, fifo_valid |-> entry_live_i[res_idx] || res_stale)
+  `LNT_ASSERT(StaleResultJobless_A, res_stale |-> !job_from_result && install == '0)
+  `LNT_ASSERT(StaleResultSettlesNothing_A, res_drop && res_stale |-> !settle_o[res_idx])
+  for (genvar e = 0; e < QueueDepth; e++) begin : gen_stale_check
+    `LNT_ASSERT(StaleCountRoom_A, reset_stale_i[e] && !jobbed_q[e] |-> stale_results_q[e] != '1)
+  end
+  `LNT_COVER(StaleResultReuse_C, fifo_valid && res_stale && entry_live_i[res_idx])
+  `LNT_COVER(StaleResultBehind_C, (reset_stale_i & ~jobbed_q) != '0 && fifo_valid && !res_stale)
   `LNT_COVER(AbortInProcessing_C, |kill)
   `LNT_COVER(AbortMiss_C, |abort_miss_q)
   `LNT_COVER(TwoInProcessing_C, &slot_valid_q)

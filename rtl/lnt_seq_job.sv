@@ -44,6 +44,9 @@ module lnt_seq_job
     input  logic           [QueueDepth-1:0] drop_i,
     input  logic                            leave_i,
     input  entry_t                          leave_entry_i,
+    input  logic           [QueueDepth-1:0] reset_stale_i,
+    output logic                            stale_job_o,
+    output logic                            job_queued_o,
     // abort
     input  logic                            abort_hit_i,
     input  entry_t                          abort_entry_i,
@@ -94,6 +97,11 @@ module lnt_seq_job
   logic     [QueueDepth-1:0] oldest_held;
   logic     [QueueDepth-1:0] next_d;
   logic     [QueueDepth-1:0] next_q;
+  logic     [QueueDepth-1:0] stale_q;
+  logic     [QueueDepth-1:0] stale_d;
+  logic                      stale_job_q;
+  logic                      abort_direct;
+  logic     [QueueDepth-1:0] flush_ready;
 
   // --------------------------------------------------------------------------
   // Job sources
@@ -187,9 +195,27 @@ module lnt_seq_job
     end
   end
 
-  // The top level gates the job handshake with the detector clock enable
-  assign job_valid_o = job_valid_q;
+  // A new job of an entry waits while a stale job of the entry is still
+  // held by the detector, because both would carry the same entry and stamp.
+  // The top level gates the handshake with the detector clock enable.
+  assign job_valid_o = job_valid_q && !held_q[job_q.cfg.entry];
   assign job_o = job_q;
+
+  // A stale job in the register keeps its context dropping until it fires,
+  // so it enters the detector killed and leaves with a drop. Its flush, if
+  // any, was sent during the reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_job_q <= 1'b0;
+    end else if (job_fire) begin
+      stale_job_q <= 1'b0;
+    end else if (job_valid_q && reset_stale_i[job_q.cfg.entry]) begin
+      stale_job_q <= 1'b1;
+    end
+  end
+
+  assign stale_job_o  = stale_job_q;
+  assign job_queued_o = job_valid_q;
 
   // --------------------------------------------------------------------------
   // Detector flush
@@ -202,7 +228,13 @@ module lnt_seq_job
   // per cycle: an abort seen while the detector is gated, a killed occasion
   // whose job is held back but whose transforms may be in flight, and a job
   // of a resetting context still in the job register.
-  assign abort_flush = abort_hit_i && abort_jobbed_i;
+  assign abort_flush  = abort_hit_i && abort_jobbed_i;
+
+  // A flush of an entry whose stale job is still held waits in the mask
+  // until that job has left, because the detector skips a flush that finds
+  // a killed job of its entry. It then reaches the new job of the entry.
+  assign abort_direct = abort_flush && !stale_q[abort_entry_i];
+  assign flush_ready  = flush_pend_q & ~stale_q;
 
   always_comb begin
     job_waiting = '0;
@@ -221,7 +253,7 @@ module lnt_seq_job
 
   always_comb begin
     flush_late = '0;
-    if (abort_flush && !det_en_i) begin
+    if (abort_flush && (!det_en_i || stale_q[abort_entry_i])) begin
       flush_late[abort_entry_i] = 1'b1;
     end
     flush_set = doomed_i & jobbed_i & ~started_i & ~flushed_q;
@@ -235,7 +267,7 @@ module lnt_seq_job
   always_comb begin
     pend_entry = '0;
     for (int e = QueueDepth - 1; e >= 0; e--) begin
-      if (flush_pend_q[e]) begin
+      if (flush_ready[e]) begin
         pend_entry = entry_t'(e);
       end
     end
@@ -261,13 +293,17 @@ module lnt_seq_job
     end
   end
 
-  assign det_flush_o = det_en_i && (abort_flush || (flush_pend_q != '0));
-  assign det_flush_entry_o = abort_flush ? abort_entry_i : pend_entry;
+  assign det_flush_o = det_en_i && (abort_direct || (flush_ready != '0));
+  assign det_flush_entry_o = abort_direct ? abort_entry_i : pend_entry;
   // Flushes decided this cycle count as pending, so a reset never ends
   // between the decision and the mask. A gated abort flush is left out,
   // because it decides late in the cycle and its context is not resetting.
-  // Its bit is in the mask before a reset of that context can end.
-  assign flush_pending_o = flush_pend_q | flush_set;
+  // Its bit is in the mask before a reset of that context can end. A flush
+  // held back by a stale job is left out too, so the reset of the new
+  // occasion's context does not wait for the job ahead of the stale one. The
+  // job it targets is still in the sequencer, and the end of that reset
+  // clears the bit with the entry.
+  assign flush_pending_o = (flush_pend_q | flush_set) & ~stale_q;
   assign det_wake_o = job_valid_q || (flush_pend_q != '0);
 
   // --------------------------------------------------------------------------
@@ -299,6 +335,25 @@ module lnt_seq_job
   end
 
   assign held_left = held_ahead | (held_q & drop_i) | (det_busy_i ? '0 : (held_q & ~start_i));
+
+  // Stale held jobs
+  // A held job of an entry freed by a reset end is stale. It was killed in
+  // the detector and leaves with a drop, which settles nothing, because the
+  // entry may already hold a new occasion.
+  always_comb begin
+    stale_d = (stale_q | (reset_stale_i & held_q)) & ~held_left;
+    if (job_fire && (stale_job_q || reset_stale_i[job_q.cfg.entry])) begin
+      stale_d[job_q.cfg.entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= stale_d;
+    end
+  end
 
   // The stamp of the next job to leave follows the leaves, and catches up
   // with the firing count whenever the detector is idle
@@ -349,7 +404,7 @@ module lnt_seq_job
   assign det_next_o = next_q;
 
   assign det_held_o = held_q;
-  assign det_left_o = held_left;
+  assign det_left_o = held_left & ~stale_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -371,6 +426,19 @@ module lnt_seq_job
   `LNT_ASSERT(DropHeld_A, (drop_i & ~held_q) == '0)
   `LNT_ASSERT(LeaveInOrder_A, leave_i && held_q[leave_entry_i] |-> oldest_held[leave_entry_i])
   `LNT_ASSERT(OneNext_A, $onehot0(oldest_held))
+  `LNT_ASSERT(StaleHeld_A, (stale_q & ~held_q) == '0)
+  `LNT_ASSERT(StaleNoStart_A, (start_i & stale_q) == '0)
+  `LNT_ASSERT(StaleLeavesByDrop_A, leave_i && stale_q[leave_entry_i] |-> drop_i[leave_entry_i])
+  `LNT_ASSERT(StaleNotLive_A, (reset_stale_i & ~live_i) == '0)
+  `LNT_ASSERT(StaleJobbed_A, (reset_stale_i & jobbed_i & ~held_q & ~job_waiting & ~held_set) == '0)
+  `LNT_ASSERT(StaleJobFires_A, stale_job_q |-> job_valid_q)
+  `LNT_ASSERT(StaleFlushHeld_A, det_flush_o |-> !stale_q[det_flush_entry_o])
+  `LNT_ASSERT(StaleNoLiveFlush_A, (flush_pending_o & stale_q) == '0)
+  `LNT_COVER(StaleHeldReuse_C, (stale_q & live_i) != '0)
+  `LNT_COVER(StaleHeldFireWaits_C, job_valid_q && stale_q[job_q.cfg.entry])
+  `LNT_COVER(StaleHeldFlushWaits_C, (flush_pend_q & stale_q) != '0)
+  `LNT_COVER(StaleJobReuse_C, stale_job_q && live_i[job_q.cfg.entry])
+  `LNT_COVER(StaleJobFires_C, stale_job_q && job_fire)
   `LNT_COVER(HeldLeftSilently_C, held_ahead != '0)
   `LNT_COVER(DropWithHeldBehind_C, drop_i != '0 && (held_q & ~drop_i) != '0)
   `LNT_COVER(HeldLeftIdle_C, !det_busy_i && (held_q & ~start_i) != '0)

@@ -30,6 +30,7 @@ module fv_lnt_desc_q
     input logic        [      Depth-1:0] aborted_i,
     input logic        [      Depth-1:0] settle_i,
     input logic        [      Depth-1:0] det_next_i,
+    input logic        [NumContexts-1:0] ctx_stale_i,
     input logic        [NumContexts-1:0] proc_busy_i,
     input logic        [NumContexts-1:0] ingress_open_i,
     input logic        [NumContexts-1:0] ctx_quiet_i,
@@ -56,6 +57,7 @@ module fv_lnt_desc_q
   logic       [      Depth-1:0] started;
   logic       [      Depth-1:0] older           [      Depth];
   logic                         waiting_aborted;
+  logic       [      Depth-1:0] stale;
   logic       [      RootW-1:0] root;
 
   // The store clock is modelled as always running
@@ -79,6 +81,7 @@ module fv_lnt_desc_q
       .ctx_state_o         (ctx_state),
       .ctx_resetting_o     (ctx_resetting),
       .ctx_drop_o          (ctx_drop),
+      .ctx_stale_i         (ctx_stale_i),
       .count_o             (count),
       .entry_cfg_o         (entry_cfg),
       .entry_live_o        (live),
@@ -86,6 +89,7 @@ module fv_lnt_desc_q
       .entry_started_o     (started),
       .entry_older_o       (older),
       .waiting_aborted_o   (waiting_aborted),
+      .reset_stale_o       (stale),
       .data_adv_i          (data_adv_i),
       .data_adv_entry_i    (data_adv_entry_i),
       .ingress_valid_i     (ingress_valid_i),
@@ -136,13 +140,10 @@ module fv_lnt_desc_q
   logic     [NumContexts-1:0] push_bits;
   logic                       push_q;
   occ_cfg_t                   stage_q;
-  logic     [      Depth-1:0] retired;
   logic     [      Depth-1:0] resetting_entry;
   logic     [      Depth-1:0] referred_q;
   logic     [      Depth-1:0] referred_d;
   logic     [      Depth-1:0] next_q;
-
-  assign retired = u_queue.retired_q;
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
@@ -164,9 +165,11 @@ module fv_lnt_desc_q
   end
 
   // Units refer to an occasion from its ingress decision until its report
-  // starts, the sequencer settles it or its report is committed
+  // starts, the sequencer settles it or its report is committed. An entry
+  // freed by a reset end while still referred to is named stale, and the
+  // sequencer keeps that item away from the entry from then on.
   always_comb begin
-    referred_d = referred_q & ~settle_i;
+    referred_d = referred_q & ~settle_i & ~stale;
     if (report_start_i) begin
       referred_d[report_start_entry_i] = 1'b0;
     end
@@ -206,12 +209,10 @@ module fv_lnt_desc_q
                               (waiting[data_adv_entry_i] || resetting_entry[data_adv_entry_i])));
       assume (!ingress_valid_i || (32'(ingress_entry_i) < Depth && live[ingress_entry_i]));
       assume (!report_start_i || (32'(report_start_entry_i) < Depth &&
-                                  ((live[report_start_entry_i] && !waiting[report_start_entry_i])
-                                   || retired[report_start_entry_i])));
+                                  live[report_start_entry_i] && !waiting[report_start_entry_i]));
       assume (!commit_i || (32'(commit_entry_i) < Depth && live[commit_entry_i] &&
                             started[commit_entry_i]));
-      assume ((settle_i & ~((live & ~waiting & ~started) | retired)) == '0);
-      assume ((det_next_i & ~referred_q) == '0);
+      assume ((settle_i & ~(live & ~waiting & ~started)) == '0);
     end
   end
 
@@ -288,11 +289,11 @@ module fv_lnt_desc_q
 
   assign slots_partition = (owned & free_mask) == '0 && (staging_mask & (owned | free_mask)) == '0
       && (owned | free_mask | staging_mask) == '1;
-  assign pool_apart = (retired & live) == '0 && (waiting & ~live) == '0;
+  assign pool_apart = (waiting & ~live) == '0;
   assign count_bound = count <= QuotaW'(Depth);
-  assign free_unreferred = (referred_q & ~live & ~retired) == '0;
+  assign free_unreferred = (referred_q & ~live) == '0;
   // The pool sees the job next to leave the detector one cycle late
-  assign next_kept = (u_queue.retire & next_q) == '0;
+  assign next_kept = (stale & next_q) == '0;
 
   always @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
@@ -318,6 +319,6 @@ module fv_lnt_desc_q
   `LNT_ASSERT(TagsDistinct_A, !tags_twice)
   `LNT_ASSERT(AgeOrder_A, !order_broken)
   `LNT_ASSERT(FreeUnreferred_A, free_unreferred)
-  `LNT_ASSERT(NextNotRetired_A, next_kept)
+  `LNT_ASSERT(NextNotStale_A, next_kept)
 
 endmodule

@@ -176,7 +176,8 @@ module fv_lnt_seq_rpt
   logic                           reset_done;
   logic                           ctx_drop;
   logic          [QueueDepth-1:0] pending_q;
-  logic          [QueueDepth-1:0] retired;
+  logic          [QueueDepth-1:0] reset_stale;
+  logic          [           0:0] ctx_stale;
   occ_cfg_t                       entry_cfg       [QueueDepth];
   logic          [      PtrW-1:0] wr_ptr_q;
   logic          [      PtrW-1:0] rd_ptr_q;
@@ -229,6 +230,8 @@ module fv_lnt_seq_rpt
       .queue_count_i       (QuotaW'(count)),
       .aborted_o           (aborted),
       .settle_o            (settle),
+      .reset_stale_i       (reset_stale),
+      .ctx_stale_o         (ctx_stale),
       .ctx_cmd_i           (ctx_cmd),
       .ctx_resetting_i     (resetting_q),
       .abort_miss_o        (abort_miss),
@@ -370,7 +373,7 @@ module fv_lnt_seq_rpt
   // pointer, so it counts accepted pushes modulo twice the queue size. The
   // commit frees its entry before a push in the same cycle is checked. A
   // push is refused from the reset command to the cycle after the reset
-  // ends, and while the entry at the write pointer is still retired.
+  // ends. The entries freed by a reset end are taken again at once.
   logic [TagBits-1:0] tag_q            [Stored];
   logic [   PtrW-1:0] count_after_free;
   logic               tag_taken;
@@ -391,8 +394,7 @@ module fv_lnt_seq_rpt
   end
 
   assign push_accept = push_i && count_after_free < PtrW'(QueueLimit) && !tag_taken
-      && !reset_req && !resetting_q && !reset_ended_q
-      && !pending_q[entry_t'(wr_ptr_q[QueueIdxW-1:0])];
+      && !reset_req && !resetting_q && !reset_ended_q;
 
   // An abort takes the oldest descriptor whose header has not left the
   // detector, counting a header that leaves in the same cycle, and only if
@@ -600,9 +602,8 @@ module fv_lnt_seq_rpt
   // sequencer settles it, or a reset command removes it while it waits for
   // data. A decision of the ingress in the command cycle still stands. The
   // reset ends on the conditions of the descriptor queue, and the queue is
-  // then empty. A pending entry outside the queue is retired and keeps the
-  // detector and writer dropping the context until its job has entered the
-  // detector.
+  // then empty. A pending entry is then named stale to the sequencer and
+  // leaves the pending set, as its entry may be pushed again at once.
   logic                  reset_settled_q;
   logic                  det_next_q;
   logic [      PtrW-1:0] decided_ptr;
@@ -627,13 +628,14 @@ module fv_lnt_seq_rpt
     if (header_accept) begin
       pending_d[start_entry] = 1'b0;
     end
+    reset_stale = reset_done ? (pending_d & entry_live) : '0;
+    pending_d &= ~reset_stale;
     if (push_accept) begin
       pending_d[entry_t'(wr_ptr_q[QueueIdxW-1:0])] = 1'b1;
     end
   end
 
-  assign retired  = pending_q & ~entry_live;
-  assign ctx_drop = resetting_q || (retired & ~det_held) != '0;
+  assign ctx_drop = resetting_q || ctx_stale[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -993,10 +995,17 @@ module fv_lnt_seq_rpt
   // A descriptor leaves once, by its report start or settled by the
   // sequencer, and is settled only in a reset of its context. A job enters
   // the detector at most once per descriptor, and the sequencer settles a
-  // job held there only with its drop, which frees the entry. The held and
-  // next-to-leave views of the sequencer follow the detector queue.
+  // job held there only with its drop, which frees the entry. A job of an
+  // ended occasion (stale, its entry freed or taken by a later push) enters
+  // silenced and its drop settles nothing. The held and next-to-leave views
+  // of the sequencer follow the detector queue.
   logic [QueueDepth-1:0] det_jobbed_q;
   logic [QueueDepth-1:0] det_holds;
+  logic [QueueDepth-1:0] det_holds_current;
+  logic                  job_stale;
+  logic                  drop_stale;
+  logic                  stale_silent;
+  logic                  stale_drop_quiet;
   logic [QueueDepth-1:0] drop_bit;
   logic [QueueDepth-1:0] next_expect;
   logic [QueueDepth-1:0] next_expect_q;
@@ -1011,11 +1020,21 @@ module fv_lnt_seq_rpt
   logic                  no_silent_leave;
   logic                  no_idle_leave;
 
+  // A job belongs to the current occasion of its entry when the entry is
+  // queued with the same sequence number
+  function automatic logic current(entry_t entry, logic [SeqW-1:0] seq);
+    return entry_live[entry] && entry_cfg[entry].seq == seq;
+  endfunction
+
   always_comb begin
     det_holds = '0;
+    det_holds_current = '0;
     for (int s = 0; s < DetSlots; s++) begin
       if (det_valid[s]) begin
         det_holds[det_entry_q[s]] = 1'b1;
+        if (current(det_entry_q[s], det_seq_q[s])) begin
+          det_holds_current[det_entry_q[s]] = 1'b1;
+        end
       end
     end
     next_expect = '0;
@@ -1043,15 +1062,20 @@ module fv_lnt_seq_rpt
     end
   end
 
-  assign job_once = !job_accept || (pending_q[job.cfg.entry] && !det_jobbed_q[job.cfg.entry]);
+  assign job_stale = !current(job.cfg.entry, job.cfg.seq);
+  assign drop_stale = report_drop && !current(start_entry, det_seq_q[det_head_q]);
+  assign job_once = !job_accept || job_stale
+      || (pending_q[job.cfg.entry] && !det_jobbed_q[job.cfg.entry]);
+  assign stale_silent = !(job_accept && job_stale) || ctx_drop;
+  assign stale_drop_quiet = !drop_stale || !settle[start_entry] || resetting_q;
   assign start_pending = !header_accept || pending_q[start_entry];
   assign settle_once = (settle & ~pending_q) == '0
-      && (settle & ~retired & ~{QueueDepth{resetting_q}}) == '0
+      && (settle & ~{QueueDepth{resetting_q}}) == '0
       && !(header_accept && settle[start_entry]);
-  assign settle_held = (settle & det_holds & ~drop_bit) == '0;
-  assign drop_settles = !report_drop || settle[start_entry];
+  assign settle_held = (settle & det_holds_current & ~drop_bit) == '0;
+  assign drop_settles = !report_drop || drop_stale || settle[start_entry];
   assign silence_scoped = !ctx_drop || resetting_q
-      || ((det_holds & entry_live) == '0 && !(job_accept && entry_live[job.cfg.entry]));
+      || (det_holds_current == '0 && !(job_accept && !job_stale));
   assign held_match = det_held == det_holds;
   assign next_match = det_next == next_expect_q;
 
@@ -1077,6 +1101,8 @@ module fv_lnt_seq_rpt
         assert (settle_once);
         assert (settle_held);
         assert (drop_settles);
+        assert (stale_silent);
+        assert (stale_drop_quiet);
         assert (silence_scoped);
         assert (held_match);
         assert (next_match);
@@ -1098,6 +1124,8 @@ module fv_lnt_seq_rpt
   `LNT_ASSERT(SettleOnce_A, settle_once)
   `LNT_ASSERT(SettleHeld_A, settle_held)
   `LNT_ASSERT(DropSettles_A, drop_settles)
+  `LNT_ASSERT(StaleSilent_A, stale_silent)
+  `LNT_ASSERT(StaleDropQuiet_A, stale_drop_quiet)
   `LNT_ASSERT(SilenceScoped_A, silence_scoped)
   `LNT_ASSERT(HeldMatch_A, held_match)
   `LNT_ASSERT(NextMatch_A, next_match)

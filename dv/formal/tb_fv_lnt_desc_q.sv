@@ -32,6 +32,7 @@ module tb_fv_lnt_desc_q
   logic        [      Depth-1:0] aborted;
   logic        [      Depth-1:0] settle;
   logic        [      Depth-1:0] det_next;
+  logic        [NumContexts-1:0] ctx_stale;
   logic        [NumContexts-1:0] proc_busy;
   logic        [NumContexts-1:0] ingress_open;
   logic        [NumContexts-1:0] ctx_quiet;
@@ -70,6 +71,7 @@ module tb_fv_lnt_desc_q
       .aborted_i           (aborted),
       .settle_i            (settle),
       .det_next_i          (det_next),
+      .ctx_stale_i         (ctx_stale),
       .proc_busy_i         (proc_busy),
       .ingress_open_i      (ingress_open),
       .ctx_quiet_i         (ctx_quiet),
@@ -122,7 +124,6 @@ module tb_fv_lnt_desc_q
     logic [Depth-1:0] live;
     logic [Depth-1:0] waiting;
     logic [Depth-1:0] started;
-    logic [Depth-1:0] retired;
     logic [Depth-1:0] decided;
     int e;
     int ctx;
@@ -130,7 +131,6 @@ module tb_fv_lnt_desc_q
     live = u_harness.live;
     waiting = u_harness.waiting;
     started = u_harness.started;
-    retired = u_harness.retired;
     decided = live & ~waiting & ~started;
     busy = u_harness.u_queue.done_q || u_harness.u_queue.accept_q;
     for (int c = 0; c < NumContexts; c++) begin
@@ -175,18 +175,19 @@ module tb_fv_lnt_desc_q
     ingress_valid = (e >= 0) && ($urandom_range(5) == 0);
     ingress_entry = entry_t'((e >= 0) ? e : 0);
     ingress_status = occ_status_e'($urandom_range(9));
-    e = pick(decided | retired);
+    e = pick(decided);
     report_start = (e >= 0) && ($urandom_range(2) == 0);
     report_start_entry = entry_t'((e >= 0) ? e : 0);
     e = pick(live & started);
     commit = (e >= 0) && ($urandom_range(2) == 0);
     commit_entry = entry_t'((e >= 0) ? e : 0);
     settle = '0;
-    e = pick((decided | retired) & ~((report_start ? Depth'(1) : '0) << report_start_entry));
+    e = pick(decided & ~((report_start ? Depth'(1) : '0) << report_start_entry));
     if (e >= 0 && $urandom_range(19) == 0) settle[e] = 1'b1;
     det_next = '0;
     e = pick(u_harness.referred_q);
     if (e >= 0 && $urandom_range(2) == 0) det_next[e] = 1'b1;
+    ctx_stale = ($urandom_range(7) == 0) ? NumContexts'($urandom) : '0;
     aborted = ($urandom_range(9) == 0) ? Depth'($urandom) & live : '0;
     proc_busy = ($urandom_range(3) == 0) ? NumContexts'($urandom) : '0;
     ingress_open = ($urandom_range(3) == 0) ? NumContexts'($urandom) : '0;
@@ -214,6 +215,7 @@ module tb_fv_lnt_desc_q
     aborted            = '0;
     settle             = '0;
     det_next           = '0;
+    ctx_stale          = '0;
     proc_busy          = '0;
     ingress_open       = '0;
     ctx_quiet          = '1;

@@ -52,7 +52,9 @@ module tb_lnt_desc_q
   entry_t                       data_adv_entry;
   logic       [      Depth-1:0] aborted;
   logic       [      Depth-1:0] settle;
-  logic       [      Depth-1:0] det_held;
+  logic       [NumContexts-1:0] ctx_stale;
+  logic       [      Depth-1:0] reset_stale;
+  logic       [      Depth-1:0] stale_seen;
   logic       [      Depth-1:0] det_next;
   logic       [NumContexts-1:0] ingress_open;
   logic       [NumContexts-1:0] proc_busy;
@@ -82,6 +84,8 @@ module tb_lnt_desc_q
       .root_value_i        (root_value),
       .ctx_state_o         (ctx_state),
       .ctx_resetting_o     (ctx_resetting),
+      .ctx_drop_o          (),
+      .ctx_stale_i         (ctx_stale),
       .count_o             (count),
       .entry_cfg_o         (entry_cfg),
       .entry_live_o        (entry_live),
@@ -89,6 +93,7 @@ module tb_lnt_desc_q
       .entry_started_o     (entry_started),
       .entry_older_o       (entry_older),
       .waiting_aborted_o   (waiting_aborted),
+      .reset_stale_o       (reset_stale),
       .data_adv_i          (data_adv),
       .data_adv_entry_i    (data_adv_entry),
       .ingress_valid_i     (1'b0),
@@ -99,7 +104,6 @@ module tb_lnt_desc_q
       .ingress_open_i      (ingress_open),
       .aborted_i           (aborted),
       .settle_i            (settle),
-      .det_held_i          (det_held),
       .det_next_i          (det_next),
       .abort_miss_i        ('0),
       .proc_busy_i         (proc_busy),
@@ -114,6 +118,9 @@ module tb_lnt_desc_q
       .root_rindex_i       ('0),
       .root_o              (root)
   );
+
+  // Entries that a reset end named stale, gathered until the case clears them
+  always @(posedge clk) stale_seen <= stale_seen | reset_stale;
 
   // --------------------------------------------------------------------------
   // Checks
@@ -421,20 +428,22 @@ module tb_lnt_desc_q
     expect_eq("count of the reset context", int'(ctx_state[1].count), 0);
     expect_eq("entries of the reset context freed", live_of(1), 0);
     expect_eq("other context keeps its entry", int'(entry_live[other]), 1);
-    // The entry in processing had no report start, so it is retired. The
-    // context drops until the job is in the detector, which drops it without
-    // a report start, and the entry returns when the sequencer settles it.
-    expect_eq("writer drops while an entry is retired", int'(u_dut.ctx_drop_o[1]), 1);
-    expect_eq("retired entry held out of the pool", int'(u_dut.retired_q[busy_entry]), 1);
+    // The entry in processing had no report start, so it is freed and named
+    // stale to the sequencer. The context drops while the sequencer holds a
+    // stale job of it in its job register.
+    expect_eq("entry in processing named stale", int'(stale_seen[busy_entry]), 1);
+    expect_eq("removed waiting entry not stale", int'(stale_seen[waiting_entry]), 0);
+    expect_eq("drop low after the reset", int'(u_dut.ctx_drop_o[1]), 0);
     @(negedge clk);
-    det_held[busy_entry] = 1'b1;
+    ctx_stale[1] = 1'b1;
     #1ns;
-    expect_eq("drop ends when the job is in the detector", int'(u_dut.ctx_drop_o[1]), 0);
-    expect_eq("entry stays retired in the detector", int'(u_dut.retired_q[busy_entry]), 1);
-    settle_entry(busy_entry);
-    det_held[busy_entry] = 1'b0;
-    expect_eq("drop stays low", int'(u_dut.ctx_drop_o[1]), 0);
-    expect_eq("retired entry back in the pool", int'(u_dut.retired_q[busy_entry]), 0);
+    expect_eq("drop follows a stale job of the context", int'(u_dut.ctx_drop_o[1]), 1);
+    expect_eq("no drop of another context", int'(u_dut.ctx_drop_o[0]), 0);
+    @(negedge clk);
+    ctx_stale[1] = 1'b0;
+    #1ns;
+    expect_eq("drop ends when the stale job has entered the detector", int'(u_dut.ctx_drop_o[1]),
+              0);
     expect_eq("other context count", int'(ctx_state[0].count), 1);
     // Root marks before the reset were cleared, the one written while
     // resetting is kept, and the sequence restarts
@@ -470,7 +479,6 @@ module tb_lnt_desc_q
     held_entry = find_entry(1, 50);
     decide(held_entry);
     @(negedge clk);
-    det_held[held_entry] = 1'b1;
     det_next[held_entry] = 1'b1;
     dropped = 0;
     fork
@@ -483,7 +491,6 @@ module tb_lnt_desc_q
         settle[held_entry] = 1'b1;
         @(negedge clk);
         settle[held_entry] = 1'b0;
-        det_held[held_entry] = 1'b0;
         dropped = 1;
         @(negedge clk);
         det_next[held_entry] = 1'b0;
@@ -499,8 +506,8 @@ module tb_lnt_desc_q
     fell_before_drop = !dropped;
     expect_eq("reset ended", int'(ctx_resetting[1]), 0);
     expect_eq("reset waits for the detector to drop the job", int'(fell_before_drop), 0);
-    expect_eq("dropped entry counted free at the end of the reset",
-              int'(entry_live[held_entry] || u_dut.retired_q[held_entry]), 0);
+    expect_eq("dropped entry counted free at the end of the reset", int'(entry_live[held_entry]),
+              0);
     push_cfg(legal_cfg(1, 60), reason);
     expect_eq("first push after RESETTING falls", reason, Accepted);
     for (int t = 1; t < per_ctx; t++) push_expect(1, 60 + t, Accepted);
@@ -513,6 +520,54 @@ module tb_lnt_desc_q
       end
     end
     expect_eq("pool empty after the full-pool reset", int'(count), 0);
+  endtask
+
+  // Context 1 of a full pool is reset with one entry decided and not
+  // started (its job queued behind another context's) and one whose report
+  // has started. The reset end frees all four and names only the decided one
+  // stale. The context then fills its quota again at once, the stale entry
+  // among the new ones, and a settle or drop of the stale job never arrives.
+  task automatic case_reset_stale_reuse();
+    int per_ctx;
+    int stale_entry;
+    int started_entry;
+    int cycles;
+    int reused;
+    per_ctx = Depth / NumContexts;
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int t = 0; t < per_ctx; t++) push_expect(c, 80 + t, Accepted);
+    end
+    expect_eq("pool full before the stale reset", int'(count), int'(Depth));
+    stale_entry = find_entry(1, 80);
+    started_entry = find_entry(1, 81);
+    decide(stale_entry);
+    decide(started_entry);
+    start_report(started_entry);
+    stale_seen = '0;
+    reset_context(1);
+    cycles = 0;
+    while (ctx_resetting[1] && cycles < 128) begin
+      @(negedge clk);
+      cycles++;
+    end
+    expect_eq("stale reset ended", int'(ctx_resetting[1]), 0);
+    expect_eq("decided entry named stale", int'(stale_seen[stale_entry]), 1);
+    expect_eq("started entry not stale", int'(stale_seen[started_entry]), 0);
+    expect_eq("pool count after the stale reset", int'(count), int'(Depth - per_ctx));
+    expect_eq("pool not full with a stale entry", int'(ctx_state[1].queue_full), 0);
+    write_root(1, 0, 1);
+    for (int t = 0; t < per_ctx; t++) push_expect(1, 90 + t, Accepted, t != 0);
+    reused = 0;
+    for (int t = 0; t < per_ctx; t++) reused += int'(find_entry(1, 90 + t) == stale_entry);
+    expect_eq("stale entry taken by a new push", reused, 1);
+    expect_eq("pool full again after the stale reset", int'(count), int'(Depth));
+    for (int t = 0; t < per_ctx; t++) finish_entry(find_entry(1, 90 + t));
+    for (int c = 0; c < NumContexts; c++) begin
+      if (c != 1) begin
+        for (int t = 0; t < per_ctx; t++) finish_entry(find_entry(c, 80 + t));
+      end
+    end
+    expect_eq("pool empty after the stale reset", int'(count), 0);
   endtask
 
   // Push of one configuration with its roots written, and the reason checked
@@ -601,8 +656,8 @@ module tb_lnt_desc_q
 
   // The ingress decides a waiting entry in the cycle of the context's reset
   // command (a first beat in the access phase of the CMD.RESET write). Its
-  // result is still on the way to the sequencer, so the entry must stay out
-  // of the pool until it is settled, as it does one cycle later.
+  // result is still on the way to the sequencer, so the reset end names the
+  // entry stale, and the entry is free for the next push at once.
   task automatic case_adv_in_reset_cycle();
     int entry;
     int other;
@@ -623,11 +678,10 @@ module tb_lnt_desc_q
     end
     expect_eq("reset with a decision in its command cycle ended", int'(ctx_resetting[2]), 0);
     expect_eq("decided entry left its context", int'(entry_live[entry]), 0);
-    expect_eq("decided entry held out of the pool until settled", int'(u_dut.retired_q[entry]), 1);
+    expect_eq("decided entry named stale", int'(stale_seen[entry]), 1);
     push_expect(0, 71, Accepted);
     other = find_entry(0, 71);
-    expect_eq("new push does not reuse the unsettled entry", int'(other != entry), 1);
-    settle_entry(entry);
+    expect_eq("new push takes the stale entry", int'(other == entry), 1);
     finish_entry(other);
     expect_eq("pool empty after the decision in the reset cycle", int'(count), 0);
   endtask
@@ -791,7 +845,8 @@ module tb_lnt_desc_q
     data_adv_entry = '0;
     aborted = '0;
     settle = '0;
-    det_held = '0;
+    ctx_stale = '0;
+    stale_seen = '0;
     det_next = '0;
     ingress_open = '0;
     proc_busy = '0;
@@ -812,6 +867,7 @@ module tb_lnt_desc_q
     case_quota_full();
     case_reset();
     case_reset_full_pool();
+    case_reset_stale_reuse();
     if ($test$plusargs("case_adv_reset")) case_adv_in_reset_cycle();
     if ($test$plusargs("case_status_view")) case_status_at_result();
     if ($value$plusargs("cs_vectors=%s", vector_path)) case_cs_set_vectors(vector_path);

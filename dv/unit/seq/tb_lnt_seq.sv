@@ -47,6 +47,8 @@ module tb_lnt_seq
   logic           [ QueueDepth-1:0] settle;
   logic                             det_busy;
   logic           [ QueueDepth-1:0] det_held;
+  logic           [ QueueDepth-1:0] reset_stale = '0;
+  logic           [NumContexts-1:0] ctx_stale;
   ctx_cmd_t                         ctx_cmd            [NumContexts];
   logic           [NumContexts-1:0] ctx_resetting;
   logic           [NumContexts-1:0] abort_miss;
@@ -156,6 +158,8 @@ module tb_lnt_seq
       .queue_count_i       (queue_count),
       .aborted_o           (aborted),
       .settle_o            (settle),
+      .reset_stale_i       (reset_stale),
+      .ctx_stale_o         (ctx_stale),
       .ctx_cmd_i           (ctx_cmd),
       .ctx_resetting_i     (ctx_resetting),
       .abort_miss_o        (abort_miss),
@@ -268,7 +272,8 @@ module tb_lnt_seq
   bit                        occ_dropped             [     MaxOcc];
   int                        pos_occ                 [     MaxOcc];
   int                        entry_occ               [ QueueDepth];
-  bit                        retired                 [ QueueDepth];
+  bit                        occ_stale               [     MaxOcc];
+  longint                    occ_drop_cycle          [     MaxOcc];
   int                        ctx_pushed              [NumContexts];
 
   int                        n_pushed = 0;
@@ -344,15 +349,26 @@ module tb_lnt_seq
     ShapeWalkOnly
   } shape_e;
 
+  bit prefer_stale = 0;
+
+  // An occasion of the entry ended by a reset still has its job or result in
+  // the sequencer
+  function automatic bit stale_left(int e);
+    if (u_dut.u_job.stale_q[e] || u_dut.stale_results_q[e] != '0) return 1;
+    return u_dut.u_job.stale_job_q && u_dut.u_job.job_q.cfg.entry == entry_t'(e);
+  endfunction
+
   function automatic int free_entry();
     int pick;
     int seen;
     pick = -1;
     seen = 0;
     for (int e = 0; e < QueueDepth; e++) begin
-      if (!entry_live[e] && !retired[e]) begin
+      if (!entry_live[e]) begin
         seen++;
         if ($urandom_range(seen - 1) == 0) pick = e;
+        // A directed case takes an entry freed with a stale item first
+        if (prefer_stale && stale_left(e)) return e;
       end
     end
     return pick;
@@ -390,6 +406,8 @@ module tb_lnt_seq
     occ_removed[n] = 0;
     occ_started[n] = 0;
     occ_dropped[n] = 0;
+    occ_stale[n] = 0;
+    occ_drop_cycle[n] = -1;
     occ_aborted[n] = 0;
     occ_half[n] = -1;
     occ_xf[n] = $urandom_range(1, 3);
@@ -1023,16 +1041,27 @@ module tb_lnt_seq
   bit hold_starts = 0;
   int n_silent = 0;
   int n_left_silent = 0;
-  longint drop_cycle[QueueDepth] = '{default: -1};
+  int stale_jobs_fired = 0;
+  int stale_jobs_reused = 0;
+  int stale_drops = 0;
+  int stale_drops_reused = 0;
+  int stale_results = 0;
+  int stale_results_reused = 0;
 
-  // The pool drops the records of a context while it resets, and of a
-  // retired entry until its job has entered the detector
-  function automatic bit ctx_drop(int ctx);
-    if (ctx_resetting[ctx]) return 1;
-    for (int e = 0; e < QueueDepth; e++) begin
-      if (retired[e] && !det_held[e] && occ_ctx[entry_occ[e]] == ctx) return 1;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.res_drop && u_dut.res_stale) begin
+      stale_results++;
+      if (entry_live[u_dut.res_idx]) stale_results_reused++;
     end
-    return 0;
+  end
+
+  // The pool drops the records of a context while it resets, and while a
+  // job of an ended occasion of it waits in the job register
+  function automatic bit ctx_drop(int ctx);
+    int n;
+    if (ctx_resetting[ctx]) return 1;
+    n = occ_of_seq(u_dut.u_job.job_q.cfg.seq);
+    return u_dut.u_job.job_valid_q && occ_stale[n] && occ_ctx[n] == ctx;
   endfunction
 
   always @(posedge clk) job_draw <= ($urandom_range(2) != 0);
@@ -1071,25 +1100,39 @@ module tb_lnt_seq
       // The pool frees the entry in the cycle after the commit
       if (commit) entry_live[commit_entry] = 1'b0;
       if (report_start) begin
+        if (occ_stale[entry_occ[report_start_entry]]) begin
+          $fatal(1, "cycle %0d: report start of stale entry %0d", cycle, report_start_entry);
+        end
         entry_started[report_start_entry] = 1'b1;
-        retired[report_start_entry] = 0;
+      end
+      if (ctx_stale != '0 && !$onehot(ctx_stale)) $fatal(1, "cycle %0d: two stale drops", cycle);
+      for (int c = 0; c < NumContexts; c++) begin
+        if (ctx_stale[c] && !ctx_drop(c) && !ctx_resetting[c]) begin
+          $fatal(1, "cycle %0d: stale drop of context %0d without a stale job", cycle, c);
+        end
       end
       for (int e = 0; e < QueueDepth; e++) begin
         if (settle[e]) begin
-          retired[e] = 0;
+          int n;
+          n = entry_occ[e];
+          // Only the newest occasion of an entry can be settled, and never
+          // once a reset has ended it
+          if (occ_stale[n] || !entry_live[e]) begin
+            $fatal(1, "cycle %0d: entry %0d settled after its reset ended", cycle, e);
+          end
           entry_started[e] = 1'b1;
-          if (det_held[e]) begin
+          if (occ_drop_cycle[n] >= 0) begin
             // A job that the detector dropped silently, settled with its drop
             foreach (det_q[i]) begin
-              if (det_q[i].job.cfg.entry == entry_t'(e)) begin
+              if (det_q[i].occ == n) begin
                 $fatal(1, "cycle %0d: entry %0d settled with its job in the detector", cycle, e);
               end
             end
-            if (drop_cycle[e] < 0 || longint'(cycle) - drop_cycle[e] > 2) begin
+            if (longint'(cycle) - occ_drop_cycle[n] > 2) begin
               $fatal(1, "cycle %0d: entry %0d settled %0d cycles after its drop", cycle, e,
-                     longint'(cycle) - drop_cycle[e]);
+                     longint'(cycle) - occ_drop_cycle[n]);
             end
-            drop_cycle[e] = -1;
+            occ_drop_cycle[n] = -1;
             n_left_silent++;
           end else begin
             occ_dropped[entry_occ[e]] = 1;
@@ -1131,7 +1174,12 @@ module tb_lnt_seq
       if (job_valid && job_ready) begin
         det_entry_t e;
         int n;
-        n = entry_occ[job.cfg.entry];
+        n = occ_of_seq(job.cfg.seq);
+        if (occ_stale[n]) begin
+          stale_jobs_fired++;
+          if (entry_live[job.cfg.entry]) stale_jobs_reused++;
+        end
+        if (det_held[job.cfg.entry]) $fatal(1, "cycle %0d: job fired over a held job", cycle);
         e.job = job;
         e.occ = n;
         e.flushed = flush_pending[job.cfg.entry];
@@ -1146,7 +1194,7 @@ module tb_lnt_seq
             || job.cfg.ctx != context_t'(occ_ctx[n])) begin
           $fatal(1, "cycle %0d: job configuration of occasion %0d wrong", cycle, n);
         end
-        if (job.status == ST_OK) begin
+        if (job.status == ST_OK && !occ_reset[n]) begin
           if (job.flags.retry != occ_factor[n].retry || job.flags.fallback != occ_factor[n].fallback
               || job.rdd_exp != occ_factor[n].rdd_exp || job.white_exp_max != occ_wexp[n]
               || job.flags.white_sat != occ_wsat[n] || job.sat_count != occ_sat[n]
@@ -1170,7 +1218,11 @@ module tb_lnt_seq
           end
           report_drop <= 1'b1;
           report_start_entry <= e.job.cfg.entry;
-          drop_cycle[e.job.cfg.entry] = longint'(cycle);
+          occ_drop_cycle[e.occ] = longint'(cycle);
+          if (occ_stale[e.occ]) begin
+            stale_drops++;
+            if (entry_live[e.job.cfg.entry]) stale_drops_reused++;
+          end
           n_silent++;
           finish(e.occ);
         end
@@ -1463,22 +1515,29 @@ module tb_lnt_seq
     end while (waited < 2 || !reset_may_end(
         ctx
     ));
-    @(posedge clk);
-    #1ns;
-    // An entry still queued for the detector is retired until its header
-    // leaves or the sequencer drops it. The jobs of the context that the
-    // detector can drop at once are waited for, so an entry is retired only
-    // behind a job or a result of another occasion that is still alive.
+    // The reset ends in this cycle. An entry whose job or result is still
+    // queued is named stale, as the pool does, and is free at once. The jobs
+    // of the context that the detector can drop at once are waited for, so
+    // an entry is stale only behind a job or a result of another occasion
+    // that is still alive.
     blocked = (u_dut.fifo_count != 0);
     foreach (det_q[i]) blocked |= !det_q[i].silent;
     for (int e = 0; e < QueueDepth; e++) begin
+      if (entry_live[e] && occ_ctx[entry_occ[e]] == ctx && !entry_started[e] && !settle[e]
+          && !(report_start && report_start_entry == entry_t'(e))) begin
+        reset_stale[e] = 1'b1;
+      end
+    end
+    @(posedge clk);
+    #1ns;
+    reset_stale = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
       if (entry_live[e] && occ_ctx[entry_occ[e]] == ctx) begin
         entry_live[e] = 1'b0;
-        retired[e] = !entry_started[e];
-        if (retired[e]) retired_seen++;
-        if (retired[e] && !blocked) begin
-          $fatal(1, "cycle %0d: entry %0d retired with nothing of another occasion ahead", cycle,
-                 e);
+        occ_stale[entry_occ[e]] = !entry_started[e];
+        if (!entry_started[e]) retired_seen++;
+        if (!entry_started[e] && !blocked) begin
+          $fatal(1, "cycle %0d: entry %0d stale with nothing of another occasion ahead", cycle, e);
         end
         finish(entry_occ[e]);
       end
@@ -1687,6 +1746,27 @@ module tb_lnt_seq
       $fatal(1, "variant %0d: %0d flushes of context 0 during the reset of context 1", variant,
              flushes_other_ctx);
     end
+    // The freed entries are pushed again at once for context 2 while the
+    // stale jobs still wait behind the held report of context 0. The jobs of
+    // the new occasions wait for the stale ones to leave, and an abort of the
+    // older new occasion must still reach it.
+    if (variant != 0) begin
+      int reuse;
+      reuse = n_pushed;
+      prefer_stale = 1;
+      @(posedge clk);
+      push_occasion(1, ShapeRandom, 2);
+      @(posedge clk);
+      push_occasion(1, ShapeRandom, 2);
+      prefer_stale = 0;
+      waited = 0;
+      while (!(u_dut.u_job.job_valid_q && !job_valid) && waited < 20_000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (variant == 2) abort_once(2, occ_tag[reuse]);
+      repeat ($urandom_range(50)) @(negedge clk);
+    end
     hold_starts = 0;
     wait (n_reported == n_pushed && det_q.size() == 0 && !report_open);
     for (int n = first; n < ctx0_occ; n++) begin
@@ -1745,13 +1825,19 @@ module tb_lnt_seq
     $display("results ahead of an older push of another context: %0d", cross_context_order);
     $display("aborts whose tag was queued in another context: %0d", equal_tag_aborts);
     $display("cycles with two or more detector flushes queued: %0d", queued_flush_cycles);
-    $display("context resets %0d, dropped without a job %0d, retired %0d, longest %0d cycles",
+    $display("context resets %0d, dropped without a job %0d, stale %0d, longest %0d cycles",
              resets_done, n_dropped, retired_seen, reset_cycles_worst);
+    $display("stale jobs fired %0d (entry taken again %0d), dropped %0d (%0d), results %0d (%0d)",
+             stale_jobs_fired, stale_jobs_reused, stale_drops, stale_drops_reused, stale_results,
+             stale_results_reused);
     $display("silent detector jobs %0d, seen to leave %0d", n_silent, n_left_silent);
-    if (retired_seen == 0) $fatal(1, "weak coverage: no entry retired by a reset");
+    if (retired_seen == 0) $fatal(1, "weak coverage: no entry left stale by a reset");
+    if (stale_jobs_reused == 0 || stale_drops_reused == 0) begin
+      $fatal(1, "weak coverage: no stale job met a new occasion of its entry");
+    end
     if (n_silent == 0 || n_left_silent == 0) $fatal(1, "weak coverage: no silent detector job");
     for (int e = 0; e < QueueDepth; e++) begin
-      if (retired[e]) $fatal(1, "entry %0d is still retired at the end", e);
+      if (stale_left(e)) $fatal(1, "entry %0d still has a stale item at the end", e);
     end
     $display("halves taken again while the previous occasion was unreported: %0d",
              reuse_in_detection);
