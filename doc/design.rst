@@ -424,23 +424,45 @@ A context reset takes the following steps:
   records and leaves with ``report_drop`` instead of a report start.
   ``lnt_seq`` settles its entry in the same cycle, which marks it as
   started. Every job of the context that is not queued behind a job of
-  another context is therefore gone when the reset ends, and no unit holds
-  its entry any more.
-* An entry whose result or job is still queued behind another context (in
-  the result FIFO, the job register, or the detector behind another
-  context's job) is retired at the end instead of freed. It belongs to no
-  context and returns to the pool when ``lnt_seq`` settles it. A result is
-  settled when it is dropped, and a job when the detector drops it or is
-  seen to have passed it. While a retired entry of a context has not
-  entered the detector, ``ctx_drop`` stays high for that context, so the
-  detector drops that job as well. The drop then falls, because a new
-  occasion of the context must not be dropped with it.
+  another context is therefore gone when the reset ends.
+* A result or job of the context can still be queued behind another
+  context when the reset ends: a result on its way from the ingress or in
+  the result FIFO, a job in the job register, or a job held in the detector
+  behind another context's job. Its entry is freed all the same, and
+  ``lnt_desc_q`` names it in ``reset_stale`` in the cycle of the end. The
+  item is then stale and ``lnt_seq`` keeps it away from a new occasion of
+  the entry, as described below.
 
 The queue entry is the identity of an occasion in the detector (its job,
 flush and pending bit), in ``lnt_seq`` (its result, job register, flush mask
-and stamp) and in the report path, so an entry is never handed to a new
-descriptor while one of these may still act on the old occasion. A retired
-entry stays out of the allocation and of the pool count for that reason.
+and stamp) and in the report path. A freed entry can be pushed again while
+a stale item of its old occasion is still queued, so each stale item is
+marked and kept from acting on the new occasion. The per-entry state that
+follows an entry's occasion (the live, waiting and started bits in
+``lnt_desc_q``, the aborted and jobbed bits in ``lnt_seq`` and the flush
+mask in ``lnt_seq_job``) is cleared through the live bit, which is low for
+at least one cycle between two occasions of an entry. The stale marks are
+given in the following table.
+
+================= ================================= ====================================================
+Stale item        Mark                              Rule
+================= ================================= ====================================================
+Result            Count per entry in ``lnt_seq``    Dropped at the FIFO head with no job, order or settle
+Job in register   One bit in ``lnt_seq_job``        Holds ``ctx_drop`` of its context until it fires, so it enters killed
+Job in detector   Bit per entry in ``lnt_seq_job``  Its drop settles nothing, a new job of the entry waits for it to leave
+================= ================================= ====================================================
+
+The results of an entry leave the ingress and the result FIFO in decision
+order, so the stale results of an entry reach the FIFO head before a result
+of its new occasion. The count is two bits wide, because a new occasion can
+be decided and reset again before the old result has left. A job is fired
+only while the detector holds no job of its entry, which can only be a
+stale one, so the stamps of two occasions of an entry never meet. A flush
+of an entry whose stale job is still held waits in the flush mask until
+that job has left, because the detector skips a flush that finds a killed
+job of its entry. It then reaches the new job. Such a flush is not counted
+as pending for a reset, because its job is still in ``lnt_seq``, and the end
+of that reset clears it with the entry.
 
 ``lnt_seq`` stamps every job that enters the detector with a 5-bit count of
 the jobs issued. The detector leaves jobs in issue order, each with a report
@@ -456,9 +478,9 @@ it has buffered at one per cycle (at most 64), and each further killed job
 leaves within a few cycles. At most five jobs of the context can be next in
 turn (four in the detector and one in the job register). ``lnt_seq``
 registers ``det_next`` and ``lnt_desc_q`` registers the wait per context,
-so a job that becomes next in the last two cycles of a reset is retired. Retiring keeps the end of a reset within the
-bound of the interface specification when the detector is busy with another
-context. The bound holds if the writer's part ends within it, which is the
+so a job that becomes next in the last two cycles of a reset is left stale.
+Leaving a job stale keeps the end of a reset within the bound of the
+interface specification when the detector is busy with another context. The bound holds if the writer's part ends within it, which is the
 writer's own rule. The rules that the interface specification leaves open
 and that the queue side decides are listed in the following table.
 
@@ -469,8 +491,8 @@ Push of a resetting context, queue full         Refused with DISABLED, ahead of 
 Push around the end of a context reset          A push whose setup phase is in the last cycle in which a read shows RESETTING at 1, or in a later cycle, is decided normally, and an earlier one is refused with DISABLED
 Root write while the context is resetting       Counts for the next push
 Job of the context next to leave the detector   Reset ends after the detector drops it, entry freed
-Entry retired and the pool otherwise full       Push refused with QUEUE_FULL until the entry returns
-Retired entry whose job was dropped silently    Returns with the drop, once the detector reaches it
+Result or job queued behind another context     Entry freed at the end of the reset, item left stale
+Push of an entry with a stale job in detector   Accepted, the new job waits until the stale job has left
 Two aborted waiting entries of two contexts     The older entry enters the processing order first
 First beat of a context before a beam packet    Paced by the oldest waiting entry of its own context
 Weight lock in the push and entry-write cycles  Given by ``lnt_desc_q`` as before the contexts
@@ -488,14 +510,15 @@ entry_started          lnt_desc_q, seq          Report started, or removed by a 
 entry_older            lnt_desc_q, seq, ingress Age matrix, [i][j] set when entry i is older
 data_adv, entry        ingress, lnt_desc_q      The outcome of the entry is decided
 settle                 lnt_seq, lnt_desc_q      Entries that leave without a report
-det_held               lnt_seq, lnt_desc_q      Entry whose job is in the detector
+reset_stale            lnt_desc_q, lnt_seq      Entries freed by a reset end with a result or job still queued
+ctx_stale              lnt_seq, lnt_desc_q      The job register holds a stale job of the context
 det_next               lnt_seq, lnt_desc_q      Entry whose job leaves the detector next
 report_drop            lnt_det, lnt_seq         The head job left without a report start
 det_busy               lnt_det, lnt_seq         The detector holds a job or data
 proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half or pending flush
 ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half, or an entry decided at the ingress and not yet advanced
 ctx_resetting          lnt_desc_q, seq, ingress Context reset in progress (RESETTING)
-ctx_drop               lnt_desc_q, lnt_rpt      Drop records of the context
+ctx_drop               lnt_desc_q, lnt_rpt      Drop records of the context (RESETTING or ctx_stale)
 ctx_reset              lnt_regs, lnt_rpt        Reset pulse of the context, one cycle ahead of ctx_drop
 waiting_aborted        lnt_desc_q, top          Wakes the ingress for an aborted waiting entry
 ====================== ======================== ===================================================
