@@ -296,6 +296,142 @@ def test_timeout_gap(runner):
 
 
 # ----------------------------------------------------------------------------
+# Direct-mode timeout with the gap right after the first beat and later
+# ----------------------------------------------------------------------------
+
+FIRST_GAP_TIMEOUTS = (1, 2, 3, 5, 16, 1000, 4096)
+# beat that follows the gap in the row of 36 beats
+FIRST_GAP_PLACES = (("after the first beat", 1), ("after beat 2", 2), ("in mid-row", 18),
+                    ("before the last beat", 35))
+FIRST_GAP_SPEC = dict(streams=1, symbols=1, roots=[11])
+READ_LINE = re.compile(r"^read ([0-9a-f]+) = ([0-9a-f]+)$", re.MULTILINE)
+MISMATCH_LINE = re.compile(r"^MISMATCH report (\d+) .*\n\s+record\s+0\s+got (\S+)\s+"
+                           r"expected (\S+)$", re.MULTILINE)
+
+
+def first_gap_plan():
+    """(TIMEOUT, place, beat after the gap, gap) of every occasion, in push order."""
+    return [(timeout, place, beat, gap) for timeout in FIRST_GAP_TIMEOUTS
+            for place, beat in FIRST_GAP_PLACES for gap in (timeout - 1, timeout)]
+
+
+def header_status(record):
+    return int(record[-2], 16) if record != "-" else None
+
+
+def scenario_timeout_first_gap(sc):
+    """One occasion per plan line, its report, IRQ_STATUS and STATUS read before the next."""
+    cs.ctx_setup(sc, contexts=(0,))
+    tags = sn.Tags(0x60)
+    sc.use(0)
+    for timeout, place, beat, gap in first_gap_plan():
+        occ = push(sc, f"timeout{timeout}_beat{beat}_gap{gap}",
+                   dict(FIRST_GAP_SPEC, timeout=timeout), tags.next())
+        send_gaps(sc, sc.beats_of(occ), {beat: gap})
+        expected = lm.STATUS_TIMEOUT if gap >= timeout else lm.STATUS_OK
+        assert occ.entry.result.status == expected, (timeout, place, gap)
+        cs.source_reached(sc)
+        cs.wait_all(sc, 0)
+
+        # judged after the run, so that every case is seen
+        sc.read(st.REG_IRQ_STATUS, 0, 0)
+        sc.read(st.REG_STATUS, 0, 0)
+        sc.write(st.REG_IRQ_STATUS, 0xFF)
+
+    # the beats after a timeout belong to the dropped occasion, no packet is counted
+    sc.read(st.REG_DISCARDS, sc.block.contexts[0].discards)
+    return 0
+
+
+def first_gap_port_check(output, plan):
+    """Failures of the gap seen at the ports and of the IRQ_STATUS and STATUS reads."""
+    seen = packets(output)
+    if len(seen) != len(plan):
+        raise Failure(f"{len(seen)} packets for {len(plan)} occasions")
+    irq_addr = lm.page_address(0, st.REG_IRQ_STATUS)
+    status_addr = lm.page_address(0, st.REG_STATUS)
+    reads = [(int(m[1], 16), int(m[2], 16)) for m in READ_LINE.finditer(output)]
+    irqs = [value for addr, value in reads if addr == irq_addr]
+    statuses = [value for addr, value in reads if addr == status_addr]
+    if len(irqs) < len(plan) or len(statuses) < len(plan):
+        raise Failure(f"{len(irqs)} IRQ_STATUS and {len(statuses)} STATUS reads for "
+                      f"{len(plan)} occasions")
+    bad = []
+    for (timeout, place, beat, gap), packet, irq, status in zip(plan, seen, irqs, statuses):
+        cycles = packet[2]
+        case = f"TIMEOUT {timeout} gap {gap} {place}"
+        idles = [b - a - 1 for a, b in zip(cycles, cycles[1:])]
+        if len(cycles) != lm.ROW_BEATS[0]:
+            bad.append(f"{case}: {len(cycles)} beats accepted")
+            continue
+        idle = idles[beat - 1]
+        timed_out = gap >= timeout
+        # a held TREADY after an expired count only lengthens a gap that already timed out
+        if idle != gap and not (timed_out and idle > gap):
+            bad.append(f"{case}: {idle} cycles without a beat where the source left {gap}")
+        others = [i for index, i in enumerate(idles) if index != beat - 1
+                  and (index < beat - 1 or not timed_out)]
+        if any(others):
+            bad.append(f"{case}: TREADY low for {sum(others)} more cycles inside the packet")
+        want_irq = st.IRQ_REPORT | (st.IRQ_OCC_ERROR if timed_out else 0)
+        if irq != want_irq:
+            bad.append(f"{case}: IRQ_STATUS {irq:02x}, expected {want_irq:02x}")
+        if status & (st.STATUS_IDLE | cc.STATUS_QUEUE_COUNT | st.STATUS_RESETTING) \
+                != st.STATUS_IDLE:
+            bad.append(f"{case}: STATUS {status:03x} after the report, expected IDLE and "
+                       "no queued descriptor")
+    return bad
+
+
+def first_gap_report_check(output, plan):
+    """Cases whose report differs from the model, from the MISMATCH lines of a kept-going run."""
+    bad = []
+    for m in MISMATCH_LINE.finditer(output):
+        index = int(m[1])
+        got, expected = header_status(m[2]), header_status(m[3])
+        if index >= len(plan):
+            bad.append(f"report {index} beyond the plan differs from the model")
+            continue
+        timeout, place, _, gap = plan[index]
+        bad.append(f"TIMEOUT {timeout} gap {gap} {place}: report status "
+                   f"{status_name(got)}, expected {status_name(expected)}")
+    return bad
+
+
+def status_name(code):
+    if code is None:
+        return "none"
+    return lm.STATUS_NAMES[code] if code < len(lm.STATUS_NAMES) else str(code)
+
+
+def test_timeout_first_gap(runner):
+    plan = first_gap_plan()
+    label = "gaps"
+    try:
+        output = runner.run(label, scenario_timeout_first_gap,
+                            plusargs=("+trace_beats", "+keep_going"))
+        failure = None
+    except Failure as error:
+        failure = error
+        output = (runner.directory / label / "sim.log").read_text()
+    bad = first_gap_report_check(output, plan)
+    try:
+        bad += first_gap_port_check(output, plan)
+    except Failure as error:
+        bad.append(str(error))
+    for timeout, place, _, gap in plan:
+        expected = "TIMEOUT" if gap >= timeout else "OK"
+        print(f"TIMEOUT {timeout} gap {gap} {place}: {expected} expected")
+    if bad:
+        print(f"{len(bad)} of {len(plan)} cases fail:")
+        for line in bad:
+            print(f"  {line}")
+        raise Failure(bad[0] + (f" (and {len(bad) - 1} more)" if len(bad) > 1 else ""))
+    if failure is not None:
+        raise failure
+
+
+# ----------------------------------------------------------------------------
 # Descriptors completed as MISSING_DATA ahead of a streaming packet
 # ----------------------------------------------------------------------------
 
@@ -421,6 +557,7 @@ TESTS = {
     "axi_wfirst": lambda runner, args: test_axi_wfirst(runner),
     "abort_open": lambda runner, args: test_abort_open(runner),
     "timeout_gap": lambda runner, args: test_timeout_gap(runner),
+    "timeout_first_gap": lambda runner, args: test_timeout_first_gap(runner),
     "missing_stream": lambda runner, args: test_missing_stream(
         runner, tuple(args.counts or MISSING_COUNTS)),
     "reset_burst": lambda runner, args: test_reset_burst(runner),
