@@ -26,8 +26,9 @@ from dv.stim import scenarios as sn  # noqa: E402
 Failure = cc.Failure
 
 QUOTAS = [4, 12, 0, 0]
-# (older descriptors, context 0 dropped beside) of the idle and busy sweeps
-RESET_VARIANTS = {False: ((1, False), (4, False), (4, True)), True: ((1, False), (4, False))}
+# (older descriptors, context of the one-beat packet dropped beside) of the
+# idle and busy sweeps
+RESET_VARIANTS = {False: ((1, None), (4, None), (4, 0), (0, 1)), True: ((1, None), (4, None))}
 # the first run releases the decider's packet RELEASE_AT cycles into the bus
 # hold, and every run holds the bus HOLD cycles past the release
 RELEASE_AT = 40
@@ -56,11 +57,12 @@ class Cast:
     beside: object = None
 
 
-def setup(sc, busy, tags, missing, beside=False):
+def setup(sc, busy, tags, missing, beside=None):
     """Occasions of contexts 0 and 1; context 1 pushes missing descriptors, then the decider.
 
-    beside adds an occasion of context 0 whose one-beat packet is dropped
-    right before the decider's first beat.
+    beside names the context of an occasion whose one-beat packet is dropped
+    right before the decider's first beat. In context 1 it is the oldest
+    descriptor of the context.
     """
     cs.ctx_setup(sc, contexts=(0, 1), quotas=QUOTAS)
     sc.use(0)
@@ -70,8 +72,12 @@ def setup(sc, busy, tags, missing, beside=False):
         ahead = sc.push("ahead", desc, sn.random_signal(sc.rng, desc, 10.0, ues=2),
                         expect_reason=0)
     behind = sc.push("behind", cc.small(sc, tags.next()), expect_reason=0)
-    dropped = sc.push("beside", cc.small(sc, tags.next()), expect_reason=0) if beside else None
+    dropped = None
+    if beside == 0:
+        dropped = sc.push("beside", cc.small(sc, tags.next()), expect_reason=0)
     sc.use(1)
+    if beside == 1:
+        dropped = sc.push("beside", cc.small(sc, tags.next()), expect_reason=0)
     older = [sc.push(f"missing{index}", cc.small(sc, tags.next()), expect_reason=0)
              for index in range(missing)]
     decider = sc.push("decider", cc.small(sc, tags.next()), expect_reason=0)
@@ -87,12 +93,22 @@ def setup(sc, busy, tags, missing, beside=False):
 
 
 def send_beside(sc, cast):
-    """Context 0's packet as one beat with TLAST and a stream out of range (ROW_RANGE)."""
+    """The packet dropped beside as one beat with TLAST.
+
+    In context 0 the beat has a stream out of range (ROW_RANGE), in context 1
+    it is the first beat of a row (ROW_LENGTH).
+    """
     if cast.beside is None:
         return
+    entry = cast.beside.entry
     data, tuser, _ = sc.beats_of(cast.beside)[0]
-    sc.send([[data, (tuser & ~0xF) | 3, 1]], gap_max=0)
-    assert cast.beside.entry.result.status == lm.STATUS_ROW_RANGE
+    if entry.ctx == 0:
+        sc.send([[data, (tuser & ~0xF) | 3, 1]], gap_max=0)
+        assert entry.result.status == lm.STATUS_ROW_RANGE
+    else:
+        sc.send([[data, tuser, 1]], gap_max=0)
+        # discarded as a packet of a resetting context once the reset ended it
+        assert entry.ended or entry.result.status == lm.STATUS_ROW_LENGTH
 
 
 @dataclass
@@ -101,6 +117,7 @@ class Timing:
 
     release: int
     beat: int
+    dropped: int = None
 
 
 def release(sc, key, at):
@@ -119,10 +136,17 @@ def hold_end(sc, at):
 
 
 def first_beat(output, after):
-    beat = cc.first_beat(output, after)
-    if beat is None:
-        raise Failure("no beat of context 1 after the release")
-    return beat
+    """First beat of context 1 without TLAST, the decider's, from a cycle on."""
+    for m in re.finditer(r"^beat (\d+) context 1 .* last 0$", output, re.MULTILINE):
+        if int(m[1]) >= after:
+            return int(m[1])
+    raise Failure("no beat of context 1 after the release")
+
+
+def last_beats(output, after):
+    """Cycles of the TLAST beats of both contexts from a cycle on."""
+    return [int(m[1]) for m in re.finditer(r"^beat (\d+) context \d .* last 1$", output,
+                                           re.MULTILINE) if int(m[1]) >= after]
 
 
 def ring_cycles(output, ctx, after):
@@ -136,7 +160,9 @@ def find_timing(output):
     if not m:
         raise Failure("no timed release of the decider's packet")
     release = int(m[1])
-    return Timing(release, first_beat(output, release))
+    beat = first_beat(output, release)
+    dropped = [cycle for cycle in last_beats(output, release) if cycle < beat]
+    return Timing(release, beat, dropped[-1] if dropped else None)
 
 
 def check_alignment(output, label, at, access):
@@ -173,11 +199,17 @@ def scenario_reset(sc, busy, missing, beside, at=None, offset=None):
     cast = setup(sc, busy, tags, missing, beside)
     decider = cast.decider
     ended = [occ.desc.tag for occ in cast.older + [decider]]
+    if beside == 1:
+        ended.insert(0, cast.beside.desc.tag)
     if at is not None:
         cc.arm_reset(sc, 1)
     cc.lock(sc)
     release(sc, cast.key, at)
-    send_beside(sc, cast)
+    # The beat of context 1's own dropped packet is taken ahead of the
+    # decider's, so it is discarded already from a later access phase on.
+    late = beside == 1 and at is not None and at.beat + offset + 1 <= at.dropped
+    if not late:
+        send_beside(sc, cast)
     if at is None:
         hold_end(sc, at)
         cs.send(sc, decider)
@@ -192,6 +224,8 @@ def scenario_reset(sc, busy, missing, beside, at=None, offset=None):
         if offset >= 0:
             cs.send(sc, decider)
         cc.timed_reset(sc, 1, at.beat + offset - 1)
+        if late:
+            send_beside(sc, cast)
         if offset < 0:
             cs.send(sc, decider)
         cs.send(sc, cast.behind)
@@ -229,8 +263,9 @@ def scenario_reset(sc, busy, missing, beside, at=None, offset=None):
 
 def sweep_reset(runner, busy, missing, beside):
     """Failures of the reset sweep with missing older descriptors, as text."""
-    name = f"k{missing}{'_beside' if beside else ''}"
-    what = f"{missing} older{', context 0 dropped beside' if beside else ''}"
+    name = f"k{missing}" + {None: "", 0: "_beside", 1: "_own"}[beside]
+    what = f"{missing} older" + {None: "", 0: ", context 0 dropped beside",
+                                 1: ", its own oldest dropped beside"}[beside]
     out = runner.run(f"{name}_find", scenario_reset, busy, missing, beside,
                      plusargs=["+trace_beats"])
     at = find_timing(out)
@@ -241,6 +276,11 @@ def sweep_reset(runner, busy, missing, beside):
                       f"expected {missing + 1}")
     print(f"{what}: first beat of context 1 in cycle {beat}, its first report addressed in "
           f"cycle {aws[0]} and answered in cycle {bs[0]}")
+    if beside is not None:
+        if at.dropped is None:
+            raise Failure(f"{what}: no one-beat packet ahead of the decider's first beat")
+        print(f"{what}: the dropped beat taken in cycle {at.dropped}, the decider's first beat "
+              f"{beat - at.dropped} cycles later")
     if busy:
         check_held(out, at)
         offsets = list(DENSE) + list(SPARSE)
