@@ -16,6 +16,7 @@ from dv.model import lnt_model as lm  # noqa: E402
 from dv.stim import ctx_collisions as cc  # noqa: E402
 from dv.stim import ctx_scenarios as cs  # noqa: E402
 from dv.stim import lnt_stim as st  # noqa: E402
+from dv.stim import port_rule_cases as pr  # noqa: E402
 from dv.stim import scenarios as sn  # noqa: E402
 
 Failure = cc.Failure
@@ -424,12 +425,236 @@ def test_reset_full_pool(runner):
         raise Failure("; ".join(bad))
 
 
+# ----------------------------------------------------------------------------
+# Pushes after a context reset with the pool full, over the life of X
+# ----------------------------------------------------------------------------
+
+SWEEP_TAG = 0xC0
+SWEEP_ROOTS = {16: 64, 4: 16}
+SWEEP_MODES = ("behind", "ahead", "dropped")
+# the first run releases the packets SWEEP_RELEASE cycles into the bus hold
+SWEEP_RELEASE = 40
+SWEEP_OWNED = (1, 2, 3, 5, 8, 13, 21, 34, 55, 89, 144, 233, 377)
+TAG_LONG, TAG_TARGET, TAG_HELD = SWEEP_TAG, SWEEP_TAG + 4, SWEEP_TAG + 1
+
+
+def sweep_desc(sc, tag, roots):
+    return sn.build_desc(sc, dict(streams=1, symbols=2, roots=list(range(1, roots + 1)), ncs=13,
+                                  shifts=1, preambles=roots), tag)
+
+
+def scenario_pool_sweep(sc, mode, roots, release_at=None, reset_at=None, settled=False):
+    """Long occasions L of context 0 and X of context 1 with the pool full, then context 1 reset.
+
+    mode behind sends L's packet and then X's, ahead sends X's first, and
+    dropped sends L's and then X's with its first row twice (ROW_DUP). The
+    held packets of contexts 0, 2 and 3 follow. The packets are released in
+    cycle release_at, and CMD.RESET of context 1 is set up in cycle reset_at.
+    Context 1 then pushes its quota again, with the tags of the ended
+    occasions. Without reset_at context 1 is not reset and its held packets
+    are sent last. settled says that X's packet has ended before the reset,
+    so context 1 must read IDLE once RESETTING has fallen.
+    """
+    cs.ctx_setup(sc)
+    tags = sn.Tags(SWEEP_TAG)
+    held = {}
+    sc.use(0)
+    desc = sweep_desc(sc, tags.next(), roots)
+    long_occ = sc.push("long", desc, sn.random_signal(sc.rng, desc, 10.0, ues=3),
+                       expect_reason=0)
+    held[0] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
+    sc.use(1)
+    desc = sweep_desc(sc, tags.next(), roots)
+    target = sc.push("target", desc, sn.random_signal(sc.rng, desc, 10.0, ues=3),
+                     expect_reason=0)
+    held[1] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
+    for ctx in (2, 3):
+        sc.use(ctx)
+        held[ctx] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0)
+                     for _ in range(4)]
+    sc.read_global(st.GLOBAL_STATUS, lm.QUEUE_DEPTH << 4, cc.STATUS_QUEUE_COUNT)
+    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL, st.STATUS_QUEUE_FULL, ctx=1)
+
+    # every packet waits for the timed release
+    key = sc.keys
+    sc.keys += 1
+    sc.source.append(f"H {key}")
+    if reset_at is not None:
+        cc.arm_reset(sc, 1)
+    cc.lock(sc)
+    sc.host.append(f"TSIG {release_at or f'+{SWEEP_RELEASE}'} {key}")
+    first, second = (target, long_occ) if mode == "ahead" else (long_occ, target)
+    for occ in (first, second):
+        if occ is target and mode == "dropped":
+            sc.send(duplicate_row(sc, occ), gap_max=0)
+            assert occ.entry.result.status == lm.STATUS_ROW_DUP
+        else:
+            cs.send(sc, occ)
+    for ctx in (0, 2, 3):
+        for occ in held[ctx]:
+            cs.send(sc, occ)
+    if reset_at is None:
+        cc.free(sc)
+        for occ in held[1]:
+            cs.send(sc, occ)
+        sc.use(0)
+        cs.service_orders(sc)
+        return 0
+    cc.timed_reset(sc, 1, reset_at)
+    cc.free(sc)
+    sc.context_reset_done(1)
+
+    # reset state of context 1
+    sc.use(1)
+    mask = (cc.STATUS_QUEUE_COUNT | st.STATUS_QUEUE_FULL | st.STATUS_RESETTING
+            | st.STATUS_HALTED | st.STATUS_RING_FULL | st.STATUS_WRITER_BUSY)
+    if settled:
+        mask |= st.STATUS_IDLE
+    sc.read(st.REG_STATUS, mask & st.STATUS_IDLE, mask)
+    sc.read(st.REG_DISCARDS, sc.block.contexts[1].discards)
+    sc.read(st.REG_IRQ_STATUS, 0)
+    sc.read(st.REG_RING_PROD, 0)
+    sc.read(st.REG_CTRL, 1)
+
+    # the whole quota again, with the tags of the ended occasions
+    cs.ring_again(sc, 1)
+    quota = sc.block.quotas[1]
+    assert min(quota, lm.QUEUE_DEPTH - sc.block.queued()) == quota, "the model refuses a push"
+    again = [sc.push("again", cc.small(sc, occ.desc.tag), expect_reason=0)
+             for occ in [target] + held[1]]
+    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL | (quota << 4),
+            st.STATUS_QUEUE_FULL | cc.STATUS_QUEUE_COUNT)
+    for occ in again:
+        cs.send(sc, occ)
+    sc.use(0)
+    cs.service_orders(sc)
+    return 0
+
+
+def report_bursts(output, ctx, after):
+    """AW and last B cycles of the first report of a ring addressed after a cycle.
+
+    The report is taken as the bursts up to the first one of sixteen
+    records or less, which ends it unless it fills a whole burst.
+    """
+    found = [b for b in pr.bursts(output) if pr.ring_of(b["addr"]) == ctx and b["aw"] > after]
+    if not found:
+        raise Failure(f"no report of context {ctx} after cycle {after}")
+    report = []
+    for burst in found:
+        report.append(burst)
+        if burst["len"] < 15:
+            break
+    if report[-1]["b"] is None:
+        raise Failure(f"the report of context {ctx} after cycle {after} has no last response")
+    return report[0]["aw"], report[-1]["b"]
+
+
+def spread(low, high, count):
+    """count cycles spread evenly from low to high."""
+    if high <= low:
+        return [low]
+    return sorted({low + (high - low) * index // (count - 1) for index in range(count)})
+
+
+def pool_sweep_plan(output, mode):
+    """(stage, access phase) of every run, from the events of the first run."""
+    x_first = first_beat(output, 1, TAG_TARGET)
+    x_last = last_beat(output, 1, TAG_TARGET)
+    l_first = first_beat(output, 0, TAG_LONG)
+    l_last = last_beat(output, 0, TAG_LONG)
+    freed = first_beat(output, 0, TAG_HELD)
+    l_report = report_bursts(output, 0, l_last)
+    x_report = report_bursts(output, 1, x_last)
+    print(f"mode {mode}: X beats {x_first} to {x_last}, L beats {l_first} to {l_last}, "
+          f"held packets from {freed}, L's report addressed in {l_report[0]} and answered in "
+          f"{l_report[1]}, X's report addressed in {x_report[0]} and answered in {x_report[1]}")
+
+    plan = []
+    row = lm.ROW_BEATS[0]
+    if mode == "behind":
+        if not x_last < freed < l_report[0] < x_report[0]:
+            raise Failure(f"mode {mode}: X is not held behind L")
+        plan += [("X's packet open", c) for c in (x_first + 1, (x_first + x_last) // 2, x_last)]
+        plan += [("X complete, L owns the datapath", x_last + d) for d in SWEEP_OWNED]
+        plan += [("both in processing", c) for c in spread(x_last + 600, freed - 8, 12)]
+        plan += [("L's half released", c) for c in range(freed - 4, freed + 5)]
+        plan += [("X waits for the detector behind L", c)
+                 for c in spread(freed + 16, l_report[0] - 16, 8)]
+        plan += [("L's report written", c) for c in range(l_report[0] - 6, l_report[1] + 7)]
+        plan += [("X in the correlator", c) for c in spread(l_report[1] + 16, x_report[0] - 16, 6)]
+        plan += [("X's report written", c) for c in range(x_report[0] - 4, x_report[1] + 1)]
+    elif mode == "ahead":
+        if not x_last < l_first:
+            raise Failure(f"mode {mode}: X's packet does not end before L's")
+        plan += [("X's packet open", c) for c in (x_first + 1, (x_first + x_last) // 2, x_last)]
+        plan += [("X complete, L's packet open", c) for c in spread(x_last + 1, l_last, 6)]
+        plan += [("both in processing, L behind X", l_last + d) for d in SWEEP_OWNED]
+        plan += [("X in the correlator, L behind it", c)
+                 for c in spread(l_last + 600, x_report[0] - 16, 12)]
+        plan += [("X's report written", c) for c in range(x_report[0] - 4, x_report[1] + 1)]
+    else:
+        drop = x_first + row
+        if not (l_last < x_first and l_report[0] < x_report[0]):
+            raise Failure(f"mode {mode}: X is not dropped behind L")
+        plan += [("X dropped, rest discarded", c) for c in (drop + 1, drop + 2, drop + 4,
+                                                            (drop + x_last) // 2, x_last)]
+        plan += [("X's error report behind L in processing", c)
+                 for c in spread(x_last + 1, l_report[0] - 16, 14)]
+        plan += [("L's report written", c) for c in range(l_report[0] - 6, l_report[1] + 7)]
+        plan += [("X's error report written", c)
+                 for c in range(l_report[1] + 7, x_report[1] + 1)]
+    events = dict(x_first=x_first, x_last=x_last, l_first=l_first)
+    return plan, events
+
+
+def test_reset_pool_sweep(runner):
+    roots = SWEEP_ROOTS[runner.streams]
+    bad = []
+    total = 0
+    for mode in SWEEP_MODES:
+        out = runner.run(f"{mode}_find", scenario_pool_sweep, mode, roots,
+                         plusargs=["+trace_beats"])
+        release = int(re.search(r"^TIMED SIG (\d+) \d+$", out, re.MULTILINE)[1])
+        plan, events = pool_sweep_plan(out, mode)
+        failed = []
+        for stage, access in plan:
+            label = f"{mode}_reset{access - events['x_first']:+d}"
+            settled = access > events["x_last"]
+            try:
+                out = runner.run(label, scenario_pool_sweep, mode, roots, release, access - 1,
+                                 settled, plusargs=["+trace_beats"])
+            except Failure as failure:
+                failed.append(f"mode {mode}, {stage}, access phase {access}: {failure}")
+                continue
+            if first_beat(out, 1, TAG_TARGET) != events["x_first"] or (
+                    access > events["l_first"]
+                    and first_beat(out, 0, TAG_LONG) != events["l_first"]):
+                raise Failure(f"run {label}: the first beats moved, so the alignment is lost")
+            if f"context 1 reset: access phase in cycle {access}" not in out:
+                raise Failure(f"run {label}: CMD.RESET not in cycle {access}")
+        stages = sorted({stage for stage, _ in plan}, key=[s for s, _ in plan].index)
+        for stage in stages:
+            cycles = [access for name, access in plan if name == stage]
+            lost = [c for c in cycles if any(f", access phase {c}:" in line for line in failed)]
+            print(f"mode {mode}, {stage}: {len(cycles)} resets from cycle {cycles[0]} to "
+                  f"{cycles[-1]}, {len(lost)} failed" + (f" (first {lost[0]})" if lost else ""))
+        for line in failed[:1]:
+            print(f"  {line}")
+        total += len(plan)
+        bad += failed
+    print(f"{total} resets, {len(bad)} failed")
+    if bad:
+        raise Failure(f"{len(bad)} of {total} resets failed, first: {bad[0]}")
+
+
 TESTS = {
     "flush_wrap": lambda runner: test_wrap(runner, "abort"),
     "reset_wrap": lambda runner: test_wrap(runner, "reset"),
     "reset_kill": test_reset_kill,
     "reset_pool": test_reset_pool,
     "reset_full_pool": test_reset_full_pool,
+    "reset_pool_sweep": test_reset_pool_sweep,
 }
 
 
