@@ -643,18 +643,18 @@ PORTS_LOG2 other than zero and that WSET), whatever the outcome of the push.
 A refused push holds its lock until ``PUSH_RESULT`` shows the refusal. An
 accepted push holds it until the report of its occasion is committed, or, if
 earlier, until the ingress drops the occasion or an abort removes it. The
-lock is released in the cycle given in the following table.
+lock is released in the cycle, or in one cycle of the range, given in the
+following table.
 
-================== ============================================================================================================
-Event              Release cycle
-================== ============================================================================================================
-Refused push       The cycle after the access phase of the push, the last before ``PUSH_RESULT`` shows the refusal
-Commit             The last cycle in which a read shows the old ``RING_PROD``
-Abort              The third cycle after the setup phase of the ``CMD`` write, in every state of the occasion
-MISSING_DATA drop  The (4 + k)-th cycle after the first beat of the next packet is accepted, for the k-th occasion it completes
-TIMEOUT drop       The sixth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT
-Other drop         The thirteenth cycle after the beat that decides the drop is accepted
-================== ============================================================================================================
+===================== ============================================================================================================
+Event                 Release cycle
+===================== ============================================================================================================
+Refused push          The cycle after the access phase of the push, the last before ``PUSH_RESULT`` shows the refusal
+Commit                The last cycle in which a read shows the old ``RING_PROD``
+Abort                 The third cycle after the setup phase of the ``CMD`` write, in every state of the occasion
+MISSING_DATA drop     The (4 + k)-th cycle after the first beat of the next packet is accepted, for the k-th occasion it completes
+TIMEOUT or other drop From the fourth to the sixteenth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT, or from the fifth to the eighteenth cycle after the beat that decides any other drop is accepted, as the beam datapath drains. A write decoded after the first cycle of the range and up to its last may be refused or taken
+===================== ============================================================================================================
 
 The occasions that one packet completes as MISSING_DATA are counted from 1 in
 push order, so a set named by several of them is released with the last.
@@ -814,7 +814,7 @@ IRQ_STATUS write-one-to-clear with a new event                 The event wins, t
 Ring registers written while the writer is active              PSLVERR, no effect
 Weight write right after a push naming its set                 The set is locked from the push's access phase, PSLVERR, no effect
 Beam push while its set is being rewritten                     The set is not ready, the push is refused with BEAM
-Weight write decoded in the cycle a lock is released           The release is seen from the next cycle, so PSLVERR
+Weight write decoded in the cycle a lock is released           The release is seen from the next cycle, so PSLVERR. The release range after a drop is in section 4.3
 Report commit of one beam occasion, another queued             The set stays locked while any occasion naming it holds its lock
 ============================================================== ====================================================
 
