@@ -218,7 +218,10 @@ its place in the report order, with the saturated beats counted up to and
 including the failing beat (for TRUNCATED, up to the last beat of the packet).
 After TRUNCATED the beat with the new tag or context starts the next packet.
 After TIMEOUT the rest of the packet is discarded as above. A timeout of zero
-disables the check.
+disables the check. A packet is open from the acceptance of its first beat,
+and only the cycles in which TREADY is high and TVALID is low are counted, so
+a cycle in which the block holds TREADY low is never taken for a gap of the
+source.
 
 The ingress takes the free buffer half with the lower index when a matched
 packet starts. TREADY is driven by a flop, ANDed only with ``rst_ni``, and

@@ -1635,6 +1635,23 @@ module tb_lnt_ingress
         gap_packet(8'h4b, limit, 1, gap);
         drain($sformatf("TIMEOUT %0d, gap %0d after a tag change", limit, gap));
       end
+
+      // Gap of TIMEOUT cycles behind the second beat after a tag change.
+      // TREADY is low in its first cycle, which the count leaves out.
+      cfg = cfg_of(8'h4c, LRA_139, 2, 0, 1, 400);
+      push_desc(8'h4c, LRA_139, 2, 0, 1, 400);
+      beats.delete();
+      make_packet(beats, cfg);
+      beats = beats[0:19];
+      send_matched(cfg, beats, ST_TRUNCATED);
+      cfg = cfg_of(8'h4d, LRA_139, 2, 0, 1, limit);
+      push_desc(8'h4d, LRA_139, 2, 0, 1, limit);
+      beats.delete();
+      make_packet(beats, cfg);
+      beats[2].gap = limit;
+      send_matched(cfg, beats, ST_OK);
+      drain($sformatf("TIMEOUT %0d, gap %0d behind the second beat after a tag change", limit,
+                      limit));
     end
   endtask
 
