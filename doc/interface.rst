@@ -654,7 +654,7 @@ Refused push          The cycle after the access phase of the push, the last bef
 Commit                The last cycle in which a read shows the old ``RING_PROD``
 Abort                 The third cycle after the setup phase of the ``CMD`` write, in every state of the occasion
 MISSING_DATA drop     The (4 + k)-th cycle after the first beat of the next packet is accepted, for the k-th occasion it completes
-TIMEOUT or other drop From the fourth to the sixteenth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT, or from the fifth to the eighteenth cycle after the beat that decides any other drop is accepted, as the beam datapath drains. A write decoded after the first cycle of the range and up to its last may be refused or taken
+TIMEOUT or other drop From the fourth to the sixteenth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT, or from the fifth to the eighteenth cycle after the beat that decides any other drop is accepted, as the beam datapath drains. A packet whose first beat waits in the input register until the count has reached TIMEOUT is dropped once it opens, and the lock is then released in the fifth cycle after the cycle in which the packet opens. A write decoded after the first cycle of the range and up to its last may be refused or taken
 ===================== ============================================================================================================
 
 The occasions that one packet completes as MISSING_DATA are counted from 1 in

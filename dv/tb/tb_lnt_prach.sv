@@ -1261,36 +1261,54 @@ module tb_lnt_prach #(
              lock_kind_name(kind), name, last_high, first_low);
   endtask
 
-  // Release cycle of each event in the table of section 4.3, counted from
-  // the reference of its sweep. The table ties a commit to RING_PROD rather
-  // than to the write response, so its release is read from the probes.
-  function automatic int lock_release_cycle(input int kind);
+  // Release cycles of the table of section 4.3, counted from the reference
+  // of the sweep. A drop is released anywhere in a range as the beam
+  // datapath drains, from the cycle the idle count reaches TIMEOUT for a
+  // timeout and from the deciding beat otherwise. A commit is tied to
+  // RING_PROD rather than to the write response, so its cycle is read from
+  // the probes.
+  localparam int TimeoutReleaseFirst = 4;
+  localparam int TimeoutReleaseLast = 16;
+  localparam int DropReleaseFirst = 5;
+  localparam int DropReleaseLast = 18;
+
+  task automatic lock_release_range(input int kind, output int first, output int last);
     case (kind)
-      LockPush: return 2;
-      LockAbort, LockProcessing, LockAbortOpen: return 3;
-      LockMissingData: return 5;
-      LockMissingPair: return 6;
-      LockTimeout: return 6;
-      default: return 13;
+      LockPush: first = 2;
+      LockAbort, LockProcessing, LockAbortOpen: first = 3;
+      LockMissingData: first = 5;
+      LockMissingPair: first = 6;
+      LockTimeout: first = TimeoutReleaseFirst;
+      default: first = DropReleaseFirst;
     endcase
-  endfunction
+    case (kind)
+      LockTimeout: last = TimeoutReleaseLast;
+      LockDrop, LockRowRange, LockRowLength, LockRowLengthLast, LockRowDup, LockOverrun,
+          LockTruncated:
+      last = DropReleaseLast;
+      default: last = first;
+    endcase
+  endtask
 
   // sweeps that disagree with the table, failed at the end of the script
   int lock_failures = 0;
 
-  // Every write of a sweep against the release cycle of the table. A write
-  // decoded in the release cycle is refused, so the last refused write must
-  // be set up in that cycle and the first accepted one in the next, and the
-  // sweep must hold a write in both. Cycles count from the last write
-  // response of the report for a commit, from the cycle in which the idle
-  // count reaches TIMEOUT for a timeout, and from the reference of the sweep
-  // otherwise.
+  // Every write of a sweep against the release range of the table. A write
+  // decoded in the release cycle is refused, so a write set up in the first
+  // cycle of the range or earlier must be refused and one set up after the
+  // last cycle must be taken. Between them either outcome is allowed, and the
+  // sweep must hold a write in the first cycle and in the one after the last.
+  // For a single release cycle the last refused write and the first taken one
+  // must then be adjacent. Cycles count from the last write response of the
+  // report for a commit, from the cycle in which the idle count reaches
+  // TIMEOUT for a timeout, and from the reference of the sweep otherwise.
   task automatic lock_check(input int kind, input int need_before, input int need_at,
                             input int need_after);
     int lock_last;
     int spec_last;
     int first;
-    int release_cycle;
+    int release_first;
+    int release_last;
     int at;
     int last_refused;
     int first_accepted;
@@ -1298,10 +1316,10 @@ module tb_lnt_prach #(
     int writes_at;
     int writes_after;
     int faults;
+    bit reached_first;
     bit reached_next;
     bit any_refused;
     bit any_accepted;
-    bit expected;
     string refused_text;
     string accepted_text;
 
@@ -1315,13 +1333,14 @@ module tb_lnt_prach #(
         $fatal(1, "refused push sweep: WSTATUS.LOCK set in cycle %0d before the push",
                lock_probes[i].offset);
     end
-    release_cycle = lock_release_cycle(kind);
+    lock_release_range(kind, release_first, release_last);
     if (kind == LockCommit) begin
       // A read of RING_PROD set up in the commit cycle still returns the old index.
       lock_edge(kind, 1, "RING_PROD before the commit", first, spec_last);
       if (spec_last < 0)
         $fatal(1, "commit sweep: RING_PROD advanced before the last write response");
-      release_cycle = spec_last;
+      release_first = spec_last;
+      release_last  = spec_last;
     end else if (kind == LockPush) begin
       // PUSH_RESULT shows the refusal from the second cycle after the access phase.
       lock_edge(kind, 1, "PUSH_RESULT before the refusal", first, spec_last);
@@ -1329,11 +1348,12 @@ module tb_lnt_prach #(
         $fatal(1, "refused push sweep: PUSH_RESULT changes after cycle %0d, not 2", spec_last);
     end
 
-    // writes against the expected release
+    // writes against the release range
     faults = 0;
     writes_before = 0;
     writes_at = 0;
     writes_after = 0;
+    reached_first = 0;
     reached_next = 0;
     any_refused = 0;
     any_accepted = 0;
@@ -1350,39 +1370,58 @@ module tb_lnt_prach #(
         first_accepted = at;
         any_accepted   = 1;
       end
-      expected = (at <= release_cycle);
-      if (lock_writes[i].error != expected) begin
-        $display("LOCKCHECK %s FAIL: write in cycle %0d, PSLVERR %0d, expected %0d",
-                 lock_kind_name(kind), at, lock_writes[i].error, expected);
+      if ((at <= release_first && !lock_writes[i].error) ||
+          (at > release_last && lock_writes[i].error)) begin
+        $display("LOCKCHECK %s FAIL: write in cycle %0d, PSLVERR %0d, release in %0d to %0d",
+                 lock_kind_name(kind), at, lock_writes[i].error, release_first, release_last);
         faults++;
       end
-      if (at < release_cycle) writes_before++;
-      else if (at == release_cycle) writes_at++;
+      if (at < release_first) writes_before++;
+      else if (at <= release_last) writes_at++;
       else writes_after++;
-      if (at == release_cycle + 1) reached_next = 1;
+      if (at == release_first) reached_first = 1;
+      if (at == release_last + 1) reached_next = 1;
     end
     refused_text  = any_refused ? $sformatf("%0d", last_refused) : "none";
     accepted_text = any_accepted ? $sformatf("%0d", first_accepted) : "none";
-    $display("LOCKCHECK %s: release expected %0d, last write refused %s, first accepted %s",
-             lock_kind_name(kind), release_cycle, refused_text, accepted_text);
-    if (writes_at == 0 || !reached_next) begin
+    $display("LOCKCHECK %s: release in %0d to %0d, last write refused %s, first accepted %s",
+             lock_kind_name(kind), release_first, release_last, refused_text, accepted_text);
+    if (!reached_first || !reached_next) begin
       $display("LOCKCHECK %s FAIL: the sweep has no write in cycle %0d or %0d",
-               lock_kind_name(kind), release_cycle, release_cycle + 1);
+               lock_kind_name(kind), release_first, release_last + 1);
+      faults++;
+    end
+    if (any_refused && any_accepted && first_accepted <= last_refused) begin
+      $display("LOCKCHECK %s FAIL: a write in cycle %0d is taken before one refused in %0d",
+               lock_kind_name(kind), first_accepted, last_refused);
       faults++;
     end
     if (writes_before < need_before || writes_at < need_at || writes_after < need_after) begin
-      $display("LOCKCHECK %s FAIL: writes before, at, after %0d %0d %0d, need %0d %0d %0d",
+      $display("LOCKCHECK %s FAIL: writes before, in, after range %0d %0d %0d, need %0d %0d %0d",
                lock_kind_name(kind), writes_before, writes_at, writes_after, need_before, need_at,
                need_after);
       faults++;
     end
 
     // WSTATUS.LOCK is read as a write is decoded, so it is last set in the release cycle.
-    lock_edge(kind, 0, "WSTATUS.LOCK", first, lock_last);
-    if (lock_last != release_cycle) begin
-      $display("LOCKCHECK %s FAIL: WSTATUS.LOCK is last set in cycle %0d, not %0d",
-               lock_kind_name(kind), lock_last, release_cycle);
-      faults++;
+    if (release_first == release_last) begin
+      lock_edge(kind, 0, "WSTATUS.LOCK", first, lock_last);
+      if (lock_last != release_first) begin
+        $display("LOCKCHECK %s FAIL: WSTATUS.LOCK is last set in cycle %0d, not %0d",
+                 lock_kind_name(kind), lock_last, release_first);
+        faults++;
+      end
+    end else begin
+      foreach (lock_probes[i]) begin
+        if (lock_probes[i].kind != kind || lock_probes[i].spec_register) continue;
+        at = lock_probes[i].offset - lock_probes[i].shift;
+        if ((at <= release_first && !lock_probes[i].value) ||
+            (at > release_last && lock_probes[i].value)) begin
+          $display("LOCKCHECK %s FAIL: WSTATUS.LOCK %0d in cycle %0d, release in %0d to %0d",
+                   lock_kind_name(kind), lock_probes[i].value, at, release_first, release_last);
+          faults++;
+        end
+      end
     end
     if (faults != 0) lock_failures++;
   endtask
@@ -2207,7 +2246,7 @@ module tb_lnt_prach #(
           end
           if (mismatches != 0) $fatal(1, "%0d reports differ from the model", mismatches);
           if (lock_failures != 0)
-            $fatal(1, "%0d lock sweeps disagree with the release cycles of section 4.3",
+            $fatal(1, "%0d lock sweeps disagree with the releases of section 4.3",
                    lock_failures);
           $fclose(fd);
           return;
