@@ -36,12 +36,14 @@ hang was not checked.
 
 The repairs of section 3.3 change ``lnt_det``, ``lnt_desc_q``, ``lnt_seq``,
 ``lnt_ingress`` and ``lnt_rpt``, and a later one the plan store of
-``lnt_det``. On the logic of this release (commit 6d376e3, after which only
-assertions, tests and documents change) ``make synth-small`` meets setup,
+``lnt_det``. On the logic of commit 6d376e3 ``make synth-small`` meets setup,
 ``make gls`` passes and the linked large build meets setup. The four changed
-units that ``make pnr`` lays out whole pass their layouts on the RTL of
-commit bd1a18d, which is theirs apart from assertions (section 8), and the
-blocks laid out for ``lnt_det`` are not changed.
+units that ``make pnr`` lays out whole passed their layouts on the RTL of
+commit bd1a18d (section 8), and the blocks laid out for ``lnt_det`` are not
+changed. The later repairs, which free the entries of a reset context at once
+and mend the TIMEOUT count and TREADY of the ingress, change ``lnt_desc_q``,
+``lnt_seq`` and ``lnt_ingress``. Of these only ``lnt_ingress`` was laid out
+again, and it passes.
 
 2 Continuous Integration
 ========================
@@ -174,12 +176,12 @@ column runs in ``make test`` and therefore in ``make coverage``.
        other is a beam-mode occasion of 64 ports, a miss), every shard equal to
        the bit-accurate model word for word
      - ``make detection`` (428 s on 2 jobs beside CI, RTL of commit
-       c9d21e0, the logic of this release, with the same figures as the runs
+       c9d21e0, before the repairs after commit e2e41ee, with the same figures as the runs
        on the RTL of commits bd1a18d, fef560d and f92df7c)
    * - Flip-flops behind a disabled clock enable while idle, small / large
        build
      - 95%
-     - 96.68% / 98.90%, flip-flop counts of the RTL of commit 27a81ab
+     - 96.65% / 98.88%, flip-flop counts of the RTL of commit 3d4aad4
      - ``make test`` (``top_power_*``) with ``make power-ffs``
    * - Covariance, 12 symbols, LRA 139, 16 streams
      - 14,400 cycles
@@ -256,16 +258,16 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Flip-flops behind a disabled clock enable while the host rewrites a
        weight set, worst cycle, small / large build
      - 95%
-     - 95.19% / 97.60% (95.62% / 97.94% on average over the rewrite), flip-flop
-       counts of the RTL of commit 27a81ab (the logic of this release)
+     - 95.15% / 97.59% (95.58% / 97.92% on average over the rewrite), flip-flop
+       counts of the RTL of commit 3d4aad4 (the logic of this release)
      - ``make test`` (``top_power_beam_*``) with ``make power-ffs``
 
 The power figures combine two measurements. ``top_power_*`` checks in
 simulation that every domain enable is off once the block is idle, and
 ``make power-ffs`` counts the flip-flops behind each enable
-(``dv/tests/cases/power_ffs_<build>.txt``). On the RTL of commit 27a81ab,
-2,671 of 80,545 flip-flops are always on in the small build and 2,671 of
-242,187 in the large build.
+(``dv/tests/cases/power_ffs_<build>.txt``). On the RTL of commit 3d4aad4,
+2,704 of 80,597 flip-flops are always on in the small build and 2,704 of
+242,239 in the large build.
 
 3.1 Cell Contexts
 -----------------
@@ -315,7 +317,7 @@ measured in both builds by the test named, in the ``.ci/run`` of commit
    * - Flip-flops behind a disabled clock enable while idle with every
        context and ring enabled, worst cycle
      - 95%
-     - 98.90% / 96.68%, flip-flop counts of the RTL of commit 27a81ab
+     - 98.88% / 96.65%, flip-flop counts of the RTL of commit 3d4aad4
      - ``make test`` (``top_power_ctx_*``) with ``make power-ffs``
 
 The shared slot reproduces the plan's estimate of the second pair in the
@@ -472,6 +474,52 @@ tests from their own models.
      - a burst into the reset context's ring issued in the second cycle
        after the access phase
 
+The tests in the following table check three further rules. Each failed on
+the RTL of commit e2e41ee as the last column gives, and passes on the RTL of
+this release. The top-level tests were written from the interface
+specification and the top-level ports only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rule and stimulus
+     - Failure on the RTL of commit e2e41ee
+   * - ``top_timeout_first_gap_*``, ``ingress_timeout_first_beat_*``
+     - 2.3, TIMEOUT 1, 2, 3, 5, 16, 1,000 and 4,096 against gaps of TIMEOUT - 1
+       and TIMEOUT cycles right after the first beat, after beat 2, in mid-row
+       and before the last beat (56 occasions per build), and in the unit test
+       also right after a first beat that follows a packet without TLAST and
+       behind the second beat after such a tag change, where TREADY is low in
+       the first cycle of the gap
+     - a gap of TIMEOUT cycles right after the first beat reported OK (7 of
+       56 cases in each build)
+   * - ``top_ctx_reset_full_pool_large``, ``top_ctx_reset_pool_sweep_*``,
+       ``desc_q_*`` and ``seq_*`` (reuse cases)
+     - 3.2 and 5.9, QUOTA 4 in each of four contexts and the pool full, a
+       reset of context 1 placed over the life of its occasion X (187 resets
+       in the large build, 196 in the small) with X behind, ahead of, or
+       dropped behind a long occasion L of context 0, then QUOTA pushes of
+       context 1 and every report of every context checked against the model
+     - the fourth push refused with QUEUE_FULL whenever the reset fell while
+       L was in processing with X complete or dropped behind it (37 and 35
+       resets)
+   * - ``top_reset_missing_*``, ``ingress_first_beat_reset_*``
+     - 5.6, a reset of the context in the access phase of the acceptance of a
+       first beat, or the cycle after, where that beat follows a packet
+       dropped at its only beat, also with both packets in the reset context
+     - DISCARDS 1 and IRQ_STATUS.DISCARD set, expected 0
+
+The entries of a reset context are now freed when the reset ends. A killed
+job of the context still held in the detector or in the job register, and a
+result of it still queued in the sequencer, are marked stale there, so they
+leave without settling anything and a new occasion of the entry waits for
+the held job to leave before its own job is issued (3.7 of
+``doc/design.rst``). TREADY is now held low while a beat with TLAST is in the
+input register, so a first beat behind a one-beat packet is judged in the
+cycle after it is accepted, and the TIMEOUT count runs at the port from the
+acceptance of a first beat.
+
 With ``top_reset_burst_*`` the check of the testbench memory that judges an
 AW handshake against a context reset now keeps the time of the clock edge,
 which removed false failures in the access cycle and changes no expectation.
@@ -501,13 +549,9 @@ header fired ``RecStable_A`` in ``lnt_prach_top``, because the detector takes
 the record back when the reset kills its job. The writer is built for this
 (its store drops every record of a resetting context), so the record checks
 now name that case (``RecKilled_A`` and, in ``lnt_det``,
-``RecordTakenBack_A``, with the detector test ``det_reset_held``). The second
-fault remains, and ``top_reset_missing_*`` are kept as known failures: a first
-beat that follows a packet dropped at its only beat is judged four cycles
-after it is accepted, so a reset of its context in those cycles (0 to 3
-cycles after the beat) counts it in DISCARDS and sets IRQ_STATUS.DISCARD. The
-test judges it in the cycle after its acceptance, as any other first beat,
-and section 2.3 states no exception for it.
+``RecordTakenBack_A``, with the detector test ``det_reset_held``). The second,
+a first beat behind a packet dropped at its only beat judged four cycles
+after it was accepted, is mended as the table above gives.
 
 The detector tests ``det_abort_reset_sweep`` (unrestricted) and
 ``det_rs_abort_reset_sweep`` (restricted) reset a context while its job
@@ -1068,7 +1112,7 @@ of whole builds and of single units are given in the following table.
      - Measured
      - Make target
    * - Synthesis of the large build unit by unit, ASAP7, before placement,
-       RTL of commit 9bf1a00 (the logic of this release), every unit
+       RTL of commit 9bf1a00 (before the repairs after commit e2e41ee), every unit
        synthesized again and linked under ``lnt_prach_top``
      - no negative setup slack
      - 2,431,126 cells, 424,890.0 um2, 172 macros, 227,092 flip-flops. Worst
@@ -1091,7 +1135,7 @@ of whole builds and of single units are given in the following table.
        at least +7.8 ps at BC
      - ``make synth-unit-large-<unit>``
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
-       6d376e3 (the logic of this release), the netlist of ``make gls``
+       6d376e3 (before the repairs after commit e2e41ee), the netlist of ``make gls``
      - no negative setup slack
      - 896,807 cells, 152,585.8 um2, 80 macros, 79,309 flip-flops. Worst setup
        +231.8 ps at WC (``penable_i`` to the read data register of
@@ -1400,7 +1444,7 @@ The netlist of ``make synth-small`` is simulated by the two targets of
        on the netlists of commits 73296dc, 5b39b32 (with the restricted sets),
        4f36141, bccb9e6 (with the beam front end), fef560d and 26247f8 (with
        the cell contexts), bd1a18d (the repairs of section 3.3) and 6d376e3
-       (the logic of this release)
+       (before the repairs after commit e2e41ee)
      - ``make gls-reset`` (210 s and 9.3 GB on the netlist of commit 6d376e3,
        7 min and 7.2 GB earlier)
    * - ``top_smoke_small`` on the netlist of ``make synth-small``
@@ -1682,6 +1726,14 @@ shared machine.
      - 0, 0
      - pass (47 min on 3 cores beside ``.ci/run``, 10.1 GB in detailed
        routing)
+   * - ``lnt_ingress`` (port budget of commit bd1a18d, RTL of commit 5f88164)
+     - 22,417
+     - 2,611.3
+     - +490.2 / +688.6
+     - +81.8 / +35.8
+     - 0, 0
+     - pass (32 min on 4 cores beside tests, 11.2 GB). Its worst path runs
+       from the TREADY flip-flop to the port
    * - ``lnt_rpt`` (flat budget, 20 ps hold margin, RTL of commit bd1a18d)
      -
      - 8,217 after global routing
@@ -1732,8 +1784,15 @@ shared machine.
 The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` higher
 in the table are runs on RTL before the repairs of section 3.3, and for the
 first three before the cell contexts. The last rows of the table are their
-layouts on the RTL of commit bd1a18d, which is their RTL in this release apart
-from assertions, and all four pass.
+layouts on the RTL of commit bd1a18d, and all four pass. ``lnt_rpt`` has that
+RTL in this release apart from assertions. ``lnt_ingress`` passes again on
+the RTL of commit 5f88164, which is its RTL in this release, with the port
+budget of commit bd1a18d, whose ports are unchanged. ``lnt_desc_q`` and
+``lnt_seq`` (with ``lnt_seq_job``) changed after commit bd1a18d, when the
+entries of a reset context came to be freed at once (section 3.3). Their
+ports changed with it, and they were not synthesized or laid out again and
+their port budgets were not generated again, so their rows give the RTL of
+commit bd1a18d.
 
 ``lnt_pwr`` was laid out in an earlier run, and its RTL has not changed since.
 The rows of ``lnt_white_lane`` and ``lnt_occ_buf`` are runs on
@@ -2001,7 +2060,7 @@ were removed or rewritten.
 
 ``make coverage`` reports every RTL file and judges each against the goal of
 90% of lines and of branches and every cover point hit. In ``.ci/run`` at
-commit c97d16b, the logic of this release, it ran 330 tests (328 passed and
+commit c97d16b, on earlier logic, it ran 330 tests (328 passed and
 the 2 known failures of ``top_reset_missing_*``) with a regression of 2,052 s
 on 3 jobs beside other jobs, and measured 99.3% of lines and 98.9% of branches
 overall, with 164 of 164 cover points hit and 8 exclusions kept with their
@@ -2330,13 +2389,13 @@ up to an hour each. There a context reset is a free command, at least two
 cycles apart from an abort or another reset. It removes the descriptors that
 wait for data and ends on the conditions of the descriptor queue, after which
 the queue is empty. An entry whose descriptor has neither started its report
-nor been settled is then retired, and it keeps the writer and the detector
-stand-in dropping the context until its job has entered the detector, as in
-the block. The stand-in silences every job it holds while the context drops,
+nor been settled is then named stale to the sequencer and may be pushed again
+at once, and a stale job in the job register keeps the writer and the
+detector stand-in dropping the context until it has entered the detector, as
+in the block. The stand-in silences every job it holds while the context drops,
 a silent job offers no record, and the drop strobe is a free input limited to
 a silent head while the detector clock runs. The pushes of the harness take
-entries in pointer order and wait while the next entry is retired, whereas
-the block takes the lowest free entry. The leave properties (``Checks`` bit
+entries in pointer order, whereas the block takes the lowest free entry. The leave properties (``Checks`` bit
 2) include that the releases of held jobs behind the cover points
 ``HeldLeftSilently_C`` and ``HeldLeftIdle_C`` of ``lnt_seq_job`` never fire.
 These releases, by stamp order and by an idle detector, are backstops that the
@@ -2370,8 +2429,13 @@ Proof                 Alone  ``make formal``  Resets off    With resets
 ``seq_rpt_abort_d3``  234 s  368 s            607 s         stopped after 1,900 s
 ====================  =====  ===============  ============  ======================
 
-With a timeout of three hours, ``make formal-resets`` passed whole on
-commit 2fbcb26 (whose logic is that of this release): ``seq_rpt_reset_abort_d3``
+On the RTL of this release, which frees the entries of a reset context at
+once, ``seq_rpt_reset_order_d2`` passed in 1,822 s and
+``seq_rpt_reset_abort_d2`` in 2,401 s (bounded at depths 29 and 24, run by
+``make formal-proof-<name>`` beside tests), with ``desc_q`` (unbounded, 48 s)
+and the depth-2 pair without resets. The depth-3 proofs with and without
+resets were not run on this RTL. With a timeout of three hours,
+``make formal-resets`` passed whole on commit 2fbcb26, before that change: ``seq_rpt_reset_abort_d3``
 in 6,797 s and ``seq_rpt_reset_order_d3`` in 3,696 s, run side by side on two
 cores beside other jobs. Within 2,700 s they had reached steps 21 and 27 only.
 ``make formal-deep`` runs ``seq_rpt_abort_d3`` and ``seq_rpt_order_d3``
@@ -2379,7 +2443,9 @@ outside CI, because two cores cannot fit them beside the rest of CI. They
 passed in 367 s and 634 s within the two-core ``.ci/run`` of commit d549e56,
 before they left ``make formal``. A cover run of the abort
 harness with resets at queue depth 2 (run by hand) reached a drop at step 7
-and a drop of a retired entry after its reset had ended at step 8.
+and a drop of an entry after its reset had ended at step 8, on the RTL before
+the entries of a reset context were freed at once. That cover run was not
+repeated.
 
 The simulation of the same harness (with resets) runs 200,000 cycles with
 two instances, one at full size (16 entries, 8-bit tags, reports of up to 65
@@ -2496,10 +2562,12 @@ drop is checked at the top level only. The unit test of ``lnt_beam`` does not
 check the lock.
 
 ``top_beam_lock_release_*`` sweeps a write to the locked set over the cycles
-around each release and judges every write against the release cycle of the
-table in section 4.3 of ``doc/interface.rst``. A write set up in the release
-cycle must get PSLVERR and one set up in the next cycle must complete without
-it (section 5.6), and a sweep without a write in both cycles fails. The table
+around each release and judges every write against the release cycle, or
+for a TIMEOUT and another drop the release range, of the table in section 4.3
+of ``doc/interface.rst``. A write set up in the release cycle, or in the first
+cycle of the range, must get PSLVERR and one set up in the cycle after it, or
+after the last cycle of the range, must complete without it (section 5.6),
+and a sweep without a write in both cycles fails. The table
 ties a commit to RING_PROD, so its release is the last cycle in which a read of
 RING_PROD set up in that cycle returns the old index. WSTATUS.LOCK must be last
 read as set in the release cycle, and PUSH_RESULT must show a refusal from the
@@ -2529,6 +2597,23 @@ MISSING_DATA drop  Deciding beat                  5
 TIMEOUT drop       TIMEOUT-th idle cycle          6
 Other drop         Deciding beat                  13
 ================== ============================== ========
+
+The ranges of section 4.3 for a TIMEOUT drop (4 to 16 cycles) and for another
+drop (5 to 18 cycles) come from a sweep of 20,579 beam-mode drops in both
+builds, 14 port and beam configurations from 2 ports and 1 beam to 64 ports
+and 16 beams, LRA 139 and 839, every drop kind at many beat positions with
+source gaps of 0 to 20 cycles, and TIMEOUT 1 to 30. Each drop read the lock
+in every cycle and made one timed WDATA write, and all writes agreed with the
+lock. The releases lay from 5 to 16 cycles after the deciding beat and from 4
+to 15 cycles after the count reached TIMEOUT. The upper ends 18 and 16 are
+from an earlier run of the sweep with WDATA reads around the drop (small
+build, 4 ports and 4 beams only). A packet whose first beat waits in the
+input register until the count has reached TIMEOUT was released in the fifth
+cycle after it opened in all 2,754 such runs, which the row states. Three
+configurations stopped at the testbench watchdog after 1,068 to 1,195 of
+their about 1,400 drops, and the finished drops are counted. The sweep
+scripts were run outside the tree and are not kept, and an abort in the
+judging cycle of a first beat followed by a gap was not swept.
 
 ROW_RANGE is swept by port index only and TIMEOUT at a value of 8 only, where
 the count reaches TIMEOUT nine cycles after the last beat. A refused push is
@@ -2695,7 +2780,10 @@ written apart from the RTL, in ``top_free_guard_*``, ``top_sweep_free_*`` and
 =================
 
 The following checks were not run on the logic of this release (commit
-6d376e3), or not run at all.
+3d4aad4), or not run at all. ``make synth-small``, ``make synth-large``,
+``make gls``, ``make detection``, ``make budget`` and the layouts of
+``lnt_desc_q`` and ``lnt_seq`` were last run on the RTL before the repairs
+after commit e2e41ee.
 
 - No netlist of the large build was simulated.
 - ``make pnr`` was not run whole. The units that the repairs change were laid

@@ -381,7 +381,7 @@ module lnt_seq_job
 
   // The job that leaves the detector next: the oldest held job, or the job
   // in the register while the detector holds none. It is registered, so the
-  // pool sees it one cycle late, which only retires a job that became next
+  // pool sees it one cycle late, which only leaves stale a job that became next
   // in the last cycle of a reset.
   always_comb begin
     for (int e = 0; e < QueueDepth; e++) begin

@@ -313,6 +313,25 @@ def roots_desc(sc, tag):
                                   shifts=1, preambles=64), tag)
 
 
+def fill_pool(sc, tags, lead):
+    """lead(ctx, tag) and three small descriptors in contexts 0 and 1, four in 2 and 3.
+
+    Every context holds its quota of 4, so the pool is full. Returns the two
+    lead occasions and the small ones of each context.
+    """
+    leads = []
+    held = {}
+    for ctx in range(4):
+        sc.use(ctx)
+        if ctx < 2:
+            leads.append(lead(ctx, tags.next()))
+        held[ctx] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0)
+                     for _ in range(3 if ctx < 2 else 4)]
+    sc.read_global(st.GLOBAL_STATUS, lm.QUEUE_DEPTH << 4, cc.STATUS_QUEUE_COUNT)
+    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL, st.STATUS_QUEUE_FULL, ctx=1)
+    return leads, held
+
+
 def scenario_full_pool(sc, wait):
     """Context 0's 64-root occasion ahead of context 1's, then context 1 reset and four pushes.
 
@@ -324,19 +343,10 @@ def scenario_full_pool(sc, wait):
     """
     cs.ctx_setup(sc)
     tags = sn.Tags(FULL_TAG)
-    held = {}
-    sc.use(0)
-    ahead = sc.push("ahead", roots_desc(sc, tags.next()), expect_reason=0)
-    held[0] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
-    sc.use(1)
-    target = sc.push("target", roots_desc(sc, tags.next()), expect_reason=0)
-    held[1] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
-    for ctx in (2, 3):
-        sc.use(ctx)
-        held[ctx] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0)
-                     for _ in range(4)]
-    sc.read_global(st.GLOBAL_STATUS, lm.QUEUE_DEPTH << 4, cc.STATUS_QUEUE_COUNT)
-    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL, st.STATUS_QUEUE_FULL, ctx=1)
+    names = ("ahead", "target")
+    leads, held = fill_pool(
+        sc, tags, lambda ctx, tag: sc.push(names[ctx], roots_desc(sc, tag), expect_reason=0))
+    ahead, target = leads
 
     # processing order: ahead, target, then the held packets
     cs.send(sc, ahead)
@@ -457,23 +467,15 @@ def scenario_pool_sweep(sc, mode, roots, release_at=None, reset_at=None, settled
     """
     cs.ctx_setup(sc)
     tags = sn.Tags(SWEEP_TAG)
-    held = {}
-    sc.use(0)
-    desc = sweep_desc(sc, tags.next(), roots)
-    long_occ = sc.push("long", desc, sn.random_signal(sc.rng, desc, 10.0, ues=3),
+    names = ("long", "target")
+
+    def lead(ctx, tag):
+        desc = sweep_desc(sc, tag, roots)
+        return sc.push(names[ctx], desc, sn.random_signal(sc.rng, desc, 10.0, ues=3),
                        expect_reason=0)
-    held[0] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
-    sc.use(1)
-    desc = sweep_desc(sc, tags.next(), roots)
-    target = sc.push("target", desc, sn.random_signal(sc.rng, desc, 10.0, ues=3),
-                     expect_reason=0)
-    held[1] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0) for _ in range(3)]
-    for ctx in (2, 3):
-        sc.use(ctx)
-        held[ctx] = [sc.push("held", cc.small(sc, tags.next()), expect_reason=0)
-                     for _ in range(4)]
-    sc.read_global(st.GLOBAL_STATUS, lm.QUEUE_DEPTH << 4, cc.STATUS_QUEUE_COUNT)
-    sc.read(st.REG_STATUS, st.STATUS_QUEUE_FULL, st.STATUS_QUEUE_FULL, ctx=1)
+
+    leads, held = fill_pool(sc, tags, lead)
+    long_occ, target = leads
 
     # every packet waits for the timed release
     key = sc.keys

@@ -1120,6 +1120,9 @@ module tb_lnt_seq
           if (occ_stale[n] || !entry_live[e]) begin
             $fatal(1, "cycle %0d: entry %0d settled after its reset ended", cycle, e);
           end
+          if (occ_started[n]) begin
+            $fatal(1, "cycle %0d: entry %0d settled after its report started", cycle, e);
+          end
           entry_started[e] = 1'b1;
           if (occ_drop_cycle[n] >= 0) begin
             // A job that the detector dropped silently, settled with its drop

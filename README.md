@@ -122,16 +122,16 @@ and `doc/results.rst` gives every figure in full.
 | EVM of the factor L handed to the whitener | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit c9d21e0, the current logic (428 s on 2 jobs beside CI), the same figures as on commits bd1a18d, 6d5b7d8 and fef560d | `make detection` |
-| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.68% / 98.90% (95.19% / 97.60% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 27a81ab (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
+| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit c9d21e0, before the repairs after commit e2e41ee (428 s on 2 jobs beside CI), the same figures as on commits bd1a18d, 6d5b7d8 and fef560d | `make detection` |
+| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.65% / 98.88% (95.15% / 97.59% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 3d4aad4 (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 331 tests (3 known failures), 164 of 164 cover points (2 excluded with reasons) | commit d549e56 (two-core CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 92 rows run: 89 killed, 1 proved equivalent by eqy, 2 waived | commit d549e56 (two-core CI run) | `make mutants` |
 | Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI the queue-depth-3 pair passes with resets off (367 s, 634 s) and on (6,797 s, 3,696 s), and the depth-2 pair with resets on | commit 9dfb086 (two cores), d549e56 and 2fbcb26 | `make formal`, `make formal-deep`, `make formal-resets` |
 | CI time | well inside 120 min | 102 min on two cores (coverage 2,609 s, mutants 1,756 s, formal 1,695 s with the queue-depth-3 pair, 11,849 CPU seconds, 1.4 GB in `build/`); `make formal` without that pair 1,094 s on two cores, so about 92 min in all | commit d549e56, commit 9dfb086 for `make formal` | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3 (the current logic) | `make synth-small` |
-| Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00 (the current logic) | `make synth-large` |
-| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3 (the current logic) and six (smoke) or seven (reset) earlier commits | `make gls` |
-| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. The units the repairs change pass with their port budgets: `lnt_desc_q` +63.2 / +279.5 ps setup and +80.5 / +9.0 ps hold, `lnt_ingress` +486.9 / +683.5 and +82.0 / +37.1, `lnt_rpt` +296.0 / +517.6 and +65.6 / +25.2, `lnt_seq` +158.7 / +583.8 and +78.7 / +31.5 | commit bd1a18d (their RTL but for assertions) for those four, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3, before the repairs after commit e2e41ee | `make synth-small` |
+| Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00, before the repairs after commit e2e41ee | `make synth-large` |
+| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3, before the repairs after commit e2e41ee, and six (smoke) or seven (reset) earlier commits | `make gls` |
+| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. With their port budgets `lnt_ingress` passes at +490.2 / +688.6 ps setup and +81.8 / +35.8 ps hold and `lnt_rpt` at +296.0 / +517.6 and +65.6 / +25.2. `lnt_desc_q` (+63.2 / +279.5 and +80.5 / +9.0) and `lnt_seq` (+158.7 / +583.8 and +78.7 / +31.5) passed on earlier RTL | commit 5f88164 (its present RTL) for `lnt_ingress`, bd1a18d for the other three, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
 
@@ -161,8 +161,11 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
 - Only `top_ctx_edge_*` access a context exactly in the first cycle after its reset ends, because the other reset tests poll STATUS with two-cycle APB transfers and land in the first or the second cycle (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
-- An entry of a reset context whose job is queued in the detector behind another context's job, or whose result or job waits in the sequencer behind another context, returns to the pool only when the detector reaches it, which can be a whole occasion later, so a push can meet QUEUE_FULL after a reset with a full pool. `top_ctx_reset_full_pool_large` fails on it (known failure), with the fourth of the four pushes that the rule admits refused (3.7 of `doc/design.rst`).
-- `top_reset_missing_*` fail (known failures): a first beat right after a packet dropped at its only beat is judged four cycles after it is accepted, so a context reset in those cycles counts it as a discard, and section 2.3 of the interface states no such wait (3.3).
+- `lnt_desc_q` and `lnt_seq` were not synthesized or laid out again after their entries of a reset context came to be freed at once, which changed their ports, so their layout figures and port budgets are those of commit bd1a18d, and the synthesis, netlist simulation, flip-flop counts and detection figures are of the RTL before that change (11.2).
+- A result of a reset context that is still inside the ingress when the reset ends is marked stale only in the sequencer, so a new occasion of its entry decided by the ingress before that result leaves, or a beam-mode error result of it, could act on the new occasion, by reasoning only when the result FIFO is full behind a blocked head, and no test reaches it (3.3).
+- A slot killed by an abort after its correlation started sends its detector flush, and if its context is reset before the job is taken, the detector's pending bit of that entry can stay set and by reasoning abort the entry's next occasion, and no test reaches it (3.3).
+- The depth-3 sequencer proofs were not run on the RTL that frees the entries of a reset context at once, only the depth-2 proofs with and without resets (11.3).
+- The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree, and the release after an abort in the judging cycle of a first beat followed by a gap was not measured (11.6).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed, and `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
 - The sequencer proofs with context resets and the detector's drop strobe take up to two hours each, so they run outside CI (`make formal-resets`) with the queue-depth-3 proofs without resets (`make formal-deep`), and the CI proofs run the depth-2 harness with resets off, which has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
