@@ -48,6 +48,13 @@ again, and it passes.
 2 Continuous Integration
 ========================
 
+On a clean clone of commit 256dc26, with an empty HOME and eight cores,
+``.ci/run`` passed in 42 min 22 s: lint 14 s, elab 35 s, coverage 914 s (339
+tests, none failing, 99.3% of lines and 98.9% of branches, 172 of 172 cover
+points with 10 exclusions), mutants 705 s (91 rows run and killed, 1 proved by
+eqy, 2 waived) and formal 874 s, 13,576 processor seconds in all, with 1.5 GB
+left in ``build/``. It was not run on two cores on this commit.
+
 ``.ci/run`` ends with a table of the wall and processor seconds of each
 target and the disk left. On a clean clone of commit d549e56 with an empty
 HOME, pinned to two cores (``taskset -c 0,1``, so ``nproc`` and ``JOBS`` are
