@@ -299,7 +299,7 @@ sound. The cases are given in the following table.
      - A weight write whose setup phase follows a push's access phase is decoded before the push is accepted and changes a set the new occasion uses, and a push made during a rewrite used a half-written set
      - minor
      - A set is locked from the access phase of a push naming it, whatever its outcome, and a push needs the set's ready bit, which every weight write clears
-     - top_beam_rewrite_* (push and weight write with no idle cycle, lock refusals), top_beam_notready_*, top_beam_lock_release_* (writes in every cycle around each release, after a commit, a refused push, an abort of a waiting, open or processing occasion and every drop status), regs_lock_* (unit test with the weight block: refusal under a lock driven by the testbench and the lock of a beam push), desc_q_* (lock from push to the last commit)
+     - top_beam_rewrite_* (push and weight write with no idle cycle, lock refusals), top_beam_notready_*, top_beam_lock_release_* (writes in every cycle around each release, after a commit, a refused push, an abort of a waiting, open or processing occasion and every drop status), top_beam_lock_abort_* (an abort from three cycles before to three after the judging cycle of a first beat, followed by a gap), regs_lock_* (unit test with the weight block: refusal under a lock driven by the testbench and the lock of a beam push), desc_q_* (lock from push to the last commit)
    * - 36
      - A weight write in the first cycles after reset was overwritten by the clearing sweep
      - minor

@@ -2619,13 +2619,29 @@ input register until the count has reached TIMEOUT was released in the fifth
 cycle after it opened in all 2,754 such runs, which the row states. Three
 configurations stopped at the testbench watchdog after 1,068 to 1,195 of
 their about 1,400 drops, and the finished drops are counted. The sweep
-scripts were run outside the tree and are not kept, and an abort in the
-judging cycle of a first beat followed by a gap was not swept.
+scripts were run outside the tree and are not kept.
 
 ROW_RANGE is swept by port index only and TIMEOUT at a value of 8 only, where
 the count reaches TIMEOUT nine cycles after the last beat. A refused push is
 swept on the release side only, because the only locked cycle before its
 release is the push's own access phase.
+
+``top_beam_lock_abort_*`` (``beam_lock_abort.json``) holds the first beat of
+a beam-mode packet of 16 ports and 2 beams with TIMEOUT 8, and releases it so
+that the access phase of the abort of its occasion falls from three cycles
+before to three cycles after the judging cycle, which is the cycle after the
+beat is accepted. The testbench measures the cycle in which the beat is taken
+and files each occasion under the offset it measured. The beat is followed by
+a gap of 0, 1, 2, 7 or 8 cycles with TREADY high and TVALID low, and then by
+the rest of the packet. For each of the 35 pairs of offset and gap a WDATA
+write is swept from the second to the sixth cycle after the setup phase of
+the abort and judged against the abort row of section 4.3. In both builds
+every pair was released in the third cycle after the setup phase. With the
+access phase in or before the judging cycle TREADY falls during the gap, so
+the gaps of 7 and 8 end at their bound of 30 and 32 cycles with 3 to 6 cycles
+of TREADY high. The count therefore reaches 7 and 8 only when the abort comes
+after the judging cycle. The test does not read ``DISCARDS``, so it does not
+show whether the block matched the beat before the abort.
 
 ``top_beam_lock_release_pair_small`` pushes two beam occasions on the same set
 ahead of a direct one and sends only the direct packet, whose first beat

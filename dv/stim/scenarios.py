@@ -4181,6 +4181,86 @@ def lock_event_occasion(sc, case, kind, offset, tags, port, words, value):
     lock_store_port(sc, 0, port, words, ready=True)
 
 
+# ----------------------------------------------------------------------------
+# Lock release at an abort near the judging cycle of a first beat
+# ----------------------------------------------------------------------------
+
+LOCK_KINDS["abort_judged"] = 15
+LOCK_JUDGED_GROUP = 100
+
+
+def lock_judged_group(offset, gap):
+    """Sweep group of the testbench for an abort offset cycles from the judging cycle."""
+    return LOCK_JUDGED_GROUP + 16 * gap + offset + 8
+
+
+def beam_lock_abort(sc, case):
+    """Aborts around the judging cycle of a held first beat, then a gap, then the rest of it.
+
+    The offset is the access phase of the abort less the judging cycle, the
+    cycle after the first beat is accepted. The gap counts cycles with TREADY
+    high and TVALID low after that beat, as the TIMEOUT check does, so a gap
+    of TIMEOUT would drop the occasion had the abort not removed it.
+    """
+    tags, ports, beams, probe = beam_setup(sc, case, 0xA0)
+    port = case.get("port", 2)
+    weights = beam_weights_for(sc, probe)
+    words = lock_port_words(sc, 0, port, beams, weights)
+    lock_store_port(sc, 0, port, words, ready=True)
+    timeout = case["timeout"]
+    spec = dict(BEAM_SPEC, timeout=timeout)
+    first_offset, last_offset = case["aborts"]
+    first_write, last_write = case["writes"]
+
+    for gap in case["gaps"]:
+        for offset in range(first_offset, last_offset + 1):
+            for write in range(first_write, last_write + 1):
+                sc.wait_reports(len(sc.block.entries))
+                sc.write(st.REG_IRQ_STATUS, 0xFF)
+                value = lm.weight_word((-2000 - 64 * write, 1500 + 16 * gap + offset))
+                desc = bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **spec)
+                occ = beam_push(sc, "lock_abort_judged", desc)
+                beats = sc.beats_of(occ, "random")
+                hold = sc.keys
+                sc.keys += 1
+                sc.source.append(f"H {hold}")
+                sc.send(beats[:1], gap_max=0)
+
+                # the report is ABORTED whether the beat is matched first or not
+                assert sc.block.abort(desc.tag) is occ.entry
+                assert occ.entry.result.sat_beats == 0
+                # Once the packet is closed TREADY can stay low, so the gap is
+                # bounded by the length that always times out an open packet.
+                sc.source.append(f"I {gap} {lm.beam_gap_bounds(gap)[1] if gap else 0}")
+                mark = sc.keys
+                sc.keys += 1
+                sc.send(beats[1:], gap_max=0, mark=mark)
+
+                key = desc.tag | (hold << 8) | ((offset + 8) << 24) | (gap << 32)
+                target = lock_sweep_write(sc, "abort_judged", key, write, 0, port, words, value,
+                                          True)
+                lock_read_back(sc, target)
+
+                # the report leaves before the discarded rest of the packet
+                sc.wait_source(mark)
+                sc.wait_reports(len(sc.block.entries))
+                lock_store_port(sc, 0, port, words, ready=True)
+
+    for gap in case["gaps"]:
+        for offset in range(first_offset, last_offset + 1):
+            sc.host.append(f"LOCKCHECK {lock_judged_group(offset, gap)} 1 1 1")
+
+    # set 0 serves an occasion with the weights the model holds
+    sc.wait_reports(len(sc.block.entries))
+    beam_check_written(sc)
+    occ = beam_push(sc, "lock_abort_after", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                           beams, 0, **spec))
+    sc.send_occasion(occ, gap_max=0)
+    sc.wait_reports(len(sc.block.entries))
+    assert occ.entry.result.status == lm.STATUS_OK
+    return 0
+
+
 BEAM_ITEMS = {
     "basic": beam_basic,
     "errors": beam_errors,
@@ -4195,6 +4275,7 @@ BEAM_ITEMS = {
     "power": beam_power,
     "pair": beam_pair,
     "lock_release": beam_lock_release,
+    "lock_abort": beam_lock_abort,
     "exp_wrap": beam_exp_wrap,
 }
 

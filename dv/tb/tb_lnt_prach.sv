@@ -922,6 +922,14 @@ module tb_lnt_prach #(
   localparam int LockTimeout = 12;
   localparam int LockAbortOpen = 13;
   localparam int LockMissingPair = 14;
+  localparam int LockAbortJudged = 15;
+
+  // An abort near the judging cycle of a first beat is checked in groups
+  // numbered LockJudgedGroup + 16 x gap + offset + 8, where the offset is
+  // the access phase of the abort less the judging cycle as measured.
+  localparam int LockJudgedGroup = 100;
+  localparam int JudgedLead = 12;
+  localparam int JudgedLatencyGuess = 2;
 
   // transfer kinds of one sweep chain
   localparam int SlotWrite = 0;
@@ -977,6 +985,11 @@ module tb_lnt_prach #(
   lock_write_t lock_writes[$];
   lock_probe_t lock_probes[$];
 
+  // first beat of an abort sweep near its judging cycle
+  int judged_latency[int];
+  bit judged_seen = 0;
+  longint unsigned judged_accept_cycle = 0;
+
   function automatic string lock_kind_name(input int kind);
     case (kind)
       LockCommit: return "commit";
@@ -994,7 +1007,12 @@ module tb_lnt_prach #(
       LockTimeout: return "TIMEOUT";
       LockAbortOpen: return "abort of an open packet";
       LockMissingPair: return "two MISSING_DATA";
-      default: return $sformatf("kind %0d", kind);
+      LockAbortJudged: return "abort near the judging cycle";
+      default:
+      if (kind >= LockJudgedGroup)
+        return $sformatf("abort %0d from the judging cycle, gap %0d",
+                         (kind - LockJudgedGroup) % 16 - 8, (kind - LockJudgedGroup) / 16);
+      else return $sformatf("kind %0d", kind);
     endcase
   endfunction
 
@@ -1076,6 +1094,12 @@ module tb_lnt_prach #(
     lock_probe_t probes[$];
     lock_write_t entry;
     int deltas[4] = '{-2, 2, -4, 4};
+    int judged_offset;
+    int judged_gap;
+    int judged_group;
+    int judged_hold;
+    longint unsigned judged_release;
+    longint unsigned judged_beats;
 
     if (target[3:0] != 4'(NUM_STREAMS - 1) || target[9:4] == 6'd63)
       $fatal(1, "sweep target %h is not the last beam of a port below 63", target);
@@ -1105,8 +1129,35 @@ module tb_lnt_prach #(
       reference = tlast_cycle;
     end else if (lock_from_beat(kind)) begin
       lock_wait_beat(key, reference);
+    end else if (kind == LockAbortJudged) begin
+      reference = cycle + JudgedLead;
     end else begin
       reference = cycle + 6;
+    end
+
+    // The held first beat is released so that the abort's setup phase lands
+    // the requested number of cycles after its acceptance, with the latency
+    // from release to acceptance that the last run at this offset took.
+    if (kind == LockAbortJudged) begin
+      judged_hold   = int'((key >> 8) & 16'hFFFF);
+      judged_offset = int'((key >> 24) & 8'hFF) - 8;
+      judged_gap    = int'((key >> 32) & 8'hFF);
+      if (!judged_latency.exists(judged_offset)) judged_latency[judged_offset] = JudgedLatencyGuess;
+      judged_release = longint'(reference) - judged_offset - judged_latency[judged_offset];
+      judged_beats = stream_beats;
+      judged_seen = 0;
+      fork
+        begin
+          automatic longint unsigned count = judged_beats;
+          while (stream_beats == count) begin
+            @(posedge clk);
+            #(DriveSkew);
+          end
+          judged_accept_cycle = stream_beat_cycle;
+          judged_seen = 1;
+        end
+      join_none
+      timed_release(judged_release, judged_hold);
     end
 
     // chain of transfers, two cycles apart at least
@@ -1160,6 +1211,24 @@ module tb_lnt_prach #(
     apb_free_at = $realtime;
     apb_lock.put(1);
 
+    // measured offset of the abort from the judging cycle
+    if (kind == LockAbortJudged) begin
+      waited = 0;
+      while (!judged_seen) begin
+        @(posedge clk);
+        if (++waited > 100_000) $fatal(1, "the held first beat was never accepted");
+      end
+      judged_latency[judged_offset] = int'(longint'(judged_accept_cycle) - longint'(judged_release));
+      judged_group = int'(longint'(reference) - longint'(judged_accept_cycle));
+      $display("LOCK %s: source released %0d, first beat accepted %0d, abort set up %0d,",
+               lock_kind_name(kind), judged_release, judged_accept_cycle, reference,
+               " offset %0d (%0d asked), gap %0d", judged_group, judged_offset, judged_gap);
+      if (judged_group < -8 || judged_group > 7)
+        $fatal(1, "abort %0d cycles from the judging cycle is outside the groups", judged_group);
+      judged_group = LockJudgedGroup + 16 * judged_gap + judged_group + 8;
+      foreach (probes[i]) probes[i].kind = judged_group;
+    end
+
     // Cycles of a commit sweep count from the report's last write response,
     // found once the interrupt shows the commit.
     shift = 0;
@@ -1178,16 +1247,17 @@ module tb_lnt_prach #(
     foreach (probes[i]) begin
       probes[i].shift = shift;
       lock_probes.push_back(probes[i]);
-      $display("LOCK %s read of %s at offset %0d: %0d", lock_kind_name(kind),
+      $display("LOCK %s read of %s at offset %0d: %0d", lock_kind_name(probes[i].kind),
                probes[i].spec_register ? "the commit register" : "WSTATUS.LOCK", probes[i].offset,
                probes[i].value);
     end
-    entry.kind = kind;
+    entry.kind = kind == LockAbortJudged ? judged_group : kind;
     entry.offset = offset;
     entry.shift = shift;
     entry.error = write_error;
     lock_writes.push_back(entry);
-    $display("LOCK %s write at offset %0d: PSLVERR %0d", lock_kind_name(kind), offset, write_error);
+    $display("LOCK %s write at offset %0d: PSLVERR %0d", lock_kind_name(entry.kind), offset,
+             write_error);
 
     // read back
     apb_read(ctx_addr(0, RegWaddr), data, error);
@@ -1273,6 +1343,11 @@ module tb_lnt_prach #(
   localparam int DropReleaseLast = 18;
 
   task automatic lock_release_range(input int kind, output int first, output int last);
+    if (kind >= LockJudgedGroup) begin
+      first = 3;
+      last  = 3;
+      return;
+    end
     case (kind)
       LockPush: first = 2;
       LockAbort, LockProcessing, LockAbortOpen: first = 3;

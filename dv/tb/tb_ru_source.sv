@@ -62,6 +62,9 @@ module tb_ru_source #(
     int last;
     int key;
     int my_epoch;
+    int idle_asked;
+    int idle_seen;
+    int idle_waited;
     bit skipping;
     bit in_packet;
     longint unsigned stall;
@@ -157,6 +160,20 @@ module tb_ru_source #(
           void'($sscanf(line, "G %d", gap));
           tvalid_o = 1'b0;
           repeat (gap) step();
+        end
+        // TVALID low until TREADY was high in that many cycles, or for at most gap cycles
+        "I": begin
+          void'($sscanf(line, "I %d %d", idle_asked, gap));
+          tvalid_o = 1'b0;
+          idle_seen = 0;
+          idle_waited = 0;
+          while (idle_seen < idle_asked && idle_waited < gap && reset_epoch == my_epoch) begin
+            step();
+            idle_waited++;
+            if (rst_ni && cb.tready_i) idle_seen++;
+          end
+          $display("SOURCE gap of %0d cycles with TREADY high in %0d, %0d asked", idle_waited,
+                   idle_seen, idle_asked);
         end
         "H": begin
           void'($sscanf(line, "H %d", key));

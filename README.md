@@ -167,7 +167,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - No test reuses an entry while a stale result of it waits in the sequencer's result FIFO or while a flush waits behind a stale held job of it, so the cover points `StaleResultReuse_C` and `StaleHeldFlushWaits_C` are excluded from `make coverage` with that reason (`dv/coverage_exclusions.txt`).
 - `seq_small` runs at seed 11, because at seed 7 its directed reset part stops with an occasion that did not reach detection within its wait, which was not analysed, and at its former seed no stale job met a new occasion of its entry under coverage (3.3).
 - The depth-3 sequencer proofs were not run on the RTL that frees the entries of a reset context at once, only the depth-2 proofs with and without resets (11.3).
-- The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree, and the release after an abort in the judging cycle of a first beat followed by a gap was not measured (11.6).
+- The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed, and `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
 - The sequencer proofs with context resets and the detector's drop strobe take up to two hours each, so they run outside CI (`make formal-resets`) with the queue-depth-3 proofs without resets (`make formal-deep`), and the CI proofs run the depth-2 harness with resets off, which has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
