@@ -1432,7 +1432,10 @@ module tb_lnt_seq
       end
     end
     // The result is on its way into the sequencer and not yet in a slot, or
-    // the slot has been left for detection
+    // the slot has been left for detection. A walk-only occasion has no
+    // transform to wait for, so its report can start in the cycle its slot
+    // is freed. The directed cases hold report starts while they wait for
+    // detection and let them go once their command has been taken.
     if (phase == PhaseResult) begin
       return result_valid && (presented == n) && (result.status == ST_OK);
     end
@@ -1447,6 +1450,7 @@ module tb_lnt_seq
       phase = phase_e'(index);
       @(posedge clk);
       n = n_pushed;
+      hold_starts = (phase == PhaseInDetection);
       push_occasion(1,
                     (phase == PhaseInWalk) ? ShapeWalk : (phase == PhaseWalkOnly) ?
                     ShapeWalkOnly : ShapeRandom);
@@ -1460,7 +1464,14 @@ module tb_lnt_seq
       end while (!in_phase(
           n, phase
       ));
-      abort_once(occ_ctx[n], occ_tag[n]);
+      fork
+        abort_once(occ_ctx[n], occ_tag[n]);
+        begin
+          @(posedge clk);
+          #1ns;
+          hold_starts = 0;
+        end
+      join
       wait (n_reported == n_pushed);
       $display("aborted occasion %0d in phase %s", n, phase.name());
     end
@@ -1561,6 +1572,7 @@ module tb_lnt_seq
       phase = phase_e'(index);
       @(posedge clk);
       a = n_pushed;
+      hold_starts = (phase == PhaseInDetection);
       push_occasion(1, ShapeRandom, 0);
       b = n_pushed;
       push_occasion(1,
@@ -1577,7 +1589,13 @@ module tb_lnt_seq
       end while (!in_phase(
           b, phase
       ));
-      reset_context(1);
+      fork
+        reset_context(1);
+        begin
+          wait (ctx_resetting[1]);
+          hold_starts = 0;
+        end
+      join
       wait (n_reported == n_pushed);
       if (!occ_finished[a] || occ_reset[a]) $fatal(1, "occasion %0d of context 0 was lost", a);
       $display("reset context 1 with occasion %0d in phase %s, context 0 occasion %0d in half %0d",
