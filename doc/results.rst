@@ -527,6 +527,33 @@ input register, so a first beat behind a one-beat packet is judged in the
 cycle after it is accepted, and the TIMEOUT count runs at the port from the
 acceptance of a first beat.
 
+The sequencer testbench reuses entries beside stale items in three directed
+cases. In the first, two held reports fill the detector, the job register
+holds a job of context 1, and an error result at the head of the result FIFO
+waits for the register with a result of context 1 behind it. The reset of
+context 1 leaves that result and the job stale, and both entries are pushed
+again before either item has left. In the other two, a held report keeps a
+job of context 1 in the detector past the reset of its context, its entry is
+pushed again with an error result or a good occasion, and that occasion is
+aborted while its job waits for the stale one, so its flush waits in the
+mask. Every report is checked against the testbench model, which also fails
+a settle of an entry whose context is not resetting. With coverage on,
+``seq_large``, ``seq_small`` and ``seq_small_seed7`` each reach
+``StaleResultReuse_C`` once and ``StaleHeldFlushWaits_C`` in 103 to 157
+cycles, so both cover points are no longer excluded. Scratch copies of the
+RTL that send the flush past the stale job or settle the entry when a stale
+result leaves, with the assertions that guard them removed, or that never
+mark a queued result stale, failed these cases at seeds 7 and 11 on a wrong
+report status or a wrong settle.
+
+The testbench holds report starts while a directed case waits for an
+occasion to reach detection. A walk-only occasion has no transform to wait
+for, so the detector model could start its report in the cycle its slot was
+freed, and the wait never saw the occasion in detection. This stopped
+``seq_small`` at seed 7 and the directed aborts at seeds 20, 28 and 35.
+``seq_small`` now also runs at seed 7 (``seq_small_seed7``), and outside the
+test list it passed at seeds 1 to 60, and ``seq_large`` at seeds 1 to 30.
+
 With ``top_reset_burst_*`` the check of the testbench memory that judges an
 AW handshake against a context reset now keeps the time of the clock edge,
 which removed false failures in the access cycle and changes no expectation.

@@ -350,6 +350,7 @@ module tb_lnt_seq
   } shape_e;
 
   bit prefer_stale = 0;
+  int want_entry = -1;
 
   // An occasion of the entry ended by a reset still has its job or result in
   // the sequencer
@@ -363,6 +364,7 @@ module tb_lnt_seq
     int seen;
     pick = -1;
     seen = 0;
+    if (want_entry >= 0) return entry_live[want_entry] ? -1 : want_entry;
     for (int e = 0; e < QueueDepth; e++) begin
       if (!entry_live[e]) begin
         seen++;
@@ -1138,6 +1140,12 @@ module tb_lnt_seq
             occ_drop_cycle[n] = -1;
             n_left_silent++;
           end else begin
+            // Apart from a silent drop only a reset of its context settles
+            // an entry, never a stale item that leaves beside a new occasion
+            if (!ctx_resetting[occ_ctx[n]]) begin
+              $fatal(1, "cycle %0d: entry %0d settled while context %0d is not resetting", cycle,
+                     e, occ_ctx[n]);
+            end
             occ_dropped[entry_occ[e]] = 1;
             n_dropped++;
           end
@@ -1802,6 +1810,156 @@ module tb_lnt_seq
   endtask
 
   // --------------------------------------------------------------------------
+  // Entries pushed again beside a stale result or a stale held job
+  // --------------------------------------------------------------------------
+
+  int stale_flush_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_job.flush_pend_q & u_dut.u_job.stale_q) != '0) stale_flush_waits++;
+  end
+
+  task automatic step(inout int waited, input string what);
+    @(negedge clk);
+    if (++waited > 40_000) $fatal(1, "%s never happened", what);
+  endtask
+
+  function automatic bit in_detector(int n);
+    foreach (det_q[i]) begin
+      if (det_q[i].occ == n) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit in_job_register(int n);
+    return u_dut.u_job.job_valid_q && occ_of_seq(job.cfg.seq) == n;
+  endfunction
+
+  task automatic push_into_detector(int ctx);
+    int n;
+    int waited;
+    n = n_pushed;
+    push_occasion(0, ShapeRandom, ctx);
+    waited = 0;
+    while (!in_detector(n)) step(waited, $sformatf("job of occasion %0d in the detector", n));
+  endtask
+
+  // Two held reports of context 0 fill the detector, and the job register
+  // holds a job of context 1. An error result of context 0 at the head of
+  // the result FIFO waits for the register, and a result of context 1 waits
+  // behind it. The reset of context 1 leaves that result and the job stale,
+  // and both entries are pushed again for context 2 before either item has
+  // left.
+  task automatic stale_result_reuse();
+    int waited;
+    int jobbed;
+    int head;
+    int behind;
+    int reused;
+    int results_before;
+    int jobs_before;
+    waited = 0;
+    while (!pipeline_empty()) step(waited, "empty pipeline");
+
+    // Detector, job register and result FIFO
+    hold_starts = 1;
+    push_into_detector(0);
+    push_into_detector(0);
+    jobbed = n_pushed;
+    push_occasion(0, ShapeRandom, 1);
+    waited = 0;
+    while (!in_job_register(jobbed)) step(waited, "job of context 1 in the job register");
+    head = n_pushed;
+    push_occasion(0, ShapeRandom, 0);
+    waited = 0;
+    while (!occ_popped[head]) step(waited, "error result at the head of the result FIFO");
+    behind = n_pushed;
+    push_occasion(0, ShapeRandom, 1);
+    waited = 0;
+    while (!occ_popped[behind]) step(waited, "result of context 1 behind the head");
+
+    repeat ($urandom_range(20)) @(negedge clk);
+    if (det_q.size() != 2 || !in_job_register(jobbed) || u_dut.fifo_count != 2) begin
+      $fatal(1, "stale result case: detector %0d jobs, FIFO %0d results before the reset",
+             det_q.size(), u_dut.fifo_count);
+    end
+    reset_context(1);
+
+    // Reuse of both entries
+    results_before = stale_results_reused;
+    jobs_before = stale_jobs_reused;
+    reused = n_pushed;
+    @(posedge clk);
+    want_entry = occ_entry[behind];
+    push_occasion(1, ShapeRandom, 2);
+    @(posedge clk);
+    want_entry = occ_entry[jobbed];
+    push_occasion(1, ShapeRandom, 2);
+    want_entry = -1;
+    repeat ($urandom_range(50)) @(negedge clk);
+
+    hold_starts = 0;
+    wait (n_reported == n_pushed && det_q.size() == 0 && !report_open);
+    for (int n = reused; n < n_pushed; n++) begin
+      if (!occ_finished[n] || occ_reset[n] || occ_dropped[n]) begin
+        $fatal(1, "stale result case: occasion %0d of a reused entry was lost", n);
+      end
+    end
+    if (stale_results_reused == results_before || stale_jobs_reused == jobs_before) begin
+      $fatal(1, "stale result case: %0d stale results and %0d stale jobs met a new occasion",
+             stale_results_reused - results_before, stale_jobs_reused - jobs_before);
+    end
+    $display("stale result and stale job of context 1 met occasions %0d and %0d", reused,
+             reused + 1);
+  endtask
+
+  // A held report of context 0 keeps the job of context 1 behind it in the
+  // detector after the reset of context 1. The stale entry is pushed again
+  // for context 2, an error result or a good occasion, and that occasion is
+  // aborted while its job waits in the job register for the stale one to
+  // leave. Its flush waits too and must reach the new job.
+  task automatic stale_flush_reuse(bit good);
+    int waited;
+    int stale;
+    int reused;
+    int waits_before;
+    string kind;
+    waited = 0;
+    while (!pipeline_empty()) step(waited, "empty pipeline");
+
+    hold_starts = 1;
+    push_into_detector(0);
+    stale = n_pushed;
+    push_into_detector(1);
+    reset_context(1);
+
+    // Reuse and abort behind the stale job
+    reused = n_pushed;
+    @(posedge clk);
+    want_entry = occ_entry[stale];
+    push_occasion(good, ShapeRandom, 2);
+    want_entry = -1;
+    waited = 0;
+    while (!in_job_register(reused)) step(waited, "job of the reused entry in the job register");
+    waits_before = stale_flush_waits;
+    abort_once(2, occ_tag[reused]);
+    if (!occ_aborted[reused]) $fatal(1, "stale flush case: abort missed occasion %0d", reused);
+    repeat ($urandom_range(1, 50)) @(negedge clk);
+
+    hold_starts = 0;
+    wait (n_reported == n_pushed && det_q.size() == 0 && !report_open);
+    if (!occ_finished[reused] || occ_reset[reused] || occ_dropped[reused]) begin
+      $fatal(1, "stale flush case: occasion %0d was lost", reused);
+    end
+    if (stale_flush_waits == waits_before) begin
+      $fatal(1, "stale flush case: flush of entry %0d never waited behind its stale job",
+             occ_entry[reused]);
+    end
+    kind = good ? "good occasion" : "error result";
+    $display("abort of %s %0d waited behind the stale job of occasion %0d", kind, reused, stale);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
 
@@ -1819,6 +1977,9 @@ module tb_lnt_seq
     reset_with_jobs(0);
     reset_with_jobs(1);
     reset_with_jobs(2);
+    stale_result_reuse();
+    stale_flush_reuse(0);
+    stale_flush_reuse(1);
     if (queued_flush_cycles == 0) $fatal(1, "weak coverage: never two detector flushes queued");
     repeat (20) @(posedge clk);
     if (!idle) $fatal(1, "idle low after every report");
@@ -1857,6 +2018,7 @@ module tb_lnt_seq
       $fatal(1, "weak coverage: no stale job met a new occasion of its entry");
     end
     if (n_silent == 0 || n_left_silent == 0) $fatal(1, "weak coverage: no silent detector job");
+    $display("cycles with a flush waiting behind a stale held job: %0d", stale_flush_waits);
     for (int e = 0; e < QueueDepth; e++) begin
       if (stale_left(e)) $fatal(1, "entry %0d still has a stale item at the end", e);
     end
