@@ -390,7 +390,8 @@ beam-mode pacing of a first beat does not depend on other contexts.
 A first beat that matches a later waiting entry of its context starts the
 packet at once. The older waiting entries of the context are decided as
 MISSING_DATA in that cycle, and an aborted waiting entry is decided as
-ABORTED in the cycle the abort is seen, whatever the state of the stream.
+ABORTED in the cycle the abort is seen, whatever the state of the stream,
+unless its entry was reused as described below.
 ``lnt_ingress_result`` holds these results, one bit per entry, with a
 16 x 16 matrix that marks for each owed entry the owed entries decided before
 it. Entries decided together are ordered by the age matrix. The result
@@ -451,6 +452,7 @@ given in the following table.
 ================= ================================= ====================================================
 Stale item        Mark                              Rule
 ================= ================================= ====================================================
+Result in ingress Entry of an owed or held result  The new occasion of the entry is not decided until the result has left
 Result            Count per entry in ``lnt_seq``    Dropped at the FIFO head with no job, order or settle
 Job in register   One bit in ``lnt_seq_job``        Holds ``ctx_drop`` of its context until it fires, so it enters killed
 Job in detector   Bit per entry in ``lnt_seq_job``  Its drop settles nothing, a new job of the entry waits for it to leave
@@ -467,6 +469,18 @@ that job has left, because the detector skips a flush that finds a killed
 job of its entry. It then reaches the new job. Such a flush is not counted
 as pending for a reset, because its job is still in ``lnt_seq``, and the end
 of that reset clears it with the entry.
+
+A stale result can still be inside the ingress, as an owed bit, in the
+result register or as the packet result, when its entry is pushed again.
+The ingress then keeps the new occasion waiting until that result has left.
+The abort of the new occasion is decided, and a beat of its context is
+judged, only after that, because the owed bit, the result order and the lock
+release of ``lnt_desc_q`` all name the entry. A beat of that context waits
+in the input register meanwhile, so TREADY falls behind it. A result that
+leaves the ingress while its entry waits is therefore stale, and
+``lnt_desc_q`` releases no weight lock for it. The wait ends when the result
+FIFO takes the result, which behind a blocked FIFO head can be as late as the
+report start of the occasion that holds the detector.
 
 ``lnt_seq`` stamps every job that enters the detector with a 5-bit count of
 the jobs issued. The detector leaves jobs in issue order, each with a report

@@ -650,10 +650,12 @@ module lnt_desc_q
   // ingress drops it, an abort or a context reset ends it. The push cycle
   // and the entry write cycle lock the set on their own.
   // A commit releases the set in its own cycle, in which RING_PROD already
-  // shows the new index.
-  assign dropping = (ingress_valid_i && ingress_ready_i && ingress_status_i != ST_OK) ? entry_bit(
-      IdxW'(ingress_entry_i)
-  ) : '0;
+  // shows the new index. A result that leaves the ingress while its entry
+  // waits is of an occasion ended by a context reset, because the ingress
+  // decides no occasion of an entry while an older result of the entry is
+  // inside. It must not release the lock of the new occasion.
+  assign dropping = (ingress_valid_i && ingress_ready_i && ingress_status_i != ST_OK &&
+                     !waiting_q[IdxW'(ingress_entry_i)]) ? entry_bit(IdxW'(ingress_entry_i)) : '0;
 
   always_comb begin
     held_d = held_q & ~(freeing | dropping | aborted_i | reset_free);

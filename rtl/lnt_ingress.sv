@@ -96,6 +96,9 @@ module lnt_ingress
   logic                         abort_valid;
   logic       [ QueueDepth-1:0] abort_wait;
   logic       [ QueueDepth-1:0] pending;
+  logic       [ QueueDepth-1:0] owed_entries;
+  logic       [ QueueDepth-1:0] held;
+  logic                         beat_held;
   logic       [NumContexts-1:0] ctx_pending;
   logic                         owed;
   logic                         adv_valid;
@@ -262,12 +265,14 @@ module lnt_ingress
       .data_adv_o      (data_adv_o),
       .data_adv_entry_o(data_adv_entry_o),
       .pending_i       (pending),
+      .held_i          (held),
       .beat_ctx_i      (beat_user_q.ctx),
       .beat_tag_i      (beat_user_q.tag),
       .match_o         (match),
       .match_idx_o     (match_idx),
       .skip_o          (skip),
       .head_beam_o     (head_beam_ctx),
+      .beat_held_o     (beat_held),
       .abort_valid_o   (abort_valid),
       .abort_o         (abort_wait),
       .half_free_i     (half_free_i),
@@ -365,7 +370,8 @@ module lnt_ingress
   // context are skipped and owe MISSING_DATA results, which leave in the
   // background. A cycle with an abort of a waiting entry changes the waiting
   // list, so the beat is judged in the next cycle.
-  assign resolve = ((state_q == StIdle) || (state_q == StMatch)) && beat_valid_q && !abort_valid;
+  assign resolve = ((state_q == StIdle) || (state_q == StMatch)) && beat_valid_q && !abort_valid
+                   && !beat_held;
   assign pkt_decide = pkt_error || pkt_close;
 
   always_comb begin
@@ -718,6 +724,7 @@ module lnt_ingress
       .pending_o    (pending),
       .ctx_pending_o(ctx_pending),
       .owed_o       (owed),
+      .owed_entries_o(owed_entries),
       .adv_valid_o  (adv_valid),
       .adv_entry_o  (adv_entry),
       .adv_grant_i  (!start_pkt),
@@ -732,6 +739,17 @@ module lnt_ingress
   );
 
   assign done_valid_o = done_valid_q;
+
+  // Entries with a result still inside the ingress
+  always_comb begin
+    held = owed_entries;
+    if (done_valid_q) begin
+      held[done_o.entry] = 1'b1;
+    end
+    if (pend_q || wait_q) begin
+      held[pkt_idx_q] = 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Power
@@ -768,7 +786,7 @@ module lnt_ingress
   `LNT_ASSERT(FirstBeatNeedsHalf_A, s_axis_tready_o && port_first_q |-> $past(half_avail))
   `LNT_ASSERT(FirstBeatJudgedAtOnce_A,
               accept && port_first_q
-              |=> abort_valid || start_pkt || (|discard_d) || discard_unknown_d)
+              |=> abort_valid || beat_held || start_pkt || (|discard_d) || discard_unknown_d)
   `LNT_ASSERT(GapCounted_A,
               s_axis_tready_o && !s_axis_tvalid_i && !port_first_q && (timer_q != '1)
               |=> timer_q == $past(timer_q) + TimeoutW'(1))

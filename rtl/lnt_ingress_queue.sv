@@ -19,6 +19,7 @@ module lnt_ingress_queue
     output logic                       data_adv_o,
     output entry_t                     data_adv_entry_o,
     input  logic     [ QueueDepth-1:0] pending_i,
+    input  logic     [ QueueDepth-1:0] held_i,
     // match of the beat at the slice output
     input  context_t                   beat_ctx_i,
     input  logic     [       TagW-1:0] beat_tag_i,
@@ -26,6 +27,7 @@ module lnt_ingress_queue
     output entry_t                     match_idx_o,
     output logic     [ QueueDepth-1:0] skip_o,
     output logic     [NumContexts-1:0] head_beam_o,
+    output logic                       beat_held_o,
     // aborted waiting entries
     output logic                       abort_valid_o,
     output logic     [ QueueDepth-1:0] abort_o,
@@ -137,9 +139,16 @@ module lnt_ingress_queue
   assign match_idx_o   = match_idx;
   assign skip_o        = skip;
 
+  // A waiting entry whose previous occasion still has a result inside the
+  // ingress was freed by a context reset and pushed again. It is not decided
+  // until that result has left, because the owed state, the result order and
+  // the lock release of the pool all name the entry. A beat of its context
+  // is judged after that.
+  assign beat_held_o   = (beat_cand & held_i) != '0;
+
   // An aborted waiting entry is the head of its own context, because the
   // abort takes the oldest entry whose report has not started
-  assign abort_wait    = waiting & aborted_i;
+  assign abort_wait    = waiting & ~held_i & aborted_i;
   assign abort_valid_o = abort_wait != '0;
   assign abort_o       = abort_wait;
 
@@ -216,6 +225,7 @@ module lnt_ingress_queue
   `LNT_ASSERT(HandoverOrRelease_A, !(handover_i && release_i))
   `LNT_ASSERT(OneMatch_A, $onehot0(match_hit))
   `LNT_COVER(AbortWaitingTwo_C, $countones(abort_wait) > 1)
+  `LNT_COVER(WaitingEntryHeld_C, (waiting & held_i) != '0)
 
   for (genvar c = 0; c < NumContexts; c++) begin : gen_head_check
     `LNT_ASSERT(OneHeadPerContext_A, $onehot0(head_onehot[c]))

@@ -21,6 +21,7 @@ module lnt_ingress_result
     output logic          [ QueueDepth-1:0] pending_o,
     output logic          [NumContexts-1:0] ctx_pending_o,
     output logic                            owed_o,
+    output logic          [ QueueDepth-1:0] owed_entries_o,
     // background advance towards the pool
     output logic                            adv_valid_o,
     output entry_t                          adv_entry_o,
@@ -176,6 +177,7 @@ module lnt_ingress_result
 
   assign pending_o = pending_q | missing_q;
   assign owed_o    = (owed_q != '0) || done_valid_q;
+  assign owed_entries_o = owed_q;
 
   // A context reset waits for the advances of its entries
   always_comb begin
