@@ -231,7 +231,9 @@ one beat per cycle. The beat after TLAST is not accepted (TREADY is low)
 while the beat with TLAST is in the input register, while no half is free or
 while the previous packet is being closed. A first beat that follows a tag
 change without TLAST is accepted and waits in the input register instead, and
-TREADY falls once one more beat has been taken behind it. TREADY is low while
+TREADY falls once one more beat has been taken behind it. A first beat of a
+context that was reset while a result of it was still in the ingress waits in
+the input register in the same way (section 5.9). TREADY is low while
 the ingress is gated, and a beat offered then is accepted within three cycles
 of TVALID rising.
 
@@ -937,6 +939,14 @@ A push after the reset may reuse the tags of the ended occasions at once,
 because the ended occasions no longer take part in matching. A packet of an
 ended occasion that is still arriving after the reset has ended is discarded
 up to its TLAST even when a new descriptor of the context has its tag.
+
+The result of an ended occasion can still be in the ingress when the reset
+ends, where reports of other contexts fill the detector and the result queue
+behind it. A new descriptor of the context then waits until that result has
+left the ingress, which can take until the detector has taken the jobs queued
+ahead of it. Until then a first beat of the context waits in the input
+register as in section 2.3, and an abort of the new descriptor is decided
+afterwards. Its report and its weight lock follow the usual rules.
 
 6 Reports
 =========

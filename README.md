@@ -162,7 +162,6 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Only `top_ctx_edge_*` access a context exactly in the first cycle after its reset ends, because the other reset tests poll STATUS with two-cycle APB transfers and land in the first or the second cycle (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - `lnt_desc_q` and `lnt_seq` were not synthesized or laid out again after their entries of a reset context came to be freed at once, which changed their ports, so their layout figures and port budgets are those of commit bd1a18d, and the synthesis, netlist simulation, flip-flop counts and detection figures are of the RTL before that change (11.2).
-- A result of a reset context that is still inside the ingress when the reset ends is marked stale only in the sequencer, so a new occasion of its entry decided by the ingress before that result leaves, or a beam-mode error result of it, could act on the new occasion, by reasoning only when the result FIFO is full behind a blocked head, and no test reaches it (3.3).
 - A slot killed by an abort after its correlation started sends its detector flush, and if its context is reset before the job is taken, the detector's pending bit of that entry can stay set and by reasoning abort the entry's next occasion, and no test reaches it (3.3).
 - The depth-3 sequencer proofs were not run on the RTL that frees the entries of a reset context at once, only the depth-2 proofs with and without resets (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
