@@ -650,6 +650,153 @@ def test_reset_pool_sweep(runner):
         raise Failure(f"{len(bad)} of {total} resets failed, first: {bad[0]}")
 
 
+# ----------------------------------------------------------------------------
+# Abort and context reset of an occasion whose job is held out of the detector
+# ----------------------------------------------------------------------------
+
+PENDING_TAG = 0xD0
+# cycles from the correlator start of X to the abort, and from the abort to
+# the reset, each with room for the flush to leave the sequencer's mask
+PENDING_ABORT = 24
+PENDING_RESET = 24
+# the reset must end well before X's job would have been taken
+PENDING_MARGIN = 200
+
+
+def strong_signal():
+    """One user clear of the threshold, so the occasion has detections."""
+    return sn.Signal(ues=[sn.Ue(root_entry=0, shift=1, delay=2.0, snr_db=0.0)],
+                     noise_rms=2.0 ** 11)
+
+
+def scenario_pending(sc, abort_at=None, reset_at=None):
+    """X of context 1 held out of the detector behind A of context 0, then aborted and reset.
+
+    X is pushed first, so it holds entry 0. A is a 64-root occasion, and the
+    four packets of context 2 behind it are dropped with ROW_DUP, so A and
+    three error jobs fill the detector and the fourth waits in the job
+    register. X's correlation starts when A's ends, while its job still
+    waits. Context 1 aborts X in cycle abort_at and is reset in cycle
+    reset_at, and Y, pushed after the reset, takes entry 0 again. Without
+    abort_at X is reported and Y follows it.
+    """
+    cs.ctx_setup(sc, contexts=(0, 1, 2))
+    tags = sn.Tags(PENDING_TAG)
+    sc.use(1)
+    target = sc.push("target", cc.small(sc, tags.next()), expect_reason=0)
+    sc.use(0)
+    ahead = sc.push("ahead", roots_desc(sc, tags.next()), expect_reason=0)
+    sc.use(2)
+    errors = [sc.push("error", cc.small(sc, tags.next()), expect_reason=0) for _ in range(4)]
+
+    # processing order: A, the four dropped occasions of context 2, X
+    cs.send(sc, ahead)
+    for occ in errors:
+        sc.send(duplicate_row(sc, occ), gap_max=0)
+        assert occ.entry.result.status == lm.STATUS_ROW_DUP
+    cs.source_reached(sc)
+    if abort_at is not None:
+        cc.arm_reset(sc, 1)
+    cc.lock(sc)
+    cs.send(sc, target)
+    if abort_at is not None:
+        cc.timed_write(sc, abort_at, cc.cmd_address(1),
+                       st.CMD_ABORT | ((target.desc.tag & 0xFF) << 8))
+        assert sc.block.abort(target.desc.tag, 1, ordered=True) is target.entry
+        cc.timed_reset(sc, 1, reset_at)
+    cc.free(sc)
+    sc.use(1)
+    if abort_at is not None:
+        sc.context_reset_done(1)
+        sc.read(st.REG_IRQ_STATUS, 0)
+        cs.ring_again(sc, 1)
+    else:
+        cs.wait_all(sc, 1)
+
+    desc = cc.small(sc, tags.next())
+    later = sc.push("later", desc, strong_signal(), expect_reason=0)
+    cs.send(sc, later)
+    cs.wait_all(sc, 0, 1, 2)
+    records = lm.report_records(later.entry.result, later.desc.tag, later.entry.seq)
+    assert later.entry.result.status == lm.STATUS_OK and len(records) > 1, \
+        "the model gives Y no detection"
+    return 0
+
+
+def job_events(output):
+    """Correlator starts, jobs in and out, flushes and pending bits as (kind, cycle, values)."""
+    events = []
+    patterns = (("corr", r"corr start (\d+) entry (\d+)"),
+                ("in", r"job in (\d+) entry (\d+) ctx (\d+) status (\d+)"),
+                ("out", r"job out (\d+) entry (\d+) (start|drop)"),
+                ("flush", r"det flush (\d+) entry (\d+)"),
+                ("pending", r"pending (\d+) ([0-9a-f]+)"))
+    for line in output.splitlines():
+        for kind, pattern in patterns:
+            found = re.fullmatch(pattern, line.strip())
+            if found:
+                events.append((kind, int(found[1]), found.groups()[1:]))
+    return events
+
+
+def first_event(events, kind, entry):
+    return next((cycle for event_kind, cycle, values in events
+                 if event_kind == kind and int(values[0]) == entry), None)
+
+
+def test_pending(runner):
+    """Abort of X after its correlator start and reset of its context before its job is taken.
+
+    A first run finds X's correlator start and the cycles in which A's report
+    starts and X's job enters the detector. The second run places the abort
+    and the reset between them, and the testbench judges Y, which reuses
+    X's entry, against the model.
+    """
+    out = runner.run("find", scenario_pending, plusargs=["+trace_jobs"])
+    events = job_events(out)
+    target, ahead = 0, 1
+    started = first_event(events, "corr", target)
+    ahead_out = first_event(events, "out", ahead)
+    jobbed = first_event(events, "in", target)
+    if None in (started, ahead_out, jobbed):
+        raise Failure("the first run lacks X's correlator start, A's report start or X's job")
+    print(f"X's correlator starts in cycle {started}, A's report starts in cycle {ahead_out}, "
+          f"X's job enters in cycle {jobbed}")
+    abort_access = started + PENDING_ABORT
+    reset_access = abort_access + PENDING_RESET
+    if not started < ahead_out <= jobbed or reset_access + PENDING_MARGIN > jobbed:
+        raise Failure("X's job is not held out of the detector after its correlator start")
+
+    try:
+        out = runner.run("abort_reset", scenario_pending, abort_access - 1, reset_access - 1,
+                         plusargs=["+trace_jobs"])
+        verdict = None
+    except Failure as failure:
+        verdict = failure
+        out = (runner.directory / "abort_reset" / "sim.log").read_text()
+
+    # placement, read from the run whatever its verdict
+    events = job_events(out)
+    if first_event(events, "corr", target) != started:
+        raise Failure("X's correlator start moved, so the alignment is lost")
+    if f"context 1 reset: access phase in cycle {reset_access}" not in out:
+        raise Failure(f"CMD.RESET not in cycle {reset_access}")
+    jobs = [(cycle, int(values[1]), int(values[2])) for kind, cycle, values in events
+            if kind == "in" and int(values[0]) == target and cycle > started]
+    if len(jobs) != 1 or jobs[0][0] < reset_access or jobs[0][1:] != (1, lm.STATUS_OK):
+        raise Failure(f"jobs of entry 0 after X's correlator start: {jobs}, only Y's expected")
+    reused = jobs[0][0]
+    flushed = first_event(events, "flush", target)
+    pending = [(cycle, int(values[0], 16)) for kind, cycle, values in events
+               if kind == "pending" and cycle < reused]
+    held = bool(pending) and pending[-1][1] & (1 << target)
+    flush = "no flush of X" if flushed is None else f"X's flush in cycle {flushed}"
+    print(f"{flush}, Y's job entered in cycle {reused} with the pending bit of entry 0 "
+          f"{'set' if held else 'clear'}")
+    if verdict is not None:
+        raise verdict
+
+
 TESTS = {
     "flush_wrap": lambda runner: test_wrap(runner, "abort"),
     "reset_wrap": lambda runner: test_wrap(runner, "reset"),
@@ -657,6 +804,7 @@ TESTS = {
     "reset_pool": test_reset_pool,
     "reset_full_pool": test_reset_full_pool,
     "reset_pool_sweep": test_reset_pool_sweep,
+    "pending_reuse": test_pending,
 }
 
 

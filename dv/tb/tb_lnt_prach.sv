@@ -273,6 +273,29 @@ module tb_lnt_prach #(
       );
   end
 
+  // Detector jobs, flushes and pending bits
+  // The pending bits are read inside the detector, because no port shows them
+  bit trace_jobs = 0;
+  logic [lnt_prach_pkg::QueueDepth-1:0] traced_pending = '0;
+  initial trace_jobs = $test$plusargs("trace_jobs");
+  always @(posedge clk) begin
+    if (trace_jobs && rst_n) begin
+      if ($sampled(dut.corr_start))
+        $display("corr start %0d entry %0d", cycle, $sampled(dut.corr_ctx.cfg.entry));
+      if ($sampled(dut.job_valid && dut.job_ready))
+        $display("job in %0d entry %0d ctx %0d status %0d", cycle, $sampled(dut.job.cfg.entry),
+                 $sampled(dut.job.cfg.ctx), $sampled(dut.job.status));
+      if ($sampled(dut.det_flush))
+        $display("det flush %0d entry %0d", cycle, $sampled(dut.det_flush_entry));
+      if ($sampled(dut.report_start || dut.report_drop))
+        $display("job out %0d entry %0d %s", cycle, $sampled(dut.report_start_entry),
+                 $sampled(dut.report_start) ? "start" : "drop");
+      if ($sampled(dut.u_det.pending_q) != traced_pending)
+        $display("pending %0d %04h", cycle, $sampled(dut.u_det.pending_q));
+      traced_pending <= $sampled(dut.u_det.pending_q);
+    end
+  end
+
   bit trace_axi = 0;
   initial trace_axi = $test$plusargs("trace_axi");
   always @(posedge clk) begin
