@@ -380,7 +380,11 @@ other detector flush waits in a mask of entries and leaves one per cycle. A
 flush of an abort seen while the detector is gated enters the mask in the
 next cycle and does not count as pending for the reset of its context in the
 cycle of the decision, which is safe because a resetting context takes no
-abort.
+abort. A flush leaves the mask only once the job of its entry has been taken.
+The flush of an occasion killed after its correlator start while its job
+still waits for the job register therefore waits as well, and it is dropped
+if a context reset empties the slot first, because a flush that found no job
+would leave a pending bit in the detector that no job of the occasion clears.
 
 The ingress takes the context from TUSER[23:22] and looks only at the
 waiting entries of that context. The mode of the beat at the port is taken

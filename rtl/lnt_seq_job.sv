@@ -233,8 +233,11 @@ module lnt_seq_job
   // A flush of an entry whose stale job is still held waits in the mask
   // until that job has left, because the detector skips a flush that finds
   // a killed job of its entry. It then reaches the new job of the entry.
+  // A flush waits until the job of its entry has been taken, because a
+  // flush that finds no job leaves a pending bit in the detector, and a slot
+  // that a context reset empties never takes its job. Such a flush is dropped.
   assign abort_direct = abort_flush && !stale_q[abort_entry_i];
-  assign flush_ready  = flush_pend_q & ~stale_q;
+  assign flush_ready  = flush_pend_q & ~stale_q & jobbed_i;
 
   always_comb begin
     job_waiting = '0;
@@ -281,7 +284,7 @@ module lnt_seq_job
   end
 
   assign flush_pend_d = (flush_pend_q | flush_set | flush_late) & ~flush_issue & ~reset_entered &
-      live_i;
+      ~(doomed_i & ~jobbed_i) & live_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,6 +419,8 @@ module lnt_seq_job
   `LNT_ASSERT(JobEntryLive_A, (jobbed_now & ~live_i) == '0)
   `LNT_ASSERT(NoDoomedJob_A, (jobbed_now & doomed_i) == '0)
   `LNT_ASSERT(FlushLive_A, det_flush_o |-> live_i[det_flush_entry_o])
+  `LNT_ASSERT(FlushJobbed_A,
+              det_flush_o |-> jobbed_i[det_flush_entry_o] || jobbed_now[det_flush_entry_o])
   `LNT_ASSERT(
       AbortJobbed_A,
       abort_hit_i |-> abort_jobbed_i == (jobbed_i[abort_entry_i] || jobbed_now[abort_entry_i]))

@@ -163,7 +163,6 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - `lnt_desc_q` and `lnt_seq` were not synthesized or laid out again after their entries of a reset context came to be freed at once, which changed their ports, so their layout figures and port budgets are those of commit bd1a18d, and the synthesis, netlist simulation, flip-flop counts and detection figures are of the RTL before that change (11.2).
 - A result of a reset context that is still inside the ingress when the reset ends is marked stale only in the sequencer, so a new occasion of its entry decided by the ingress before that result leaves, or a beam-mode error result of it, could act on the new occasion, by reasoning only when the result FIFO is full behind a blocked head, and no test reaches it (3.3).
-- A slot killed by an abort after its correlation started sends its detector flush, and if its context is reset before the job is taken, the detector's pending bit of that entry stays set and aborts the entry's next occasion, which `top_ctx_pending_reuse_small` and `top_ctx_pending_reuse_large` reach and which are marked `known_fail` (3.3).
 - No test reuses an entry while a stale result of it waits in the sequencer's result FIFO or while a flush waits behind a stale held job of it, so the cover points `StaleResultReuse_C` and `StaleHeldFlushWaits_C` are excluded from `make coverage` with that reason (`dv/coverage_exclusions.txt`).
 - `seq_small` runs at seed 11, because at seed 7 its directed reset part stops with an occasion that did not reach detection within its wait, which was not analysed, and at its former seed no stale job met a new occasion of its entry under coverage (3.3).
 - The depth-3 sequencer proofs were not run on the RTL that frees the entries of a reset context at once, only the depth-2 proofs with and without resets (11.3).
