@@ -527,6 +527,25 @@ input register, so a first beat behind a one-beat packet is judged in the
 cycle after it is accepted, and the TIMEOUT count runs at the port from the
 acceptance of a first beat.
 
+Two further faults of the freed entries were found by reading the RTL. The
+tests that place them failed on the RTL of commit 04a2b3a and pass on this
+release. ``top_ctx_stale_held_*`` (``dv/stim/stale_result_cases.py``) ends a
+reset of context 1 while the ABORTED result of its occasion is still in the
+ingress, behind a result FIFO held full by a long occasion of another
+context, and pushes the freed entry again. An abort of the new occasion
+merged with the old owed result, after which no ingress result left
+(``DecidedOnce_A`` failed), and in beam mode the old result released the
+weight lock of the new occasion (WSTATUS read 0x2 where 0xA was expected).
+The ingress now keeps a reused entry waiting until that result has left
+(interface 5.9). ``top_ctx_pending_reuse_*`` aborts an occasion after its
+correlator start while its job waits for the job register, and resets its
+context before the job is taken. The flush left a pending bit in the
+detector, which aborted the next occasion of the entry (ABORTED where the
+model gives OK). A flush now leaves the mask of ``lnt_seq`` only once the job
+of its entry has been taken. Each test places its case at one offset per
+build, found by a first run that measures the cycles, with no sweep around
+it.
+
 The sequencer testbench reuses entries beside stale items in three directed
 cases. In the first, two held reports fill the detector, the job register
 holds a job of context 1, and an error result at the head of the result FIFO

@@ -162,6 +162,8 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Only `top_ctx_edge_*` access a context exactly in the first cycle after its reset ends, because the other reset tests poll STATUS with two-cycle APB transfers and land in the first or the second cycle (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - `lnt_desc_q` and `lnt_seq` were not synthesized or laid out again after their entries of a reset context came to be freed at once, which changed their ports, so their layout figures and port budgets are those of commit bd1a18d, and the synthesis, netlist simulation, flip-flop counts and detection figures are of the RTL before that change (11.2).
+- While a dropped beam-mode packet drains, a discarded beat of another context replaces the context that the ingress holds for the packet, so by reasoning a reset of the dropping context can end before its beam writes have landed, and no test places it (3.3).
+- `top_ctx_stale_held_*` and `top_ctx_pending_reuse_*` place their cases at one offset per build, and the skip of a reused entry as MISSING_DATA behind a stale ingress result is held off by the same rule as its abort but is not tested (3.3).
 - The depth-3 sequencer proofs were not run on the RTL that frees the entries of a reset context at once, only the depth-2 proofs with and without resets (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
