@@ -666,7 +666,7 @@ $(GLS_DIR)/lib/%.built: $(GLS_DIR)/units/%.v $(GLS_VL_MODELS) | $(GLS_DIR)/lib
 # top_smoke_small on the netlist, built as dv/run_tests.py builds it
 $(GLS_DIR)/smoke/sim: $(GLS_LIBS:%=$(GLS_DIR)/lib/%.built) $(GLS_DIR)/units/top.v $(GLS_VL_MODELS) \
                       $(GLS_SMOKE_TB)
-	$(GLS_VERILATE) --binary --timing --assert -j $(GLS_JOBS) -Irtl --top-module tb_lnt_prach \
+	$(GLS_VERILATE) --binary --timing --assert -j $(GLS_JOBS) -Irtl -DLNT_NETLIST --top-module tb_lnt_prach \
 	  -Mdir $(@D) -o sim -GNUM_STREAMS=4 $(GLS_SMOKE_TB) $(GLS_DIR)/units/top.v $(GLS_VL_MODELS) \
 	  $(foreach lib,$(GLS_LIBS),$(GLS_DIR)/lib/$(lib)/$(lib).sv $(abspath $(GLS_DIR)/lib/$(lib)/lib$(lib).a)) \
 	  > $(GLS_DIR)/smoke_build.log 2>&1 || { tail -20 $(GLS_DIR)/smoke_build.log; exit 1; }

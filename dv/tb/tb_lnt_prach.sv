@@ -274,7 +274,9 @@ module tb_lnt_prach #(
   end
 
   // Detector jobs, flushes and pending bits
-  // The pending bits are read inside the detector, because no port shows them
+  // The pending bits are read inside the detector, because no port shows them.
+  // A netlist keeps none of these names, so its run leaves the trace out.
+`ifndef LNT_NETLIST
   bit trace_jobs = 0;
   logic [lnt_prach_pkg::QueueDepth-1:0] traced_pending = '0;
   initial trace_jobs = $test$plusargs("trace_jobs");
@@ -295,6 +297,7 @@ module tb_lnt_prach #(
       traced_pending <= $sampled(dut.u_det.pending_q);
     end
   end
+`endif
 
   bit trace_axi = 0;
   initial trace_axi = $test$plusargs("trace_axi");
