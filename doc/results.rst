@@ -40,20 +40,27 @@ The repairs of section 3.3 change ``lnt_det``, ``lnt_desc_q``, ``lnt_seq``,
 ``make gls`` passes and the linked large build meets setup. The four changed
 units that ``make pnr`` lays out whole passed their layouts on the RTL of
 commit bd1a18d (section 8), and the blocks laid out for ``lnt_det`` are not
-changed. The later repairs, which free the entries of a reset context at once
-and mend the TIMEOUT count and TREADY of the ingress, change ``lnt_desc_q``,
-``lnt_seq`` and ``lnt_ingress``. Of these only ``lnt_ingress`` was laid out
-again, and it passes.
+changed. The later repairs, which free the entries of a reset context at once,
+mend the TIMEOUT count and TREADY of the ingress, and keep a reused entry from
+the results and flushes of its ended occasion, change ``lnt_desc_q``,
+``lnt_seq`` and ``lnt_ingress``. On that logic (commit 9456de5) ``make
+synth-small`` meets setup, ``make gls`` passes, and each unit of the large
+build meets setup alone. Of the three units only ``lnt_ingress`` was laid out
+again (section 8), and the linked large build was not timed.
 
 2 Continuous Integration
 ========================
 
-On a clean clone of commit 256dc26, with an empty HOME and eight cores,
-``.ci/run`` passed in 42 min 22 s: lint 14 s, elab 35 s, coverage 914 s (339
-tests, none failing, 99.3% of lines and 98.9% of branches, 172 of 172 cover
-points with 10 exclusions), mutants 705 s (91 rows run and killed, 1 proved by
-eqy, 2 waived) and formal 874 s, 13,576 processor seconds in all, with 1.5 GB
-left in ``build/``. It was not run on two cores on this commit.
+On a clean clone of commit d5614d9, with an empty HOME and eight cores shared
+with two layouts, four proofs and a synthesis run, ``.ci/run`` passed in 53 min
+12 s: lint 14 s, elab 36 s, coverage 1,024 s (346 tests, none failing, 99.3% of
+lines and 98.9% of branches, 175 of 175 cover points with 8 exclusions),
+mutants 976 s (94 rows run and killed, 1 proved by eqy, 2 waived) and formal
+1,142 s, 14,651 processor seconds in all, with 1.6 GB left in ``build/``. The
+commits after it change documents, port budgets, and the netlist build of
+``make gls-smoke``, which leaves the job trace of the top-level testbench out
+under a define that no CI build sets. It was not run on two cores. At the
+rate of the two-core run below it would take about two hours there.
 
 ``.ci/run`` ends with a table of the wall and processor seconds of each
 target and the disk left. On a clean clone of commit d549e56 with an empty
@@ -182,9 +189,9 @@ column runs in ``make test`` and therefore in ``make coverage``.
        within one sample for 3,290 of 3,291 decisions that both detect (the
        other is a beam-mode occasion of 64 ports, a miss), every shard equal to
        the bit-accurate model word for word
-     - ``make detection`` (428 s on 2 jobs beside CI, RTL of commit
-       c9d21e0, before the repairs after commit e2e41ee, with the same figures as the runs
-       on the RTL of commits bd1a18d, fef560d and f92df7c)
+     - ``make detection`` (555 s on 2 jobs beside a layout and proofs, RTL of
+       commit 9456de5, the current logic, with the same figures as the runs on
+       the RTL of commits 256dc26, c9d21e0, bd1a18d, fef560d and f92df7c)
    * - Flip-flops behind a disabled clock enable while idle, small / large
        build
      - 95%
@@ -1188,6 +1195,28 @@ of whole builds and of single units are given in the following table.
        at least +7.8 ps at BC
      - ``make synth-unit-large-<unit>``
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
+       9456de5 (the current logic), the netlist of ``make gls`` and ``make
+       budget``
+     - no negative setup slack
+     - 895,679 cells, 152,533.0 um2, 80 macros, 79,361 flip-flops. Worst setup
+       +231.8 ps at WC (``penable_i`` to the read data register of
+       ``lnt_regs``) and +606.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at
+       BC on 72 macro data pins (left to the layout repair). The RTL of commit
+       256dc26, before the two repairs of entry reuse, gave 896,758 cells and
+       the same slacks
+     - ``make synth-small`` (2,678 s with 2 cores beside CI, layouts and
+       proofs, 2.4 GB)
+   * - Units of the large build on the current logic, each linked with its
+       blocks and timed from register to register
+     - no negative setup slack
+     - every unit passes. Setup at WC / BC: ``lnt_desc_q`` +1,311.3 /
+       +1,862.2 ps (36,859 cells), ``lnt_seq`` +1,224.4 / +1,809.7 ps
+       (17,965 cells), ``lnt_ingress`` +1,428.0 / +1,912.1 ps (18,109
+       cells), hold at least +20.2 ps at BC. The other units were run on
+       commit 256dc26, whose RTL of them is the current one. The linked
+       large build was not timed on this logic
+     - ``make synth-unit-large-<unit>``
+   * - Synthesis of the small build, ASAP7, before placement, RTL of commit
        6d376e3 (before the repairs after commit e2e41ee), the netlist of ``make gls``
      - no negative setup slack
      - 896,807 cells, 152,585.8 um2, 80 macros, 79,309 flip-flops. Worst setup
@@ -1496,8 +1525,8 @@ The netlist of ``make synth-small`` is simulated by the two targets of
      - all known from the second edge in reset and for 64 cycles after release,
        on the netlists of commits 73296dc, 5b39b32 (with the restricted sets),
        4f36141, bccb9e6 (with the beam front end), fef560d and 26247f8 (with
-       the cell contexts), bd1a18d (the repairs of section 3.3) and 6d376e3
-       (before the repairs after commit e2e41ee)
+       the cell contexts), bd1a18d (the repairs of section 3.3), 6d376e3,
+       256dc26 and 9456de5 (the current logic)
      - ``make gls-reset`` (210 s and 9.3 GB on the netlist of commit 6d376e3,
        7 min and 7.2 GB earlier)
    * - ``top_smoke_small`` on the netlist of ``make synth-small``
@@ -1510,8 +1539,11 @@ The netlist of ``make synth-small`` is simulated by the two targets of
        model's). For the netlist of commit 26247f8 the gate-level top was
        regenerated with the ``NUM_CONTEXTS`` parameter that the testbench now
        sets, and the unit libraries already built from the same netlist were
-       reused. Passes on the netlists of commits bd1a18d and 6d376e3 (the
-       logic of this release), report equal to the model's
+       reused. Passes on the netlists of commits bd1a18d, 6d376e3, 256dc26 and
+       9456de5 (the current logic), report equal to the model's. The job
+       trace of the top-level testbench names signals inside the detector,
+       which the netlist does not keep, so the netlist build leaves it out
+       (``LNT_NETLIST``)
      - ``make gls-smoke`` (24 min 32 s and 2.3 GB with 2 jobs beside a
        layout and CI on the netlist of commit 6d376e3)
 
@@ -1787,6 +1819,15 @@ shared machine.
      - 0, 0
      - pass (32 min on 4 cores beside tests, 11.2 GB). Its worst path runs
        from the TREADY flip-flop to the port
+   * - ``lnt_ingress`` (port budget and RTL of commit f88f560, the current
+       logic)
+     - 21,988
+     - 2,559.1
+     - +487.4 / +685.9
+     - +82.9 / +37.1
+     - 0, 0
+     - pass (52 min on 4 cores beside CI and proofs, 11.2 GB in detailed
+       routing). Its worst path runs from the TREADY flip-flop to the port
    * - ``lnt_rpt`` (flat budget, 20 ps hold margin, RTL of commit bd1a18d)
      -
      - 8,217 after global routing
@@ -1836,16 +1877,23 @@ shared machine.
 
 The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` higher
 in the table are runs on RTL before the repairs of section 3.3, and for the
-first three before the cell contexts. The last rows of the table are their
-layouts on the RTL of commit bd1a18d, and all four pass. ``lnt_rpt`` has that
-RTL in this release apart from assertions. ``lnt_ingress`` passes again on
-the RTL of commit 5f88164, which is its RTL in this release, with the port
-budget of commit bd1a18d, whose ports are unchanged. ``lnt_desc_q`` and
+first three before the cell contexts. The rows after them are their layouts on
+the RTL of commit bd1a18d, and all four pass. ``lnt_rpt`` has that RTL in this
+release apart from assertions. ``lnt_ingress`` passes on the current logic
+with the port budget that ``make budget`` gives for it. ``lnt_desc_q`` and
 ``lnt_seq`` (with ``lnt_seq_job``) changed after commit bd1a18d, when the
-entries of a reset context came to be freed at once (section 3.3). Their
-ports changed with it, and they were not synthesized or laid out again and
-their port budgets were not generated again, so their rows give the RTL of
-commit bd1a18d.
+entries of a reset context came to be freed at once and kept from the results
+and flushes of their ended occasions (section 3.3), and the ports between the
+two changed. Their port budgets come from the current logic, but they were
+not laid out on it, so their rows give the RTL of commit bd1a18d. A layout of
+``lnt_desc_q`` on the RTL of commit 256dc26 was stopped in detailed routing
+when the repairs of entry reuse changed its RTL.
+
+The budgets of the other units are those of commit bd1a18d. On the timing of
+the current logic ``make budget`` makes their ports at most 112 ps tighter
+(``kill_i`` of the ``lnt_det`` scans, 90 ps for ``lnt_occ_buf``, 28 ps or less
+for the rest), which is less than the worst setup slack of every one of their
+layouts that passed, so they were not laid out again.
 
 ``lnt_pwr`` was laid out in an earlier run, and its RTL has not changed since.
 The rows of ``lnt_white_lane`` and ``lnt_occ_buf`` are runs on

@@ -122,16 +122,16 @@ and `doc/results.rst` gives every figure in full.
 | EVM of the factor L handed to the whitener | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit c9d21e0, before the repairs after commit e2e41ee (428 s on 2 jobs beside CI), the same figures as on commits bd1a18d, 6d5b7d8 and fef560d | `make detection` |
-| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.65% / 98.88% (95.15% / 97.59% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 3d4aad4 (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 339 tests (no known failures), 172 of 172 cover points (4 excluded with reasons) | commit 256dc26 (CI run) | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 94 rows: 91 run and killed, 1 proved equivalent by eqy, 2 waived | commit 256dc26 (CI run) | `make mutants` |
+| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 9456de5, the current logic (555 s on 2 jobs beside a layout), the same figures as on commits 256dc26, c9d21e0, bd1a18d and fef560d | `make detection` |
+| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.65% / 98.88% (95.15% / 97.59% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 9456de5 (the current logic), the same as on commit 3d4aad4 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
+| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 346 tests (no known failures), 175 of 175 cover points (2 excluded with reasons) | commit d5614d9 (CI run) | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 97 rows: 94 run and killed, 1 proved equivalent by eqy, 2 waived | commit d5614d9 (CI run) | `make mutants` |
 | Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI the depth-2 pair with resets passes on the present RTL (1,822 s, 2,401 s), and the queue-depth-3 pair passed with resets off (367 s, 634 s) and on (6,797 s, 3,696 s) before the entries of a reset context were freed at once | commit 256dc26 (CI run), 8412fcd (the present queue logic) for the depth-2 pair with resets, d549e56 and 2fbcb26 for the depth-3 pair | `make formal`, `make formal-deep`, `make formal-resets` |
-| CI time | well inside 120 min | 42 min 22 s on eight cores on commit 256dc26 (coverage 914 s, mutants 705 s, formal 874 s, 13,576 CPU seconds, 1.5 GB in `build/`); earlier 102 min on two cores (coverage 2,609 s, mutants 1,756 s, formal 1,695 s with the queue-depth-3 pair, 11,849 CPU seconds, 1.4 GB in `build/`); `make formal` without that pair 1,094 s on two cores, so about 92 min in all | commits 256dc26, d549e56 and 9dfb086 (`make formal`) | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 6d376e3, before the repairs after commit e2e41ee | `make synth-small` |
-| Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 9bf1a00, before the repairs after commit e2e41ee | `make synth-large` |
-| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 6d376e3, before the repairs after commit e2e41ee, and six (smoke) or seven (reset) earlier commits | `make gls` |
-| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. With their port budgets `lnt_ingress` passes at +490.2 / +688.6 ps setup and +81.8 / +35.8 ps hold and `lnt_rpt` at +296.0 / +517.6 and +65.6 / +25.2. `lnt_desc_q` (+63.2 / +279.5 and +80.5 / +9.0) and `lnt_seq` (+158.7 / +583.8 and +78.7 / +31.5) passed on earlier RTL | commit 5f88164 (its present RTL) for `lnt_ingress`, bd1a18d for the other three, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
+| CI time | well inside 120 min | 53 min 12 s on eight cores beside layouts, proofs and synthesis on commit d5614d9 (coverage 1,024 s, mutants 976 s, formal 1,142 s, 14,651 CPU seconds, 1.6 GB in `build/`); earlier 102 min on two cores for 11,849 CPU seconds (commit d549e56), so about two hours on two cores now, not measured | commits d5614d9 and d549e56 | `.ci/run` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 9456de5 (the current logic) | `make synth-small` |
+| Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout; on the current logic every unit passes alone, and `lnt_desc_q`, `lnt_seq` and `lnt_ingress` at +1,311.3, +1,224.4 and +1,428.0 ps at WC, not linked | RTL of commit 9bf1a00 for the link, commits 256dc26 and 9456de5 (the current logic) for the units | `make synth-large`, `make synth-unit-large-<unit>` |
+| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 9456de5 (the current logic) | `make gls` |
+| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. With their port budgets `lnt_ingress` passes at +487.4 / +685.9 ps setup and +82.9 / +37.1 ps hold and `lnt_rpt` at +296.0 / +517.6 and +65.6 / +25.2. `lnt_desc_q` (+63.2 / +279.5 and +80.5 / +9.0) and `lnt_seq` (+158.7 / +583.8 and +78.7 / +31.5) passed on earlier RTL | commit f88f560 (the current logic and its port budget) for `lnt_ingress`, bd1a18d for the other three, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
 
@@ -143,7 +143,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `.ci/run` takes about 92 min on two cores (measured as 102 min with the queue-depth-3 proofs, which now run outside CI), inside the 120-minute limit but not well inside it, because the collision and exact-cycle tests replay whole top-level runs and every mutant row builds its test again (2).
+- `.ci/run` used 14,651 processor seconds on eight cores, which is about two hours on two cores, at the 120-minute limit and not well inside it, because the collision and exact-cycle tests replay whole top-level runs and every mutant row builds its test again. It was last measured on two cores at 102 min for 11,849 processor seconds (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout, because the kernel stopped their detailed routing for memory beside other jobs, at about 17 GB for `lnt_occ_buf` on the scripted macro floorplan that removes its 1,663 hold buffers (11.2).
 - `lnt_occ_buf`, `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
@@ -161,7 +161,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
 - Only `top_ctx_edge_*` access a context exactly in the first cycle after its reset ends, because the other reset tests poll STATUS with two-cycle APB transfers and land in the first or the second cycle (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
-- `lnt_desc_q` and `lnt_seq` were not synthesized or laid out again after their entries of a reset context came to be freed at once, which changed their ports, so their layout figures and port budgets are those of commit bd1a18d, and the synthesis, netlist simulation, flip-flop counts and detection figures are of the RTL before that change (11.2).
+- `lnt_desc_q` and `lnt_seq` were not laid out on the current logic, whose ports between the two changed when the entries of a reset context came to be freed at once, so their layout figures are those of commit bd1a18d, and the linked large build was not timed on it. Their port budgets and that of `lnt_ingress` come from the current logic, and the other units keep the budgets of commit bd1a18d, which that timing makes at most 112 ps tighter on a port (11.2).
 - While a dropped beam-mode packet drains, a discarded beat of another context replaces the context that the ingress holds for the packet, so by reasoning a reset of the dropping context can end before its beam writes have landed, and no test places it (3.3).
 - `top_ctx_stale_held_*` and `top_ctx_pending_reuse_*` place their cases at one offset per build, and the skip of a reused entry as MISSING_DATA behind a stale ingress result is held off by the same rule as its abort but is not tested (3.3).
 - The depth-3 sequencer proofs were not run on the RTL that frees the entries of a reset context at once, only the depth-2 proofs with and without resets (11.3).
