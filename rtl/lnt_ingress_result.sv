@@ -12,8 +12,8 @@ module lnt_ingress_result
     input  logic                            clk_i,
     input  logic                            rst_ni,
     // descriptor pool
-    input  occ_cfg_t                        entry_cfg_i  [QueueDepth],
-    input  logic          [ QueueDepth-1:0] entry_older_i[QueueDepth],
+    input  occ_cfg_t                        entry_cfg_i   [QueueDepth],
+    input  logic          [ QueueDepth-1:0] entry_older_i [QueueDepth],
     // outcomes decided without data
     input  logic                            start_i,
     input  logic          [ QueueDepth-1:0] skip_i,
