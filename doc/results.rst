@@ -2530,15 +2530,18 @@ Proof                 Alone  ``make formal``  Resets off    With resets
 ``seq_rpt_abort_d3``  234 s  368 s            607 s         stopped after 1,900 s
 ====================  =====  ===============  ============  ======================
 
-On the RTL of this release, which frees the entries of a reset context at
-once, ``seq_rpt_reset_order_d2`` passed in 1,822 s and
-``seq_rpt_reset_abort_d2`` in 2,401 s (bounded at depths 29 and 24, run by
-``make formal-proof-<name>`` beside tests), with ``desc_q`` (unbounded, 48 s)
-and the depth-2 pair without resets. The depth-3 proofs with and without
-resets were not run on this RTL. With a timeout of three hours,
-``make formal-resets`` passed whole on commit 2fbcb26, before that change: ``seq_rpt_reset_abort_d3``
-in 6,797 s and ``seq_rpt_reset_order_d3`` in 3,696 s, run side by side on two
-cores beside other jobs. Within 2,700 s they had reached steps 21 and 27 only.
+On the current logic (commit 9456de5), run by ``make formal-proof-<name>``
+beside CI, layouts and synthesis, ``seq_rpt_reset_order_d2`` passed in 1,375
+s and ``seq_rpt_reset_abort_d2`` in 2,263 s (bounded at depths 29 and 24),
+after a first attempt at a heavier load timed out at 2,700 s on both.
+``seq_rpt_abort_d3`` passed in 1,326 s, ``seq_rpt_order_d3`` in 2,066 s and
+``seq_rpt_reset_order_d3`` in 5,791 s. ``seq_rpt_reset_abort_d3`` had reached
+step 22 of 24 after 2 h 10 min and was stopped with the session, so it is
+undecided on this logic. On commit 2fbcb26, before the entries of a reset
+context were freed at once, ``make formal-resets`` passed whole with a
+timeout of three hours: ``seq_rpt_reset_abort_d3`` in 6,797 s and
+``seq_rpt_reset_order_d3`` in 3,696 s, run side by side on two cores beside
+other jobs.
 ``make formal-deep`` runs ``seq_rpt_abort_d3`` and ``seq_rpt_order_d3``
 outside CI, because two cores cannot fit them beside the rest of CI. They
 passed in 367 s and 634 s within the two-core ``.ci/run`` of commit d549e56,

@@ -126,7 +126,7 @@ and `doc/results.rst` gives every figure in full.
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.65% / 98.88% (95.15% / 97.59% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 9456de5 (the current logic), the same as on commit 3d4aad4 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 346 tests (no known failures), 175 of 175 cover points (2 excluded with reasons) | commit d5614d9 (CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 97 rows: 94 run and killed, 1 proved equivalent by eqy, 2 waived | commit d5614d9 (CI run) | `make mutants` |
-| Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI the depth-2 pair with resets passes on the present RTL (1,822 s, 2,401 s), and the queue-depth-3 pair passed with resets off (367 s, 634 s) and on (6,797 s, 3,696 s) before the entries of a reset context were freed at once | commit 256dc26 (CI run), 8412fcd (the present queue logic) for the depth-2 pair with resets, d549e56 and 2fbcb26 for the depth-3 pair | `make formal`, `make formal-deep`, `make formal-resets` |
+| Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI on the current logic the depth-2 pair with resets passes (1,375 s, 2,263 s), the queue-depth-3 pair without resets passes (1,326 s, 2,066 s), and of the depth-3 pair with resets the order proof passes (5,791 s) and the abort proof was undecided when stopped | commit d5614d9 (CI run), 9456de5 (the current logic) outside CI | `make formal`, `make formal-deep`, `make formal-resets` |
 | CI time | well inside 120 min | 53 min 12 s on eight cores beside layouts, proofs and synthesis on commit d5614d9 (coverage 1,024 s, mutants 976 s, formal 1,142 s, 14,651 CPU seconds, 1.6 GB in `build/`); earlier 102 min on two cores for 11,849 CPU seconds (commit d549e56), so about two hours on two cores now, not measured | commits d5614d9 and d549e56 | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 9456de5 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout; on the current logic every unit passes alone, and `lnt_desc_q`, `lnt_seq` and `lnt_ingress` at +1,311.3, +1,224.4 and +1,428.0 ps at WC, not linked | RTL of commit 9bf1a00 for the link, commits 256dc26 and 9456de5 (the current logic) for the units | `make synth-large`, `make synth-unit-large-<unit>` |
@@ -164,7 +164,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `lnt_desc_q` and `lnt_seq` were not laid out on the current logic, whose ports between the two changed when the entries of a reset context came to be freed at once, so their layout figures are those of commit bd1a18d, and the linked large build was not timed on it. Their port budgets and that of `lnt_ingress` come from the current logic, and the other units keep the budgets of commit bd1a18d, which that timing makes at most 112 ps tighter on a port (11.2).
 - While a dropped beam-mode packet drains, a discarded beat of another context replaces the context that the ingress holds for the packet, so by reasoning a reset of the dropping context can end before its beam writes have landed, and no test places it (3.3).
 - `top_ctx_stale_held_*` and `top_ctx_pending_reuse_*` place their cases at one offset per build, and the skip of a reused entry as MISSING_DATA behind a stale ingress result is held off by the same rule as its abort but is not tested (3.3).
-- The depth-3 sequencer proofs were not run on the RTL that frees the entries of a reset context at once, only the depth-2 proofs with and without resets (11.3).
+- `seq_rpt_reset_abort_d3` is undecided on the current logic, because it was stopped at step 22 of 24 after 2 h 10 min beside other jobs; it passed on commit 2fbcb26 before the entries of a reset context were freed at once (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed, and `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
