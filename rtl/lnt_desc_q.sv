@@ -231,6 +231,7 @@ module lnt_desc_q
 
   // Weight set locks
   logic         [      Depth-1:0] dropping;
+  logic                           drop_result;
   logic         [      Depth-1:0] held_q;
   logic         [      Depth-1:0] held_d;
   logic         [      Depth-1:0] in_set          [ WeightSets];
@@ -654,8 +655,9 @@ module lnt_desc_q
   // waits is of an occasion ended by a context reset, because the ingress
   // decides no occasion of an entry while an older result of the entry is
   // inside. It must not release the lock of the new occasion.
-  assign dropping = (ingress_valid_i && ingress_ready_i && ingress_status_i != ST_OK &&
-                     !waiting_q[IdxW'(ingress_entry_i)]) ? entry_bit(IdxW'(ingress_entry_i)) : '0;
+  assign drop_result = ingress_valid_i && ingress_ready_i && (ingress_status_i != ST_OK)
+                       && !waiting_q[IdxW'(ingress_entry_i)];
+  assign dropping = drop_result ? entry_bit(IdxW'(ingress_entry_i)) : '0;
 
   always_comb begin
     held_d = held_q & ~(freeing | dropping | aborted_i | reset_free);

@@ -515,16 +515,16 @@ module lnt_ingress
       timeout_q      <= '0;
       row_total_q    <= '0;
     end else begin
-      state_q       <= state_d;
-      tag_q         <= tag_d;
-      ctx_q         <= ctx_d;
-      good_q        <= good_d;
-      truncate_q    <= truncate_d;
-      timer_q       <= timer_d;
-      lead_q        <= lead_d;
-      status_q      <= status_d;
-      pend_q        <= pend_d;
-      wait_q        <= wait_d;
+      state_q    <= state_d;
+      tag_q      <= tag_d;
+      ctx_q      <= ctx_d;
+      good_q     <= good_d;
+      truncate_q <= truncate_d;
+      timer_q    <= timer_d;
+      lead_q     <= lead_d;
+      status_q   <= status_d;
+      pend_q     <= pend_d;
+      wait_q     <= wait_d;
       if (start_pkt) begin
         pkt_idx_q <= match_idx;
         pkt_half_q <= half_pick;
@@ -714,28 +714,28 @@ module lnt_ingress
   lnt_ingress_result #(
       .NumContexts(NumContexts)
   ) u_result (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .entry_cfg_i  (entry_cfg_i),
-      .entry_older_i(entry_older_i),
-      .start_i      (start_pkt),
-      .skip_i       (skip),
-      .aborted_i    (abort_wait),
-      .pending_o    (pending),
-      .ctx_pending_o(ctx_pending),
-      .owed_o       (owed),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_cfg_i   (entry_cfg_i),
+      .entry_older_i (entry_older_i),
+      .start_i       (start_pkt),
+      .skip_i        (skip),
+      .aborted_i     (abort_wait),
+      .pending_o     (pending),
+      .ctx_pending_o (ctx_pending),
+      .owed_o        (owed),
       .owed_entries_o(owed_entries),
-      .adv_valid_o  (adv_valid),
-      .adv_entry_o  (adv_entry),
-      .adv_grant_i  (!start_pkt),
-      .pkt_decide_i (pkt_decide),
-      .pkt_open_i   (pend_q || wait_q),
-      .pkt_valid_i  (pend_q),
-      .pkt_result_i (pkt_result),
-      .pkt_take_o   (pkt_take),
-      .done_valid_o (done_valid_q),
-      .done_ready_i (done_ready_i),
-      .done_o       (done_o)
+      .adv_valid_o   (adv_valid),
+      .adv_entry_o   (adv_entry),
+      .adv_grant_i   (!start_pkt),
+      .pkt_decide_i  (pkt_decide),
+      .pkt_open_i    (pend_q || wait_q),
+      .pkt_valid_i   (pend_q),
+      .pkt_result_i  (pkt_result),
+      .pkt_take_o    (pkt_take),
+      .done_valid_o  (done_valid_q),
+      .done_ready_i  (done_ready_i),
+      .done_o        (done_o)
   );
 
   assign done_valid_o = done_valid_q;
@@ -784,12 +784,13 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   `LNT_ASSERT(FirstBeatNeedsHalf_A, s_axis_tready_o && port_first_q |-> $past(half_avail))
-  `LNT_ASSERT(FirstBeatJudgedAtOnce_A,
-              accept && port_first_q
-              |=> abort_valid || beat_held || start_pkt || (|discard_d) || discard_unknown_d)
-  `LNT_ASSERT(GapCounted_A,
-              s_axis_tready_o && !s_axis_tvalid_i && !port_first_q && (timer_q != '1)
-              |=> timer_q == $past(timer_q) + TimeoutW'(1))
+  `LNT_ASSERT(
+      FirstBeatJudgedAtOnce_A,
+      accept && port_first_q |=> abort_valid || beat_held || start_pkt || (|discard_d) || discard_unknown_d)
+  `LNT_ASSERT(
+      GapCounted_A,
+      s_axis_tready_o && !s_axis_tvalid_i && !port_first_q && (timer_q != '1) |=> timer_q == $past
+      (timer_q) + TimeoutW'(1))
   `LNT_ASSERT(
       StrobesWhileActive_A,
       data_adv_d || claim_d || (|discard_d) || discard_unknown_d || handover_d || release_d |-> active_o)

@@ -247,11 +247,11 @@ package lnt_prach_pkg;
 
   // Result of one occasion at the ingress
   typedef struct packed {
-    entry_t          entry;
-    logic            half;
-    occ_status_e     status;
-    logic [15:0]     sat_count;
-    stream_exp_t     stream_exp;
+    entry_t      entry;
+    logic        half;
+    occ_status_e status;
+    logic [15:0] sat_count;
+    stream_exp_t stream_exp;
   } ingress_done_t;
 
   // Context handed to a processing unit at its start
@@ -433,11 +433,11 @@ package lnt_prach_pkg;
   // last marks the header, written after every detection record, which
   // completes the report.
   typedef struct packed {
-    entry_t                entry;
-    context_t              ctx;
-    logic [PreambleW-1:0]  index;
-    logic [RecordW-1:0]    data;
-    logic                  last;
+    entry_t               entry;
+    context_t             ctx;
+    logic [PreambleW-1:0] index;
+    logic [RecordW-1:0]   data;
+    logic                 last;
   } store_rec_t;
 
   // --------------------------------------------------------------------------
@@ -445,44 +445,44 @@ package lnt_prach_pkg;
   // --------------------------------------------------------------------------
   // Report ring registers of one context, from the register file to the writer
   typedef struct packed {
-    logic                 enable;
-    logic [RingIdxW-1:0]  size;
-    logic [RingIdxW-1:0]  cons;
-    logic                 reload;
-    logic                 resume;
+    logic                enable;
+    logic [RingIdxW-1:0] size;
+    logic [RingIdxW-1:0] cons;
+    logic                reload;
+    logic                resume;
   } ring_cfg_t;
 
   // Writer state of one context, back to the register file
   typedef struct packed {
-    logic [RingIdxW-1:0]  prod;
-    logic                 reload_clears;
-    logic                 resume_clears;
-    logic                 ring_full;
-    logic                 halted;
-    logic                 busy;
-    logic                 bus_error;
-    logic                 report_done;
-    occ_status_e          report_status;
+    logic [RingIdxW-1:0] prod;
+    logic                reload_clears;
+    logic                resume_clears;
+    logic                ring_full;
+    logic                halted;
+    logic                busy;
+    logic                bus_error;
+    logic                report_done;
+    occ_status_e         report_status;
   } ring_state_t;
 
   // Host commands of one context, decoded by the register file
   typedef struct packed {
-    logic                 push;
-    logic                 abort_req;
-    logic [TagW-1:0]      abort_tag;
-    logic                 reset;
+    logic            push;
+    logic            abort_req;
+    logic [TagW-1:0] abort_tag;
+    logic            reset;
   } ctx_cmd_t;
 
   // Queue state of one context, back to the register file
   typedef struct packed {
-    logic                 push_done;
-    logic [3:0]           push_reason;
-    logic [QuotaW-1:0]    count;
-    logic                 queue_full;
-    logic                 abort_miss;
-    logic                 discard;
-    logic                 open;
-    logic                 resetting;
+    logic                  push_done;
+    logic [3:0]            push_reason;
+    logic [QuotaW-1:0]     count;
+    logic                  queue_full;
+    logic                  abort_miss;
+    logic                  discard;
+    logic                  open;
+    logic                  resetting;
     logic [WeightSets-1:0] weight_lock;
   } ctx_state_t;
 
