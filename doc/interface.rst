@@ -231,9 +231,10 @@ one beat per cycle. The beat after TLAST is not accepted (TREADY is low)
 while the beat with TLAST is in the input register, while no half is free or
 while the previous packet is being closed. A first beat that follows a tag
 change without TLAST is accepted and waits in the input register instead, and
-TREADY falls once one more beat has been taken behind it. A first beat of a
-context that was reset while a result of it was still in the ingress waits in
-the input register in the same way (section 5.9). TREADY is low while
+TREADY falls once one more beat has been taken behind it. A first beat whose
+decision would take a queue entry that a context reset freed while its result
+was still in the ingress waits in the input register in the same way
+(section 5.9). TREADY is low while
 the ingress is gated, and a beat offered then is accepted within three cycles
 of TVALID rising.
 
@@ -932,7 +933,8 @@ TLAST or a beat with another tag or context. An APB transfer to the context in
 the first cycle after ``RESETTING`` falls sees the reset state above. A push
 whose setup phase is in the last cycle in which a read shows ``RESETTING`` at
 1, or in a later cycle, is decided normally. The occasions, reports, order and
-latency of the other contexts are not changed by the reset. ``rst_ni`` still
+latency of the other contexts are not changed by the reset, except as the
+last paragraph of this section states. ``rst_ni`` still
 resets every context.
 
 A push after the reset may reuse the tags of the ended occasions at once,
@@ -942,11 +944,15 @@ up to its TLAST even when a new descriptor of the context has its tag.
 
 The result of an ended occasion can still be in the ingress when the reset
 ends, where reports of other contexts fill the detector and the result queue
-behind it. A new descriptor of the context then waits until that result has
-left the ingress, which can take until the detector has taken the jobs queued
-ahead of it. Until then a first beat of the context waits in the input
-register as in section 2.3, and an abort of the new descriptor is decided
-afterwards. Its report and its weight lock follow the usual rules.
+behind it. Its queue entry is then free, but a push is given such an entry
+only when no other entry is free. A descriptor in that entry, of any context,
+waits until the result has left the ingress, which can take until the
+detector has taken the jobs queued ahead of it. Until then a first beat that
+matches that descriptor, or a later descriptor of its context, waits in the
+input register as in section 2.3, and an abort of that descriptor is decided
+afterwards. Its report and its weight lock follow the usual rules. This wait
+is the only effect of a reset on another context, and it falls on a
+descriptor that found the queue otherwise full.
 
 6 Reports
 =========
