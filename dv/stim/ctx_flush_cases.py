@@ -678,7 +678,8 @@ def scenario_pending(sc, abort_at=None, reset_at=None):
     register. X's correlation starts when A's ends, while its job still
     waits. Context 1 aborts X in cycle abort_at and is reset in cycle
     reset_at, and Y, pushed after the reset, takes entry 0 again. Without
-    abort_at X is reported and Y follows it.
+    reset_at the reset follows X's ABORTED report, and without abort_at X
+    is reported and Y follows it.
     """
     cs.ctx_setup(sc, contexts=(0, 1, 2))
     tags = sn.Tags(PENDING_TAG)
@@ -695,7 +696,7 @@ def scenario_pending(sc, abort_at=None, reset_at=None):
         sc.send(duplicate_row(sc, occ), gap_max=0)
         assert occ.entry.result.status == lm.STATUS_ROW_DUP
     cs.source_reached(sc)
-    if abort_at is not None:
+    if reset_at is not None:
         cc.arm_reset(sc, 1)
     cc.lock(sc)
     cs.send(sc, target)
@@ -703,10 +704,14 @@ def scenario_pending(sc, abort_at=None, reset_at=None):
         cc.timed_write(sc, abort_at, cc.cmd_address(1),
                        st.CMD_ABORT | ((target.desc.tag & 0xFF) << 8))
         assert sc.block.abort(target.desc.tag, 1, ordered=True) is target.entry
-        cc.timed_reset(sc, 1, reset_at)
+        if reset_at is not None:
+            cc.timed_reset(sc, 1, reset_at)
     cc.free(sc)
     sc.use(1)
     if abort_at is not None:
+        if reset_at is None:
+            sc.wait_reports(1, 1)
+            sc.context_reset(1)
         sc.context_reset_done(1)
         sc.read(st.REG_IRQ_STATUS, 0)
         cs.ring_again(sc, 1)
@@ -797,6 +802,180 @@ def test_pending(runner):
         raise verdict
 
 
+# ----------------------------------------------------------------------------
+# The abort and reset of X swept over its correlator start and its job
+# ----------------------------------------------------------------------------
+
+# abort offsets, every cycle, from X's correlator start and its job in the first run
+REUSE_CORR = range(-3, 5)
+REUSE_JOB = range(-10, 4)
+# reset offsets from the job take, each 24 cycles after its abort
+REUSE_LATE_RESET = range(-6, 2)
+# cycles from the access phase of the abort to that of the reset, 2 being the
+# next transfer that the bus allows, and None for a reset after X's report
+REUSE_DISTANCES = (2, 24, None)
+# reset distances after an abort that set the pending bit of X's entry
+REUSE_HELD = range(2, 11)
+REUSE_COARSE = 48
+# the last abort must come this long before X's report starts, so it cannot miss
+REUSE_MARGIN = 64
+# Y is pushed after X, A and the four dropped occasions
+REUSE_Y_TAG = PENDING_TAG + 6
+
+
+def reuse_plan(started, jobbed):
+    """(stage, abort access, reset distance) of every run, without repeats."""
+    plan = [("correlator start", started + offset, distance)
+            for offset in REUSE_CORR for distance in REUSE_DISTANCES]
+    plan += [("job taken", jobbed + offset, distance)
+             for offset in REUSE_JOB for distance in REUSE_DISTANCES]
+    plan += [("reset at the job take", jobbed + offset - 24, 24) for offset in REUSE_LATE_RESET]
+    coarse = [started - REUSE_COARSE] + spread(started + 16, jobbed - 16, 3)
+    coarse.append(jobbed + REUSE_COARSE)
+    plan += [("coarse", abort, distance) for abort in coarse for distance in REUSE_DISTANCES]
+    unique = {}
+    for stage, abort, distance in plan:
+        unique.setdefault((abort, distance), (stage, abort, distance))
+    return list(unique.values())
+
+
+def reuse_facts(output, found, abort, distance):
+    """What one run did around the abort and the reset, read from its trace.
+
+    Raises Failure when the run does not follow the first one up to the
+    abort's setup phase or misses one of its writes.
+    """
+    events = job_events(output)
+    if [e for e in events if e[1] < abort - 1] != [e for e in found if e[1] < abort - 1]:
+        raise Failure(f"the trace before the abort in cycle {abort} differs from the first run")
+    if not re.search(rf"^TIMED W {abort - 1} [0-9a-f]+ [0-9a-f]+ 0$", output, re.MULTILINE):
+        raise Failure(f"CMD.ABORT not in cycle {abort}")
+    access = re.search(r"^context 1 reset: access phase in cycle (\d+)$", output, re.MULTILINE)
+    if not access or distance is not None and int(access[1]) != abort + distance:
+        raise Failure(f"CMD.RESET not {distance} cycles after the abort")
+    reset = int(access[1])
+    cut = re.search(r"^context 1 reset: (\d+) expected reports cut off$", output, re.MULTILINE)
+    if distance is None and (not cut or cut[1] != "0"):
+        raise Failure("the reset was set up before X's report was taken")
+    written = [b for b in pr.bursts(output) if distance is not None
+               and pr.ring_of(b["addr"]) == 1 and abort - 1 <= b["aw"] < reset]
+
+    target = 0
+    jobs = [(cycle, int(values[1]), int(values[2])) for kind, cycle, values in events
+            if kind == "in" and int(values[0]) == target]
+    y_end = last_beat(output, 1, REUSE_Y_TAG)
+    stale = [job for job in jobs if reset < job[0] <= y_end and job[1] == 1]
+    reused = next((cycle for cycle, ctx, status in jobs
+                   if cycle > y_end and (ctx, status) == (1, lm.STATUS_OK)), None)
+    flushes = [cycle for kind, cycle, values in events
+               if kind == "flush" and int(values[0]) == target and cycle >= abort - 1]
+    pending = [cycle for kind, cycle, values in events
+               if kind == "pending" and cycle >= abort - 1 and int(values[0], 16) & 1 << target]
+    return dict(reset=reset, taken=any(cycle <= abort for cycle, _, _ in jobs), reused=reused,
+                stale=len(stale), flushed=bool(flushes),
+                pending=bool(pending), written=bool(written))
+
+
+def reuse_line(facts):
+    if facts["taken"] is None:
+        return f"trace not read ({facts['problem']})"
+    return (f"X's job {'taken' if facts['taken'] else 'not taken'} at the abort, "
+            f"flush {'seen' if facts['flushed'] else 'not seen'}, pending bit "
+            f"{'set' if facts['pending'] else 'never set'}, {facts['stale']} jobs of X after "
+            f"the reset" + (", ring 1 written before the reset" if facts["written"] else ""))
+
+
+def reuse_runs(runner, found, started, plan):
+    """Runs of the plan as (stage, abort, distance, facts, verdict)."""
+    results = []
+    for stage, abort, distance in plan:
+        after = "reported" if distance is None else f"reset{distance}"
+        label = f"abort{abort - started:+d}_{after}"
+        reset_at = None if distance is None else abort + distance - 1
+        try:
+            out = runner.run(label, scenario_pending, abort - 1, reset_at,
+                             plusargs=["+trace_jobs", "+trace_beats"])
+            verdict = None
+        except Failure as failure:
+            verdict = failure
+            log = runner.directory / label / "sim.log"
+            out = log.read_text() if log.exists() else ""
+        try:
+            facts = reuse_facts(out, found, abort, distance)
+        except Failure as problem:
+            # a failed run may stop before its writes, so its verdict stands
+            if verdict is None:
+                raise
+            facts = dict(reset=None, taken=None, reused=None, stale=0, flushed=None,
+                         pending=None, written=None, problem=problem)
+        if verdict is None and facts["reused"] is None:
+            verdict = Failure(f"run {label}: Y's job does not enter entry 0 after the reset")
+        print(f"  {stage}, abort in cycle {abort}, reset in cycle {facts['reset']}: "
+              f"{reuse_line(facts)}")
+        results.append((stage, abort, distance, facts, verdict))
+    return results
+
+
+def test_pending_sweep(runner):
+    """X aborted on every cycle around its correlator start and its job, then reset.
+
+    A first run finds X's correlator start, the cycle in which its job
+    enters the detector and that of its report start. Every later run aborts
+    X and resets context 1 2 or 24 cycles later or after X's report, and the
+    testbench judges against the model that X's report, when it is taken
+    before the reset, is ABORTED and that Y, in X's entry, is reported OK
+    with its detections. Where an abort left the pending bit of X's entry
+    set, the reset is then placed on every cycle after that abort.
+    """
+    found_out = runner.run("find", scenario_pending, plusargs=["+trace_jobs", "+trace_beats"])
+    found = job_events(found_out)
+    target = 0
+    started = first_event(found, "corr", target)
+    jobbed = first_event(found, "in", target)
+    reported = first_event(found, "out", target)
+    if None in (started, jobbed, reported):
+        raise Failure("the first run lacks X's correlator start, job or report start")
+    if last_beat(found_out, 1, REUSE_Y_TAG) < reported:
+        raise Failure("Y's packet ends before X's report starts in the first run")
+    print(f"X's correlator starts in cycle {started}, its job enters in cycle {jobbed} and "
+          f"its report starts in cycle {reported}")
+    plan = reuse_plan(started, jobbed)
+    latest = max(abort for _, abort, _ in plan)
+    if not started < jobbed < reported or latest + REUSE_MARGIN > reported:
+        raise Failure(f"an abort up to cycle {latest} can meet X's report start")
+    results = reuse_runs(runner, found, started, plan)
+
+    # the reset on every cycle while the pending bit can be held
+    held = sorted({abort for _, abort, _, facts, _ in results if facts["pending"] is True})
+    done = {(abort, distance) for _, abort, distance, _, _ in results}
+    extra = [("reset after a pending bit", abort, distance)
+             for abort in held for distance in REUSE_HELD if (abort, distance) not in done]
+    if not held:
+        print("no abort left the pending bit of X's entry set")
+    results += reuse_runs(runner, found, started, extra)
+
+    for stage in dict.fromkeys(result[0] for result in results):
+        mine = [(facts, verdict) for name, _, _, facts, verdict in results if name == stage]
+        waiting = sum(facts["taken"] is False for facts, _ in mine)
+        pending = sum(facts["pending"] is True for facts, _ in mine)
+        stale = sum(facts["stale"] > 0 for facts, _ in mine)
+        lost = sum(verdict is not None for _, verdict in mine)
+        print(f"{stage}: {len(mine)} runs, {waiting} with X's job not taken at the abort, "
+              f"{pending} with the pending bit set, {stale} with a job of X after the reset, "
+              f"{lost} failed")
+    failed = [f"{stage}, abort in cycle {abort}, reset in cycle {facts['reset']}, "
+              f"{reuse_line(facts)}: {verdict}"
+              for stage, abort, _, facts, verdict in results if verdict is not None]
+    intended = sum(result[3]["taken"] is False for result in results)
+    print(f"{len(results)} runs, {intended} reached the intended order, {len(failed)} failed")
+    for line in failed[:3]:
+        print(f"  {line}")
+    if not intended:
+        raise Failure("no run aborted X before its job was taken")
+    if failed:
+        raise Failure(f"{len(failed)} of {len(results)} runs failed, first: {failed[0]}")
+
+
 TESTS = {
     "flush_wrap": lambda runner: test_wrap(runner, "abort"),
     "reset_wrap": lambda runner: test_wrap(runner, "reset"),
@@ -805,6 +984,7 @@ TESTS = {
     "reset_full_pool": test_reset_full_pool,
     "reset_pool_sweep": test_reset_pool_sweep,
     "pending_reuse": test_pending,
+    "pending_sweep": test_pending_sweep,
 }
 
 
