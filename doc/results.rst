@@ -549,9 +549,25 @@ correlator start while its job waits for the job register, and resets its
 context before the job is taken. The flush left a pending bit in the
 detector, which aborted the next occasion of the entry (ABORTED where the
 model gives OK). A flush now leaves the mask of ``lnt_seq`` only once the job
-of its entry has been taken. Each test places its case at one offset per
-build, found by a first run that measures the cycles, with no sweep around
-it.
+of its entry has been taken. ``top_ctx_pending_reuse_*`` places its case at
+one offset per build, found by a first run that measures the cycles.
+
+``top_ctx_stale_held_*`` and ``top_ctx_stale_skip_*`` run each case once
+without delay, then with the new abort, push or first beat at 11 cycles from
+4,000 cycles before the AWVALID rise of the lead report to 30 cycles after it,
+and with the reset written at 6 cycles from 5 before that rise to 2 after it.
+Context 3 holds every other queue entry, so the new occasion takes the entry
+of the held result. In ``top_ctx_stale_skip_*`` the reset context pushes
+three entries and sends the packet of the third, whose first beat waits in
+the input register while the held result is in the ingress and then
+completes the two older entries as MISSING_DATA. TREADY falls behind the
+second beat in 7 of its 18 runs in both builds, for first beats taken from
+22,573 (large) or 5,867 (small) cycles down to 3 cycles before the rise.
+A beam-mode push set up 3 cycles before the rise fails ``ReleaseSeen_A`` of
+``lnt_desc_q`` in both builds. Run again with ``+dut_assert_off``, that
+placement gives the reports of the model and reads WSTATUS.LOCK1 set every
+two cycles for 40 cycles after the push, so no effect of the fault was seen
+at the ports, and the two ``top_ctx_stale_held_*`` are known failures.
 
 The sequencer testbench reuses entries beside stale items in three directed
 cases. In the first, two held reports fill the detector, the job register

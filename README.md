@@ -163,7 +163,9 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - `lnt_desc_q` and `lnt_seq` were not laid out on the current logic, whose ports between the two changed when the entries of a reset context came to be freed at once, so their layout figures are those of commit bd1a18d, and the linked large build was not timed on it. Their port budgets and that of `lnt_ingress` come from the current logic, and the other units keep the budgets of commit bd1a18d, which that timing makes at most 112 ps tighter on a port (11.2).
 - While a dropped beam-mode packet drains, a discarded beat of another context replaces the context that the ingress holds for the packet, so by reasoning a reset of the dropping context can end before its beam writes have landed, and no test places it (3.3).
-- `top_ctx_stale_held_*` and `top_ctx_pending_reuse_*` place their cases at one offset per build, and the skip of a reused entry as MISSING_DATA behind a stale ingress result is held off by the same rule as its abort but is not tested (3.3).
+- `top_ctx_pending_reuse_*` places its case at one offset per build (3.3).
+- The ports show when a held result of a reset context leaves the ingress only through a first beat that waits for it, so `top_ctx_stale_held_*` count a new abort or push as meeting the held result when it is set up at least three cycles before the AWVALID rise of the lead report, the margin that `top_ctx_stale_skip_*` measures (3.3).
+- A beam-mode push into the entry of a held result, set up three cycles before the AWVALID rise of the lead report, fails `ReleaseSeen_A` of `lnt_desc_q` in both builds, although with the design's assertions off its reports and WSTATUS are those expected, so `top_ctx_stale_held_*` are known failures (3.3).
 - `seq_rpt_reset_abort_d3` is undecided on the current logic, because it was stopped at step 22 of 24 after 2 h 10 min beside other jobs; it passed on commit 2fbcb26 before the entries of a reset context were freed at once (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
