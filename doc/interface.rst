@@ -290,8 +290,10 @@ given there and stops at 8,191.
 
 A beam-mode half is handed to processing, or released after a drop or an
 abort, only after the last buffer write of the occasion has been made, so no
-write of an occasion reaches a half that a later packet has taken. Beam mode
-has a drain of at most 64 cycles after the last beat before this point.
+write of an occasion reaches a half that a later packet has taken. For a
+packet that passes, ends as TRUNCATED or is dropped at a beat, the beam
+datapath drains to that point at most 18 cycles after the beat that decides
+the outcome is accepted.
 
 2.5 Beam Accumulation
 ---------------------
@@ -659,11 +661,23 @@ Refused push          The cycle after the access phase of the push, the last bef
 Commit                The last cycle in which a read shows the old ``RING_PROD``
 Abort                 The third cycle after the setup phase of the ``CMD`` write, in every state of the occasion
 MISSING_DATA drop     The (4 + k)-th cycle after the first beat of the next packet is accepted, for the k-th occasion it completes
-TIMEOUT or other drop From the fourth to the sixteenth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT, or from the fifth to the eighteenth cycle after the beat that decides any other drop is accepted, as the beam datapath drains. A packet whose first beat waits in the input register until the count has reached TIMEOUT is dropped once it opens, and the lock is then released in the fifth cycle after the cycle in which the packet opens. A write decoded after the first cycle of the range and up to its last may be refused or taken
+TIMEOUT or other drop From the fourth to the sixteenth cycle after the cycle in which the count of section 2.4 reaches TIMEOUT, or from the fifth to the eighteenth cycle after the beat that decides any other drop is accepted, as the beam datapath drains. When the count reaches TIMEOUT while the first beat of the packet waits in the input register behind a packet that ended without TLAST (section 2.3), the range ends at the twenty-first cycle. A write decoded after the first cycle of the range and up to its last may be refused or taken
 ===================== ============================================================================================================
 
 The occasions that one packet completes as MISSING_DATA are counted from 1 in
 push order, so a set named by several of them is released with the last.
+
+The ranges of the drops hold while the result of the drop can leave the
+ingress at once. Results leave the ingress in the processing order into a
+queue of four toward the detector, and an error result waits in that queue
+until every occasion ahead of it has finished whitening and the detector has
+room for its job. A drop whose result finds the queue full, or waits behind
+the stale result of a reset context (section 5.9), is released once its
+result has left. That is later than its range and never later than the
+commit of the last report that entered the processing order before it. A
+first beat held in the input register behind such a result is judged once
+the result has left, and a timeout counted while it waits is released in the
+same way.
 
 ``WSTATUS.LOCKn`` shows the lock. A ``WDATA`` write to a locked set completes
 with PSLVERR and changes nothing: the staging register, the weights, the
@@ -692,10 +706,15 @@ context the processing order is the push order, so each accepted descriptor
 yields exactly one report and the reports of a context are committed in the
 order of its pushes. Across contexts the processing order is that in which
 the outcomes were decided, and nothing else is promised. Two outcomes of
-different contexts decided in the same cycle may enter in either order. The
-only exception to one report per descriptor is a reset: ``rst_ni`` ends every
-descriptor without a report, and a context reset (section 5.9) ends those of
-its context.
+different contexts decided in the same cycle may enter in either order. In
+beam mode a packet that ends with TLAST and passes the checks, or that ends as
+TRUNCATED, enters only once the beam datapath has drained, at most 18 cycles
+after the beat that decides it is accepted (section 2.4). An outcome of
+another context decided during the drain therefore enters first. A drop at a
+beat and an abort of an open packet enter when they are decided, as in direct
+mode. The only exception to one report per descriptor is a reset: ``rst_ni``
+ends every descriptor without a report, and a context reset (section 5.9) ends
+those of its context.
 
 5.2 Abort
 ---------
@@ -1575,7 +1594,7 @@ longer, and the scans follow one another from the first profile on.
 Restricted sets never apply to LRA 139, so the budget case is unchanged.
 
 In beam mode the phases after the last beat are those of the table with
-``n = B``, the beam count, and the end of the packet takes up to 64 more
+``n = B``, the beam count, and the end of the packet takes up to 18 more
 cycles for the drain of section 2.4. The packet itself takes the accepted
 time of section 2.4. For the B4 pair at 64 ports into 16 beams, each occasion
 carries 27,648 beats in 768 rows, so the pair is accepted within 119,908

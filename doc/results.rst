@@ -263,12 +263,27 @@ column runs in ``make test`` and therefore in ``make coverage``.
      - ``make test`` (``top_beam_lra839_*``)
    * - Beam accumulation in ``lnt_beam``, rows in random order
      - one beat per two cycles, ``2 x beats + 6 x rows + 50`` cycles per
-       packet, drain within 64 cycles (``doc/interface.rst`` section 2.4)
+       packet, drain within 18 cycles (``doc/interface.rst`` section 2.4)
      - 1,728 beats in 48 rows in 3,575 cycles and 6,912 beats in 32 rows in
        13,893 cycles from a source without gaps (bounds 3,794 and 14,066),
        drain of 7 to 8 cycles. The packet with source gaps takes 20,361 cycles
        for 6,912 beats in 192 rows and is not judged against the bound
      - ``make test`` (``beam_order``)
+   * - Beam-mode packet that passes, ends at a drop or is cut, from its
+       deciding beat to its place in the processing order, against an abort
+       of a waiting descriptor of another context, both builds
+     - 18 cycles (``doc/interface.rst`` section 5.1)
+     - the packet goes first from an abort set up 11 cycles after its TLAST
+       beat (8 ports, 2 beams, 3 symbols) and 16 cycles after it with the
+       longest drain (16 ports at the full beam count)
+     - ``make test`` (``top_beam_enter_order_*``)
+   * - Weight lock after a timeout counted while the first beat waits behind
+       a packet ended without TLAST, from the cycle in which the count
+       reaches TIMEOUT, both builds
+     - 4th to 21st cycle (``doc/interface.rst`` section 4.3)
+     - writes refused up to cycle 19 behind a cut beam packet, 16 behind a
+       dropped one and 4 behind a direct one, over TIMEOUT 1 to 20
+     - ``make test`` (``top_beam_lock_wait_*``)
    * - Flip-flops behind a disabled clock enable while the host rewrites a
        weight set, worst cycle, small / large build
      - 95%
