@@ -4261,6 +4261,160 @@ def beam_lock_abort(sc, case):
     return 0
 
 
+# ----------------------------------------------------------------------------
+# Lock release at a timeout counted while the first beat waits
+# ----------------------------------------------------------------------------
+
+LOCK_WAITS = {"wait_beam": 16, "wait_drop": 17, "wait_direct": 18}
+LOCK_KINDS.update(LOCK_WAITS)
+
+# Source gaps before the k-th beat from the end of the packet ahead: none, or
+# a drain and then a gap that leaves the beam datapath one beat per three
+# cycles with every register in front of it full
+WAIT_PATTERNS = {"line": {}, "backlog": {10: 6, 9: 2}}
+
+# TREADY is low in the cycle after a beam-mode beat, so the count starts a
+# cycle later behind a beam packet
+WAIT_PACE = {"wait_beam": 1, "wait_drop": 1, "wait_direct": 0}
+
+
+def wait_ahead(sc, kind, tags, ports, pattern):
+    """Occasion ahead of the held first beat and the beats that end without TLAST."""
+    if kind == "wait_direct":
+        occ = beam_direct(sc, tags, "held_ahead", timeout=0)
+        beats = lock_copy(sc.beats_of(occ)[:lm.ROW_BEATS[0] + 10])
+        return beats, {}
+    desc = bm.beam_desc(sc.num_streams, tags.next(), ports, sc.num_streams, 1,
+                        **dict(BEAM_SPEC, timeout=0))
+    occ = beam_push(sc, "held_ahead", desc)
+    beats = sc.beats_of(occ, "natural")
+    cut = 3 * desc.row_beats + desc.row_beats // 2
+    if kind == "wait_drop":
+        # the last beat starts a row of the first port above the occasion
+        beats = lock_copy(beats[:cut]) + lock_out_of_range(desc, beats[cut:cut + 1])
+        beats[-1][2] = 0
+    else:
+        beats = lock_copy(beats[:cut])
+    return beats, WAIT_PATTERNS[pattern]
+
+
+def lock_wait_occasion(sc, case, kind, timeout, pattern, offset, tags, port, words, value):
+    """A packet cut or dropped without TLAST, then the first beat on set 0, a gap and the rest."""
+    ahead, gaps = wait_ahead(sc, kind, tags, case.get("ports", 16), pattern)
+    desc = bm.beam_desc(sc.num_streams, tags.next(), 2, 1, 0,
+                        **dict(BEAM_SPEC, symbols=1, timeout=timeout))
+    occ = beam_push(sc, "held", desc, rows=bm.make_port_rows(sc.rng, desc))
+    beats = sc.beats_of(occ, "natural")
+    send_gaps_from_end(sc, ahead, gaps)
+    sc.send(beats[:1], gap_max=0)
+    beat = lock_beats_sent(sc)
+    sc.source_gap(lm.beam_gap_bounds(timeout)[1])
+    sc.send(beats[1:], gap_max=0)
+    assert occ.entry.result.status == lm.STATUS_TIMEOUT, lm.STATUS_NAMES[occ.entry.result.status]
+
+    # written from the held beat, judged from the expiry seen at the ports
+    target = lock_sweep_write(sc, kind, beat | (timeout << 32), offset, 0, port, words, value,
+                              True)
+    lock_read_back(sc, target)
+    sc.wait_reports(len(sc.block.entries))
+    lock_store_port(sc, 0, port, words, ready=True)
+
+
+# The queue of ingress results toward the detector holds four, and error
+# results wait in it behind an occasion that is still being whitened.
+RESULT_QUEUE = 4
+
+
+def lock_wait_full(sc, case, tags, port, words):
+    """A first beat held behind a drop whose result cannot leave the ingress.
+
+    An occasion that is not yet whitened holds four drops in the result
+    queue, a fifth in the result register of the ingress and a sixth, cut by
+    the held beat as TRUNCATED, in the ingress itself. The held occasion on
+    set 0 times out once it starts, and its set must be free by the commit
+    of the sixth drop's report.
+    """
+    ahead = sc.push("full_ahead", build_desc(sc, dict(streams="full", symbols=4, roots=[1]),
+                                             tags.next()), expect_reason=0)
+    drops = []
+    for _ in range(RESULT_QUEUE + 2):
+        desc = bm.beam_desc(sc.num_streams, tags.next(), 2, 1, 1, **dict(BEAM_SPEC, symbols=1))
+        drops.append(beam_push(sc, "full_drop", desc, rows=bm.make_port_rows(sc.rng, desc)))
+    timeout = case["timeouts"][0]
+    desc = bm.beam_desc(sc.num_streams, tags.next(), 2, 1, 0,
+                        **dict(BEAM_SPEC, symbols=1, timeout=timeout))
+    held = beam_push(sc, "full_held", desc, rows=bm.make_port_rows(sc.rng, desc))
+
+    sc.send(sc.beats_of(ahead), gap_max=0)
+    # one beat with TLAST inside a row, the last one cut by the held beat
+    for index, occ in enumerate(drops):
+        beats = lock_copy(sc.beats_of(occ, "natural")[:1], tlast=index < len(drops) - 1)
+        sc.send(beats, gap_max=0)
+    beats = sc.beats_of(held, "natural")
+    sc.send(beats[:1], gap_max=0)
+    sc.source_gap(lm.beam_gap_bounds(timeout)[1])
+    sc.send(beats[1:], gap_max=0)
+    statuses = [occ.entry.result.status for occ in drops]
+    assert statuses == [lm.STATUS_ROW_LENGTH] * (len(drops) - 1) + [lm.STATUS_TRUNCATED]
+    assert held.entry.result.status == lm.STATUS_TIMEOUT
+
+    # every report up to the sixth drop's, then the set is written
+    sc.wait_reports(len(sc.block.entries) - 1)
+    lock_store_port(sc, 0, port, words, ready=True)
+    sc.wait_reports(len(sc.block.entries))
+
+
+def send_gaps_from_end(sc, beats, gaps):
+    """Beats with TVALID low for gaps[k] cycles before the k-th beat from the end."""
+    width = 6 if sc.multi else 5
+    for index, (data, tuser, last) in enumerate(beats):
+        gap = gaps.get(len(beats) - index, 0)
+        if gap:
+            sc.block.gap(gap)
+        sc.source.append(f"B {gap} {tuser:0{width}x} {last} {data:032x}")
+        sc.block.beat(data, tuser, last)
+
+
+def beam_lock_wait(sc, case):
+    """Weight writes around the release after a timeout counted while the first beat waits.
+
+    The write offsets of a case count from the cycle in which the count is
+    expected to reach TIMEOUT, and the testbench judges them from the cycle
+    that it sees at the ports.
+    """
+    tags, ports, beams, probe = beam_setup(sc, case, 0x30)
+    port = case.get("port", 5)
+    words = lock_port_words(sc, 0, port, beams, beam_weights_for(sc, probe))
+    lock_store_port(sc, 0, port, words, ready=True)
+    ahead = bm.beam_desc(sc.num_streams, 0, ports, sc.num_streams, 1, **BEAM_SPEC)
+    beam_write_set(sc, 1, beam_weights_for(sc, ahead), ports)
+
+    for kind, offsets in case["waits"].items():
+        patterns = ["line"] if kind == "wait_direct" else list(WAIT_PATTERNS)
+        for timeout in case["timeouts"]:
+            for pattern in patterns:
+                for offset in offsets:
+                    sc.wait_reports(len(sc.block.entries))
+                    sc.write(st.REG_IRQ_STATUS, 0xFF)
+                    value = lm.weight_word((-1000 - 64 * offset, 700 + LOCK_WAITS[kind]))
+                    lock_wait_occasion(sc, case, kind, timeout, pattern,
+                                       offset + timeout + WAIT_PACE[kind], tags, port, words,
+                                       value)
+        sc.host.append(f"LOCKCHECK {LOCK_WAITS[kind]} 1 1 1")
+
+    lock_wait_full(sc, case, tags, port, words)
+
+    # set 0 serves an occasion with the weights the model holds
+    sc.wait_reports(len(sc.block.entries))
+    beam_check_written(sc)
+    occ = beam_push(sc, "lock_wait_after", bm.beam_desc(sc.num_streams, tags.next(), ports,
+                                                          beams, 0, **BEAM_SPEC))
+    sc.send_occasion(occ, gap_max=0)
+    sc.wait_reports(len(sc.block.entries))
+    assert occ.entry.result.status == lm.STATUS_OK
+    return 0
+
+
 BEAM_ITEMS = {
     "basic": beam_basic,
     "errors": beam_errors,
@@ -4276,6 +4430,7 @@ BEAM_ITEMS = {
     "pair": beam_pair,
     "lock_release": beam_lock_release,
     "lock_abort": beam_lock_abort,
+    "lock_wait": beam_lock_wait,
     "exp_wrap": beam_exp_wrap,
 }
 

@@ -950,6 +950,13 @@ module tb_lnt_prach #(
   localparam int LockMissingPair = 14;
   localparam int LockAbortJudged = 15;
 
+  // A timeout counted while the first beat waits in the input register
+  // behind a beam packet cut without TLAST, a dropped beam packet or a
+  // direct packet cut without TLAST
+  localparam int LockWaitBeam = 16;
+  localparam int LockWaitDrop = 17;
+  localparam int LockWaitDirect = 18;
+
   // An abort near the judging cycle of a first beat is checked in groups
   // numbered LockJudgedGroup + 16 x gap + offset + 8, where the offset is
   // the access phase of the abort less the judging cycle as measured.
@@ -1034,6 +1041,9 @@ module tb_lnt_prach #(
       LockAbortOpen: return "abort of an open packet";
       LockMissingPair: return "two MISSING_DATA";
       LockAbortJudged: return "abort near the judging cycle";
+      LockWaitBeam: return "TIMEOUT held behind a cut beam packet";
+      LockWaitDrop: return "TIMEOUT held behind a dropped beam packet";
+      LockWaitDirect: return "TIMEOUT held behind a cut direct packet";
       default:
       if (kind >= LockJudgedGroup)
         return $sformatf("abort %0d from the judging cycle, gap %0d",
@@ -1267,7 +1277,7 @@ module tb_lnt_prach #(
       shift = int'(longint'(b_last_cycle) - longint'(reference));
       $display("LOCK %s reference %0d, write response at %0d, irq_o rise at %0d", lock_kind_name(
                kind), reference, shift, int'(longint'(irq_rise_cycle) - longint'(reference)));
-    end else if (kind == LockTimeout) begin
+    end else if (kind == LockTimeout || lock_held_count(kind)) begin
       lock_expiry_shift(key, reference, shift);
     end
     foreach (probes[i]) begin
@@ -1360,13 +1370,15 @@ module tb_lnt_prach #(
   // Release cycles of the table of section 4.3, counted from the reference
   // of the sweep. A drop is released anywhere in a range as the beam
   // datapath drains, from the cycle the idle count reaches TIMEOUT for a
-  // timeout and from the deciding beat otherwise. A commit is tied to
-  // RING_PROD rather than to the write response, so its cycle is read from
-  // the probes.
+  // timeout and from the deciding beat otherwise. A timeout counted while
+  // the first beat waits behind a packet ended without TLAST has a longer
+  // range. A commit is tied to RING_PROD rather than to the write response,
+  // so its cycle is read from the probes.
   localparam int TimeoutReleaseFirst = 4;
   localparam int TimeoutReleaseLast = 16;
   localparam int DropReleaseFirst = 5;
   localparam int DropReleaseLast = 18;
+  localparam int HeldReleaseLast = 21;
 
   task automatic lock_release_range(input int kind, output int first, output int last);
     if (kind >= LockJudgedGroup) begin
@@ -1380,10 +1392,12 @@ module tb_lnt_prach #(
       LockMissingData: first = 5;
       LockMissingPair: first = 6;
       LockTimeout: first = TimeoutReleaseFirst;
+      LockWaitBeam, LockWaitDrop, LockWaitDirect: first = TimeoutReleaseFirst;
       default: first = DropReleaseFirst;
     endcase
     case (kind)
       LockTimeout: last = TimeoutReleaseLast;
+      LockWaitBeam, LockWaitDrop, LockWaitDirect: last = HeldReleaseLast;
       LockDrop, LockRowRange, LockRowLength, LockRowLengthLast, LockRowDup, LockOverrun,
           LockTruncated:
       last = DropReleaseLast;
@@ -1492,7 +1506,10 @@ module tb_lnt_prach #(
                lock_kind_name(kind), release_first, release_last + 1);
       faults++;
     end
-    if (any_refused && any_accepted && first_accepted <= last_refused) begin
+    // The held kinds sweep several TIMEOUT values, each released in its own
+    // cycle of the range.
+    if (!lock_held_count(kind) && any_refused && any_accepted &&
+        first_accepted <= last_refused) begin
       $display("LOCKCHECK %s FAIL: a write in cycle %0d is taken before one refused in %0d",
                lock_kind_name(kind), first_accepted, last_refused);
       faults++;
@@ -1558,7 +1575,13 @@ module tb_lnt_prach #(
   end
 
   function automatic bit lock_from_beat(input int kind);
-    return (kind >= LockMissingData && kind <= LockTimeout) || kind == LockMissingPair;
+    return (kind >= LockMissingData && kind <= LockTimeout) || kind == LockMissingPair ||
+        (kind >= LockWaitBeam && kind <= LockWaitDirect);
+  endfunction
+
+  // held first beats whose sweep counts from the expiry at the ports
+  function automatic bit lock_held_count(input int kind);
+    return kind >= LockWaitBeam && kind <= LockWaitDirect;
   endfunction
 
   // The key holds the number of the beat since reset in bits 31:0 and, for
