@@ -1699,6 +1699,38 @@ module tb_lnt_prach #(
       );
   endtask
 
+  // TBEAT n moves the base of +n cycles to the cycle in which beat n since
+  // reset was accepted, so that the transfers after it are timed from a beat.
+  task automatic timed_beat(input longint unsigned beat);
+    if (!timed_held) $fatal(1, "TBEAT outside TLOCK");
+    lock_wait_beat(beat, timed_base);
+    $display("TIMED BEAT %0d %0d", beat, timed_base);
+  endtask
+
+  // TPOLL reads one register back to back from the current cycle until it
+  // matches. The base of +n cycles is then the first free setup cycle after
+  // the matching read.
+  task automatic timed_poll(input apb_addr_t addr, input logic [31:0] expected,
+                            input logic [31:0] mask);
+    logic [31:0] value;
+    bit error;
+    longint unsigned setup;
+    int polls;
+    if (!timed_held) $fatal(1, "TPOLL outside TLOCK");
+    setup = cycle;
+    polls = 0;
+    forever begin
+      timed_transfer(setup, 1'b0, addr, 32'h0, value, error);
+      $display("TIMED R %0d %h %h %0d", setup, addr, value, error);
+      if (error) $fatal(1, "timed poll of %h in cycle %0d: PSLVERR", addr, setup);
+      setup += 2;
+      if ((value & mask) == expected) break;
+      if (++polls > 4096) $fatal(1, "timed poll of %h: no match in %0d reads", addr, polls);
+    end
+    timed_base = setup;
+    $display("TIMED POLL %0d", timed_base);
+  endtask
+
   // ==========================================================================
   // Host script
   // ==========================================================================
@@ -1920,10 +1952,18 @@ module tb_lnt_prach #(
     if (error || data[3:2] != 2'b00) $fatal(1, "context %0d: WSTATUS %h after its reset", ctx, data);
   endtask
 
-  task automatic ctx_reset_wait(input int ctx);
+  // With CTXWAIT c POLLED the script has seen RESETTING fall in a timed
+  // poll and may have pushed since, so the reset state is not read again.
+  task automatic ctx_reset_wait(input int ctx, input bit polled = 0);
     int unsigned apb_back_to_back_saved;
     if (!reset_pending[ctx]) $fatal(1, "CTXWAIT %0d without a deferred reset of the context", ctx);
     reset_pending[ctx] = 0;
+    if (polled) begin
+      if (ring_outstanding(ctx))
+        $fatal(1, "context %0d: a burst of its ring outstanding after its reset", ctx);
+      memory.halted[ctx] = 0;
+      return;
+    end
     apb_lock.get(1);
     apb_back_to_back_saved = apb_back_to_back;
     apb_back_to_back = 100;
@@ -2260,8 +2300,10 @@ module tb_lnt_prach #(
           edge_armed[ctx] = 1;
         end
         "CTXWAIT": begin
-          void'($sscanf(line, "CTXWAIT %d", ctx));
-          ctx_reset_wait(ctx);
+          text = "";
+          void'($sscanf(line, "CTXWAIT %d %s", ctx, text));
+          if (text != "" && text != "POLLED") $fatal(1, "bad host line: %s", line);
+          ctx_reset_wait(ctx, text == "POLLED");
         end
         "B2B": begin
           // share of transfers started right after the previous one, in percent
@@ -2366,6 +2408,14 @@ module tb_lnt_prach #(
         "TSIG": begin
           void'($sscanf(line, "TSIG %s %d", text, key));
           timed_release(timed_cycle(text), key);
+        end
+        "TBEAT": begin
+          void'($sscanf(line, "TBEAT %d", base));
+          timed_beat(base);
+        end
+        "TPOLL": begin
+          void'($sscanf(line, "TPOLL %s %h %h", token, data, mask));
+          timed_poll(host_addr(token), data, mask);
         end
         default: $fatal(1, "bad host line: %s", line);
       endcase
