@@ -269,6 +269,18 @@ does not stall beats or plan items, which keeps it off ``in_ready_o`` and
 opens no profile bank or plan bank. A scan does not start for a head that is
 killed in that cycle.
 
+The entry of a silent job is freed when the reset of its context ends, which
+can be before the job has left the queue. The job of the next occasion of the
+entry then waits outside the detector until the silent job has left, while
+the plan items of that occasion can already arrive. Once its context no longer
+resets, the slot of a silent job is therefore stale until the next job enters
+it, and a kept entry whose slot is stale drops no plan item. The reset stops
+the correlator, so what is left of the plan of a job that it silences is on
+the channel in the cycle of the kill, or in the cycle in which the job enters
+if it enters silent. That rest is dropped as a leftover from that cycle on,
+before the entry can be reused. A job that enters silent with a pending flush
+lost its rest to that flush, so no leftover starts for it.
+
 3.5 Restricted Sets
 -------------------
 

@@ -98,6 +98,9 @@ module lnt_det #(
   logic push_silent;
   logic [JobSlots-1:0] reset_kill;
   logic [MaxContexts-1:0] resetting;
+  logic [JobSlots-1:0] stale_q;
+  logic [JobSlots-1:0] stale;
+  logic plan_kill_rest;
   logic [JobSlots-1:0] kill;
   logic plan_drop;
   entry_t plan_drop_entry;
@@ -246,13 +249,16 @@ module lnt_det #(
       acc_count_q <= '0;
       aborted_q   <= '0;
       silent_q    <= '0;
+      stale_q     <= '0;
     end else begin
       aborted_q <= aborted_q | kill;
       silent_q  <= silent_q | reset_kill;
+      stale_q   <= stale;
       if (job_push) begin
         tail_q            <= tail_q + SlotW'(1);
         aborted_q[tail_q] <= push_aborted;
         silent_q[tail_q]  <= push_silent;
+        stale_q[tail_q]   <= 1'b0;
       end
       if (job_pop) begin
         head_q <= head_q + SlotW'(1);
@@ -355,11 +361,36 @@ module lnt_det #(
     end
   end
 
+  // Stale jobs
+  // The entry of a silent job is freed when the reset of its context ends,
+  // and a new occasion of the entry can send plan items while the silent
+  // job is still queued. The slot stays stale until the next job enters it.
+  always_comb begin
+    for (int s = 0; s < JobSlots; s++) begin
+      stale[s] = stale_q[s] || (silent_q[s] && !resetting[job_q[s].cfg.ctx]);
+    end
+  end
+
   // The plan store forgets the rest of the plan of the abort target, and
   // on its own that of an accumulating job that any kill hits
   assign plan_drop = abort_now;
   assign plan_drop_entry = job_q[target_slot].cfg.entry;
   assign plan_drop_slot = target_slot;
+
+  // Rest of a plan silenced by a reset
+  // A reset stops the correlator, so the rest of the plan of a job that it
+  // silences is on the channel when the kill comes or the job enters, and is
+  // dropped before the entry can be reused. A pending flush has already
+  // dropped that rest, and an item of the entry may then be a new occasion's.
+  always_comb begin
+    plan_kill_rest = job_push && push_silent && !pending_q[job_i.cfg.entry] &&
+        (job_i.cfg.entry == plan_item_i.entry);
+    for (int s = 0; s < JobSlots; s++) begin
+      if (reset_kill[s] && (job_q[s].cfg.entry == plan_item_i.entry)) begin
+        plan_kill_rest = 1'b1;
+      end
+    end
+  end
 
   // Processing order number of the newest job
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,6 +597,8 @@ module lnt_det #(
       .push_slot_i     (tail_q),
       .push_aborted_i  (push_aborted),
       .push_entry_i    (job_i.cfg.entry),
+      .stale_i         (stale),
+      .kill_rest_i     (plan_kill_rest),
       .acc_valid_i     (acc_valid),
       .acc_ok_i        (acc_ok),
       .acc_restricted_i(acc_restricted),
@@ -782,6 +815,7 @@ module lnt_det #(
   logic [QueueDepth-1:0] queued_entries;
   logic record_waits;
   logic record_flushed;
+  logic reused_item;
 
   assign record_waits   = rec_valid_o && !rec_ready_i;
   assign record_flushed = flush_i && (flush_entry_i == rec_o.entry);
@@ -791,6 +825,16 @@ module lnt_det #(
     for (int s = 0; s < JobSlots; s++) begin
       if (slot_valid[s]) begin
         queued_entries[job_q[s].cfg.entry] = 1'b1;
+      end
+    end
+  end
+
+  // Item of an entry that a queued stale job holds
+  always_comb begin
+    reused_item = 1'b0;
+    for (int s = 0; s < JobSlots; s++) begin
+      if (slot_valid[s] && stale[s] && (job_q[s].cfg.entry == plan_item_i.entry)) begin
+        reused_item = plan_valid_i;
       end
     end
   end
@@ -825,6 +869,9 @@ module lnt_det #(
   `LNT_ASSERT(RecordOfHead_A, rec_valid_o |-> rec_o.entry == head_job.cfg.entry)
   `LNT_ASSERT(LeftoverNotHeld_A,
               in_valid_i && !acc_valid && entered_beat && !flush_now |-> in_ready_o)
+  // Such an item belongs to the new occasion of the entry, whose job waits
+  // outside until the stale job has left
+  `LNT_ASSERT(ReusedItemHeld_A, reused_item |-> !plan_ready_o)
   `LNT_COVER(FlushWhileScanning_C, scan_kill)
   `LNT_COVER(FlushRaced_C, flush_q && flush_raced)
   `LNT_COVER(FlushMeetsHeader_C, head_flushed && header_accept)
@@ -843,5 +890,7 @@ module lnt_det #(
   `LNT_COVER(KillMeetsOpen_C, take && !acc_open_q && kill[acc_q])
   `LNT_COVER(KillMeetsScanStart_C, scan_ready && kill[head_q])
   `LNT_COVER(SilentHeadPopped_C, job_pop && silent_q[head_q])
+  `LNT_COVER(ReusedItemHeld_C, reused_item)
+  `LNT_COVER(ResetRestDropped_C, plan_valid_i && plan_kill_rest && !(acc_valid && kill[acc_q]))
 
 endmodule

@@ -26,6 +26,8 @@ module lnt_det_plan
     input  logic       [     SlotW-1:0] push_slot_i,
     input  logic                        push_aborted_i,
     input  entry_t                      push_entry_i,
+    input  logic       [  JobSlots-1:0] stale_i,
+    input  logic                        kill_rest_i,
     input  logic                        acc_valid_i,
     input  logic                        acc_ok_i,
     input  logic                        acc_restricted_i,
@@ -90,6 +92,8 @@ module lnt_det_plan
   logic acc_drop_valid_q;
   entry_t acc_drop_entry_q;
   logic [SlotW-1:0] acc_drop_slot_q;
+  logic drop_kept;
+  logic acc_kept;
   logic leftover_q;
   entry_t leftover_entry_q;
   logic leftover;
@@ -109,9 +113,11 @@ module lnt_det_plan
   assign room = (plan_item_i.kind != PLAN_ROOT) || !valid_q[next_bank];
   assign take_ready = open && entry_match && room && !flush_i;
   assign leftover = leftover_q && (plan_item_i.entry == leftover_entry_q);
+  assign drop_kept = drop_valid_q && !stale_i[drop_slot_q] && (plan_item_i.entry == drop_entry_q);
+  assign acc_kept = acc_drop_valid_q && !stale_i[acc_drop_slot_q] &&
+      (plan_item_i.entry == acc_drop_entry_q);
   assign drop_ready = !flush_i && ((open && !entry_match) || leftover ||
-      (!acc_valid_i && drop_valid_q && (plan_item_i.entry == drop_entry_q)) ||
-      (!acc_valid_i && acc_drop_valid_q && (plan_item_i.entry == acc_drop_entry_q)));
+      (!acc_valid_i && (drop_kept || acc_kept)));
   assign plan_ready_o = take_ready || drop_ready;
   assign take = plan_valid_i && take_ready;
 
@@ -119,10 +125,14 @@ module lnt_det_plan
   // the last killed accumulating job, because a context reset can kill the
   // accumulating job in the cycle in which an abort hits another one.
   // A kept entry is forgotten once a job enters the slot of the killed job.
-  // A later occasion can reuse the entry only after that job has left, and
-  // its job can wait outside a full queue while its items arrive, but a full
+  // A later occasion can reuse the entry after that job has left, and its
+  // job can wait outside a full queue while its items arrive, but a full
   // queue has given the slot to a newer job by then. The rest of a killed
   // plan after the last read is dropped by the leftover rule below.
+  // A context reset frees the entry of a job that it silenced while the job
+  // is still queued, and the job of the next occasion of the entry then
+  // waits outside until it has left. The entry of a stale slot is therefore
+  // no longer matched. The rest of its plan went as a leftover at the kill.
   assign acc_killed = acc_valid_i && kill_i[acc_slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,7 +172,8 @@ module lnt_det_plan
   // until its PLAN_END. That rest is dropped whatever job accumulates,
   // because a later unrestricted job takes no item and would hold it forever.
   assign leftover_start = plan_valid_i && ((flush_i && (plan_item_i.entry == flush_entry_i)) ||
-      (drop_i && (plan_item_i.entry == drop_entry_i)) || (acc_killed && entry_match));
+      (drop_i && (plan_item_i.entry == drop_entry_i)) || (acc_killed && entry_match) ||
+      kill_rest_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,12 +295,17 @@ module lnt_det_plan
 `ifndef SYNTHESIS
   logic kept_item;
   logic pushed_item;
+  logic stale_item;
 
   // Item of a kept killed entry, and item of a job entering in this cycle
-  assign kept_item = (drop_valid_q && (plan_item_i.entry == drop_entry_q)) ||
-      (acc_drop_valid_q && (plan_item_i.entry == acc_drop_entry_q));
+  assign kept_item = drop_kept || acc_kept;
   assign pushed_item = plan_valid_i && push_i && !push_aborted_i &&
       (plan_item_i.entry == push_entry_i);
+
+  // Item of a kept entry whose slot is stale
+  assign stale_item = (drop_valid_q && stale_i[drop_slot_q] &&
+      (plan_item_i.entry == drop_entry_q)) || (acc_drop_valid_q && stale_i[acc_drop_slot_q] &&
+      (plan_item_i.entry == acc_drop_entry_q));
 `endif
 
   `LNT_ASSERT_KNOWN(PlanValidKnown_A, plan_valid_i)
@@ -308,6 +324,10 @@ module lnt_det_plan
   `LNT_ASSERT(KilledRestDropped_A,
               acc_killed && plan_valid_i && entry_match |=> leftover_q && leftover_entry_q == $past
               (acc_entry_i))
+  // So does the rest of a plan that a reset silences
+  `LNT_ASSERT(KillRestDropped_A,
+              plan_valid_i && kill_rest_i |=> leftover_q && leftover_entry_q == $past
+              (plan_item_i.entry))
   // An item of a job that enters while no job accumulates is dropped if its
   // entry is still kept. A job that finds room enters before its first item,
   // and one that waits at a full queue enters after a newer job has taken the
@@ -317,5 +337,6 @@ module lnt_det_plan
   `LNT_COVER(PlanLeftoverDropped_C, plan_valid_i && drop_ready)
   `LNT_COVER(LeftoverAfterFlush_C, plan_valid_i && leftover && acc_valid_i && !acc_restricted_i)
   `LNT_COVER(NoRootEnd_C, take && plan_item_i.kind == PLAN_END && plan_item_i.roots == '0)
+  `LNT_COVER(StaleEntryIgnored_C, plan_valid_i && !acc_valid_i && stale_item)
 
 endmodule
