@@ -342,7 +342,12 @@ The ingress keeps one received flag per symbol and port (768 flags) for the
 ROW_DUP check, one first-row flag per symbol and a row count. On TLAST, a drop
 or an abort it stops sending beats and waits until ``lnt_beam`` reports no
 beat in flight before it hands the half over or releases it, and it keeps its
-own domain and the beam domain requested until then. The descriptor pool
+own domain and the beam domain requested until then. The occasion stays open
+for its context (``ctx_open``) through that drain, so a context reset ends
+only after the last beam write has landed. The context is taken from a
+register loaded at the packet start, because the context register of the
+matching is loaded again by a first beat of another context that is
+discarded during the drain. The descriptor pool
 holds one lock bit per entry for the weight set it names and releases it at
 the report commit, at the ingress error result, at an abort or at the end of
 a context reset. The lock of a set is the OR over the entries of its context.
@@ -538,7 +543,7 @@ det_next               lnt_seq, lnt_desc_q      Entry whose job leaves the detec
 report_drop            lnt_det, lnt_seq         The head job left without a report start
 det_busy               lnt_det, lnt_seq         The detector holds a job or data
 proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half or pending flush
-ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half, or an entry decided at the ingress and not yet advanced
+ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half (its beam drain included), or an entry decided at the ingress and not yet advanced
 ctx_resetting          lnt_desc_q, seq, ingress Context reset in progress (RESETTING)
 ctx_drop               lnt_desc_q, lnt_rpt      Drop records of the context (RESETTING or ctx_stale)
 ctx_reset              lnt_regs, lnt_rpt        Reset pulse of the context, one cycle ahead of ctx_drop

@@ -124,6 +124,7 @@ module lnt_ingress
   logic     [     TagW-1:0] tag_q;
   context_t                 ctx_d;
   context_t                 ctx_q;
+  context_t                 pkt_ctx_q;
   entry_t                   pkt_idx_q;
   logic                     pkt_half_q;
   logic     [          2:0] streams_log2_q;
@@ -206,7 +207,8 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   // A beat belongs to the open or discarded packet only with the same tag
-  // and context
+  // and context. ctx_q names the packet being matched or discarded, which
+  // during a beam drain can differ from pkt_ctx_q, the context of the drain.
   assign beat_same = (beat_user_q.tag == tag_q) && (beat_user_q.ctx == ctx_q);
   assign beat_known = 32'(beat_user_q.ctx) < NumContexts;
   assign beat_ctx_ok = ctx_enable_i[CtxSelW'(beat_user_q.ctx)] &&
@@ -496,6 +498,7 @@ module lnt_ingress
       state_q        <= StIdle;
       tag_q          <= '0;
       ctx_q          <= '0;
+      pkt_ctx_q      <= '0;
       good_q         <= 1'b0;
       truncate_q     <= 1'b0;
       timer_q        <= '0;
@@ -526,6 +529,7 @@ module lnt_ingress
       pend_q     <= pend_d;
       wait_q     <= wait_d;
       if (start_pkt) begin
+        pkt_ctx_q <= beat_user_q.ctx;
         pkt_idx_q <= match_idx;
         pkt_half_q <= half_pick;
         streams_log2_q <= entry_cfg_i[match_idx].streams_log2;
@@ -770,12 +774,13 @@ module lnt_ingress
   // released, and while an entry of the context decided without data is not
   // yet advanced. A context reset waits for this. The results that follow
   // may wait behind other contexts, which the pool covers by retiring the
-  // entry.
+  // entry. The packet's own context register is used, because a discarded
+  // first beat of another context overwrites ctx_q while a beam drain runs.
   always_comb begin
     logic pkt_live;
     pkt_live = (((state_q == StOpen) || (state_q == StClose)) && good_q) || wait_q;
     for (int c = 0; c < NumContexts; c++) begin
-      ctx_open_o[c] = (pkt_live && ctx_q == context_t'(c)) || ctx_pending[c];
+      ctx_open_o[c] = (pkt_live && pkt_ctx_q == context_t'(c)) || ctx_pending[c];
     end
   end
 
@@ -803,7 +808,10 @@ module lnt_ingress
   `LNT_ASSERT(BeamOpenClocked_A, beam_open |-> domain_en_i)
   `LNT_ASSERT(BeamModeLegal_A,
               start_pkt && head_beam |-> 32'(entry_cfg_i[match_idx].ports_log2) <= MaxPortsLog2)
+  `LNT_ASSERT(DrainKeepsContextOpen_A, wait_q |-> ctx_open_o[CtxSelW'(entry_cfg_i[pkt_idx_q].ctx)])
+  `LNT_ASSERT(PacketContext_A, start_pkt |=> pkt_ctx_q == entry_cfg_i[pkt_idx_q].ctx)
   `LNT_COVER(BeamDropDrained_C, wait_q && beam_drained)
+  `LNT_COVER(DrainBesideDiscard_C, wait_q && (state_q == StDiscard) && (ctx_q != pkt_ctx_q))
   `LNT_COVER(BeamStageHeld_C, s1_block)
   `LNT_COVER(Truncated_C, pkt_close && truncate_q)
   `LNT_COVER(
