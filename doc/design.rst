@@ -357,7 +357,8 @@ a context reset. The lock of a set is the OR over the entries of its context.
 
 Inside the block an occasion is named by its queue entry. ``lnt_desc_q``
 holds the 16 entries as a pool and allocates the lowest free entry at an
-accepted push. Each entry carries its context, and a 16 x 16 age matrix,
+accepted push, passing over entries that still have a result in the ingress
+(see below). Each entry carries its context, and a 16 x 16 age matrix,
 written at the push, orders the entries. The oldest entry of any subset
 (the oldest waiting entry of a context, or the oldest entry of a context
 whose report has not started) is therefore found by parallel compares over
@@ -461,7 +462,7 @@ given in the following table.
 ================= ================================= ====================================================
 Stale item        Mark                              Rule
 ================= ================================= ====================================================
-Result in ingress Entry of an owed or held result  The new occasion of the entry is not decided until the result has left
+Result in ingress Entry of an owed or held result   Allocated last, and a new occasion in it is not decided until the result has left
 Result            Count per entry in ``lnt_seq``    Dropped at the FIFO head with no job, order or settle
 Job in register   One bit in ``lnt_seq_job``        Holds ``ctx_drop`` of its context until it fires, so it enters killed
 Job in detector   Bit per entry in ``lnt_seq_job``  Its drop settles nothing, a new job of the entry waits for it to leave
@@ -480,16 +481,29 @@ as pending for a reset, because its job is still in ``lnt_seq``, and the end
 of that reset clears it with the entry.
 
 A stale result can still be inside the ingress, as an owed bit, in the
-result register or as the packet result, when its entry is pushed again.
-The ingress then keeps the new occasion waiting until that result has left.
-The abort of the new occasion is decided, and a beat of its context is
-judged, only after that, because the owed bit, the result order and the lock
-release of ``lnt_desc_q`` all name the entry. A beat of that context waits
-in the input register meanwhile, so TREADY falls behind it. A result that
-leaves the ingress while its entry waits is therefore stale, and
-``lnt_desc_q`` releases no weight lock for it. The wait ends when the result
-FIFO takes the result, which behind a blocked FIFO head can be as late as the
-report start of the occasion that holds the detector.
+result register or as the packet result, when its entry is freed. The
+ingress names these entries in ``ingress_held``, and ``lnt_desc_q``
+registers the vector to keep it off the allocation path. A push takes the
+lowest free entry that is not held, and a held entry only when no other entry
+is free, so while clear entries remain a reset holds back no occasion of
+another context. QUEUE_FULL still counts every free entry. The registered
+copy is one cycle late, which is safe because an entry becomes held only
+while it is live.
+
+A new occasion in a held entry, of any context, is not decided until the old
+result has left, because the owed bit, the result order and the lock release
+of ``lnt_desc_q`` all name the entry. Its abort is decided after that. A first
+beat waits in the input register, so TREADY falls behind it, only when its
+decision touches a held entry, that is when it matches that entry or would
+skip it as an older waiting entry of its context. A beat that matches an
+entry older than every held entry of its context starts at once, and a beat
+with no match is discarded at once. For each entry the ingress forms, without
+the beat, whether it or an older waiting entry of its context is held, so the
+tag compare of the beat meets that flag only in the last AND-OR, as it meets
+the match. A result that leaves the ingress while its entry waits is
+therefore stale, and ``lnt_desc_q`` releases no weight lock for it. The wait
+ends when the result FIFO takes the result, which behind a blocked FIFO head
+can be as late as the report start of the occasion that holds the detector.
 
 ``lnt_seq`` stamps every job that enters the detector with a 5-bit count of
 the jobs issued. The detector leaves jobs in issue order, each with a report
@@ -520,6 +534,8 @@ Root write while the context is resetting       Counts for the next push
 Job of the context next to leave the detector   Reset ends after the detector drops it, entry freed
 Result or job queued behind another context     Entry freed at the end of the reset, item left stale
 Push of an entry with a stale job in detector   Accepted, the new job waits until the stale job has left
+Push while a free entry has a result in ingress Given the lowest free entry without one, a held entry only when no other is free
+First beat of a context with a held entry       Waits only when the held entry is its match or older than its match
 Two aborted waiting entries of two contexts     The older entry enters the processing order first
 First beat of a context before a beam packet    Paced by the oldest waiting entry of its own context
 Weight lock in the push and entry-write cycles  Given by ``lnt_desc_q`` as before the contexts
@@ -544,6 +560,7 @@ report_drop            lnt_det, lnt_seq         The head job left without a repo
 det_busy               lnt_det, lnt_seq         The detector holds a job or data
 proc_busy              lnt_seq, lnt_desc_q      The context holds a slot, half or pending flush
 ctx_open               ingress, lnt_desc_q      The context has an occasion that still holds its half (its beam drain included), or an entry decided at the ingress and not yet advanced
+ingress_held           ingress, lnt_desc_q      Entries with a result still inside the ingress (owed, result register, packet result)
 ctx_resetting          lnt_desc_q, seq, ingress Context reset in progress (RESETTING)
 ctx_drop               lnt_desc_q, lnt_rpt      Drop records of the context (RESETTING or ctx_stale)
 ctx_reset              lnt_regs, lnt_rpt        Reset pulse of the context, one cycle ahead of ctx_drop

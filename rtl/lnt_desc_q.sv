@@ -46,6 +46,7 @@ module lnt_desc_q
     input  occ_status_e                   ingress_status_i,
     input  logic        [NumContexts-1:0] ingress_discard_i,
     input  logic        [NumContexts-1:0] ingress_open_i,
+    input  logic        [      Depth-1:0] ingress_held_i,
     // sequencer and report path
     input  logic        [      Depth-1:0] aborted_i,
     input  logic        [      Depth-1:0] settle_i,
@@ -189,6 +190,10 @@ module lnt_desc_q
   logic         [      Depth-1:0] adv_bit;
   logic         [      Depth-1:0] start_bit;
   logic         [       IdxW-1:0] alloc;
+  logic         [       IdxW-1:0] alloc_free;
+  logic         [       IdxW-1:0] alloc_clear;
+  logic                           clear_free;
+  logic         [      Depth-1:0] ingress_held_q;
   occ_cfg_t                       entry_q         [      Depth];
 
   // Per-context counts and state
@@ -454,14 +459,33 @@ module lnt_desc_q
   // Entry pool
   // --------------------------------------------------------------------------
 
-  // Lowest free entry. The decision kept one free.
+  // Entries with a result still inside the ingress, registered to keep the
+  // ingress off the allocation path. The copy is a cycle late, which is
+  // safe because an entry becomes held only while it is live.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ingress_held_q <= '0;
+    end else begin
+      ingress_held_q <= ingress_held_i;
+    end
+  end
+
+  // Lowest free entry that is not held, else the lowest free entry. The
+  // decision kept one free. A held entry delays the decisions of the new
+  // occasion in it, so it is given out only when no other entry is free.
   always_comb begin
-    alloc = '0;
+    alloc_free  = '0;
+    alloc_clear = '0;
     for (int e = Depth - 1; e >= 0; e--) begin
       if (!live_q[e]) begin
-        alloc = IdxW'(e);
+        alloc_free = IdxW'(e);
+      end
+      if (!live_q[e] && !ingress_held_q[e]) begin
+        alloc_clear = IdxW'(e);
       end
     end
+    clear_free = (~live_q & ~ingress_held_q) != '0;
+    alloc = clear_free ? alloc_clear : alloc_free;
   end
 
   // The end of a reset frees every entry of the context. An entry whose
@@ -895,6 +919,8 @@ module lnt_desc_q
   `LNT_ASSERT(RootContext_A, root_we_i |-> 32'(root_ctx_i) < NumContexts)
   `LNT_ASSERT(RootValueLegal_A, root_we_i |-> root_value_i != '0 && root_value_i < RootW'(LraLong))
   `LNT_ASSERT(EntryForAccept_A, accept_q |-> !live_q[alloc])
+  `LNT_ASSERT(IngressHeldLast_A, accept_q && ingress_held_q[alloc] |-> !clear_free)
+  `LNT_ASSERT(IngressHeldWhileLive_A, (ingress_held_i & ~ingress_held_q & ~live_q) == '0)
   `LNT_ASSERT(SlotForStaging_A, accept_q |-> available != '0)
   `LNT_ASSERT(CommitLive_A, commit_i |-> live_q[IdxW'(commit_entry_i)])
   `LNT_ASSERT(CommitStarted_A, commit_i |-> started_q[IdxW'(commit_entry_i)])
@@ -921,6 +947,8 @@ module lnt_desc_q
   `LNT_COVER(PushAtResetEnd_C, push && reset_ended_q[CtxSelW'(push_ctx)])
   `LNT_COVER(PushRejectBeam_C, push && reason == PUSH_BEAM)
   `LNT_COVER(PushBeam_C, push && reason == PUSH_ACCEPTED && beam_push)
+  `LNT_COVER(AllocPastIngressHeld_C, accept_q && alloc != alloc_free)
+  `LNT_COVER(AllocIngressHeld_C, accept_q && ingress_held_q[alloc])
   `LNT_COVER(CommitOutOfOrder_C, commit_i && (live_q & older_than[IdxW'(commit_entry_i)]) != '0)
   `LNT_COVER(ResetWithWaiting_C, |reset_cmd && (waiting_q != '0))
   `LNT_COVER(ResetDone_C, |reset_done)

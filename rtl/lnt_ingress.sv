@@ -33,6 +33,7 @@ module lnt_ingress
     output logic          [NumContexts-1:0] discard_o,
     output logic                            discard_unknown_o,
     output logic          [NumContexts-1:0] ctx_open_o,
+    output logic          [ QueueDepth-1:0] entry_held_o,
     // buffer ownership
     input  logic          [            1:0] half_free_i,
     output logic                            claim_o,
@@ -755,6 +756,8 @@ module lnt_ingress
     end
   end
 
+  assign entry_held_o = held;
+
   // --------------------------------------------------------------------------
   // Power
   // --------------------------------------------------------------------------
@@ -831,5 +834,18 @@ module lnt_ingress
       LongOneStream_C,
       start_pkt && (entry_cfg_i[match_idx].lra == LRA_839) && (entry_cfg_i[match_idx].streams_log2 == '0))
   `LNT_COVER(FirstBeatHeld_C, s_axis_tvalid_i && !s_axis_tready_o && port_first_q && !half_avail)
+
+`ifndef SYNTHESIS
+  // Held waiting entries of the context named by the beat at the slice output
+  logic [QueueDepth-1:0] beat_ctx_held;
+
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      beat_ctx_held[e] = held[e] && entry_waiting_i[e] && (entry_cfg_i[e].ctx == beat_user_q.ctx);
+    end
+  end
+
+  `LNT_COVER(DiscardBesideHeld_C, resolve && !match && (beat_ctx_held != '0))
+`endif
 
 endmodule

@@ -61,6 +61,7 @@ module lnt_ingress_queue
   logic   [QueueDepth-1:0] tag_hit;
   logic   [QueueDepth-1:0] beat_cand;
   logic   [QueueDepth-1:0] match_hit;
+  logic   [QueueDepth-1:0] held_upto;
   logic   [QueueDepth-1:0] skip;
   logic   [QueueDepth-1:0] abort_wait;
   entry_t                  match_idx;
@@ -135,16 +136,29 @@ module lnt_ingress_queue
     end
   end
 
-  assign match_o       = match_hit != '0;
-  assign match_idx_o   = match_idx;
-  assign skip_o        = skip;
+  assign match_o     = match_hit != '0;
+  assign match_idx_o = match_idx;
+  assign skip_o      = skip;
 
   // A waiting entry whose previous occasion still has a result inside the
   // ingress was freed by a context reset and pushed again. It is not decided
   // until that result has left, because the owed state, the result order and
-  // the lock release of the pool all name the entry. A beat of its context
-  // is judged after that.
-  assign beat_held_o   = (beat_cand & held_i) != '0;
+  // the lock release of the pool all name the entry. A first beat waits only
+  // when its decision touches such an entry, as its match or as an older
+  // entry that it skips. held_upto[m] is set when entry m or an older waiting
+  // entry of its context is held. It does not depend on the beat, so the tag
+  // compare meets it only in the last AND-OR.
+  always_comb begin
+    for (int m = 0; m < QueueDepth; m++) begin
+      logic [QueueDepth-1:0] reach;
+      for (int h = 0; h < QueueDepth; h++) begin
+        reach[h] = (older_than[m][h] || (h == m)) && (entry_cfg_i[h].ctx == entry_cfg_i[m].ctx);
+      end
+      held_upto[m] = (waiting & held_i & reach) != '0;
+    end
+  end
+
+  assign beat_held_o   = (match_hit & held_upto) != '0;
 
   // An aborted waiting entry is the head of its own context, because the
   // abort takes the oldest entry whose report has not started
@@ -224,8 +238,11 @@ module lnt_ingress_queue
   `LNT_ASSERT(ClaimNotRepeated_A, claim_q |-> !claim_i)
   `LNT_ASSERT(HandoverOrRelease_A, !(handover_i && release_i))
   `LNT_ASSERT(OneMatch_A, $onehot0(match_hit))
+  `LNT_ASSERT(HeldByDecision_A, beat_held_o == (((skip | match_hit) & held_i) != '0))
   `LNT_COVER(AbortWaitingTwo_C, $countones(abort_wait) > 1)
   `LNT_COVER(WaitingEntryHeld_C, (waiting & held_i) != '0)
+  `LNT_COVER(HeldYoungerPassed_C,
+             match_o && !beat_held_o && (beat_cand & held_i & entry_older_i[match_idx]) != '0)
 
   for (genvar c = 0; c < NumContexts; c++) begin : gen_head_check
     `LNT_ASSERT(OneHeadPerContext_A, $onehot0(head_onehot[c]))

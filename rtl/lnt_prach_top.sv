@@ -124,6 +124,7 @@ module lnt_prach_top
   logic           [ QueueDepth-1:0] entry_older        [  QueueDepth];
   logic           [ QueueDepth-1:0] settle;
   logic           [ QueueDepth-1:0] reset_stale;
+  logic           [ QueueDepth-1:0] ingress_held;
   ctx_mask_t                        ctx_stale;
   logic           [ QueueDepth-1:0] det_next;
   logic                             waiting_aborted;
@@ -478,6 +479,7 @@ module lnt_prach_top
       .ingress_status_i    (result.status),
       .ingress_discard_i   (ctx_discard),
       .ingress_open_i      (ctx_open),
+      .ingress_held_i      (ingress_held),
       .aborted_i           (aborted),
       .settle_i            (settle),
       .det_next_i          (det_next),
@@ -524,6 +526,7 @@ module lnt_prach_top
       .discard_o        (ctx_discard),
       .discard_unknown_o(discard_unknown),
       .ctx_open_o       (ctx_open),
+      .entry_held_o     (ingress_held),
       .half_free_i      (half_free),
       .claim_o          (claim),
       .claim_half_o     (claim_half),

@@ -98,6 +98,7 @@ module fv_lnt_desc_q
       .ingress_status_i    (ingress_status_i),
       .ingress_discard_i   ('0),
       .ingress_open_i      (ingress_open_i),
+      .ingress_held_i      ('0),
       .aborted_i           (aborted_i),
       .settle_i            (settle_i),
       .det_next_i          (det_next_i),

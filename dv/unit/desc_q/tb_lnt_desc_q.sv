@@ -102,6 +102,7 @@ module tb_lnt_desc_q
       .ingress_status_i    (ST_OK),
       .ingress_discard_i   ('0),
       .ingress_open_i      (ingress_open),
+      .ingress_held_i      ('0),
       .aborted_i           (aborted),
       .settle_i            (settle),
       .det_next_i          (det_next),

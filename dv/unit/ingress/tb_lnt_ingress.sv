@@ -147,6 +147,7 @@ module tb_lnt_ingress
       .discard_o        (discard),
       .discard_unknown_o(discard_unknown),
       .ctx_open_o       (ctx_open),
+      .entry_held_o     (),
       .half_free_i      (half_free),
       .claim_o          (claim),
       .claim_half_o     (claim_half),
