@@ -33,6 +33,7 @@ module lnt_ingress
     output logic          [NumContexts-1:0] discard_o,
     output logic                            discard_unknown_o,
     output logic          [NumContexts-1:0] ctx_open_o,
+    output logic          [ QueueDepth-1:0] entry_held_o,
     // buffer ownership
     input  logic          [            1:0] half_free_i,
     output logic                            claim_o,
@@ -124,6 +125,7 @@ module lnt_ingress
   logic     [     TagW-1:0] tag_q;
   context_t                 ctx_d;
   context_t                 ctx_q;
+  context_t                 pkt_ctx_q;
   entry_t                   pkt_idx_q;
   logic                     pkt_half_q;
   logic     [          2:0] streams_log2_q;
@@ -206,7 +208,8 @@ module lnt_ingress
   // --------------------------------------------------------------------------
 
   // A beat belongs to the open or discarded packet only with the same tag
-  // and context
+  // and context. ctx_q names the packet being matched or discarded, which
+  // during a beam drain can differ from pkt_ctx_q, the context of the drain.
   assign beat_same = (beat_user_q.tag == tag_q) && (beat_user_q.ctx == ctx_q);
   assign beat_known = 32'(beat_user_q.ctx) < NumContexts;
   assign beat_ctx_ok = ctx_enable_i[CtxSelW'(beat_user_q.ctx)] &&
@@ -496,6 +499,7 @@ module lnt_ingress
       state_q        <= StIdle;
       tag_q          <= '0;
       ctx_q          <= '0;
+      pkt_ctx_q      <= '0;
       good_q         <= 1'b0;
       truncate_q     <= 1'b0;
       timer_q        <= '0;
@@ -526,6 +530,7 @@ module lnt_ingress
       pend_q     <= pend_d;
       wait_q     <= wait_d;
       if (start_pkt) begin
+        pkt_ctx_q <= beat_user_q.ctx;
         pkt_idx_q <= match_idx;
         pkt_half_q <= half_pick;
         streams_log2_q <= entry_cfg_i[match_idx].streams_log2;
@@ -751,6 +756,8 @@ module lnt_ingress
     end
   end
 
+  assign entry_held_o = held;
+
   // --------------------------------------------------------------------------
   // Power
   // --------------------------------------------------------------------------
@@ -770,12 +777,13 @@ module lnt_ingress
   // released, and while an entry of the context decided without data is not
   // yet advanced. A context reset waits for this. The results that follow
   // may wait behind other contexts, which the pool covers by retiring the
-  // entry.
+  // entry. The packet's own context register is used, because a discarded
+  // first beat of another context overwrites ctx_q while a beam drain runs.
   always_comb begin
     logic pkt_live;
     pkt_live = (((state_q == StOpen) || (state_q == StClose)) && good_q) || wait_q;
     for (int c = 0; c < NumContexts; c++) begin
-      ctx_open_o[c] = (pkt_live && ctx_q == context_t'(c)) || ctx_pending[c];
+      ctx_open_o[c] = (pkt_live && pkt_ctx_q == context_t'(c)) || ctx_pending[c];
     end
   end
 
@@ -803,7 +811,10 @@ module lnt_ingress
   `LNT_ASSERT(BeamOpenClocked_A, beam_open |-> domain_en_i)
   `LNT_ASSERT(BeamModeLegal_A,
               start_pkt && head_beam |-> 32'(entry_cfg_i[match_idx].ports_log2) <= MaxPortsLog2)
+  `LNT_ASSERT(DrainKeepsContextOpen_A, wait_q |-> ctx_open_o[CtxSelW'(entry_cfg_i[pkt_idx_q].ctx)])
+  `LNT_ASSERT(PacketContext_A, start_pkt |=> pkt_ctx_q == entry_cfg_i[pkt_idx_q].ctx)
   `LNT_COVER(BeamDropDrained_C, wait_q && beam_drained)
+  `LNT_COVER(DrainBesideDiscard_C, wait_q && (state_q == StDiscard) && (ctx_q != pkt_ctx_q))
   `LNT_COVER(BeamStageHeld_C, s1_block)
   `LNT_COVER(Truncated_C, pkt_close && truncate_q)
   `LNT_COVER(
@@ -823,5 +834,18 @@ module lnt_ingress
       LongOneStream_C,
       start_pkt && (entry_cfg_i[match_idx].lra == LRA_839) && (entry_cfg_i[match_idx].streams_log2 == '0))
   `LNT_COVER(FirstBeatHeld_C, s_axis_tvalid_i && !s_axis_tready_o && port_first_q && !half_avail)
+
+`ifndef SYNTHESIS
+  // Held waiting entries of the context named by the beat at the slice output
+  logic [QueueDepth-1:0] beat_ctx_held;
+
+  always_comb begin
+    for (int e = 0; e < QueueDepth; e++) begin
+      beat_ctx_held[e] = held[e] && entry_waiting_i[e] && (entry_cfg_i[e].ctx == beat_user_q.ctx);
+    end
+  end
+
+  `LNT_COVER(DiscardBesideHeld_C, resolve && !match && (beat_ctx_held != '0))
+`endif
 
 endmodule
