@@ -676,11 +676,13 @@ module lnt_desc_q
   // and the entry write cycle lock the set on their own.
   // A commit releases the set in its own cycle, in which RING_PROD already
   // shows the new index. A result that leaves the ingress while its entry
-  // waits is of an occasion ended by a context reset, because the ingress
-  // decides no occasion of an entry while an older result of the entry is
-  // inside. It must not release the lock of the new occasion.
+  // waits, or whose entry is written in the same cycle, is of an occasion
+  // ended by a context reset, because the ingress decides no occasion of an
+  // entry while an older result of the entry is inside. It must not release
+  // the lock of the new occasion.
   assign drop_result = ingress_valid_i && ingress_ready_i && (ingress_status_i != ST_OK)
-                       && !waiting_q[IdxW'(ingress_entry_i)];
+                       && !waiting_q[IdxW'(ingress_entry_i)]
+                       && !(accept_q && (alloc == IdxW'(ingress_entry_i)));
   assign dropping = drop_result ? entry_bit(IdxW'(ingress_entry_i)) : '0;
 
   always_comb begin
