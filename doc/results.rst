@@ -564,8 +564,13 @@ correlator start while its job waits for the job register, and resets its
 context before the job is taken. The flush left a pending bit in the
 detector, which aborted the next occasion of the entry (ABORTED where the
 model gives OK). A flush now leaves the mask of ``lnt_seq`` only once the job
-of its entry has been taken. ``top_ctx_pending_reuse_*`` places its case at
-one offset per build, found by a first run that measures the cycles.
+of its entry has been taken. ``top_ctx_pending_sweep_*`` places that abort
+on every cycle from 3 before to 4 after the correlator start and from 10
+before to 3 after the job take, with the reset 2 cycles, 24 cycles or a report
+after it, and at coarser points beside them (97 runs per build). The abort
+left the pending bit only when it came 3 cycles before the job take (11 runs
+per build), and for those the reset is placed at every distance from 2 to 10
+cycles.
 
 ``top_ctx_stale_held_*`` and ``top_ctx_stale_skip_*`` run each case once
 without delay, then with the new abort, push or first beat at 11 cycles from
@@ -578,11 +583,40 @@ the input register while the held result is in the ingress and then
 completes the two older entries as MISSING_DATA. TREADY falls behind the
 second beat in 7 of its 18 runs in both builds, for first beats taken from
 22,573 (large) or 5,867 (small) cycles down to 3 cycles before the rise.
-A beam-mode push set up 3 cycles before the rise fails ``ReleaseSeen_A`` of
-``lnt_desc_q`` in both builds. Run again with ``+dut_assert_off``, that
-placement gives the reports of the model and reads WSTATUS.LOCK1 set every
-two cycles for 40 cycles after the push, so no effect of the fault was seen
-at the ports, and the two ``top_ctx_stale_held_*`` are known failures.
+
+Three more faults of the freed entries were found, one by a probe after
+reading the RTL and two by tests written from the specification. Each test
+below failed on the RTL of commit 84f9362 and passes on the current logic.
+
+* ``top_ctx_plan_reuse_*`` (``dv/stim/reuse_cases.py``). An occasion X of
+  context 1 waits in detection behind a long occasion of context 0, is
+  aborted, and context 1 is reset, so its entry is freed while X's silenced
+  job is still queued in the detector. A restricted-set occasion pushed into
+  that entry sent its plan items while its own job waited, and the plan store
+  of ``lnt_det`` dropped every one as the rest of X's plan. The occasion was
+  never reported and the detector stopped (watchdog). A silent job whose
+  context is no longer resetting now marks its slot stale, a kept entry of a
+  stale slot drops nothing, and the rest of a plan that a reset silences is
+  dropped when the kill comes. The test runs six variants per build.
+* ``top_ctx_beam_drain_*`` (``dv/stim/beam_drain_cases.py``). While a dropped
+  beam-mode packet of context A drained, a discarded first beat of context B
+  took over the context register of the ingress, so ``RESETTING`` of A fell
+  while GATED still showed the beam datapath running, and ``STATUS.IDLE`` of
+  B read 0. A push of A right after that fall failed ``ReleaseSeen_A``. The
+  ingress now keeps the context of the live packet in a register of its own.
+* ``top_ctx_reuse_other_*`` and ``top_ctx_stale_held_*``. After a reset that
+  left a result in the ingress, a push of another context took the freed
+  entry although other entries were free, and a first beat of a context was
+  held whenever any of its waiting entries was held, so its packet stalled
+  for 4,812 (small) and 21,559 (large) cycles behind the lead report. A push
+  now takes such an entry only when no other is free, and a first beat waits
+  only when its decision takes one (interface 5.9). With the pool full, a
+  beam-mode push written in the cycle in which the entry's old drop result
+  left the ingress failed ``ReleaseSeen_A``, although the lock held. That
+  result no longer counts as a release of an entry being written.
+
+``top_ctx_reuse_flush_*`` aborts a new occasion in a reused entry with three
+other flushes queued ahead of its own, and passes on both logics.
 
 The sequencer testbench reuses entries beside stale items in three directed
 cases. In the first, two held reports fill the detector, the job register
