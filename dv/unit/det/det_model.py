@@ -38,6 +38,11 @@ CS_TYPE_B = 2
 PLAN_ROOT = 0
 PLAN_ZONE = 1
 PLAN_END = 2
+# Reset raised at a plan item: kill of the job of the item, kill of another
+# job, or entry of the job of the item while the context resets
+RESET_OWN = 0
+RESET_OTHER = 1
+RESET_ENTER = 2
 # Reset delays of the sweep in cycles after the first beat of the killed job,
 # around the second bank open and first scan start, and around the end of the
 # first scan, where the third root opens its bank as the second scan starts
@@ -210,6 +215,8 @@ class Builder:
             "sweep": None,
             "sweep_abort": False,
             "hold_report": 0,
+            "plan_lead": 0,
+            "plan_reset": None,
         }
         job.update(kw)
         self.jobs.append(job)
@@ -414,14 +421,19 @@ class Builder:
         for job_index, job in enumerate(self.jobs):
             if job["threshold"] is None:
                 job["threshold"] = 0
-            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            lines.append("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
                 job["tag"], job["seq"], job["lra"], job["ncs"], job["shifts"],
                 job["preambles"], job["threshold"], job["window"], job["status"],
                 job["flags"], job["sat_count"], job["rdd_exp"], job["wmax"], job["hold"],
                 job["cov_src"], job["cs_set"], job["late"], job["after_reports"],
-                job["reset_hold"]))
+                job["reset_hold"], job["plan_lead"]))
             if job["cs_set"] and job["status"] == ST_OK:
                 lines += self.plan_lines(job)
+            if job["plan_reset"] is not None:
+                # Reset of a context raised while a plan item of this job
+                # waits at the head of the plan channel
+                lines.append("K %d %d %d %d %d" % ((job["plan_reset"][0], job_index) +
+                                                  job["plan_reset"][1:]))
             if job["sweep"] is not None:
                 # Reset of the context a delay after the first beat of the job,
                 # one cycle after the flush of a tag when the sweep names one
@@ -772,6 +784,45 @@ def rs_full_queue_jobs(b):
     b.full_waits = (2, 2)
 
 
+# Occasion of reset_plan_rest whose first plan item meets the kill of another job
+LIVE_TAG = 0x0C
+
+
+def reset_plan_rest_jobs(b):
+    """Context resets raised while a plan item waits at the head of the plan
+    channel. The plans of the restricted jobs start while the last transform
+    of the unrestricted job ahead of them is still arriving, as the correlator
+    starts an occasion once the transforms of the previous one have left it."""
+    lead = NFFT[0] // 4
+    roots = (3, 6, 4)
+
+    # Kill of a queued job whose first item waits. The rest of its plan must
+    # be dropped, as no later job takes an item to free the channel.
+    peak_job(b, 0x04)
+    b.restricted_job(roots, 46, CS_TYPE_A, preambles=16, window=2, tag=0x11, silent=True,
+                     plan_lead=lead, plan_reset=(1, 0, 100, RESET_OWN))
+    peak_job(b, 0x06)
+
+    # Kill of a failed job of context 1 while the first item of the restricted
+    # job of context 0 behind it waits. That item and the rest of its plan
+    # must be kept for their own job.
+    peak_job(b, 0x08, after_reports=2)
+    b.job(tag=0x1A, status=ST_TIMEOUT, silent=True)
+    rs_random_job(b, CS_TYPE_A, roots=roots, ncs=46, preambles=16, tag=LIVE_TAG,
+                  plan_lead=lead, plan_reset=(1, 0, 100, RESET_OTHER))
+    peak_job(b, 0x0E)
+
+    # A job of context 1 waits outside the queue, held full by a report, while
+    # its plan arrives. The reset rises with the first item waiting, and the
+    # job enters silent with its plan still on the channel.
+    peak_job(b, 0x07, after_reports=5, hold_report=1500)
+    for tag, status in ((0x09, ST_TIMEOUT), (0x0B, ST_ROW_DUP), (0x0D, ST_TIMEOUT)):
+        b.job(tag=tag, status=status)
+    b.restricted_job(roots, 46, CS_TYPE_A, preambles=16, window=2, tag=0x13, silent=True,
+                     reset_hold=3, plan_reset=(1, 0, 2500, RESET_ENTER))
+    peak_job(b, 0x05)
+
+
 def rs_scenario(b, name):
     if name == "rs_type_a":
         for _ in range(4):
@@ -1039,6 +1090,8 @@ def scenario(name, seed, lanes):
         late["reset_end"] = 50
         peak_job(b, 0x07)
         peak_job(b, 0x15, after_reports=2)
+    elif name == "reset_plan_rest":
+        reset_plan_rest_jobs(b)
     elif name == "reset_held":
         # Context 1 resets while the header of its failed job is offered at
         # the head and held back, as with the writer clock still stopped.
@@ -1153,6 +1206,9 @@ def main():
         raise SystemExit("noise_figure: stimulus misses its header cases")
     if args.scenario == "flush_wait_reuse" and any((word >> 32) & 0xFF == 0 for word in headers):
         raise SystemExit("flush_wait_reuse: an occasion that is not aborted has no detection")
+    if args.scenario == "reset_plan_rest" and not any(
+            (word >> 8) & 0xFF == LIVE_TAG and (word >> 32) & 0xFF for word in headers):
+        raise SystemExit("reset_plan_rest: the occasion behind the killed job has no detection")
 
 
 if __name__ == "__main__":

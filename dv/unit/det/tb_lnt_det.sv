@@ -16,6 +16,11 @@ module tb_lnt_det #(
   // Full state of a detector profile bank, which Verilator cannot reach by
   // a hierarchical name of the enumeration in every build
   localparam logic [1:0] BankFull = 2'd2;
+  // Reset raised at a plan item: kill of the job of the item, kill of another
+  // job, or entry of the job of the item during the reset
+  localparam int ResetOwn = 0;
+  localparam int ResetOther = 1;
+  localparam int ResetEnter = 2;
 
   typedef struct {
     det_job_t job;
@@ -23,6 +28,7 @@ module tb_lnt_det #(
     bit       late;
     int       after_reports;
     int       reset_hold;
+    int       plan_lead;
   } job_item_t;
 
   typedef struct {
@@ -43,6 +49,13 @@ module tb_lnt_det #(
     int unsigned records;
     int unsigned cycles;
   } hold_item_t;
+
+  typedef struct {
+    context_t ctx;
+    int       plan;
+    int       length;
+    int       kind;
+  } plan_reset_t;
 
   typedef struct {
     bit                  flush;
@@ -109,6 +122,7 @@ module tb_lnt_det #(
   beat_item_t beats[$];
   plan_entry_t plans[$];
   sweep_item_t sweeps[$];
+  plan_reset_t plan_resets[$];
   logic [128:0] expected[$];
   string test_name;
   string stim_path;
@@ -154,6 +168,10 @@ module tb_lnt_det #(
   int unsigned full_abort_need = 0;
   int unsigned full_acc_waits = 0;
   int unsigned full_abort_waits = 0;
+  int plan_reset_now = -1;
+  int unsigned own_kill_hits = 0;
+  int unsigned other_kill_hits = 0;
+  int unsigned silent_entry_hits = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -206,7 +224,7 @@ module tb_lnt_det #(
   task automatic load_files();
     int fd;
     string kind;
-    int values[19];
+    int values[20];
     int code;
 
     fd = $fopen(stim_path, "r");
@@ -216,7 +234,7 @@ module tb_lnt_det #(
       if (code != 1 || kind == "E") break;
       if (kind == "J") begin
         job_item_t item;
-        for (int i = 0; i < 19; i++) code = $fscanf(fd, "%d", values[i]);
+        for (int i = 0; i < 20; i++) code = $fscanf(fd, "%d", values[i]);
         item.job = '0;
         item.job.cfg.tag = TagW'(values[0]);
         item.job.cfg.seq = SeqW'(values[1]);
@@ -241,6 +259,7 @@ module tb_lnt_det #(
         item.late = values[16][0];
         item.after_reports = values[17];
         item.reset_hold = values[18];
+        item.plan_lead = values[19];
         jobs.push_back(item);
       end else if (kind == "P") begin
         plan_entry_t entry;
@@ -282,6 +301,27 @@ module tb_lnt_det #(
         item.job = values[4];
         item.at_header = values[5][0];
         beats.push_back(item);
+      end else if (kind == "K") begin
+        plan_reset_t item;
+        int found;
+        code = $fscanf(fd, "%d %d %d %d %d", values[0], values[1], values[2], values[3],
+                       values[4]);
+        item.ctx = context_t'(values[0]);
+        item.plan = -1;
+        found = 0;
+        foreach (plans[k]) begin
+          if (plans[k].job == values[1]) begin
+            if (found == values[2]) item.plan = k;
+            found++;
+          end
+        end
+        if (item.plan < 0)
+          $fatal(
+              1, "reset at plan item %0d of job %0d, which has no such item", values[2], values[1]
+          );
+        item.length = values[3];
+        item.kind   = values[4];
+        plan_resets.push_back(item);
       end else if (kind == "S") begin
         sweep_item_t item;
         code = $fscanf(fd, "%d %d %d %d %d", values[0], values[1], values[2], values[3],
@@ -388,7 +428,7 @@ module tb_lnt_det #(
 
   task automatic drive_plans();
     foreach (plans[i]) begin
-      while (beat_pending(
+      while (plan_held(
           plans[i].job
       ) || not_offered(
           plans[i].job
@@ -429,6 +469,15 @@ module tb_lnt_det #(
   function automatic bit beat_pending(int job);
     if (beats_passed >= beats.size()) return 1'b0;
     return beats[beats_passed].job < job;
+  endfunction
+
+  // The plan of a job with a lead starts while that many beats of the jobs
+  // before it are still in the inverse FFT
+  function automatic bit plan_held(int job);
+    int unsigned ahead;
+    ahead = beats_passed + jobs[job].plan_lead;
+    if (ahead >= beats.size()) return 1'b0;
+    return beats[ahead].job < job;
   endfunction
 
   task automatic drive_beats();
@@ -551,9 +600,45 @@ module tb_lnt_det #(
     end
   endtask
 
+  // Context resets raised while a given plan item waits at the head of the
+  // plan channel, so that the kill or the entry of a silent job meets it
+  task automatic drive_plan_resets();
+    foreach (plan_resets[i]) begin
+      do @(negedge clk); while (!(plan_valid && plans_passed == plan_resets[i].plan));
+      ctx_resetting[plan_resets[i].ctx] = 1'b1;
+      resets_issued++;
+      plan_reset_now = i;
+      repeat (plan_resets[i].length) @(negedge clk);
+      ctx_resetting[plan_resets[i].ctx] = 1'b0;
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
+
+  // Kills of queued jobs in the cycle in which a reset rises at a plan item,
+  // while the accumulating job lives on, and silent jobs that enter with an
+  // item of their own entry at the channel head
+  always @(posedge clk) begin
+    if (rst_n && plan_valid) begin
+      if (plan_reset_now >= 0 && plan_item == plans[plan_resets[plan_reset_now].plan].item &&
+          u_dut.reset_kill != '0 && !(u_dut.acc_valid && u_dut.kill[u_dut.acc_q])) begin
+        int owner;
+        bit own_ctx;
+        owner   = plans[plan_resets[plan_reset_now].plan].job;
+        own_ctx = (jobs[owner].job.cfg.ctx == plan_resets[plan_reset_now].ctx);
+        if (plan_resets[plan_reset_now].kind == ResetOwn && own_ctx && jobs_pushed > owner)
+          own_kill_hits++;
+        if (plan_resets[plan_reset_now].kind == ResetOther && !own_ctx) other_kill_hits++;
+      end
+      if (job_valid && job_ready && ctx_resetting[job.cfg.ctx] &&
+          plan_item.entry == job.cfg.entry) begin
+        silent_entry_hits++;
+      end
+    end
+    plan_reset_now = -1;
+  end
 
   // Kill cycles that meet a bank open, a scan start or a root item of the
   // killed job. A scan is due when the head could start one, whether or not
@@ -737,6 +822,7 @@ module tb_lnt_det #(
       drive_beats();
       drive_plans();
       drive_sweeps();
+      drive_plan_resets();
       begin
         wait (beats_done && expected.size() == 0);
       end
@@ -794,6 +880,17 @@ module tb_lnt_det #(
                test_name, full_acc_waits, full_abort_waits);
       if (full_acc_waits < full_acc_need || full_abort_waits < full_abort_need)
         $fatal(1, "plan waits at a full queue missed a kept entry");
+    end
+    if (plan_resets.size() != 0) begin
+      int unsigned need[3];
+      need = '{0, 0, 0};
+      foreach (plan_resets[i]) need[plan_resets[i].kind]++;
+      $display(
+          "%s: resets at a plan item killed %0d jobs owning it and %0d other jobs, %0d silent jobs entered with it",
+          test_name, own_kill_hits, other_kill_hits, silent_entry_hits);
+      if (own_kill_hits != need[ResetOwn] || other_kill_hits != need[ResetOther] ||
+          silent_entry_hits < need[ResetEnter])
+        $fatal(1, "a reset at a plan item missed its event");
     end
     $display("%s: %0d flushes raced a header, %0d met a held header", test_name, race_flushes,
              header_flushes);
