@@ -364,14 +364,25 @@ def scenario_other(sc, mode, stale, roots):
     if full:
         new = sc.push("new", cc.small(sc, tags.next()), fc.strong_signal(), expect_reason=0)
         sends = [older[0], new]
+        # A packet of context 3 with a tag it does not have, judged while its
+        # descriptor in H's entry waits, is discarded at once (interface 2.3)
+        _, stray = cc.packet_of(sc, cc.small(sc, tags.next()))
+        sc.send(stray, gap_max=0)
     else:
         sends = [sc.push("other", cc.small(sc, tags.next()), fc.strong_signal(),
                          expect_reason=0) for _ in range(OTHER_PUSHES)]
     for occ in sends:
         cs.send(sc, occ)
-    sc.host.append(f"ACCEPT {FIRST_OTHER} {FIRST_OTHER + len(sends) - 1} {1 << 30}")
+    first = first_other(mode)
+    sc.host.append(f"ACCEPT {first} {first + len(sends) - 1} {1 << 30}")
     cs.wait_all(sc, 0, 2, 3)
+    sc.read(st.REG_DISCARDS, sc.block.contexts[3].discards, ctx=3)
     return 0
+
+
+def first_other(mode):
+    """Index of context 3's first timed packet, behind the stray one of mode full."""
+    return FIRST_OTHER + (1 if mode == "full" else 0)
 
 
 def other_events(output, ctx_pushes):
@@ -412,7 +423,7 @@ def test_reuse_other(runner):
             if not (low < lead and pushes and max(pushes) < lead):
                 raise Failure(f"mode {mode}: the reset or context 3's pushes come after the "
                               "lead report, so no result is held")
-            first = packets.get(FIRST_OTHER)
+            first = packets.get(first_other(mode))
             if first is None:
                 raise Failure(f"mode {mode}: no ACCEPT line of context 3's first packet")
             if mode != "held" and not first["offer"] < lead:
@@ -426,13 +437,13 @@ def test_reuse_other(runner):
                               f"result: {first}")
             # the descriptor in H's entry waits until H's result has left
             if mode == "full" and stale:
-                new = packets.get(FIRST_OTHER + 1)
+                new = packets.get(first_other(mode) + 1)
                 if new is None or not new["last"] > lead:
                     bad.append(f"mode full: the packet in H's entry is taken before H's result "
                                f"can leave: {new}")
         # Only the first packet is compared. The closing of a later one can
         # wait behind H's result in the path, which the abort put there.
-        stale, clean = timing[True][FIRST_OTHER], timing[False][FIRST_OTHER]
+        stale, clean = timing[True][first_other(mode)], timing[False][first_other(mode)]
         if stale != clean:
             what = ("older packet of context 3, a later one in H's entry" if mode == "full"
                     else "first packet of context 3")
