@@ -326,7 +326,7 @@ with the beam front end. The cases are given in the following table.
      - Contexts 0 and 1 both queue tag 5, one in correlation in half 0 and one waiting for its covariance in half 1. An abort or reset of context 0 flushes tag 5 in every unit, so the occasion of context 1 is lost without a report and its later reports wait for ever, or half 1 is released unread and the next packet overwrites it
      - critical
      - Inside the block an occasion is identified by its queue entry: unit flushes, owner records of the halves, report store and weight locks carry the entry, and abort and context reset flush by it. Tags are only the host's names
-     - top_ctx_equal_tags_* (equal tags in both halves, abort and context reset of one context in every phase, the other's reports equal to the model's), top_ctx_stale_held_* (an entry freed by a context reset and pushed again while a result of its old occasion is still in the ingress, aborted or in beam mode), top_ctx_pending_reuse_* (a slot killed after its correlator start and then emptied by a context reset leaves nothing that aborts the next occasion of its entry), ownership assertions of lnt_occ_buf on the entry, make formal
+     - top_ctx_equal_tags_* (equal tags in both halves, abort and context reset of one context in every phase, the other's reports equal to the model's), top_ctx_stale_held_* (an entry freed by a context reset and pushed again while a result of its old occasion is still in the ingress, aborted or in beam mode), top_ctx_stale_skip_* (the same entry skipped as MISSING_DATA), top_ctx_pending_reuse_* and top_ctx_pending_sweep_* (a slot killed after its correlator start and then emptied by a context reset leaves nothing that aborts the next occasion of its entry), top_ctx_plan_reuse_* and det_reset_plan_rest (plan items of a reused entry while the ended occasion's job is still in the detector), top_ctx_reuse_other_* (another context's push and packets beside an entry held by a reset context's result), top_ctx_reuse_flush_* (abort of a reused entry's occasion behind three flushes), top_ctx_beam_drain_* (context reset while a dropped beam packet drains beside another context's discarded beat), ownership assertions of lnt_occ_buf on the entry, make formal
    * - 38
      - The ring of context 1 is full, halted after DECERR or disabled after a reset, and its reports are 65 records long. Two of its pairs fill a report buffer of four reports, the detector stalls, and the processing and stream of context 0 stop until the software of context 1 acts
      - major

@@ -189,9 +189,10 @@ column runs in ``make test`` and therefore in ``make coverage``.
        within one sample for 3,290 of 3,291 decisions that both detect (the
        other is a beam-mode occasion of 64 ports, a miss), every shard equal to
        the bit-accurate model word for word
-     - ``make detection`` (555 s on 2 jobs beside a layout and proofs, RTL of
-       commit 9456de5, the current logic, with the same figures as the runs on
-       the RTL of commits 256dc26, c9d21e0, bd1a18d, fef560d and f92df7c)
+     - ``make detection`` (1,656 s on 4 jobs beside a layout and tests, RTL
+       of commit 2cc4487, the current logic, with the same figures as the runs
+       on the RTL of commits 9456de5, 256dc26, c9d21e0, bd1a18d, fef560d and
+       f92df7c)
    * - Flip-flops behind a disabled clock enable while idle, small / large
        build
      - 95%
@@ -1237,6 +1238,30 @@ of whole builds and of single units are given in the following table.
      - Measured
      - Make target
    * - Synthesis of the large build unit by unit, ASAP7, before placement,
+       RTL of commit 2cc4487 (the current logic), linked under
+       ``lnt_prach_top``. ``lnt_det``, ``lnt_desc_q`` and ``lnt_ingress`` were
+       synthesized on that RTL, ``lnt_seq`` and the other units on commit
+       84f9362, whose RTL of them differs only in whitespace
+     - no negative setup slack
+     - 2,433,258 cells, 425,025.7 um2, 172 macros, 227,166 flip-flops. Worst
+       setup +312.7 ps at WC (``paddr_i`` to the read data registers of
+       ``lnt_regs``) and +643.0 ps at BC, hold +47.7 ps at WC and -2.0 ps at BC
+       on 288 macro data pins (left to the layout repair). Slowest path
+       between units +464.3 ps at WC (``lnt_regs`` to the weight memory of
+       ``lnt_beam``), then +514.9 ps from ``lnt_det`` to ``lnt_seq``
+     - ``make synth-unit-large-lnt_prach_top`` after ``make
+       synth-net-large-<unit>`` of every unit (2 to 4 at a time beside
+       layouts; link 88 s and 5.7 GB, timing 346 s and 10.3 GB)
+   * - Synthesis of the small build, ASAP7, before placement, RTL of commit
+       2cc4487 (the current logic), the netlist of ``make gls`` and ``make
+       budget``
+     - no negative setup slack
+     - 896,902 cells, 152,578.4 um2, 80 macros, 79,383 flip-flops. Worst setup
+       +231.8 ps at WC (``penable_i`` to the read data register of
+       ``lnt_regs``) and +606.1 ps at BC, hold +47.7 ps at WC and -2.0 ps at
+       BC on 72 macro data pins (left to the layout repair)
+     - ``make synth-small`` (2,277 s beside layouts and tests, 2.4 GB)
+   * - Synthesis of the large build unit by unit, ASAP7, before placement,
        RTL of commit 9bf1a00 (before the repairs after commit e2e41ee), every unit
        synthesized again and linked under ``lnt_prach_top``
      - no negative setup slack
@@ -1260,8 +1285,8 @@ of whole builds and of single units are given in the following table.
        at least +7.8 ps at BC
      - ``make synth-unit-large-<unit>``
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
-       9456de5 (the current logic), the netlist of ``make gls`` and ``make
-       budget``
+       9456de5 (before the held-entry allocation, the drain context and the
+       plan store repair)
      - no negative setup slack
      - 895,679 cells, 152,533.0 um2, 80 macros, 79,361 flip-flops. Worst setup
        +231.8 ps at WC (``penable_i`` to the read data register of
@@ -1271,15 +1296,14 @@ of whole builds and of single units are given in the following table.
        the same slacks
      - ``make synth-small`` (2,678 s with 2 cores beside CI, layouts and
        proofs, 2.4 GB)
-   * - Units of the large build on the current logic, each linked with its
-       blocks and timed from register to register
+   * - Units of the large build on the RTL of commit 9456de5, each linked
+       with its blocks and timed from register to register
      - no negative setup slack
      - every unit passes. Setup at WC / BC: ``lnt_desc_q`` +1,311.3 /
        +1,862.2 ps (36,859 cells), ``lnt_seq`` +1,224.4 / +1,809.7 ps
        (17,965 cells), ``lnt_ingress`` +1,428.0 / +1,912.1 ps (18,109
        cells), hold at least +20.2 ps at BC. The other units were run on
-       commit 256dc26, whose RTL of them is the current one. The linked
-       large build was not timed on this logic
+       commit 256dc26, whose RTL of them is the same
      - ``make synth-unit-large-<unit>``
    * - Synthesis of the small build, ASAP7, before placement, RTL of commit
        6d376e3 (before the repairs after commit e2e41ee), the netlist of ``make gls``

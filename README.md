@@ -122,14 +122,14 @@ and `doc/results.rst` gives every figure in full.
 | EVM of the factor L handed to the whitener | below -45 dB | -75.0 dB worst, -74.7 dB with the free-bin covariances | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
-| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 9456de5, the current logic (555 s on 2 jobs beside a layout), the same figures as on commits 256dc26, c9d21e0, bd1a18d and fef560d | `make detection` |
+| Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 2cc4487, the current logic (1,656 s on 4 jobs beside a layout), the same figures as on commits 9456de5, 256dc26, c9d21e0, bd1a18d and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.65% / 98.88% (95.15% / 97.59% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 9456de5 (the current logic), the same as on commit 3d4aad4 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 346 tests (no known failures), 175 of 175 cover points (2 excluded with reasons) | commit d5614d9 (CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 97 rows: 94 run and killed, 1 proved equivalent by eqy, 2 waived | commit d5614d9 (CI run) | `make mutants` |
 | Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI on the current logic the depth-2 pair with resets passes (1,375 s, 2,263 s), the queue-depth-3 pair without resets passes (1,326 s, 2,066 s), and of the depth-3 pair with resets the order proof passes (5,791 s) and the abort proof was undecided when stopped | commit d5614d9 (CI run), 9456de5 (the current logic) outside CI | `make formal`, `make formal-deep`, `make formal-resets` |
 | CI time | well inside 120 min | 53 min 12 s on eight cores beside layouts, proofs and synthesis on commit d5614d9 (coverage 1,024 s, mutants 976 s, formal 1,142 s, 14,651 CPU seconds, 1.6 GB in `build/`); earlier 102 min on two cores for 11,849 CPU seconds (commit d549e56), so about two hours on two cores now, not measured | commits d5614d9 and d549e56 | `.ci/run` |
-| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 9456de5 (the current logic) | `make synth-small` |
-| Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout; on the current logic every unit passes alone, and `lnt_desc_q`, `lnt_seq` and `lnt_ingress` at +1,311.3, +1,224.4 and +1,428.0 ps at WC, not linked | RTL of commit 9bf1a00 for the link, commits 256dc26 and 9456de5 (the current logic) for the units | `make synth-large`, `make synth-unit-large-<unit>` |
+| Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 2cc4487 (the current logic) | `make synth-small` |
+| Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 2cc4487 (the current logic) | `make synth-large` (`make synth-unit-large-lnt_prach_top` after every unit) |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 9456de5 (the current logic) | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. With their port budgets `lnt_ingress` passes at +487.4 / +685.9 ps setup and +82.9 / +37.1 ps hold and `lnt_rpt` at +296.0 / +517.6 and +65.6 / +25.2. `lnt_desc_q` (+63.2 / +279.5 and +80.5 / +9.0) and `lnt_seq` (+158.7 / +583.8 and +78.7 / +31.5) passed on earlier RTL | commit f88f560 (the current logic and its port budget) for `lnt_ingress`, bd1a18d for the other three, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
@@ -162,10 +162,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Only `top_ctx_edge_*` access a context exactly in the first cycle after its reset ends, because the other reset tests poll STATUS with two-cycle APB transfers and land in the first or the second cycle (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - `lnt_desc_q` and `lnt_seq` were not laid out on the current logic, whose ports between the two changed when the entries of a reset context came to be freed at once, so their layout figures are those of commit bd1a18d, and the linked large build was not timed on it. Their port budgets and that of `lnt_ingress` come from the current logic, and the other units keep the budgets of commit bd1a18d, which that timing makes at most 112 ps tighter on a port (11.2).
-- While a dropped beam-mode packet drains, a discarded beat of another context replaces the context that the ingress holds for the packet, so by reasoning a reset of the dropping context can end before its beam writes have landed, and no test places it (3.3).
-- `top_ctx_pending_reuse_*` places its case at one offset per build (3.3).
 - The ports show when a held result of a reset context leaves the ingress only through a first beat that waits for it, so `top_ctx_stale_held_*` count a new abort or push as meeting the held result when it is set up at least three cycles before the AWVALID rise of the lead report, the margin that `top_ctx_stale_skip_*` measures (3.3).
-- A beam-mode push into the entry of a held result, set up three cycles before the AWVALID rise of the lead report, fails `ReleaseSeen_A` of `lnt_desc_q` in both builds, although with the design's assertions off its reports and WSTATUS are those expected, so `top_ctx_stale_held_*` are known failures (3.3).
 - `seq_rpt_reset_abort_d3` is undecided on the current logic, because it was stopped at step 22 of 24 after 2 h 10 min beside other jobs; it passed on commit 2fbcb26 before the entries of a reset context were freed at once (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
