@@ -10,6 +10,7 @@ import fnmatch
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -27,16 +28,23 @@ SECONDS_FILE = ROOT / "dv" / "tests" / "cases" / "test_seconds.txt"
 BUILD_ROOT = Path(os.environ.get("LNT_TEST_ROOT", ROOT / "build" / "test"))
 COVERAGE_ROOT = ROOT / "build" / "coverage"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+CCACHE_DIR = ROOT / "build" / "ccache"
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique", "-j", os.environ.get("LNT_BUILD_JOBS", "0"), "-Irtl",
 ]
+# The model is compiled at -Os unless the test asks for a quick build. -Og
+# halves the compile of a large model and slows its simulation by a third.
+QUICK_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-Og"]
+# Each generated file compiled on its own, so that ccache reuses every file
+# that a one-line change leaves alone
+UNGROUPED_FLAGS = ["--output-groups", "0"]
 BUILD_PLUSARGS = ("+incdir+", "+define+", "+libext+")
 BUILD_TIMEOUT = 1800
 RUN_TIMEOUT = 600
 KINDS = ("sv", "cmd")
-OPTION = re.compile(r"(?<!\S)(known_fail|timeout=\d+|seed=\d+)(?!\S)")
+OPTION = re.compile(r"(?<!\S)(known_fail|quick_build|timeout=\d+|seed=\d+)(?!\S)")
 NAME = re.compile(r"[A-Za-z0-9_.-]+")
 
 
@@ -46,11 +54,14 @@ class Test:
         if not NAME.fullmatch(self.name) or self.kind not in KINDS or not rest.strip():
             raise ValueError(f"{TEST_LIST.name}:{number}: expected 'name kind arguments'")
         self.known_fail = False
+        self.quick_build = False
         self.timeout = RUN_TIMEOUT
         self.seed = zlib.crc32(self.name.encode()) % 999_999_937 + 1
         for option in OPTION.findall(rest):
             if option == "known_fail":
                 self.known_fail = True
+            elif option == "quick_build":
+                self.quick_build = True
             elif option.startswith("timeout="):
                 self.timeout = int(option.split("=", 1)[1])
             else:
@@ -64,8 +75,11 @@ class Test:
         self.note = ""
         self.log = self.directory / "run.log"
 
+    def build_flags(self):
+        return VERILATOR_FLAGS + (QUICK_FLAGS if self.quick_build else [])
+
     def build_key(self):
-        return tuple(a for a in self.args if not is_run_plusarg(a))
+        return (self.quick_build,) + tuple(a for a in self.args if not is_run_plusarg(a))
 
 
 def is_run_plusarg(token):
@@ -142,6 +156,21 @@ def prebuild_runtime():
         VERILATOR_FLAGS.extend(["-LDFLAGS", str(path)])
 
 
+def use_ccache():
+    """Compile every model through ccache when it is installed.
+
+    Builds of one model under different commands, such as the top-level sv
+    tests and the runners of dv/stim, then compile it once, and a mutant build
+    compiles again only the files that its change touched. dv/mutants/run.py
+    points CCACHE_DIR of its copies of the tree to one folder. An OBJCACHE
+    already set, even empty, is left alone.
+    """
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+
+
 class Builder:
     """Builds each distinct Verilator configuration once."""
 
@@ -168,7 +197,7 @@ class Builder:
         # The top module is the first file's unless the line names it
         sources = [a for a in test.args if not is_run_plusarg(a)]
         top = [] if "--top-module" in sources else ["--top-module", Path(sources[0]).stem]
-        command = (["verilator"] + VERILATOR_FLAGS + top
+        command = (["verilator"] + test.build_flags() + top
                    + ["-Mdir", str(entry["directory"]), "-o", "sim"] + sources)
         status, _ = execute(command, entry["log"], BUILD_TIMEOUT)
         # No later test of this run builds the entry again
@@ -264,7 +293,7 @@ def run_test(test, builder):
         env = dict(os.environ, TEST_NAME=test.name, TEST_SEED=str(test.seed),
                    TEST_DIR=str(os.path.relpath(test.directory, ROOT)),
                    VERILATOR_SHARED_DIR=str(BUILD_ROOT / "shared"),
-                   VERILATOR_BUILD_FLAGS=shlex.join(VERILATOR_FLAGS),
+                   VERILATOR_BUILD_FLAGS=shlex.join(test.build_flags()),
                    VERILATOR_RUN_FLAGS=shlex.join(run_flags))
         status, output = execute(test.command, log, test.timeout, env=env, shell=True)
     passed_line = re.search(rf"^PASS {re.escape(test.name)}\s*$", output, re.MULTILINE)
@@ -313,6 +342,10 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage under build/coverage")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="build every test as its quick_build option does")
+    parser.add_argument("--ungrouped", action="store_true",
+                        help="compile each generated C++ file of a model on its own")
     parser.add_argument("--keep-builds", action="store_true",
                         help="keep the sources and objects of every build")
     parser.add_argument("--save-seconds", action="store_true",
@@ -339,11 +372,17 @@ def main():
     if not tests:
         print(f"run_tests: no test matches '{options.filter}'")
         return 1
+    if options.quick_build:
+        for test in tests:
+            test.quick_build = True
 
     # Pruned builds are marked with the run's name, which the runners inherit
     if not options.keep_builds:
         os.environ["LNT_PRUNE_RUN"] = f"{os.getpid()}.{time.time_ns()}"
+    use_ccache()
     prebuild_runtime()
+    if options.ungrouped:
+        VERILATOR_FLAGS.extend(UNGROUPED_FLAGS)
     builder = Builder()
     queue = Queue(tests, builder)
     workers = [threading.Thread(target=queue.work, args=(lambda t: run_test(t, builder),))

@@ -92,8 +92,14 @@ def kill_tree(pid):
 
 
 def run_test(work, test, limit, log):
-    """Run one test in the copy, return killed, survived, no-build or timeout."""
-    command = [sys.executable, "dv/run_tests.py", "--jobs", "1", "--filter", test]
+    """Run one test in the copy, return killed, survived, no-build or timeout.
+
+    A killed mutant mostly fails within seconds, so the model is compiled at
+    -Og, and in files of their own so that ccache compiles again only those
+    that the change touched.
+    """
+    command = [sys.executable, "dv/run_tests.py", "--jobs", "1", "--quick-build", "--ungrouped",
+               "--filter", test]
     with open(log, "a") as handle:
         handle.write(f"$ {' '.join(command)}\n")
         handle.flush()
@@ -224,8 +230,10 @@ def main():
     BUILD.mkdir(parents=True, exist_ok=True)
     jobs = max(1, options.jobs)
 
-    # Every copy links against one Verilator run-time library
+    # Every copy links against one Verilator run-time library and shares the
+    # ccache folder of the tree
     os.environ["VERILATOR_RUNTIME_DIR"] = str(BUILD / "runtime")
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     if options.baseline:
         tests = sorted({t for r in rows for t in r["test"].split(",")})
         bases = [dict(dict.fromkeys(COLUMNS, ""), id=f"base-{t}", test=t) for t in tests]
