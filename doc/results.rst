@@ -84,6 +84,71 @@ commit 5bdb906 passed its mutants and formal targets, but six ingress tests
 hit their 600 s limit while building under about three times that load, and
 it took 12,794 processor seconds.
 
+Most processor time of ``make coverage`` and ``make mutants`` goes to
+compiling the Verilator models. A killed mutant fails within a few seconds
+of simulation, and in the instrumented regression most unit tests run for far
+less time than they build (0.4 s against 354 s for the ``lnt_ingress``
+testbench). The top-level builds are the exception, as the small build shared
+by 84 sv tests took 177 s to build and about 540 s for their runs. Every model
+is therefore compiled through ccache in ``build/ccache``, so that the
+top-level model built by the sv tests, by the runners of ``dv/stim`` and by
+``dv/tb/run_ctx_edge.py`` is compiled once, and a mutant build compiles again
+only the files that its change touched. Tests marked ``quick_build`` in
+``dv/tests.list`` compile at -Og in place of -Os, and every mutant row
+compiles at -Og with each generated file on its own (``--output-groups 0``).
+
+The processor seconds of fifteen mutant rows, run one at a time with two build
+jobs beside other jobs, are given in the following table. The rows ran in the
+order of the table, so the first row of each test found nothing of its own in
+the cache. Every row was killed by its test before and after the change, with
+the same failure message.
+
+====  =====================  ======================  ======  =====  ==================
+Row   Test                   Mutated file            Before  After  Compiles reused
+====  =====================  ======================  ======  =====  ==================
+m112  regs_large             lnt_regs.sv             67.0    41.4   0 of 14
+m118  regs_large             lnt_regs_page.sv        63.3    10.6   11 of 14
+m120  det_random_short       lnt_det.sv              17.1    17.9   0 of 10
+m057  det_random_short       lnt_det_noise.sv        17.9    7.4    7 of 10
+m078  flow_smoke_small       lnt_occ_buf.sv          56.8    49.9   0 of 25
+m059  flow_smoke_small       lnt_prach_top.sv        50.1    19.6   22 of 25
+m074  top_beam_errors_small  lnt_ingress_row.sv      76.0    66.1   0 of 32
+m081  top_beam_errors_small  lnt_ingress_row.sv      75.6    56.5   0 of 32
+m124  rpt                    lnt_rpt.sv              27.2    19.1   0 of 12
+m002  cov_large              lnt_cov.sv              14.8    14.4   0 of 13
+m016  ingress_large          lnt_ingress_store.sv    284.8   157.4  0 of 44
+m029  ingress_large          lnt_ingress_store.sv    344.9   81.6   42 of 44
+m069  regs_cs_set_large      lnt_desc_q.sv           34.2    27.2   0 of 16
+m007  white_large            lnt_comb.sv             36.8    31.4   0 of 18
+m073  beam_order_small       lnt_beam.sv             7.5     5.4    0 of 1
+All                                                  1,174   606
+====  =====================  ======================  ======  =====  ==================
+
+A first row of its test took 0.69 of its former time and a later row 0.32,
+although m081 reused no compile at all. In the instrumented regression, nine
+builds marked ``quick_build`` took 568 s in place of 808 s, and the top-level
+build of ``top_ctx_coll_first_beat_small`` took 16 s after ``top_smoke_small``
+had built the same model, with all seven compiles taken from the cache. -Og
+made five long runs of the small top-level build take 349 s in place of
+257 s, so the top-level builds stay at -Os. A finer or coarser
+``--output-split`` and one or two Verilator threads changed the processor time
+by less than the noise of the shared machine and are left at their defaults.
+
+Whole ``.ci/run`` times were not measured after the change. From the two-core
+run of commit d549e56 (1.94 cores busy on average) and the formal time of
+commit 9dfb086, the targets take about 5,060 (coverage), 3,400 (mutants),
+2,120 (formal) and 120 (lint and elab) processor seconds. With 30 first rows
+and 66 later rows, the mutants are estimated at 0.44 of their time, or 0.61
+if the later rows of ``regs_large`` and ``ingress_large`` are left out of the
+sample. The coverage run is estimated at about 1,600 s less. Of that, 770 s
+come from the four top-level builds taken from the cache (the small build as
+measured, the large one scaled by its plain build time), and 810 s from the
+quick builds (240 s measured, the rest scaled from the former build times of
+the other marked tests, less 50 s of slower runs). The cache helps only a
+build that starts after the same model has been compiled, which the present
+test order gives. That gives about 7,200 to 7,800 processor seconds, or 62 to
+67 minutes on two cores.
+
 On a clean clone of commit c97d16b ``.ci/run`` passed in 74 min 3 s on eight
 cores with ``JOBS=3``, beside a layout and other jobs. On a clean clone of
 commit ccad265 (the release RTL) it passed in 43 min 56 s on eight cores (JOBS

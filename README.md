@@ -143,7 +143,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `.ci/run` used 14,651 processor seconds on eight cores, which is about two hours on two cores, at the 120-minute limit and not well inside it, because the collision and exact-cycle tests replay whole top-level runs and every mutant row builds its test again. It was last measured on two cores at 102 min for 11,849 processor seconds (2).
+- `.ci/run` used 14,651 processor seconds on eight cores, which is about two hours on two cores, at the 120-minute limit and not well inside it, because the collision and exact-cycle tests replay whole top-level runs and every mutant row builds its test again. It was last measured on two cores at 102 min for 11,849 processor seconds (2). The builds now go through ccache, and the mutant rows and the tests marked `quick_build` compile at -Og, which is estimated from sampled builds to bring it to 62 to 67 minutes on two cores, not measured on a whole run (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout, because the kernel stopped their detailed routing for memory beside other jobs, at about 17 GB for `lnt_occ_buf` on the scripted macro floorplan that removes its 1,663 hold buffers (11.2).
 - `lnt_occ_buf`, `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
