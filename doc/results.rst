@@ -40,13 +40,13 @@ The repairs of section 3.3 change ``lnt_det``, ``lnt_desc_q``, ``lnt_seq``,
 ``make gls`` passes and the linked large build meets setup. The four changed
 units that ``make pnr`` lays out whole passed their layouts on the RTL of
 commit bd1a18d (section 8), and the blocks laid out for ``lnt_det`` are not
-changed. The later repairs, which free the entries of a reset context at once,
-mend the TIMEOUT count and TREADY of the ingress, and keep a reused entry from
-the results and flushes of its ended occasion, change ``lnt_desc_q``,
-``lnt_seq`` and ``lnt_ingress``. On that logic (commit 9456de5) ``make
-synth-small`` meets setup, ``make gls`` passes, and each unit of the large
-build meets setup alone. Of the three units only ``lnt_ingress`` was laid out
-again (section 8), and the linked large build was not timed.
+changed. The later repairs free the entries of a reset context at once, mend the
+TIMEOUT count and TREADY of the ingress, keep a reused entry from the results,
+flushes, plan items and beam drain of its ended occasion, and give such an
+entry to a push only when no other is free. They change ``lnt_desc_q``,
+``lnt_seq``, ``lnt_ingress`` and the plan store of ``lnt_det``. On that logic
+(commit 2cc4487) ``make synth-small`` and the linked large build meet setup,
+and ``lnt_desc_q`` and ``lnt_seq`` pass their layouts (section 8).
 
 2 Continuous Integration
 ========================
@@ -2028,6 +2028,34 @@ shared machine.
        for its 4,954 port bits, after an attempt at 16% stopped in pin
        placement, and a second attempt was stopped in detailed routing to
        keep memory for the layout of ``lnt_desc_q``
+   * - ``lnt_desc_q`` (port budget of commit 9456de5, 20 ps hold margin, RTL
+       of commit 84f9362)
+     - 45,678
+     - 6,251.9
+     - +44.8 / +330.9
+     - +81.0 / +30.1
+     - 0, 0
+     - pass (64 min on 4 cores beside tests and helpers' builds, 14.0 GB in
+       detailed routing). Its RTL is that before the held-entry allocation
+   * - ``lnt_seq`` (port budget of commit 9456de5, RTL of commit 19314b8, the
+       current logic)
+     - 25,109
+     - 2,608.7
+     - +141.2 / +610.5
+     - +82.9 / +37.2
+     - 0, 0
+     - pass (41 min on 4 cores beside tests, 11.9 GB in detailed routing).
+       Its worst path runs from ``slot_idx_q`` to ``proc_busy_o``
+   * - ``lnt_desc_q`` (port budget and RTL of commit e4dd778, the current
+       logic, 20 ps hold margin)
+     - 46,359
+     - 6,299.7
+     - +69.1 / +279.0
+     - +72.2 / +4.4
+     - 0, 0
+     - pass (81 min on 4 cores beside tests and synthesis, 13.9 GB in
+       detailed routing). Its worst paths run from the flip-flops of
+       ``ctx_resetting_o`` and ``entry_cfg_o`` to the port
 
 The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` higher
 in the table are runs on RTL before the repairs of section 3.3, and for the
@@ -2690,8 +2718,11 @@ s and ``seq_rpt_reset_abort_d2`` in 2,263 s (bounded at depths 29 and 24),
 after a first attempt at a heavier load timed out at 2,700 s on both.
 ``seq_rpt_abort_d3`` passed in 1,326 s, ``seq_rpt_order_d3`` in 2,066 s and
 ``seq_rpt_reset_order_d3`` in 5,791 s. ``seq_rpt_reset_abort_d3`` had reached
-step 22 of 24 after 2 h 10 min and was stopped with the session, so it is
-undecided on this logic. On commit 2fbcb26, before the entries of a reset
+step 22 of 24 after 2 h 10 min when it was stopped, and a second attempt on
+commit 84f9362, whose RTL of the sequencer and the writer is the same, timed
+out at its limit of 10,800 s in step 21 beside layouts and synthesis, so it is
+undecided on this logic after two attempts. The repairs after commit 9456de5
+change neither the sequencer nor the writer. On commit 2fbcb26, before the entries of a reset
 context were freed at once, ``make formal-resets`` passed whole with a
 timeout of three hours: ``seq_rpt_reset_abort_d3`` in 6,797 s and
 ``seq_rpt_reset_order_d3`` in 3,696 s, run side by side on two cores beside
@@ -2865,9 +2896,18 @@ in every cycle and made one timed WDATA write, and all writes agreed with the
 lock. The releases lay from 5 to 16 cycles after the deciding beat and from 4
 to 15 cycles after the count reached TIMEOUT. The upper ends 18 and 16 are
 from an earlier run of the sweep with WDATA reads around the drop (small
-build, 4 ports and 4 beams only). A packet whose first beat waits in the
-input register until the count has reached TIMEOUT was released in the fifth
-cycle after it opened in all 2,754 such runs, which the row states. Three
+build, 4 ports and 4 beams only). ``top_beam_lock_wait_*`` sweeps a write
+around the release of a packet whose first beat waits in the input register
+behind a packet that ended without TLAST while the count reaches TIMEOUT
+(TIMEOUT 1 to 20), where the range ends at the twenty-first cycle. The
+releases of about 750 such predecessors, measured by a probe kept outside the
+tree, lay at most 19 cycles after the count reached TIMEOUT behind a cut beam
+packet, 16 behind a dropped one and 12 behind a cut direct packet, and 21 is
+the bound that the 18-cycle drain and the start and result steps of the RTL
+give. A drop whose result finds the queue toward the detector full keeps its
+lock past its range. In ``top_beam_lock_wait_*`` a fifth drop behind an
+occasion in processing was released about 30,000 cycles late, before the
+commits from about 134,230 that bound it (interface 4.3). Three
 configurations stopped at the testbench watchdog after 1,068 to 1,195 of
 their about 1,400 drops, and the finished drops are counted. The sweep
 scripts were run outside the tree and are not kept.

@@ -3280,6 +3280,16 @@ def beam_setup(sc, case, first_tag):
     return Tags(first_tag), ports, beams, probe
 
 
+def beam_serve_after(sc, name, tags, ports, beams, spec):
+    """Set 0 serves an occasion with the weights the model holds, after every report."""
+    sc.wait_reports(len(sc.block.entries))
+    beam_check_written(sc)
+    occ = beam_push(sc, name, bm.beam_desc(sc.num_streams, tags.next(), ports, beams, 0, **spec))
+    sc.send_occasion(occ, gap_max=0)
+    sc.wait_reports(len(sc.block.entries))
+    assert occ.entry.result.status == lm.STATUS_OK
+
+
 def beam_check_written(sc):
     for index in range(4):
         sc.weight_read(st.REG_WWRITTEN + 4 * index)
@@ -4250,14 +4260,7 @@ def beam_lock_abort(sc, case):
         for offset in range(first_offset, last_offset + 1):
             sc.host.append(f"LOCKCHECK {lock_judged_group(offset, gap)} 1 1 1")
 
-    # set 0 serves an occasion with the weights the model holds
-    sc.wait_reports(len(sc.block.entries))
-    beam_check_written(sc)
-    occ = beam_push(sc, "lock_abort_after", bm.beam_desc(sc.num_streams, tags.next(), ports,
-                                                           beams, 0, **spec))
-    sc.send_occasion(occ, gap_max=0)
-    sc.wait_reports(len(sc.block.entries))
-    assert occ.entry.result.status == lm.STATUS_OK
+    beam_serve_after(sc, "lock_abort_after", tags, ports, beams, spec)
     return 0
 
 
@@ -4404,14 +4407,7 @@ def beam_lock_wait(sc, case):
 
     lock_wait_full(sc, case, tags, port, words)
 
-    # set 0 serves an occasion with the weights the model holds
-    sc.wait_reports(len(sc.block.entries))
-    beam_check_written(sc)
-    occ = beam_push(sc, "lock_wait_after", bm.beam_desc(sc.num_streams, tags.next(), ports,
-                                                          beams, 0, **BEAM_SPEC))
-    sc.send_occasion(occ, gap_max=0)
-    sc.wait_reports(len(sc.block.entries))
-    assert occ.entry.result.status == lm.STATUS_OK
+    beam_serve_after(sc, "lock_wait_after", tags, ports, beams, BEAM_SPEC)
     return 0
 
 

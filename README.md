@@ -163,8 +163,9 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
 - `lnt_desc_q` and `lnt_seq` were not laid out on the current logic, whose ports between the two changed when the entries of a reset context came to be freed at once, so their layout figures are those of commit bd1a18d, and the linked large build was not timed on it. Their port budgets and that of `lnt_ingress` come from the current logic, and the other units keep the budgets of commit bd1a18d, which that timing makes at most 112 ps tighter on a port (11.2).
 - The ports show when a held result of a reset context leaves the ingress only through a first beat that waits for it, so `top_ctx_stale_held_*` count a new abort or push as meeting the held result when it is set up at least three cycles before the AWVALID rise of the lead report, the margin that `top_ctx_stale_skip_*` measures (3.3).
-- `seq_rpt_reset_abort_d3` is undecided on the current logic, because it was stopped at step 22 of 24 after 2 h 10 min beside other jobs; it passed on commit 2fbcb26 before the entries of a reset context were freed at once (11.3).
+- `seq_rpt_reset_abort_d3` is undecided on the current logic after two attempts (stopped at step 22 of 24 after 2 h 10 min, and timed out at its 10,800 s limit in step 21 beside layouts). It passed on commit 2fbcb26 in 6,797 s, before the entries of a reset context were freed at once (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
+- The weight-lock release ranges of a drop hold only while the drop's result can leave the ingress at once, because results queue toward the detector behind the occasions in processing. A fifth drop behind an occasion in processing kept its lock about 30,000 cycles past its range, and interface 4.3 states the bound that holds then (11.6).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed, and `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
 - The sequencer proofs with context resets and the detector's drop strobe take up to two hours each, so they run outside CI (`make formal-resets`) with the queue-depth-3 proofs without resets (`make formal-deep`), and the CI proofs run the depth-2 harness with resets off, which has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
