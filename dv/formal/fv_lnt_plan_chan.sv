@@ -411,6 +411,9 @@ module fv_lnt_plan_chan
       .push_slot_i     (pushed_q[SlotW-1:0]),
       .push_aborted_i  (push_aborted),
       .push_entry_i    (entry_t'(entry_q[id(pushed_q)])),
+      // No context reset in this harness, so no job turns stale
+      .stale_i         ('0),
+      .kill_rest_i     (1'b0),
       .acc_valid_i     (acc_valid),
       .acc_ok_i        (acc_ok),
       .acc_restricted_i(acc_restricted),
