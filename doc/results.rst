@@ -261,7 +261,7 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Flip-flops behind a disabled clock enable while idle, small / large
        build
      - 95%
-     - 96.65% / 98.88%, flip-flop counts of the RTL of commit 3d4aad4
+     - 96.63% / 98.88%, flip-flop counts of the RTL of commit 2cc4487
      - ``make test`` (``top_power_*``) with ``make power-ffs``
    * - Covariance, 12 symbols, LRA 139, 16 streams
      - 14,400 cycles
@@ -353,8 +353,8 @@ column runs in ``make test`` and therefore in ``make coverage``.
    * - Flip-flops behind a disabled clock enable while the host rewrites a
        weight set, worst cycle, small / large build
      - 95%
-     - 95.15% / 97.59% (95.58% / 97.92% on average over the rewrite), flip-flop
-       counts of the RTL of commit 3d4aad4 (the logic of this release)
+     - 95.13% / 97.58% (95.56% / 97.92% on average over the rewrite), flip-flop
+       counts of the RTL of commit 2cc4487 (the current logic)
      - ``make test`` (``top_power_beam_*``) with ``make power-ffs``
 
 The power figures combine two measurements. ``top_power_*`` checks in
@@ -412,7 +412,7 @@ measured in both builds by the test named, in the ``.ci/run`` of commit
    * - Flip-flops behind a disabled clock enable while idle with every
        context and ring enabled, worst cycle
      - 95%
-     - 98.88% / 96.65%, flip-flop counts of the RTL of commit 3d4aad4
+     - 98.88% / 96.63%, flip-flop counts of the RTL of commit 2cc4487
      - ``make test`` (``top_power_ctx_*``) with ``make power-ffs``
 
 The shared slot reproduces the plan's estimate of the second pair in the
@@ -1680,7 +1680,7 @@ The netlist of ``make synth-small`` is simulated by the two targets of
        on the netlists of commits 73296dc, 5b39b32 (with the restricted sets),
        4f36141, bccb9e6 (with the beam front end), fef560d and 26247f8 (with
        the cell contexts), bd1a18d (the repairs of section 3.3), 6d376e3,
-       256dc26 and 9456de5 (the current logic)
+       256dc26, 9456de5 and 2cc4487 (the current logic)
      - ``make gls-reset`` (210 s and 9.3 GB on the netlist of commit 6d376e3,
        7 min and 7.2 GB earlier)
    * - ``top_smoke_small`` on the netlist of ``make synth-small``
@@ -1693,8 +1693,8 @@ The netlist of ``make synth-small`` is simulated by the two targets of
        model's). For the netlist of commit 26247f8 the gate-level top was
        regenerated with the ``NUM_CONTEXTS`` parameter that the testbench now
        sets, and the unit libraries already built from the same netlist were
-       reused. Passes on the netlists of commits bd1a18d, 6d376e3, 256dc26 and
-       9456de5 (the current logic), report equal to the model's. The job
+       reused. Passes on the netlists of commits bd1a18d, 6d376e3, 256dc26,
+       9456de5 and 2cc4487 (the current logic), report equal to the model's. The job
        trace of the top-level testbench names signals inside the detector,
        which the netlist does not keep, so the netlist build leaves it out
        (``LNT_NETLIST``)
@@ -2061,20 +2061,22 @@ The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` higher
 in the table are runs on RTL before the repairs of section 3.3, and for the
 first three before the cell contexts. The rows after them are their layouts on
 the RTL of commit bd1a18d, and all four pass. ``lnt_rpt`` has that RTL in this
-release apart from assertions. ``lnt_ingress`` passes on the current logic
-with the port budget that ``make budget`` gives for it. ``lnt_desc_q`` and
-``lnt_seq`` (with ``lnt_seq_job``) changed after commit bd1a18d, when the
-entries of a reset context came to be freed at once and kept from the results
-and flushes of their ended occasions (section 3.3), and the ports between the
-two changed. Their port budgets come from the current logic, but they were
-not laid out on it, so their rows give the RTL of commit bd1a18d. A layout of
-``lnt_desc_q`` on the RTL of commit 256dc26 was stopped in detailed routing
-when the repairs of entry reuse changed its RTL.
+release apart from assertions. ``lnt_desc_q``, ``lnt_seq`` (with
+``lnt_seq_job``) and ``lnt_ingress`` changed after commit bd1a18d, when the
+entries of a reset context came to be freed at once and kept from the work of
+their ended occasions, and a held entry came to be given out last (section
+3.3). On the current logic ``lnt_desc_q`` passes with the port budget that
+``make budget`` gives on commit 2cc4487, ``lnt_seq``, whose RTL is unchanged
+since commit 9456de5, passes with the budget of that commit, and
+``lnt_ingress`` INGRESS_RESULT. A layout of ``lnt_desc_q`` on commit 84f9362,
+before the held-entry allocation, also passed.
 
-The budgets of the other units are those of commit bd1a18d. On the timing of
-the current logic ``make budget`` makes their ports at most 112 ps tighter
-(``kill_i`` of the ``lnt_det`` scans, 90 ps for ``lnt_occ_buf``, 28 ps or less
-for the rest), which is less than the worst setup slack of every one of their
+The budgets of the other units are those of commit bd1a18d, and that of
+``lnt_seq`` is of commit 9456de5. On the timing of the current logic ``make
+budget`` makes their ports at most 93.1 ps tighter (``reset_stale_i`` of
+``lnt_seq``, whose layout has +141.2 ps), 44.8 ps for ``lnt_occ_buf``, 30.3 ps
+for ``lnt_rpt``, 26.5 ps for the ``lnt_det`` scans and 24.9 ps or less for
+the rest, which is less than the worst setup slack of every one of their
 layouts that passed, so they were not laid out again.
 
 ``lnt_pwr`` was laid out in an earlier run, and its RTL has not changed since.
@@ -2318,6 +2320,24 @@ e9c6cc9``), both in control, because the changed lines held no datapath
 candidate. Row m128 survived ``det_rs_abort_reset_sweep``, and
 ``det_rs_plan_full_queue``, written for it, now names it and kills it. In
 ``.ci/run`` at commit c97d16b ``make mutants`` ran 92 rows: 89 killed, m082
+proved equivalent by eqy, m017 and m046 waived.
+
+The repairs of entry reuse after commit 04a2b3a added rows m132 to m134,
+drawn by ``shuf`` over the lines changed since that commit
+(``dv/mutants/draw.py --seed 1224 --count 6 --changed 04a2b3a``), all in
+control. Row m134 survived its first test and is caught by
+``top_beam_lock_release_small``. The later repairs (the held-entry
+allocation, the drain context and the plan store of ``lnt_det``) moved rows
+and removed none, and m134 follows its condition to the line of the signal
+that now holds it. Rows m135 to m137 were drawn over the lines changed since
+commit 84f9362 (``dv/mutants/draw.py --seed 1225 --count 6 --changed
+84f9362``), all three in control, because the changed lines held no datapath
+candidate. None was killed by the test first recorded. Rows m135 and m137 are
+caught by ``top_ctx_plan_reuse_small`` and ``top_beam_lock_release_small``.
+Row m136, which drops another occasion's plan item at a reset kill, survived
+``det_random_short`` and five top-level reset tests, and
+``det_reset_plan_rest``, written for it, now names it and kills it. In
+``.ci/run`` at commit 5e975de ``make mutants`` ran 100 rows: 97 killed, m082
 proved equivalent by eqy, m017 and m046 waived.
 
 The 14 rows of the beam front end (m072 to m085) were drawn by ``shuf`` over
@@ -2599,6 +2619,14 @@ as inside that unit and is not judged.
 
 11.3 Formal Bounds
 ------------------
+
+The proof of ``lnt_desc_q`` and its harness simulation tie the held set of
+the ingress to zero, so the allocation that gives a held entry out last is
+checked in simulation only. The plan channel proofs model aborts and no
+context reset, so they tie the stale slots and the drop of a plan's rest at a
+reset kill to zero. Left free, those two inputs let ``plan_chan_drop`` drop
+the items of occasions that were never aborted, which the first ``.ci/run``
+after the plan store repair reported as a failure of the proof.
 
 The report writer proof from reset (``rpt_order+rpt_commit+rpt_ring``) is
 bounded at depth 16, where a ring does not wrap. The ``_wrap`` proof starts

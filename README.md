@@ -123,14 +123,14 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM against SciPy float64, condition number up to 10^4 | below -45 dB | -54.8 dB worst, -58.1 dB with the preamble-free covariance | RTL, not recorded | `make test` (`white_accuracy`) |
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 2cc4487, the current logic (1,656 s on 4 jobs beside a layout), the same figures as on commits 9456de5, 256dc26, c9d21e0, bd1a18d and fef560d | `make detection` |
-| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.65% / 98.88% (95.15% / 97.59% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 9456de5 (the current logic), the same as on commit 3d4aad4 | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
+| Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.63% / 98.88% (95.13% / 97.58% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 2cc4487 (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
 | Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 346 tests (no known failures), 175 of 175 cover points (2 excluded with reasons) | commit d5614d9 (CI run) | `make coverage` |
 | Mutants | 30 rows, at most 2 waived | 97 rows: 94 run and killed, 1 proved equivalent by eqy, 2 waived | commit d5614d9 (CI run) | `make mutants` |
-| Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI on the current logic the depth-2 pair with resets passes (1,375 s, 2,263 s), the queue-depth-3 pair without resets passes (1,326 s, 2,066 s), and of the depth-3 pair with resets the order proof passes (5,791 s) and the abort proof was undecided when stopped | commit d5614d9 (CI run), 9456de5 (the current logic) outside CI | `make formal`, `make formal-deep`, `make formal-resets` |
+| Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI the depth-2 pair with resets passes (1,375 s, 2,263 s), the queue-depth-3 pair without resets passes (1,326 s, 2,066 s), and of the depth-3 pair with resets the order proof passes (5,791 s) and the abort proof is undecided after two attempts | commit 0523ab3 (CI run), 9456de5 and 84f9362 (the current sequencer and writer) outside CI | `make formal`, `make formal-deep`, `make formal-resets` |
 | CI time | well inside 120 min | 53 min 12 s on eight cores beside layouts, proofs and synthesis on commit d5614d9 (coverage 1,024 s, mutants 976 s, formal 1,142 s, 14,651 CPU seconds, 1.6 GB in `build/`); earlier 102 min on two cores for 11,849 CPU seconds (commit d549e56), so about two hours on two cores now, not measured | commits d5614d9 and d549e56 | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 2cc4487 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 2cc4487 (the current logic) | `make synth-large` (`make synth-unit-large-lnt_prach_top` after every unit) |
-| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 9456de5 (the current logic) | `make gls` |
+| Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 2cc4487 (the current logic) | `make gls` |
 | Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. With their port budgets `lnt_ingress` passes at +487.4 / +685.9 ps setup and +82.9 / +37.1 ps hold and `lnt_rpt` at +296.0 / +517.6 and +65.6 / +25.2. `lnt_desc_q` (+63.2 / +279.5 and +80.5 / +9.0) and `lnt_seq` (+158.7 / +583.8 and +78.7 / +31.5) passed on earlier RTL | commit f88f560 (the current logic and its port budget) for `lnt_ingress`, bd1a18d for the other three, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
@@ -166,6 +166,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `seq_rpt_reset_abort_d3` is undecided on the current logic after two attempts (stopped at step 22 of 24 after 2 h 10 min, and timed out at its 10,800 s limit in step 21 beside layouts). It passed on commit 2fbcb26 in 6,797 s, before the entries of a reset context were freed at once (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
 - The weight-lock release ranges of a drop hold only while the drop's result can leave the ingress at once, because results queue toward the detector behind the occasions in processing. A fifth drop behind an occasion in processing kept its lock about 30,000 cycles past its range, and interface 4.3 states the bound that holds then (11.6).
+- The `lnt_desc_q` proof ties the held set of the ingress to zero, so the rule that a held entry is given out last is checked in simulation only (`top_ctx_reuse_other_*`, `top_ctx_stale_*`), and the `lnt_det_plan` proofs model aborts without context resets, so the stale slots and the drop of a plan's rest at a reset kill are checked in simulation only (`top_ctx_plan_reuse_*`, `det_reset_plan_rest`) (11.3).
 - A plan item of a reused queue entry that reaches the detector in the cycle in which its job is pushed would be dropped as the rest of a killed plan, which by reasoning the block never does, and `PushedItemNotDropped_A` of `lnt_det_plan` checks it in every simulation, but no proof covers it and no top-level test presents an item in the push cycle of its job (3.3).
 - `top_ctx_reset_kill_*` place the reset every 13 cycles over the detector phase, with every cycle inside windows around the offsets that failed, so a one-cycle hazard elsewhere can be missed, and `top_ctx_reset_pool_large` places its resets at waits chosen for the present processing time (3.3).
 - The sequencer proofs with context resets and the detector's drop strobe take up to two hours each, so they run outside CI (`make formal-resets`) with the queue-depth-3 proofs without resets (`make formal-deep`), and the CI proofs run the depth-2 harness with resets off, which has one context and takes entries in pointer order, so a reset never meets another context's job there (9, 11.3).
@@ -185,5 +186,6 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - `top_power_*` reads the domain enables inside the design, because they are not visible at the ports (11.10).
 - The expected values of `ingress_*` and of the push checks of `desc_q_*` are not independent of the RTL, because they were written with it, so the top-level tests check the same rules against the bit-accurate model (11.10).
 - The draw over the lines changed after commit f3c227c gave 8 rows instead of 10, because those lines held no further datapath candidate, and rows m114 and m115 are caught by assertions inside the mutated module rather than by a check against the model (10.1).
+- The draw over the lines changed after commit 84f9362 gave 3 rows instead of 6, because those lines held no datapath candidate, and none of the three was killed by the test it first named (10.1).
 - Rows m038 to m046 and m051 to m056 of the mutant table were placed by hand, because the draw script could not then restrict a draw to given lines, and m046 is waived as equivalent (10.1).
 - The restricted occasions of the detection set stand at positions drawn by a generator of their own, so unrestricted occasions also follow restricted ones (4.3).
