@@ -46,10 +46,25 @@ flushes, plan items and beam drain of its ended occasion, and give such an
 entry to a push only when no other is free. They change ``lnt_desc_q``,
 ``lnt_seq``, ``lnt_ingress`` and the plan store of ``lnt_det``. On that logic
 (commit 2cc4487) ``make synth-small`` and the linked large build meet setup,
-and ``lnt_desc_q`` and ``lnt_seq`` pass their layouts (section 8).
+``make gls`` passes, and ``lnt_desc_q``, ``lnt_seq`` and ``lnt_ingress`` pass
+their layouts (section 8).
 
 2 Continuous Integration
 ========================
+
+On a clean clone of commit 0523ab3, with an empty HOME and eight cores shared
+with a layout, ``.ci/run`` passed in 52 min 55 s: lint 12 s, elab 36 s,
+coverage 1,128 s (365 tests, none failing, 99.4% of lines and 98.9% of
+branches, 183 of 183 cover points with 8 exclusions), mutants 609 s (97 rows
+run and killed, 1 proved by eqy, 2 waived) and formal 1,390 s, 14,407
+processor seconds in all, with 3.1 GB left in ``build/`` and a ccache hit
+rate of 36%. It was not run on two cores. The run before it, on commit
+5e975de, failed only in ``plan_chan_drop`` (section 11.3) and gave the same
+test and coverage figures. The processor seconds of the whole run did not
+fall with the build cache below those of commit d5614d9 (14,651), although
+that run had 19 tests fewer, so the estimate below of 62 to 67 minutes on two
+cores stands unconfirmed, and by the processor seconds alone the run would
+take about two hours there.
 
 On a clean clone of commit d5614d9, with an empty HOME and eight cores shared
 with two layouts, four proofs and a synthesis run, ``.ci/run`` passed in 53 min
@@ -2056,6 +2071,16 @@ shared machine.
      - pass (81 min on 4 cores beside tests and synthesis, 13.9 GB in
        detailed routing). Its worst paths run from the flip-flops of
        ``ctx_resetting_o`` and ``entry_cfg_o`` to the port
+   * - ``lnt_ingress`` (port budget and RTL of commit e4dd778, the current
+       logic)
+     - 22,253
+     - 2,635.1
+     - +445.3 / +674.5
+     - +81.9 / +37.1
+     - 0, 0
+     - pass (87 min on 4 cores beside ``.ci/run``, 11.9 GB in detailed
+       routing). Its worst path runs from the claim index of the queue to the
+       row record of ``lnt_ingress_row``
 
 The rows of ``lnt_desc_q``, ``lnt_ingress``, ``lnt_rpt`` and ``lnt_seq`` higher
 in the table are runs on RTL before the repairs of section 3.3, and for the
@@ -2068,7 +2093,7 @@ their ended occasions, and a held entry came to be given out last (section
 3.3). On the current logic ``lnt_desc_q`` passes with the port budget that
 ``make budget`` gives on commit 2cc4487, ``lnt_seq``, whose RTL is unchanged
 since commit 9456de5, passes with the budget of that commit, and
-``lnt_ingress`` INGRESS_RESULT. A layout of ``lnt_desc_q`` on commit 84f9362,
+``lnt_ingress`` passes with its budget of commit 2cc4487. A layout of ``lnt_desc_q`` on commit 84f9362,
 before the held-entry allocation, also passed.
 
 The budgets of the other units are those of commit bd1a18d, and that of
@@ -2367,7 +2392,11 @@ commit c97d16b, on earlier logic, it ran 330 tests (328 passed and
 the 2 known failures of ``top_reset_missing_*``) with a regression of 2,052 s
 on 3 jobs beside other jobs, and measured 99.3% of lines and 98.9% of branches
 overall, with 164 of 164 cover points hit and 8 exclusions kept with their
-reasons. In ``.ci/run`` at
+reasons. In ``.ci/run`` at commit 0523ab3 (the current logic) it ran 365
+tests, none failing, with a regression of 1,128 s on 8 jobs beside a layout,
+and measured 99.4% of lines and 98.9% of branches overall, with 183 of 183
+cover points and 8 exclusions. The lowest files were ``lnt_ingress_store`` at
+93.9% of lines and ``lnt_chol_stream`` at 92.9% of branches. In ``.ci/run`` at
 commit ccad265, the release RTL, it ran 291 tests in 1,000 s on 8 jobs beside
 other jobs and measured 99.3% of lines and 98.8% of branches overall. The
 lowest file had 93.2% of lines (``lnt_det_plan``) and the lowest 92.3% of

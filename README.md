@@ -124,14 +124,14 @@ and `doc/results.rst` gives every figure in full.
 | Whitened output EVM of the bit-accurate model | below -45 dB | -47.3 dB worst up to a condition number of 1.1e5, -52.1 dB up to 10^4 | bit-accurate model, not recorded | `make test` (`model_accuracy`) |
 | Detection decisions equal to the floating-point model, 2,000 occasions spread over four contexts | 99%, timing within one sample | 99.933% of 22,329 decisions, timing within one sample for 3,290 of 3,291 (one beam-mode miss, known issue), every shard equal to the bit-accurate model | RTL of commit 2cc4487, the current logic (1,656 s on 4 jobs beside a layout), the same figures as on commits 9456de5, 256dc26, c9d21e0, bd1a18d and fef560d | `make detection` |
 | Flip-flops behind a disabled clock enable while idle with every context and ring enabled, small / large build | 95% | 96.63% / 98.88% (95.13% / 97.58% in the worst cycle of a weight rewrite) | flip-flop counts on the RTL of commit 2cc4487 (the current logic) | `make test` (`top_power_ctx_*`, `top_power_*`) with `make power-ffs` |
-| Line / branch coverage of every RTL file | 90% | 99.3% / 98.9% overall over 346 tests (no known failures), 175 of 175 cover points (2 excluded with reasons) | commit d5614d9 (CI run) | `make coverage` |
-| Mutants | 30 rows, at most 2 waived | 97 rows: 94 run and killed, 1 proved equivalent by eqy, 2 waived | commit d5614d9 (CI run) | `make mutants` |
+| Line / branch coverage of every RTL file | 90% | 99.4% / 98.9% overall over 365 tests (no known failures), 183 of 183 cover points (2 excluded with reasons) | commit 0523ab3 (CI run) | `make coverage` |
+| Mutants | 30 rows, at most 2 waived | 100 rows: 97 run and killed, 1 proved equivalent by eqy, 2 waived | commit 0523ab3 (CI run) | `make mutants` |
 | Formal proofs | | 16 proofs, 4 unbounded and 12 bounded at depths 16 to 48, and 9 simulations of their properties, all passing; outside CI the depth-2 pair with resets passes (1,375 s, 2,263 s), the queue-depth-3 pair without resets passes (1,326 s, 2,066 s), and of the depth-3 pair with resets the order proof passes (5,791 s) and the abort proof is undecided after two attempts | commit 0523ab3 (CI run), 9456de5 and 84f9362 (the current sequencer and writer) outside CI | `make formal`, `make formal-deep`, `make formal-resets` |
-| CI time | well inside 120 min | 53 min 12 s on eight cores beside layouts, proofs and synthesis on commit d5614d9 (coverage 1,024 s, mutants 976 s, formal 1,142 s, 14,651 CPU seconds, 1.6 GB in `build/`); earlier 102 min on two cores for 11,849 CPU seconds (commit d549e56), so about two hours on two cores now, not measured | commits d5614d9 and d549e56 | `.ci/run` |
+| CI time | well inside 120 min | 52 min 55 s on eight cores beside a layout on commit 0523ab3 (coverage 1,128 s, mutants 609 s, formal 1,390 s, 14,407 CPU seconds, 3.1 GB in `build/`); earlier 102 min on two cores for 11,849 CPU seconds (commit d549e56), so about two hours on two cores now, not measured | commits 0523ab3 and d549e56 | `.ci/run` |
 | Synthesis of the small build, ASAP7, before placement | no negative setup slack | +231.8 ps at WC and +606.1 ps at BC, hold -2.0 ps at BC on 72 macro data pins left to the layout | RTL of commit 2cc4487 (the current logic) | `make synth-small` |
 | Synthesis of the large build unit by unit, linked | no negative setup slack | +312.7 ps at WC and +643.0 ps at BC, hold -2.0 ps at BC on 288 macro data pins left to the layout | RTL of commit 2cc4487 (the current logic) | `make synth-large` (`make synth-unit-large-lnt_prach_top` after every unit) |
 | Gate-level simulation of the small build netlist | passes, outputs known after reset | `top_smoke_small` passes, every control output known after reset | netlist of commit 2cc4487 (the current logic) | `make gls` |
-| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. With their port budgets `lnt_ingress` passes at +487.4 / +685.9 ps setup and +82.9 / +37.1 ps hold and `lnt_rpt` at +296.0 / +517.6 and +65.6 / +25.2. `lnt_desc_q` (+63.2 / +279.5 and +80.5 / +9.0) and `lnt_seq` (+158.7 / +583.8 and +78.7 / +31.5) passed on earlier RTL | commit f88f560 (the current logic and its port budget) for `lnt_ingress`, bd1a18d for the other three, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
+| Layout of the small build unit by unit, 425 MHz, WC and BC | no violations | 8 of 10 whole units and all 11 blocks pass, `lnt_comb` and `lnt_occ_buf` missed. With their port budgets `lnt_desc_q` passes at +69.1 / +279.0 ps setup and +72.2 / +4.4 ps hold, `lnt_ingress` at +445.3 / +674.5 and +81.9 / +37.1, `lnt_seq` at +141.2 / +610.5 and +82.9 / +37.2, and `lnt_rpt` at +296.0 / +517.6 and +65.6 / +25.2 | commit e4dd778 (the current logic and its port budgets) for `lnt_desc_q` and `lnt_ingress`, 19314b8 (the current logic) for `lnt_seq`, bd1a18d for `lnt_rpt`, ca84d48 for the `lnt_ifft` stages, fef560d for 5 blocks, ac3a6a1 for `lnt_chol`, earlier RTL for the rest | `make pnr-<unit>` |
 
 ## Known Issues
 
@@ -143,7 +143,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - The `lnt_white` lane meets the flat budget after synthesis since commit 4f36141 but was not laid out again with it, so its layout figures are those of commit 73296dc with a port budget (11.1).
 - `lnt_beam_lane` missed the flat port budget up to commit 729b057, because its sample operands came from a register in `lnt_beam`, and the per-lane registers that fix it add 1,400 flip-flops to the large build (11.1).
 - `lnt_seq` keeps combinational paths to `det_flush_o` and `det_flush_entry_o`, because an abort racing a report start is decided in the same cycle (11.1).
-- `.ci/run` used 14,651 processor seconds on eight cores, which is about two hours on two cores, at the 120-minute limit and not well inside it, because the collision and exact-cycle tests replay whole top-level runs and every mutant row builds its test again. It was last measured on two cores at 102 min for 11,849 processor seconds (2). The builds now go through ccache, and the mutant rows and the tests marked `quick_build` compile at -Og, which is estimated from sampled builds to bring it to 62 to 67 minutes on two cores, not measured on a whole run (2).
+- `.ci/run` used 14,407 processor seconds on eight cores, which is about two hours on two cores, at the 120-minute limit and not well inside it, because the collision and exact-cycle tests replay whole top-level runs and every mutant row builds its test again. The build cache and the quick builds were estimated from samples to bring two cores to 62 to 67 minutes, which the eight-core processor seconds do not confirm, and no two-core run was made (2).
 - `lnt_comb` and `lnt_occ_buf` miss layout, because the kernel stopped their detailed routing for memory beside other jobs, at about 17 GB for `lnt_occ_buf` on the scripted macro floorplan that removes its 1,663 hold buffers (11.2).
 - `lnt_occ_buf`, `lnt_seq`, `lnt_desc_q`, `lnt_ingress`, `lnt_rpt`, `lnt_white_out`, the `lnt_ifft` stages, the `lnt_det` scans and `lnt_beam_weights` need port budgets, because input-to-output paths do not fit the flat 40% budget (11.2).
 - Units laid out alone with port budgets are not checked against their neighbours, because each side gets the whole slack of a boundary path, and the budgets must be generated again after an RTL change (11.2).
@@ -161,7 +161,7 @@ Each line gives an unmet check or a limit with its reason, and the section of
 - With `NUM_CONTEXTS` = 4 every value of the TUSER context field names a context, so the discard of an unknown context is tested only in builds with 2 contexts (`top_ctx_unknown_small`, `ingress_small`) (11.10).
 - Only `top_ctx_edge_*` access a context exactly in the first cycle after its reset ends, because the other reset tests poll STATUS with two-cycle APB transfers and land in the first or the second cycle (11.10).
 - Where rings wait, the writer's service rule is judged only outside two cycles of a consumer index write, and the resets aimed at a processing phase land at times estimated from the phase times (11.10).
-- `lnt_desc_q` and `lnt_seq` were not laid out on the current logic, whose ports between the two changed when the entries of a reset context came to be freed at once, so their layout figures are those of commit bd1a18d, and the linked large build was not timed on it. Their port budgets and that of `lnt_ingress` come from the current logic, and the other units keep the budgets of commit bd1a18d, which that timing makes at most 112 ps tighter on a port (11.2).
+- `lnt_seq` keeps the port budget of commit 9456de5 and the units not laid out again keep those of commit bd1a18d, which the timing of the current logic makes at most 93.1 ps tighter on a port, less than the worst setup slack of each of their passing layouts (8).
 - The ports show when a held result of a reset context leaves the ingress only through a first beat that waits for it, so `top_ctx_stale_held_*` count a new abort or push as meeting the held result when it is set up at least three cycles before the AWVALID rise of the lead report, the margin that `top_ctx_stale_skip_*` measures (3.3).
 - `seq_rpt_reset_abort_d3` is undecided on the current logic after two attempts (stopped at step 22 of 24 after 2 h 10 min, and timed out at its 10,800 s limit in step 21 beside layouts). It passed on commit 2fbcb26 in 6,797 s, before the entries of a reset context were freed at once (11.3).
 - The weight-lock release after a drop is given as a range measured by a sweep of 20,579 drops kept outside the tree (11.6).
